@@ -327,11 +327,11 @@ package mme_pkg;
   function automatic logic [3:0] cost_index(logic signed [MvW-1:0] component);
     logic [MvW-1:0] magnitude;
     logic [MvW-1:0] z;
-    logic [MvW-4:0] z_high;
+    logic [MvW-1:0] z_high;
     logic [3:0]     mv_class;
     magnitude = component[MvW-1] ? MvW'(-component) : MvW'(component);
     z         = magnitude - MvW'(1);
-    z_high    = z[MvW-1:3];
+    z_high    = z >> 3;
     mv_class  = 4'd0;
     for (int bit_index = 1; bit_index < MvW - 3; bit_index++) begin
       if (z_high[bit_index]) mv_class = 4'(bit_index);
