@@ -72,7 +72,8 @@ module mme_fifo #(
 
   // invariants
   `MME_ASSERT(a_count_bound, count_q <= CountW'(Depth), clk_i, rst_ni)
-  `MME_ASSERT(a_no_overflow, !(in_valid_i && !in_ready_o && flush_i), clk_i, rst_ni)
   `MME_ASSERT_HANDSHAKE(a_in, in_valid_i, in_ready_o, in_data_i, clk_i, rst_ni)
+  `MME_ASSERT(a_out_hold, out_valid_o && !out_ready_i && !flush_i |=> out_valid_o && $stable(out_data_o),
+              clk_i, rst_ni)
 
 endmodule

@@ -137,6 +137,13 @@ package mme_pkg;
     CmdResume = 2'd3
   } sess_cmd_e;
 
+  localparam int unsigned RdClientDesc    = 0;
+  localparam int unsigned RdClientSource  = 1;
+  localparam int unsigned RdClientRefFill = 2;
+  localparam int unsigned RdClientCoarse  = 3;
+  localparam int unsigned WrClientAvg     = 0;
+  localparam int unsigned WrClientResult  = 1;
+
   typedef enum logic [AxiClientW-1:0] {
     ClientDesc     = 3'd0,
     ClientSource   = 3'd1,
@@ -179,6 +186,11 @@ package mme_pkg;
   // ==========================================================================
 
   typedef struct packed {
+    logic signed [IntMvW-1:0] x;
+    logic signed [IntMvW-1:0] y;
+  } int_mv_t;
+
+  typedef struct packed {
     logic [SessionW-1:0]  session;
     logic [JobSeqW-1:0]   job_seq;
     logic [RingIdxW-1:0]  desc_index;
@@ -219,6 +231,8 @@ package mme_pkg;
     logic [SourceSlotW-1:0]   src_slot;
     logic [PartitionW-1:0]    partition;
     logic                     region_slot;
+    int_mv_t                  center_a;
+    int_mv_t                  center_b;
   } sb_token_t;
 
   typedef struct packed {
@@ -239,11 +253,6 @@ package mme_pkg;
   // ==========================================================================
 
   typedef struct packed {
-    logic signed [IntMvW-1:0] x;
-    logic signed [IntMvW-1:0] y;
-  } int_mv_t;
-
-  typedef struct packed {
     logic signed [MvW-1:0] x;
     logic signed [MvW-1:0] y;
   } mv_t;
@@ -252,9 +261,84 @@ package mme_pkg;
 
   typedef struct packed {
     logic            valid;
+    logic            region;
     mv_t             mv;
     logic [SadW-1:0] sad;
   } part_result_t;
+
+  // ==========================================================================
+  // Storage read ports
+  // ==========================================================================
+
+  localparam int unsigned RegionSize  = 80;
+  localparam int unsigned RegionRowW  = 7;
+  localparam int unsigned PortRows    = 4;
+  localparam int unsigned FrameCoordW = 14;
+
+  typedef logic [SbSize-1:0][SampleW-1:0]                    sample_row64_t;
+  typedef logic [PortRows-1:0][SbSize-1:0][SampleW-1:0]      source_rows_t;
+  typedef logic [PortRows-1:0][RegionSize-1:0][SampleW-1:0]  region_rows_t;
+  typedef logic [15:0][SampleW-1:0]                          avg_row_t;
+
+  typedef struct packed {
+    logic [PartitionW-1:0] partition;
+    logic [SessionW-1:0]   session;
+    logic [JobSeqW-1:0]    job_seq;
+    logic [SbColW-1:0]     sb_x;
+    logic [SbRowW-1:0]     sb_y;
+  } win_req_t;
+
+  typedef struct packed {
+    logic [PartitionW-1:0]         partition;
+    logic signed [FrameCoordW-1:0] x;
+    logic signed [FrameCoordW-1:0] y;
+  } cand_rd_req_t;
+
+  typedef struct packed {
+    logic [PartitionW-1:0] partition;
+    logic                  slot;
+    int_mv_t               center_a;
+    int_mv_t               center_b;
+    logic [SbColW-1:0]     sb_x;
+    logic [SbRowW-1:0]     sb_y;
+    logic [DimW-1:0]       width;
+    logic [DimW-1:0]       height;
+  } copy_req_t;
+
+  typedef struct packed {
+    logic                  slot;
+    logic                  region;
+    logic [RegionRowW-1:0] row;
+  } region_rd_req_t;
+
+  typedef struct packed {
+    logic [SourceSlotW-1:0] slot;
+    logic [5:0]             row;
+  } src_rd_req_t;
+
+  typedef struct packed {
+    logic [SourceSlotW-1:0] slot;
+    logic [3:0]             row;
+  } avg_rd_req_t;
+
+  typedef struct packed {
+    logic [SessionW-1:0] session;
+    logic [JobSeqW-1:0]  job_seq;
+    logic [SbColW-1:0]   sb_x;
+    logic [SbRowW-1:0]   sb_y;
+    int_mv_t             mv;
+  } pred_wr_t;
+
+  typedef struct packed {
+    logic [SessionW-1:0] session;
+    logic [QuantumW-1:0] count;
+  } grant_t;
+
+  typedef struct packed {
+    logic [SessionW-1:0] session;
+    err_e                status;
+    logic [RingIdxW-1:0] desc_index;
+  } cpl_event_t;
 
   // ==========================================================================
   // Interpolator lane

@@ -1,0 +1,1 @@
+dv/unit/common/tb_mme_common.sv
