@@ -1,0 +1,147 @@
+// ============================================================================
+// mme_source_store.sv : source slot storage with four-row read ports
+// ============================================================================
+
+`include "mme_assert.svh"
+
+module mme_source_store
+  import mme_pkg::*;
+(
+  input  logic                   clk_i,
+  input  logic                   rst_ni,
+
+  // beat writes
+  input  logic                   wr_valid_i,
+  input  logic [SourceSlotW-1:0] wr_slot_i,
+  input  logic [5:0]             wr_row_i,
+  input  logic [3:0]             wr_segment_en_i,
+  input  sample_row64_t          wr_data_i,
+
+  // clear writes, never to the slot that takes beats in the same cycle
+  input  logic                   clear_valid_i,
+  input  logic [SourceSlotW-1:0] clear_slot_i,
+  input  logic [3:0]             clear_address_i,
+
+  // read ports, data two cycles after the request
+  input  logic [2:0]             rd_valid_i,
+  input  src_rd_req_t [2:0]      rd_req_i,
+  output source_rows_t [2:0]     rd_data_o
+);
+
+  localparam int unsigned NumPorts   = 3;
+  localparam int unsigned Banks      = PortRows;
+  localparam int unsigned BankDepth  = SbSize / Banks;
+  localparam int unsigned RowBits    = SbSize * SampleW;
+  localparam int unsigned SegmentBits = RowBits / 4;
+
+  // ==========================================================================
+  // Request stage
+  // ==========================================================================
+
+  logic        [NumPorts-1:0] req_valid_q;
+  src_rd_req_t [NumPorts-1:0] req_q;
+  src_rd_req_t [NumPorts-1:0] data_req_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= '0;
+      req_q       <= '0;
+      data_req_q  <= '0;
+    end else begin
+      req_valid_q <= rd_valid_i;
+      for (int port = 0; port < NumPorts; port++) begin
+        if (rd_valid_i[port]) begin
+          req_q[port] <= rd_req_i[port];
+        end
+      end
+      data_req_q <= req_q;
+    end
+  end
+
+  // ==========================================================================
+  // Slot banks
+  // ==========================================================================
+
+  logic [NumSourceSlots-1:0][Banks-1:0][RowBits-1:0] bank_data;
+
+  for (genvar slot = 0; slot < NumSourceSlots; slot++) begin : g_slot
+    // reader of this slot
+    logic       read_enable;
+    logic [5:0] read_row;
+
+    always_comb begin
+      read_enable = 1'b0;
+      read_row    = '0;
+      for (int port = 0; port < NumPorts; port++) begin
+        if (req_valid_q[port] && req_q[port].slot == SourceSlotW'(slot)) begin
+          read_enable = 1'b1;
+          read_row    = req_q[port].row;
+        end
+      end
+    end
+
+    for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
+      logic [3:0]                 write_enable;
+      logic [$clog2(BankDepth)-1:0] write_address;
+      logic [RowBits-1:0]         write_data;
+      logic [5:0]                 bank_row;
+
+      always_comb begin
+        write_enable  = '0;
+        write_address = clear_address_i;
+        write_data    = '0;
+        if (wr_valid_i && wr_slot_i == SourceSlotW'(slot) && wr_row_i[1:0] == 2'(bank)) begin
+          write_enable  = wr_segment_en_i;
+          write_address = wr_row_i[5:2];
+          write_data    = wr_data_i;
+        end else if (clear_valid_i && clear_slot_i == SourceSlotW'(slot)) begin
+          write_enable = '1;
+        end
+      end
+
+      // row of the four that this bank supplies
+      assign bank_row = read_row + {4'd0, 2'(bank) - read_row[1:0]};
+
+      mme_ram_1r1w_be #(
+        .Depth  (BankDepth),
+        .Width  (RowBits),
+        .Granule(SegmentBits)
+      ) u_bank (
+        .clk_i  (clk_i),
+        .we_i   (write_enable),
+        .waddr_i(write_address),
+        .wdata_i(write_data),
+        .re_i   (read_enable),
+        .raddr_i(bank_row[5:2]),
+        .rdata_o(bank_data[slot][bank])
+      );
+    end
+  end
+
+  // ==========================================================================
+  // Output rotation
+  // ==========================================================================
+
+  always_comb begin
+    for (int port = 0; port < NumPorts; port++) begin
+      for (int row = 0; row < PortRows; row++) begin
+        logic [1:0] bank;
+        bank = data_req_q[port].row[1:0] + 2'(row);
+        rd_data_o[port][row] = bank_data[data_req_q[port].slot][bank];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `MME_ASSERT(a_one_reader_a_b, !(req_valid_q[0] && req_valid_q[1] && req_q[0].slot == req_q[1].slot),
+              clk_i, rst_ni)
+  `MME_ASSERT(a_one_reader_a_c, !(req_valid_q[0] && req_valid_q[2] && req_q[0].slot == req_q[2].slot),
+              clk_i, rst_ni)
+  `MME_ASSERT(a_one_reader_b_c, !(req_valid_q[1] && req_valid_q[2] && req_q[1].slot == req_q[2].slot),
+              clk_i, rst_ni)
+  `MME_ASSERT(a_clear_apart, !(wr_valid_i && clear_valid_i && wr_slot_i == clear_slot_i), clk_i, rst_ni)
+
+endmodule

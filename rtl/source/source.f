@@ -1,0 +1,3 @@
+rtl/source/mme_source_store.sv
+rtl/source/mme_source_avg.sv
+rtl/source/mme_source.sv
