@@ -10,7 +10,7 @@ lint_off -rule SYNCASYNCNET
 
 // Tokens and job parameters travel whole through every stage and each stage
 // reads only the fields it needs. Whole signals left unused are still flagged.
-lint_off -rule UNUSEDSIGNAL -file "*" -match "Bits of signal are not used*"
+lint_off -rule UNUSEDSIGNAL -file "*" -match "Bits of * are not used*"
 
 // An output left open in a named connection is unused on purpose.
 lint_off -rule PINCONNECTEMPTY

@@ -1,4 +1,5 @@
 rtl/common/mme_pkg.sv
+rtl/common/mme_ctrl_pkg.sv
 rtl/common/mme_ram_sp.sv
 rtl/common/mme_ram_1r1w.sv
 rtl/common/mme_ram_1r1w_be.sv

@@ -51,6 +51,7 @@ package mme_pkg;
   localparam int unsigned InterpWin   = 15;
   localparam int unsigned BlockSize   = 8;
   localparam int unsigned InterpTagW  = 16;
+  localparam int unsigned InterpLatency = 7;
 
   // AXI
   localparam int unsigned AxiAddrW    = 40;
@@ -405,6 +406,19 @@ package mme_pkg;
     offset = seq - first;
     span   = last - first;
     return offset <= span;
+  endfunction
+
+  // job-end status after a kill: the faulting job takes the code, later jobs
+  // are flushed, and a session reset suppresses every completion in range
+  function automatic err_e killed_status(err_e current, logic [JobSeqW-1:0] seq, kill_t kill);
+    if (current != ErrNone) return current;
+    if (kill.code == ErrSessionReset || seq == kill.seq_first) return kill.code;
+    return ErrFlushed;
+  endfunction
+
+  function automatic logic kill_hits(kill_t kill, logic [SessionW-1:0] session,
+                                     logic [JobSeqW-1:0] seq);
+    return kill.session == session && seq_in_range(seq, kill.seq_first, kill.seq_last);
   endfunction
 
   // VP9 motion vector class index into the cost table

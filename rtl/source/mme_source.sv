@@ -513,8 +513,8 @@ module mme_source
               && seq_in_range(entry_q[entry].job.job_seq, kill_i.seq_first, kill_i.seq_last)) begin
             entry_q[entry].kill <= 1'b1;
             if (entry_q[entry].kind == TokJobEnd && entry_q[entry].status == ErrNone) begin
-              entry_q[entry].status <= (entry_q[entry].job.job_seq == kill_i.seq_first) ? kill_i.code
-                                                                                        : ErrFlushed;
+              entry_q[entry].status <= killed_status(entry_q[entry].status, entry_q[entry].job.job_seq,
+                                                     kill_i);
             end
           end
         end
