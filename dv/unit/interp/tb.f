@@ -1,0 +1,1 @@
+dv/unit/interp/tb_mme_interp.sv

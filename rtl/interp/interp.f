@@ -1,0 +1,3 @@
+rtl/interp/mme_interp_filter.sv
+rtl/interp/mme_interp_lane.sv
+rtl/interp/mme_interp.sv
