@@ -1,0 +1,1 @@
+dv/unit/desc/tb_mme_desc.sv

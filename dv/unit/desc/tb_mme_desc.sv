@@ -1,0 +1,720 @@
+// ============================================================================
+// tb_mme_desc.sv : descriptor engine unit test
+// ============================================================================
+
+module tb_mme_desc;
+
+  import mme_pkg::*;
+  import mme_ctrl_pkg::*;
+
+  localparam int unsigned Watchdog  = 200000;
+  localparam int unsigned RingLog2  = 2;
+  localparam int unsigned RingSize  = 1 << RingLog2;
+  localparam int unsigned MaxJobs   = 64;
+
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // ==========================================================================
+  // DUT
+  // ==========================================================================
+
+  sess_cfg_t   [NumSessions-1:0]                cfg;
+  logic                                         quiesce;
+  logic        [NumSessions-1:0][RingIdxW-1:0]  tail;
+  logic        [NumSessions-1:0][RingIdxW-1:0]  cpl_count;
+  logic                                         cmd_valid;
+  sess_cmd_t                                    cmd;
+  logic        [SessionW-1:0]                   cost_session;
+  cost_table_t                                  cost_data;
+  logic        [NumSessions-1:0][RingIdxW-1:0]  head;
+  sess_state_e [NumSessions-1:0]                state;
+  err_e        [NumSessions-1:0]                error;
+  logic        [NumSessions-1:0]                reset_done;
+  logic                                         rd_req_valid;
+  logic                                         rd_req_ready;
+  axi_rd_req_t                                  rd_req;
+  logic                                         rd_rsp_valid;
+  axi_rd_rsp_t                                  rd_rsp;
+  logic        [NumSessions-1:0][QuantumW-1:0]  avail;
+  logic                                         grant_valid;
+  logic                                         grant_ready;
+  grant_t                                       grant;
+  logic                                         qend_valid;
+  grant_t                                       qend;
+  logic        [NumSessions-1:0]                sess_clear;
+  logic                                         fault_valid;
+  logic                                         fault_ready;
+  fault_t                                       fault;
+  logic                                         kill_valid;
+  kill_t                                        kill;
+  logic                                         tok_valid;
+  logic                                         tok_ready;
+  sb_token_t                                    tok;
+  logic                                         retire_valid;
+  logic        [SessionW-1:0]                   retire_session;
+  logic                                         done_valid;
+  job_done_t                                    done;
+  logic        [NumSessions-1:0]                resetting;
+  logic        [NumSessions-1:0]                busy;
+  logic                                         pipe_empty;
+
+  mme_desc u_dut (
+    .clk_i              (clk),
+    .rst_ni             (rst_n),
+    .sess_cfg_i         (cfg),
+    .quiesce_i          (quiesce),
+    .tail_i             (tail),
+    .cpl_count_i        (cpl_count),
+    .cmd_valid_i        (cmd_valid),
+    .cmd_i              (cmd),
+    .cost_rd_session_o  (cost_session),
+    .cost_rd_data_i     (cost_data),
+    .head_o             (head),
+    .state_o            (state),
+    .error_o            (error),
+    .reset_done_o       (reset_done),
+    .rd_req_valid_o     (rd_req_valid),
+    .rd_req_ready_i     (rd_req_ready),
+    .rd_req_o           (rd_req),
+    .rd_rsp_valid_i     (rd_rsp_valid),
+    .rd_rsp_i           (rd_rsp),
+    .sess_avail_o       (avail),
+    .grant_valid_i      (grant_valid),
+    .grant_ready_o      (grant_ready),
+    .grant_i            (grant),
+    .quantum_end_valid_o(qend_valid),
+    .quantum_end_o      (qend),
+    .sess_clear_o       (sess_clear),
+    .fault_valid_i      (fault_valid),
+    .fault_ready_o      (fault_ready),
+    .fault_i            (fault),
+    .kill_valid_o       (kill_valid),
+    .kill_o             (kill),
+    .out_tok_valid_o    (tok_valid),
+    .out_tok_ready_i    (tok_ready),
+    .out_tok_o          (tok),
+    .retire_valid_i     (retire_valid),
+    .retire_session_i   (retire_session),
+    .job_done_valid_i   (done_valid),
+    .job_done_i         (done),
+    .sess_resetting_o   (resetting),
+    .sess_busy_i        (busy),
+    .pipe_empty_o       (pipe_empty)
+  );
+
+  // ==========================================================================
+  // Memory and descriptors
+  // ==========================================================================
+
+  typedef logic [15:0][31:0] desc_words_t;
+
+  logic [AxiDataW-1:0] mem [logic [AxiAddrW-6:0]];
+  err_e                mem_err [logic [AxiAddrW-6:0]];
+
+  // per session: descriptor contents by index
+  desc_words_t descs  [NumSessions][MaxJobs];
+  cost_table_t costs  [NumSessions];
+
+  function automatic logic [AxiAddrW-1:0] ring_base(int s);
+    return 40'h01_0000_0000 + AxiAddrW'(s) * 40'h1_0000;
+  endfunction
+
+  function automatic desc_words_t make_desc(int width, int height, int bd10, int tag);
+    desc_words_t words;
+    int          bps;
+    bps       = bd10 ? 2 : 1;
+    words     = '0;
+    words[0]  = {8'h4D, 18'd0, 1'(bd10), 2'd1, 1'b0, 1'b1, 1'b1};
+    words[1]  = {16'(height), 16'(width)};
+    words[2]  = {16'd300, 8'd32, 8'd64};
+    words[3]  = {16'((width * bps + 31) / 32 * 32), 16'((width * bps + 31) / 32 * 32)};
+    words[4]  = {16'd0, 16'(((width + 3) / 4 * bps + 31) / 32 * 32)};
+    words[5]  = 32'h04030201;
+    words[6]  = 32'h1000_0000;
+    words[7]  = 32'h2000_0000;
+    words[8]  = 32'h3000_0000;
+    words[9]  = 32'h4000_0000;
+    words[10] = 32'h5000_0000;
+    words[11] = 32'h0000_0005;
+    words[15] = 32'(tag);
+    return words;
+  endfunction
+
+  task automatic put_desc(int s, int index, desc_words_t words);
+    logic [AxiAddrW-1:0] addr;
+    descs[s][index] = words;
+    addr = ring_base(s) + AxiAddrW'(64 * (index % RingSize));
+    mem[addr[AxiAddrW-1:5]]        = words[7:0];
+    mem[addr[AxiAddrW-1:5] + 35'd1] = words[15:8];
+  endtask
+
+  // ==========================================================================
+  // AXI read responder
+  // ==========================================================================
+
+  typedef struct {
+    axi_rd_req_t req;
+    int          due;
+  } rd_pending_t;
+
+  rd_pending_t rd_queue[$];
+  int          cycle;
+  int          rd_beat;
+  int          fetches [NumSessions];
+  logic [AxiAddrW-1:0] last_fetch_addr [NumSessions];
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_req_ready <= 1'b0;
+      rd_rsp_valid <= 1'b0;
+      rd_rsp       <= '0;
+      rd_beat      = 0;
+      rd_queue.delete();
+    end else begin
+      if (rd_req_valid && rd_req_ready) begin
+        rd_pending_t entry;
+        entry.req = rd_req;
+        entry.due = cycle + 5 + int'($urandom_range(0, 30));
+        rd_queue.push_back(entry);
+        fetches[rd_req.session]++;
+        last_fetch_addr[rd_req.session] = rd_req.addr;
+        if (rd_req.len != 8'd1) $fatal(1, "descriptor burst length %0d", rd_req.len);
+        if (rd_req.addr[5:0] != 0) $fatal(1, "descriptor address not 64-byte aligned");
+      end
+      rd_req_ready <= ($urandom_range(0, 3) != 0);
+
+      rd_rsp_valid <= 1'b0;
+      if (rd_queue.size() != 0 && rd_queue[0].due <= cycle && $urandom_range(0, 3) != 0) begin
+        logic [AxiAddrW-6:0] line;
+        line = rd_queue[0].req.addr[AxiAddrW-1:5] + (AxiAddrW-5)'(rd_beat);
+        rd_rsp_valid <= 1'b1;
+        rd_rsp.tag   <= rd_queue[0].req.tag;
+        rd_rsp.data  <= mem.exists(line) ? mem[line] : '0;
+        rd_rsp.err   <= mem_err.exists(line) ? mem_err[line] : ErrNone;
+        rd_rsp.last  <= (rd_beat == 1);
+        if (rd_beat == 1) begin
+          rd_beat = 0;
+          void'(rd_queue.pop_front());
+        end else begin
+          rd_beat = 1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Scheduler stand-in
+  // ==========================================================================
+
+  logic [NumSessions-1:0] sched_mask;
+  logic                   quantum_open;
+  int                     quantum_session;
+  int                     quantum_count;
+  int                     quantum_seen;
+  int                     quanta;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_valid  <= 1'b0;
+      grant        <= '0;
+      quantum_open = 1'b0;
+      quanta       = 0;
+    end else begin
+      if (grant_valid && grant_ready) begin
+        grant_valid <= 1'b0;
+      end
+      if (qend_valid) begin
+        if (!quantum_open) $fatal(1, "quantum end without a grant");
+        if (int'(qend.session) != quantum_session) $fatal(1, "quantum end session %0d", qend.session);
+        if (int'(qend.count) != quantum_seen)
+          $fatal(1, "quantum end count %0d, %0d SB tokens accepted", qend.count, quantum_seen);
+        if (quantum_seen > quantum_count) $fatal(1, "quantum overran its grant");
+        quantum_open = 1'b0;
+        quanta++;
+      end else if (!quantum_open && !grant_valid) begin
+        for (int k = 0; k < NumSessions; k++) begin
+          int s;
+          s = (k + cycle) % NumSessions;
+          if (!quantum_open && avail[s] != 0 && !sched_mask[s]) begin
+            quantum_open    = 1'b1;
+            quantum_session = s;
+            quantum_count   = int'($urandom_range(1, int'(avail[s])));
+            quantum_seen    = 0;
+            grant_valid    <= 1'b1;
+            grant          <= '{session: SessionW'(s), count: QuantumW'(quantum_count)};
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Pipeline and result stand-in
+  // ==========================================================================
+
+  typedef struct {
+    sb_token_t token;
+    int        due;
+  } flight_t;
+
+  typedef struct {
+    int   index;
+    err_e status;
+  } cpl_log_t;
+
+  flight_t  flight[$];
+  kill_t    last_kill       [NumSessions];
+  logic     last_kill_valid [NumSessions];
+  cpl_log_t cpls [NumSessions][$];
+  kill_t    kills[$];
+  logic [NumSessions-1:0] hold;
+  int       exp_job   [NumSessions];
+  int       exp_sb    [NumSessions];
+  int       sb_tokens [NumSessions];
+  int       cpl_delay [$];
+  logic     tok_ready_random;
+
+  function automatic sb_token_t model_kill(sb_token_t token, kill_t k);
+    logic [JobSeqW-1:0] offset;
+    logic [JobSeqW-1:0] span;
+    offset = token.job.job_seq - k.seq_first;
+    span   = k.seq_last - k.seq_first;
+    if (token.job.session == k.session && offset <= span) begin
+      token.kill = 1'b1;
+      if (token.kind == TokJobEnd && token.status == ErrNone) begin
+        token.status = (token.job.job_seq == k.seq_first || k.code == ErrSessionReset) ?
+                       k.code : ErrFlushed;
+      end
+    end
+    return token;
+  endfunction
+
+  task automatic check_token(sb_token_t t);
+    int s;
+    int cols;
+    int rows;
+    desc_words_t w;
+    s = int'(t.job.session);
+    w = descs[s][exp_job[s]];
+    if (int'(t.job.desc_index) != exp_job[s])
+      $fatal(1, "session %0d token of index %0d, expected %0d", s, t.job.desc_index, exp_job[s]);
+    if (t.job.tag != w[15]) $fatal(1, "session %0d tag %h", s, t.job.tag);
+    cols = (int'(w[1][15:0]) + 63) / 64;
+    rows = (int'(w[1][31:16]) + 63) / 64;
+    if (t.kind == TokSb) begin
+      if (int'(t.job.width) != int'(w[1][15:0]) || int'(t.job.height) != int'(w[1][31:16]))
+        $fatal(1, "frame size decode");
+      if (int'(t.job.sb_cols) != cols || int'(t.job.sb_rows) != rows) $fatal(1, "SB grid");
+      if (t.job.record_addr != 40'h05_5000_0000 || t.job.src_addr != 40'h01_1000_0000 ||
+          t.job.ref_avg_addr != 40'h04_4000_0000 || t.job.lambda != 16'd300 ||
+          t.job.range_x != 7'd64 || t.job.range_y != 6'd32 || t.job.avg_writeback != 1'b1)
+        $fatal(1, "job field decode");
+      if (t.job.cost != costs[s]) $fatal(1, "cost table copy");
+      if (int'(t.sb_index) != exp_sb[s] || int'(t.sb_x) != exp_sb[s] % cols ||
+          int'(t.sb_y) != exp_sb[s] / cols)
+        $fatal(1, "session %0d SB %0d,%0d index %0d, expected index %0d", s, t.sb_x, t.sb_y,
+               t.sb_index, exp_sb[s]);
+      if (t.first_in_job != (exp_sb[s] == 0) || t.last_in_job != (exp_sb[s] == cols * rows - 1))
+        $fatal(1, "first or last flag");
+      // a held token may take a kill, but only one that covers its job
+      if (t.kill && !(last_kill_valid[s] && model_kill(t, last_kill[s]).kill))
+        $fatal(1, "SB token killed without a kill of its job");
+      exp_sb[s]++;
+      sb_tokens[s]++;
+    end else begin
+      if (t.status == ErrNone && exp_sb[s] != cols * rows)
+        $fatal(1, "session %0d job %0d ended OK after %0d of %0d SBs", s, exp_job[s], exp_sb[s],
+               cols * rows);
+      exp_job[s]++;
+      exp_sb[s] = 0;
+    end
+  endtask
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tok_ready      <= 1'b0;
+      retire_valid   <= 1'b0;
+      retire_session <= '0;
+      done_valid     <= 1'b0;
+      done           <= '0;
+      cpl_count      <= '0;
+      flight.delete();
+    end else begin
+      retire_valid <= 1'b0;
+      done_valid   <= 1'b0;
+
+      // kill broadcast reaches every token in the stand-in pipeline
+      if (kill_valid) begin
+        kills.push_back(kill);
+        last_kill[kill.session]       = kill;
+        last_kill_valid[kill.session] = 1'b1;
+        foreach (flight[i]) flight[i].token = model_kill(flight[i].token, kill);
+      end
+
+      if (tok_valid && tok_ready) begin
+        flight_t entry;
+        check_token(tok);
+        entry.token = kill_valid ? model_kill(tok, kill) : tok;
+        entry.due   = cycle + 4 + int'($urandom_range(0, 30));
+        flight.push_back(entry);
+        if (tok.kind == TokSb && quantum_open && int'(tok.job.session) == quantum_session) begin
+          quantum_seen++;
+        end
+      end
+      tok_ready <= tok_ready_random ? ($urandom_range(0, 3) != 0) : 1'b1;
+
+      if (flight.size() != 0 && flight[0].due <= cycle && !hold[flight[0].token.job.session]) begin
+        sb_token_t t;
+        t = flight[0].token;
+        void'(flight.pop_front());
+        retire_valid   <= 1'b1;
+        retire_session <= t.job.session;
+        if (t.kind == TokJobEnd && t.status != ErrSessionReset && !resetting[t.job.session]) begin
+          cpl_log_t entry;
+          entry.index  = int'(t.job.desc_index);
+          entry.status = t.status;
+          cpls[t.job.session].push_back(entry);
+          done_valid   <= 1'b1;
+          done         <= '{session: t.job.session, job_seq: t.job.job_seq};
+          cpl_count[t.job.session] <= cpl_count[t.job.session] + 16'd1;
+        end
+      end
+
+      for (int s = 0; s < NumSessions; s++) begin
+        if (reset_done[s]) cpl_count[s] <= '0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stimulus helpers
+  // ==========================================================================
+
+  task automatic tick(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic send_cmd(int s, sess_cmd_e c);
+    @(negedge clk);
+    cmd_valid = 1'b1;
+    cmd       = '{session: SessionW'(s), cmd: c};
+    @(negedge clk);
+    cmd_valid = 1'b0;
+  endtask
+
+  task automatic send_fault(int s, int seq, err_e code);
+    @(negedge clk);
+    fault_valid = 1'b1;
+    fault       = '{session: SessionW'(s), job_seq: JobSeqW'(seq), code: code};
+    do @(posedge clk); while (!fault_ready);
+    @(negedge clk);
+    fault_valid = 1'b0;
+  endtask
+
+  task automatic ring(int s, int new_tail);
+    @(negedge clk);
+    tail[s] = RingIdxW'(new_tail);
+  endtask
+
+  task automatic wait_state(int s, sess_state_e st, int limit);
+    int n;
+    n = 0;
+    while (state[s] != st) begin
+      @(posedge clk);
+      n++;
+      if (n > limit) $fatal(1, "session %0d stuck in state %0d, waiting for %0d", s, state[s], st);
+    end
+  endtask
+
+  task automatic expect_cpl(int s, int index, err_e status);
+    cpl_log_t entry;
+    if (cpls[s].size() == 0) $fatal(1, "session %0d: no completion for index %0d", s, index);
+    entry = cpls[s].pop_front();
+    if (entry.index != index || entry.status != status)
+      $fatal(1, "session %0d completion index %0d status %0d, expected index %0d status %0d", s,
+             entry.index, entry.status, index, status);
+  endtask
+
+  task automatic expect_kill(int s, int first, int last, err_e code);
+    kill_t k;
+    if (kills.size() == 0) $fatal(1, "no kill broadcast for session %0d", s);
+    k = kills.pop_front();
+    if (int'(k.session) != s || int'(k.seq_first) != first || int'(k.seq_last) != last ||
+        k.code != code)
+      $fatal(1, "kill %0d [%0d,%0d] code %0d, expected %0d [%0d,%0d] code %0d", k.session,
+             k.seq_first, k.seq_last, k.code, s, first, last, code);
+  endtask
+
+  // ==========================================================================
+  // Scenarios
+  // ==========================================================================
+
+  int clears      [NumSessions];
+  int resets_done [NumSessions];
+
+  always @(posedge clk) begin
+    cost_data <= costs[cost_session];
+    for (int s = 0; s < NumSessions; s++) begin
+      if (rst_n && sess_clear[s]) clears[s]++;
+      if (rst_n && reset_done[s]) resets_done[s]++;
+    end
+  end
+
+  initial begin
+    rst_n       = 1'b0;
+    quiesce     = 1'b0;
+    tail        = '0;
+    cmd_valid   = 1'b0;
+    cmd         = '0;
+    fault_valid = 1'b0;
+    fault       = '0;
+    busy        = '0;
+    sched_mask  = '0;
+    hold        = '0;
+    cycle       = 0;
+    tok_ready_random = 1'b1;
+    cfg         = '0;
+    for (int s = 0; s < NumSessions; s++) begin
+      cfg[s].desc_base = ring_base(s)[AxiAddrW-1:6];
+      cfg[s].ring_log2 = RingLog2W'(RingLog2);
+      for (int e = 0; e < CostEntries; e++) costs[s][e] = CostEntryW'(s * 16 + e);
+      exp_job[s]   = 0;
+      exp_sb[s]    = 0;
+      fetches[s]   = 0;
+      sb_tokens[s] = 0;
+      clears[s]      = 0;
+      last_kill_valid[s] = 1'b0;
+      resets_done[s] = 0;
+    end
+    tick(3);
+    rst_n = 1'b1;
+    tick(2);
+
+    // ------------------------------------------------------------------------
+    // normal jobs on two sessions, ring wraps past 4 entries
+    // ------------------------------------------------------------------------
+    put_desc(0, 0, make_desc(130, 70, 0, 'h100));
+    put_desc(0, 1, make_desc(64, 64, 1, 'h101));
+    put_desc(0, 2, make_desc(200, 100, 0, 'h102));
+    put_desc(0, 3, make_desc(16, 16, 1, 'h103));
+    put_desc(3, 0, make_desc(300, 130, 1, 'h300));
+    put_desc(3, 1, make_desc(65, 65, 0, 'h301));
+    ring(0, 4);
+    ring(3, 2);
+    wait_state(0, SessRunning, 10);
+    wait_state(0, SessIdle, 20000);
+    wait_state(3, SessIdle, 20000);
+    for (int i = 0; i < 4; i++) expect_cpl(0, i, ErrNone);
+    for (int i = 0; i < 2; i++) expect_cpl(3, i, ErrNone);
+    if (head[0] != 16'd4 || head[3] != 16'd2) $fatal(1, "HEAD after normal jobs");
+    put_desc(0, 4, make_desc(100, 20, 0, 'h104));
+    put_desc(0, 5, make_desc(20, 100, 0, 'h105));
+    ring(0, 6);
+    wait_state(0, SessRunning, 10);
+    wait_state(0, SessIdle, 20000);
+    expect_cpl(0, 4, ErrNone);
+    expect_cpl(0, 5, ErrNone);
+    if (last_fetch_addr[0] != ring_base(0) + 40'd64) $fatal(1, "ring slot of index 5");
+    if (sb_tokens[0] != 6 + 1 + 8 + 1 + 2 + 2 || sb_tokens[3] != 15 + 4)
+      $fatal(1, "SB token totals %0d %0d", sb_tokens[0], sb_tokens[3]);
+    $display("normal jobs: %0d quanta", quanta);
+
+    // ------------------------------------------------------------------------
+    // every validation rule, each followed by RESUME
+    // ------------------------------------------------------------------------
+    begin
+      desc_words_t w;
+      int index;
+      for (int i = 0; i < 4; i++) put_desc(1, i, make_desc(64, 64, 0, 'h1F0 + i));
+      ring(1, 4);
+      wait_state(1, SessRunning, 10);
+      wait_state(1, SessIdle, 20000);
+      for (int i = 0; i < 4; i++) expect_cpl(1, i, ErrNone);
+      index = 4;
+      for (int rule = 0; rule < 20; rule++) begin
+        w = make_desc(128, 64, rule % 2, 'h200 + rule);
+        case (rule)
+          0:  w[0][31:24] = 8'h4C;
+          1:  w[0][6]     = 1'b1;
+          2:  w[4][20]    = 1'b1;
+          3:  w[11][8]    = 1'b1;
+          4:  w[13][0]    = 1'b1;
+          5:  w[1][15:0]  = 16'd15;
+          6: begin
+            w[1][15:0]  = 16'd4097;
+            w[3]        = {16'h2040, 16'h2040};
+            w[4][15:0]  = 16'h0820;
+          end
+          7:  w[1][31:16] = 16'd15;
+          8:  w[1][31:16] = 16'd2305;
+          9:  w[2][7:0]   = 8'd65;
+          10: w[2][15:8]  = 8'd33;
+          11: w[0][1:0]   = 2'b00;
+          12: w[6][3]     = 1'b1;
+          13: w[10][4]    = 1'b1;
+          14: w[3][15:0]  = 16'd32;
+          15: w[3][31:16] = 16'd96;
+          16: w[4][15:0]  = 16'd32;
+          17: w[9][0]     = 1'b1;
+          18: w[3][16]    = 1'b1;
+          19: w[12][31]   = 1'b1;
+          default: ;
+        endcase
+        if (rule == 15) w[0][0] = 1'b1;
+        if (rule == 16) begin
+          w[1][15:0] = 16'd160;
+          w[3]       = {16'd320, 16'd320};
+        end
+        put_desc(1, index, w);
+        w = make_desc(64, 128, 0, 'h280 + rule);
+        // REF_STRIDE is not checked without SEARCH_EN
+        if (rule == 18) begin
+          w[0][0]     = 1'b0;
+          w[3][31:16] = 16'd32;
+        end
+        put_desc(1, index + 1, w);
+        ring(1, index + 2);
+        wait_state(1, SessHalted, 20000);
+        tick(40);
+        if (error[1] != ErrBadDescriptor) $fatal(1, "rule %0d: ERROR %0d", rule, error[1]);
+        if (head[1] != RingIdxW'(index + 1)) $fatal(1, "rule %0d: HEAD %0d", rule, head[1]);
+        expect_cpl(1, index, ErrBadDescriptor);
+        send_cmd(1, CmdResume);
+        wait_state(1, SessIdle, 20000);
+        expect_cpl(1, index + 1, ErrNone);
+        index += 2;
+      end
+      $display("validation: 20 rules");
+    end
+
+    // ------------------------------------------------------------------------
+    // fault on job k+1 while job k drains
+    // ------------------------------------------------------------------------
+    for (int i = 0; i < 3; i++) put_desc(2, i, make_desc(128, 128, 0, 'h400 + i));
+    hold[2] = 1'b1;
+    ring(2, 3);
+    wait (exp_job[2] == 2 && head[2] == 16'd3);
+    send_fault(2, 1, ErrReadError);
+    tick(4);
+    expect_kill(2, 1, 2, ErrReadError);
+    wait_state(2, SessHalted, 10);
+    tick(50);
+    hold[2] = 1'b0;
+    tick(200);
+    expect_cpl(2, 0, ErrNone);
+    expect_cpl(2, 1, ErrReadError);
+    expect_cpl(2, 2, ErrFlushed);
+    if (error[2] != ErrReadError) $fatal(1, "error after read fault");
+    if (head[2] != 16'd3) $fatal(1, "HEAD after fault");
+    // a fault of a killed job changes nothing
+    send_fault(2, 2, ErrWindowFault);
+    tick(4);
+    if (kills.size() != 0 || error[2] != ErrReadError) $fatal(1, "fault on a killed job acted");
+    send_cmd(2, CmdResume);
+    wait_state(2, SessIdle, 100);
+    $display("fault on job k+1: done");
+
+    // ------------------------------------------------------------------------
+    // abort with no SB in flight, and abort with no job admitted
+    // ------------------------------------------------------------------------
+    sched_mask[4] = 1'b1;
+    put_desc(4, 0, make_desc(64, 64, 0, 'h500));
+    ring(4, 1);
+    wait (head[4] == 16'd1);
+    tick(10);
+    send_cmd(4, CmdAbort);
+    tick(4);
+    expect_kill(4, 0, 0, ErrAborted);
+    wait_state(4, SessHalted, 10);
+    tick(100);
+    expect_cpl(4, 0, ErrAborted);
+    if (error[4] != ErrAborted) $fatal(1, "error after abort");
+    put_desc(4, 1, make_desc(64, 64, 0, 'h501));
+    mem_err[(ring_base(4) + 40'd64) >> 5] = ErrReadError;
+    sched_mask[4] = 1'b0;
+    send_cmd(4, CmdResume);
+    ring(4, 2);
+    wait (fetches[4] == 2);
+    wait_state(4, SessHalted, 200);
+    if (error[4] != ErrReadError || head[4] != 16'd1) $fatal(1, "descriptor read fault");
+    tick(50);
+    if (cpls[4].size() != 0 || kills.size() != 0) $fatal(1, "descriptor fault made a job");
+    mem_err.delete();
+    send_cmd(4, CmdResume);
+    wait_state(4, SessIdle, 5000);
+    expect_cpl(4, 1, ErrNone);
+    if (last_fetch_addr[4] != ring_base(4) + 40'd64) $fatal(1, "refetch address");
+    // abort while the fetch is still in flight: no job, no completion
+    put_desc(4, 2, make_desc(64, 64, 0, 'h502));
+    ring(4, 3);
+    wait (rd_req_valid && rd_req.session == 5'd4);
+    send_cmd(4, CmdAbort);
+    tick(60);
+    if (state[4] != SessHalted || error[4] != ErrAborted || head[4] != 16'd2 ||
+        cpls[4].size() != 0 || kills.size() != 0)
+      $fatal(1, "abort with no job admitted");
+    send_cmd(4, CmdResume);
+    wait_state(4, SessIdle, 5000);
+    expect_cpl(4, 2, ErrNone);
+    $display("abort: done");
+
+    // ------------------------------------------------------------------------
+    // session reset waits for tokens and the AXI port
+    // ------------------------------------------------------------------------
+    for (int i = 0; i < 3; i++) put_desc(5, i, make_desc(256, 192, 1, 'h600 + i));
+    hold[5]       = 1'b1;
+    busy[5]       = 1'b1;
+    sched_mask[5] = 1'b1;
+    ring(5, 3);
+    wait (head[5] == 16'd2);
+    sched_mask[5] = 1'b0;
+    wait (exp_sb[5] >= 5);
+    send_cmd(5, CmdReset);
+    tick(4);
+    if (clears[5] != 1) $fatal(1, "session clear pulses %0d", clears[5]);
+    expect_kill(5, 0, 1, ErrSessionReset);
+    wait_state(5, SessResetting, 10);
+    tick(100);
+    hold[5] = 1'b0;
+    tick(200);
+    if (state[5] != SessResetting) $fatal(1, "reset finished while the port was busy");
+    if (cpls[5].size() != 0) $fatal(1, "reset job completed");
+    busy[5] = 1'b0;
+    wait_state(5, SessIdle, 10);
+    if (head[5] != 0 || error[5] != ErrNone) $fatal(1, "session state after reset");
+    tick(2);
+    if (resets_done[5] != 1) $fatal(1, "reset done pulses %0d", resets_done[5]);
+    // the next job starts from ring slot 0 with a new sequence number
+    put_desc(5, 0, make_desc(64, 64, 0, 'h700));
+    exp_job[5] = 0;
+    exp_sb[5]  = 0;
+    ring(5, 1);
+    wait_state(5, SessRunning, 10);
+    wait_state(5, SessIdle, 5000);
+    expect_cpl(5, 0, ErrNone);
+    if (last_fetch_addr[5] != ring_base(5)) $fatal(1, "fetch after reset");
+    $display("reset: done");
+
+    tick(50);
+    if (!pipe_empty) $fatal(1, "pipe not empty at the end");
+    for (int s = 0; s < NumSessions; s++) begin
+      if (cpls[s].size() != 0) $fatal(1, "session %0d: unexpected completions", s);
+    end
+    $display("PASS");
+    $finish;
+  end
+
+  initial begin
+    repeat (Watchdog) @(posedge clk);
+    $fatal(1, "watchdog");
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/desc/mme_desc_fetch.sv
+rtl/desc/mme_desc.sv

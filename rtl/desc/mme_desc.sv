@@ -1,0 +1,748 @@
+// ============================================================================
+// mme_desc.sv : session rings, job admission and token issue
+// ============================================================================
+
+`include "mme_assert.svh"
+
+module mme_desc
+  import mme_pkg::*;
+  import mme_ctrl_pkg::*;
+(
+  input  logic                                   clk_i,
+  input  logic                                   rst_ni,
+
+  // registers
+  input  sess_cfg_t   [NumSessions-1:0]          sess_cfg_i,
+  input  logic                                   quiesce_i,
+  input  logic        [NumSessions-1:0][RingIdxW-1:0] tail_i,
+  input  logic        [NumSessions-1:0][RingIdxW-1:0] cpl_count_i,
+  input  logic                                   cmd_valid_i,
+  input  sess_cmd_t                              cmd_i,
+  output logic        [SessionW-1:0]             cost_rd_session_o,
+  input  cost_table_t                            cost_rd_data_i,
+  output logic        [NumSessions-1:0][RingIdxW-1:0] head_o,
+  output sess_state_e [NumSessions-1:0]          state_o,
+  output err_e        [NumSessions-1:0]          error_o,
+  output logic        [NumSessions-1:0]          reset_done_o,
+
+  // descriptor fetch
+  output logic                                   rd_req_valid_o,
+  input  logic                                   rd_req_ready_i,
+  output axi_rd_req_t                            rd_req_o,
+  input  logic                                   rd_rsp_valid_i,
+  input  axi_rd_rsp_t                            rd_rsp_i,
+
+  // scheduler
+  output logic        [NumSessions-1:0][QuantumW-1:0] sess_avail_o,
+  input  logic                                   grant_valid_i,
+  output logic                                   grant_ready_o,
+  input  grant_t                                 grant_i,
+  output logic                                   quantum_end_valid_o,
+  output grant_t                                 quantum_end_o,
+  output logic        [NumSessions-1:0]          sess_clear_o,
+
+  // faults and kills
+  input  logic                                   fault_valid_i,
+  output logic                                   fault_ready_o,
+  input  fault_t                                 fault_i,
+  output logic                                   kill_valid_o,
+  output kill_t                                  kill_o,
+
+  // tokens to the reference cache
+  output logic                                   out_tok_valid_o,
+  input  logic                                   out_tok_ready_i,
+  output sb_token_t                              out_tok_o,
+
+  // result writer
+  input  logic                                   retire_valid_i,
+  input  logic        [SessionW-1:0]             retire_session_i,
+  input  logic                                   job_done_valid_i,
+  input  job_done_t                              job_done_i,
+  output logic        [NumSessions-1:0]          sess_resetting_o,
+
+  input  logic        [NumSessions-1:0]          sess_busy_i,
+  output logic                                   pipe_empty_o
+);
+
+  localparam int unsigned JobRamDepth = NumSessions * JobWindow;
+  localparam int unsigned JobRamAddrW = $clog2(JobRamDepth);
+  localparam int unsigned JobParamsW  = $bits(job_params_t);
+  localparam int unsigned TotalTokW   = TokCountW + SessionW;
+
+  typedef enum logic [2:0] {
+    IssIdle,
+    IssSelect,
+    IssLoad,
+    IssSb,
+    IssJobEnd
+  } issue_state_e;
+
+  desc_sess_t sess_q [NumSessions];
+  desc_sess_t sess_d [NumSessions];
+
+  // ==========================================================================
+  // Session status
+  // ==========================================================================
+
+  // Only the kill fields of the session are read here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic job_killed(desc_sess_t sess, logic [JobSeqW-1:0] seq);
+    return seq_in_range(seq, sess.kill_first, sess.kill_last) && sess.kill_valid;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic err_e jobend_status(desc_sess_t sess, logic [JobSeqW-1:0] seq);
+    if (sess.state == SessResetting) begin
+      return ErrSessionReset;
+    end
+    if (job_killed(sess, seq)) begin
+      return (seq == sess.kill_first) ? sess.kill_code : ErrFlushed;
+    end
+    if (sess.bad && seq == sess.next_seq - JobSeqW'(1)) begin
+      return ErrBadDescriptor;
+    end
+    return ErrNone;
+  endfunction
+
+  logic [NumSessions-1:0] unissued;
+  logic [NumSessions-1:0] issue_blocked;
+  logic [NumSessions-1:0] flush_cond;
+  logic [NumSessions-1:0] runnable;
+  logic [NumSessions-1:0] need_fetch;
+
+  always_comb begin
+    for (int s = 0; s < NumSessions; s++) begin
+      unissued[s]      = (sess_q[s].issue_seq != sess_q[s].next_seq);
+      issue_blocked[s] = job_killed(sess_q[s], sess_q[s].issue_seq) ||
+                         (sess_q[s].bad && sess_q[s].issue_seq == sess_q[s].next_seq - JobSeqW'(1));
+      flush_cond[s]    = unissued[s] && (sess_q[s].state == SessResetting || issue_blocked[s]);
+      runnable[s]      = (sess_q[s].state == SessRunning) && unissued[s] && !issue_blocked[s] &&
+                         (sess_q[s].sbs_left != '0);
+      need_fetch[s]    = (sess_q[s].state == SessRunning) && !quiesce_i && !sess_q[s].bad &&
+                         (sess_q[s].head != tail_i[s]) &&
+                         (JobSeqW'(sess_q[s].next_seq - sess_q[s].issue_seq) < JobSeqW'(2)) &&
+                         (JobSeqW'(sess_q[s].next_seq - sess_q[s].done_seq) < JobSeqW'(JobWindow));
+    end
+  end
+
+  // ==========================================================================
+  // Job parameter storage
+  // ==========================================================================
+
+  logic                   admit_valid;
+  job_params_t            admit_job;
+  logic                   admit_bad;
+  logic [SbIdxW-1:0]      admit_total;
+  logic                   ram_re;
+  logic [JobRamAddrW-1:0] ram_raddr;
+  logic [JobParamsW-1:0]  ram_rdata;
+  job_params_t            ram_job;
+
+  mme_ram_1r1w #(
+    .Depth(JobRamDepth),
+    .Width(JobParamsW)
+  ) u_job_ram (
+    .clk_i  (clk_i),
+    .we_i   (admit_valid),
+    .waddr_i({admit_job.session, admit_job.job_seq[JobWindowW-1:0]}),
+    .wdata_i(admit_job),
+    .re_i   (ram_re),
+    .raddr_i(ram_raddr),
+    .rdata_o(ram_rdata)
+  );
+
+  assign ram_job = job_params_t'(ram_rdata);
+
+  // ==========================================================================
+  // Descriptor fetch
+  // ==========================================================================
+
+  logic [NumSessions-1:0] need_q;
+  logic [SessionW-1:0]    rr_q;
+  logic                   pick_valid_q;
+  logic [SessionW-1:0]    pick_q;
+  logic [SessionW-1:0]    rr_pick;
+  logic                   fetch_start;
+  logic                   fetch_ready;
+  logic                   fetch_busy;
+  logic [SessionW-1:0]    fetch_session;
+  logic                   fetch_discard;
+  logic                   fail_valid;
+  logic [SessionW-1:0]    fail_session;
+  err_e                   fail_code;
+  logic                   fault_fire;
+
+  // round robin from the pointer
+  always_comb begin
+    logic [NumSessions-1:0] upper;
+    logic                   found;
+    upper   = need_q & ({NumSessions{1'b1}} << rr_q);
+    rr_pick = '0;
+    found   = 1'b0;
+    for (int s = 0; s < NumSessions; s++) begin
+      if (!found && upper[s]) begin
+        rr_pick = SessionW'(s);
+        found   = 1'b1;
+      end
+    end
+    for (int s = 0; s < NumSessions; s++) begin
+      if (!found && need_q[s]) begin
+        rr_pick = SessionW'(s);
+        found   = 1'b1;
+      end
+    end
+  end
+
+  assign fetch_start = pick_valid_q && fetch_ready && need_fetch[pick_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      need_q       <= '0;
+      rr_q         <= '0;
+      pick_valid_q <= 1'b0;
+      pick_q       <= '0;
+    end else begin
+      need_q <= need_fetch;
+      if (pick_valid_q) begin
+        pick_valid_q <= 1'b0;
+        if (fetch_start) begin
+          rr_q <= pick_q + SessionW'(1);
+        end
+      end else if (fetch_ready && need_q != '0) begin
+        pick_valid_q <= 1'b1;
+        pick_q       <= rr_pick;
+      end
+    end
+  end
+
+  assign fetch_discard = fetch_busy && (sess_q[fetch_session].state != SessRunning ||
+                                        (cmd_valid_i && cmd_i.session == fetch_session) ||
+                                        (fault_fire && fault_i.session == fetch_session));
+
+  mme_desc_fetch u_fetch (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .start_valid_i    (fetch_start),
+    .start_ready_o    (fetch_ready),
+    .start_session_i  (pick_q),
+    .start_head_i     (sess_q[pick_q].head),
+    .start_seq_i      (sess_q[pick_q].next_seq),
+    .start_desc_base_i(sess_cfg_i[pick_q].desc_base),
+    .start_ring_log2_i(sess_cfg_i[pick_q].ring_log2),
+    .discard_i        (fetch_discard),
+    .busy_o           (fetch_busy),
+    .session_o        (fetch_session),
+    .rd_req_valid_o   (rd_req_valid_o),
+    .rd_req_ready_i   (rd_req_ready_i),
+    .rd_req_o         (rd_req_o),
+    .rd_rsp_valid_i   (rd_rsp_valid_i),
+    .rd_rsp_i         (rd_rsp_i),
+    .cost_rd_session_o(cost_rd_session_o),
+    .cost_rd_data_i   (cost_rd_data_i),
+    .admit_valid_o    (admit_valid),
+    .admit_job_o      (admit_job),
+    .admit_bad_o      (admit_bad),
+    .admit_total_o    (admit_total),
+    .fail_valid_o     (fail_valid),
+    .fail_session_o   (fail_session),
+    .fail_code_o      (fail_code)
+  );
+
+  // ==========================================================================
+  // Commands and faults
+  // ==========================================================================
+
+  desc_sess_t        cmd_sess;
+  desc_sess_t        fault_sess;
+  logic [JobSeqW-1:0] cmd_done;
+  logic [JobSeqW-1:0] fault_done;
+  logic              cmd_abort;
+  logic              cmd_reset;
+  logic              cmd_resume;
+  logic              fault_ignore;
+  logic              fault_live;
+  logic              fault_late;
+  logic              kill_valid_d;
+  kill_t             kill_d;
+  logic              kill_valid_q;
+  kill_t             kill_q;
+
+  assign fault_ready_o = !cmd_valid_i;
+  assign fault_fire    = fault_valid_i && fault_ready_o;
+
+  assign cmd_sess   = sess_q[cmd_i.session];
+  assign fault_sess = sess_q[fault_i.session];
+
+  // a completion issued in this same cycle already counts as issued
+  assign cmd_done   = cmd_sess.done_seq +
+                      JobSeqW'(job_done_valid_i && job_done_i.session == cmd_i.session);
+  assign fault_done = fault_sess.done_seq +
+                      JobSeqW'(job_done_valid_i && job_done_i.session == fault_i.session);
+
+  assign cmd_abort  = cmd_valid_i && cmd_i.cmd == CmdAbort && cmd_sess.state == SessRunning;
+  assign cmd_reset  = cmd_valid_i && cmd_i.cmd == CmdReset && cmd_sess.state != SessResetting;
+  assign cmd_resume = cmd_valid_i && cmd_i.cmd == CmdResume && cmd_sess.state == SessHalted;
+
+  // The fetch of the next descriptor carries next_seq, and its fault is taken
+  // from the read response instead, so the queued report is dropped here.
+  assign fault_ignore = fault_sess.state == SessIdle || fault_sess.state == SessResetting ||
+                        job_killed(fault_sess, fault_i.job_seq) ||
+                        fault_i.job_seq == fault_sess.next_seq;
+  assign fault_live   = fault_fire && !fault_ignore && fault_done != fault_sess.next_seq &&
+                        seq_in_range(fault_i.job_seq, fault_done,
+                                     fault_sess.next_seq - JobSeqW'(1));
+  assign fault_late   = fault_fire && !fault_ignore && !fault_live;
+
+  always_comb begin
+    kill_valid_d = 1'b0;
+    kill_d       = '0;
+    if (cmd_abort || cmd_reset) begin
+      kill_valid_d     = (cmd_done != cmd_sess.next_seq);
+      kill_d.session   = cmd_i.session;
+      kill_d.seq_first = cmd_done;
+      kill_d.seq_last  = cmd_sess.next_seq - JobSeqW'(1);
+      kill_d.code      = cmd_abort ? ErrAborted : ErrSessionReset;
+    end else if (fault_live) begin
+      kill_valid_d     = 1'b1;
+      kill_d.session   = fault_i.session;
+      kill_d.seq_first = fault_i.job_seq;
+      kill_d.seq_last  = fault_sess.next_seq - JobSeqW'(1);
+      kill_d.code      = fault_i.code;
+    end else if (fault_late) begin
+      // a failed completion write halts the session and flushes later jobs
+      kill_valid_d     = (fault_done != fault_sess.next_seq);
+      kill_d.session   = fault_i.session;
+      kill_d.seq_first = fault_done;
+      kill_d.seq_last  = fault_sess.next_seq - JobSeqW'(1);
+      kill_d.code      = ErrFlushed;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kill_valid_q <= 1'b0;
+      kill_q       <= '0;
+    end else begin
+      kill_valid_q <= kill_valid_d;
+      kill_q       <= kill_d;
+    end
+  end
+
+  assign kill_valid_o = kill_valid_q;
+  assign kill_o       = kill_q;
+
+  // ==========================================================================
+  // Token issue
+  // ==========================================================================
+
+  issue_state_e        iss_q;
+  logic                iss_flush_q;
+  logic [SessionW-1:0] iss_session_q;
+  logic [QuantumW-1:0] iss_count_q;
+  logic [QuantumW-1:0] iss_accepted_q;
+  logic [SbIdxW-1:0]   iss_left_q;
+  logic [NumSessions-1:0] flush_q;
+  logic [SessionW-1:0] flush_pick;
+  logic                out_valid_q;
+  sb_token_t           out_q;
+  logic                qend_valid_q;
+  grant_t              qend_q;
+  desc_sess_t          iss_sess;
+  logic                tok_fire;
+  logic                sb_fire;
+  logic                jobend_fire;
+  logic [SbColW-1:0]   next_x;
+  logic [SbRowW-1:0]   next_y;
+  logic                iss_stop;
+
+  assign iss_sess = sess_q[iss_session_q];
+
+  always_comb begin
+    flush_pick = '0;
+    for (int s = NumSessions - 1; s >= 0; s--) begin
+      if (flush_q[s]) begin
+        flush_pick = SessionW'(s);
+      end
+    end
+  end
+
+  assign grant_ready_o = (iss_q == IssIdle) && (flush_q == '0);
+  assign ram_re        = (iss_q == IssSelect);
+  assign ram_raddr     = {iss_session_q, iss_sess.issue_seq[JobWindowW-1:0]};
+
+  assign tok_fire    = out_valid_q && out_tok_ready_i;
+  assign sb_fire     = tok_fire && out_q.kind == TokSb;
+  assign jobend_fire = tok_fire && out_q.kind == TokJobEnd;
+
+  assign next_x   = (SbColW + 1)'(out_q.sb_x) + 1'b1 == out_q.job.sb_cols ? '0 :
+                    out_q.sb_x + SbColW'(1);
+  assign next_y   = (SbColW + 1)'(out_q.sb_x) + 1'b1 == out_q.job.sb_cols ?
+                    out_q.sb_y + SbRowW'(1) : out_q.sb_y;
+  assign iss_stop = iss_sess.state != SessRunning || job_killed(iss_sess, out_q.job.job_seq);
+
+  function automatic sb_token_t sb_token(job_params_t job, logic [SbColW-1:0] x,
+                                         logic [SbRowW-1:0] y, logic [SbIdxW-1:0] index,
+                                         logic [SbIdxW-1:0] left);
+    sb_token_t token;
+    token              = '0;
+    token.kind         = TokSb;
+    token.status       = ErrNone;
+    token.job          = job;
+    token.sb_x         = x;
+    token.sb_y         = y;
+    token.sb_index     = index;
+    token.first_in_job = (index == '0);
+    token.last_in_job  = (left == SbIdxW'(1));
+    return token;
+  endfunction
+
+  function automatic sb_token_t jobend_token(job_params_t job, err_e status);
+    sb_token_t token;
+    token        = '0;
+    token.kind   = TokJobEnd;
+    token.status = status;
+    token.kill   = (status != ErrNone && status != ErrBadDescriptor);
+    token.job    = job;
+    return token;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      iss_q          <= IssIdle;
+      iss_flush_q    <= 1'b0;
+      iss_session_q  <= '0;
+      iss_count_q    <= '0;
+      iss_accepted_q <= '0;
+      iss_left_q     <= '0;
+      flush_q        <= '0;
+      out_valid_q    <= 1'b0;
+      out_q          <= '0;
+      qend_valid_q   <= 1'b0;
+      qend_q         <= '0;
+    end else begin
+      flush_q      <= flush_cond;
+      qend_valid_q <= 1'b0;
+
+      // held token takes every kill
+      if (out_valid_q) begin
+        out_q <= apply_kill(out_q, kill_valid_q, kill_q);
+      end
+
+      unique case (iss_q)
+        IssIdle: begin
+          if (flush_q != '0) begin
+            iss_flush_q   <= 1'b1;
+            iss_session_q <= flush_pick;
+            iss_q         <= IssSelect;
+          end else if (grant_valid_i) begin
+            iss_flush_q    <= 1'b0;
+            iss_session_q  <= grant_i.session;
+            iss_count_q    <= grant_i.count;
+            iss_accepted_q <= '0;
+            iss_q          <= IssSelect;
+          end
+        end
+
+        IssSelect: begin
+          iss_q <= IssLoad;
+        end
+
+        IssLoad: begin
+          if (iss_flush_q) begin
+            if (flush_cond[iss_session_q]) begin
+              out_valid_q <= 1'b1;
+              out_q       <= apply_kill(jobend_token(ram_job,
+                                                     jobend_status(iss_sess, iss_sess.issue_seq)),
+                                        kill_valid_q, kill_q);
+              iss_q       <= IssJobEnd;
+            end else begin
+              iss_q <= IssIdle;
+            end
+          end else if (runnable[iss_session_q] && iss_count_q != '0) begin
+            out_valid_q <= 1'b1;
+            out_q       <= apply_kill(sb_token(ram_job, iss_sess.pos_x, iss_sess.pos_y,
+                                               iss_sess.pos_index, iss_sess.sbs_left),
+                                      kill_valid_q, kill_q);
+            iss_left_q  <= iss_sess.sbs_left;
+            iss_q       <= IssSb;
+          end else begin
+            qend_valid_q <= 1'b1;
+            qend_q       <= '{session: iss_session_q, count: '0};
+            iss_q        <= IssIdle;
+          end
+        end
+
+        IssSb: begin
+          if (tok_fire) begin
+            iss_accepted_q <= iss_accepted_q + QuantumW'(1);
+            iss_count_q    <= iss_count_q - QuantumW'(1);
+            iss_left_q     <= iss_left_q - SbIdxW'(1);
+            if (iss_left_q == SbIdxW'(1)) begin
+              out_q <= apply_kill(jobend_token(out_q.job,
+                                               jobend_status(iss_sess, out_q.job.job_seq)),
+                                  kill_valid_q, kill_q);
+              iss_q <= IssJobEnd;
+            end else if (iss_count_q == QuantumW'(1) || iss_stop) begin
+              out_valid_q  <= 1'b0;
+              qend_valid_q <= 1'b1;
+              qend_q       <= '{session: iss_session_q, count: iss_accepted_q + QuantumW'(1)};
+              iss_q        <= IssIdle;
+            end else begin
+              out_q <= apply_kill(sb_token(out_q.job, next_x, next_y,
+                                           out_q.sb_index + SbIdxW'(1), iss_left_q - SbIdxW'(1)),
+                                  kill_valid_q, kill_q);
+            end
+          end
+        end
+
+        IssJobEnd: begin
+          if (tok_fire) begin
+            out_valid_q <= 1'b0;
+            if (!iss_flush_q) begin
+              qend_valid_q <= 1'b1;
+              qend_q       <= '{session: iss_session_q, count: iss_accepted_q};
+            end
+            iss_q <= IssIdle;
+          end
+        end
+
+        default: begin
+          iss_q <= IssIdle;
+        end
+      endcase
+    end
+  end
+
+  assign out_tok_valid_o     = out_valid_q;
+  assign out_tok_o           = out_q;
+  assign quantum_end_valid_o = qend_valid_q;
+  assign quantum_end_o       = qend_q;
+
+  // ==========================================================================
+  // Session state
+  // ==========================================================================
+
+  logic [NumSessions-1:0] reset_done;
+  logic [NumSessions-1:0] reset_start;
+
+  always_comb begin
+    for (int s = 0; s < NumSessions; s++) begin
+      logic here_cmd;
+      logic here_fault;
+      logic here_admit;
+      logic here_token;
+      logic here_fetch;
+      logic pending_next;
+
+      here_cmd     = cmd_valid_i && cmd_i.session == SessionW'(s);
+      here_fault   = fault_fire && fault_i.session == SessionW'(s);
+      here_admit   = admit_valid && admit_job.session == SessionW'(s);
+      here_token   = out_valid_q && out_q.job.session == SessionW'(s);
+      here_fetch   = fetch_busy && fetch_session == SessionW'(s);
+      pending_next = (JobSeqW'(sess_q[s].next_seq - sess_q[s].issue_seq) == JobSeqW'(2));
+
+      sess_d[s]      = sess_q[s];
+      reset_done[s]  = 1'b0;
+      reset_start[s] = here_cmd && cmd_reset;
+
+      // tokens in flight
+      sess_d[s].tokens = sess_q[s].tokens +
+                         TokCountW'(tok_fire && here_token) -
+                         TokCountW'(retire_valid_i && retire_session_i == SessionW'(s));
+
+      // completions issued
+      if (job_done_valid_i && job_done_i.session == SessionW'(s)) begin
+        sess_d[s].done_seq = sess_q[s].done_seq + JobSeqW'(1);
+      end
+
+      // raster position
+      if (sb_fire && here_token) begin
+        sess_d[s].pos_x     = next_x;
+        sess_d[s].pos_y     = next_y;
+        sess_d[s].pos_index = out_q.sb_index + SbIdxW'(1);
+        sess_d[s].sbs_left  = sess_q[s].sbs_left - SbIdxW'(1);
+      end
+
+      // job-end issued
+      if (jobend_fire && here_token) begin
+        sess_d[s].issue_seq = sess_q[s].issue_seq + JobSeqW'(1);
+        sess_d[s].pos_x     = '0;
+        sess_d[s].pos_y     = '0;
+        sess_d[s].pos_index = '0;
+        sess_d[s].sbs_left  = pending_next ? sess_q[s].pend_total : '0;
+        if (sess_q[s].kill_valid && out_q.job.job_seq == sess_q[s].kill_last) begin
+          sess_d[s].kill_valid = 1'b0;
+        end
+        if (out_q.status == ErrBadDescriptor && sess_q[s].state == SessRunning) begin
+          sess_d[s].state = SessHalted;
+          sess_d[s].error = ErrBadDescriptor;
+        end
+      end
+
+      // admission
+      if (here_admit && sess_q[s].state == SessRunning && !here_cmd && !here_fault) begin
+        sess_d[s].head     = sess_q[s].head + RingIdxW'(1);
+        sess_d[s].next_seq = sess_q[s].next_seq + JobSeqW'(1);
+        sess_d[s].bad      = admit_bad;
+        if (sess_d[s].issue_seq == sess_q[s].next_seq) begin
+          sess_d[s].sbs_left = admit_total;
+        end else begin
+          sess_d[s].pend_total = admit_total;
+        end
+      end
+
+      // descriptor fetch fault
+      if (fail_valid && fail_session == SessionW'(s) && sess_d[s].state == SessRunning) begin
+        sess_d[s].state = SessHalted;
+        sess_d[s].error = fail_code;
+      end
+
+      // faults
+      if (here_fault && (fault_live || fault_late)) begin
+        if (sess_d[s].state == SessRunning) begin
+          sess_d[s].state = SessHalted;
+          sess_d[s].error = fault_i.code;
+        end
+        if (kill_valid_d) begin
+          if (!(sess_q[s].kill_valid &&
+                seq_in_range(kill_d.seq_first, sess_q[s].kill_first, sess_q[s].kill_last))) begin
+            sess_d[s].kill_first = kill_d.seq_first;
+            sess_d[s].kill_code  = kill_d.code;
+          end
+          sess_d[s].kill_valid = 1'b1;
+          sess_d[s].kill_last  = kill_d.seq_last;
+        end
+      end
+
+      // commands
+      if (here_cmd && cmd_abort) begin
+        sess_d[s].state = SessHalted;
+        sess_d[s].error = ErrAborted;
+        if (kill_valid_d) begin
+          sess_d[s].kill_valid = 1'b1;
+          sess_d[s].kill_first = kill_d.seq_first;
+          sess_d[s].kill_last  = kill_d.seq_last;
+          sess_d[s].kill_code  = ErrAborted;
+        end
+      end
+      if (here_cmd && cmd_reset) begin
+        sess_d[s].state = SessResetting;
+      end
+      if (here_cmd && cmd_resume) begin
+        sess_d[s].state = SessRunning;
+        sess_d[s].bad   = 1'b0;
+        if (!unissued[s]) begin
+          sess_d[s].kill_valid = 1'b0;
+        end
+      end
+
+      // ring state
+      unique case (sess_q[s].state)
+        SessIdle: begin
+          if (!here_cmd && sess_q[s].head != tail_i[s]) begin
+            sess_d[s].state = SessRunning;
+          end
+        end
+        SessRunning: begin
+          if (sess_d[s].state == SessRunning && !here_admit && !here_fetch &&
+              sess_q[s].head == tail_i[s] && cpl_count_i[s] == sess_q[s].head &&
+              sess_q[s].done_seq == sess_q[s].next_seq) begin
+            sess_d[s].state = SessIdle;
+          end
+        end
+        SessResetting: begin
+          if (!unissued[s] && sess_q[s].tokens == '0 && !here_fetch && !here_token &&
+              !sess_busy_i[s]) begin
+            reset_done[s]        = 1'b1;
+            sess_d[s].state      = SessIdle;
+            sess_d[s].error      = ErrNone;
+            sess_d[s].head       = '0;
+            sess_d[s].issue_seq  = sess_q[s].next_seq;
+            sess_d[s].done_seq   = sess_q[s].next_seq;
+            sess_d[s].kill_valid = 1'b0;
+            sess_d[s].bad        = 1'b0;
+            sess_d[s].pos_x      = '0;
+            sess_d[s].pos_y      = '0;
+            sess_d[s].pos_index  = '0;
+            sess_d[s].sbs_left   = '0;
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Session registers and status outputs
+  // ==========================================================================
+
+  logic [NumSessions-1:0]                reset_done_q;
+  logic [NumSessions-1:0]                clear_q;
+  logic [NumSessions-1:0][QuantumW-1:0]  avail_q;
+  logic [TotalTokW-1:0]                  total_q;
+  logic                                  empty_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < NumSessions; s++) begin
+        sess_q[s] <= '{state: SessIdle, error: ErrNone, kill_code: ErrNone, default: '0};
+      end
+      reset_done_q <= '0;
+      clear_q      <= '0;
+      avail_q      <= '0;
+      total_q      <= '0;
+      empty_q      <= 1'b1;
+    end else begin
+      for (int s = 0; s < NumSessions; s++) begin
+        sess_q[s] <= sess_d[s];
+        if (runnable[s]) begin
+          avail_q[s] <= (sess_q[s].sbs_left > SbIdxW'(QuantumMax)) ? QuantumW'(QuantumMax) :
+                                                                     QuantumW'(sess_q[s].sbs_left);
+        end else begin
+          avail_q[s] <= '0;
+        end
+      end
+      reset_done_q <= reset_done;
+      clear_q      <= reset_start;
+      total_q      <= total_q + TotalTokW'(tok_fire) - TotalTokW'(retire_valid_i);
+      empty_q      <= (total_q == '0) && !fetch_busy && !pick_valid_q && !out_valid_q &&
+                      (iss_q == IssIdle);
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NumSessions; s++) begin
+      head_o[s]           = sess_q[s].head;
+      state_o[s]          = sess_q[s].state;
+      error_o[s]          = sess_q[s].error;
+      sess_resetting_o[s] = (sess_q[s].state == SessResetting);
+    end
+  end
+
+  assign reset_done_o = reset_done_q;
+  assign sess_clear_o = clear_q;
+  assign sess_avail_o = avail_q;
+  assign pipe_empty_o = empty_q;
+
+  // ==========================================================================
+  // Checks
+  // ==========================================================================
+
+  `MME_ASSERT_HANDSHAKE(a_out_tok, out_tok_valid_o, out_tok_ready_i, out_tok_o.job, clk_i, rst_ni)
+  `MME_ASSERT(a_retire_counted, retire_valid_i |-> sess_q[retire_session_i].tokens != '0,
+              clk_i, rst_ni)
+  `MME_ASSERT(a_total_counted, retire_valid_i |-> total_q != '0, clk_i, rst_ni)
+  `MME_ASSERT(a_done_in_order,
+              job_done_valid_i && sess_q[job_done_i.session].state != SessResetting |->
+              job_done_i.job_seq == sess_q[job_done_i.session].done_seq, clk_i, rst_ni)
+  `MME_ASSERT(a_grant_size, grant_valid_i |-> grant_i.count <= QuantumW'(QuantumMax),
+              clk_i, rst_ni)
+  `MME_ASSERT(a_window, admit_valid |->
+              JobSeqW'(sess_q[admit_job.session].next_seq - sess_q[admit_job.session].done_seq)
+              < JobSeqW'(JobWindow), clk_i, rst_ni)
+  `MME_ASSERT_KNOWN(a_out_valid_known, out_tok_valid_o, clk_i, rst_ni)
+  `MME_ASSERT_KNOWN(a_kill_known, kill_valid_o, clk_i, rst_ni)
+  `MME_ASSERT_KNOWN(a_qend_known, quantum_end_valid_o, clk_i, rst_ni)
+
+endmodule
