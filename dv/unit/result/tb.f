@@ -1,0 +1,1 @@
+dv/unit/result/tb_mme_result.sv

@@ -1,0 +1,495 @@
+// ============================================================================
+// tb_mme_result.sv : result writer unit test
+// ============================================================================
+
+module tb_mme_result;
+
+  import mme_pkg::*;
+  import mme_ctrl_pkg::*;
+
+  localparam int unsigned Watchdog = 100000;
+  localparam logic [AxiAddrW-1:0] CplRegion = 40'h80_0000_0000;
+
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // ==========================================================================
+  // DUT
+  // ==========================================================================
+
+  logic                         kill_valid;
+  kill_t                        kill;
+  logic                         tok_valid;
+  logic                         tok_ready;
+  sb_token_t                    tok;
+  logic                         part_valid;
+  logic                         part_ready;
+  part_result_t                 part;
+  logic                         wr_req_valid;
+  logic                         wr_req_ready;
+  axi_wr_req_t                  wr_req;
+  logic                         wr_dat_valid;
+  logic                         wr_dat_ready;
+  axi_wr_dat_t                  wr_dat;
+  logic                         wr_rsp_valid;
+  axi_wr_rsp_t                  wr_rsp;
+  sess_cfg_t [NumSessions-1:0]  cfg;
+  logic      [NumSessions-1:0]  resetting;
+  logic                         cpl_valid;
+  cpl_event_t                   cpl;
+  logic                         retire_valid;
+  logic      [SessionW-1:0]     retire_session;
+  logic                         done_valid;
+  job_done_t                    done;
+  logic                         perf_sb;
+
+  mme_result u_dut (
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .kill_valid_i    (kill_valid),
+    .kill_i          (kill),
+    .in_tok_valid_i  (tok_valid),
+    .in_tok_ready_o  (tok_ready),
+    .in_tok_i        (tok),
+    .in_part_valid_i (part_valid),
+    .in_part_ready_o (part_ready),
+    .in_part_i       (part),
+    .wr_req_valid_o  (wr_req_valid),
+    .wr_req_ready_i  (wr_req_ready),
+    .wr_req_o        (wr_req),
+    .wr_dat_valid_o  (wr_dat_valid),
+    .wr_dat_ready_i  (wr_dat_ready),
+    .wr_dat_o        (wr_dat),
+    .wr_rsp_valid_i  (wr_rsp_valid),
+    .wr_rsp_i        (wr_rsp),
+    .sess_cfg_i      (cfg),
+    .sess_resetting_i(resetting),
+    .cpl_valid_o     (cpl_valid),
+    .cpl_o           (cpl),
+    .retire_valid_o  (retire_valid),
+    .retire_session_o(retire_session),
+    .job_done_valid_o(done_valid),
+    .job_done_o      (done),
+    .perf_sb_o       (perf_sb)
+  );
+
+  // ==========================================================================
+  // AXI write slave with random response order
+  // ==========================================================================
+
+  typedef struct {
+    axi_wr_req_t req;
+    int          beats_left;
+    int          beat;
+  } aw_t;
+
+  typedef struct {
+    logic [AxiTagW-1:0] tag;
+    int                 due;
+    err_e               err;
+    int                 session;
+  } b_t;
+
+  logic [7:0]          mem [logic [AxiAddrW-1:0]];
+  aw_t                 aw_queue[$];
+  b_t                  b_pending[$];
+  int                  open_writes [NumSessions];
+  logic [AxiAddrW-1:0] err_lo;
+  logic [AxiAddrW-1:0] err_hi;
+  int                  b_min;
+  int                  b_max;
+  int                  cycle;
+  int                  bursts;
+  int                  splits;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_req_ready <= 1'b0;
+      wr_dat_ready <= 1'b0;
+      wr_rsp_valid <= 1'b0;
+      wr_rsp       <= '0;
+      aw_queue.delete();
+      b_pending.delete();
+    end else begin
+      wr_rsp_valid <= 1'b0;
+
+      if (wr_req_valid && wr_req_ready) begin
+        aw_t entry;
+        int  first_page;
+        int  last_page;
+        entry.req        = wr_req;
+        entry.beats_left = int'(wr_req.len) + 1;
+        entry.beat       = 0;
+        first_page = int'(wr_req.addr >> 12);
+        last_page  = int'((wr_req.addr + 40'(32 * (int'(wr_req.len) + 1)) - 40'd1) >> 12);
+        if (wr_req.len > 8'd15) $fatal(1, "burst of %0d beats", wr_req.len + 1);
+        if (wr_req.addr[4:0] != 0) $fatal(1, "burst not 32-byte aligned");
+        if (first_page != last_page) $fatal(1, "burst crosses 4 KiB at %h", wr_req.addr);
+        if (wr_req.addr[11:0] == 0 && wr_req.addr < CplRegion) splits++;
+        if (wr_req.addr >= CplRegion) begin
+          if (open_writes[wr_req.session] != 0)
+            $fatal(1, "completion of session %0d issued with %0d writes open", wr_req.session,
+                   open_writes[wr_req.session]);
+        end
+        open_writes[wr_req.session]++;
+        aw_queue.push_back(entry);
+        bursts++;
+      end
+      wr_req_ready <= ($urandom_range(0, 2) != 0);
+
+      if (wr_dat_valid && wr_dat_ready) begin
+        logic [AxiAddrW-1:0] base;
+        if (aw_queue.size() == 0) $fatal(1, "write data before its address");
+        base = aw_queue[0].req.addr + 40'(32 * aw_queue[0].beat);
+        if (wr_dat.strb != '1) $fatal(1, "partial strobe");
+        for (int b = 0; b < 32; b++) mem[base + 40'(b)] = wr_dat.data[8*b+:8];
+        aw_queue[0].beat++;
+        aw_queue[0].beats_left--;
+        if (wr_dat.last != (aw_queue[0].beats_left == 0)) $fatal(1, "WLAST misplaced");
+        if (aw_queue[0].beats_left == 0) begin
+          b_t resp;
+          resp.tag     = aw_queue[0].req.tag;
+          resp.due     = cycle + int'($urandom_range(b_min, b_max));
+          resp.session = int'(aw_queue[0].req.session);
+          resp.err     = (aw_queue[0].req.addr >= err_lo && aw_queue[0].req.addr < err_hi) ?
+                         ErrWriteError : ErrNone;
+          b_pending.push_back(resp);
+          void'(aw_queue.pop_front());
+        end
+      end
+      wr_dat_ready <= ($urandom_range(0, 3) != 0);
+
+      // any due response, not only the oldest
+      if (b_pending.size() != 0) begin
+        int pick;
+        pick = int'($urandom_range(0, b_pending.size() - 1));
+        if (b_pending[pick].due <= cycle) begin
+          wr_rsp_valid <= 1'b1;
+          wr_rsp.tag   <= b_pending[pick].tag;
+          wr_rsp.err   <= b_pending[pick].err;
+          open_writes[b_pending[pick].session]--;
+          b_pending.delete(pick);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Token and part drivers
+  // ==========================================================================
+
+  sb_token_t    tok_queue[$];
+  part_result_t part_queue[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tok_valid  <= 1'b0;
+      part_valid <= 1'b0;
+      tok        <= '0;
+      part       <= '0;
+    end else begin
+      if (tok_valid && tok_ready) tok_valid <= 1'b0;
+      if ((!tok_valid || tok_ready) && tok_queue.size() != 0 && $urandom_range(0, 2) != 0) begin
+        tok       <= tok_queue.pop_front();
+        tok_valid <= 1'b1;
+      end
+      if (part_valid && part_ready) part_valid <= 1'b0;
+      if ((!part_valid || part_ready) && part_queue.size() != 0 && $urandom_range(0, 3) != 0) begin
+        part       <= part_queue.pop_front();
+        part_valid <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Expected records and completions
+  // ==========================================================================
+
+  typedef struct {
+    logic [AxiAddrW-1:0] addr;
+    logic [7:0]          bytes [768];
+  } record_t;
+
+  typedef struct {
+    int   session;
+    int   index;
+    err_e status;
+    int   records;
+    int   tag;
+  } exp_cpl_t;
+
+  record_t  records[$];
+  exp_cpl_t exp_cpls[$];
+  int       tokens_sent;
+  int       retired;
+  int       perf_count;
+  int       cpl_events;
+  int       done_events;
+  int       done_seq [NumSessions];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (retire_valid) retired++;
+      if (perf_sb) perf_count++;
+      if (cpl_valid) cpl_events++;
+      if (done_valid) begin
+        if (int'(done.job_seq) != done_seq[done.session])
+          $fatal(1, "job done session %0d seq %0d, expected %0d", done.session, done.job_seq,
+                 done_seq[done.session]);
+        done_seq[done.session]++;
+        done_events++;
+      end
+    end
+  end
+
+  function automatic job_params_t job_of(int s, int seq, int index, int width, int height,
+                                         logic search, logic [AxiAddrW-1:0] record_addr, int tag);
+    job_params_t job;
+    job             = '0;
+    job.session     = SessionW'(s);
+    job.job_seq     = JobSeqW'(seq);
+    job.desc_index  = RingIdxW'(index);
+    job.tag         = 32'(tag);
+    job.search_en   = search;
+    job.width       = DimW'(width);
+    job.height      = DimW'(height);
+    job.sb_cols     = 7'((width + 63) / 64);
+    job.sb_rows     = 7'((height + 63) / 64);
+    job.record_addr = record_addr;
+    return job;
+  endfunction
+
+  // one SB: token, 85 parts when searched, and its expected record
+  task automatic send_sb(job_params_t job, int index, logic keep);
+    sb_token_t token;
+    record_t   rec;
+    int        cols;
+    cols           = int'(job.sb_cols);
+    token          = '0;
+    token.kind     = TokSb;
+    token.job      = job;
+    token.sb_index = SbIdxW'(index);
+    token.sb_x     = SbColW'(index % cols);
+    token.sb_y     = SbRowW'(index / cols);
+    tok_queue.push_back(token);
+    tokens_sent++;
+    if (!job.search_en) return;
+    rec.addr = job.record_addr + 40'(768 * index);
+    foreach (rec.bytes[b]) rec.bytes[b] = 8'h00;
+    rec.bytes[0] = 8'(index % cols);
+    rec.bytes[2] = 8'(index / cols);
+    for (int b = 0; b < 4; b++) rec.bytes[4 + b] = job.tag[8*b+:8];
+    for (int p = 0; p < NumParts; p++) begin
+      part_result_t r;
+      logic [63:0]  entry;
+      r.valid  = ($urandom_range(0, 7) != 0);
+      r.region = 1'(p);
+      r.mv.x   = MvW'($urandom_range(0, 2047));
+      r.mv.y   = MvW'($urandom_range(0, 2047));
+      r.sad    = SadW'($urandom);
+      part_queue.push_back(r);
+      entry = '0;
+      if (r.valid) begin
+        entry = {1'b1, 9'd0, r.sad, {{5{r.mv.y[MvW-1]}}, r.mv.y}, {{5{r.mv.x[MvW-1]}}, r.mv.x}};
+      end
+      for (int b = 0; b < 8; b++) rec.bytes[32 + 8 * p + b] = entry[8*b+:8];
+    end
+    if (keep) records.push_back(rec);
+  endtask
+
+  task automatic send_end(job_params_t job, err_e status, int expect_records, err_e expect_status,
+                          logic expect_cpl);
+    sb_token_t token;
+    exp_cpl_t  entry;
+    token        = '0;
+    token.kind   = TokJobEnd;
+    token.job    = job;
+    token.status = status;
+    token.kill   = (status != ErrNone);
+    tok_queue.push_back(token);
+    tokens_sent++;
+    if (expect_cpl) begin
+      entry.session = int'(job.session);
+      entry.index   = int'(job.desc_index);
+      entry.status  = expect_status;
+      entry.records = expect_records;
+      entry.tag     = int'(job.tag);
+      exp_cpls.push_back(entry);
+    end
+  endtask
+
+  task automatic tick(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic wait_drained();
+    int n;
+    n = 0;
+    while (tok_queue.size() != 0 || part_queue.size() != 0 || retired != tokens_sent ||
+           b_pending.size() != 0 || aw_queue.size() != 0 || wr_req_valid || wr_dat_valid) begin
+      @(posedge clk);
+      n++;
+      if (n > 20000) $fatal(1, "no progress: %0d of %0d tokens retired", retired, tokens_sent);
+    end
+    tick(5);
+  endtask
+
+  task automatic pulse_kill(int s, int first, int last, err_e code);
+    @(negedge clk);
+    kill_valid = 1'b1;
+    kill       = '{session: SessionW'(s), seq_first: JobSeqW'(first), seq_last: JobSeqW'(last),
+                   code: code};
+    @(negedge clk);
+    kill_valid = 1'b0;
+  endtask
+
+  function automatic logic [AxiAddrW-1:0] cpl_addr(int s, int index);
+    return CplRegion + 40'(s) * 40'h1000 + 40'(32 * (index % 4));
+  endfunction
+
+  task automatic check_memory();
+    foreach (records[i]) begin
+      for (int b = 0; b < 768; b++) begin
+        logic [AxiAddrW-1:0] a;
+        a = records[i].addr + 40'(b);
+        if (!mem.exists(a) || mem[a] != records[i].bytes[b])
+          $fatal(1, "record at %h byte %0d: %h, expected %h", records[i].addr, b,
+                 mem.exists(a) ? mem[a] : 8'hxx, records[i].bytes[b]);
+      end
+    end
+    foreach (exp_cpls[i]) begin
+      logic [AxiAddrW-1:0] a;
+      logic [255:0]        beat;
+      a = cpl_addr(exp_cpls[i].session, exp_cpls[i].index);
+      for (int b = 0; b < 32; b++) beat[8*b+:8] = mem.exists(a + 40'(b)) ? mem[a + 40'(b)] : 8'hEE;
+      if (beat[7:0] != 8'(exp_cpls[i].status) || beat[31:8] != 0 ||
+          beat[63:32] != 32'(exp_cpls[i].records) || beat[95:64] != 32'(exp_cpls[i].tag) ||
+          beat[111:96] != 16'(exp_cpls[i].index) || beat[255:112] != 0)
+        $fatal(1, "completion session %0d index %0d: status %0d records %0d, expected %0d %0d",
+               exp_cpls[i].session, exp_cpls[i].index, beat[7:0], beat[63:32],
+               exp_cpls[i].status, exp_cpls[i].records);
+    end
+  endtask
+
+  // ==========================================================================
+  // Scenarios
+  // ==========================================================================
+
+  initial begin
+    job_params_t job_a;
+    job_params_t job_b;
+    job_params_t job_c;
+
+    rst_n      = 1'b0;
+    kill_valid = 1'b0;
+    kill       = '0;
+    resetting  = '0;
+    cfg        = '0;
+    err_lo     = '0;
+    err_hi     = '0;
+    b_min      = 1;
+    b_max      = 40;
+    cycle      = 0;
+    for (int s = 0; s < NumSessions; s++) begin
+      cfg[s].cpl_base  = (CplRegion + 40'(s) * 40'h1000) >> 5;
+      cfg[s].ring_log2 = RingLog2W'(2);
+      open_writes[s]   = 0;
+      done_seq[s]      = 0;
+    end
+    tick(3);
+    rst_n = 1'b1;
+    tick(2);
+
+    // records straddling 4 KiB pages, two sessions interleaved
+    job_a = job_of(1, 0, 0, 130, 70, 1'b1, 40'h00_2000_0E00, 'hA1);
+    job_b = job_of(2, 0, 5, 64, 128, 1'b1, 40'h00_3000_0FC0, 'hB2);
+    for (int i = 0; i < 3; i++) send_sb(job_a, i, 1'b1);
+    send_sb(job_b, 0, 1'b1);
+    for (int i = 3; i < 6; i++) send_sb(job_a, i, 1'b1);
+    send_end(job_a, ErrNone, 6, ErrNone, 1'b1);
+    send_sb(job_b, 1, 1'b1);
+    send_end(job_b, ErrNone, 2, ErrNone, 1'b1);
+    // a job without search writes only its completion
+    job_c = job_of(1, 1, 1, 100, 100, 1'b0, 40'h00_2100_0000, 'hA2);
+    for (int i = 0; i < 4; i++) send_sb(job_c, i, 1'b0);
+    send_end(job_c, ErrNone, 0, ErrNone, 1'b1);
+    wait_drained();
+    check_memory();
+    if (splits == 0) $fatal(1, "no record crossed a 4 KiB page");
+    $display("records: %0d bursts, %0d page splits", bursts, splits);
+
+    // kill while the job-end waits for slow responses, then a flushed job
+    b_min = 150;
+    b_max = 300;
+    done_seq[3] = 7;
+    job_a = job_of(3, 7, 7, 64, 128, 1'b1, 40'h00_4000_0000, 'hC7);
+    job_b = job_of(3, 8, 8, 64, 64, 1'b1, 40'h00_4100_0000, 'hC8);
+    send_sb(job_a, 0, 1'b1);
+    send_sb(job_a, 1, 1'b1);
+    send_end(job_a, ErrNone, 2, ErrAborted, 1'b1);
+    wait (tok_queue.size() == 0 && retired == tokens_sent - 1);
+    tick(20);
+    pulse_kill(3, 7, 8, ErrAborted);
+    send_end(job_b, ErrFlushed, 0, ErrFlushed, 1'b1);
+    wait_drained();
+    check_memory();
+    b_min = 1;
+    b_max = 60;
+
+    // a kill in the middle of an SB's partition results drops its record
+    done_seq[6] = 3;
+    job_a = job_of(6, 3, 3, 192, 64, 1'b1, 40'h00_5000_0000, 'hD3);
+    send_sb(job_a, 0, 1'b1);
+    send_sb(job_a, 1, 1'b0);
+    wait (part_queue.size() == 40);
+    pulse_kill(6, 3, 3, ErrReadError);
+    wait_drained();
+    send_end(job_a, ErrReadError, 1, ErrReadError, 1'b1);
+    wait_drained();
+    check_memory();
+    if (mem.exists(40'h00_5000_0000 + 40'd768)) $fatal(1, "killed record was written");
+
+    // session reset: no completion either way
+    job_a = job_of(4, 0, 0, 64, 64, 1'b1, 40'h00_6000_0000, 'hE0);
+    resetting[4] = 1'b1;
+    send_sb(job_a, 0, 1'b1);
+    send_end(job_a, ErrNone, 0, ErrNone, 1'b0);
+    wait_drained();
+    resetting[4] = 1'b0;
+    job_a = job_of(4, 1, 1, 64, 64, 1'b1, 40'h00_6100_0000, 'hE1);
+    send_sb(job_a, 0, 1'b1);
+    send_end(job_a, ErrSessionReset, 0, ErrNone, 1'b0);
+    wait_drained();
+    if (mem.exists(cpl_addr(4, 0)) || mem.exists(cpl_addr(4, 1))) $fatal(1, "reset job completed");
+
+    // a record write error reaches the completion
+    job_a = job_of(5, 0, 2, 128, 64, 1'b1, 40'h00_7000_0000, 'hF0);
+    err_lo = 40'h00_7000_0000;
+    err_hi = 40'h00_7000_0100;
+    send_sb(job_a, 0, 1'b0);
+    send_sb(job_a, 1, 1'b1);
+    send_end(job_a, ErrNone, 2, ErrWriteError, 1'b1);
+    wait_drained();
+    check_memory();
+
+    if (cpl_events != exp_cpls.size() || done_events != exp_cpls.size())
+      $fatal(1, "%0d completion events and %0d job done events for %0d completions", cpl_events,
+             done_events, exp_cpls.size());
+    if (perf_count != records.size() + 1)
+      $fatal(1, "%0d record responses counted, %0d records written", perf_count,
+             records.size() + 1);
+    $display("PASS");
+    $finish;
+  end
+
+  initial begin
+    repeat (Watchdog) @(posedge clk);
+    $fatal(1, "watchdog");
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/result/mme_result_writer.sv
+rtl/result/mme_result.sv
