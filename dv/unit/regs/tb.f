@@ -1,0 +1,1 @@
+dv/unit/regs/tb_mme_regs.sv

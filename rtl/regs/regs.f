@@ -1,0 +1,1 @@
+rtl/regs/mme_regs.sv
