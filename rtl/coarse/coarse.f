@@ -1,0 +1,2 @@
+rtl/coarse/mme_coarse_scan.sv
+rtl/coarse/mme_coarse.sv
