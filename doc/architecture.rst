@@ -1,0 +1,434 @@
+.. ============================================================================
+.. architecture.rst : Moab-ME microarchitecture
+.. ============================================================================
+
+=========================
+Moab-ME Microarchitecture
+=========================
+
+1 Overview
+==========
+
+Moab-ME is one synchronous block on ``clk_i`` with one active-low
+asynchronous reset, released through ``mme_reset_sync``. There is no second
+clock domain and no CDC logic. The ports, registers, memory formats and
+results are specified in ``interface.rst``, and this document describes how
+the block produces them.
+
+Work enters as jobs from 32 session rings. A job is cut into SBs in raster
+order, and every SB travels through one in-order pipeline as a token. The
+pipeline is shared by all sessions at quantum granularity. Because no stage
+reorders tokens and every token carries its own job parameters, a session
+can start its next job while the last SBs of the previous one are still in
+flight, and no stage looks up per-session job state.
+
+The cycle figures in this document are design budgets derived from the
+datapath widths. None of them has been measured.
+
+2 Units
+=======
+
+The block is built from eleven units and a top level. Each unit lives in
+``rtl/<unit>/`` with its own file list. The units are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Directory
+     - Top module
+     - Function
+   * - regs
+     - ``mme_regs``
+     - APB4 slave, global registers, 32 session contexts and cost tables,
+       doorbells, CPL_COUNT, interrupt lines
+   * - desc
+     - ``mme_desc``
+     - Descriptor rings, fetch and validation, job admission, session
+       states, job sequence numbers, kill broadcast
+   * - sched
+     - ``mme_sched``
+     - Quantum grants with live priority under the cap bucket, VoD
+       deficit-weighted round robin, tokenless live rotation and bandwidth
+       buckets
+   * - axi_port
+     - ``mme_axi_port``
+     - Read and write arbitration, window check, outstanding-read limits, ID
+       map, error attribution
+   * - refcache
+     - ``mme_refcache``
+     - Four window partitions, fill engine, edge clamping, region copy and
+       region buffers
+   * - source
+     - ``mme_source``
+     - SB fetch into four source slots, 4×4 averaging, averaged writeback
+   * - coarse
+     - ``mme_coarse``
+     - Averaged-plane scan, candidate list, predictor line
+   * - intref
+     - ``mme_intref``
+     - Candidate checks, ±4 refinement around two centers, SAD tree for 85
+       partitions, vector cost
+   * - interp
+     - ``mme_interp``
+     - Two separable 8×8 interpolation lanes, four families, 8 and 10 bit
+   * - frac
+     - ``mme_frac``
+     - Half, quarter and eighth steps for every partition
+   * - result
+     - ``mme_result``
+     - SB records, completions, completion events
+   * - top
+     - ``mme_top``
+     - Unit instances and reset synchronizer
+
+Shared widths, enums and structs are held in ``mme_pkg``. The wrappers
+``mme_ram_sp``, ``mme_ram_1r1w``, ``mme_fifo`` and ``mme_reset_sync`` are
+placed in ``rtl/common``, and every module includes ``mme_assert.svh``.
+
+3 Token chain
+=============
+
+Tokens flow through the units in the order below.
+
+.. code-block:: text
+
+   desc -> refcache -> source -> coarse -> intref -> frac -> result
+
+Every link is a valid/ready stream of ``sb_token_t``. A token carries the
+session, the job sequence number, the job parameters (frame size, bit depth,
+family, range, LAMBDA, cost table as copied at admission, quarter stop, plane
+addresses, tag), the SB position and index, the source slot, the partition,
+the region slot, the two centers and a kill flag.
+
+The reference cache sits first because it owns the window partitions. It
+assigns a partition to the session when the session's token enters the
+pipeline and starts the fills for that SB at once, so a fill, even a full
+refill, runs during the source fetch and coarse search, about two SB periods
+before integer refinement needs the window. The partition then rides on the
+token. Seeing every token first also tells the cache which partitions are
+held by tokens in flight, which it needs to pick a partition to replace.
+
+Every job ends with exactly one job-end token behind its last SB token. A job
+without SBs in flight, such as an invalid descriptor or a job killed before
+its first grant, sends its job-end token alone. The job-end token passes every
+stage without computing and carries the job's status to the result writer,
+which writes the completion from it.
+
+Side channels carry the data that does not fit on the token. They are listed
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Channel
+     - Use
+   * - refcache to intref
+     - Window ready for an SB, candidate row reads (64 samples, clamped),
+       region copy request and done, region slot reads
+   * - refcache to frac
+     - Region slot reads, slot release
+   * - source to coarse, intref, frac
+     - Averaged SB rows, source rows, slot release
+   * - intref to coarse
+     - Predictor write of the 64×64 integer result
+   * - intref to frac, frac to result
+     - 85 partition results per searched SB, in index order
+   * - frac to interp
+     - Two lanes, 15×15 window in, 8×8 prediction out at fixed latency
+   * - result to desc and regs
+     - Token retire events, job done, completion events
+   * - desc to all
+     - Kill broadcast
+
+Every RAM-backed read port has a fixed latency of 2 cycles, takes one request
+per cycle and has no backpressure.
+
+4 Pipeline and cycle budget
+===========================
+
+In the steady state five SBs are in flight. The table below gives the stage
+budgets with SB n in integer refinement, for a job at full range.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 36 34
+
+   * - Stage
+     - SB
+     - Budget per SB
+     - Main reads
+   * - Source fetch
+     - n + 2
+     - Hidden behind AXI latency
+     - None
+   * - Coarse search
+     - n + 1
+     - 561 offsets at one a cycle, about 570 cycles
+     - Averaged source SB, averaged reference window
+   * - Integer refinement
+     - n
+     - 5 candidates × 64 rows = 320 cycles, then 2 × 81 positions × 16
+       cycles = 2,592 cycles
+     - Window partition for the candidates, then own region slot and
+       source slot
+   * - Fractional search
+     - n − 1
+     - 24 candidates × 256 blocks / 2 lanes = 3,072 cycles, or 2,048 with
+       quarter stop
+     - Other region slot and source slot
+   * - Result writer
+     - n − 2
+     - 24 beats
+     - None
+
+The pipeline is bound by fractional search at about 3,100 cycles per SB, with
+integer refinement close behind at 2,912. The target average is 4,387 cycles
+per SB-reference with 100 to 400 cycles of read latency, so about 1,300
+cycles remain for handoff bubbles, row starts and memory stalls. Every fetch
+for an SB is issued at least one SB period before its data is needed.
+
+The integer array computes 256 absolute differences a cycle. A position is
+evaluated four rows at a time, so one source read and one region read of four
+rows each feed it, and a 64-row SB takes 16 cycles. The SAD tree adds 8×8
+SADs into 16×16, 32×32 and 64×64 SADs, with a register every two adder
+levels, so one pass over the positions serves all 85 partitions.
+
+Coarse search of SB n + 1 runs during refinement of SB n. When both belong to
+the same job, coarse search holds its candidate list until refinement of SB n
+has written its 64×64 result to the predictor line, because SB n is the left
+neighbour of SB n + 1, or its above neighbour when the frame is one SB wide.
+The wait costs only a few cycles because refinement writes that result as it
+finishes.
+
+The interpolator lanes take one 15×15 window each per cycle and return an 8×8
+prediction after a fixed latency without stalling. Each filter replaces its
+multiplications by shifts and adds, with subexpressions shared within a
+family. The horizontal pass produces 15 rows of 8 samples, each rounded and
+clipped to the bit depth, and the vertical pass reduces them to 8 rows.
+
+5 Storage
+=========
+
+Every array over 4,096 bits is placed behind ``mme_ram_sp`` or
+``mme_ram_1r1w`` so that synthesis maps it to macros. The main storage is
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 46 20
+
+   * - Storage
+     - Unit
+     - Organization
+     - Size
+   * - Window partitions
+     - refcache
+     - 4 partitions, each 256 columns × 144 rows at 2 bytes a sample, kept
+       as a ring of 16 strips of 16 columns, each strip tagged with its
+       column, band and job sequence number
+     - 4 × 72 KiB
+   * - Region buffers
+     - refcache
+     - 2 slots, each two 80×80 regions (one per center), 10 bits a sample,
+       read 4 rows per request
+     - 2 × 16,000 bytes
+   * - Source slots
+     - source
+     - 4 slots of 64×64 samples and the 16×16 averaged SB, 10 bits a
+       sample, read 4 rows per request
+     - 4 × 5,440 bytes
+   * - Averaged reference window
+     - coarse
+     - 48 × 32 averaged samples, double buffered
+     - 2 × 1,920 bytes
+   * - Predictor line
+     - coarse
+     - 32 sessions × 64 SB columns × full-pel vector
+     - 4 KiB
+   * - Session contexts and cost tables
+     - regs
+     - 32 contexts
+     - About 2 KiB
+
+A window partition holds, for SB (sx, sy), rows 64 sy − 40 to 64 sy + 103
+and the 14 strips from column 64 sx − 80 to 64 sx + 143. Only in-frame
+samples are fetched, and every read of a partition clamps its coordinates to
+the frame, so edge replication costs no storage or traffic. The two regions
+of an SB need columns 64 sx − 72 to 64 sx + 135, because a partition's final
+integer vector lies within ±4 of a center, its fractional candidates within
+7/8 pel of that, and the filter reaches 3 samples left and 4 right. Strips
+are 16 columns wide so that every 10-bit fill row starts on a 32-byte
+boundary.
+
+The 2 spare strips and the 4 strips freed once the regions of SB n are copied
+take the 4 new strips of SB n + 1. At the end of an SB row the same free
+strips take the first strips of the next band, so row starts are prefetched.
+A strip is valid only for the job sequence number in its tag, so a new job
+never reads an earlier job's reference.
+
+Integer refinement checks its five candidates with 64-sample row reads
+straight from the partition. It then copies both 80×80 regions of the SB into
+its region slot and releases the partition for fills. From then on
+refinement and fractional search read only their own region slot, which
+passes with the token from refinement to fractional search. Each partition
+thus has one reader and one writer, and it can slide while two SBs are still
+being searched.
+
+6 Scheduling and residency
+==========================
+
+The scheduler computes an eligibility bit for every session in parallel from
+registered state: ENABLE and QUIESCE, the session's runnable SB count
+(``sess_avail`` from the descriptor engine), its bandwidth bucket against
+the one-SB charge, and for live sessions the cap bucket. The live winner is
+found by a priority compare over registered per-session keys, the VoD winner
+by a rotating find-first from the round-robin pointer, and the tokenless live
+winner by a second rotating find-first. Each selection is registered before
+the grant, so no path crosses 32 sessions and an adder in one cycle.
+
+A grant names a session and an SB count. The descriptor engine emits that
+many SB tokens of the session's current job and reports the quantum's end
+with the number of SBs the source unit accepted. The scheduler charges the
+deficit and the cap buckets for accepted SBs only and then issues the next
+grant. A quantum ends early when its session halts or is reset or its job
+runs out of SBs, so a halted session never holds the engine.
+
+Bandwidth buckets are updated every cycle for all sessions. The charge at
+grant is 968 beats per SB and 2,016 more when the session holds no partition,
+which the reference cache reports as ``resident[s]``. The charge is the same
+for 8-bit jobs. Regulation at grant time keeps granted reads unthrottled, so a
+slow session never slows the sessions queued behind it.
+
+The reference cache gives a resident session its own partition again. For a
+session without one it takes the least recently used partition that no token
+in flight and no outstanding fill uses, and the token waits when all four are
+busy.
+
+7 Memory traffic and the firewall
+=================================
+
+The AXI port serves four read clients and two write clients. Each request
+carries its session and job sequence number. The port checks the whole burst
+against the session's four windows at 64-byte granularity in a registered
+compare stage, then either issues it or returns ``len + 1`` error beats (a
+read) or swallows its data beats (a write) with WINDOW_FAULT. A table indexed
+by AXI ID holds the session and job of every outstanding burst, so an error
+response is charged to the session and job that caused it and queued to the
+descriptor engine as a fault. Per-session counters hold the outstanding reads
+against the session's limit and export ``sess_busy[s]`` for the session reset
+and STATUS.IDLE.
+
+A client issues a read only when it has reserved space for every beat, so
+``m_axi_rready`` and ``m_axi_bready`` stay high. A client that serves several
+sessions or partitions keeps one request slot for each, so a session at its
+outstanding limit never blocks another. Every response is counted, whether
+its data is used or discarded, so slots and counters are always released.
+
+The traffic of one 10-bit SB is given below. The first five rows make up the
+968-beat grant charge.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Transfer
+     - Beats
+   * - Source SB read
+     - 256
+   * - 64 new window columns × 144 rows
+     - 576
+   * - Averaged reference window
+     - 96
+   * - Averaged SB writeback
+     - 16
+   * - SB record write
+     - 24
+   * - Full window refill after a partition change (224 columns × 144 rows)
+     - 2,016
+
+8 Jobs, completions and errors
+==============================
+
+The descriptor engine keeps TAIL, HEAD and the state of every session. It
+fetches descriptors in ring order, validates them, copies the cost table
+through the registers' cost read port and admits the job with the next value
+of the session's 8-bit job sequence number. The sequence number is never
+cleared by a session reset, so traffic of an earlier job or of a reset is
+always recognizable. The engine counts the tokens of each session in flight
+from its own injections and the result writer's retire events.
+
+Faults reach the descriptor engine from the AXI port as ``fault_t`` records
+and as commands from the registers. A fault on a job that is not yet killed,
+or an abort, produces a kill broadcast, a one-cycle pulse of ``kill_t``.
+
+.. code-block:: text
+
+   kill_t = { session, seq_first, seq_last, code }
+
+Every stage that holds a token of that session with a sequence number in
+``[seq_first, seq_last]`` (compared with ``mme_pkg::seq_in_range``) sets its
+kill flag. A job-end token with status OK in that range takes ``code`` when
+its sequence number is ``seq_first`` and FLUSHED otherwise. For a session
+reset the code is SESSION_RESET, and the result writer writes no completion
+for a job-end token with that status or for any job-end token of a session
+whose state is RESETTING. Every token of a reset job reaches the result
+writer before the session leaves RESETTING, so this suppresses exactly the
+completions of the killed jobs. The descriptor engine gives the same codes to
+admitted jobs that have no token in the pipeline yet. A killed SB token is passed on without computing, and the
+stage releases its slot, region slot or partition once the outstanding reads
+that target it have returned.
+
+The result writer writes one record per searched SB and counts the write
+responses of each job. The source unit passes an SB token on only when the SB
+is complete in its slot and its averaged writeback has its write response, so
+the result writer sees every averaged write of a job completed before the
+job-end token. When the job-end token arrives and every write of the job has
+its response, it writes the completion, and after that write's response it
+signals the registers, which advance CPL_COUNT and set IRQ_PENDING. It
+signals the descriptor engine as well.
+
+9 Reset
+=======
+
+``rst_ni`` passes through a 3-stage ``mme_reset_sync``, and the synchronized
+reset clears every control register of every unit. RAM contents are not
+reset. Every RAM location is written before it is read, and the valid bits
+and tags that guard them are control state. While the reset is asserted the
+register file holds ``apb_pready_o`` low and the AXI port drives no VALID and
+no READY, so no transfer is accepted. An APB access in the first cycle after
+reset is stalled until the register file is out of reset.
+
+A session reset is handled by the descriptor engine. It sends a kill with
+SESSION_RESET, holds the session in RESETTING, and returns it to IDLE when no
+token of the session is in flight and ``sess_busy[s]`` is clear. It then
+pulses a reset-done to the registers, which clear the session's counters,
+ERROR and IRQ_PENDING.
+
+10 Changes after review
+=======================
+
+The first version of this architecture was reviewed case by case, and
+``design_review.rst`` lists the findings. The changes below depart from that
+first version.
+
+#. The region slot and source slot read ports return four rows per read. One
+   read a cycle then feeds the 256 absolute differences of the integer array,
+   and fractional search fills a 15-row interpolation window in four reads.
+#. Live sessions without a cap token are granted in rotation, and only when
+   no live session holds a token and no VoD session is eligible. Granting
+   them by priority let a busy high-priority live session starve a
+   lower-priority one.
+#. Responses are discarded only for killed or reset jobs. Discarding every
+   response older than the session's current job dropped the data of a
+   healthy earlier job still draining.
+#. A session reset passes through RESETTING and returns to IDLE only when
+   none of its tokens and none of its transactions remain, so its writes
+   cannot land after it reads IDLE.
+#. The source unit forwards an SB only after the SB's averaged writeback has
+   its write response. A later job of the same session that reads that
+   averaged plane as its reference therefore never overtakes the write.
+#. The reference cache is the first stage after the descriptor engine, so it
+   assigns the partition and starts fills as tokens enter the pipeline
+   rather than at grant time.

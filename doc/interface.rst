@@ -1,0 +1,2166 @@
+.. ============================================================================
+.. interface.rst : Moab-ME ports, registers and behaviour
+.. ============================================================================
+
+===============================
+Moab-ME Interface Specification
+===============================
+
+1 Overview
+==========
+
+Moab-ME is a luma motion-estimation engine for VP9 encoding that serves 32
+sessions. Software places jobs in a session's descriptor ring in memory. One
+job searches one source frame against one reference frame. The engine cuts
+the frame into 64×64 superblocks (SB), searches each SB over up to ±64 × ±32
+full pel with a hierarchical integer search and an eighth-pel refinement, and
+writes one record per SB with a motion vector and a SAD for each of the 85
+square partitions. It then writes one completion record for the job. A job can
+also write the 4×4-averaged plane of its source frame, which later jobs read
+as the coarse-search reference.
+
+The block has one clock, one reset, an APB4 slave for its registers, one AXI4
+master with 256-bit data for every memory access, and one level interrupt per
+session. Sessions share the engine in quanta of up to 8 SBs. A session's load,
+faults, commands and reset never change another session's records.
+
+This document gives everything seen at the ports. The reference model and the
+top-level tests are written from it.
+
+1.1 Conventions
+---------------
+
+The following conventions hold throughout.
+
+* Numbers prefixed ``0x`` are hexadecimal. Addresses are byte addresses.
+  Multi-byte fields in memory are little-endian.
+* ``[m:n]`` is a bit range, both ends included.
+* ``bps`` is the number of bytes per sample of a job: 1 for 8-bit jobs and 2
+  for 10-bit jobs.
+* ``>>`` applied to a signed value is an arithmetic shift, so it rounds
+  toward minus infinity. ``floor``, ``ceil`` and ``clamp(v, lo, hi)`` have
+  their usual meaning, and ``a mod b`` is never negative.
+* Free-running counters are 16 bits wide, wrap at 2^16 and are compared
+  modulo 2^16.
+* An SB search is one SB of one job passed through the engine in a quantum,
+  whether the job searches or only writes its averaged plane.
+* Cycle counts are in periods of ``clk_i``.
+
+2 Ports
+=======
+
+The following table lists the ports of ``mme_top``. Every port is
+synchronous to ``clk_i`` except ``rst_ni``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 8 64
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - Clock, 533 MHz (1.876 ns)
+   * - ``rst_ni``
+     - in
+     - 1
+     - Reset, active low. Asserted asynchronously, released through a
+       3-stage synchronizer. It is also the reset of the AXI interface.
+   * - ``apb_psel_i``
+     - in
+     - 1
+     - APB4 select
+   * - ``apb_penable_i``
+     - in
+     - 1
+     - APB4 enable
+   * - ``apb_pwrite_i``
+     - in
+     - 1
+     - APB4 direction, 1 for a write
+   * - ``apb_paddr_i``
+     - in
+     - 16
+     - Byte address. Bits [1:0] are ignored.
+   * - ``apb_pwdata_i``
+     - in
+     - 32
+     - Write data
+   * - ``apb_pstrb_i``
+     - in
+     - 4
+     - Write strobes. A write with ``apb_pstrb_i`` other than 0xF is refused.
+   * - ``apb_pprot_i``
+     - in
+     - 3
+     - Ignored
+   * - ``apb_prdata_o``
+     - out
+     - 32
+     - Read data
+   * - ``apb_pready_o``
+     - out
+     - 1
+     - Ready. Low during reset.
+   * - ``apb_pslverr_o``
+     - out
+     - 1
+     - Error response
+   * - ``m_axi_awid``
+     - out
+     - 8
+     - Write ID (section 7.2)
+   * - ``m_axi_awaddr``
+     - out
+     - 40
+     - Write address, 32-byte aligned
+   * - ``m_axi_awlen``
+     - out
+     - 8
+     - Beats minus one, 0 to 15
+   * - ``m_axi_awsize``
+     - out
+     - 3
+     - Always 5 (32 bytes)
+   * - ``m_axi_awburst``
+     - out
+     - 2
+     - Always 1 (INCR)
+   * - ``m_axi_awlock``
+     - out
+     - 1
+     - Always 0
+   * - ``m_axi_awcache``
+     - out
+     - 4
+     - Always 0x3
+   * - ``m_axi_awprot``
+     - out
+     - 3
+     - Always 0
+   * - ``m_axi_awqos``
+     - out
+     - 4
+     - Always 0
+   * - ``m_axi_awvalid``
+     - out
+     - 1
+     - Write address valid
+   * - ``m_axi_awready``
+     - in
+     - 1
+     - Write address ready
+   * - ``m_axi_wdata``
+     - out
+     - 256
+     - Write data
+   * - ``m_axi_wstrb``
+     - out
+     - 32
+     - Write strobes
+   * - ``m_axi_wlast``
+     - out
+     - 1
+     - Last beat of a burst
+   * - ``m_axi_wvalid``
+     - out
+     - 1
+     - Write data valid
+   * - ``m_axi_wready``
+     - in
+     - 1
+     - Write data ready
+   * - ``m_axi_bid``
+     - in
+     - 8
+     - Response ID
+   * - ``m_axi_bresp``
+     - in
+     - 2
+     - Write response
+   * - ``m_axi_bvalid``
+     - in
+     - 1
+     - Write response valid
+   * - ``m_axi_bready``
+     - out
+     - 1
+     - Write response ready, high outside reset
+   * - ``m_axi_arid``
+     - out
+     - 8
+     - Read ID (section 7.2)
+   * - ``m_axi_araddr``
+     - out
+     - 40
+     - Read address, 32-byte aligned
+   * - ``m_axi_arlen``
+     - out
+     - 8
+     - Beats minus one, 0 to 15
+   * - ``m_axi_arsize``
+     - out
+     - 3
+     - Always 5 (32 bytes)
+   * - ``m_axi_arburst``
+     - out
+     - 2
+     - Always 1 (INCR)
+   * - ``m_axi_arlock``
+     - out
+     - 1
+     - Always 0
+   * - ``m_axi_arcache``
+     - out
+     - 4
+     - Always 0x3
+   * - ``m_axi_arprot``
+     - out
+     - 3
+     - Always 0
+   * - ``m_axi_arqos``
+     - out
+     - 4
+     - Always 0
+   * - ``m_axi_arvalid``
+     - out
+     - 1
+     - Read address valid
+   * - ``m_axi_arready``
+     - in
+     - 1
+     - Read address ready
+   * - ``m_axi_rid``
+     - in
+     - 8
+     - Read data ID
+   * - ``m_axi_rdata``
+     - in
+     - 256
+     - Read data
+   * - ``m_axi_rresp``
+     - in
+     - 2
+     - Read response
+   * - ``m_axi_rlast``
+     - in
+     - 1
+     - Last beat of a burst
+   * - ``m_axi_rvalid``
+     - in
+     - 1
+     - Read data valid
+   * - ``m_axi_rready``
+     - out
+     - 1
+     - Read data ready, high outside reset
+   * - ``irq_o``
+     - out
+     - 32
+     - Level interrupt, bit s for session s
+
+3 Registers
+===========
+
+3.1 APB access
+--------------
+
+The register file is an APB4 slave with 32-bit data. Every access completes
+with at most 4 wait states, so ``apb_pready_o`` is low for no more than 4
+cycles of an access phase once the block is out of reset. Reads have no side
+effects. Bits of a register that no field occupies read as 0 and are ignored
+on write.
+
+The access types used in the register tables are given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Type
+     - Behaviour
+   * - RO
+     - Read only. A write is refused.
+   * - RW
+     - Read and write at any time.
+   * - RW-idle
+     - Read at any time. A write is accepted only while the session's STATE
+       is IDLE and is refused otherwise.
+   * - WO
+     - Write only. A read returns 0 without error.
+   * - RW1C
+     - Read, and write 1 to clear a bit. Writing 0 leaves a bit unchanged.
+
+A refused access completes with ``apb_pslverr_o`` high and changes nothing.
+The following table lists every case in which ``apb_pslverr_o`` is asserted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Access
+     - Result
+   * - Read or write of an address that no register occupies
+     - PSLVERR, read data 0
+   * - Write with ``apb_pstrb_i`` other than 0xF
+     - PSLVERR, write ignored
+   * - Write to an RO register
+     - PSLVERR, write ignored
+   * - Write to an RW-idle register while the session's STATE is not IDLE
+     - PSLVERR, write ignored
+   * - DOORBELL write that fails the ring check (section 4.1) or arrives
+       while STATE is RESETTING
+     - PSLVERR, write ignored
+   * - CMD write with more than one of bits [2:0] set
+     - PSLVERR, write ignored
+
+3.2 Address map
+---------------
+
+The 64 KiB APB space holds one global block and 32 session blocks, as the
+following table shows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Address
+     - Content
+   * - 0x0000 to 0x001F
+     - Global registers
+   * - 0x1000 + 0x100 × s
+     - Session s register block (s = 0 to 31), 0x1000 to 0x2FFF in all
+   * - Any other address
+     - No register
+
+3.3 Global registers
+--------------------
+
+The global registers are listed below. Reset values are those read after a
+global reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 8 12 58
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - ID
+     - RO
+     - 0x4D4D4531
+     - [31:0] block identifier
+   * - 0x04
+     - VERSION
+     - RO
+     - 0x00010000
+     - [31:0] block version
+   * - 0x08
+     - CTRL
+     - RW
+     - 0x00000000
+     - [0] ENABLE. The scheduler grants quanta only while ENABLE is 1.
+       [1] QUIESCE. While QUIESCE is 1 no descriptor fetch and no quantum
+       is started.
+   * - 0x0C
+     - STATUS
+     - RO
+     - 0x00000001
+     - [0] IDLE. No AXI transaction is outstanding, no SB or job token is in
+       the pipeline and no descriptor fetch is in flight.
+   * - 0x10
+     - OUT_MIN
+     - RW
+     - 0x00000020
+     - [6:0] minimum outstanding read bursts per session (section 7.6)
+   * - 0x14
+     - IRQ_STATUS
+     - RO
+     - 0x00000000
+     - [31:0] bit s reads ``irq_o[s]``
+   * - 0x18
+     - PERF_SB
+     - RO
+     - 0x00000000
+     - [31:0] SB record writes that have received their write response since
+       reset, wrapping at 2^32
+   * - 0x1C
+     - PERF_CYCLES
+     - RO
+     - 0x00000000
+     - [31:0] cycles with ENABLE set since reset, wrapping at 2^32
+
+3.4 Session registers
+---------------------
+
+Each session has the register block below, at the offset given from the base
+of its block. A session's registers never affect another session.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 11 14 9 12 54
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - SCHED
+     - RW
+     - 0x00000100
+     - [0] CLASS, 0 video-on-demand (VoD), 1 live.
+       [7:4] PRIORITY of a live session, larger is served first.
+       [15:8] WEIGHT of a VoD session in SB searches per visit, 0 acts as 1.
+   * - 0x04
+     - LIVE_CAP
+     - RW
+     - 0x00000840
+     - [7:0] CAP, the live share in 1/256 of all SB searches.
+       [11:8] DEPTH, the cap bucket depth in SBs. 0 acts as 1 and values
+       above 8 act as 8.
+   * - 0x08
+     - BW_RATE
+     - RW
+     - 0x00000000
+     - [15:0] RATE in beats per cycle, unsigned 4.12 fixed point. 0 leaves the
+       session unregulated.
+   * - 0x0C
+     - BW_DEPTH
+     - RW
+     - 0x000FFFFF
+     - [19:0] bandwidth bucket depth in beats
+   * - 0x10
+     - OUT_LIMIT
+     - RW
+     - 0x00000040
+     - [6:0] outstanding read bursts of the session (section 7.6)
+   * - 0x20
+     - DESC_BASE_LO
+     - RW-idle
+     - 0x00000000
+     - [31:6] descriptor ring base, address bits [31:6]
+   * - 0x24
+     - DESC_BASE_HI
+     - RW-idle
+     - 0x00000000
+     - [7:0] descriptor ring base, address bits [39:32]
+   * - 0x28
+     - CPL_BASE_LO
+     - RW-idle
+     - 0x00000000
+     - [31:5] completion ring base, address bits [31:5]
+   * - 0x2C
+     - CPL_BASE_HI
+     - RW-idle
+     - 0x00000000
+     - [7:0] completion ring base, address bits [39:32]
+   * - 0x30
+     - RING_LOG2
+     - RW-idle
+     - 0x00000001
+     - [3:0] N. Both rings have 2^N entries. N is taken as 1 when it lies
+       outside 1 to 10. The register reads back the value written.
+   * - 0x34
+     - DOORBELL
+     - RW
+     - 0x00000000
+     - [15:0] TAIL, free-running count of descriptors written by software
+   * - 0x38
+     - HEAD
+     - RO
+     - 0x00000000
+     - [15:0] free-running count of descriptors admitted
+   * - 0x3C
+     - CPL_COUNT
+     - RO
+     - 0x00000000
+     - [15:0] free-running count of completion records written
+   * - 0x40 + 0x10 × n
+     - WINn_BASE_LO
+     - RW-idle
+     - 0x00000000
+     - [31:6] first 64-byte block of window n, address bits [31:6]
+       (n = 0 to 3)
+   * - 0x44 + 0x10 × n
+     - WINn_BASE_HI
+     - RW-idle
+     - 0x00000000
+     - [7:0] address bits [39:32]. [8] READ_EN. [9] WRITE_EN.
+   * - 0x48 + 0x10 × n
+     - WINn_LIMIT_LO
+     - RW-idle
+     - 0x00000000
+     - [31:6] last 64-byte block of window n (included), address bits [31:6]
+   * - 0x4C + 0x10 × n
+     - WINn_LIMIT_HI
+     - RW-idle
+     - 0x00000000
+     - [7:0] address bits [39:32]
+   * - 0x80 + 4 × m
+     - COSTm
+     - RW
+     - 0x00000000
+     - Cost table entries 4m to 4m + 3 (m = 0 to 3). Entry i is held in
+       COST(i / 4), bits [8 × (i mod 4) + 7 : 8 × (i mod 4)].
+   * - 0xC0
+     - CMD
+     - WO
+     - 0x00000000
+     - [0] ABORT. [1] RESET. [2] RESUME. At most one bit may be set. A write
+       with none set has no effect.
+   * - 0xC4
+     - STATUS
+     - RO
+     - 0x00000000
+     - [1:0] STATE, 0 IDLE, 1 RUNNING, 2 HALTED, 3 RESETTING.
+       [11:8] ERROR, the code of the event that last halted the session, 0
+       if none. Events that arrive while the session is HALTED leave it
+       unchanged.
+   * - 0xC8
+     - IRQ_ENABLE
+     - RW
+     - 0x00000000
+     - [0] COMPLETION. [1] ERROR.
+   * - 0xCC
+     - IRQ_PENDING
+     - RW1C
+     - 0x00000000
+     - [0] COMPLETION, set whenever CPL_COUNT advances.
+       [1] ERROR, set whenever the session enters HALTED.
+
+Offsets of a session block that the table does not list hold no register.
+
+3.5 When register writes take effect
+------------------------------------
+
+SCHED, LIVE_CAP, BW_RATE, BW_DEPTH, OUT_LIMIT and OUT_MIN take effect no
+later than the next grant of any session. The cost table is copied into a job
+when the job is admitted, so a write to COSTm affects only jobs admitted after
+the write has completed. Each COSTm write is atomic, and a job admitted
+between two COSTm writes sees the first and not the second. CTRL takes effect
+at once, but a quantum that has been granted runs to its end.
+
+The RW-idle registers describe the rings and the memory windows. They can
+change only in IDLE, so a job never runs under two sets of windows.
+
+3.6 Interrupts
+--------------
+
+Each session drives one level interrupt, as given below.
+
+.. code-block:: text
+
+   irq_o[s] = (IRQ_PENDING[0] & IRQ_ENABLE[0]) | (IRQ_PENDING[1] & IRQ_ENABLE[1])
+
+``irq_o[s]`` follows a change of IRQ_PENDING or IRQ_ENABLE within 2 cycles.
+When a write that clears a pending bit meets an event that sets it in the
+same cycle, the bit is set.
+
+4 Sessions
+==========
+
+4.1 Rings and doorbell
+----------------------
+
+Each session has a descriptor ring and a completion ring in memory, both with
+E = 2^N entries (RING_LOG2). The descriptor with free-running index i is read
+from ``DESC_BASE + 64 × (i mod E)`` and its completion is written to
+``CPL_BASE + 32 × (i mod E)``. Software writes descriptors into the ring and
+then writes the new TAIL to DOORBELL. Three counters describe the ring.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Counter
+     - Meaning
+   * - TAIL
+     - Descriptors written by software (DOORBELL)
+   * - HEAD
+     - Descriptors admitted. A descriptor is admitted when its fetch has
+       completed without fault. Its cost table is copied then.
+   * - CPL_COUNT
+     - Completions written. It advances when the write of a completion
+       record receives its write response.
+
+The counters always satisfy ``(HEAD − CPL_COUNT) mod 2^16 ≤
+(TAIL − CPL_COUNT) mod 2^16 ≤ E``. A DOORBELL write with value T is accepted
+only when the following ring check holds, using the values of HEAD and
+CPL_COUNT in the cycle of the write, and when STATE is not RESETTING.
+
+.. code-block:: text
+
+   (HEAD − CPL_COUNT) mod 2^16  ≤  (T − CPL_COUNT) mod 2^16  ≤  E
+
+A write of the current TAIL is accepted and has no effect. The check keeps
+TAIL from moving behind HEAD and keeps a completion slot from being written
+before software has rung the descriptor that reuses it. A descriptor must be
+in memory before the DOORBELL write that covers it, and must not change while
+its index lies between HEAD and TAIL.
+
+Descriptors are admitted in index order. The engine may fetch and admit a
+descriptor while earlier jobs of the session are still in flight. How far it
+fetches ahead is not specified, and HEAD shows it.
+
+4.2 Session states
+------------------
+
+STATE in the session's STATUS register takes one of four values. The
+transitions are listed below. An event that the table does not list for a
+state leaves the state unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 13 45 13 29
+
+   * - From
+     - Event
+     - To
+     - Effect
+   * - IDLE
+     - TAIL ≠ HEAD after a DOORBELL write
+     - RUNNING
+     - Fetching starts at HEAD.
+   * - RUNNING
+     - HEAD = TAIL, CPL_COUNT = HEAD and no descriptor fetch in flight
+     - IDLE
+     -
+   * - RUNNING
+     - Fault, invalid descriptor or ABORT (section 9)
+     - HALTED
+     - ERROR takes the code, IRQ_PENDING.ERROR is set.
+   * - HALTED
+     - RESUME
+     - RUNNING
+     - Fetching continues at HEAD. The state then moves to IDLE by the
+       RUNNING rule when nothing is left.
+   * - IDLE, RUNNING, HALTED
+     - RESET
+     - RESETTING
+     - Every admitted job is killed (section 9.4).
+   * - RESETTING
+     - No token and no AXI transaction of the session remains
+     - IDLE
+     - HEAD, TAIL, CPL_COUNT, ERROR and IRQ_PENDING become 0.
+
+Nothing is fetched while the session is HALTED or RESETTING. A DOORBELL
+write in HALTED is accepted under the ring check, and the descriptors it
+covers are fetched after RESUME. ERROR keeps its value through RESUME and is
+cleared only by a session or global reset.
+
+4.3 Commands
+------------
+
+A write to CMD gives one command. Commands take effect in the order of their
+APB writes. The following table gives the effect of each command in each
+state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 22 22 22
+
+   * - Command
+     - IDLE
+     - RUNNING
+     - HALTED
+     - RESETTING
+   * - ABORT
+     - Ignored
+     - Halts the session (section 9.3)
+     - Ignored
+     - Ignored
+   * - RESET
+     - Session reset
+     - Session reset
+     - Session reset
+     - Ignored
+   * - RESUME
+     - Ignored
+     - Ignored
+     - Resumes fetching
+     - Ignored
+
+A RESET given in IDLE passes through RESETTING and returns to IDLE as soon as
+nothing of the session is outstanding, which is at once unless reads of
+killed jobs are still in flight. Software polls STATE after RESET in every
+state.
+
+5 Memory formats
+================
+
+5.1 Samples and planes
+----------------------
+
+A plane is a W × H array of luma samples. Row y starts at
+``ADDR + y × STRIDE``, and sample x of the row is at byte offset ``x × bps``.
+An 8-bit sample is one byte. A 10-bit sample is a little-endian 16-bit word
+with the value in bits [9:0]. Bits [15:10] are ignored on read and written as
+0.
+
+The averaged plane of a W × H frame has AW × AH samples in the sample format
+of the job, where ``AW = ceil(W / 4)`` and ``AH = ceil(H / 4)``. Both the
+averaged source plane written by a job and the averaged reference plane read
+by a job use AVG_STRIDE.
+
+5.2 Descriptor
+--------------
+
+A descriptor is 64 bytes, read as sixteen 32-bit words. Its fields are listed
+below. Addresses are 40 bits wide and are split between a low word and a
+byte of word 5 or word 11.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Word
+     - Fields
+   * - 0
+     - [0] SEARCH_EN. [1] AVG_WRITEBACK. [2] QUARTER_STOP. [4:3] FAMILY
+       (0 regular, 1 sharp, 2 smooth, 3 bilinear). [5] BD10, 1 for 10-bit
+       samples. [23:6] reserved, 0. [31:24] MAGIC, 0x4D.
+   * - 1
+     - [15:0] WIDTH. [31:16] HEIGHT. Both in luma samples.
+   * - 2
+     - [7:0] RANGE_X. [15:8] RANGE_Y. Both in full pel. [31:16] LAMBDA.
+   * - 3
+     - [15:0] SRC_STRIDE. [31:16] REF_STRIDE. Both in bytes.
+   * - 4
+     - [15:0] AVG_STRIDE in bytes. [31:16] reserved, 0.
+   * - 5
+     - [7:0] SRC_ADDR[39:32]. [15:8] REF_ADDR[39:32]. [23:16]
+       SRC_AVG_ADDR[39:32]. [31:24] REF_AVG_ADDR[39:32].
+   * - 6
+     - SRC_ADDR[31:0], the source plane
+   * - 7
+     - REF_ADDR[31:0], the reference plane
+   * - 8
+     - SRC_AVG_ADDR[31:0], where the averaged source plane is written
+   * - 9
+     - REF_AVG_ADDR[31:0], the averaged reference plane read by coarse
+       search
+   * - 10
+     - RECORD_ADDR[31:0], the first SB record
+   * - 11
+     - [7:0] RECORD_ADDR[39:32]. [31:8] reserved, 0.
+   * - 12 to 14
+     - Reserved, 0
+   * - 15
+     - TAG, copied into every SB record and the completion of the job
+
+The flags select the work of a job. SEARCH_EN searches every SB and writes
+its record. AVG_WRITEBACK writes the averaged source plane. A job may set
+both. QUARTER_STOP ends the fractional search after the quarter-pel step.
+
+5.3 Descriptor validation
+-------------------------
+
+A descriptor is checked when it is admitted. It is valid when every rule
+below holds. Fields that the job does not use are checked as well, except
+REF_STRIDE, which is checked only when SEARCH_EN is set.
+
+#. MAGIC is 0x4D.
+#. Every reserved bit is 0.
+#. 16 ≤ WIDTH ≤ 4096 and 16 ≤ HEIGHT ≤ 2304.
+#. RANGE_X ≤ 64 and RANGE_Y ≤ 32.
+#. SEARCH_EN or AVG_WRITEBACK is set.
+#. Bits [4:0] of SRC_ADDR, REF_ADDR, SRC_AVG_ADDR, REF_AVG_ADDR, RECORD_ADDR,
+   SRC_STRIDE, REF_STRIDE and AVG_STRIDE are 0.
+#. SRC_STRIDE ≥ WIDTH × bps.
+#. REF_STRIDE ≥ WIDTH × bps when SEARCH_EN is set.
+#. AVG_STRIDE ≥ ceil(WIDTH / 4) × bps.
+
+An invalid descriptor is admitted as a job without SBs. It completes with
+BAD_DESCRIPTOR and RECORDS = 0, and the session halts. No descriptor after it
+is admitted before RESUME.
+
+5.4 SB record
+-------------
+
+A job with SEARCH_EN writes one record of 768 bytes (24 beats) for each SB,
+at ``RECORD_ADDR + 768 × sb_index`` with ``sb_index = sb_y × sb_cols + sb_x``
+and ``sb_cols = ceil(W / 64)``. The record layout is given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Bytes
+     - Content
+   * - 0 to 1
+     - SB_X, the SB column
+   * - 2 to 3
+     - SB_Y, the SB row
+   * - 4 to 7
+     - TAG of the job
+   * - 8 to 31
+     - 0
+   * - 32 + 8p to 39 + 8p
+     - Partition entry p, for p = 0 to 84
+   * - 712 to 767
+     - 0
+
+A partition entry is one little-endian 64-bit word with the fields below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 15 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [15:0]
+     - MV_X
+     - Horizontal vector, signed, in eighth pel
+   * - [31:16]
+     - MV_Y
+     - Vertical vector, signed, in eighth pel
+   * - [53:32]
+     - SAD
+     - SAD of the reported vector
+   * - [62:54]
+     -
+     - 0
+   * - [63]
+     - VALID
+     - 1 when the partition holds at least one source sample inside the frame
+
+A partition with VALID = 0 reports MV_X = 0, MV_Y = 0 and SAD = 0. The
+partitions are numbered as follows, with each group in raster order within
+the SB. Offsets are in samples from the top-left corner of the SB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 70
+
+   * - p
+     - Size
+     - Position of partition p
+   * - 0
+     - 64×64
+     - (0, 0)
+   * - 1 to 4
+     - 32×32
+     - q = p − 1 at (32 × (q mod 2), 32 × floor(q / 2))
+   * - 5 to 20
+     - 16×16
+     - q = p − 5 at (16 × (q mod 4), 16 × floor(q / 4))
+   * - 21 to 84
+     - 8×8
+     - q = p − 21 at (8 × (q mod 8), 8 × floor(q / 8))
+
+5.5 Completion record
+---------------------
+
+Every admitted job gets one completion record of 32 bytes (one beat) in the
+completion ring, except the jobs of a session reset (section 9.4). The layout
+is given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Bytes
+     - Content
+   * - 0
+     - STATUS, the error code of the job (section 5.6)
+   * - 1 to 3
+     - 0
+   * - 4 to 7
+     - RECORDS, the number of SB record writes the job started
+   * - 8 to 11
+     - TAG of the job
+   * - 12 to 13
+     - INDEX, the free-running descriptor index of the job
+   * - 14 to 31
+     - 0
+
+Records are written in SB order within a job, so the SBs with
+``sb_index < RECORDS`` are those whose records were started. A job that
+completes with OK has RECORDS = sb_cols × sb_rows when SEARCH_EN is set and 0
+otherwise, with ``sb_rows = ceil(H / 64)``, and every one of its records is
+in memory. When the job completes with any other code, every started record
+is in memory except the one whose write took a WINDOW_FAULT or WRITE_ERROR,
+which may be missing or partly written.
+
+5.6 Error codes
+---------------
+
+A job's completion STATUS and a session's ERROR field take the codes below.
+Section 9 gives the rules that assign them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 18 56 20
+
+   * - Code
+     - Name
+     - Given when
+     - Seen in
+   * - 0
+     - OK
+     - The job ran to its end.
+     - Completion
+   * - 1
+     - BAD_DESCRIPTOR
+     - The descriptor fails validation.
+     - Completion, ERROR
+   * - 2
+     - WINDOW_FAULT
+     - A burst of the job, the descriptor fetch or the completion write lies
+       outside the session's windows.
+     - Completion, ERROR
+   * - 3
+     - READ_ERROR
+     - A read beat of the job or of the descriptor fetch returns SLVERR or
+       DECERR.
+     - Completion, ERROR
+   * - 4
+     - WRITE_ERROR
+     - A write of the job, including its completion, returns SLVERR or
+       DECERR.
+     - Completion, ERROR
+   * - 5
+     - ABORTED
+     - The job is the oldest job without an issued completion when ABORT is
+       given.
+     - Completion, ERROR
+   * - 6
+     - FLUSHED
+     - The job was admitted after the job that took the halting code.
+     - Completion
+   * - 7
+     - SESSION_RESET
+     - Internal only. It is never written to memory or to ERROR.
+     -
+
+6 Search definition
+===================
+
+This section defines every value that a job writes, bit for bit. The
+reference model follows it exactly. Timing never changes a result.
+
+6.1 Frames and superblocks
+--------------------------
+
+A frame has W × H samples (WIDTH, HEIGHT) with coordinates (x, y),
+0 ≤ x < W and 0 ≤ y < H. S(x, y) is a source sample and ref(x, y) a
+reference sample. The frame holds ``sb_cols × sb_rows`` SBs, and SB
+(sx, sy) covers x from 64 sx to 64 sx + 63 and y from 64 sy to 64 sy + 63.
+SBs at the right and bottom edges may extend past the frame. SBs are
+processed in raster order.
+
+Vectors (vx, vy) are in eighth pel. The integer part of a component is
+``c >> 3`` and its phase is ``c & 7``. A full-pel vector (ix, iy) has the
+eighth-pel value (8 ix, 8 iy).
+
+Reference samples are defined for every x and y by edge replication.
+
+.. code-block:: text
+
+   R(x, y) = ref(clamp(x, 0, W − 1), clamp(y, 0, H − 1))
+
+Source samples outside the frame are masked, not replicated. They contribute
+nothing to any SAD. The SAD of a partition sums ``|S − P|`` over the source
+samples of the partition that lie inside the frame, where P is the
+prediction.
+
+6.2 Averaged planes
+-------------------
+
+The averaged plane A of the source is computed with replication at the frame
+edges, unlike the SAD.
+
+.. code-block:: text
+
+   A(ax, ay) = ( sum over i, j in 0..3 of
+                 S(clamp(4 ax + i, 0, W − 1), clamp(4 ay + j, 0, H − 1)) + 8 ) >> 4
+
+   for 0 ≤ ax < AW and 0 ≤ ay < AH
+
+A job with AVG_WRITEBACK writes A to SRC_AVG_ADDR. Coarse search reads the
+averaged reference plane refavg from REF_AVG_ADDR and replicates its edges in
+the same way.
+
+.. code-block:: text
+
+   RA(ax, ay) = refavg(clamp(ax, 0, AW − 1), clamp(ay, 0, AH − 1))
+
+6.3 Coarse search
+-----------------
+
+Coarse search scans the averaged plane with ``CX = RANGE_X >> 2`` and
+``CY = RANGE_Y >> 2``. For every offset (dx, dy) with ``|dx| ≤ CX`` and
+``|dy| ≤ CY`` it computes the sum below, over the averaged positions of the SB
+that lie inside the averaged frame.
+
+.. code-block:: text
+
+   CSAD(dx, dy) = sum over i, j in 0..15 with 16 sx + i < AW and 16 sy + j < AH of
+                  | A(16 sx + i, 16 sy + j) − RA(16 sx + i + dx, 16 sy + j + dy) |
+
+The offsets are ordered by CSAD, ties going to the lower dy and then the
+lower dx. The first offset (dx0, dy0) gives candidate ``c0 = (4 dx0, 4 dy0)``
+and the second (dx1, dy1) gives ``c1 = (4 dx1, 4 dy1)``, both in full pel.
+When CX = CY = 0 only one offset exists and c1 = c0.
+
+6.4 Predictors
+--------------
+
+Three predictors are added, all in full pel.
+
+* LEFT is the final integer vector of the 64×64 partition (section 6.6) of SB
+  (sx − 1, sy) of the same job, or (0, 0) when sx = 0.
+* ABOVE is the same for SB (sx, sy − 1), or (0, 0) when sy = 0.
+* ZERO is (0, 0).
+
+6.5 Vector cost and order
+-------------------------
+
+Every comparison between vectors uses the cost J. For an eighth-pel
+component c, the cost table index is computed as below. The cost table has 16
+entries of 8 bits (COST0 to COST3), copied at admission. Only entries 0 to 6
+can be indexed within the search range.
+
+.. code-block:: text
+
+   idx(c)   = 0                      if c = 0
+            = 1 + class(|c|)         otherwise
+   class(m) = 0                      if m − 1 < 16
+            = floor(log2((m − 1) >> 3))  otherwise
+
+   C(v) = cost[idx(vx)] + cost[idx(vy)]
+   J(v) = SAD(v) + ((LAMBDA × C(v)) >> 8)
+
+Vector u is better than vector v when it comes first in the following order.
+
+#. Lower J.
+#. Lower C.
+#. Lower vy.
+#. Lower vx.
+
+The order is total, so every choice below has exactly one result.
+
+6.6 Integer refinement
+----------------------
+
+The five candidates (c0, c1, LEFT, ABOVE, ZERO) are ranked by J on the 64×64
+partition in the order of section 6.5. The best is center A. The best
+candidate whose vector differs from A is center B, and B = A when all five
+are equal.
+
+The evaluated set contains every full-pel vector (ix, iy) that lies within
+the range and within ±4 of a center.
+
+.. code-block:: text
+
+   |ix| ≤ RANGE_X  and  |iy| ≤ RANGE_Y  and
+   ( (|ix − Ax| ≤ 4 and |iy − Ay| ≤ 4)  or  (|ix − Bx| ≤ 4 and |iy − By| ≤ 4) )
+
+Each valid partition takes the best vector of the set by its own J, using its
+own SAD and the prediction ``P(x, y) = R(x + ix, y + iy)``. The result for
+the 64×64 partition is the final integer vector that LEFT and ABOVE read.
+
+6.7 Fractional refinement
+-------------------------
+
+Each valid partition starts from its integer result v, in eighth pel, and
+runs the steps s = 4, 2, 1 in turn, or s = 4, 2 when QUARTER_STOP is set.
+At each step the eight neighbours ``v + s × (dx, dy)``, for dx and dy in
+{−1, 0, 1} and not both 0, are kept when ``|vx'| ≤ 8 × RANGE_X`` and
+``|vy'| ≤ 8 × RANGE_Y``. The kept neighbours and v itself are compared in the
+order of section 6.5, and the best becomes v for the next step. The SAD of a
+vector with a nonzero phase uses the interpolated prediction of section 6.8,
+block by block over the 8×8 blocks of the partition.
+
+6.8 Interpolation
+-----------------
+
+The prediction of the 8×8 block whose top-left sample is (bx, by), for the
+vector (vx, vy), is computed with a horizontal pass followed by a vertical
+pass. Each pass rounds by 7 bits and clips to the sample range, so the
+intermediate of a 10-bit job is held as 10 bits.
+
+.. code-block:: text
+
+   ix = vx >> 3    fx = vx & 7
+   iy = vy >> 3    fy = vy & 7
+   bd = 10 for a 10-bit job, 8 otherwise
+   clip(v) = clamp(v, 0, 2^bd − 1)
+
+   Hp(r, c) = clip( ( sum over k in 0..7 of T[fx][k] × R(bx + ix + c − 3 + k, by + iy + r − 3) + 64 ) >> 7 )
+              for r in 0..14, c in 0..7
+
+   P(r, c)  = clip( ( sum over k in 0..7 of T[fy][k] × Hp(r + k, c) + 64 ) >> 7 )
+              for r in 0..7, c in 0..7
+
+P(r, c) predicts source sample S(bx + c, by + r). The 15×15 window read for a
+block covers columns ``bx + ix − 3`` to ``bx + ix + 11`` and rows
+``by + iy − 3`` to ``by + iy + 11``. T is the tap table of the job's FAMILY.
+Phase 0 is the unit impulse, so an integer vector predicts R exactly.
+
+6.9 Filter taps
+---------------
+
+The taps of phases 1 to 4 are those of Table 1 of "Projeto de hardware para o
+interpolador da FME do padrão de codificação de vídeo VP9". That table's
+sharp 1/8 row is missing a comma, and the row used here is
+{−2, 5, −13, 125, 17, −6, 3, −1}. Phases 5 to 7 mirror phases 3 to 1, so
+``T[8 − p][k] = T[p][7 − k]``. Every filter sums to 128. Tap k multiplies the
+sample at offset k − 3. The four families are written out below.
+
+The regular (Lagrange-based) family has the following taps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - k = 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+   * - 0
+     - 0
+     - 0
+     - 0
+     - 128
+     - 0
+     - 0
+     - 0
+     - 0
+   * - 1
+     - −1
+     - 3
+     - −10
+     - 122
+     - 18
+     - −6
+     - 2
+     - 0
+   * - 2
+     - −1
+     - 4
+     - −16
+     - 112
+     - 37
+     - −11
+     - 4
+     - −1
+   * - 3
+     - −1
+     - 5
+     - −19
+     - 97
+     - 58
+     - −16
+     - 5
+     - −1
+   * - 4
+     - −1
+     - 6
+     - −19
+     - 78
+     - 78
+     - −19
+     - 6
+     - −1
+   * - 5
+     - −1
+     - 5
+     - −16
+     - 58
+     - 97
+     - −19
+     - 5
+     - −1
+   * - 6
+     - −1
+     - 4
+     - −11
+     - 37
+     - 112
+     - −16
+     - 4
+     - −1
+   * - 7
+     - 0
+     - 2
+     - −6
+     - 18
+     - 122
+     - −10
+     - 3
+     - −1
+
+The sharp (DCT-based) family has the following taps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - k = 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+   * - 0
+     - 0
+     - 0
+     - 0
+     - 128
+     - 0
+     - 0
+     - 0
+     - 0
+   * - 1
+     - −2
+     - 5
+     - −13
+     - 125
+     - 17
+     - −6
+     - 3
+     - −1
+   * - 2
+     - −4
+     - 9
+     - −20
+     - 115
+     - 37
+     - −13
+     - 6
+     - −2
+   * - 3
+     - −4
+     - 10
+     - −24
+     - 100
+     - 59
+     - −19
+     - 9
+     - −3
+   * - 4
+     - −4
+     - 11
+     - −23
+     - 80
+     - 80
+     - −23
+     - 11
+     - −4
+   * - 5
+     - −3
+     - 9
+     - −19
+     - 59
+     - 100
+     - −24
+     - 10
+     - −4
+   * - 6
+     - −2
+     - 6
+     - −13
+     - 37
+     - 115
+     - −20
+     - 9
+     - −4
+   * - 7
+     - −1
+     - 3
+     - −6
+     - 17
+     - 125
+     - −13
+     - 5
+     - −2
+
+The smooth (low-pass) family has the following taps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - k = 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+   * - 0
+     - 0
+     - 0
+     - 0
+     - 128
+     - 0
+     - 0
+     - 0
+     - 0
+   * - 1
+     - −2
+     - −2
+     - 29
+     - 63
+     - 41
+     - 2
+     - −3
+     - 0
+   * - 2
+     - −2
+     - −3
+     - 24
+     - 62
+     - 46
+     - 5
+     - −4
+     - 0
+   * - 3
+     - −1
+     - −4
+     - 18
+     - 59
+     - 51
+     - 9
+     - −4
+     - 0
+   * - 4
+     - −1
+     - −4
+     - 14
+     - 55
+     - 55
+     - 14
+     - −4
+     - −1
+   * - 5
+     - 0
+     - −4
+     - 9
+     - 51
+     - 59
+     - 18
+     - −4
+     - −1
+   * - 6
+     - 0
+     - −4
+     - 5
+     - 46
+     - 62
+     - 24
+     - −3
+     - −2
+   * - 7
+     - 0
+     - −3
+     - 2
+     - 41
+     - 63
+     - 29
+     - −2
+     - −2
+
+The bilinear family has the following taps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - k = 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+   * - 0
+     - 0
+     - 0
+     - 0
+     - 128
+     - 0
+     - 0
+     - 0
+     - 0
+   * - 1
+     - 0
+     - 0
+     - 0
+     - 112
+     - 16
+     - 0
+     - 0
+     - 0
+   * - 2
+     - 0
+     - 0
+     - 0
+     - 96
+     - 32
+     - 0
+     - 0
+     - 0
+   * - 3
+     - 0
+     - 0
+     - 0
+     - 80
+     - 48
+     - 0
+     - 0
+     - 0
+   * - 4
+     - 0
+     - 0
+     - 0
+     - 64
+     - 64
+     - 0
+     - 0
+     - 0
+   * - 5
+     - 0
+     - 0
+     - 0
+     - 48
+     - 80
+     - 0
+     - 0
+     - 0
+   * - 6
+     - 0
+     - 0
+     - 0
+     - 32
+     - 96
+     - 0
+     - 0
+     - 0
+   * - 7
+     - 0
+     - 0
+     - 0
+     - 16
+     - 112
+     - 0
+     - 0
+     - 0
+
+6.10 Reported values
+--------------------
+
+Each valid partition reports its final vector v and the SAD of v, not J. The
+search never evaluates or reports a vector outside ``|vx| ≤ 8 × RANGE_X`` and
+``|vy| ≤ 8 × RANGE_Y``. The following checks hold for every record and are
+the basis of the top-level scoreboard.
+
+* Every vector lies within the job's range.
+* Every reported SAD equals the SAD of the reported vector computed by
+  sections 6.1 and 6.8.
+* Every record equals the model's record bit for bit.
+
+7 Memory traffic
+================
+
+7.1 Bursts
+----------
+
+Every AXI transaction of the block follows the rules below.
+
+* Every burst is INCR with 32-byte beats, 1 to 16 beats long, starts on a
+  32-byte boundary and never crosses a 4 KiB boundary.
+* Write data beats are sent in the order of their write addresses, without
+  interleaving. A write burst's data may be presented before, with or after
+  its address, as AXI4 allows.
+* Once a write address has been accepted, every beat of the burst follows, up
+  to WLAST. A burst is never cut short, even for a job that has been killed.
+* ``m_axi_rready`` and ``m_axi_bready`` are high in every cycle outside
+  reset. A read is issued only when room for all its beats is reserved, and a
+  write only when room for its response is reserved.
+* Read data may return in any order across IDs and interleaved beat by beat
+  across IDs. Beats of one ID arrive in order.
+* EXOKAY is never expected, because no access is exclusive. It is taken as
+  OKAY. SLVERR and DECERR are errors.
+
+7.2 IDs
+-------
+
+An ID is ``{client[2:0], tag[4:0]}``. The client names the unit that issued
+the transaction, as the table below shows. A client never has two
+outstanding transactions with the same tag, so each ID has at most one
+transaction outstanding and no ordering between IDs is required of the slave.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 76
+
+   * - Client
+     - Channel
+     - Unit and traffic
+   * - 0
+     - Read
+     - Descriptor engine, descriptor fetch
+   * - 1
+     - Read
+     - Source unit, source SB
+   * - 2
+     - Read
+     - Reference cache, reference window fill
+   * - 3
+     - Read
+     - Coarse search, averaged reference
+   * - 4
+     - Write
+     - Source unit, averaged plane writeback
+   * - 5
+     - Write
+     - Result writer, SB records and completions
+
+The ID does not carry the session. The block records the session and the job
+of every outstanding transaction internally.
+
+7.3 Transfers
+-------------
+
+The following table gives every transfer of a job, with the bytes it may
+touch and its burst shape. E is the ring size, i the descriptor index, and
+(sx, sy) the SB. Where a shape is given as free, the split into bursts
+follows only the rules of section 7.1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 46 30
+
+   * - Transfer
+     - Client
+     - Bytes
+     - Bursts
+   * - Descriptor fetch
+     - 0
+     - 64 bytes at ``DESC_BASE + 64 × (i mod E)``
+     - One burst of 2 beats
+   * - Source SB
+     - 1
+     - For each row y of the SB inside the frame, the beats holding columns
+       64 sx to min(64 sx + 63, W − 1) of ``SRC_ADDR + y × SRC_STRIDE``
+     - One burst per row, split at a 4 KiB boundary
+   * - Window fill
+     - 2
+     - For rows y inside the frame, bytes ``REF_ADDR + y × REF_STRIDE`` up
+       to the end of the beat holding column W − 1
+     - Free
+   * - Averaged reference
+     - 3
+     - For averaged rows 16 sy − 8 to 16 sy + 23 inside the averaged frame,
+       the beats holding averaged columns max(16 sx − 16, 0) to
+       min(16 sx + 31, AW − 1) of ``REF_AVG_ADDR + ay × AVG_STRIDE``
+     - Free
+   * - Averaged writeback
+     - 4
+     - For each averaged row ay of the SB inside the averaged frame, the
+       beat holding averaged columns 16 sx to min(16 sx + 15, AW − 1) of
+       ``SRC_AVG_ADDR + ay × AVG_STRIDE``
+     - One burst of 1 beat per row
+   * - SB record
+     - 5
+     - 768 bytes at ``RECORD_ADDR + 768 × sb_index``
+     - 24 beats, free
+   * - Completion
+     - 5
+     - 32 bytes at ``CPL_BASE + 32 × (i mod E)``
+     - One burst of 1 beat
+
+The window fill and averaged reference reads never touch a reference sample
+outside the frame. Edge replication is done inside the block. Every read of
+a plane therefore lies within the first ``ceil(W × bps / 32) × 32`` bytes of
+one of its rows, and a window that covers ``ADDR`` to
+``ADDR + H × STRIDE − 1`` of each plane, each ring and the record area never
+faults.
+
+Write strobes are all ones except in the averaged writeback, where exactly
+the bytes of the averaged samples of the SB inside the averaged frame are
+strobed. At 8 bits those are 16 bytes or fewer in one half of the beat. At 10
+bits bits [15:10] of each sample are written as 0. Bytes past column AW − 1
+of a row are never written.
+
+A job without SEARCH_EN makes no window fill, averaged reference or record
+transfer. A job without AVG_WRITEBACK makes no averaged writeback.
+
+7.4 Firewall
+------------
+
+Every burst is checked against the four windows of its session before it is
+issued. Window n covers the 64-byte blocks from WINn_BASE to WINn_LIMIT,
+where both are 34-bit block numbers (address bits [39:6]). A burst of L beats
+at address a passes when one window n has the enable bit for its direction
+(READ_EN for a read, WRITE_EN for a write) and holds every block the burst
+touches.
+
+.. code-block:: text
+
+   WINn_BASE ≤ a[39:6]   and   (a + 32 × L − 1)[39:6] ≤ WINn_LIMIT
+
+The whole burst must lie in one window. A burst that spans two adjacent
+windows fails. A window whose limit is below its base holds nothing. The
+windows of different sessions may overlap, so sessions can share read-only
+planes.
+
+A burst that fails is never issued on AXI. Its job is charged with
+WINDOW_FAULT as if the slave had returned an error. No beat of any session
+ever appears on AXI outside that session's enabled windows.
+
+An isolation test cannot tell the session of a burst from its ID. It gives
+every session its own address range and places, inside each window, a guard
+area that no job of the session touches. A burst that reaches a guard area or
+lies outside every window of every session is a firewall failure.
+
+7.5 Responses and errors
+------------------------
+
+An error response is charged to the session and the job that issued the
+burst, never to the session whose transaction is current on the bus. A
+response of a job that has been killed or reset is accepted and discarded,
+and changes nothing. A response of a job that has not been killed is always
+used, even when a later job of the same session has been admitted.
+
+The effect of an error response or a window fault depends on the transfer,
+as the following table shows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Transfer
+     - Effect of a fault
+   * - Descriptor fetch
+     - The session halts with READ_ERROR or WINDOW_FAULT. No job is
+       admitted, so there is no completion, and HEAD does not advance. The
+       descriptor is fetched again after RESUME.
+   * - Source, window fill or averaged reference read
+     - The job completes with READ_ERROR or WINDOW_FAULT (section 9.2).
+   * - Averaged writeback or SB record
+     - The job completes with WRITE_ERROR or WINDOW_FAULT (section 9.2).
+   * - Completion
+     - The completion is counted in CPL_COUNT but its memory content is
+       undefined. The session halts with WRITE_ERROR or WINDOW_FAULT, and
+       every later admitted job completes with FLUSHED.
+
+7.6 Outstanding reads and bandwidth
+-----------------------------------
+
+A read burst is outstanding from its address handshake to its last data
+beat. A session never has more read bursts outstanding than its limit
+below, counted over all read clients. Bursts refused by the firewall are not
+counted.
+
+.. code-block:: text
+
+   limit = max(OUT_LIMIT, OUT_MIN), and 1 when both are 0
+
+The reset value of OUT_MIN sustains one SB per SB period at the longest read
+latency of section 12, so the limit never slows a session left at the reset
+values. A session at its limit never delays another session's reads.
+
+Bandwidth is regulated at grant time (section 8.5). A granted quantum's reads
+are never throttled, so a regulated session never slows the sessions behind
+it in the pipeline.
+
+7.7 Quiesce and idle
+--------------------
+
+When CTRL.QUIESCE is set, no descriptor fetch and no quantum is started. The
+work in flight runs to its end, and STATUS.IDLE is set once every AXI
+transaction has its last data beat or its write response, no token is in the
+pipeline and no descriptor fetch is in flight. Jobs that still have SBs
+waiting stay admitted and continue when QUIESCE is cleared. IDLE can also be
+1 for a moment without QUIESCE, so software reads it only after setting
+QUIESCE.
+
+8 Scheduling
+============
+
+8.1 Quanta
+----------
+
+The engine runs one quantum at a time. A quantum is a grant of up to 8
+consecutive SBs of one job of one session. The next quantum is granted when
+the current one ends. A quantum ends when the source unit has accepted its
+last SB, or earlier when its session halts, is reset or its job has no SB
+left. Only accepted SBs count as SB searches, and every charge below that is
+made per SB is made per accepted SB.
+
+A session is eligible for a grant while all the conditions below hold.
+
+* CTRL.ENABLE is 1 and CTRL.QUIESCE is 0.
+* STATE is RUNNING and an admitted job of the session has SBs not yet
+  granted.
+* The bandwidth bucket covers the charge of at least one SB (section 8.5).
+
+8.2 Order of service
+--------------------
+
+At each grant the scheduler picks one eligible session by the first rule that
+finds one.
+
+#. Live sessions holding a cap token, that is a cap bucket of at least one
+   SB, by PRIORITY, larger first, with ties to the lower session number.
+#. VoD sessions by deficit-weighted round robin (section 8.4).
+#. Only when no live session holds a token and no VoD session is eligible,
+   live sessions without a token, in rotation. The rotation starts after the
+   session that last had such a grant and visits sessions in increasing
+   number, wrapping from 31 to 0.
+
+Rule 3 keeps the engine busy with pending live work. It goes in rotation so
+that a busy high-priority live session cannot starve a lower-priority one.
+
+The number of SBs granted is the largest n that is at most 8, at most the SBs
+left in the job, at most the bound of the rule below, and whose bandwidth
+charge the bucket covers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Rule
+     - Bound on n
+   * - Live with a token
+     - Whole SBs in the cap bucket
+   * - VoD
+     - Deficit of the session
+   * - Live without a token
+     - None
+
+8.3 Live cap
+------------
+
+Each live session has a cap bucket counted in 1/256 of an SB. Every SB
+search of any session, including its own, adds CAP to the bucket of every
+live session, up to 256 × DEPTH. Every SB that the session searches under a
+token grant takes 256 from it. A grant under rule 3 takes nothing. The bucket
+is full after a global reset and after a session reset.
+
+A live session therefore gets at most CAP/256 of the engine's SB searches
+over any interval, plus DEPTH SBs, while other sessions have work. When its
+demand is below the cap it gets all of it.
+
+8.4 VoD deficit round robin
+---------------------------
+
+Each VoD session has a deficit counted in SBs. A pointer selects the VoD
+session being served. When the session at the pointer is eligible and its
+deficit is at least 1, it is granted again. Otherwise the pointer moves to
+the next eligible VoD session in increasing number, wrapping from 31 to 0,
+and that session's WEIGHT is added to its deficit before the grant. Each SB
+searched takes 1 from the deficit. A session that has no SB left to grant,
+or that is not RUNNING, loses its deficit. A session passed over only for its
+bandwidth bucket keeps its deficit. The deficit is 0 after a global reset and
+after a session reset.
+
+8.5 Bandwidth regulation
+------------------------
+
+Each session with a nonzero RATE has a bandwidth bucket in beats with 12
+fraction bits. RATE is added every cycle, up to BW_DEPTH. A grant of n SBs
+takes its worst-case charge from the bucket, whatever the bit depth of the
+job. No part of a charge is returned when a quantum ends early.
+
+.. code-block:: text
+
+   charge(n) = 968 × n              session holding a window partition
+             = 968 × n + 2016       session that needs a partition (refill)
+
+The 968 beats are the traffic of one 10-bit SB and the 2,016 beats a full
+refill of a window partition. The bucket is full after a global reset and
+after a session reset. A session whose BW_DEPTH is below 2,984 beats may
+never be eligible when it needs a partition.
+
+The charge bounds the traffic of an SB in the middle of an SB row. A quantum
+that starts a job or an SB row can move more beats than it is charged, so
+verification checks the charge, not the beats, against the rate. Over any
+interval of T cycles the charges granted to a session are at most
+``RATE × T + BW_DEPTH`` beats.
+
+8.6 Bounds
+----------
+
+The following bounds hold and are checked by the top-level tests and by the
+formal proofs of the scheduler.
+
+* A quantum waits behind at most one other quantum.
+* Every quantum ends exactly once, including on halt, abort and reset.
+* The first quantum of a live job starts within 40,000 cycles of the
+  DOORBELL write that makes the job available, when the session holds a cap
+  token at that write and stays eligible apart from the admission of the
+  job. The start is the address handshake of the job's first source read
+  (client 1).
+* The shares of section 12 hold for the fair-sharing load.
+
+9 Jobs, completions and errors
+==============================
+
+9.1 Normal operation
+--------------------
+
+A job is admitted when its descriptor has been fetched. Its SBs are granted
+in raster order in quanta, searched and recorded. When the last SB of the job
+has passed the pipeline, its completion is issued, which means that the
+result writer starts its write. From then on the completion is written even
+if the session is aborted or reset. A completion is issued only after every
+SB record and every averaged writeback of the job has its write response, and
+after the completion of the previous job of the session has its write
+response. Completions of a session are therefore written in
+index order, exactly once, and CPL_COUNT counts them in that order. When
+CPL_COUNT advances, IRQ_PENDING.COMPLETION is set.
+
+For a job that completes with OK, every read and write of the job has its
+response before the completion is issued. For a killed job, reads may still
+be outstanding when its completion is written. Their responses are discarded.
+
+9.2 Faults
+----------
+
+A fault is a window failure or an error response on a transfer of job k
+(section 7.5), or an invalid descriptor. A fault on job k that has not been
+killed has the effects below, whatever the state of the session.
+
+* Job k completes with the fault's code.
+* Every job admitted after job k completes with FLUSHED.
+* Every job admitted before job k runs to its end and completes normally.
+* If the session is RUNNING it enters HALTED, ERROR takes the fault's code
+  and IRQ_PENDING.ERROR is set.
+
+A fault on a job that has already been killed changes nothing. A fault on a
+job whose completion has already been issued is a fault on the completion
+write, and section 7.5 gives its effect.
+
+9.3 Abort
+---------
+
+ABORT in RUNNING halts the session with ERROR = ABORTED and sets
+IRQ_PENDING.ERROR. It applies only to jobs whose completion has not been
+issued. The oldest such job completes with ABORTED and every later admitted
+job with FLUSHED. A completion that has already been issued is written and
+counted with its own code. When no admitted job is without an issued
+completion, the session halts with ERROR = ABORTED and no completion record
+is written. A descriptor fetch in flight at the abort is discarded and HEAD
+does not count it.
+
+After any halt the completions of the admitted jobs therefore read, in index
+order, zero or more with their own codes, one with the halting code, and
+FLUSHED for the rest. CPL_COUNT reaches HEAD once they are written. RESUME
+may be given before that.
+
+9.4 Session reset
+-----------------
+
+RESET kills every admitted job of the session. None of them gets a completion
+record, except a completion already issued, which is written. Record and
+averaged writes whose address has been issued complete, so memory can hold
+records and averaged samples of the killed jobs. The session stays in
+RESETTING until none of its tokens is in the pipeline and every read and
+write it has issued has its response, so nothing of the old jobs can land in
+memory after STATE reads IDLE. It then leaves RESETTING with HEAD, TAIL,
+CPL_COUNT, ERROR and IRQ_PENDING at 0, its deficit at 0 and its cap and
+bandwidth buckets full. Faults that arrive while it is RESETTING are
+ignored. The configuration registers keep their values, and the next
+descriptor is read from ring slot 0.
+
+A session reset never delays another session's grants beyond the bounds of
+section 8.6 and never changes another session's records.
+
+10 Ordering and concurrency
+===========================
+
+This section gives the outcome wherever two requests meet on one address,
+register or resource, or states that their order is free. A free order means
+that verification must accept every order, and software must not depend on
+one. Where a rule of sections 4 to 9 settles a case, the row states the
+outcome briefly and names the section.
+
+10.1 Register and command races
+-------------------------------
+
+The following table covers requests that meet in the register file or in a
+session's state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 54
+
+   * - No.
+     - Requests that meet
+     - Outcome
+   * - R1
+     - DOORBELL write while a descriptor fetch of the same session is in
+       flight
+     - The fetch completes and is admitted as usual. TAIL takes the new value
+       at the write, and fetching continues up to it. No descriptor is
+       fetched twice or skipped.
+   * - R2
+     - DOORBELL write in the cycle in which CPL_COUNT or HEAD advances
+     - The ring check uses the values before the change. A write that fits
+       only with the new value is refused, and software writes it again.
+   * - R3
+     - DOORBELL write in the first cycle after a session reset ends
+     - Accepted under the ring check, with HEAD and CPL_COUNT at 0.
+   * - R4
+     - Write to an RW-idle register of a session whose STATE is not IDLE
+     - Refused with PSLVERR. The register keeps its value.
+   * - R5
+     - Write to SCHED, LIVE_CAP, BW_RATE, BW_DEPTH, OUT_LIMIT or OUT_MIN of a
+       running session
+     - Accepted. It takes effect no later than the next grant. A granted
+       quantum keeps its grant and its charge.
+   * - R6
+     - COSTm write while a job of the session runs
+     - The running job keeps the table copied at its admission. A job rung
+       before the write and admitted after it uses the new register value.
+       Which of the two a job rung before the write gets depends on timing,
+       so a test writes the table before ringing the job that must use it.
+   * - R7
+     - ABORT while the completion of the oldest job is being issued
+     - If the completion has been issued, it is written and counted with its
+       own code, and ABORT applies to the next job, or halts the session
+       without a completion when there is none. Otherwise the job completes
+       with ABORTED.
+   * - R8
+     - ABORT and a fault of the same session in the same cycle
+     - The event whose first affected job is older goes first, and on the
+       same job the fault goes first. The first event halts the session and
+       sets ERROR. The second is ignored for ERROR, and its job codes follow
+       sections 9.2 and 9.3, so it changes no job that the first already
+       killed.
+   * - R9
+     - Fault on job k after the session has halted for a later job
+     - Job k completes with its fault code and ERROR keeps the first code
+       (section 9.2).
+   * - R10
+     - RESET and a fault of the same session in the same cycle, or a fault
+       during RESETTING
+     - RESET wins. The fault is ignored and no completion is written.
+   * - R11
+     - RESUME and a fault of a killed job of the same session
+     - RESUME takes effect and the fault is ignored.
+   * - R12
+     - RESUME while the FLUSHED completions of the halt are still being
+       written
+     - Allowed. Jobs admitted after RESUME complete after them, in index
+       order.
+   * - R13
+     - IRQ_PENDING write that clears a bit in the cycle an event sets it
+     - The bit is set.
+   * - R14
+     - APB read of HEAD, CPL_COUNT or STATUS while it changes
+     - The value before or after the change. No two registers are read
+       atomically.
+   * - R15
+     - CTRL.ENABLE cleared, or CTRL.QUIESCE set, during a quantum or a
+       descriptor fetch
+     - The quantum runs to its end and the fetch completes. No new grant is
+       made, and with QUIESCE no new fetch.
+   * - R16
+     - Commands of two sessions, or a command of one session and the traffic
+       of another
+     - Independent. Another session's records, completions and bounds do not
+       change.
+
+10.2 Memory and pipeline races
+------------------------------
+
+The following table covers requests that meet in memory, on the AXI port or
+in the pipeline.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 54
+
+   * - No.
+     - Requests that meet
+     - Outcome
+   * - M1
+     - Writes of two sessions
+     - No order between sessions.
+   * - M2
+     - SB records and averaged writebacks of one job
+     - Their order in memory is free. SB records of a job are started in SB
+       order, but their writes are not promised to land in SB order. The
+       completion is issued only after every record and averaged write of
+       the job has its write response.
+   * - M3
+     - Completions of one session
+     - Written in index order. Each is issued after the previous one has its
+       write response.
+   * - M4
+     - CPL_COUNT read by software and the completion records in memory
+     - When CPL_COUNT reads n, the completions below n are in memory, and so
+       are the records and averaged samples of their jobs.
+   * - M5
+     - Averaged plane written by job j and read as the averaged reference
+       by a later job of the same session
+     - The later job sees the written data. The source unit passes an SB on
+       only after its averaged write has its response, and coarse search
+       reads the averaged reference only for SBs it has received, so every
+       averaged write of an earlier job has its response before a later
+       job's averaged reference read is issued.
+   * - M6
+     - Averaged plane written by one session and read by another
+     - No order. Software rings the reading job only after the writing job's
+       completion.
+   * - M7
+     - A job's writes and the reads of an earlier job of the same session at
+       the same addresses, or any other overlap of one session's areas
+       other than case M5
+     - Order free and results undefined. Software keeps the planes, the
+       record area and the rings of jobs in flight apart.
+   * - M8
+     - Reads of two sessions at the same address (a shared reference)
+     - Independent, in any order.
+   * - M9
+     - Fault on job k + 1 while job k drains
+     - Job k completes normally with exact records. Job k + 1 completes with
+       the fault's code and later admitted jobs with FLUSHED.
+   * - M10
+     - SLVERR on a read of one session while reads of another are
+       outstanding
+     - Only the session and job that issued the failing burst are charged.
+       The other session's reads return and are used, and its records do not
+       change.
+   * - M11
+     - Responses of an earlier job of a session after a later job has been
+       admitted
+     - Used. Only responses of killed or reset jobs are discarded, and every
+       response is counted so that slots and outstanding counts are released.
+   * - M12
+     - RESET of a session while one of its writes is held by backpressure
+     - The burst is completed with all its beats. The session stays
+       RESETTING until every issued read and write of it has its response,
+       then enters IDLE.
+   * - M13
+     - ABORT of one session while an SB of another is in the interpolator
+     - The other SB is computed and recorded exactly.
+   * - M14
+     - Window fill, source and averaged reference reads of one SB
+     - Order free. The reads of one SB may be interleaved with those of
+       neighbouring SBs of the same or other sessions.
+
+11 Reset
+========
+
+11.1 Global reset
+-----------------
+
+``rst_ni`` resets the whole block. It is asserted asynchronously and
+released through a 3-stage synchronizer, so the block leaves reset on the
+third rising edge of ``clk_i`` after ``rst_ni`` rises. While it is in reset
+the block drives the outputs below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Output
+     - Value during reset
+   * - ``apb_pready_o``
+     - 0
+   * - ``apb_pslverr_o``, ``apb_prdata_o``
+     - 0
+   * - Every AXI VALID and READY output
+     - 0
+   * - ``irq_o``
+     - 0
+
+No port accepts a transfer while the block is in reset. An APB access that
+starts during reset or in the first cycle after ``rst_ni`` rises is stalled
+and completes normally after the block leaves reset, within 8 cycles of
+``rst_ni`` rising. No AXI VALID is raised before the block leaves reset. After
+reset every register holds its reset value, every session is IDLE, and
+memory holds what was written before.
+
+``rst_ni`` is also the reset of the AXI interface. The interconnect and the
+memory must be reset with the block, as AXI4 requires of an interface reset.
+Transactions outstanding at the reset are abandoned, and a write without a
+response may or may not have landed.
+
+11.2 Reset of the block alone
+-----------------------------
+
+To reset the block while the memory and interconnect keep running, software
+sets CTRL.QUIESCE, waits for STATUS.IDLE, and then asserts ``rst_ni``. No
+transaction is then outstanding. Asserting ``rst_ni`` while IDLE is 0 without
+resetting the memory side as well breaks the AXI protocol and is not
+supported.
+
+11.3 Session reset
+------------------
+
+A session reset (CMD.RESET) is given in section 9.4. It resets no port and
+never stalls an APB access.
+
+12 Performance targets
+======================
+
+The following targets are those of the requirements. They are checked by the
+top-level tests. The AXI memory of those tests returns read data after a
+latency drawn uniformly from 100 to 400 cycles and applies random
+backpressure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 30 46
+
+   * - Target
+     - Value
+     - Conditions and measure
+   * - Clock
+     - 533 MHz on ASAP7
+     - One clock domain
+   * - SB search rate
+     - At most 4,387 cycles per SB-reference on average
+     - One session, 640×360 sequences at 8 and 10 bits, one and three
+       references, every family. The measure is the cycles from the first
+       DOORBELL write to the last completion, divided by the SB searches
+       with SEARCH_EN.
+   * - VoD share
+     - Within 3% of the weighted share
+     - Eight backlogged VoD sessions weighted 1, 1, 2, 2, 4, 4, 8, 8 and one
+       live session capped at 25% (CAP = 0x40), over 2,000 SB searches. For
+       session i with n_i of the N VoD SB searches, the check is
+       ``|n_i / N − w_i / Σw| ≤ 0.03 × w_i / Σw``.
+   * - Live share
+     - Its demand up to its cap, no more
+     - Same load. Over the same N_all SB searches the live session gets
+       n_live ≤ CAP / 256 × N_all + DEPTH, and all of its demand when that is
+       smaller.
+   * - Live start
+     - Section 8.6
+     - Same load, for every live quantum
+   * - Isolation
+     - Records of the other sessions byte-identical, their throughput within
+       5%
+     - Against a run without the rogue session, which issues out-of-window
+       references and corrupt descriptors, takes SLVERR and is aborted mid
+       frame. The rogue halts with the right code, and no beat leaves its
+       windows.
+   * - Search quality
+     - Mean SAD within 4% of an exhaustive search
+     - The model's exhaustive search evaluates every full-pel vector within
+       ±64 × ±32 for each partition and then the three fractional steps of
+       section 6.7. Sequences that miss are listed.
