@@ -1,0 +1,811 @@
+#!/usr/bin/env python3
+# =============================================================================
+# mme_model.py : transaction-level model of the motion-estimation engine
+# =============================================================================
+
+import argparse
+import sys
+
+import numpy as np
+from numpy.lib.stride_tricks import sliding_window_view
+
+# =============================================================================
+# Constants
+# =============================================================================
+
+SB = 64
+NUM_PARTS = 85
+RECORD_BYTES = 768
+CPL_BYTES = 32
+DESC_BYTES = 64
+DESC_MAGIC = 0x4D
+POISON = 0xEE
+
+OK, BAD_DESCRIPTOR, WINDOW_FAULT, READ_ERROR, WRITE_ERROR, ABORTED, FLUSHED = range(7)
+
+# 1/8, 2/8, 3/8 and 4/8 taps of regular, sharp, smooth and bilinear, from
+# Table 1 of the interpolator paper (sharp 1/8 with its missing comma restored)
+HALF_TAPS = [
+    [[-1, 3, -10, 122, 18, -6, 2, 0],
+     [-1, 4, -16, 112, 37, -11, 4, -1],
+     [-1, 5, -19, 97, 58, -16, 5, -1],
+     [-1, 6, -19, 78, 78, -19, 6, -1]],
+    [[-2, 5, -13, 125, 17, -6, 3, -1],
+     [-4, 9, -20, 115, 37, -13, 6, -2],
+     [-4, 10, -24, 100, 59, -19, 9, -3],
+     [-4, 11, -23, 80, 80, -23, 11, -4]],
+    [[-2, -2, 29, 63, 41, 2, -3, 0],
+     [-2, -3, 24, 62, 46, 5, -4, 0],
+     [-1, -4, 18, 59, 51, 9, -4, 0],
+     [-1, -4, 14, 55, 55, 14, -4, -1]],
+    [[0, 0, 0, 112, 16, 0, 0, 0],
+     [0, 0, 0, 96, 32, 0, 0, 0],
+     [0, 0, 0, 80, 48, 0, 0, 0],
+     [0, 0, 0, 64, 64, 0, 0, 0]],
+]
+
+
+def filter_bank():
+    bank = np.zeros((4, 8, 8), dtype=np.int64)
+    for family in range(4):
+        bank[family, 0, 3] = 128
+        for phase in range(1, 5):
+            bank[family, phase] = HALF_TAPS[family][phase - 1]
+        for phase in range(5, 8):
+            bank[family, phase] = bank[family, 8 - phase, ::-1]
+    return bank
+
+
+TAPS = filter_bank()
+
+# partition geometry in record order: (size, row, column) in samples
+PARTS = [(64, 0, 0)]
+for _size in (32, 16, 8):
+    _grid = SB // _size
+    PARTS += [(_size, _size * (i // _grid), _size * (i % _grid)) for i in range(_grid * _grid)]
+PART_SIZE = np.array([p[0] for p in PARTS])
+PART_ROW = np.array([p[1] for p in PARTS])
+PART_COL = np.array([p[2] for p in PARTS])
+
+
+# =============================================================================
+# Vector cost
+# =============================================================================
+
+def cost_index(component):
+    magnitude = np.abs(np.asarray(component, dtype=np.int64))
+    z = np.maximum(magnitude - 1, 0)
+    high = z >> 3
+    mv_class = np.zeros_like(z)
+    for bit in range(1, 12):
+        mv_class = np.where(high >= (1 << bit), bit, mv_class)
+    return np.where(magnitude == 0, 0, 1 + mv_class)
+
+
+def vector_cost(cost_table, vx, vy):
+    table = np.asarray(cost_table, dtype=np.int64)
+    return table[cost_index(vx)] + table[cost_index(vy)]
+
+
+def order_key(sad, cost, lam, vx, vy):
+    """Lexicographic J, C, vy, vx packed into one int64 (smaller wins)."""
+    j = np.asarray(sad, dtype=np.int64) + ((lam * np.asarray(cost, dtype=np.int64)) >> 8)
+    return (((j << 10) + cost) << 10 | (np.asarray(vy, dtype=np.int64) + 512)) << 11 \
+        | (np.asarray(vx, dtype=np.int64) + 1024)
+
+
+# =============================================================================
+# Interpolation
+# =============================================================================
+
+def filter_rows(plane, taps, max_value):
+    """One horizontal pass: rounds by 7 bits and clamps."""
+    width = plane.shape[-1] - 7
+    acc = sum(int(taps[k]) * plane[..., k:k + width] for k in range(8))
+    return np.clip((acc + 64) >> 7, 0, max_value)
+
+
+def interpolate_block(ref, bx, by, vx, vy, family, bd):
+    """Direct 8x8 block prediction, one sample at a time."""
+    height, width = ref.shape
+    max_value = (1 << bd) - 1
+    ix, fx, iy, fy = vx >> 3, vx & 7, vy >> 3, vy & 7
+
+    def sample(x, y):
+        return int(ref[min(max(y, 0), height - 1), min(max(x, 0), width - 1)])
+
+    hpass = [[0] * 8 for _ in range(15)]
+    for r in range(15):
+        for c in range(8):
+            acc = sum(int(TAPS[family, fx, k]) * sample(bx + ix + c - 3 + k, by + iy + r - 3)
+                      for k in range(8))
+            hpass[r][c] = min(max((acc + 64) >> 7, 0), max_value)
+    block = np.zeros((8, 8), dtype=np.int64)
+    for r in range(8):
+        for c in range(8):
+            acc = sum(int(TAPS[family, fy, k]) * hpass[r + k][c] for k in range(8))
+            block[r, c] = min(max((acc + 64) >> 7, 0), max_value)
+    return block
+
+
+def average_plane(plane):
+    height, width = plane.shape
+    avg_h, avg_w = -(-height // 4), -(-width // 4)
+    rows = np.clip(np.arange(avg_h * 4), 0, height - 1)
+    cols = np.clip(np.arange(avg_w * 4), 0, width - 1)
+    padded = plane[rows][:, cols].astype(np.int64)
+    sums = padded.reshape(avg_h, 4, avg_w, 4).sum(axis=(1, 3))
+    return (sums + 8) >> 4
+
+
+# =============================================================================
+# Superblock search
+# =============================================================================
+
+class SuperblockSearch:
+    """Search state of one SB: source block, reference window, phase planes."""
+
+    def __init__(self, job, src, ref, sb_x, sb_y):
+        self.job = job
+        height, width = src.shape
+        self.x0, self.y0 = SB * sb_x, SB * sb_y
+        self.margin_x = job.range_x + 8
+        self.margin_y = job.range_y + 8
+
+        rows = self.y0 + np.arange(SB)
+        cols = self.x0 + np.arange(SB)
+        inside = (rows[:, None] < height) & (cols[None, :] < width)
+        self.mask = inside.astype(np.int32)
+        self.source = src[np.minimum(rows, height - 1)][:, np.minimum(cols, width - 1)]
+        self.source = (self.source * self.mask).astype(np.int32)
+        self.part_valid = (self.y0 + PART_ROW < height) & (self.x0 + PART_COL < width)
+
+        win_rows = np.clip(np.arange(self.y0 - self.margin_y, self.y0 + SB + self.margin_y),
+                           0, height - 1)
+        win_cols = np.clip(np.arange(self.x0 - self.margin_x, self.x0 + SB + self.margin_x),
+                           0, width - 1)
+        self.window = ref[win_rows][:, win_cols].astype(np.int64)
+        self.planes = {}
+
+    def plane(self, fx, fy):
+        """Prediction plane for one phase pair, indexed from (x0-mx+3, y0-my+3)."""
+        key = (fx, fy)
+        if key not in self.planes:
+            max_value = (1 << self.job.bd) - 1
+            taps = TAPS[self.job.family]
+            hpass = filter_rows(self.window, taps[fx], max_value)
+            vpass = filter_rows(hpass.T, taps[fy], max_value).T
+            self.planes[key] = np.ascontiguousarray(vpass, dtype=np.int32)
+        return self.planes[key]
+
+    def sads85(self, vectors, chunk=384):
+        """SADs of all 85 partitions for each eighth-pel vector, shape (N, 85)."""
+        vectors = np.asarray(vectors, dtype=np.int64).reshape(-1, 2)
+        out = np.zeros((len(vectors), NUM_PARTS), dtype=np.int64)
+        phase = (vectors[:, 1] & 7) * 8 + (vectors[:, 0] & 7)
+        for key in np.unique(phase):
+            picked = np.nonzero(phase == key)[0]
+            views = sliding_window_view(self.plane(int(key) % 8, int(key) // 8), (SB, SB))
+            for start in range(0, len(picked), chunk):
+                index = picked[start:start + chunk]
+                off_y = (vectors[index, 1] >> 3) + self.margin_y - 3
+                off_x = (vectors[index, 0] >> 3) + self.margin_x - 3
+                diff = np.abs(views[off_y, off_x] - self.source) * self.mask
+                out[index] = tree_sums(diff)
+        return out
+
+    def part_sads(self, parts, vectors):
+        """SAD of partition parts[i] at vectors[i]."""
+        parts = np.asarray(parts, dtype=np.int64)
+        vectors = np.asarray(vectors, dtype=np.int64).reshape(-1, 2)
+        out = np.zeros(len(parts), dtype=np.int64)
+        for size in (64, 32, 16, 8):
+            level = np.nonzero(PART_SIZE[parts] == size)[0]
+            if len(level) == 0:
+                continue
+            span = np.arange(size)
+            row0 = PART_ROW[parts[level]]
+            col0 = PART_COL[parts[level]]
+            src_rows = row0[:, None, None] + span[None, :, None]
+            src_cols = col0[:, None, None] + span[None, None, :]
+            source = self.source[src_rows, src_cols]
+            mask = self.mask[src_rows, src_cols]
+            vec = vectors[level]
+            phase = (vec[:, 1] & 7) * 8 + (vec[:, 0] & 7)
+            for key in np.unique(phase):
+                sel = np.nonzero(phase == key)[0]
+                plane = self.plane(int(key) % 8, int(key) // 8)
+                rows = src_rows[sel] + ((vec[sel, 1] >> 3) + self.margin_y - 3)[:, None, None]
+                cols = src_cols[sel] + ((vec[sel, 0] >> 3) + self.margin_x - 3)[:, None, None]
+                diff = np.abs(plane[rows, cols] - source[sel]) * mask[sel]
+                out[level[sel]] = diff.reshape(len(sel), -1).sum(axis=1)
+        return out
+
+    def keys(self, sads, vectors):
+        vectors = np.asarray(vectors, dtype=np.int64).reshape(-1, 2)
+        vx, vy = vectors[:, 0], vectors[:, 1]
+        cost = vector_cost(self.job.cost, vx, vy)
+        if np.ndim(sads) == 2:
+            vx, vy, cost = vx[:, None], vy[:, None], cost[:, None]
+        return order_key(sads, cost, self.job.lam, vx, vy)
+
+    def best_of_set(self, vectors):
+        """Best vector of a shared candidate set for every partition."""
+        vectors = np.asarray(vectors, dtype=np.int64).reshape(-1, 2)
+        sads = self.sads85(vectors)
+        pick = np.argmin(self.keys(sads, vectors), axis=0)
+        return vectors[pick].copy(), sads[pick, np.arange(NUM_PARTS)]
+
+    def in_range(self, vectors):
+        return (np.abs(vectors[..., 0]) <= 8 * self.job.range_x) & \
+            (np.abs(vectors[..., 1]) <= 8 * self.job.range_y)
+
+    def refine(self, best, best_sad, offsets):
+        """Replace each partition's vector by the best of itself and its neighbours."""
+        parts = np.repeat(np.arange(NUM_PARTS), len(offsets))
+        cands = (best[:, None, :] + np.asarray(offsets)[None, :, :]).reshape(-1, 2)
+        usable = self.in_range(cands) & self.part_valid[parts]
+        cand_sad = np.zeros(len(cands), dtype=np.int64)
+        cand_sad[usable] = self.part_sads(parts[usable], cands[usable])
+        key = np.full(len(cands), np.iinfo(np.int64).max)
+        key[usable] = self.keys(cand_sad[usable], cands[usable])
+        key = key.reshape(NUM_PARTS, len(offsets))
+        own_key = self.keys(best_sad, best)
+        choice = np.argmin(key, axis=1)
+        better = (key[np.arange(NUM_PARTS), choice] < own_key) & self.part_valid
+        flat = np.arange(NUM_PARTS) * len(offsets) + choice
+        best = np.where(better[:, None], cands[flat], best)
+        best_sad = np.where(better, cand_sad[flat], best_sad)
+        return best, best_sad
+
+    def fractional(self, best, best_sad, steps):
+        ring = [(dx, dy) for dy in (-1, 0, 1) for dx in (-1, 0, 1) if (dx, dy) != (0, 0)]
+        for step in steps:
+            best, best_sad = self.refine(best, best_sad, [(step * dx, step * dy) for dx, dy in ring])
+        return best, best_sad
+
+    def finish(self, best, best_sad):
+        best = np.where(self.part_valid[:, None], best, 0)
+        best_sad = np.where(self.part_valid, best_sad, 0)
+        return best, best_sad, self.part_valid.copy()
+
+
+def coarse_candidates(job, avg_src, avg_ref, sb_x, sb_y):
+    avg_h, avg_w = avg_src.shape
+    reach_x, reach_y = job.range_x >> 2, job.range_y >> 2
+    ax0, ay0 = 16 * sb_x, 16 * sb_y
+    rows = ay0 + np.arange(16)
+    cols = ax0 + np.arange(16)
+    mask = ((rows[:, None] < avg_h) & (cols[None, :] < avg_w)).astype(np.int64)
+    block = avg_src[np.minimum(rows, avg_h - 1)][:, np.minimum(cols, avg_w - 1)] * mask
+    ref_rows = np.clip(np.arange(ay0 - reach_y, ay0 + 16 + reach_y), 0, avg_ref.shape[0] - 1)
+    ref_cols = np.clip(np.arange(ax0 - reach_x, ax0 + 16 + reach_x), 0, avg_ref.shape[1] - 1)
+    window = avg_ref[ref_rows][:, ref_cols].astype(np.int64)
+    views = sliding_window_view(window, (16, 16))
+    csad = (np.abs(views - block) * mask).sum(axis=(2, 3)).ravel()
+    order = np.argsort(csad, kind="stable")
+    grid_w = 2 * reach_x + 1
+    picks = [order[0], order[1] if len(order) > 1 else order[0]]
+    return [(4 * (p % grid_w - reach_x), 4 * (p // grid_w - reach_y)) for p in picks]
+
+
+def tree_sums(diff):
+    """85 partition SADs from (N, 64, 64) absolute differences, in record order."""
+    count = diff.shape[0]
+    b8 = diff.reshape(count, 8, 8, 8, 8).sum(axis=(2, 4), dtype=np.int64)
+    b16 = b8.reshape(count, 4, 2, 4, 2).sum(axis=(2, 4))
+    b32 = b16.reshape(count, 2, 2, 2, 2).sum(axis=(2, 4))
+    b64 = b32.sum(axis=(1, 2))
+    return np.concatenate([b64[:, None], b32.reshape(count, 4), b16.reshape(count, 16),
+                           b8.reshape(count, 64)], axis=1)
+
+
+def square(center, reach, range_x, range_y):
+    cx, cy = center
+    return [(x, y) for y in range(cy - reach, cy + reach + 1) for x in range(cx - reach, cx + reach + 1)
+            if abs(x) <= range_x and abs(y) <= range_y]
+
+
+def search_superblock(job, src, ref, avg_src, avg_ref, sb_x, sb_y, left, above):
+    """Engine search of one SB. Returns vectors (85, 2), SADs, valid, 64x64 integer result."""
+    search = SuperblockSearch(job, src, ref, sb_x, sb_y)
+
+    # candidate ranking on the 64x64 partition
+    c0, c1 = coarse_candidates(job, avg_src, avg_ref, sb_x, sb_y)
+    cands = np.array([c0, c1, left, above, (0, 0)], dtype=np.int64)
+    eighth = cands * 8
+    sad64 = search.sads85(eighth)[:, 0]
+    ranked = cands[np.argsort(search.keys(sad64, eighth), kind="stable")]
+    center_a = tuple(ranked[0])
+    others = [tuple(c) for c in ranked if tuple(c) != center_a]
+    center_b = others[0] if others else center_a
+
+    # integer refinement over both squares
+    points = set(square(center_a, 4, job.range_x, job.range_y))
+    points |= set(square(center_b, 4, job.range_x, job.range_y))
+    points = np.array(sorted(points), dtype=np.int64) * 8
+    best, best_sad = search.best_of_set(points)
+    integer_64 = (int(best[0, 0]) >> 3, int(best[0, 1]) >> 3)
+
+    # fractional steps
+    steps = (4, 2) if job.quarter_stop else (4, 2, 1)
+    best, best_sad = search.fractional(best, best_sad, steps)
+    vectors, sads, valid = search.finish(best, best_sad)
+    return vectors, sads, valid, integer_64
+
+
+def exhaustive_superblock(job, src, ref, sb_x, sb_y):
+    """Every integer vector in range for every partition, then the three fractional steps."""
+    search = SuperblockSearch(job, src, ref, sb_x, sb_y)
+    points = np.array(square((0, 0), max(job.range_x, job.range_y), job.range_x, job.range_y),
+                      dtype=np.int64) * 8
+    best, best_sad = search.best_of_set(points)
+    best, best_sad = search.fractional(best, best_sad, (4, 2, 1))
+    vectors, sads, valid = search.finish(best, best_sad)
+    return vectors, sads, valid
+
+
+# =============================================================================
+# Memory
+# =============================================================================
+
+class Memory:
+    """Sparse byte memory in 4 KiB pages, with a written flag per 32-byte beat."""
+
+    PAGE = 4096
+
+    def __init__(self):
+        self.pages = {}
+        self.touched = {}
+
+    def _page(self, number):
+        if number not in self.pages:
+            self.pages[number] = np.zeros(self.PAGE, dtype=np.uint8)
+            self.touched[number] = np.zeros(self.PAGE // 32, dtype=bool)
+        return self.pages[number]
+
+    def write(self, addr, data):
+        data = np.frombuffer(bytes(data), dtype=np.uint8)
+        pos = 0
+        while pos < len(data):
+            number, offset = divmod(addr + pos, self.PAGE)
+            length = min(self.PAGE - offset, len(data) - pos)
+            self._page(number)[offset:offset + length] = data[pos:pos + length]
+            self.touched[number][offset // 32:(offset + length + 31) // 32] = True
+            pos += length
+
+    def read(self, addr, length):
+        out = np.zeros(length, dtype=np.uint8)
+        pos = 0
+        while pos < length:
+            number, offset = divmod(addr + pos, self.PAGE)
+            size = min(self.PAGE - offset, length - pos)
+            if number in self.pages:
+                out[pos:pos + size] = self.pages[number][offset:offset + size]
+            pos += size
+        return out
+
+    def beats(self):
+        for number in sorted(self.pages):
+            for beat in np.nonzero(self.touched[number])[0]:
+                yield number * self.PAGE + 32 * int(beat), \
+                    self.pages[number][32 * beat:32 * beat + 32]
+
+    def save(self, path):
+        with open(path, "w") as out:
+            for addr, data in self.beats():
+                out.write("%010x %s\n" % (addr, data[::-1].tobytes().hex()))
+
+    @classmethod
+    def load(cls, path):
+        memory = cls()
+        with open(path) as lines:
+            for line in lines:
+                fields = line.split()
+                if not fields:
+                    continue
+                data = bytes.fromhex(fields[-1])[::-1]
+                memory.write(int(fields[0], 16), data)
+        return memory
+
+
+def read_plane(memory, addr, stride, width, height, bd10):
+    bps = 2 if bd10 else 1
+    rows = np.stack([memory.read(addr + y * stride, width * bps) for y in range(height)])
+    if bd10:
+        return (rows.view("<u2") & 0x3FF).astype(np.int64)
+    return rows.astype(np.int64)
+
+
+def plane_bytes(plane, bd10):
+    if bd10:
+        return np.ascontiguousarray(plane, dtype="<u2").view(np.uint8)
+    return np.ascontiguousarray(plane, dtype=np.uint8)
+
+
+def write_plane(memory, addr, stride, plane, bd10):
+    raw = plane_bytes(plane, bd10)
+    for y in range(plane.shape[0]):
+        memory.write(addr + y * stride, raw[y].tobytes())
+
+
+# =============================================================================
+# Descriptors and records
+# =============================================================================
+
+class Job:
+    FIELDS = ("search_en", "avg_writeback", "quarter_stop", "family", "bd10", "width", "height",
+              "range_x", "range_y", "lam", "src_stride", "ref_stride", "avg_stride", "src_addr",
+              "ref_addr", "src_avg_addr", "ref_avg_addr", "record_addr", "tag")
+
+    def __init__(self, **fields):
+        self.magic = DESC_MAGIC
+        self.reserved = 0
+        self.cost = [0] * 16
+        for name in self.FIELDS:
+            setattr(self, name, fields.get(name, 0))
+        for name, value in fields.items():
+            setattr(self, name, value)
+
+    @property
+    def bd(self):
+        return 10 if self.bd10 else 8
+
+    @property
+    def bps(self):
+        return 2 if self.bd10 else 1
+
+    @property
+    def sb_cols(self):
+        return -(-self.width // SB)
+
+    @property
+    def sb_rows(self):
+        return -(-self.height // SB)
+
+    def encode(self):
+        words = [0] * 16
+        words[0] = (self.search_en | self.avg_writeback << 1 | self.quarter_stop << 2
+                    | self.family << 3 | self.bd10 << 5 | self.magic << 24)
+        words[1] = self.width | self.height << 16
+        words[2] = self.range_x | self.range_y << 8 | self.lam << 16
+        words[3] = self.src_stride | self.ref_stride << 16
+        words[4] = self.avg_stride
+        words[5] = ((self.src_addr >> 32) | (self.ref_addr >> 32) << 8
+                    | (self.src_avg_addr >> 32) << 16 | (self.ref_avg_addr >> 32) << 24)
+        words[6] = self.src_addr & 0xFFFFFFFF
+        words[7] = self.ref_addr & 0xFFFFFFFF
+        words[8] = self.src_avg_addr & 0xFFFFFFFF
+        words[9] = self.ref_avg_addr & 0xFFFFFFFF
+        words[10] = self.record_addr & 0xFFFFFFFF
+        words[11] = self.record_addr >> 32
+        words[15] = self.tag
+        for index, value in self.reserved_words().items():
+            words[index] |= value
+        return np.array(words, dtype="<u4").tobytes()
+
+    def reserved_words(self):
+        return dict(self.reserved) if isinstance(self.reserved, dict) else {}
+
+    @classmethod
+    def decode(cls, raw):
+        w = np.frombuffer(bytes(raw), dtype="<u4").astype(np.int64)
+        job = cls(search_en=int(w[0] & 1), avg_writeback=int(w[0] >> 1 & 1),
+                  quarter_stop=int(w[0] >> 2 & 1), family=int(w[0] >> 3 & 3),
+                  bd10=int(w[0] >> 5 & 1), width=int(w[1] & 0xFFFF), height=int(w[1] >> 16),
+                  range_x=int(w[2] & 0xFF), range_y=int(w[2] >> 8 & 0xFF), lam=int(w[2] >> 16),
+                  src_stride=int(w[3] & 0xFFFF), ref_stride=int(w[3] >> 16),
+                  avg_stride=int(w[4] & 0xFFFF),
+                  src_addr=int(w[5] & 0xFF) << 32 | int(w[6]),
+                  ref_addr=int(w[5] >> 8 & 0xFF) << 32 | int(w[7]),
+                  src_avg_addr=int(w[5] >> 16 & 0xFF) << 32 | int(w[8]),
+                  ref_avg_addr=int(w[5] >> 24 & 0xFF) << 32 | int(w[9]),
+                  record_addr=int(w[11] & 0xFF) << 32 | int(w[10]), tag=int(w[15]))
+        job.magic = int(w[0] >> 24)
+        job.reserved = {0: int(w[0]) & 0x00FFFFC0, 4: int(w[4]) & 0xFFFF0000,
+                        11: int(w[11]) & 0xFFFFFF00, 12: int(w[12]), 13: int(w[13]),
+                        14: int(w[14])}
+        return job
+
+    def valid(self):
+        bps = self.bps
+        addresses = (self.src_addr, self.ref_addr, self.src_avg_addr, self.ref_avg_addr,
+                     self.record_addr, self.src_stride, self.ref_stride, self.avg_stride)
+        checks = [self.magic == DESC_MAGIC,
+                  not any(self.reserved_words().values()),
+                  16 <= self.width <= 4096,
+                  16 <= self.height <= 2304,
+                  self.range_x <= 64,
+                  self.range_y <= 32,
+                  bool(self.search_en or self.avg_writeback),
+                  all(value & 31 == 0 for value in addresses),
+                  self.src_stride >= self.width * bps,
+                  not self.search_en or self.ref_stride >= self.width * bps,
+                  self.avg_stride >= -(-self.width // 4) * bps]
+        return all(checks)
+
+
+def record_image(sb_x, sb_y, tag, vectors, sads, valid):
+    raw = np.zeros(RECORD_BYTES, dtype=np.uint8)
+    raw[0:8] = np.frombuffer(np.array([sb_x, sb_y], dtype="<u2").tobytes()
+                             + np.array([tag], dtype="<u4").tobytes(), dtype=np.uint8)
+    entries = ((vectors[:, 0].astype(np.int64) & 0xFFFF)
+               | (vectors[:, 1].astype(np.int64) & 0xFFFF) << 16
+               | (sads.astype(np.int64) & 0x3FFFFF) << 32
+               | valid.astype(np.int64) << 63)
+    raw[32:32 + 8 * NUM_PARTS] = np.frombuffer(entries.astype("<u8").tobytes(), dtype=np.uint8)
+    return raw
+
+
+def completion_image(status, records, tag, index):
+    raw = np.zeros(CPL_BYTES, dtype=np.uint8)
+    raw[0] = status
+    raw[4:12] = np.frombuffer(np.array([records, tag], dtype="<u4").tobytes(), dtype=np.uint8)
+    raw[12:14] = np.frombuffer(np.array([index & 0xFFFF], dtype="<u2").tobytes(), dtype=np.uint8)
+    return raw
+
+
+def decode_record(raw):
+    entries = np.frombuffer(bytes(raw[32:32 + 8 * NUM_PARTS]), dtype="<u8").astype(np.uint64)
+    vx = (entries & np.uint64(0xFFFF)).astype(np.int64)
+    vy = (entries >> np.uint64(16) & np.uint64(0xFFFF)).astype(np.int64)
+    vx = np.where(vx >= 0x8000, vx - 0x10000, vx)
+    vy = np.where(vy >= 0x8000, vy - 0x10000, vy)
+    sad = (entries >> np.uint64(32) & np.uint64(0x3FFFFF)).astype(np.int64)
+    valid = (entries >> np.uint64(63)).astype(bool)
+    return np.stack([vx, vy], axis=1), sad, valid
+
+
+# =============================================================================
+# Jobs and sessions
+# =============================================================================
+
+class Session:
+    def __init__(self, desc_base=0, cpl_base=0, ring_log2=1, cost=None, windows=()):
+        self.desc_base = desc_base
+        self.cpl_base = cpl_base
+        self.ring_log2 = ring_log2 if 1 <= ring_log2 <= 10 else 1
+        self.cost = list(cost) if cost is not None else [0] * 16
+        self.windows = list(windows)
+
+    @property
+    def entries(self):
+        return 1 << self.ring_log2
+
+
+def covered(windows, start, length, write):
+    """True when every 32-byte beat of [start, start+length) lies in an enabled window."""
+    if length <= 0:
+        return True
+    first = start & ~31
+    beats = np.arange(first, start + length, 32, dtype=np.int64)
+    ok = np.zeros(len(beats), dtype=bool)
+    for base, limit, read_en, write_en in windows:
+        if write_en if write else read_en:
+            ok |= (beats >> 6 >= base >> 6) & (beats >> 6 <= limit >> 6)
+    return bool(ok.all())
+
+
+def plane_in_windows(windows, addr, stride, row_bytes, rows, write):
+    return all(covered(windows, addr + y * stride, row_bytes, write) for y in range(rows))
+
+
+def job_window_ok(session, job):
+    windows = session.windows
+    bps = job.bps
+    avg_w, avg_h = -(-job.width // 4), -(-job.height // 4)
+    ok = plane_in_windows(windows, job.src_addr, job.src_stride, job.width * bps, job.height, False)
+    if job.search_en:
+        ok &= plane_in_windows(windows, job.ref_addr, job.ref_stride, job.width * bps,
+                               job.height, False)
+        ok &= plane_in_windows(windows, job.ref_avg_addr, job.avg_stride, avg_w * bps, avg_h, False)
+        ok &= covered(windows, job.record_addr, RECORD_BYTES * job.sb_cols * job.sb_rows, True)
+    if job.avg_writeback:
+        ok &= plane_in_windows(windows, job.src_avg_addr, job.avg_stride, avg_w * bps, avg_h, True)
+    return ok
+
+
+_search_cache = {}
+
+
+def search_job(memory, job, exhaustive=False):
+    """Search every SB of a job. Returns a list of (sb_x, sb_y, vectors, sads, valid)."""
+    src = read_plane(memory, job.src_addr, job.src_stride, job.width, job.height, job.bd10)
+    ref = read_plane(memory, job.ref_addr, job.ref_stride, job.width, job.height, job.bd10)
+    avg_src = average_plane(src)
+    avg_ref = read_plane(memory, job.ref_avg_addr, job.avg_stride, avg_src.shape[1],
+                         avg_src.shape[0], job.bd10)
+    key = (hash(src.tobytes()), hash(ref.tobytes()), hash(avg_ref.tobytes()), job.width,
+           job.height, job.bd10, job.family, job.range_x, job.range_y, job.lam,
+           job.quarter_stop, tuple(job.cost), exhaustive)
+    if key in _search_cache:
+        return _search_cache[key]
+    results = []
+    line = {}
+    for sb_y in range(job.sb_rows):
+        for sb_x in range(job.sb_cols):
+            if exhaustive:
+                vectors, sads, valid = exhaustive_superblock(job, src, ref, sb_x, sb_y)
+            else:
+                left = line[(sb_x - 1, sb_y)] if sb_x > 0 else (0, 0)
+                above = line[(sb_x, sb_y - 1)] if sb_y > 0 else (0, 0)
+                vectors, sads, valid, integer_64 = search_superblock(
+                    job, src, ref, avg_src, avg_ref, sb_x, sb_y, left, above)
+                line[(sb_x, sb_y)] = integer_64
+            results.append((sb_x, sb_y, vectors, sads, valid))
+    _search_cache[key] = results
+    return results
+
+
+class Expectation:
+    """Expected memory after a run: exact beats and beats that may stay untouched."""
+
+    def __init__(self):
+        self.exact = Memory()
+        self.care = Memory()
+        self.optional = set()
+
+    def put(self, addr, data, care=None, optional=False):
+        data = np.asarray(data, dtype=np.uint8)
+        self.exact.write(addr, data.tobytes())
+        care = np.full(len(data), 0xFF, dtype=np.uint8) if care is None else care
+        self.care.write(addr, np.asarray(care, dtype=np.uint8).tobytes())
+        if optional:
+            self.optional.update(range(addr & ~31, addr + len(data), 32))
+
+    def save(self, path):
+        cares = dict(self.care.beats())
+        with open(path, "w") as out:
+            for addr, data in self.exact.beats():
+                mask = int.from_bytes(np.packbits(cares[addr] != 0, bitorder="little").tobytes(),
+                                      "little")
+                kind = "O" if addr in self.optional else "E"
+                out.write("%s %010x %08x %s\n" % (kind, addr, mask, data[::-1].tobytes().hex()))
+
+
+def run_job(memory, expect, job, index, optional=False):
+    """Search a valid job and put its records and averaged plane. Returns the record count."""
+    records = 0
+    if job.search_en:
+        for sb_x, sb_y, vectors, sads, valid in search_job(memory, job):
+            sb_index = sb_y * job.sb_cols + sb_x
+            expect.put(job.record_addr + RECORD_BYTES * sb_index,
+                       record_image(sb_x, sb_y, job.tag, vectors, sads, valid), optional=optional)
+            records += 1
+    if job.avg_writeback:
+        src = read_plane(memory, job.src_addr, job.src_stride, job.width, job.height, job.bd10)
+        avg = average_plane(src)
+        raw = plane_bytes(avg, job.bd10)
+        for y in range(avg.shape[0]):
+            expect.put(job.src_avg_addr + y * job.avg_stride, raw[y], optional=optional)
+    return records
+
+
+def run_session(memory, expect, session, head, tail, faults=None, optional=False):
+    """Fetch descriptors head..tail-1 in ring order and put every expected write.
+
+    faults maps a descriptor index to an error code forced by the test (read errors,
+    aborts). Returns (halted, error code, completions written).
+    """
+    faults = faults or {}
+    written = 0
+    for index in range(head, tail):
+        slot = index % session.entries
+        desc_addr = session.desc_base + DESC_BYTES * slot
+        cpl_addr = session.cpl_base + CPL_BYTES * slot
+        if not covered(session.windows, desc_addr, DESC_BYTES, False):
+            return True, WINDOW_FAULT, written
+        job = Job.decode(memory.read(desc_addr, DESC_BYTES))
+        job.cost = session.cost
+        if not job.valid():
+            expect.put(cpl_addr, completion_image(BAD_DESCRIPTOR, 0, job.tag, index))
+            return True, BAD_DESCRIPTOR, written + 1
+        code = faults.get(index, OK if job_window_ok(session, job) else WINDOW_FAULT)
+        if code != OK:
+            # records of a faulting job depend on timing, so only its status is checked
+            care = np.full(CPL_BYTES, 0xFF, dtype=np.uint8)
+            care[4:8] = 0
+            expect.put(cpl_addr, completion_image(code, 0, job.tag, index), care=care)
+            return True, code, written + 1
+        records = run_job(memory, expect, job, index, optional=optional)
+        expect.put(cpl_addr, completion_image(OK, records, job.tag, index), optional=optional)
+        written += 1
+    return False, OK, written
+
+
+# =============================================================================
+# Checks on a finished run
+# =============================================================================
+
+def check_records(memory, actual, jobs):
+    """Range and SAD checks of the records a run wrote. Returns a list of failures."""
+    failures = []
+    for job in jobs:
+        if not job.search_en:
+            continue
+        src = read_plane(memory, job.src_addr, job.src_stride, job.width, job.height, job.bd10)
+        ref = read_plane(memory, job.ref_addr, job.ref_stride, job.width, job.height, job.bd10)
+        for sb_y in range(job.sb_rows):
+            for sb_x in range(job.sb_cols):
+                addr = job.record_addr + RECORD_BYTES * (sb_y * job.sb_cols + sb_x)
+                raw = actual.read(addr, RECORD_BYTES)
+                if not raw.any() or (raw == POISON).all():
+                    continue
+                vectors, sads, valid = decode_record(raw)
+                search = SuperblockSearch(job, src, ref, sb_x, sb_y)
+                where = "tag %08x sb (%d,%d)" % (job.tag, sb_x, sb_y)
+                if not np.array_equal(valid, search.part_valid):
+                    failures.append("%s: valid bits differ" % where)
+                inside = search.in_range(vectors)
+                for part in np.nonzero(~inside)[0]:
+                    failures.append("%s part %d: vector %s out of range" % (where, part, vectors[part]))
+                usable = np.nonzero(inside & search.part_valid)[0]
+                model = search.part_sads(usable, vectors[usable])
+                for part, sad in zip(usable, model):
+                    if sad != sads[part]:
+                        failures.append("%s part %d: SAD %d, model %d at %s"
+                                        % (where, part, sads[part], sad, vectors[part]))
+    return failures
+
+
+def search_quality(memory, actual, jobs, limit=0.04):
+    """Mean SAD of the reported vectors against the exhaustive search, per job."""
+    misses = []
+    for job in jobs:
+        if not job.search_en:
+            continue
+        reported = []
+        for sb_x, sb_y, _, sads, valid in search_job(memory, job, exhaustive=True):
+            raw = actual.read(job.record_addr + RECORD_BYTES * (sb_y * job.sb_cols + sb_x),
+                              RECORD_BYTES)
+            _, got, got_valid = decode_record(raw)
+            reported.append((got[got_valid].sum(), sads[valid].sum()))
+        found = sum(r[0] for r in reported)
+        best = sum(r[1] for r in reported)
+        ratio = found / best - 1.0 if best else 0.0
+        print("job tag %08x: mean SAD %.4f%% above exhaustive" % (job.tag, 100.0 * ratio))
+        if ratio > limit:
+            misses.append(job.tag)
+    return misses
+
+
+def load_jobs(path):
+    jobs = []
+    with open(path) as lines:
+        for line in lines:
+            fields = line.split()
+            if fields and fields[0] == "job":
+                jobs.append(Job.decode(bytes.fromhex(fields[-1])))
+    return jobs
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Moab-ME transaction-level model")
+    sub = parser.add_subparsers(dest="command", required=True)
+    check = sub.add_parser("check", help="range and SAD checks of the records a run wrote")
+    check.add_argument("--mem", required=True, help="initial memory image")
+    check.add_argument("--actual", required=True, help="memory image dumped after the run")
+    check.add_argument("--jobs", required=True, help="jobs list of the case")
+    quality = sub.add_parser("quality", help="search quality against the exhaustive search")
+    quality.add_argument("--mem", required=True, help="initial memory image")
+    quality.add_argument("--actual", required=True, help="memory image dumped after the run")
+    quality.add_argument("--jobs", required=True, help="jobs list of the case")
+    args = parser.parse_args(argv)
+
+    memory = Memory.load(args.mem)
+    actual = Memory.load(args.actual)
+    if args.command == "quality":
+        misses = search_quality(memory, actual, load_jobs(args.jobs))
+        for tag in misses:
+            print("FAIL job tag %08x misses the search quality target" % tag)
+        print("PASS" if not misses else "FAIL %d jobs" % len(misses))
+        return 1 if misses else 0
+    failures = check_records(memory, actual, load_jobs(args.jobs))
+    for failure in failures[:50]:
+        print("FAIL " + failure)
+    print("PASS" if not failures else "FAIL %d record checks" % len(failures))
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,426 @@
+#!/usr/bin/env python3
+# =============================================================================
+# test_model.py : self-test of the reference model
+# =============================================================================
+
+import math
+import sys
+from functools import lru_cache
+
+import numpy as np
+
+import mme_model as model
+
+results = {"passed": 0, "failed": 0}
+
+
+def check(name, condition, detail=""):
+    if condition:
+        results["passed"] += 1
+    else:
+        results["failed"] += 1
+        print("FAIL %s %s" % (name, detail))
+
+
+# =============================================================================
+# Filters
+# =============================================================================
+
+def test_filter_table():
+    for family in range(4):
+        for phase in range(8):
+            taps = model.TAPS[family, phase]
+            check("sum f%d p%d" % (family, phase), taps.sum() == 128, str(taps))
+        check("impulse f%d" % family, list(model.TAPS[family, 0]) == [0, 0, 0, 128, 0, 0, 0, 0])
+        for phase in range(1, 4):
+            check("mirror f%d p%d" % (family, phase),
+                  list(model.TAPS[family, 8 - phase]) == list(model.TAPS[family, phase][::-1]))
+    check("sharp 1/8", list(model.TAPS[1, 1]) == [-2, 5, -13, 125, 17, -6, 3, -1])
+    check("smooth 7/8", list(model.TAPS[2, 7]) == [0, -3, 2, 41, 63, 29, -2, -2])
+    check("bilinear 5/8", list(model.TAPS[3, 5]) == [0, 0, 0, 48, 80, 0, 0, 0])
+
+
+def test_interpolation(rng):
+    for bd in (8, 10):
+        for family in range(4):
+            ref = rng.integers(0, 1 << bd, size=(40, 56))
+            job = model.Job(family=family, bd10=int(bd == 10), width=56, height=40,
+                            range_x=12, range_y=10)
+            search = model.SuperblockSearch(job, ref, ref, 0, 0)
+            for _ in range(12):
+                vx = int(rng.integers(-96, 97))
+                vy = int(rng.integers(-80, 81))
+                bx, by = 8 * int(rng.integers(0, 8)), 8 * int(rng.integers(0, 8))
+                direct = model.interpolate_block(ref, bx, by, vx, vy, family, bd)
+                plane = search.plane(vx & 7, vy & 7)
+                row = by + (vy >> 3) + search.margin_y - 3
+                col = bx + (vx >> 3) + search.margin_x - 3
+                fast = plane[row:row + 8, col:col + 8]
+                check("window bd%d f%d v(%d,%d)" % (bd, family, vx, vy),
+                      np.array_equal(direct, window_block(ref, bx, by, vx, vy, family, bd)))
+                check("interp bd%d f%d v(%d,%d) b(%d,%d)" % (bd, family, vx, vy, bx, by),
+                      np.array_equal(direct, fast))
+
+
+def test_overshoot():
+    # a 10-bit step edge drives the sharp filter past both rails in the first pass
+    ref = np.zeros((24, 24), dtype=np.int64)
+    ref[:, 12:] = 1023
+    ref[12:, :] = np.where(np.arange(24) % 2 == 0, 1023, 0)
+    taps = model.TAPS[1, 4]
+    raw = [sum(int(taps[k]) * int(ref[4, c - 3 + k]) for k in range(8)) for c in range(3, 20)]
+    check("overshoot present", max(raw) > 1023 * 128 and min(raw) < 0)
+    job = model.Job(family=1, bd10=1, width=24, height=24, range_x=4, range_y=4)
+    search = model.SuperblockSearch(job, ref, ref, 0, 0)
+    for vx, vy in ((4, 4), (4, 2), (3, 5), (-4, 4)):
+        direct = model.interpolate_block(ref, 8, 8, vx, vy, 1, 10)
+        plane = search.plane(vx & 7, vy & 7)
+        row = 8 + (vy >> 3) + search.margin_y - 3
+        col = 8 + (vx >> 3) + search.margin_x - 3
+        check("overshoot v(%d,%d)" % (vx, vy), np.array_equal(direct, plane[row:row + 8, col:col + 8]))
+        check("overshoot range", direct.min() >= 0 and direct.max() <= 1023)
+
+
+# =============================================================================
+# Cost and averaging
+# =============================================================================
+
+def reference_class(magnitude):
+    z = magnitude - 1
+    if z < 16:
+        return 0
+    return (z >> 3).bit_length() - 1
+
+
+def test_cost_class():
+    for component in range(-600, 601):
+        expected = 0 if component == 0 else 1 + reference_class(abs(component))
+        check("class %d" % component, int(model.cost_index(component)) == expected)
+    known = {0: 0, 1: 1, 16: 1, 17: 2, 32: 2, 33: 3, 64: 3, 65: 4, 128: 4, 129: 5, 256: 5,
+             257: 6, 512: 6}
+    for component, expected in known.items():
+        check("class known %d" % component, int(model.cost_index(component)) == expected)
+    table = list(range(10, 26))
+    check("vector cost", int(model.vector_cost(table, 0, -17)) == 10 + 12)
+
+
+def test_averaging(rng):
+    for height, width in ((16, 16), (18, 21), (37, 5 + 64)):
+        plane = rng.integers(0, 1024, size=(height, width))
+        avg = model.average_plane(plane)
+        check("avg shape %dx%d" % (width, height),
+              avg.shape == (math.ceil(height / 4), math.ceil(width / 4)))
+        for ay in range(avg.shape[0]):
+            for ax in range(avg.shape[1]):
+                total = sum(int(plane[min(4 * ay + j, height - 1), min(4 * ax + i, width - 1)])
+                            for j in range(4) for i in range(4))
+                if (total + 8) >> 4 != avg[ay, ax]:
+                    check("avg %d,%d" % (ax, ay), False)
+                    return
+        check("avg values %dx%d" % (width, height), True)
+
+
+# =============================================================================
+# Brute-force search, one sample at a time
+# =============================================================================
+
+def window_block(ref, bx, by, vx, vy, family, bd):
+    """8x8 prediction from its own 15x15 window, one pass per direction."""
+    height, width = ref.shape
+    rows = np.clip(by + (vy >> 3) - 3 + np.arange(15), 0, height - 1)
+    cols = np.clip(bx + (vx >> 3) - 3 + np.arange(15), 0, width - 1)
+    window = ref[rows][:, cols].astype(np.int64)
+    top = (1 << bd) - 1
+    hpass = np.clip((np.lib.stride_tricks.sliding_window_view(window, 8, axis=1)
+                     @ model.TAPS[family, vx & 7] + 64) >> 7, 0, top)
+    vpass = np.clip((np.lib.stride_tricks.sliding_window_view(hpass, 8, axis=0)
+                     @ model.TAPS[family, vy & 7] + 64) >> 7, 0, top)
+    return vpass
+
+
+class BruteForce:
+    def __init__(self, job, src, ref):
+        self.job, self.src, self.ref = job, src, ref
+        self.height, self.width = src.shape
+
+    @lru_cache(maxsize=None)
+    def block(self, bx, by, vx, vy):
+        return window_block(self.ref, bx, by, vx, vy, self.job.family, self.job.bd)
+
+    def sad(self, part, sb_x, sb_y, vx, vy):
+        size, row, col = model.PARTS[part]
+        total = 0
+        for by in range(row, row + size, 8):
+            for bx in range(col, col + size, 8):
+                x0, y0 = 64 * sb_x + bx, 64 * sb_y + by
+                if x0 >= self.width or y0 >= self.height:
+                    continue
+                pred = self.block(x0, y0, vx, vy)
+                rows = min(8, self.height - y0)
+                cols = min(8, self.width - x0)
+                source = self.src[y0:y0 + rows, x0:x0 + cols]
+                total += int(np.abs(source - pred[:rows, :cols]).sum())
+        return total
+
+    def cost(self, vx, vy):
+        def index(c):
+            return 0 if c == 0 else 1 + reference_class(abs(c))
+        return self.job.cost[index(vx)] + self.job.cost[index(vy)]
+
+    def key(self, sad, vx, vy):
+        cost = self.cost(vx, vy)
+        return (sad + ((self.job.lam * cost) >> 8), cost, vy, vx)
+
+    def in_range(self, vx, vy):
+        return abs(vx) <= 8 * self.job.range_x and abs(vy) <= 8 * self.job.range_y
+
+    def part_valid(self, part, sb_x, sb_y):
+        _, row, col = model.PARTS[part]
+        return 64 * sb_x + col < self.width and 64 * sb_y + row < self.height
+
+    def coarse(self, avg_src, avg_ref, sb_x, sb_y):
+        avg_h, avg_w = avg_src.shape
+        reach_x, reach_y = self.job.range_x >> 2, self.job.range_y >> 2
+        scores = []
+        for dy in range(-reach_y, reach_y + 1):
+            for dx in range(-reach_x, reach_x + 1):
+                total = 0
+                for j in range(16):
+                    for i in range(16):
+                        ax, ay = 16 * sb_x + i, 16 * sb_y + j
+                        if ax < avg_w and ay < avg_h:
+                            rx = min(max(ax + dx, 0), avg_w - 1)
+                            ry = min(max(ay + dy, 0), avg_h - 1)
+                            total += abs(int(avg_src[ay, ax]) - int(avg_ref[ry, rx]))
+                scores.append((total, dy, dx))
+        scores.sort()
+        picks = scores[:2] if len(scores) > 1 else scores * 2
+        return [(4 * dx, 4 * dy) for _, dy, dx in picks]
+
+    def search(self, avg_ref):
+        job = self.job
+        avg_src = model.average_plane(self.src)
+        out = {}
+        line = {}
+        for sb_y in range(job.sb_rows):
+            for sb_x in range(job.sb_cols):
+                left = line.get((sb_x - 1, sb_y), (0, 0))
+                above = line.get((sb_x, sb_y - 1), (0, 0))
+                cands = self.coarse(avg_src, avg_ref, sb_x, sb_y) + [left, above, (0, 0)]
+                ranked = sorted(cands, key=lambda c: self.key(
+                    self.sad(0, sb_x, sb_y, 8 * c[0], 8 * c[1]), 8 * c[0], 8 * c[1]))
+                center_a = ranked[0]
+                center_b = next((c for c in ranked if c != center_a), center_a)
+                points = set()
+                for cx, cy in (center_a, center_b):
+                    for iy in range(cy - 4, cy + 5):
+                        for ix in range(cx - 4, cx + 5):
+                            if abs(ix) <= job.range_x and abs(iy) <= job.range_y:
+                                points.add((8 * ix, 8 * iy))
+                result = []
+                for part in range(85):
+                    if not self.part_valid(part, sb_x, sb_y):
+                        result.append((0, 0, 0, False))
+                        continue
+                    best = min(points, key=lambda v: self.key(self.sad(part, sb_x, sb_y, *v), *v))
+                    if part == 0:
+                        line[(sb_x, sb_y)] = (best[0] // 8, best[1] // 8)
+                    for step in ((4, 2) if job.quarter_stop else (4, 2, 1)):
+                        options = [best] + [(best[0] + step * dx, best[1] + step * dy)
+                                            for dy in (-1, 0, 1) for dx in (-1, 0, 1)
+                                            if (dx, dy) != (0, 0)]
+                        options = [v for v in options if self.in_range(*v)]
+                        best = min(options, key=lambda v: self.key(self.sad(part, sb_x, sb_y, *v), *v))
+                    result.append((best[0], best[1], self.sad(part, sb_x, sb_y, *best), True))
+                out[(sb_x, sb_y)] = result
+        return out
+
+    def exhaustive(self, sb_x, sb_y):
+        job = self.job
+        result = []
+        for part in range(85):
+            if not self.part_valid(part, sb_x, sb_y):
+                result.append((0, 0, 0, False))
+                continue
+            points = [(8 * ix, 8 * iy) for iy in range(-job.range_y, job.range_y + 1)
+                      for ix in range(-job.range_x, job.range_x + 1)]
+            best = min(points, key=lambda v: self.key(self.sad(part, sb_x, sb_y, *v), *v))
+            for step in (4, 2, 1):
+                options = [(best[0] + step * dx, best[1] + step * dy)
+                           for dy in (-1, 0, 1) for dx in (-1, 0, 1)]
+                options = [v for v in options if self.in_range(*v)]
+                best = min(options, key=lambda v: self.key(self.sad(part, sb_x, sb_y, *v), *v))
+            result.append((best[0], best[1], self.sad(part, sb_x, sb_y, *best), True))
+        return result
+
+
+def smooth_frame(rng, height, width, bd):
+    base = rng.integers(0, 1 << bd, size=(height // 4 + 3, width // 4 + 3))
+    up = np.kron(base, np.ones((4, 4), dtype=np.int64))[:height, :width]
+    noise = rng.integers(-3, 4, size=(height, width))
+    return np.clip(up + noise, 0, (1 << bd) - 1)
+
+
+def test_search_vs_brute(rng):
+    cases = [
+        dict(width=24, height=20, family=0, bd10=0, quarter_stop=0, range_x=6, range_y=5, lam=0),
+        dict(width=72, height=18, family=1, bd10=1, quarter_stop=0, range_x=9, range_y=4, lam=300),
+        dict(width=20, height=70, family=2, bd10=0, quarter_stop=1, range_x=5, range_y=8, lam=40),
+        dict(width=17, height=16, family=3, bd10=1, quarter_stop=0, range_x=3, range_y=2, lam=0),
+    ]
+    for number, fields in enumerate(cases):
+        job = model.Job(search_en=1, **fields)
+        job.cost = [int(v) for v in rng.integers(0, 60, size=16)]
+        bd = job.bd
+        ref = smooth_frame(rng, job.height, job.width, bd)
+        src = np.roll(ref, (1, -2), axis=(0, 1))
+        src = np.clip(src + rng.integers(-2, 3, size=src.shape), 0, (1 << bd) - 1)
+        avg_ref = model.average_plane(ref)
+        brute = BruteForce(job, src, ref).search(avg_ref)
+        avg_src = model.average_plane(src)
+        line = {}
+        for sb_y in range(job.sb_rows):
+            for sb_x in range(job.sb_cols):
+                left = line.get((sb_x - 1, sb_y), (0, 0))
+                above = line.get((sb_x, sb_y - 1), (0, 0))
+                vectors, sads, valid, integer_64 = model.search_superblock(
+                    job, src, ref, avg_src, avg_ref, sb_x, sb_y, left, above)
+                line[(sb_x, sb_y)] = integer_64
+                fast = [(int(v[0]), int(v[1]), int(s), bool(ok))
+                        for v, s, ok in zip(vectors, sads, valid)]
+                expected = brute[(sb_x, sb_y)]
+                bad = [p for p in range(85) if fast[p] != expected[p]]
+                check("search case %d sb (%d,%d)" % (number, sb_x, sb_y), not bad,
+                      "parts %s: %s vs %s" % (bad[:3], [fast[p] for p in bad[:3]],
+                                              [expected[p] for p in bad[:3]]))
+
+
+def test_coarse(rng):
+    for width, height, range_x, range_y in ((100, 70, 64, 32), (40, 24, 13, 6), (16, 16, 3, 2)):
+        job = model.Job(width=width, height=height, range_x=range_x, range_y=range_y)
+        avg_src = model.average_plane(rng.integers(0, 40, size=(height, width)))
+        avg_ref = model.average_plane(rng.integers(0, 40, size=(height, width)))
+        brute = BruteForce(job, avg_src, avg_src)
+        for sb_y in range(job.sb_rows):
+            for sb_x in range(job.sb_cols):
+                fast = model.coarse_candidates(job, avg_src, avg_ref, sb_x, sb_y)
+                expected = brute.coarse(avg_src, avg_ref, sb_x, sb_y)
+                check("coarse %dx%d sb (%d,%d)" % (width, height, sb_x, sb_y),
+                      [tuple(c) for c in fast] == expected, "%s vs %s" % (fast, expected))
+    flat = np.zeros((4, 4), dtype=np.int64)
+    job = model.Job(width=16, height=16, range_x=8, range_y=4)
+    check("coarse ties", model.coarse_candidates(job, flat, flat, 0, 0) == [(-8, -4), (-4, -4)])
+
+
+def test_exhaustive_vs_brute(rng):
+    job = model.Job(search_en=1, width=20, height=16, family=0, bd10=0, range_x=3, range_y=2, lam=0)
+    ref = smooth_frame(rng, 16, 20, 8)
+    src = np.roll(ref, (1, 1), axis=(0, 1))
+    vectors, sads, valid = model.exhaustive_superblock(job, src, ref, 0, 0)
+    fast = [(int(v[0]), int(v[1]), int(s), bool(ok)) for v, s, ok in zip(vectors, sads, valid)]
+    expected = BruteForce(job, src, ref).exhaustive(0, 0)
+    bad = [p for p in range(85) if fast[p] != expected[p]]
+    check("exhaustive", not bad, "parts %s" % bad[:5])
+
+
+# =============================================================================
+# Descriptors, records and job flow
+# =============================================================================
+
+def test_descriptor():
+    job = model.Job(search_en=1, avg_writeback=1, quarter_stop=1, family=2, bd10=1, width=640,
+                    height=360, range_x=64, range_y=32, lam=1234, src_stride=1280,
+                    ref_stride=1280, avg_stride=320, src_addr=0x12_3456_7800,
+                    ref_addr=0x01_0000_0000, src_avg_addr=0x40, ref_avg_addr=0x60,
+                    record_addr=0xAB_0000_0020, tag=0xCAFEF00D)
+    raw = job.encode()
+    back = model.Job.decode(raw)
+    check("desc length", len(raw) == 64)
+    for name in model.Job.FIELDS:
+        check("desc field %s" % name, getattr(back, name) == getattr(job, name))
+    check("desc valid", back.valid())
+    check("desc word0", raw[0:4] == bytes([0x37, 0, 0, 0x4D]))
+    for name, value in (("magic", 0x4C), ("width", 15), ("height", 2305), ("range_x", 65),
+                        ("range_y", 33), ("src_stride", 1248), ("avg_stride", 288),
+                        ("ref_addr", 0x10), ("reserved", {12: 1}), ("reserved", {0: 1 << 6})):
+        bad = model.Job.decode(raw)
+        setattr(bad, name, value)
+        check("desc invalid %s" % name, not model.Job.decode(bad.encode()).valid())
+    bad = model.Job.decode(raw)
+    bad.search_en, bad.avg_writeback = 0, 0
+    check("desc invalid no work", not bad.valid())
+    unused = model.Job.decode(raw)
+    unused.search_en, unused.ref_stride = 0, 32
+    check("desc ref stride unused", unused.valid())
+
+
+def test_record_layout():
+    vectors = np.zeros((85, 2), dtype=np.int64)
+    vectors[0] = (-3, 5)
+    sads = np.zeros(85, dtype=np.int64)
+    sads[0] = 0x3FFFFF
+    valid = np.ones(85, dtype=bool)
+    valid[84] = False
+    raw = model.record_image(2, 3, 0x11223344, vectors, sads, valid)
+    check("record header", bytes(raw[0:8]) == bytes([2, 0, 3, 0, 0x44, 0x33, 0x22, 0x11]))
+    check("record entry 0", bytes(raw[32:40]) == bytes([0xFD, 0xFF, 5, 0, 0xFF, 0xFF, 0x3F, 0x80]))
+    check("record entry 84", bytes(raw[32 + 8 * 84:40 + 8 * 84]) == bytes(8))
+    check("record tail", not raw[712:].any() and not raw[8:32].any())
+    back_vectors, back_sads, back_valid = model.decode_record(raw)
+    check("record decode", back_vectors[0].tolist() == [-3, 5] and back_sads[0] == 0x3FFFFF
+          and not back_valid[84])
+    cpl = model.completion_image(model.FLUSHED, 7, 0xA5A5A5A5, 0x12345)
+    check("completion", bytes(cpl[0:14]) == bytes([6, 0, 0, 0, 7, 0, 0, 0, 0xA5, 0xA5, 0xA5, 0xA5,
+                                                   0x45, 0x23]))
+
+
+def test_session_flow(rng):
+    memory = model.Memory()
+    frame = rng.integers(0, 256, size=(20, 40))
+    model.write_plane(memory, 0x10000, 64, frame, False)
+    model.write_plane(memory, 0x20000, 64, frame, False)
+    model.write_plane(memory, 0x30000, 32, model.average_plane(frame), False)
+    good = model.Job(search_en=1, avg_writeback=1, width=40, height=20, range_x=8, range_y=8,
+                     src_stride=64, ref_stride=64, avg_stride=32, src_addr=0x10000,
+                     ref_addr=0x20000, ref_avg_addr=0x30000, src_avg_addr=0x38000,
+                     record_addr=0x40000, tag=7)
+    bad = model.Job.decode(good.encode())
+    bad.magic, bad.tag = 0, 8
+    session = model.Session(desc_base=0x1000, cpl_base=0x2000, ring_log2=2,
+                            windows=[(0, 0xFFFFF, 1, 1)])
+    memory.write(0x1000 + 64 * 3, good.encode())
+    memory.write(0x1000, bad.encode())
+    expect = model.Expectation()
+    halted, code, written = model.run_session(memory, expect, session, 3, 6)
+    check("flow halt", halted and code == model.BAD_DESCRIPTOR and written == 2)
+    check("flow completion ok", bytes(expect.exact.read(0x2000 + 96, 14))
+          == bytes([0, 0, 0, 0, 1, 0, 0, 0, 7, 0, 0, 0, 3, 0]))
+    check("flow completion bad", bytes(expect.exact.read(0x2000, 14))
+          == bytes([1, 0, 0, 0, 0, 0, 0, 0, 8, 0, 0, 0, 4, 0]))
+    avg = model.average_plane(frame)
+    check("flow writeback", np.array_equal(expect.exact.read(0x38000 + 32 * 4, 10), avg[4]))
+    session.windows = [(0, 0x1FFFF, 1, 1), (0x30000, 0xFFFFF, 1, 1)]
+    expect = model.Expectation()
+    halted, code, written = model.run_session(memory, expect, session, 3, 4)
+    check("flow window fault", halted and code == model.WINDOW_FAULT)
+
+
+def main():
+    rng = np.random.default_rng(2026)
+    test_filter_table()
+    test_interpolation(rng)
+    test_overshoot()
+    test_cost_class()
+    test_averaging(rng)
+    test_descriptor()
+    test_record_layout()
+    test_session_flow(rng)
+    test_coarse(rng)
+    test_search_vs_brute(rng)
+    test_exhaustive_vs_brute(rng)
+    print("%d passed, %d failed" % (results["passed"], results["failed"]))
+    return 1 if results["failed"] else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,403 @@
+// ============================================================================
+// tb_axi_mem.sv : AXI4 slave memory with windows and faults
+// ============================================================================
+
+// The memory model updates its queues and counters in clocked processes with
+// blocking assignments, which these lint rules flag.
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off PROCASSINIT */
+module tb_axi_mem #(
+  parameter int unsigned AddrW = 40,
+  parameter int unsigned DataW = 256,
+  parameter int unsigned IdW   = 8
+) (
+  input  logic               clk_i,
+  input  logic               rst_ni,
+
+  input  logic [IdW-1:0]     awid_i,
+  input  logic [AddrW-1:0]   awaddr_i,
+  input  logic [7:0]         awlen_i,
+  input  logic [2:0]         awsize_i,
+  input  logic [1:0]         awburst_i,
+  input  logic               awvalid_i,
+  output logic               awready_o,
+  input  logic [DataW-1:0]   wdata_i,
+  input  logic [DataW/8-1:0] wstrb_i,
+  input  logic               wlast_i,
+  input  logic               wvalid_i,
+  output logic               wready_o,
+  output logic [IdW-1:0]     bid_o,
+  output logic [1:0]         bresp_o,
+  output logic               bvalid_o,
+  input  logic               bready_i,
+  input  logic [IdW-1:0]     arid_i,
+  input  logic [AddrW-1:0]   araddr_i,
+  input  logic [7:0]         arlen_i,
+  input  logic [2:0]         arsize_i,
+  input  logic [1:0]         arburst_i,
+  input  logic               arvalid_i,
+  output logic               arready_o,
+  output logic [IdW-1:0]     rid_o,
+  output logic [DataW-1:0]   rdata_o,
+  output logic [1:0]         rresp_o,
+  output logic               rlast_o,
+  output logic               rvalid_o,
+  input  logic               rready_i
+);
+
+  // ==========================================================================
+  // Settings
+  // ==========================================================================
+
+  localparam int unsigned NumSessions = 32;
+  localparam int unsigned NumWindows  = 4;
+  localparam longint      GuardBytes  = 4096;
+  localparam longint      BeatBytes   = 64'(DataW / 8);
+
+  int unsigned latency_min  = 100;
+  int unsigned latency_max  = 400;
+  int unsigned stall_pct    = 20;
+  int unsigned error_pct    = 0;
+  longint      cycle        = 0;
+  int unsigned errors       = 0;
+  bit          reset_seen   = 1'b0;
+
+  // per-session windows, learned from the test script
+  logic [AddrW-1:0] win_low   [NumSessions][NumWindows];
+  logic [AddrW-1:0] win_high  [NumSessions][NumWindows];
+  bit               win_read  [NumSessions][NumWindows];
+  bit               win_write [NumSessions][NumWindows];
+  bit               win_set   [NumSessions][NumWindows];
+
+  // statistics
+  longint read_beats  = 0;
+  longint write_beats = 0;
+  longint record_beats [NumSessions];
+  longint live_start_cycle    = -1;
+  int     live_session        = -1;
+
+  // completion order
+  logic [AddrW-1:0] cpl_base    [NumSessions];
+  int unsigned      cpl_entries [NumSessions];
+  int unsigned      cpl_next    [NumSessions];
+
+  // injected errors by beat address
+  logic [1:0] read_fault  [longint];
+  logic [1:0] write_fault [longint];
+
+  // ==========================================================================
+  // Storage
+  // ==========================================================================
+
+  logic [DataW-1:0] mem [longint];
+
+  function automatic logic [DataW-1:0] peek(longint addr);
+    longint key = addr >>> $clog2(BeatBytes);
+    return mem.exists(key) ? mem[key] : '0;
+  endfunction
+
+  task automatic poke(longint addr, logic [DataW-1:0] data, logic [DataW/8-1:0] strb);
+    longint           key  = addr >>> $clog2(BeatBytes);
+    logic [DataW-1:0] word = mem.exists(key) ? mem[key] : '0;
+    for (int i = 0; i < DataW / 8; i++) begin
+      if (strb[i]) word[8*i+:8] = data[8*i+:8];
+    end
+    mem[key] = word;
+  endtask
+
+  task automatic load(string path);
+    int               fd;
+    longint           addr;
+    logic [DataW-1:0] data;
+    mem.delete();
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("FAIL cannot open %s", path);
+      $fatal(1);
+    end
+    while ($fscanf(fd, "%h %h\n", addr, data) == 2) begin
+      mem[addr >>> $clog2(BeatBytes)] = data;
+    end
+    $fclose(fd);
+  endtask
+
+  task automatic clear_stats();
+    read_beats  = 0;
+    write_beats = 0;
+    for (int s = 0; s < NumSessions; s++) record_beats[s] = 0;
+  endtask
+
+  // ==========================================================================
+  // Window monitor
+  // ==========================================================================
+
+  function automatic int owner(longint addr, bit write, output int window);
+    for (int s = 0; s < NumSessions; s++) begin
+      for (int n = 0; n < NumWindows; n++) begin
+        if (win_set[s][n] && (write ? win_write[s][n] : win_read[s][n]) &&
+            addr >= longint'(win_low[s][n]) && addr <= longint'(win_high[s][n]) -
+            GuardBytes) begin
+          window = n;
+          return s;
+        end
+      end
+    end
+    window = -1;
+    return -1;
+  endfunction
+
+  task automatic check_burst(string kind, logic [IdW-1:0] id, longint addr, int len,
+                             logic [2:0] size, logic [1:0] burst, bit write);
+    int window;
+    int session;
+    if (addr % BeatBytes != 0 || len > 15 || size != 3'd5 || burst != 2'b01 ||
+        (addr / 4096) != ((addr + BeatBytes * (longint'(len) + 1) - 1) / 4096)) begin
+      $display("FAIL %s burst id %h addr %h len %0d size %0d burst %0d breaks the burst rules",
+               kind, id, addr, len, size, burst);
+      errors++;
+    end
+    for (int beat = 0; beat <= len; beat++) begin
+      session = owner(addr + BeatBytes * beat, write, window);
+      if (session < 0 || window < 0) begin
+        $display("FAIL %s beat id %h addr %h outside every window or in a guard area", kind,
+                 id, addr + BeatBytes * beat);
+        errors++;
+        break;
+      end
+    end
+  endtask
+
+  // completions of a session land slot by slot in index order
+  task automatic check_completion(longint addr);
+    for (int s = 0; s < NumSessions; s++) begin
+      if (cpl_entries[s] != 0 && addr >= longint'(cpl_base[s]) &&
+          addr < longint'(cpl_base[s]) + 32 * longint'(cpl_entries[s])) begin
+        if ((addr - longint'(cpl_base[s])) / 32 != longint'(cpl_next[s]) % longint'(cpl_entries[s])) begin
+          $display("FAIL session %0d completion written to slot %0d, expected slot %0d", s,
+                   (addr - longint'(cpl_base[s])) / 32, cpl_next[s] % cpl_entries[s]);
+          errors++;
+        end
+        cpl_next[s]++;
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Read channels
+  // ==========================================================================
+
+  typedef struct {
+    logic [IdW-1:0]   id;
+    longint           addr;
+    int               len;
+    int               beat;
+    longint           due;
+    logic [1:0]       resp;
+  } read_txn_t;
+
+  read_txn_t reads [$];
+
+  function automatic logic [1:0] read_response(longint addr, int len);
+    for (int beat = 0; beat <= len; beat++) begin
+      if (read_fault.exists(addr + BeatBytes * beat)) return read_fault[addr + BeatBytes * beat];
+    end
+    if (error_pct != 0 && $urandom_range(999, 0) < error_pct) return 2'b10;
+    return 2'b00;
+  endfunction
+
+  // one beat of one due transaction per cycle, picked at random so that IDs
+  // are reordered and interleaved; beats of one ID stay in order
+  function automatic int pick_read();
+    int               candidates[$];
+    bit               seen[logic [IdW-1:0]];
+    for (int i = 0; i < reads.size(); i++) begin
+      if (!seen.exists(reads[i].id)) begin
+        seen[reads[i].id] = 1'b1;
+        if (reads[i].due <= cycle) candidates.push_back(i);
+      end
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom_range(candidates.size() - 1, 0)];
+  endfunction
+
+  int read_slot;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reads.delete();
+      reset_seen = 1'b1;
+      arready_o <= 1'b0;
+      rvalid_o  <= 1'b0;
+      rid_o     <= '0;
+      rdata_o   <= '0;
+      rresp_o   <= '0;
+      rlast_o   <= 1'b0;
+      read_slot <= -1;
+    end else if (reset_seen) begin
+      cycle <= cycle + 1;
+
+      // address
+      if (arvalid_i && arready_o) begin
+        read_txn_t txn;
+        check_burst("AR", arid_i, longint'(araddr_i), int'(arlen_i), arsize_i, arburst_i, 1'b0);
+        txn.id   = arid_i;
+        txn.addr = longint'(araddr_i);
+        txn.len  = int'(arlen_i);
+        txn.beat = 0;
+        txn.due  = cycle + longint'($urandom_range(latency_max, latency_min));
+        txn.resp = read_response(txn.addr, txn.len);
+        reads.push_back(txn);
+        if (live_session >= 0 && live_start_cycle < 0 && arid_i[IdW-1-:3] == 3'd1 &&
+            win_set[live_session][1] && araddr_i >= win_low[live_session][1] &&
+            araddr_i <= win_high[live_session][1]) begin
+          live_start_cycle = cycle;
+        end
+      end
+      arready_o <= $urandom_range(99, 0) >= stall_pct;
+
+      // data
+      if (rvalid_o && rready_i) begin
+        read_beats++;
+        if (reads[read_slot].beat == reads[read_slot].len) reads.delete(read_slot);
+        else reads[read_slot].beat++;
+      end
+      if (!rvalid_o || rready_i) begin
+        int slot;
+        slot = -1;
+        if ($urandom_range(99, 0) >= stall_pct) slot = pick_read();
+        rvalid_o <= slot >= 0;
+        if (slot >= 0) begin
+          rid_o     <= reads[slot].id;
+          rdata_o   <= peek(reads[slot].addr + BeatBytes * reads[slot].beat);
+          rresp_o   <= reads[slot].resp;
+          rlast_o   <= reads[slot].beat == reads[slot].len;
+          read_slot <= slot;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Write channels
+  // ==========================================================================
+
+  typedef struct {
+    logic [IdW-1:0] id;
+    longint         addr;
+    int             len;
+    int             beat;
+    logic [1:0]     resp;
+  } write_txn_t;
+
+  typedef struct {
+    logic [DataW-1:0]   data;
+    logic [DataW/8-1:0] strb;
+    logic               last;
+  } write_beat_t;
+
+  typedef struct {
+    logic [IdW-1:0] id;
+    logic [1:0]     resp;
+    longint         due;
+  } write_rsp_t;
+
+  write_txn_t  writes [$];
+  write_beat_t beats  [$];
+  write_rsp_t  rsps   [$];
+  int          rsp_slot;
+
+  function automatic logic [1:0] write_response(longint addr, int len);
+    for (int beat = 0; beat <= len; beat++) begin
+      if (write_fault.exists(addr + BeatBytes * beat)) return write_fault[addr + BeatBytes * beat];
+    end
+    return 2'b00;
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      writes.delete();
+      beats.delete();
+      rsps.delete();
+      awready_o <= 1'b0;
+      wready_o  <= 1'b0;
+      bvalid_o  <= 1'b0;
+      bid_o     <= '0;
+      bresp_o   <= '0;
+      rsp_slot  <= -1;
+    end else if (reset_seen) begin
+
+      // address and data
+      if (awvalid_i && awready_o) begin
+        write_txn_t txn;
+        int         window;
+        int         session;
+        check_burst("AW", awid_i, longint'(awaddr_i), int'(awlen_i), awsize_i, awburst_i, 1'b1);
+        txn.id   = awid_i;
+        txn.addr = longint'(awaddr_i);
+        txn.len  = int'(awlen_i);
+        txn.beat = 0;
+        txn.resp = write_response(txn.addr, txn.len);
+        writes.push_back(txn);
+        session = owner(txn.addr, 1'b1, window);
+        if (session >= 0 && window == 2) record_beats[session] += longint'(txn.len) + 1;
+        check_completion(txn.addr);
+      end
+      if (wvalid_i && wready_o) begin
+        write_beat_t beat;
+        beat.data = wdata_i;
+        beat.strb = wstrb_i;
+        beat.last = wlast_i;
+        beats.push_back(beat);
+      end
+      awready_o <= $urandom_range(99, 0) >= stall_pct;
+      wready_o  <= $urandom_range(99, 0) >= stall_pct;
+
+      // match data beats to addresses in order
+      while (writes.size() != 0 && beats.size() != 0) begin
+        write_beat_t beat;
+        beat = beats.pop_front();
+        write_beats++;
+        if (beat.last != (writes[0].beat == writes[0].len)) begin
+          $display("FAIL WLAST %0b on beat %0d of a %0d-beat burst at %h", beat.last,
+                   writes[0].beat, writes[0].len + 1, writes[0].addr);
+          errors++;
+        end
+        if (writes[0].resp == 2'b00) begin
+          poke(writes[0].addr + BeatBytes * writes[0].beat, beat.data, beat.strb);
+        end
+        if (writes[0].beat == writes[0].len) begin
+          write_rsp_t rsp;
+          rsp.id   = writes[0].id;
+          rsp.resp = writes[0].resp;
+          rsp.due  = cycle + longint'($urandom_range(30, 2));
+          rsps.push_back(rsp);
+          void'(writes.pop_front());
+        end else begin
+          writes[0].beat++;
+        end
+      end
+
+      // responses, in any order across IDs
+      if (bvalid_o && bready_i) rsps.delete(rsp_slot);
+      if (!bvalid_o || bready_i) begin
+        int slot;
+        slot = -1;
+        if ($urandom_range(99, 0) >= stall_pct) begin
+          int ready[$];
+          ready.delete();
+          foreach (rsps[i]) if (rsps[i].due <= cycle) ready.push_back(i);
+          if (ready.size() != 0) slot = ready[$urandom_range(ready.size() - 1, 0)];
+        end
+        bvalid_o <= slot >= 0;
+        if (slot >= 0) begin
+          bid_o    <= rsps[slot].id;
+          bresp_o  <= rsps[slot].resp;
+          rsp_slot <= slot;
+        end
+      end
+    end
+  end
+
+endmodule
+/* verilator lint_on PROCASSINIT */
+/* verilator lint_on BLKSEQ */
