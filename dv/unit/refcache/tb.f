@@ -1,0 +1,1 @@
+dv/unit/refcache/tb_mme_refcache.sv
