@@ -109,151 +109,151 @@ synchronous to ``clk_i`` except ``rst_ni``.
      - out
      - 1
      - Error response
-   * - ``m_axi_awid``
+   * - ``m_axi_awid_o``
      - out
      - 8
      - Write ID (section 7.2)
-   * - ``m_axi_awaddr``
+   * - ``m_axi_awaddr_o``
      - out
      - 40
      - Write address, 32-byte aligned
-   * - ``m_axi_awlen``
+   * - ``m_axi_awlen_o``
      - out
      - 8
      - Beats minus one, 0 to 15
-   * - ``m_axi_awsize``
+   * - ``m_axi_awsize_o``
      - out
      - 3
      - Always 5 (32 bytes)
-   * - ``m_axi_awburst``
+   * - ``m_axi_awburst_o``
      - out
      - 2
      - Always 1 (INCR)
-   * - ``m_axi_awlock``
+   * - ``m_axi_awlock_o``
      - out
      - 1
      - Always 0
-   * - ``m_axi_awcache``
+   * - ``m_axi_awcache_o``
      - out
      - 4
      - Always 0x3
-   * - ``m_axi_awprot``
+   * - ``m_axi_awprot_o``
      - out
      - 3
      - Always 0
-   * - ``m_axi_awqos``
+   * - ``m_axi_awqos_o``
      - out
      - 4
      - Always 0
-   * - ``m_axi_awvalid``
+   * - ``m_axi_awvalid_o``
      - out
      - 1
      - Write address valid
-   * - ``m_axi_awready``
+   * - ``m_axi_awready_i``
      - in
      - 1
      - Write address ready
-   * - ``m_axi_wdata``
+   * - ``m_axi_wdata_o``
      - out
      - 256
      - Write data
-   * - ``m_axi_wstrb``
+   * - ``m_axi_wstrb_o``
      - out
      - 32
      - Write strobes
-   * - ``m_axi_wlast``
+   * - ``m_axi_wlast_o``
      - out
      - 1
      - Last beat of a burst
-   * - ``m_axi_wvalid``
+   * - ``m_axi_wvalid_o``
      - out
      - 1
      - Write data valid
-   * - ``m_axi_wready``
+   * - ``m_axi_wready_i``
      - in
      - 1
      - Write data ready
-   * - ``m_axi_bid``
+   * - ``m_axi_bid_i``
      - in
      - 8
      - Response ID
-   * - ``m_axi_bresp``
+   * - ``m_axi_bresp_i``
      - in
      - 2
      - Write response
-   * - ``m_axi_bvalid``
+   * - ``m_axi_bvalid_i``
      - in
      - 1
      - Write response valid
-   * - ``m_axi_bready``
+   * - ``m_axi_bready_o``
      - out
      - 1
      - Write response ready, high outside reset
-   * - ``m_axi_arid``
+   * - ``m_axi_arid_o``
      - out
      - 8
      - Read ID (section 7.2)
-   * - ``m_axi_araddr``
+   * - ``m_axi_araddr_o``
      - out
      - 40
      - Read address, 32-byte aligned
-   * - ``m_axi_arlen``
+   * - ``m_axi_arlen_o``
      - out
      - 8
      - Beats minus one, 0 to 15
-   * - ``m_axi_arsize``
+   * - ``m_axi_arsize_o``
      - out
      - 3
      - Always 5 (32 bytes)
-   * - ``m_axi_arburst``
+   * - ``m_axi_arburst_o``
      - out
      - 2
      - Always 1 (INCR)
-   * - ``m_axi_arlock``
+   * - ``m_axi_arlock_o``
      - out
      - 1
      - Always 0
-   * - ``m_axi_arcache``
+   * - ``m_axi_arcache_o``
      - out
      - 4
      - Always 0x3
-   * - ``m_axi_arprot``
+   * - ``m_axi_arprot_o``
      - out
      - 3
      - Always 0
-   * - ``m_axi_arqos``
+   * - ``m_axi_arqos_o``
      - out
      - 4
      - Always 0
-   * - ``m_axi_arvalid``
+   * - ``m_axi_arvalid_o``
      - out
      - 1
      - Read address valid
-   * - ``m_axi_arready``
+   * - ``m_axi_arready_i``
      - in
      - 1
      - Read address ready
-   * - ``m_axi_rid``
+   * - ``m_axi_rid_i``
      - in
      - 8
      - Read data ID
-   * - ``m_axi_rdata``
+   * - ``m_axi_rdata_i``
      - in
      - 256
      - Read data
-   * - ``m_axi_rresp``
+   * - ``m_axi_rresp_i``
      - in
      - 2
      - Read response
-   * - ``m_axi_rlast``
+   * - ``m_axi_rlast_i``
      - in
      - 1
      - Last beat of a burst
-   * - ``m_axi_rvalid``
+   * - ``m_axi_rvalid_i``
      - in
      - 1
      - Read data valid
-   * - ``m_axi_rready``
+   * - ``m_axi_rready_o``
      - out
      - 1
      - Read data ready, high outside reset
@@ -1492,7 +1492,7 @@ Every AXI transaction of the block follows the rules below.
   its address, as AXI4 allows.
 * Once a write address has been accepted, every beat of the burst follows, up
   to WLAST. A burst is never cut short, even for a job that has been killed.
-* ``m_axi_rready`` and ``m_axi_bready`` are high in every cycle outside
+* ``m_axi_rready_o`` and ``m_axi_bready_o`` are high in every cycle outside
   reset. A read is issued only when room for all its beats is reserved, and a
   write only when room for its response is reserved.
 * Read data may return in any order across IDs and interleaved beat by beat

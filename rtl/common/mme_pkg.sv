@@ -51,7 +51,7 @@ package mme_pkg;
   localparam int unsigned InterpWin   = 15;
   localparam int unsigned BlockSize   = 8;
   localparam int unsigned InterpTagW  = 16;
-  localparam int unsigned InterpLatency = 7;
+  localparam int unsigned InterpPipeLatency = 7;
 
   // AXI
   localparam int unsigned AxiAddrW    = 40;

@@ -1,0 +1,1 @@
+rtl/top/mme_top.sv
