@@ -1,0 +1,1 @@
+dv/unit/intref/tb_mme_intref.sv

@@ -1,0 +1,1290 @@
+// ============================================================================
+// tb_mme_intref.sv : integer refinement unit testbench
+// ============================================================================
+
+// The models and scoreboard keep their own state in blocking assignments
+// inside clocked processes (BLKSEQ), and helpers take whole integers and
+// tokens of which they read a few bits (UNUSEDSIGNAL).
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off UNUSEDSIGNAL */
+module tb_mme_intref;
+
+  import mme_pkg::*;
+
+  localparam int NumJobs       = 19;
+  localparam int MaxW          = 320;
+  localparam int MaxH          = 200;
+  localparam int CopyCycles    = 160;
+  localparam int Watchdog      = 600000;
+  localparam int StallLimit    = 30000;
+  localparam int Parts         = 85;
+  localparam int MeasureJob    = 7;
+  localparam int ResetCycle    = 20000;
+
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // ==========================================================================
+  // Device under test
+  // ==========================================================================
+
+  logic           kill_valid;
+  kill_t          kill;
+  logic           in_tok_valid;
+  logic           in_tok_ready;
+  sb_token_t      in_tok;
+  cand_list_t     in_cands;
+  logic           out_tok_valid;
+  logic           out_tok_ready;
+  sb_token_t      out_tok;
+  logic           out_part_valid;
+  logic           out_part_ready;
+  part_result_t   out_part;
+  logic           win_req_valid;
+  win_req_t       win_req;
+  logic           win_ready;
+  logic           cand_rd_valid;
+  cand_rd_req_t   cand_rd;
+  sample_row64_t  cand_rd_data;
+  logic           copy_req_valid;
+  logic           copy_req_ready;
+  copy_req_t      copy_req;
+  logic           copy_done;
+  logic           part_done_valid;
+  logic [PartitionW-1:0] part_done;
+  logic           reg_rd_valid;
+  region_rd_req_t reg_rd;
+  region_rows_t   reg_rd_data;
+  logic           src_rd_valid;
+  src_rd_req_t    src_rd;
+  source_rows_t   src_rd_data;
+  logic           region_free_valid;
+  logic           region_free;
+  logic           pred_wr_valid;
+  pred_wr_t       pred_wr;
+
+  mme_intref u_dut (
+    .clk_i              (clk),
+    .rst_ni             (rst_n),
+    .kill_valid_i       (kill_valid),
+    .kill_i             (kill),
+    .in_tok_valid_i     (in_tok_valid),
+    .in_tok_ready_o     (in_tok_ready),
+    .in_tok_i           (in_tok),
+    .in_cands_i         (in_cands),
+    .out_tok_valid_o    (out_tok_valid),
+    .out_tok_ready_i    (out_tok_ready),
+    .out_tok_o          (out_tok),
+    .out_part_valid_o   (out_part_valid),
+    .out_part_ready_i   (out_part_ready),
+    .out_part_o         (out_part),
+    .win_req_valid_o    (win_req_valid),
+    .win_req_o          (win_req),
+    .win_ready_i        (win_ready),
+    .cand_rd_valid_o    (cand_rd_valid),
+    .cand_rd_o          (cand_rd),
+    .cand_rd_data_i     (cand_rd_data),
+    .copy_req_valid_o   (copy_req_valid),
+    .copy_req_ready_i   (copy_req_ready),
+    .copy_req_o         (copy_req),
+    .copy_done_i        (copy_done),
+    .part_done_valid_o  (part_done_valid),
+    .part_done_o        (part_done),
+    .reg_rd_valid_o     (reg_rd_valid),
+    .reg_rd_o           (reg_rd),
+    .reg_rd_data_i      (reg_rd_data),
+    .src_rd_valid_o     (src_rd_valid),
+    .src_rd_o           (src_rd),
+    .src_rd_data_i      (src_rd_data),
+    .region_free_valid_i(region_free_valid),
+    .region_free_i      (region_free),
+    .pred_wr_valid_o    (pred_wr_valid),
+    .pred_wr_o          (pred_wr)
+  );
+
+  // ==========================================================================
+  // Jobs, frames and tokens
+  // ==========================================================================
+
+  typedef enum int {
+    FrameNoise,
+    FrameShifted,
+    FrameFlat,
+    FramePattern,
+    FrameSmooth
+  } frame_kind_e;
+
+  typedef struct {
+    int          session;
+    int          seq;
+    int          width;
+    int          height;
+    int          range_x;
+    int          range_y;
+    int          lambda;
+    int          cost[16];
+    bit          search_en;
+    int          partition;
+    frame_kind_e frame;
+    int          cand_limit_x;
+    int          cand_limit_y;
+    bit          cand_edges;
+    int          win_delay;
+    int          stall_percent;
+    int          frac_busy;
+    bit          ungated;
+    int          end_status;
+  } job_t;
+
+  typedef struct {
+    sb_token_t  tok;
+    cand_list_t cands;
+    int         job;
+    int         id;
+  } entry_t;
+
+
+  typedef struct {
+    longint total;
+    int     cost;
+    int     x;
+    int     y;
+    int     sad;
+  } score_t;
+
+
+  typedef struct {
+    part_result_t results [Parts];
+    int           ax;
+    int           ay;
+    int           bx;
+    int           by;
+    int           positions;
+  } expect_t;
+
+
+  // ==========================================================================
+  // Frames and reference implementation
+  // ==========================================================================
+
+  // Kept in a class so that Verilator compiles each method once instead of
+  // inlining the sample loops at every call.
+  /* verilator lint_off DECLFILENAME */
+  class tb_world;
+
+    // filled from the module through the handle
+    /* verilator lint_off UNDRIVEN */
+    job_t             jobs [NumJobs];
+    /* verilator lint_on UNDRIVEN */
+    shortint unsigned ref_mem [NumJobs][MaxH][MaxW];
+    shortint unsigned src_mem [NumJobs][MaxH][MaxW];
+    shortint unsigned region_mem [2][2][RegionSize][RegionSize];
+    shortint unsigned source_mem [4][64][64];
+
+    function automatic int rand_range(int low, int high);
+      return low + int'($urandom_range(high - low));
+    endfunction
+
+    function int clamp(int value, int low, int high);
+      return value < low ? low : (value > high ? high : value);
+    endfunction
+
+    function int ref_sample(int j, int x, int y);
+      return int'(ref_mem[j][clamp(y, 0, jobs[j].height - 1)][clamp(x, 0, jobs[j].width - 1)]);
+    endfunction
+
+    function int cost_class_index(int component);
+      int magnitude;
+      int z;
+      int bucket;
+      int mv_class;
+      if (component == 0) return 0;
+      magnitude = component < 0 ? -component : component;
+      z = magnitude - 1;
+      mv_class = 0;
+      if (z >= 16) begin
+        bucket = z >> 3;
+        while (bucket > 1) begin
+          bucket = bucket >> 1;
+          mv_class++;
+        end
+      end
+      return 1 + mv_class;
+    endfunction
+
+    function int vector_cost(int j, int ix, int iy);
+      return jobs[j].cost[cost_class_index(8 * ix)] + jobs[j].cost[cost_class_index(8 * iy)];
+    endfunction
+
+    function bit better(score_t a, score_t b);
+      if (a.total != b.total) return a.total < b.total;
+      if (a.cost != b.cost) return a.cost < b.cost;
+      if (a.y != b.y) return a.y < b.y;
+      return a.x < b.x;
+    endfunction
+
+    function score_t score(int j, int ix, int iy, int sad);
+      score_t result;
+      result.cost  = vector_cost(j, ix, iy);
+      result.total = longint'(sad) + ((longint'(jobs[j].lambda) * result.cost) >> 8);
+      result.x     = ix;
+      result.y     = iy;
+      result.sad   = sad;
+      return result;
+    endfunction
+
+    // 8x8 SADs of one full-pel vector, in-frame source samples only
+    function void block_sads(input int j, input int sx, input int sy, input int ix, input int iy,
+                             output int sad8 [8][8]);
+      for (int by = 0; by < 8; by++) begin
+        for (int bx = 0; bx < 8; bx++) begin
+          sad8[by][bx] = 0;
+        end
+      end
+      for (int r = 0; r < 64; r++) begin
+        int y;
+        y = 64 * sy + r;
+        if (y >= jobs[j].height) break;
+        for (int c = 0; c < 64; c++) begin
+          int x;
+          int diff;
+          x = 64 * sx + c;
+          if (x >= jobs[j].width) break;
+          diff = int'(src_mem[j][y][x]) - ref_sample(j, x + ix, y + iy);
+          sad8[r / 8][c / 8] += (diff < 0) ? -diff : diff;
+        end
+      end
+    endfunction
+
+    function expect_t compute_expected(entry_t e);
+      expect_t ex;
+      score_t  ranked [5];
+      score_t  first;
+      score_t  second;
+      bit      have_second;
+      score_t  best [Parts];
+      bit      have [Parts];
+      int      sad8 [8][8];
+      int      j;
+      int      sx;
+      int      sy;
+      int      centers_x [2];
+      int      centers_y [2];
+
+      j  = e.job;
+      sx = int'(e.tok.sb_x);
+      sy = int'(e.tok.sb_y);
+
+      // candidate ranking on the 64x64 partition
+      for (int k = 0; k < 5; k++) begin
+        int cx;
+        int cy;
+        int total;
+        cx = int'(e.cands[k].x);
+        cy = int'(e.cands[k].y);
+        block_sads(j, sx, sy, cx, cy, sad8);
+        total = 0;
+        foreach (sad8[a, b]) total += sad8[a][b];
+        ranked[k] = score(j, cx, cy, total);
+      end
+      first = ranked[0];
+      for (int k = 1; k < 5; k++) begin
+        if (better(ranked[k], first)) first = ranked[k];
+      end
+      have_second = 1'b0;
+      second = first;
+      for (int k = 0; k < 5; k++) begin
+        if (ranked[k].x == first.x && ranked[k].y == first.y) continue;
+        if (!have_second || better(ranked[k], second)) begin
+          second = ranked[k];
+          have_second = 1'b1;
+        end
+      end
+      ex.ax = first.x;
+      ex.ay = first.y;
+      ex.bx = second.x;
+      ex.by = second.y;
+      centers_x = '{ex.ax, ex.bx};
+      centers_y = '{ex.ay, ex.by};
+
+      // every vector within 4 of a center and inside the range
+      for (int p = 0; p < Parts; p++) have[p] = 1'b0;
+      ex.positions = 0;
+      for (int c = 0; c < 2; c++) begin
+        for (int iy = centers_y[c] - 4; iy <= centers_y[c] + 4; iy++) begin
+          for (int ix = centers_x[c] - 4; ix <= centers_x[c] + 4; ix++) begin
+            int sad16 [4][4];
+            int sad32 [2][2];
+            int sad64;
+            if (ix > jobs[j].range_x || -ix > jobs[j].range_x) continue;
+            if (iy > jobs[j].range_y || -iy > jobs[j].range_y) continue;
+            ex.positions++;
+            block_sads(j, sx, sy, ix, iy, sad8);
+            foreach (sad16[a, b]) sad16[a][b] = 0;
+            foreach (sad32[a, b]) sad32[a][b] = 0;
+            sad64 = 0;
+            foreach (sad8[a, b]) begin
+              sad16[a / 2][b / 2] += sad8[a][b];
+              sad32[a / 4][b / 4] += sad8[a][b];
+              sad64 += sad8[a][b];
+            end
+            for (int p = 0; p < Parts; p++) begin
+              int     sad;
+              score_t candidate;
+              if (p == 0) sad = sad64;
+              else if (p < 5) sad = sad32[(p - 1) / 2][(p - 1) % 2];
+              else if (p < 21) sad = sad16[(p - 5) / 4][(p - 5) % 4];
+              else sad = sad8[(p - 21) / 8][(p - 21) % 8];
+              candidate = score(j, ix, iy, sad);
+              if (!have[p] || better(candidate, best[p])) begin
+                best[p] = candidate;
+                have[p] = 1'b1;
+              end
+            end
+          end
+        end
+      end
+
+      // partition entries
+      for (int p = 0; p < Parts; p++) begin
+        int size;
+        int index;
+        int px;
+        int py;
+        if (p == 0) begin
+          size = 64;
+          index = 0;
+        end else if (p < 5) begin
+          size = 32;
+          index = p - 1;
+        end else if (p < 21) begin
+          size = 16;
+          index = p - 5;
+        end else begin
+          size = 8;
+          index = p - 21;
+        end
+        px = (index % (64 / size)) * size;
+        py = (index / (64 / size)) * size;
+        ex.results[p] = '0;
+        if (64 * sx + px < jobs[j].width && 64 * sy + py < jobs[j].height) begin
+          int dx;
+          int dy;
+          dx = best[p].x - ex.ax;
+          dy = best[p].y - ex.ay;
+          ex.results[p].valid  = 1'b1;
+          ex.results[p].mv.x   = MvW'(8 * best[p].x);
+          ex.results[p].mv.y   = MvW'(8 * best[p].y);
+          ex.results[p].sad    = SadW'(best[p].sad);
+          ex.results[p].region = !(dx <= 4 && dx >= -4 && dy <= 4 && dy >= -4);
+        end
+      end
+      return ex;
+    endfunction
+
+    task fill_frames(input int j);
+      int shift_x;
+      int shift_y;
+      int base;
+      shift_x = rand_range(-20, 20);
+      shift_y = rand_range(-12, 12);
+      base    = rand_range(0, 900);
+      for (int y = 0; y < jobs[j].height; y++) begin
+        for (int x = 0; x < jobs[j].width; x++) begin
+          int s;
+          int r;
+          unique case (jobs[j].frame)
+            FrameNoise: begin
+              s = rand_range(0, 1023);
+              r = rand_range(0, 1023);
+            end
+            FrameFlat: begin
+              s = base;
+              r = base;
+            end
+            FramePattern: begin
+              s = ((x % 4) * 97 + (y % 4) * 41) % 1024;
+              r = (((x + 1) % 4) * 97 + (y % 4) * 41 + (x % 2)) % 1024;
+            end
+            FrameSmooth: begin
+              s = (x * 5 + y * 3 + rand_range(0, 40)) % 1024;
+              r = (x * 5 + y * 7 + rand_range(0, 40)) % 1024;
+            end
+            default: begin
+              s = 0;
+              r = 0;
+            end
+          endcase
+          src_mem[j][y][x] = shortint'(s);
+          ref_mem[j][y][x] = shortint'(r);
+        end
+      end
+
+      // shifted frames: the source is the reference moved by a fixed vector
+      if (jobs[j].frame == FrameShifted) begin
+        for (int y = 0; y < jobs[j].height; y++) begin
+          for (int x = 0; x < jobs[j].width; x++) begin
+            ref_mem[j][y][x] = shortint'((x * 7 + y * 13 + (x * y) % 29 + rand_range(0, 200)) %
+                                         1024);
+          end
+        end
+        for (int y = 0; y < jobs[j].height; y++) begin
+          for (int x = 0; x < jobs[j].width; x++) begin
+            src_mem[j][y][x] = shortint'(clamp(ref_sample(j, x + shift_x, y + shift_y) +
+                                               rand_range(-3, 3), 0, 1023));
+          end
+        end
+      end
+    endtask
+
+    function sample_row64_t cand_row_at(int j, int x, int y);
+      sample_row64_t row;
+      for (int c = 0; c < 64; c++) row[c] = SampleW'(ref_sample(j, x + c, y));
+      return row;
+    endfunction
+
+    function region_rows_t region_rows_at(int slot, int region, int row);
+      region_rows_t rows;
+      for (int r = 0; r < 4; r++) begin
+        for (int c = 0; c < RegionSize; c++) begin
+          rows[r][c] = SampleW'(region_mem[slot][region][row + r][c]);
+        end
+      end
+      return rows;
+    endfunction
+
+    function source_rows_t source_rows_at(int slot, int row);
+      source_rows_t rows;
+      for (int r = 0; r < 4; r++) begin
+        for (int c = 0; c < 64; c++) rows[r][c] = SampleW'(source_mem[slot][(row + r) % 64][c]);
+      end
+      return rows;
+    endfunction
+
+    task fill_source_slot(input entry_t e);
+      for (int r = 0; r < 64; r++) begin
+        for (int c = 0; c < 64; c++) begin
+          int x;
+          int y;
+          x = 64 * int'(e.tok.sb_x) + c;
+          y = 64 * int'(e.tok.sb_y) + r;
+          source_mem[e.tok.src_slot][r][c] =
+              (x < jobs[e.job].width && y < jobs[e.job].height) ? src_mem[e.job][y][x] : 16'd0;
+        end
+      end
+    endtask
+
+    task copy_regions(input int j, input copy_req_t req);
+      for (int region = 0; region < 2; region++) begin
+        int_mv_t mid;
+        mid = (region == 1) ? req.center_b : req.center_a;
+        for (int r = 0; r < RegionSize; r++) begin
+          for (int c = 0; c < RegionSize; c++) begin
+            region_mem[req.slot][region][r][c] = shortint'(ref_sample(j,
+                64 * int'(req.sb_x) + int'(mid.x) - 8 + c,
+                64 * int'(req.sb_y) + int'(mid.y) - 8 + r));
+          end
+        end
+      end
+    endtask
+
+  endclass
+  /* verilator lint_on DECLFILENAME */
+
+  tb_world world = new();
+
+  entry_t pending  [$];
+  entry_t inflight [$];
+  int     cycle;
+  int     last_progress;
+
+  task automatic fail(input string message);
+    $display("FAIL tb_mme_intref cycle %0d: %s", cycle, message);
+    $fatal(1, "tb_mme_intref: %s", message);
+  endtask
+
+  function automatic int rand_range(int low, int high);
+    return low + int'($urandom_range(high - low));
+  endfunction
+
+  // ==========================================================================
+  // Reference implementation
+  // ==========================================================================
+
+  expect_t expected [int];
+
+  // ==========================================================================
+  // Kill model
+  // ==========================================================================
+
+  function automatic bit kill_hits(sb_token_t tok, kill_t k);
+    int offset;
+    int span;
+    offset = (int'(tok.job.job_seq) - int'(k.seq_first)) & 32'hFF;
+    span   = (int'(k.seq_last) - int'(k.seq_first)) & 32'hFF;
+    return int'(tok.job.session) == int'(k.session) && offset <= span;
+  endfunction
+
+  function automatic sb_token_t killed_copy(sb_token_t tok, kill_t k);
+    sb_token_t result;
+    result = tok;
+    if (kill_hits(tok, k)) begin
+      result.kill = 1'b1;
+      if (tok.kind == TokJobEnd && tok.status == ErrNone) begin
+        if (k.code == ErrSessionReset || tok.job.job_seq == k.seq_first) result.status = k.code;
+        else result.status = ErrFlushed;
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic bit searched(sb_token_t tok);
+    return tok.kind == TokSb && tok.job.search_en && !tok.kill;
+  endfunction
+
+  // ==========================================================================
+  // Test content
+  // ==========================================================================
+
+  function automatic int_mv_t random_vector(int limit_x, int limit_y);
+    int_mv_t vec;
+    vec.x = IntMvW'(rand_range(-limit_x, limit_x));
+    vec.y = IntMvW'(rand_range(-limit_y, limit_y));
+    return vec;
+  endfunction
+
+  task automatic make_tokens(input int j, inout int id);
+    job_params_t params;
+    int          cols;
+    int          rows;
+    sb_token_t   tok;
+    entry_t      e;
+
+    params           = '0;
+    params.session   = SessionW'(world.jobs[j].session);
+    params.job_seq   = JobSeqW'(world.jobs[j].seq);
+    params.tag       = 32'(j);
+    params.search_en = world.jobs[j].search_en;
+    params.width     = DimW'(world.jobs[j].width);
+    params.height    = DimW'(world.jobs[j].height);
+    cols             = (world.jobs[j].width + 63) / 64;
+    rows             = (world.jobs[j].height + 63) / 64;
+    params.sb_cols   = (SbColW + 1)'(cols);
+    params.sb_rows   = (SbRowW + 1)'(rows);
+    params.range_x   = RangeXW'(world.jobs[j].range_x);
+    params.range_y   = RangeYW'(world.jobs[j].range_y);
+    params.lambda    = LambdaW'(world.jobs[j].lambda);
+    for (int k = 0; k < 16; k++) params.cost[k] = CostEntryW'(world.jobs[j].cost[k]);
+
+    for (int sy = 0; sy < rows; sy++) begin
+      for (int sx = 0; sx < cols; sx++) begin
+        int coarse_x;
+        int coarse_y;
+        tok              = '0;
+        tok.kind         = TokSb;
+        tok.status       = ErrNone;
+        tok.job          = params;
+        tok.sb_x         = SbColW'(sx);
+        tok.sb_y         = SbRowW'(sy);
+        tok.sb_index     = SbIdxW'(sy * cols + sx);
+        tok.first_in_job = (sx == 0 && sy == 0);
+        tok.last_in_job  = (sx == cols - 1 && sy == rows - 1);
+        tok.src_slot     = SourceSlotW'(id % 4);
+        tok.partition    = PartitionW'(world.jobs[j].partition);
+        tok.region_slot  = 1'($urandom_range(1));
+        tok.center_a     = random_vector(100, 100);
+        tok.center_b     = random_vector(100, 100);
+        e.tok            = tok;
+        e.job            = j;
+        e.id             = id;
+
+        // coarse candidates sit on the 4-pel grid inside the range
+        coarse_x = world.jobs[j].cand_limit_x / 4;
+        coarse_y = world.jobs[j].cand_limit_y / 4;
+        e.cands[0].x = IntMvW'(4 * rand_range(-coarse_x, coarse_x));
+        e.cands[0].y = IntMvW'(4 * rand_range(-coarse_y, coarse_y));
+        e.cands[1].x = IntMvW'(4 * rand_range(-coarse_x, coarse_x));
+        e.cands[1].y = IntMvW'(4 * rand_range(-coarse_y, coarse_y));
+        e.cands[2]   = random_vector(world.jobs[j].cand_limit_x, world.jobs[j].cand_limit_y);
+        e.cands[3]   = random_vector(world.jobs[j].cand_limit_x, world.jobs[j].cand_limit_y);
+        e.cands[4]   = '0;
+        if (world.jobs[j].cand_edges) begin
+          e.cands[2].x = IntMvW'((sx % 2 == 1) ? -world.jobs[j].range_x : world.jobs[j].range_x);
+          e.cands[2].y = IntMvW'((sy % 2 == 1) ? world.jobs[j].range_y : -world.jobs[j].range_y);
+          e.cands[3].x = IntMvW'(-world.jobs[j].range_x);
+          e.cands[3].y = IntMvW'(world.jobs[j].range_y);
+        end
+        if ($urandom_range(5) == 0) e.cands[1] = e.cands[0];
+        pending.push_back(e);
+        id++;
+      end
+    end
+
+    // job end
+    tok              = '0;
+    tok.kind         = TokJobEnd;
+    tok.status       = err_e'(world.jobs[j].end_status);
+    tok.job          = params;
+    tok.partition    = PartitionW'(world.jobs[j].partition);
+    e.tok            = tok;
+    e.cands          = '0;
+    e.job            = j;
+    e.id             = id;
+    pending.push_back(e);
+    id++;
+  endtask
+
+  task automatic setup_job(input int j, input int session, input int seq, input int width,
+                           input int height, input int range_x, input int range_y,
+                           input frame_kind_e frame);
+    world.jobs[j].session       = session;
+    world.jobs[j].seq           = seq;
+    world.jobs[j].width         = width;
+    world.jobs[j].height        = height;
+    world.jobs[j].range_x       = range_x;
+    world.jobs[j].range_y       = range_y;
+    world.jobs[j].lambda        = rand_range(0, 65535);
+    for (int k = 0; k < 16; k++) world.jobs[j].cost[k] = rand_range(0, 255);
+    world.jobs[j].search_en     = 1'b1;
+    world.jobs[j].partition     = rand_range(0, 3);
+    world.jobs[j].frame         = frame;
+    world.jobs[j].cand_limit_x  = range_x;
+    world.jobs[j].cand_limit_y  = range_y;
+    world.jobs[j].cand_edges    = 1'b0;
+    world.jobs[j].win_delay     = 40;
+    world.jobs[j].stall_percent = 30;
+    world.jobs[j].frac_busy     = 0;
+    world.jobs[j].ungated       = 1'b0;
+    world.jobs[j].end_status    = int'(ErrNone);
+  endtask
+
+  // ==========================================================================
+  // Kill schedule
+  // ==========================================================================
+
+  typedef struct {
+    int    trigger_id;
+    int    delay;
+    kill_t k;
+  } kill_plan_t;
+
+  kill_plan_t kill_plans [$];
+  int         kill_due [$];
+  kill_t      kill_due_value [$];
+
+  function automatic kill_t make_kill(int session, int first, int last, err_e code);
+    kill_t k;
+    k.session   = SessionW'(session);
+    k.seq_first = JobSeqW'(first);
+    k.seq_last  = JobSeqW'(last);
+    k.code      = code;
+    return k;
+  endfunction
+
+  // ==========================================================================
+  // Reference cache, source and fractional search models
+  // ==========================================================================
+
+  typedef enum int {
+    SlotFree,
+    SlotCopied,
+    SlotFrac
+  } slot_state_e;
+
+  slot_state_e      slot_state [2];
+
+  // token the control stage holds, by id
+  int  current_id;
+  int  current_job;
+  bit  window_granted;
+  bit  part_released;
+  int  copy_slot [int];
+  bit  copy_finished [int];
+  int  part_done_count [int];
+  bit  pred_seen [int];
+
+  // latency-2 read pipes
+  sample_row64_t cand_pipe;
+  region_rows_t  reg_pipe;
+  source_rows_t  src_pipe;
+
+  always @(posedge clk) begin
+    cand_pipe    <= (rst_n && cand_rd_valid) ?
+                    world.cand_row_at(current_job, int'(cand_rd.x), int'(cand_rd.y)) : '0;
+    reg_pipe     <= (rst_n && reg_rd_valid) ?
+                    world.region_rows_at(int'(reg_rd.slot), int'(reg_rd.region),
+                                         int'(reg_rd.row)) : '0;
+    src_pipe     <= (rst_n && src_rd_valid) ?
+                    world.source_rows_at(int'(src_rd.slot), int'(src_rd.row)) : '0;
+    cand_rd_data <= cand_pipe;
+    reg_rd_data  <= reg_pipe;
+    src_rd_data  <= src_pipe;
+  end
+
+  // window grant after a per-job delay
+  int win_wait;
+  int win_delay;
+
+  always @(posedge clk) begin
+    if (!rst_n || !win_req_valid) begin
+      win_wait  <= 0;
+      win_ready <= 1'b0;
+      win_delay <= (world.jobs[current_job].win_delay == 0) ? 0 :
+                   rand_range(0, world.jobs[current_job].win_delay);
+    end else begin
+      win_wait  <= win_wait + 1;
+      win_ready <= (win_wait >= win_delay);
+    end
+  end
+
+  // region copy
+  int        copy_timer;
+  copy_req_t copy_held;
+  int        copy_id;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      copy_req_ready <= 1'b0;
+      copy_done      <= 1'b0;
+      copy_timer     <= 0;
+    end else begin
+      copy_done      <= 1'b0;
+      copy_req_ready <= ($urandom_range(3) != 0) && copy_timer == 0;
+      if (copy_req_valid && copy_req_ready) begin
+        copy_held  <= copy_req;
+        copy_id    <= current_id;
+        copy_timer <= CopyCycles + ((current_job == MeasureJob) ? 0 : rand_range(0, 30));
+      end else if (copy_timer == 1) begin
+        world.copy_regions(current_job, copy_held);
+        copy_done  <= 1'b1;
+        copy_timer <= 0;
+      end else if (copy_timer > 1) begin
+        copy_timer <= copy_timer - 1;
+      end
+    end
+  end
+
+  // fractional search readies; the slot release is scheduled by the scoreboard
+  int frac_stall;
+  int frac_hold_until;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_tok_ready  <= 1'b0;
+      out_part_ready <= 1'b0;
+    end else begin
+      frac_stall     = (current_job == MeasureJob) ? 0 : world.jobs[current_job].stall_percent;
+      out_tok_ready  <= (rand_range(0, 99) >= frac_stall) && cycle >= frac_hold_until;
+      out_part_ready <= (rand_range(0, 99) >= frac_stall);
+    end
+  end
+
+  // ==========================================================================
+  // Token driver
+  // ==========================================================================
+
+  // Like coarse search, the driver holds the next SB of a job until the
+  // predictor of the one before it is written.
+  entry_t in_entry;
+  bit     await_pred;
+  int     await_job;
+  bit     offer_now;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_tok_valid <= 1'b0;
+      await_pred   = 1'b0;
+      offer_now    = 1'b1;
+    end else begin
+      // the upstream stage applies every kill to the tokens it still holds
+      if (kill_valid) begin
+        for (int k = 0; k < pending.size(); k++) begin
+          pending[k].tok = killed_copy(pending[k].tok, kill);
+        end
+      end
+      if (pred_wr_valid) await_pred = 1'b0;
+      if (in_tok_valid && !in_tok_ready) begin
+        if (kill_valid) begin
+          in_entry.tok <= killed_copy(in_entry.tok, kill);
+          in_tok       <= killed_copy(in_entry.tok, kill);
+        end
+      end else if (pending.size() != 0 &&
+                   !(await_pred && pending[0].job == await_job && searched(pending[0].tok) &&
+                     !world.jobs[await_job].ungated) &&
+                   (pending[0].job == MeasureJob || offer_now || $urandom_range(3) != 0)) begin
+        entry_t e;
+        e = pending.pop_front();
+        offer_now = 1'b0;
+        if (searched(e.tok)) begin
+          await_pred = 1'b1;
+          await_job  = e.job;
+        end
+        in_tok_valid <= 1'b1;
+        in_tok       <= e.tok;
+        in_cands     <= e.cands;
+        in_entry     <= e;
+        if (e.tok.kind == TokSb) world.fill_source_slot(e);
+      end else begin
+        in_tok_valid <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Scoreboard
+  // ==========================================================================
+
+  int      beats_left;
+  int      beats_id;
+  int      beats_job;
+  int      beat_index;
+  int      tokens_out;
+  int      results_checked;
+  int      killed_out;
+  int      measure_accepts [$];
+  int      measure_positions;
+  int      measure_sbs;
+  int      frac_timer;
+  int      frac_slot;
+  int      kill_phase [string];
+  int      state_cycles [string];
+  int      measure_total;
+  int      lost_tokens;
+  int      same_centers;
+  int      accept_kill_id;
+  kill_t   accept_kill;
+  bit      accept_kill_now;
+  int      accept_kills;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      kill_valid        <= 1'b0;
+      region_free_valid <= 1'b0;
+      region_free       <= 1'b0;
+      // a reset drops every token in the unit and the one offered to it
+      lost_tokens += inflight.size() + int'(in_tok_valid);
+      inflight.delete();
+      beats_left  = 0;
+      frac_timer  = 0;
+      current_id  = -1;
+      slot_state  = '{SlotFree, SlotFree};
+    end else begin
+      cycle++;
+
+      // where the throughput job spends its cycles
+      if (current_job == MeasureJob && measure_accepts.size() < measure_total) begin
+        state_cycles[u_dut.state_q.name()]++;
+      end
+
+      // partition release
+      if (part_done_valid) begin
+        if (current_id < 0) fail("part_done with no token held");
+        if (part_done != inflight[$].tok.partition) fail("part_done names the wrong partition");
+        part_done_count[current_id]++;
+        part_released = 1'b1;
+        if (part_done_count[current_id] > 1) begin
+          fail($sformatf("token %0d released twice", current_id));
+        end
+        if (copy_slot.exists(current_id) && !copy_finished[current_id]) begin
+          fail("partition released before copy_done");
+        end
+      end
+
+      // window and reads against the token held
+      if (win_req_valid) begin
+        if (inflight[$].tok.kill) fail("win_req for a killed token");
+        if (win_req.partition != inflight[$].tok.partition ||
+            win_req.session != inflight[$].tok.job.session ||
+            win_req.job_seq != inflight[$].tok.job.job_seq ||
+            win_req.sb_x != inflight[$].tok.sb_x || win_req.sb_y != inflight[$].tok.sb_y) begin
+          fail("win_req fields differ from the token");
+        end
+        if (win_ready) window_granted = 1'b1;
+      end
+      if (cand_rd_valid) begin
+        if (!window_granted) fail("cand_rd before win_ready");
+        if (part_released) fail("cand_rd after part_done");
+        if (cand_rd.partition != inflight[$].tok.partition) fail("cand_rd partition");
+      end
+      if (src_rd_valid && src_rd.slot != inflight[$].tok.src_slot) fail("src_rd slot");
+      if (reg_rd_valid) begin
+        if (!copy_slot.exists(current_id) || !copy_finished[current_id]) begin
+          fail("reg_rd before the region copy finished");
+        end
+        if (reg_rd.slot != 1'(copy_slot[current_id])) fail("reg_rd slot");
+        if (int'(reg_rd.row) + 3 >= RegionSize) fail("reg_rd row past the region");
+      end
+
+      // region copy
+      if (copy_req_valid && copy_req_ready) begin
+        if (copy_slot.exists(current_id)) fail("second copy for one token");
+        if (slot_state[copy_req.slot] != SlotFree) begin
+          fail($sformatf("copy into busy slot %0d", copy_req.slot));
+        end
+        if (copy_req.partition != inflight[$].tok.partition) fail("copy partition");
+        if (copy_req.sb_x != inflight[$].tok.sb_x || copy_req.sb_y != inflight[$].tok.sb_y ||
+            copy_req.width != inflight[$].tok.job.width ||
+            copy_req.height != inflight[$].tok.job.height) begin
+          fail("copy_req geometry");
+        end
+        if (!inflight[$].tok.kill) begin
+          if (int'(copy_req.center_a.x) != expected[current_id].ax ||
+              int'(copy_req.center_a.y) != expected[current_id].ay ||
+              int'(copy_req.center_b.x) != expected[current_id].bx ||
+              int'(copy_req.center_b.y) != expected[current_id].by) begin
+            fail($sformatf("token %0d centers (%0d,%0d) (%0d,%0d), expected (%0d,%0d) (%0d,%0d)",
+                           current_id, int'($signed(copy_req.center_a.x)),
+                           int'($signed(copy_req.center_a.y)), int'($signed(copy_req.center_b.x)),
+                           int'($signed(copy_req.center_b.y)), expected[current_id].ax,
+                           expected[current_id].ay, expected[current_id].bx,
+                           expected[current_id].by));
+          end
+        end
+        copy_slot[current_id]     = int'(copy_req.slot);
+        copy_finished[current_id] = 1'b0;
+        slot_state[copy_req.slot] = SlotCopied;
+      end
+      if (copy_done) copy_finished[copy_id] = 1'b1;
+
+      // slot release by fractional search
+      if (region_free_valid) begin
+        if (slot_state[region_free] != SlotFrac) fail("region_free for a slot frac does not hold");
+        slot_state[region_free] = SlotFree;
+      end
+      region_free_valid <= 1'b0;
+      if (frac_timer == 1) begin
+        region_free_valid <= 1'b1;
+        region_free       <= 1'(frac_slot);
+      end
+      if (frac_timer > 0) frac_timer--;
+
+      // predictor write
+      if (pred_wr_valid) begin
+        if (current_id < 0 || !searched(inflight[$].tok)) fail("pred_wr for a token not searched");
+        if (pred_wr.session != inflight[$].tok.job.session ||
+            pred_wr.job_seq != inflight[$].tok.job.job_seq ||
+            pred_wr.sb_x != inflight[$].tok.sb_x || pred_wr.sb_y != inflight[$].tok.sb_y) begin
+          fail("pred_wr fields");
+        end
+        if (MvW'(pred_wr.mv.x) <<< 3 != expected[current_id].results[0].mv.x ||
+            MvW'(pred_wr.mv.y) <<< 3 != expected[current_id].results[0].mv.y) begin
+          fail($sformatf("pred_wr vector (%0d,%0d), expected (%0d,%0d) eighth pel",
+                         int'($signed(pred_wr.mv.x)), int'($signed(pred_wr.mv.y)),
+                         int'($signed(expected[current_id].results[0].mv.x)),
+                         int'($signed(expected[current_id].results[0].mv.y))));
+        end
+        pred_seen[current_id] = 1'b1;
+      end
+
+      // partition beats
+      if (out_part_valid && out_part_ready) begin
+        if (beats_left == 0) fail("partition beat with no token");
+        if (out_part != expected[beats_id].results[beat_index]) begin
+          fail($sformatf({"token %0d partition %0d: got v%0d r%0d (%0d,%0d) sad %0d, ",
+                          "expected v%0d r%0d (%0d,%0d) sad %0d"},
+                         beats_id, beat_index, out_part.valid, out_part.region,
+                         int'($signed(out_part.mv.x)), int'($signed(out_part.mv.y)), out_part.sad,
+                         expected[beats_id].results[beat_index].valid,
+                         expected[beats_id].results[beat_index].region,
+                         int'($signed(expected[beats_id].results[beat_index].mv.x)),
+                         int'($signed(expected[beats_id].results[beat_index].mv.y)),
+                         expected[beats_id].results[beat_index].sad));
+        end
+        beat_index++;
+        beats_left--;
+        results_checked++;
+        if (beats_left == 0) begin
+          frac_slot       = copy_slot[beats_id];
+          frac_timer      = rand_range(1, 40);
+          frac_hold_until = cycle + world.jobs[beats_job].frac_busy;
+        end
+      end
+
+      // token out
+      if (out_tok_valid && out_tok_ready) begin
+        entry_t    e;
+        sb_token_t got;
+        sb_token_t want;
+        if (inflight.size() == 0) fail("token out with none in flight");
+        if (beats_left != 0) fail("token out before the last beat");
+        e    = inflight.pop_front();
+        got  = out_tok;
+        want = e.tok;
+        if (want.kind == TokSb && want.job.search_en && copy_slot.exists(e.id)) begin
+          if (!want.kill) begin
+            if (int'(got.region_slot) != copy_slot[e.id]) fail("token region_slot");
+            if (int'(got.center_a.x) != expected[e.id].ax ||
+                int'(got.center_a.y) != expected[e.id].ay ||
+                int'(got.center_b.x) != expected[e.id].bx ||
+                int'(got.center_b.y) != expected[e.id].by) begin
+              fail("token centers");
+            end
+            if (!pred_seen.exists(e.id)) fail("token sent before its pred_wr");
+            slot_state[copy_slot[e.id]] = SlotFrac;
+          end
+          got.region_slot = want.region_slot;
+          got.center_a    = want.center_a;
+          got.center_b    = want.center_b;
+        end
+        if (got != want) begin
+          fail($sformatf("token %0d differs: kill %0d/%0d status %0d/%0d kind %0d/%0d", e.id,
+                         out_tok.kill, want.kill, out_tok.status, want.status, out_tok.kind,
+                         want.kind));
+        end
+        if (want.kind == TokSb && part_done_count[e.id] != 1) begin
+          fail($sformatf("token %0d left with %0d partition releases", e.id,
+                         part_done_count[e.id]));
+        end
+        if (searched(want)) begin
+          if (!expected.exists(e.id)) fail("no expected results");
+          beats_left = Parts;
+          beat_index = 0;
+          beats_id   = e.id;
+          beats_job  = e.job;
+        end else if (want.kill) begin
+          killed_out++;
+        end
+        tokens_out++;
+        last_progress = cycle;
+      end
+
+      // kills reach every token still held, then a copied slot is no longer owed
+      if (kill_valid) begin
+        for (int k = 0; k < inflight.size(); k++) begin
+          if (searched(inflight[k].tok) && kill_hits(inflight[k].tok, kill)) begin
+            if (inflight[k].id == current_id && u_dut.state_q != u_dut.StIdle) begin
+              kill_phase[u_dut.state_q.name()]++;
+            end else begin
+              kill_phase["output"]++;
+            end
+          end
+        end
+        for (int k = 0; k < inflight.size(); k++) begin
+          bit was_searched;
+          was_searched = searched(inflight[k].tok);
+          inflight[k].tok = killed_copy(inflight[k].tok, kill);
+          if (was_searched && !searched(inflight[k].tok) && copy_slot.exists(inflight[k].id)) begin
+            slot_state[copy_slot[inflight[k].id]] = SlotFree;
+          end
+        end
+      end
+
+      // token in
+      if (in_tok_valid && in_tok_ready) begin
+        entry_t e;
+        e = in_entry;
+        if (in_tok != e.tok) fail("driver token mismatch");
+        if (kill_valid) e.tok = killed_copy(e.tok, kill);
+        inflight.push_back(e);
+        current_id     = e.id;
+        current_job    = e.job;
+        window_granted = 1'b0;
+        part_released  = 1'b0;
+        part_done_count[e.id] = 0;
+        if (searched(e.tok)) begin
+          expected[e.id] = world.compute_expected(e);
+          if (expected[e.id].ax == expected[e.id].bx &&
+              expected[e.id].ay == expected[e.id].by) begin
+            same_centers++;
+          end
+        end
+        if (e.job == MeasureJob && e.tok.kind == TokSb) begin
+          measure_accepts.push_back(cycle);
+          measure_positions += expected[e.id].positions;
+          measure_sbs++;
+        end
+        foreach (kill_plans[p]) begin
+          if (kill_plans[p].trigger_id == e.id) begin
+            kill_due.push_back(cycle + kill_plans[p].delay);
+            kill_due_value.push_back(kill_plans[p].k);
+          end
+        end
+      end
+
+      // kill broadcast, one of them timed to land with a token accept
+      kill_valid <= 1'b0;
+      accept_kill_now = in_tok_valid && !in_tok_ready && u_dut.handoff_fire &&
+                        in_entry.id == accept_kill_id;
+      if (accept_kill_now) begin
+        kill_valid     <= 1'b1;
+        kill           <= accept_kill;
+        accept_kill_id = -1;
+        accept_kills++;
+      end
+      for (int k = 0; k < kill_due.size() && !accept_kill_now; k++) begin
+        if (kill_due[k] <= cycle) begin
+          kill_valid <= 1'b1;
+          kill       <= kill_due_value[k];
+          kill_due.delete(k);
+          kill_due_value.delete(k);
+          break;
+        end
+      end
+      if (!accept_kill_now && kill_due.size() == 0 && $urandom_range(2000) == 0) begin
+        kill_valid <= 1'b1;
+        kill       <= make_kill(30, rand_range(0, 255), rand_range(0, 255), ErrAborted);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+
+  initial begin : watchdog
+    #(2 * Watchdog);
+    fail("watchdog expired");
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && cycle - last_progress > StallLimit) fail("no token left the unit for too long");
+  end
+
+  initial begin : main
+    int id;
+    int total_tokens;
+    // window wait, check, copy, early and late search, output hold
+    automatic int kill_delays [6] = '{1, 150, 420, 900, 1850, 4000};
+    automatic string required_phases [5] = '{"StWindow", "StCheck", "StCopy", "StSearch", "output"};
+
+    rst_n           = 1'b0;
+    kill_valid      = 1'b0;
+    kill            = '0;
+    in_tok_valid    = 1'b0;
+    in_tok          = '0;
+    in_cands        = '0;
+    cycle           = 0;
+    last_progress   = 0;
+    current_id      = -1;
+    current_job     = 0;
+    beats_left      = 0;
+    frac_timer      = 0;
+    frac_hold_until = 0;
+    tokens_out      = 0;
+    results_checked = 0;
+    killed_out      = 0;
+    measure_sbs     = 0;
+    measure_positions = 0;
+    lost_tokens     = 0;
+    same_centers    = 0;
+    accept_kill_id  = -1;
+    accept_kills    = 0;
+    slot_state      = '{SlotFree, SlotFree};
+
+    // 0: moving content, full range, partial SBs on the right and bottom
+    setup_job(0, 3, 10, 200, 136, 64, 32, FrameShifted);
+    // 1: flat frame, every SAD ties
+    setup_job(1, 3, 11, 64, 64, 64, 32, FrameFlat);
+    // 2: repeated pattern with a zero cost table, ties go to raster order
+    setup_job(2, 5, 200, 128, 72, 20, 12, FramePattern);
+    world.jobs[2].lambda = 0;
+    for (int k = 0; k < 16; k++) world.jobs[2].cost[k] = 0;
+    // 3: narrow range with predictors on its limits
+    setup_job(3, 5, 201, 100, 40, 3, 2, FrameNoise);
+    world.jobs[3].cand_edges = 1'b1;
+    // 4: search disabled
+    setup_job(4, 7, 255, 150, 70, 16, 8, FrameNoise);
+    world.jobs[4].search_en = 1'b0;
+    // 5: killed in mid-job by a range that wraps
+    setup_job(5, 7, 0, 192, 128, 32, 16, FrameSmooth);
+    // 6: the smallest frame
+    setup_job(6, 1, 50, 16, 16, 10, 5, FrameNoise);
+    world.jobs[6].end_status = int'(ErrBadDescriptor);
+    // 7: throughput at full range with both windows inside it
+    setup_job(7, 1, 51, 256, 128, 64, 32, FrameSmooth);
+    world.jobs[7].cand_limit_x = 40;
+    world.jobs[7].cand_limit_y = 20;
+    world.jobs[7].win_delay    = 0;
+    // 8: random size and range, killed twice
+    setup_job(8, 2, 9, rand_range(65, 300), rand_range(65, 190), rand_range(4, 64),
+              rand_range(4, 32), FrameNoise);
+    // 9: repeated pattern with costs, mid-size
+    setup_job(9, 2, 10, 90, 100, 8, 8, FramePattern);
+
+    // 10 to 15: two SBs each, the second killed at a different point
+    for (int j = 10; j < 16; j++) begin
+      setup_job(j, 4, 20 + j, 128, 64, 6, 3, FrameNoise);
+      world.jobs[j].stall_percent = 70;
+    end
+    // the second SB of job 15 waits in the output stage while frac is busy
+    world.jobs[15].frac_busy = 6000;
+    // 16: a single position, so both centers are the zero vector
+    setup_job(16, 6, 77, 70, 20, 0, 0, FrameNoise);
+    // 17: a range one pel wide
+    setup_job(17, 6, 78, 80, 100, 1, 0, FrameSmooth);
+    // 18: the second SB waits at the input and is killed as it is taken
+    setup_job(18, 6, 79, 128, 64, 8, 4, FrameNoise);
+    world.jobs[18].ungated = 1'b1;
+
+    for (int j = 0; j < NumJobs; j++) world.fill_frames(j);
+
+    id = 0;
+    for (int j = 0; j < NumJobs; j++) begin
+      int first_id;
+      first_id = id;
+      make_tokens(j, id);
+      if (j == MeasureJob) measure_total = id - first_id - 1;
+      if (j == 5) begin
+        kill_plans.push_back('{first_id + 2, 700, make_kill(7, 255, 3, ErrReadError)});
+      end
+      if (j == 8) begin
+        kill_plans.push_back('{first_id, 5, make_kill(2, 9, 9, ErrAborted)});
+        kill_plans.push_back('{first_id + 1, 250, make_kill(2, 8, 8, ErrAborted)});
+      end
+      if (j >= 10) begin
+        kill_plans.push_back('{first_id + 1, kill_delays[j - 10],
+                               make_kill(4, 20 + j, 20 + j, ErrReadError)});
+      end
+      if (j == 18) begin
+        accept_kill_id = first_id + 1;
+        accept_kill    = make_kill(6, 79, 79, ErrAborted);
+      end
+      if (j == 9) begin
+        // a kill for an older job of the same session leaves this one alone
+        kill_plans.push_back('{first_id, 100, make_kill(2, 200, 8, ErrAborted)});
+        kill_plans.push_back('{first_id + 1, 2000, make_kill(2, 10, 12, ErrWindowFault)});
+      end
+    end
+    total_tokens = id;
+
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // reset in mid-traffic, then a token in the first cycle after it
+    wait (cycle == ResetCycle);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    wait (tokens_out + lost_tokens == total_tokens && beats_left == 0);
+    repeat (50) @(posedge clk);
+
+    if (out_tok_valid || out_part_valid) fail("output still valid after the last token");
+    if (measure_sbs < 2) fail("throughput job did not run");
+    if (lost_tokens == 0) fail("the reset in mid-traffic dropped no token");
+    if (same_centers == 0) fail("no SB had equal centers");
+    if (accept_kills == 0) fail("no kill landed with a token accept");
+    $display("intref: tokens %0d, results checked %0d, killed tokens %0d, lost to reset %0d",
+             tokens_out, results_checked, killed_out, lost_tokens);
+    $display("intref: throughput job %0d SBs, %0d positions, %0.1f cycles per SB",
+             measure_sbs, measure_positions,
+             real'(measure_accepts[$] - measure_accepts[0]) / real'(measure_accepts.size() - 1));
+    foreach (state_cycles[name]) begin
+      $display("intref: throughput job, %s %0.1f cycles per SB", name,
+               real'(state_cycles[name]) / real'(measure_accepts.size() - 1));
+    end
+    foreach (kill_phase[name]) $display("intref: kills landing in %s: %0d", name, kill_phase[name]);
+    foreach (required_phases[k]) begin
+      if (!kill_phase.exists(required_phases[k])) fail({"no kill landed in ", required_phases[k]});
+    end
+    $display("PASS tb_mme_intref cycles=%0d", cycle);
+    $finish;
+  end
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
+/* verilator lint_on BLKSEQ */

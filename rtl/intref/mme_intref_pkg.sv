@@ -1,0 +1,104 @@
+// ============================================================================
+// mme_intref_pkg.sv : integer refinement pipeline types
+// ============================================================================
+
+package mme_intref_pkg;
+
+  import mme_pkg::*;
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+
+  localparam int unsigned RowGroups     = SbSize / PortRows;
+  localparam int unsigned RowGroupW     = $clog2(RowGroups);
+  localparam int unsigned CheckRowW     = $clog2(SbSize);
+  localparam int unsigned CandIdxW      = $clog2(NumCands);
+  localparam int unsigned BlockCols     = SbSize / BlockSize;
+  localparam int unsigned SearchRadius  = 4;
+  localparam int unsigned RegionMargin  = 8;
+  localparam int unsigned ShiftSteps    = 2 * SearchRadius + 1;
+  localparam int unsigned ShiftW        = $clog2(ShiftSteps);
+  localparam int unsigned CountW        = $clog2(SbSize + 1);
+  localparam int unsigned CostSumW      = CostEntryW + 1;
+  localparam int unsigned CostShift     = 8;
+  localparam int unsigned CostTermW     = LambdaW + CostSumW - CostShift;
+
+  // SAD widths per partition size (10-bit samples)
+  localparam int unsigned Sad8W         = 16;
+  localparam int unsigned Sad16W        = 18;
+  localparam int unsigned Sad32W        = 20;
+  localparam int unsigned Sad64W        = SadW;
+
+  // first partition index of each size
+  localparam int unsigned Part32Base    = 1;
+  localparam int unsigned Part16Base    = 5;
+  localparam int unsigned Part8Base     = 21;
+
+  // ==========================================================================
+  // Pipeline tag
+  // ==========================================================================
+
+  // Travels with every read through the datapath. The cost fields are
+  // filled from the third stage on.
+  typedef struct packed {
+    logic                  check;
+    logic                  first;
+    logic                  center;
+    logic [CheckRowW-1:0]  row;
+    logic [CandIdxW-1:0]   cand;
+    int_mv_t               vec;
+    logic [ShiftW-1:0]     shift;
+    logic [CostSumW-1:0]   cost_sum;
+    logic [CostTermW-1:0]  cost_term;
+  } meta_t;
+
+  // ==========================================================================
+  // Ordering key
+  // ==========================================================================
+
+  // One unsigned compare gives lower J, then lower C, then lower vy, then
+  // lower vx. The vector sign bits are flipped to make them offset binary.
+  typedef struct packed {
+    logic [CostW-1:0]    cost;
+    logic [CostSumW-1:0] cost_sum;
+    logic [IntMvW-1:0]   y;
+    logic [IntMvW-1:0]   x;
+  } key_t;
+
+  function automatic key_t make_key(logic [CostW-1:0] cost, logic [CostSumW-1:0] cost_sum,
+                                    int_mv_t vec);
+    key_t key;
+    key.cost     = cost;
+    key.cost_sum = cost_sum;
+    key.y        = {~vec.y[IntMvW-1], vec.y[IntMvW-2:0]};
+    key.x        = {~vec.x[IntMvW-1], vec.x[IntMvW-2:0]};
+    return key;
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int_mv_t key_vec(key_t key);
+    int_mv_t vec;
+    vec.y = {~key.y[IntMvW-1], key.y[IntMvW-2:0]};
+    vec.x = {~key.x[IntMvW-1], key.x[IntMvW-2:0]};
+    return vec;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ==========================================================================
+  // Kill broadcast
+  // ==========================================================================
+
+  function automatic sb_token_t apply_kill(sb_token_t tok, logic kill_valid, kill_t kill);
+    sb_token_t result;
+    result = tok;
+    if (kill_valid && kill_hits(kill, tok.job.session, tok.job.job_seq)) begin
+      result.kill = 1'b1;
+      if (tok.kind == TokJobEnd) begin
+        result.status = killed_status(tok.status, tok.job.job_seq, kill);
+      end
+    end
+    return result;
+  endfunction
+
+endpackage

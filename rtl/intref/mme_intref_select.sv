@@ -1,0 +1,348 @@
+// ============================================================================
+// mme_intref_select.sv : per-partition best vector and center ranking
+// ============================================================================
+
+`include "mme_assert.svh"
+
+module mme_intref_select
+  import mme_pkg::*;
+  import mme_intref_pkg::*;
+(
+  input  logic                            clk_i,
+  input  logic                            rst_ni,
+
+  input  logic                            sad8_valid_i,
+  input  logic [2:0]                      sad8_row_i,
+  input  meta_t                           sad8_meta_i,
+  input  logic [BlockCols-1:0][Sad8W-1:0] sad8_i,
+
+  input  logic                            sad16_valid_i,
+  input  logic [1:0]                      sad16_row_i,
+  input  meta_t                           sad16_meta_i,
+  input  logic [3:0][Sad16W-1:0]          sad16_i,
+
+  input  logic                            sad32_valid_i,
+  input  logic                            sad32_row_i,
+  input  meta_t                           sad32_meta_i,
+  input  logic [1:0][Sad32W-1:0]          sad32_i,
+
+  input  logic                            sad64_valid_i,
+  input  meta_t                           sad64_meta_i,
+  input  logic [Sad64W-1:0]               sad64_i,
+
+  input  logic                            check_valid_i,
+  input  meta_t                           check_meta_i,
+  input  logic [Sad64W-1:0]               check_sad_i,
+
+  input  logic [CountW-1:0]               cols_in_i,
+  input  logic [CountW-1:0]               rows_in_i,
+
+  output part_result_t [NumParts-1:0]     results_o,
+  output int_mv_t                         best64_o,
+  output int_mv_t                         center_a_o,
+  output int_mv_t                         center_b_o,
+  output logic                            busy_o
+);
+
+  // ==========================================================================
+  // Cost of each new SAD
+  // ==========================================================================
+
+  // Each level reads only the tag fields it needs.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                            j8_valid_q;
+  logic [2:0]                      j8_row_q;
+  meta_t                           j8_meta_q;
+  logic [BlockCols-1:0][CostW-1:0] j8_q;
+  logic [BlockCols-1:0][Sad8W-1:0] j8_sad_q;
+
+  logic                            j16_valid_q;
+  logic [1:0]                      j16_row_q;
+  meta_t                           j16_meta_q;
+  logic [3:0][CostW-1:0]           j16_q;
+  logic [3:0][Sad16W-1:0]          j16_sad_q;
+
+  logic                            j32_valid_q;
+  logic                            j32_row_q;
+  meta_t                           j32_meta_q;
+  logic [1:0][CostW-1:0]           j32_q;
+  logic [1:0][Sad32W-1:0]          j32_sad_q;
+
+  logic                            j64_valid_q;
+  meta_t                           j64_meta_q;
+  logic [CostW-1:0]                j64_q;
+  logic [Sad64W-1:0]               j64_sad_q;
+
+  logic                            jc_valid_q;
+  meta_t                           jc_meta_q;
+  logic [CostW-1:0]                jc_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      j8_valid_q  <= 1'b0;
+      j16_valid_q <= 1'b0;
+      j32_valid_q <= 1'b0;
+      j64_valid_q <= 1'b0;
+      jc_valid_q  <= 1'b0;
+    end else begin
+      j8_valid_q  <= sad8_valid_i;
+      j16_valid_q <= sad16_valid_i;
+      j32_valid_q <= sad32_valid_i;
+      j64_valid_q <= sad64_valid_i;
+      jc_valid_q  <= check_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    j8_row_q   <= sad8_row_i;
+    j8_meta_q  <= sad8_meta_i;
+    j8_sad_q   <= sad8_i;
+    for (int b = 0; b < BlockCols; b++) begin
+      j8_q[b] <= CostW'(sad8_i[b]) + CostW'(sad8_meta_i.cost_term);
+    end
+
+    j16_row_q  <= sad16_row_i;
+    j16_meta_q <= sad16_meta_i;
+    j16_sad_q  <= sad16_i;
+    for (int q = 0; q < 4; q++) begin
+      j16_q[q] <= CostW'(sad16_i[q]) + CostW'(sad16_meta_i.cost_term);
+    end
+
+    j32_row_q  <= sad32_row_i;
+    j32_meta_q <= sad32_meta_i;
+    j32_sad_q  <= sad32_i;
+    for (int h = 0; h < 2; h++) begin
+      j32_q[h] <= CostW'(sad32_i[h]) + CostW'(sad32_meta_i.cost_term);
+    end
+
+    j64_meta_q <= sad64_meta_i;
+    j64_sad_q  <= sad64_i;
+    j64_q      <= CostW'(sad64_i) + CostW'(sad64_meta_i.cost_term);
+
+    jc_meta_q  <= check_meta_i;
+    jc_q       <= CostW'(check_sad_i) + CostW'(check_meta_i.cost_term);
+  end
+
+  // ==========================================================================
+  // Compare-select per partition
+  // ==========================================================================
+
+  // A tie keeps the entry already held. Pass A runs first, so a vector that
+  // lies in both windows keeps region A.
+
+  key_t [NumParts-1:0]             best_key;
+  logic [NumParts-1:0]             best_region;
+  logic [NumParts-1:0][SadW-1:0]   best_sad;
+
+  // 8x8
+  key_t [BlockCols-1:0] key8;
+
+  for (genvar b = 0; b < BlockCols; b++) begin : g_key8
+    assign key8[b] = make_key(j8_q[b], j8_meta_q.cost_sum, j8_meta_q.vec);
+  end
+
+  for (genvar p = 0; p < BlockCols * BlockCols; p++) begin : g_part8
+    localparam int unsigned Part = Part8Base + p;
+    logic             take;
+    key_t             key_q;
+    logic             region_q;
+    logic [Sad8W-1:0] sad_q;
+
+    assign take = j8_valid_q && (j8_row_q == 3'(p / BlockCols)) &&
+                  (j8_meta_q.first || key8[p % BlockCols] < key_q);
+
+    always_ff @(posedge clk_i) begin
+      if (take) begin
+        key_q    <= key8[p % BlockCols];
+        region_q <= j8_meta_q.center;
+        sad_q               <= j8_sad_q[p % BlockCols];
+      end
+    end
+
+    assign best_key[Part]    = key_q;
+    assign best_region[Part] = region_q;
+    assign best_sad[Part]    = SadW'(sad_q);
+  end
+
+  // 16x16
+  key_t [3:0] key16;
+
+  for (genvar q = 0; q < 4; q++) begin : g_key16
+    assign key16[q] = make_key(j16_q[q], j16_meta_q.cost_sum, j16_meta_q.vec);
+  end
+
+  for (genvar p = 0; p < 16; p++) begin : g_part16
+    localparam int unsigned Part = Part16Base + p;
+    logic              take;
+    key_t              key_q;
+    logic              region_q;
+    logic [Sad16W-1:0] sad_q;
+
+    assign take = j16_valid_q && (j16_row_q == 2'(p / 4)) &&
+                  (j16_meta_q.first || key16[p % 4] < key_q);
+
+    always_ff @(posedge clk_i) begin
+      if (take) begin
+        key_q    <= key16[p % 4];
+        region_q <= j16_meta_q.center;
+        sad_q               <= j16_sad_q[p % 4];
+      end
+    end
+
+    assign best_key[Part]    = key_q;
+    assign best_region[Part] = region_q;
+    assign best_sad[Part]    = SadW'(sad_q);
+  end
+
+  // 32x32
+  key_t [1:0] key32;
+
+  for (genvar h = 0; h < 2; h++) begin : g_key32
+    assign key32[h] = make_key(j32_q[h], j32_meta_q.cost_sum, j32_meta_q.vec);
+  end
+
+  for (genvar p = 0; p < 4; p++) begin : g_part32
+    localparam int unsigned Part = Part32Base + p;
+    logic              take;
+    key_t              key_q;
+    logic              region_q;
+    logic [Sad32W-1:0] sad_q;
+
+    assign take = j32_valid_q && (j32_row_q == 1'(p / 2)) &&
+                  (j32_meta_q.first || key32[p % 2] < key_q);
+
+    always_ff @(posedge clk_i) begin
+      if (take) begin
+        key_q    <= key32[p % 2];
+        region_q <= j32_meta_q.center;
+        sad_q               <= j32_sad_q[p % 2];
+      end
+    end
+
+    assign best_key[Part]    = key_q;
+    assign best_region[Part] = region_q;
+    assign best_sad[Part]    = SadW'(sad_q);
+  end
+
+  // 64x64
+  key_t              key64;
+  logic              take64;
+  key_t              key64_q;
+  logic              region64_q;
+  logic [Sad64W-1:0] sad64_q;
+
+  assign key64  = make_key(j64_q, j64_meta_q.cost_sum, j64_meta_q.vec);
+  assign take64 = j64_valid_q && (j64_meta_q.first || key64 < key64_q);
+
+  always_ff @(posedge clk_i) begin
+    if (take64) begin
+      key64_q    <= key64;
+      region64_q <= j64_meta_q.center;
+      sad64_q    <= j64_sad_q;
+    end
+  end
+
+  assign best_key[0]    = key64_q;
+  assign best_region[0] = region64_q;
+  assign best_sad[0]    = sad64_q;
+
+  // ==========================================================================
+  // Center ranking
+  // ==========================================================================
+
+  // The two best distinct vectors are kept. Equal keys mean equal vectors,
+  // so a repeated candidate never displaces anything.
+  key_t keyc;
+  key_t first_q;
+  key_t second_q;
+  logic second_valid_q;
+  logic restart;
+
+  assign keyc    = make_key(jc_q, jc_meta_q.cost_sum, jc_meta_q.vec);
+  assign restart = (jc_meta_q.cand == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      second_valid_q <= 1'b0;
+    end else if (jc_valid_q) begin
+      if (restart) begin
+        second_valid_q <= 1'b0;
+      end else if (keyc != first_q) begin
+        second_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (jc_valid_q) begin
+      if (restart) begin
+        first_q <= keyc;
+      end else if (keyc < first_q) begin
+        first_q  <= keyc;
+        second_q <= first_q;
+      end else if (keyc != first_q && (!second_valid_q || keyc < second_q)) begin
+        second_q <= keyc;
+      end
+    end
+  end
+
+  assign center_a_o = key_vec(first_q);
+  assign center_b_o = second_valid_q ? key_vec(second_q) : key_vec(first_q);
+
+  // ==========================================================================
+  // Results
+  // ==========================================================================
+
+  function automatic logic [1:0][CountW-1:0] part_origin(int unsigned part);
+    int unsigned size;
+    int unsigned index;
+    int unsigned per_row;
+    if (part == 0) begin
+      size  = 64;
+      index = 0;
+    end else if (part < Part16Base) begin
+      size  = 32;
+      index = part - Part32Base;
+    end else if (part < Part8Base) begin
+      size  = 16;
+      index = part - Part16Base;
+    end else begin
+      size  = 8;
+      index = part - Part8Base;
+    end
+    per_row = SbSize / size;
+    return {CountW'((index / per_row) * size), CountW'((index % per_row) * size)};
+  endfunction
+
+  for (genvar p = 0; p < NumParts; p++) begin : g_result
+    localparam logic [1:0][CountW-1:0] Origin = part_origin(p);
+    logic    live;
+    int_mv_t vec;
+
+    assign live = (Origin[0] < cols_in_i) && (Origin[1] < rows_in_i);
+    assign vec  = key_vec(best_key[p]);
+
+    always_comb begin
+      results_o[p] = '0;
+      if (live) begin
+        results_o[p].valid  = 1'b1;
+        results_o[p].region = best_region[p];
+        results_o[p].mv.x   = MvW'(vec.x) <<< 3;
+        results_o[p].mv.y   = MvW'(vec.y) <<< 3;
+        results_o[p].sad    = best_sad[p];
+      end
+    end
+  end
+
+  assign best64_o = key_vec(best_key[0]);
+  assign busy_o   = j8_valid_q || j16_valid_q || j32_valid_q || j64_valid_q || jc_valid_q;
+
+  // ==========================================================================
+  // Checks
+  // ==========================================================================
+
+  `MME_ASSERT(a_one_level_check, !(jc_valid_q && (j8_valid_q || j64_valid_q)), clk_i, rst_ni)
+  `MME_ASSERT(a_rank_order, !second_valid_q || first_q < second_q, clk_i, rst_ni)
+
+endmodule
