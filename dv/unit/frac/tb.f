@@ -1,0 +1,1 @@
+dv/unit/frac/tb_mme_frac.sv

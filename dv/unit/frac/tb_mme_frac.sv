@@ -1,0 +1,994 @@
+// ============================================================================
+// tb_mme_frac.sv : unit testbench of the fractional search
+// ============================================================================
+
+// Testbench waivers: helpers take whole tokens and integers and use a few
+// fields, and the scoreboard updates its queues with blocking assignments.
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off BLKSEQ */
+
+module tb_mme_frac;
+
+  import mme_pkg::*;
+
+`ifdef TB_RTL_INTERP
+  localparam int unsigned Latency = 7;
+`else
+  localparam int unsigned Latency = 8;
+`endif
+
+  localparam int unsigned FrameWLimit  = 232;
+  localparam int unsigned FrameHLimit  = 168;
+  localparam longint     Watchdog     = 3_000_000;
+  localparam longint     StallLimit   = 40_000;
+  localparam int unsigned FullTarget   = 3072;
+  localparam int unsigned QuarterTarget = 2048;
+
+  // ==========================================================================
+  // Clock, reset and DUT
+  // ==========================================================================
+
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  logic                   kill_valid;
+  kill_t                  kill;
+  logic                   in_tok_valid;
+  logic                   in_tok_ready;
+  sb_token_t              in_tok;
+  logic                   in_part_valid;
+  logic                   in_part_ready;
+  part_result_t           in_part;
+  logic                   out_tok_valid;
+  logic                   out_tok_ready;
+  sb_token_t              out_tok;
+  logic                   out_part_valid;
+  logic                   out_part_ready;
+  part_result_t           out_part;
+  logic                   reg_rd_valid;
+  region_rd_req_t         reg_rd;
+  region_rows_t           reg_rd_data;
+  logic                   src_rd_valid;
+  src_rd_req_t            src_rd;
+  source_rows_t           src_rd_data;
+  logic [1:0]             interp_valid_req;
+  interp_req_t [1:0]      interp_req;
+  logic [1:0]             interp_valid_rsp;
+  interp_rsp_t [1:0]      interp_rsp;
+  logic                   region_free_valid;
+  logic                   region_free;
+  logic                   slot_free_valid;
+  logic [SourceSlotW-1:0] slot_free;
+
+  mme_frac #(
+    .InterpLatency (Latency)
+  ) u_dut (
+    .clk_i               (clk),
+    .rst_ni              (rst_n),
+    .kill_valid_i        (kill_valid),
+    .kill_i              (kill),
+    .in_tok_valid_i      (in_tok_valid),
+    .in_tok_ready_o      (in_tok_ready),
+    .in_tok_i            (in_tok),
+    .in_part_valid_i     (in_part_valid),
+    .in_part_ready_o     (in_part_ready),
+    .in_part_i           (in_part),
+    .out_tok_valid_o     (out_tok_valid),
+    .out_tok_ready_i     (out_tok_ready),
+    .out_tok_o           (out_tok),
+    .out_part_valid_o    (out_part_valid),
+    .out_part_ready_i    (out_part_ready),
+    .out_part_o          (out_part),
+    .reg_rd_valid_o      (reg_rd_valid),
+    .reg_rd_o            (reg_rd),
+    .reg_rd_data_i       (reg_rd_data),
+    .src_rd_valid_o      (src_rd_valid),
+    .src_rd_o            (src_rd),
+    .src_rd_data_i       (src_rd_data),
+    .interp_valid_o      (interp_valid_req),
+    .interp_req_o        (interp_req),
+    .interp_valid_i      (interp_valid_rsp),
+    .interp_rsp_i        (interp_rsp),
+    .region_free_valid_o (region_free_valid),
+    .region_free_o       (region_free),
+    .slot_free_valid_o   (slot_free_valid),
+    .slot_free_o         (slot_free)
+  );
+
+  // ==========================================================================
+  // Filter taps
+  // ==========================================================================
+
+  // Table 1 of the interpolator paper, phases 1/8 to 4/8 of each family
+  int taps [4][8][8];
+
+  initial begin
+    int base [4][4][8];
+    base[0] = '{'{-1, 3, -10, 122, 18, -6, 2, 0}, '{-1, 4, -16, 112, 37, -11, 4, -1},
+                '{-1, 5, -19, 97, 58, -16, 5, -1}, '{-1, 6, -19, 78, 78, -19, 6, -1}};
+    base[1] = '{'{-2, 5, -13, 125, 17, -6, 3, -1}, '{-4, 9, -20, 115, 37, -13, 6, -2},
+                '{-4, 10, -24, 100, 59, -19, 9, -3}, '{-4, 11, -23, 80, 80, -23, 11, -4}};
+    base[2] = '{'{-2, -2, 29, 63, 41, 2, -3, 0}, '{-2, -3, 24, 62, 46, 5, -4, 0},
+                '{-1, -4, 18, 59, 51, 9, -4, 0}, '{-1, -4, 14, 55, 55, 14, -4, -1}};
+    base[3] = '{'{0, 0, 0, 112, 16, 0, 0, 0}, '{0, 0, 0, 96, 32, 0, 0, 0},
+                '{0, 0, 0, 80, 48, 0, 0, 0}, '{0, 0, 0, 64, 64, 0, 0, 0}};
+    for (int f = 0; f < 4; f++) begin
+      for (int k = 0; k < 8; k++) taps[f][0][k] = (k == 3) ? 128 : 0;
+      for (int p = 1; p <= 4; p++) begin
+        for (int k = 0; k < 8; k++) taps[f][p][k] = base[f][p-1][k];
+      end
+      for (int p = 5; p < 8; p++) begin
+        for (int k = 0; k < 8; k++) taps[f][p][k] = taps[f][8-p][7-k];
+      end
+      for (int p = 0; p < 8; p++) begin
+        int sum;
+        sum = 0;
+        for (int k = 0; k < 8; k++) sum += taps[f][p][k];
+        if (sum != 128) $fatal(1, "FAIL filter %0d phase %0d sums to %0d", f, p, sum);
+      end
+    end
+  end
+
+  function automatic int clip(int value, bit bd10);
+    int top;
+    top = bd10 ? 1023 : 255;
+    if (value < 0) return 0;
+    if (value > top) return top;
+    return value;
+  endfunction
+
+  // ==========================================================================
+  // Interpolator lanes
+  // ==========================================================================
+
+`ifdef TB_RTL_INTERP
+  mme_interp u_interp (
+    .clk_i        (clk),
+    .rst_ni       (rst_n),
+    .lane_valid_i (interp_valid_req),
+    .lane_req_i   (interp_req),
+    .lane_valid_o (interp_valid_rsp),
+    .lane_rsp_o   (interp_rsp)
+  );
+`else
+  logic [1:0]        lane_valid_q [Latency];
+  interp_rsp_t [1:0] lane_rsp_q   [Latency];
+
+  function automatic interp_rsp_t lane_model(interp_req_t req);
+    interp_rsp_t rsp;
+    int          horizontal [15][8];
+    for (int r = 0; r < 15; r++) begin
+      for (int c = 0; c < 8; c++) begin
+        int sum;
+        sum = 0;
+        for (int k = 0; k < 8; k++) begin
+          sum += taps[req.family][req.phase_x][k] * int'(req.window[r][c+k]);
+        end
+        horizontal[r][c] = clip((sum + 64) >>> 7, req.bd10);
+      end
+    end
+    for (int r = 0; r < 8; r++) begin
+      for (int c = 0; c < 8; c++) begin
+        int sum;
+        sum = 0;
+        for (int k = 0; k < 8; k++) sum += taps[req.family][req.phase_y][k] * horizontal[r+k][c];
+        rsp.block[r][c] = SampleW'(clip((sum + 64) >>> 7, req.bd10));
+      end
+    end
+    rsp.tag = req.tag;
+    return rsp;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < 2; l++) begin
+      lane_valid_q[0][l] <= rst_n && interp_valid_req[l];
+      lane_rsp_q[0][l]   <= interp_valid_req[l] ? lane_model(interp_req[l]) : 'x;
+    end
+    for (int s = 1; s < Latency; s++) begin
+      lane_valid_q[s] <= rst_n ? lane_valid_q[s-1] : 2'b00;
+      lane_rsp_q[s]   <= lane_rsp_q[s-1];
+    end
+  end
+
+  assign interp_valid_rsp = rst_n ? lane_valid_q[Latency-1] : 2'b00;
+  assign interp_rsp       = lane_rsp_q[Latency-1];
+`endif
+
+  // ==========================================================================
+  // Job frames
+  // ==========================================================================
+
+  int          frame_w;
+  int          frame_h;
+  bit          frame_bd10;
+  int unsigned ref_frame [];
+  int unsigned src_frame [];
+
+  function automatic int ref_at(int x, int y);
+    int cx;
+    int cy;
+    cx = (x < 0) ? 0 : (x >= frame_w) ? frame_w - 1 : x;
+    cy = (y < 0) ? 0 : (y >= frame_h) ? frame_h - 1 : y;
+    return int'(ref_frame[cy*frame_w+cx]);
+  endfunction
+
+  function automatic int src_at(int x, int y);
+    if (x >= frame_w || y >= frame_h) return 0;
+    return int'(src_frame[y*frame_w+x]);
+  endfunction
+
+  // ==========================================================================
+  // Region and source slots
+  // ==========================================================================
+
+  int unsigned region_mem [2][2][80][80];
+  int unsigned source_mem [4][64][64];
+  bit          region_busy [2];
+  bit          source_busy [4];
+
+  logic           reg_rd_valid_q;
+  region_rd_req_t reg_rd_q;
+  logic           src_rd_valid_q;
+  src_rd_req_t    src_rd_q;
+
+  always_ff @(posedge clk) begin
+    reg_rd_valid_q <= reg_rd_valid;
+    reg_rd_q       <= reg_rd;
+    src_rd_valid_q <= src_rd_valid;
+    src_rd_q       <= src_rd;
+    if (reg_rd_valid_q) begin
+      for (int r = 0; r < 4; r++) begin
+        for (int c = 0; c < 80; c++) begin
+          int row;
+          row = int'(reg_rd_q.row) + r;
+          reg_rd_data[r][c] <= (row < 80) ? SampleW'(region_mem[reg_rd_q.slot][reg_rd_q.region][row][c])
+                                         : 'x;
+        end
+      end
+    end else begin
+      reg_rd_data <= 'x;
+    end
+    if (src_rd_valid_q) begin
+      for (int r = 0; r < 4; r++) begin
+        for (int c = 0; c < 64; c++) begin
+          src_rd_data[r][c] <= SampleW'(source_mem[src_rd_q.slot][(int'(src_rd_q.row)+r)%64][c]);
+        end
+      end
+    end else begin
+      src_rd_data <= 'x;
+    end
+  end
+
+  // reads only of slots that are held
+  always_ff @(posedge clk) begin
+    if (rst_n && reg_rd_valid && !region_busy[reg_rd.slot]) begin
+      $fatal(1, "FAIL region read of released slot %0d", reg_rd.slot);
+    end
+    if (rst_n && src_rd_valid && !source_busy[src_rd.slot]) begin
+      $fatal(1, "FAIL source read of released slot %0d", src_rd.slot);
+    end
+    if (rst_n && reg_rd_valid && (int'(reg_rd.row) > 76)) begin
+      $fatal(1, "FAIL region read past the region at row %0d", reg_rd.row);
+    end
+  end
+
+  function automatic void fill_region(int slot, int sx, int sy, int_mv_t ca, int_mv_t cb);
+    for (int k = 0; k < 2; k++) begin
+      int_mv_t center;
+      center = (k == 0) ? ca : cb;
+      for (int r = 0; r < 80; r++) begin
+        for (int c = 0; c < 80; c++) begin
+          region_mem[slot][k][r][c] = ref_at(64 * sx + int'(center.x) - 8 + c,
+                                             64 * sy + int'(center.y) - 8 + r);
+        end
+      end
+    end
+  endfunction
+
+  function automatic void fill_source(int slot, int sx, int sy);
+    for (int r = 0; r < 64; r++) begin
+      for (int c = 0; c < 64; c++) source_mem[slot][r][c] = src_at(64 * sx + c, 64 * sy + r);
+    end
+  endfunction
+
+  // ==========================================================================
+  // Reference search
+  // ==========================================================================
+
+  typedef struct {
+    int x;
+    int y;
+    int sad;
+    int jcost;
+    int csum;
+  } cand_t;
+
+  function automatic int class_index(int component);
+    int z;
+    int q;
+    int mv_class;
+    if (component == 0) return 0;
+    z = (component < 0) ? -component - 1 : component - 1;
+    mv_class = 0;
+    if (z >= 16) begin
+      q = z >> 3;
+      while (q > 1) begin
+        q = q >> 1;
+        mv_class++;
+      end
+    end
+    return 1 + mv_class;
+  endfunction
+
+  function automatic void cost_of(ref cand_t cand, input job_params_t job);
+    cand.csum  = int'(job.cost[class_index(cand.x)]) + int'(job.cost[class_index(cand.y)]);
+    cand.jcost = cand.sad + ((int'(job.lambda) * cand.csum) >>> 8);
+  endfunction
+
+  function automatic bit cand_better(cand_t a, cand_t b);
+    if (a.jcost != b.jcost) return a.jcost < b.jcost;
+    if (a.csum != b.csum) return a.csum < b.csum;
+    if (a.y != b.y) return a.y < b.y;
+    return a.x < b.x;
+  endfunction
+
+  function automatic int block_sad(int ox, int oy, int vx, int vy, job_params_t job);
+    int ix;
+    int iy;
+    int fx;
+    int fy;
+    int horizontal [15][8];
+    int sad;
+    ix = vx >>> 3;
+    iy = vy >>> 3;
+    fx = vx & 7;
+    fy = vy & 7;
+    for (int r = 0; r < 15; r++) begin
+      for (int c = 0; c < 8; c++) begin
+        int sum;
+        sum = 0;
+        for (int k = 0; k < 8; k++) begin
+          sum += taps[job.family][fx][k] * ref_at(ox + ix + c - 3 + k, oy + iy + r - 3);
+        end
+        horizontal[r][c] = clip((sum + 64) >>> 7, job.bd10);
+      end
+    end
+    sad = 0;
+    for (int r = 0; r < 8; r++) begin
+      for (int c = 0; c < 8; c++) begin
+        int sum;
+        int pred;
+        sum = 0;
+        for (int k = 0; k < 8; k++) sum += taps[job.family][fy][k] * horizontal[r+k][c];
+        pred = clip((sum + 64) >>> 7, job.bd10);
+        if (ox + c < frame_w && oy + r < frame_h) begin
+          sad += (pred > src_at(ox + c, oy + r)) ? pred - src_at(ox + c, oy + r)
+                                                 : src_at(ox + c, oy + r) - pred;
+        end
+      end
+    end
+    return sad;
+  endfunction
+
+  function automatic void part_geometry(int p, output int px, output int py, output int size);
+    if (p == 0) begin
+      px = 0; py = 0; size = 64;
+    end else if (p < 5) begin
+      px = 32 * ((p - 1) % 2); py = 32 * ((p - 1) / 2); size = 32;
+    end else if (p < 21) begin
+      px = 16 * ((p - 5) % 4); py = 16 * ((p - 5) / 4); size = 16;
+    end else begin
+      px = 8 * ((p - 21) % 8); py = 8 * ((p - 21) / 8); size = 8;
+    end
+  endfunction
+
+  function automatic int part_sad(int sx, int sy, int p, int vx, int vy, job_params_t job);
+    int px;
+    int py;
+    int size;
+    int sad;
+    part_geometry(p, px, py, size);
+    sad = 0;
+    for (int by = 0; by < size; by += 8) begin
+      for (int bx = 0; bx < size; bx += 8) begin
+        sad += block_sad(64 * sx + px + bx, 64 * sy + py + by, vx, vy, job);
+      end
+    end
+    return sad;
+  endfunction
+
+  function automatic part_result_t reference_search(sb_token_t tok, int p, part_result_t given);
+    part_result_t result;
+    cand_t        best;
+    int           steps;
+    if (!given.valid) return given;
+    best.x   = int'(given.mv.x);
+    best.y   = int'(given.mv.y);
+    best.sad = int'(given.sad);
+    cost_of(best, tok.job);
+    steps = tok.job.quarter_stop ? 2 : 3;
+    for (int step = 0; step < steps; step++) begin
+      cand_t centre;
+      int    s;
+      centre = best;
+      s      = 4 >> step;
+      for (int dy = -1; dy <= 1; dy++) begin
+        for (int dx = -1; dx <= 1; dx++) begin
+          cand_t cand;
+          if (dx == 0 && dy == 0) continue;
+          cand.x = centre.x + s * dx;
+          cand.y = centre.y + s * dy;
+          if (cand.x > 8 * int'(tok.job.range_x) || cand.x < -8 * int'(tok.job.range_x)) continue;
+          if (cand.y > 8 * int'(tok.job.range_y) || cand.y < -8 * int'(tok.job.range_y)) continue;
+          cand.sad = part_sad(int'(tok.sb_x), int'(tok.sb_y), p, cand.x, cand.y, tok.job);
+          cost_of(cand, tok.job);
+          if (cand_better(cand, best)) best = cand;
+        end
+      end
+    end
+    result      = given;
+    result.mv.x = MvW'(best.x);
+    result.mv.y = MvW'(best.y);
+    result.sad  = SadW'(best.sad);
+    return result;
+  endfunction
+
+  // ==========================================================================
+  // Scoreboard
+  // ==========================================================================
+
+  localparam int unsigned MaxItems = 512;
+
+  part_result_t expected [MaxItems][NumParts];
+  sb_token_t    exp_tok_q  [$];
+  int           exp_id_q   [$];
+  bit           exp_beats_q [$];
+  part_result_t exp_beat_q [$];
+  int           in_item_id;
+  bit           in_item_beats;
+  int unsigned  region_alloc [2];
+  int unsigned  region_freed [2];
+  int unsigned  source_alloc [4];
+  int unsigned  source_freed [4];
+  longint       cycle;
+  longint       last_progress;
+  int           tokens_out;
+  int           beats_out;
+  int           killed_out;
+  longint       sb_out_time [$];
+  bit           measuring;
+  int unsigned  tok_accepts;
+  int unsigned  part_accepts;
+  int unsigned  aborts;
+  logic         abort_q;
+
+  function automatic sb_token_t kill_model(sb_token_t tok, kill_t k);
+    logic [JobSeqW-1:0] offset;
+    logic [JobSeqW-1:0] span;
+    offset = tok.job.job_seq - k.seq_first;
+    span   = k.seq_last - k.seq_first;
+    if (tok.job.session == k.session && offset <= span) begin
+      tok.kill = 1'b1;
+      if (tok.kind == TokJobEnd && tok.status == ErrNone) begin
+        tok.status = (tok.job.job_seq == k.seq_first || k.code == ErrSessionReset) ? k.code
+                                                                                   : ErrFlushed;
+      end
+    end
+    return tok;
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= rst_n ? cycle + 1 : 0;
+    if (cycle > Watchdog) $fatal(1, "FAIL watchdog at cycle %0d", cycle);
+    if (cycle - last_progress > StallLimit) begin
+      $display("banks %0d %0d in %0d run %0d out %0d flight %0d walk %0d step %0d part %0d load %0d",
+               u_dut.bank_state_q[0], u_dut.bank_state_q[1], u_dut.in_ptr_q, u_dut.run_ptr_q,
+               u_dut.out_ptr_q, u_dut.in_flight_q, u_dut.walk_active_q, u_dut.walk_step_q,
+               u_dut.walk_part_q, u_dut.load_count_q);
+      $display("in_part valid %0d ready %0d in_tok valid %0d ready %0d", in_part_valid, in_part_ready,
+               in_tok_valid, in_tok_ready);
+      $fatal(1, "FAIL no progress for %0d cycles, %0d tokens expected", StallLimit, exp_tok_q.size());
+    end
+    if (!rst_n) begin
+      last_progress <= 0;
+      aborts        <= 0;
+      abort_q       <= 1'b0;
+      tok_accepts   <= 0;
+      part_accepts  <= 0;
+      tokens_out    <= 0;
+      beats_out     <= 0;
+      killed_out    <= 0;
+      region_freed  <= '{default: 0};
+      source_freed  <= '{default: 0};
+    end else begin
+      // searches cut short by a kill broadcast
+      abort_q <= u_dut.abort;
+      if (u_dut.abort && !abort_q) aborts <= aborts + 1;
+
+      if (in_part_valid && in_part_ready) part_accepts <= part_accepts + 1;
+      if (in_tok_valid && in_tok_ready) begin
+        tok_accepts <= tok_accepts + 1;
+        exp_tok_q.push_back(in_tok);
+        exp_id_q.push_back(in_item_id);
+        exp_beats_q.push_back(in_item_beats);
+      end
+
+      if (out_tok_valid && out_tok_ready) begin
+        sb_token_t want;
+        int        id;
+        bit        beats;
+        last_progress <= cycle;
+        if (exp_tok_q.size() == 0) $fatal(1, "FAIL token out with none expected");
+        want  = exp_tok_q.pop_front();
+        id    = exp_id_q.pop_front();
+        beats = exp_beats_q.pop_front();
+        if (out_tok !== want) begin
+          $display("got  kind %0d kill %0d status %0d session %0d seq %0d sb %0d,%0d slots %0d/%0d",
+                   out_tok.kind, out_tok.kill, out_tok.status, out_tok.job.session,
+                   out_tok.job.job_seq, out_tok.sb_x, out_tok.sb_y, out_tok.src_slot,
+                   out_tok.region_slot);
+          $display("want kind %0d kill %0d status %0d session %0d seq %0d sb %0d,%0d slots %0d/%0d",
+                   want.kind, want.kill, want.status, want.job.session,
+                   want.job.job_seq, want.sb_x, want.sb_y, want.src_slot, want.region_slot);
+          $fatal(1, "FAIL token %0d mismatch", id);
+        end
+        tokens_out <= tokens_out + 1;
+        if (out_tok.kill) killed_out <= killed_out + 1;
+        if (beats && !out_tok.kill) begin
+          for (int p = 0; p < NumParts; p++) exp_beat_q.push_back(expected[id][p]);
+          if (measuring) sb_out_time.push_back(cycle);
+        end
+      end
+
+      if (out_part_valid && out_part_ready) begin
+        part_result_t want;
+        if (exp_beat_q.size() == 0) $fatal(1, "FAIL partition beat with none expected");
+        want = exp_beat_q.pop_front();
+        beats_out <= beats_out + 1;
+        if (out_part !== want) begin
+          $display("got  valid %0d region %0d mv (%0d,%0d) sad %0d", out_part.valid,
+                   out_part.region, out_part.mv.x, out_part.mv.y, out_part.sad);
+          $display("want valid %0d region %0d mv (%0d,%0d) sad %0d", want.valid, want.region,
+                   want.mv.x, want.mv.y, want.sad);
+          $fatal(1, "FAIL partition beat %0d mismatch", beats_out % NumParts);
+        end
+      end
+
+      if (kill_valid) begin
+        foreach (exp_tok_q[i]) exp_tok_q[i] = kill_model(exp_tok_q[i], kill);
+      end
+
+      if (region_free_valid) begin
+        if (region_alloc[region_free] == region_freed[region_free]) begin
+          $fatal(1, "FAIL release of free region slot %0d", region_free);
+        end
+        region_freed[region_free] <= region_freed[region_free] + 1;
+      end
+      if (slot_free_valid) begin
+        if (source_alloc[slot_free] == source_freed[slot_free]) begin
+          $fatal(1, "FAIL release of free source slot %0d", slot_free);
+        end
+        source_freed[slot_free] <= source_freed[slot_free] + 1;
+      end
+    end
+  end
+
+  assign region_busy[0] = region_alloc[0] != region_freed[0];
+  assign region_busy[1] = region_alloc[1] != region_freed[1];
+  for (genvar s = 0; s < 4; s++) begin : g_source_busy
+    assign source_busy[s] = source_alloc[s] != source_freed[s];
+  end
+
+  // ==========================================================================
+  // Output backpressure
+  // ==========================================================================
+
+  int unsigned ready_percent;
+
+  always @(posedge clk) begin
+    out_tok_ready  <= ($urandom_range(99) < ready_percent);
+    out_part_ready <= ($urandom_range(99) < ready_percent);
+  end
+
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+
+  int unsigned        gap_percent;
+  int                 item_count;
+  logic [JobSeqW-1:0] session_seq [NumSessions];
+  job_params_t        job;
+
+  function automatic int pick(int low, int high);
+    return low + int'($urandom_range(high - low));
+  endfunction
+
+  task automatic new_frames(int w, int h, bit bd10, int mode);
+    int top;
+    frame_w    = w;
+    frame_h    = h;
+    frame_bd10 = bd10;
+    top        = bd10 ? 1023 : 255;
+    ref_frame  = new[w * h];
+    src_frame  = new[w * h];
+    for (int y = 0; y < h; y++) begin
+      for (int x = 0; x < w; x++) begin
+        case (mode)
+          0: ref_frame[y*w+x] = $urandom_range(top);
+          1: ref_frame[y*w+x] = top / 3;
+          default: ref_frame[y*w+x] = (($urandom_range(7) == 0) ? $urandom_range(1) * top
+                                    : (x * 3 + y * 5 + $urandom_range(top / 8)) % (top + 1));
+        endcase
+      end
+    end
+    for (int y = 0; y < h; y++) begin
+      for (int x = 0; x < w; x++) begin
+        case (mode)
+          0: src_frame[y*w+x] = $urandom_range(top);
+          1: src_frame[y*w+x] = top / 2;
+          default: src_frame[y*w+x] = ref_at(x + 2, y - 1) ^ $urandom_range(3);
+        endcase
+        if (src_frame[y*w+x] > top) src_frame[y*w+x] = top;
+      end
+    end
+  endtask
+
+  task automatic new_job(int session, bit search_en, bit quarter_stop, int family, bit bd10,
+                         int w, int h, int range_x, int range_y, int lambda, int cost_mode);
+    job                  = '0;
+    job.session          = SessionW'(session);
+    job.job_seq          = session_seq[session];
+    session_seq[session] = session_seq[session] + 1'b1;
+    job.tag              = $urandom;
+    job.search_en        = search_en;
+    job.quarter_stop     = quarter_stop;
+    job.family           = family_e'(family);
+    job.bd10             = bd10;
+    job.width            = DimW'(w);
+    job.height           = DimW'(h);
+    job.sb_cols          = (SbColW + 1)'((w + 63) / 64);
+    job.sb_rows          = (SbRowW + 1)'((h + 63) / 64);
+    job.range_x          = RangeXW'(range_x);
+    job.range_y          = RangeYW'(range_y);
+    job.lambda           = LambdaW'(lambda);
+    for (int i = 0; i < CostEntries; i++) begin
+      job.cost[i] = (cost_mode == 0) ? CostEntryW'($urandom) : CostEntryW'(4 * i + 1);
+    end
+  endtask
+
+  function automatic int_mv_t pick_center();
+    int_mv_t center;
+    int      x;
+    int      y;
+    case ($urandom_range(3))
+      0: begin
+        x = int'(job.range_x);
+        y = -int'(job.range_y);
+      end
+      1: begin
+        x = 0;
+        y = 0;
+      end
+      default: begin
+        x = pick(-int'(job.range_x), int'(job.range_x));
+        y = pick(-int'(job.range_y), int'(job.range_y));
+      end
+    endcase
+    center.x = IntMvW'(x);
+    center.y = IntMvW'(y);
+    return center;
+  endfunction
+
+  function automatic int pick_int(int center, int range);
+    int low;
+    int high;
+    low  = (center - 4 < -range) ? -range : center - 4;
+    high = (center + 4 > range) ? range : center + 4;
+    case ($urandom_range(3))
+      0: return low;
+      1: return high;
+      default: return pick(low, high);
+    endcase
+  endfunction
+
+  task automatic pulse_kill(int session, logic [JobSeqW-1:0] first, int extra, int delay);
+    fork
+      begin
+        repeat (delay) @(negedge clk);
+        kill.session   = SessionW'(session);
+        kill.seq_first = first;
+        kill.seq_last  = first + JobSeqW'(extra);
+        kill.code      = ErrAborted;
+        kill_valid     = 1'b1;
+        @(negedge clk);
+        kill_valid     = 1'b0;
+      end
+    join_none
+  endtask
+
+  // The driver changes inputs on the falling edge and learns of a transfer
+  // from the scoreboard counters, so it never races the rising edge.
+  task automatic wait_cycles(int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic send_token(sb_token_t tok, bit beats, int id);
+    int unsigned count_before;
+    count_before        = tok_accepts;
+    in_tok        = tok;
+    in_item_id    = id;
+    in_item_beats = beats;
+    in_tok_valid  = 1'b1;
+    do @(negedge clk); while (tok_accepts == count_before);
+    in_tok_valid  = 1'b0;
+  endtask
+
+  task automatic send_beat(part_result_t beat);
+    int unsigned count_before;
+    if ($urandom_range(99) < gap_percent) begin
+      in_part_valid = 1'b0;
+      wait_cycles(pick(1, 3));
+    end
+    count_before        = part_accepts;
+    in_part       = beat;
+    in_part_valid = 1'b1;
+    do @(negedge clk); while (part_accepts == count_before);
+    in_part_valid = 1'b0;
+  endtask
+
+  // one SB token of the current job, with its partitions when searched
+  task automatic send_sb(int sx, int sy, bit killed);
+    sb_token_t    tok;
+    part_result_t given [NumParts];
+    bit           beats;
+    int           id;
+    int           src_slot;
+    int           region_slot;
+
+    id = item_count;
+    item_count++;
+    if (item_count > MaxItems) $fatal(1, "FAIL testbench item table full");
+
+    tok             = '0;
+    tok.kind        = TokSb;
+    tok.kill        = killed;
+    tok.status      = ErrNone;
+    tok.job         = job;
+    tok.sb_x        = SbColW'(sx);
+    tok.sb_y        = SbRowW'(sy);
+    tok.sb_index    = SbIdxW'(sy * int'(job.sb_cols) + sx);
+    tok.partition   = PartitionW'($urandom);
+    tok.center_a    = pick_center();
+    tok.center_b    = ($urandom_range(3) == 0) ? tok.center_a : pick_center();
+    tok.region_slot = 1'($urandom);
+    beats           = job.search_en && !killed;
+
+    // source slot
+    src_slot = -1;
+    while (src_slot < 0) begin
+      for (int s = 0; s < 4; s++) begin
+        if (src_slot < 0 && !source_busy[s]) src_slot = s;
+      end
+      if (src_slot < 0) @(negedge clk);
+    end
+    tok.src_slot = SourceSlotW'(src_slot);
+    fill_source(src_slot, sx, sy);
+    source_alloc[src_slot] = source_alloc[src_slot] + 1;
+
+    // region slot, taken only for searched SBs
+    if (beats) begin
+      region_slot = -1;
+      while (region_slot < 0) begin
+        for (int s = 0; s < 2; s++) begin
+          if (region_slot < 0 && !region_busy[s]) region_slot = s;
+        end
+        if (region_slot < 0) @(negedge clk);
+      end
+      tok.region_slot = 1'(region_slot);
+      fill_region(region_slot, sx, sy, tok.center_a, tok.center_b);
+      region_alloc[region_slot] = region_alloc[region_slot] + 1;
+    end
+
+    // integer results as refinement would give them
+    for (int p = 0; p < NumParts; p++) begin
+      int px;
+      int py;
+      int size;
+      part_geometry(p, px, py, size);
+      if (64 * sx + px < frame_w && 64 * sy + py < frame_h) begin
+        int_mv_t center;
+        int      ix;
+        int      iy;
+        given[p].valid  = 1'b1;
+        given[p].region = 1'($urandom);
+        center          = given[p].region ? tok.center_b : tok.center_a;
+        ix              = pick_int(int'(center.x), int'(job.range_x));
+        iy              = pick_int(int'(center.y), int'(job.range_y));
+        given[p].mv.x   = MvW'(8 * ix);
+        given[p].mv.y   = MvW'(8 * iy);
+        given[p].sad    = SadW'(part_sad(sx, sy, p, 8 * ix, 8 * iy, job));
+      end else begin
+        given[p]       = part_result_t'({$urandom, $urandom});
+        given[p].valid = 1'b0;
+      end
+      expected[id][p] = beats ? reference_search(tok, p, given[p]) : given[p];
+    end
+
+    send_token(tok, beats, id);
+    if (beats) begin
+      for (int p = 0; p < NumParts; p++) send_beat(given[p]);
+    end
+  endtask
+
+  task automatic send_job_end();
+    sb_token_t tok;
+    int        id;
+    id = item_count;
+    item_count++;
+    tok        = '0;
+    tok.kind   = TokJobEnd;
+    tok.status = ErrNone;
+    tok.job    = job;
+    send_token(tok, 1'b0, id);
+  endtask
+
+  task automatic drain();
+    while (exp_tok_q.size() != 0 || exp_beat_q.size() != 0) @(negedge clk);
+    wait_cycles(20);
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+
+  task automatic throughput(bit quarter_stop, output real per_sb);
+    longint first;
+    longint last;
+    new_frames(FrameWLimit, FrameHLimit, 1'b0, 2);
+    new_job(3, 1'b1, quarter_stop, 0, 1'b0, FrameWLimit, FrameHLimit, 64, 32, 900, 0);
+    ready_percent = 100;
+    gap_percent   = 0;
+    measuring     = 1'b1;
+    sb_out_time.delete();
+    for (int i = 0; i < 6; i++) send_sb(i % 3, i / 3, 1'b0);
+    send_job_end();
+    drain();
+    measuring = 1'b0;
+    first  = sb_out_time[1];
+    last   = sb_out_time[sb_out_time.size()-1];
+    per_sb = real'(last - first) / real'(sb_out_time.size() - 2);
+  endtask
+
+  task automatic random_job(int index);
+    int                 w;
+    int                 h;
+    int                 sbs;
+    bit                 search_en;
+    int                 range_x;
+    int                 range_y;
+    int                 lambda;
+    int                 mode;
+    bit                 kill_job;
+    logic [JobSeqW-1:0] seq;
+    int                 session;
+
+    w    = ($urandom_range(2) == 0) ? pick(16, 70) : pick(16, FrameWLimit);
+    h    = ($urandom_range(2) == 0) ? pick(16, 70) : pick(16, FrameHLimit);
+    mode = (index % 7 == 3) ? 1 : int'($urandom_range(1)) * 2;
+    new_frames(w, h, 1'($urandom), mode);
+    case ($urandom_range(3))
+      0: begin
+        range_x = pick(0, 2);
+        range_y = pick(0, 2);
+      end
+      1: begin
+        range_x = 64;
+        range_y = 32;
+      end
+      default: begin
+        range_x = pick(0, 64);
+        range_y = pick(0, 32);
+      end
+    endcase
+    case ($urandom_range(2))
+      0:       lambda = 0;
+      1:       lambda = pick(0, 2000);
+      default: lambda = int'($urandom_range(65535));
+    endcase
+    search_en = ($urandom_range(9) != 0);
+    session   = pick(0, NumSessions - 1);
+    new_job(session, search_en, 1'($urandom), pick(0, 3), frame_bd10, w, h, range_x, range_y,
+            lambda, int'($urandom_range(1)));
+    seq           = job.job_seq;
+    ready_percent = ($urandom_range(1) == 0) ? 100 : pick(20, 90);
+    gap_percent   = ($urandom_range(1) == 0) ? 0 : pick(5, 40);
+    kill_job      = ($urandom_range(4) == 0);
+    if (kill_job) pulse_kill(session, seq, pick(0, 2), pick(0, 6000));
+
+    sbs = pick(1, 3);
+    for (int i = 0; i < sbs; i++) begin
+      int sx;
+      int sy;
+      sx = ($urandom_range(1) == 0) ? int'(job.sb_cols) - 1 : pick(0, int'(job.sb_cols) - 1);
+      sy = ($urandom_range(1) == 0) ? int'(job.sb_rows) - 1 : pick(0, int'(job.sb_rows) - 1);
+      send_sb(sx, sy, ($urandom_range(7) == 0));
+    end
+    send_job_end();
+  endtask
+
+  // a kill broadcast that reaches one SB in its search and the next one loaded
+  task automatic kill_in_search();
+    new_frames(FrameWLimit, FrameHLimit, 1'b1, 0);
+    new_job(9, 1'b1, 1'b0, 1, 1'b1, FrameWLimit, FrameHLimit, 16, 8, 300, 0);
+    ready_percent = 100;
+    gap_percent   = 0;
+    pulse_kill(9, job.job_seq, 0, 1500);
+    for (int i = 0; i < 3; i++) send_sb(i, 0, 1'b0);
+    send_job_end();
+    drain();
+  endtask
+
+  real full_per_sb;
+  real quarter_per_sb;
+
+  initial begin
+    rst_n         = 1'b0;
+    kill_valid    = 1'b0;
+    kill          = '0;
+    in_tok_valid  = 1'b0;
+    in_tok        = '0;
+    in_part_valid = 1'b0;
+    in_part       = '0;
+    in_item_id    = 0;
+    in_item_beats = 1'b0;
+    ready_percent = 100;
+    gap_percent   = 0;
+    measuring     = 1'b0;
+    item_count    = 0;
+    for (int s = 0; s < 2; s++) region_alloc[s] = 0;
+    for (int s = 0; s < 4; s++) source_alloc[s] = 0;
+    for (int s = 0; s < NumSessions; s++) session_seq[s] = JobSeqW'($urandom);
+
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(negedge clk);
+
+    throughput(1'b0, full_per_sb);
+    $display("throughput: %0.1f cycles per SB at full search (target %0d + 5%%)", full_per_sb,
+             FullTarget);
+    throughput(1'b1, quarter_per_sb);
+    $display("throughput: %0.1f cycles per SB with quarter stop (target %0d + 5%%)",
+             quarter_per_sb, QuarterTarget);
+
+    kill_in_search();
+    for (int j = 0; j < 40; j++) random_job(j);
+    drain();
+    wait_cycles(7000);
+
+    if (exp_tok_q.size() != 0 || exp_beat_q.size() != 0) $fatal(1, "FAIL outputs missing");
+    for (int s = 0; s < 2; s++) begin
+      if (region_busy[s]) $fatal(1, "FAIL region slot %0d never released", s);
+    end
+    for (int s = 0; s < 4; s++) begin
+      if (source_busy[s]) $fatal(1, "FAIL source slot %0d never released", s);
+    end
+    if (full_per_sb > 1.05 * FullTarget) $fatal(1, "FAIL full search exceeds the cycle target");
+    if (quarter_per_sb > 1.05 * QuarterTarget) begin
+      $fatal(1, "FAIL quarter stop exceeds the cycle target");
+    end
+    $display("%0d tokens, %0d killed, %0d searches aborted, %0d partition beats checked in %0d cycles",
+             tokens_out, killed_out, aborts, beats_out, cycle);
+    if (aborts == 0) $fatal(1, "FAIL no kill broadcast reached a running search");
+    $display("PASS");
+    $finish;
+  end
+
+endmodule
+
+/* verilator lint_on BLKSEQ */
+/* verilator lint_on UNUSEDSIGNAL */

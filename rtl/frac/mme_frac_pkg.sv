@@ -1,0 +1,149 @@
+// ============================================================================
+// mme_frac_pkg.sv : fractional search local types
+// ============================================================================
+
+package mme_frac_pkg;
+
+  import mme_pkg::*;
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+
+  localparam int unsigned StepW = 2;
+  localparam int unsigned NumNeighbours = 8;
+  localparam int unsigned NeighbourW = 3;
+  localparam int unsigned CostSumW = CostEntryW + 1;
+  localparam int unsigned WeightedW = LambdaW + CostSumW - 8;
+  localparam int unsigned BlockSadW = 16;
+  localparam int unsigned WinSize = 16;
+  localparam int unsigned WinOriginW = 8;
+  localparam int unsigned BlockIdxW = 6;
+  localparam int unsigned ExtentW = 4;
+  localparam int unsigned RegionGroups = WinSize / PortRows;
+  localparam int unsigned SourceGroups = BlockSize / PortRows;
+
+  // ==========================================================================
+  // Types
+  // ==========================================================================
+
+  typedef logic [WinSize-1:0][WinSize-1:0][SampleW-1:0] window16_t;
+  typedef logic [PortRows-1:0][WinSize-1:0][SampleW-1:0] window_rows_t;
+  typedef logic [PortRows-1:0][BlockSize-1:0][SampleW-1:0] block_rows_t;
+
+  // best vector of a partition with its cost terms
+  typedef struct packed {
+    mv_t                 mv;
+    logic [SadW-1:0]     sad;
+    logic [CostW-1:0]    jcost;
+    logic [CostSumW-1:0] csum;
+  } best_t;
+
+  // one entry of the per-SB partition state RAM
+  typedef struct packed {
+    logic  valid;
+    logic  region;
+    best_t best;
+  } part_state_t;
+
+  // window placement along one axis for one partition and step
+  typedef struct packed {
+    logic signed [WinOriginW-1:0] base;
+    logic [2:0]                   offset;
+    logic [2:0][2:0]              phase;
+  } axis_geom_t;
+
+  // partition work item from the walker to the block issuer
+  typedef struct packed {
+    logic [PartIdxW-1:0] part;
+    logic [StepW-1:0]    step;
+    logic                region;
+    best_t               best;
+    axis_geom_t          geom_x;
+    axis_geom_t          geom_y;
+  } part_work_t;
+
+  // block context kept until the lane results return
+  typedef struct packed {
+    logic [PartIdxW-1:0] part;
+    logic [StepW-1:0]    step;
+    logic                region;
+    best_t               best;
+    logic                first_share;
+    logic                last_block;
+    logic                shared;
+    logic [ExtentW-1:0]  cols;
+    logic [ExtentW-1:0]  rows;
+  } block_ctx_t;
+
+  // lane geometry of one block
+  typedef struct packed {
+    logic [2:0]      offset_x;
+    logic [2:0]      offset_y;
+    logic [2:0][2:0] phase_x;
+    logic [2:0][2:0] phase_y;
+  } lane_geom_t;
+
+  // accumulated SAD of one partition and neighbour
+  typedef struct packed {
+    logic [NeighbourW-1:0] neighbour;
+    logic [SadW-1:0]       sad;
+    block_ctx_t            ctx;
+  } part_sad_t;
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  // neighbour n as (dx, dy) in {-1, 0, 1}, raster order without the centre
+  function automatic logic signed [1:0] neighbour_dx(logic [NeighbourW-1:0] n);
+    case (n)
+      3'd0, 3'd3, 3'd5: return -2'sd1;
+      3'd1, 3'd6:       return 2'sd0;
+      default:          return 2'sd1;
+    endcase
+  endfunction
+
+  function automatic logic signed [1:0] neighbour_dy(logic [NeighbourW-1:0] n);
+    case (n)
+      3'd0, 3'd1, 3'd2: return -2'sd1;
+      3'd3, 3'd4:       return 2'sd0;
+      default:          return 2'sd1;
+    endcase
+  endfunction
+
+  // step size in eighth pel: 4, 2, 1
+  function automatic logic [2:0] step_size(logic [StepW-1:0] step);
+    return 3'(3'd4 >> step);
+  endfunction
+
+  // one vector component moved by d steps, d in {-1, 0, 1}
+  function automatic logic signed [MvW-1:0] move(logic signed [MvW-1:0] component,
+                                                 logic signed [1:0] d, logic [StepW-1:0] step);
+    logic signed [MvW-1:0] size;
+    size = MvW'(step_size(step));
+    if (d == 2'sd0) return component;
+    if (d < 2'sd0) return component - size;
+    return component + size;
+  endfunction
+
+  // a before b in the search order: J, then C, then vy, then vx. The SAD
+  // enters through J alone, so its own field is not read here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic better(best_t a, best_t b);
+    if (a.jcost != b.jcost) return a.jcost < b.jcost;
+    if (a.csum != b.csum) return a.csum < b.csum;
+    if (a.mv.y != b.mv.y) return a.mv.y < b.mv.y;
+    return a.mv.x < b.mv.x;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // level of partition p: 0 for 64x64 up to 3 for 8x8
+  function automatic logic [1:0] part_level(logic [PartIdxW-1:0] part);
+    if (part == '0) return 2'd0;
+    if (part < PartIdxW'(5)) return 2'd1;
+    if (part < PartIdxW'(21)) return 2'd2;
+    return 2'd3;
+  endfunction
+
+endpackage
