@@ -68,7 +68,7 @@ synchronous to ``clk_i`` except ``rst_ni``.
      - in
      - 1
      - Reset, active low. Asserted asynchronously, released through a
-       3-stage synchronizer. It is also the reset of the AXI interface.
+       synchronizer. It is also the reset of the AXI interface.
    * - ``apb_psel_i``
      - in
      - 1
@@ -2068,8 +2068,8 @@ in the pipeline.
 -----------------
 
 ``rst_ni`` resets the whole block. It is asserted asynchronously and
-released through a 3-stage synchronizer, so the block leaves reset on the
-third rising edge of ``clk_i`` after ``rst_ni`` rises. While it is in reset
+released through a synchronizer, so the block leaves reset on the third
+rising edge of ``clk_i`` after ``rst_ni`` rises. While it is in reset
 the block drives the outputs below.
 
 .. list-table::

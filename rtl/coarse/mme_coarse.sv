@@ -181,13 +181,31 @@ module mme_coarse
   logic issue;
   logic fetch_last_burst;
 
-  assign rd_req_valid_o   = (fetch_state_q == FetchIssue) && !fetch_killed && tag_available;
-  assign rd_req_o.addr    = burst_address;
-  assign rd_req_o.len     = AxiLenW'(burst_beats - DimW'(1));
-  assign rd_req_o.session = fetch_token.job.session;
-  assign rd_req_o.job_seq = fetch_token.job.job_seq;
-  assign rd_req_o.tag     = free_tag;
-  assign issue            = rd_req_valid_o && rd_req_ready_i;
+  // request register, so a waiting request never changes
+  logic        req_valid_q;
+  axi_rd_req_t req_q;
+
+  assign rd_req_valid_o = req_valid_q;
+  assign rd_req_o       = req_q;
+  assign issue          = (fetch_state_q == FetchIssue) && !fetch_killed && tag_available
+                          && (!req_valid_q || rd_req_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+      req_q       <= '0;
+    end else if (issue) begin
+      req_valid_q   <= 1'b1;
+      req_q.addr    <= burst_address;
+      req_q.len     <= AxiLenW'(burst_beats - DimW'(1));
+      req_q.session <= fetch_token.job.session;
+      req_q.job_seq <= fetch_token.job.job_seq;
+      req_q.tag     <= free_tag;
+    end else if (rd_req_ready_i) begin
+      req_valid_q <= 1'b0;
+    end
+  end
+
   assign fetch_last_burst = (fetch_row_q == fetch_row_last_q) && (fetch_second_q || !row_split);
 
   logic fetch_finish;

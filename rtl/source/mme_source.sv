@@ -170,12 +170,12 @@ module mme_source
   assign burst_segment = gen_second_q ? (gen_token.job.bd10 ? first_beats[1:0] : {first_beats[0], 1'b0})
                                       : 2'd0;
 
-  assign rd_req_valid_o   = (gen_state_q == GenIssue) && !gen_killed && tag_available;
-  assign rd_req_o.addr    = burst_address;
-  assign rd_req_o.len     = AxiLenW'(burst_beats - 3'd1);
-  assign rd_req_o.session = gen_token.job.session;
-  assign rd_req_o.job_seq = gen_token.job.job_seq;
-  assign rd_req_o.tag     = free_tag;
+  // request register, so a waiting request never changes
+  logic        req_valid_q;
+  axi_rd_req_t req_q;
+
+  assign rd_req_valid_o = req_valid_q;
+  assign rd_req_o       = req_q;
 
   logic issue;
   logic row_last;
@@ -183,7 +183,8 @@ module mme_source
   logic [DimW-1:0] rows_left;
   logic [7:0]      row_bytes;
 
-  assign issue     = rd_req_valid_o && rd_req_ready_i;
+  assign issue     = (gen_state_q == GenIssue) && !gen_killed && tag_available
+                     && (!req_valid_q || rd_req_ready_i);
   assign row_last  = (7'(gen_row_q) == gen_rows_q - 7'd1);
   assign cols_left = gen_token.job.width - DimW'({gen_token.sb_x, 6'd0});
   assign rows_left = gen_token.job.height - DimW'({gen_token.sb_y, 6'd0});
@@ -192,6 +193,22 @@ module mme_source
   logic gen_finish;
   assign gen_finish = (gen_state_q == GenIssue)
                       && (gen_killed || (issue && row_last && (gen_second_q || !row_split)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+      req_q       <= '0;
+    end else if (issue) begin
+      req_valid_q     <= 1'b1;
+      req_q.addr      <= burst_address;
+      req_q.len       <= AxiLenW'(burst_beats - 3'd1);
+      req_q.session   <= gen_token.job.session;
+      req_q.job_seq   <= gen_token.job.job_seq;
+      req_q.tag       <= free_tag;
+    end else if (rd_req_ready_i) begin
+      req_valid_q <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -306,7 +323,7 @@ module mme_source
       write_segments[rsp_segment]      = 1'b1;
       write_segments[rsp_segment+2'd1] = 1'b1;
       for (int column = 0; column < SbSize; column++) begin
-        write_row[column] = ({rsp_segment[1], 6'(column % 32)} < rsp_cols)
+        write_row[column] = ({1'b0, rsp_segment[1], 5'(column % 32)} < rsp_cols)
                             ? SampleW'(rsp_q.data[8*(column%32)+:8]) : '0;
       end
     end

@@ -78,9 +78,13 @@ module mme_top
   // Reset
   // ==========================================================================
 
+  // Two synchronizer stages, then the port's own run flag, so the AXI READY
+  // outputs rise on the third clock edge after rst_ni, as specified.
   logic rst_n;
 
-  mme_reset_sync u_reset_sync (
+  mme_reset_sync #(
+    .Stages(2)
+  ) u_reset_sync (
     .clk_i (clk_i),
     .rst_ni(rst_ni),
     .rst_no(rst_n)
@@ -688,10 +692,13 @@ module mme_top
   // Assertions
   // ==========================================================================
 
-  // no VALID or READY toward the interconnect while the block is in reset
-  `MME_ASSERT(a_reset_quiet_ar, !rst_n |-> !m_axi_arvalid_o, clk_i, 1'b1)
-  `MME_ASSERT(a_reset_quiet_aw, !rst_n |-> !m_axi_awvalid_o && !m_axi_wvalid_o, clk_i, 1'b1)
-  `MME_ASSERT(a_reset_quiet_ready, !rst_n |-> !m_axi_rready_o && !m_axi_bready_o && !apb_pready_o,
+  // No VALID or READY toward the interconnect while reset is asserted. The
+  // check starts one clock into reset, because flops start from random values.
+  `MME_ASSERT(a_reset_quiet_ar, !rst_ni && !rst_n ##1 !rst_ni |-> !m_axi_arvalid_o, clk_i, 1'b1)
+  `MME_ASSERT(a_reset_quiet_aw, !rst_ni && !rst_n ##1 !rst_ni |-> !m_axi_awvalid_o && !m_axi_wvalid_o,
+              clk_i, 1'b1)
+  `MME_ASSERT(a_reset_quiet_ready,
+              !rst_ni && !rst_n ##1 !rst_ni |-> !m_axi_rready_o && !m_axi_bready_o && !apb_pready_o,
               clk_i, 1'b1)
   `MME_ASSERT_KNOWN(a_known_arvalid, m_axi_arvalid_o, clk_i, rst_n)
   `MME_ASSERT_KNOWN(a_known_awvalid, m_axi_awvalid_o, clk_i, rst_n)
