@@ -140,11 +140,11 @@ module mme_coarse_scan
   logic       compute_band_q;
   logic       compute_active_q;
   logic [5:0] compute_dx_q;
-  logic [4:0] span_x;
+  logic [5:0] span_x;
   logic [4:0] span_y;
   logic       loads_left;
 
-  assign span_x     = 5'({reach_x_q, 1'b0});
+  assign span_x     = {reach_x_q, 1'b0};
   assign span_y     = 5'({reach_y_q, 1'b0});
   assign loads_left = (load_dy_q <= span_y);
 
@@ -156,7 +156,7 @@ module mme_coarse_scan
   assign load_issue    = (state_q == ScanRun) && load_active_q;
   assign load_last     = load_issue && (load_row_q == 5'(Block - 1));
   assign compute_start = (state_q == ScanRun) && !compute_active_q && band_ready_q[compute_band_q];
-  assign compute_last  = compute_active_q && (compute_dx_q == {1'b0, span_x});
+  assign compute_last  = compute_active_q && (compute_dx_q == span_x);
 
   // window row read with row clamping
   logic [5:0] window_row;
