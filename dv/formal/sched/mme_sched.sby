@@ -1,0 +1,25 @@
+[tasks]
+safety
+wait_bmc
+
+[options]
+safety: mode prove
+safety: depth 20
+wait_bmc: mode bmc
+wait_bmc: depth 30
+
+[engines]
+safety: smtbmc yices
+wait_bmc: smtbmc yices
+
+[script]
+safety: read_slang -D FORMAL -D MME_NO_SVA -I. mme_pkg.sv mme_sched_pick.sv mme_sched.sv mme_sched_formal.sv --top mme_sched_formal
+wait_bmc: read_slang -D FORMAL -D MME_NO_SVA -D WAIT_BOUND -I. mme_pkg.sv mme_sched_pick.sv mme_sched.sv mme_sched_formal.sv --top mme_sched_formal
+prep -top mme_sched_formal
+
+[files]
+../../../rtl/common/mme_pkg.sv
+../../../rtl/common/mme_assert.svh
+../../../rtl/sched/mme_sched_pick.sv
+../../../rtl/sched/mme_sched.sv
+mme_sched_formal.sv

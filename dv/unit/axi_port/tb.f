@@ -1,0 +1,1 @@
+dv/unit/axi_port/tb_mme_axi_port.sv

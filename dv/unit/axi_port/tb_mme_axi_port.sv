@@ -1,0 +1,773 @@
+// ============================================================================
+// tb_mme_axi_port.sv : AXI port testbench with slave and client models
+// ============================================================================
+
+// The bus models keep their scoreboards in variables updated by blocking
+// assignment inside clocked blocks, and mix int with bus widths. The client
+// models share one scoreboard, written from several blocks on the same edge.
+// Helper functions take int arguments wider than the fields they index.
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off MULTIDRIVENPROC */
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+
+module tb_mme_axi_port;
+  import mme_pkg::*;
+
+  localparam int unsigned PhaseCycles   = 25000;
+  localparam int unsigned DrainCycles   = 20000;
+  localparam int unsigned Watchdog      = 2 * PhaseCycles + 2 * DrainCycles + 1000;
+  localparam int unsigned ActiveSess    = 8;
+  localparam int unsigned TagsPerClient = 8;
+  localparam int unsigned OutMin        = 1;
+  localparam int unsigned NumIds        = 256;
+
+  logic clk;
+  logic rst_n;
+  logic traffic_on;
+  logic fault_hold;
+  logic clean_addresses;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  function automatic void fail(string message);
+    $display("FAIL tb_mme_axi_port: %s", message);
+    $fatal(1, "tb_mme_axi_port: %s", message);
+  endfunction
+
+  initial begin : watchdog
+    repeat (Watchdog) @(posedge clk);
+    fail("cycle watchdog expired");
+  end
+
+  // ==========================================================================
+  // Device under test
+  // ==========================================================================
+
+  logic                 rd_req_valid [NumRdClients];
+  logic                 rd_req_ready [NumRdClients];
+  axi_rd_req_t          rd_req       [NumRdClients];
+  logic                 rd_rsp_valid [NumRdClients];
+  axi_rd_rsp_t          rd_rsp       [NumRdClients];
+  logic                 wr_req_valid [NumWrClients];
+  logic                 wr_req_ready [NumWrClients];
+  axi_wr_req_t          wr_req       [NumWrClients];
+  logic                 wr_dat_valid [NumWrClients];
+  logic                 wr_dat_ready [NumWrClients];
+  axi_wr_dat_t          wr_dat       [NumWrClients];
+  logic                 wr_rsp_valid [NumWrClients];
+  axi_wr_rsp_t          wr_rsp       [NumWrClients];
+  sess_cfg_t            sess_cfg     [NumSessions];
+  logic                 fault_valid;
+  logic                 fault_ready;
+  fault_t               fault;
+  logic                 sess_busy    [NumSessions];
+  logic                 idle;
+
+  logic [AxiIdW-1:0]    awid;
+  logic [AxiAddrW-1:0]  awaddr;
+  logic [AxiLenW-1:0]   awlen;
+  logic [2:0]           awsize;
+  logic [1:0]           awburst;
+  logic                 awlock;
+  logic [3:0]           awcache;
+  logic [2:0]           awprot;
+  logic [3:0]           awqos;
+  logic                 awvalid;
+  logic                 awready;
+  logic [AxiDataW-1:0]  wdata;
+  logic [AxiStrbW-1:0]  wstrb;
+  logic                 wlast;
+  logic                 wvalid;
+  logic                 wready;
+  logic [AxiIdW-1:0]    bid;
+  logic [1:0]           bresp;
+  logic                 bvalid;
+  logic                 bready;
+  logic [AxiIdW-1:0]    arid;
+  logic [AxiAddrW-1:0]  araddr;
+  logic [AxiLenW-1:0]   arlen;
+  logic [2:0]           arsize;
+  logic [1:0]           arburst;
+  logic                 arlock;
+  logic [3:0]           arcache;
+  logic [2:0]           arprot;
+  logic [3:0]           arqos;
+  logic                 arvalid;
+  logic                 arready;
+  logic [AxiIdW-1:0]    rid;
+  logic [AxiDataW-1:0]  rdata;
+  logic [1:0]           rresp;
+  logic                 rlast;
+  logic                 rvalid;
+  logic                 rready;
+
+  mme_axi_port u_dut (
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .rd_req_valid_i (rd_req_valid),
+    .rd_req_ready_o (rd_req_ready),
+    .rd_req_i       (rd_req),
+    .rd_rsp_valid_o (rd_rsp_valid),
+    .rd_rsp_o       (rd_rsp),
+    .wr_req_valid_i (wr_req_valid),
+    .wr_req_ready_o (wr_req_ready),
+    .wr_req_i       (wr_req),
+    .wr_dat_valid_i (wr_dat_valid),
+    .wr_dat_ready_o (wr_dat_ready),
+    .wr_dat_i       (wr_dat),
+    .wr_rsp_valid_o (wr_rsp_valid),
+    .wr_rsp_o       (wr_rsp),
+    .sess_cfg_i     (sess_cfg),
+    .out_min_i      (OutLimitW'(OutMin)),
+    .fault_valid_o  (fault_valid),
+    .fault_ready_i  (fault_ready),
+    .fault_o        (fault),
+    .sess_busy_o    (sess_busy),
+    .idle_o         (idle),
+    .m_axi_awid_o   (awid),
+    .m_axi_awaddr_o (awaddr),
+    .m_axi_awlen_o  (awlen),
+    .m_axi_awsize_o (awsize),
+    .m_axi_awburst_o(awburst),
+    .m_axi_awlock_o (awlock),
+    .m_axi_awcache_o(awcache),
+    .m_axi_awprot_o (awprot),
+    .m_axi_awqos_o  (awqos),
+    .m_axi_awvalid_o(awvalid),
+    .m_axi_awready_i(awready),
+    .m_axi_wdata_o  (wdata),
+    .m_axi_wstrb_o  (wstrb),
+    .m_axi_wlast_o  (wlast),
+    .m_axi_wvalid_o (wvalid),
+    .m_axi_wready_i (wready),
+    .m_axi_bid_i    (bid),
+    .m_axi_bresp_i  (bresp),
+    .m_axi_bvalid_i (bvalid),
+    .m_axi_bready_o (bready),
+    .m_axi_arid_o   (arid),
+    .m_axi_araddr_o (araddr),
+    .m_axi_arlen_o  (arlen),
+    .m_axi_arsize_o (arsize),
+    .m_axi_arburst_o(arburst),
+    .m_axi_arlock_o (arlock),
+    .m_axi_arcache_o(arcache),
+    .m_axi_arprot_o (arprot),
+    .m_axi_arqos_o  (arqos),
+    .m_axi_arvalid_o(arvalid),
+    .m_axi_arready_i(arready),
+    .m_axi_rid_i    (rid),
+    .m_axi_rdata_i  (rdata),
+    .m_axi_rresp_i  (rresp),
+    .m_axi_rlast_i  (rlast),
+    .m_axi_rvalid_i (rvalid),
+    .m_axi_rready_o (rready)
+  );
+
+  // ==========================================================================
+  // Reference functions
+  // ==========================================================================
+
+  function automatic logic [AxiDataW-1:0] pattern(logic [AxiAddrW-1:0] addr);
+    logic [AxiDataW-1:0] data;
+    for (int lane = 0; lane < 8; lane++) begin
+      data[32*lane+:32] = addr[31:0] ^ (32'h9E37_79B9 * (lane + 1)) ^ {24'h0, addr[39:32]};
+    end
+    return data;
+  endfunction
+
+  // slave error on about one burst in 14
+  function automatic logic slave_error(logic [AxiAddrW-1:0] addr, logic write);
+    logic [31:0] mixed;
+    mixed = (addr[36:5] ^ {31'h0, write}) * 32'h2545_F491;
+    return mixed[31:28] == 4'd7 && mixed[3];
+  endfunction
+
+  // burst fully inside one enabled window, in byte addresses
+  function automatic logic window_ok(int unsigned session, logic [AxiAddrW-1:0] addr,
+                                     int unsigned len, logic write);
+    logic [AxiAddrW:0] first_byte;
+    logic [AxiAddrW:0] last_byte;
+    logic [AxiAddrW:0] low;
+    logic [AxiAddrW:0] high;
+    logic              enabled;
+    first_byte = {1'b0, addr};
+    last_byte  = first_byte + (AxiAddrW + 1)'(32 * (len + 1) - 1);
+    for (int n = 0; n < 4; n++) begin
+      enabled = write ? sess_cfg[session].windows[n].write_en : sess_cfg[session].windows[n].read_en;
+      low     = {1'b0, sess_cfg[session].windows[n].base_block, 6'd0};
+      high    = {1'b0, sess_cfg[session].windows[n].limit_block, 6'h3F};
+      if (enabled && first_byte >= low && last_byte <= high) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int unsigned limit_of(int unsigned session);
+    int unsigned limit;
+    limit = int'(sess_cfg[session].out_limit);
+    return (limit > OutMin) ? limit : OutMin;
+  endfunction
+
+  // ==========================================================================
+  // Session configuration
+  // ==========================================================================
+
+  // Session s owns the 1 MiB region at s MiB. Window n starts at n * 128 KiB
+  // in it and spans 1 to 16 KiB. Sessions 0 and 1 get tight read limits.
+  initial begin
+    for (int s = 0; s < NumSessions; s++) begin
+      sess_cfg[s] = '0;
+      sess_cfg[s].out_limit = (s == 0) ? 7'd2 : (s == 1) ? 7'd3 : 7'd64;
+      for (int n = 0; n < 4; n++) begin
+        logic [AxiAddrW-1:0] base;
+        int unsigned blocks;
+        base   = AxiAddrW'(s) * 40'h10_0000 + AxiAddrW'(n) * 40'h2_0000 + 40'h100_0000;
+        blocks = 16 + ($urandom % 240);
+        sess_cfg[s].windows[n].base_block  = base[AxiAddrW-1:6];
+        sess_cfg[s].windows[n].limit_block = base[AxiAddrW-1:6] + 34'(blocks - 1);
+        sess_cfg[s].windows[n].read_en     = (n != 3);
+        sess_cfg[s].windows[n].write_en    = (n >= 2);
+      end
+    end
+  end
+
+  // Address for a burst of session s: mostly inside a window, sometimes across
+  // its edge, in a window of the wrong kind, or far outside.
+  function automatic logic [AxiAddrW-1:0] pick_addr(int unsigned session, int unsigned len,
+                                                    logic write);
+    int unsigned         n;
+    int unsigned         mode;
+    logic [AxiAddrW-1:0] low;
+    logic [AxiAddrW-1:0] high;
+    logic [AxiAddrW-1:0] addr;
+    int unsigned         span;
+    n    = write ? 2 + ($urandom % 2) : ($urandom % 3);
+    mode = clean_addresses ? 10 : $urandom % 20;
+    if (mode == 0) n = write ? 0 : 3;
+    low  = {sess_cfg[session].windows[n].base_block, 6'd0};
+    high = {sess_cfg[session].windows[n].limit_block, 6'h3F};
+    span = int'(high - low + 1) / 32;
+    case (mode)
+      1: addr = high + 1 - AxiAddrW'(32 * (len + 1)) + AxiAddrW'(32 * (1 + $urandom % 4));
+      2: addr = low - 32 * AxiAddrW'(1 + $urandom % 4);
+      3: addr = AxiAddrW'({$urandom, 5'd0}) ^ 40'hF0_0000_0000;
+      default: addr = low + AxiAddrW'(32 * ($urandom % (span - len)));
+    endcase
+    addr[4:0] = '0;
+    // keep the burst inside its 4 KiB page
+    if (int'(addr[11:5]) + int'(len) > 127) addr[11:5] = 7'(127 - len);
+    return addr;
+  endfunction
+
+  // ==========================================================================
+  // Shared scoreboard
+  // ==========================================================================
+
+  typedef struct {
+    logic                active;
+    int unsigned         session;
+    logic [JobSeqW-1:0]  job_seq;
+    logic [AxiAddrW-1:0] addr;
+    int unsigned         len;
+    logic                pass;
+    logic                slave_err;
+    int unsigned         beats;
+  } burst_t;
+
+  burst_t      bursts [NumIds];
+  int unsigned expected_faults [fault_t];
+  int unsigned read_out  [NumSessions];
+  int unsigned write_out [NumSessions];
+  int unsigned stat_reads;
+  int unsigned stat_writes;
+  int unsigned stat_read_faults;
+  int unsigned stat_window_faults;
+  int unsigned stat_write_faults;
+  int unsigned stat_limit_waits;
+  int unsigned stat_interleaves;
+  int unsigned stat_rready_low;
+
+  function automatic void expect_fault(int unsigned session, logic [JobSeqW-1:0] job_seq,
+                                       err_e code);
+    fault_t key;
+    key.session = SessionW'(session);
+    key.job_seq = job_seq;
+    key.code    = code;
+    if (expected_faults.exists(key)) expected_faults[key] = expected_faults[key] + 1;
+    else expected_faults[key] = 1;
+  endfunction
+
+  function automatic void clear_scoreboard();
+    for (int id = 0; id < NumIds; id++) bursts[id].active = 1'b0;
+    expected_faults.delete();
+    for (int s = 0; s < NumSessions; s++) begin
+      read_out[s]  = 0;
+      write_out[s] = 0;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Read clients
+  // ==========================================================================
+
+  for (genvar c = 0; c < NumRdClients; c++) begin : g_rd_client
+    always @(posedge clk or negedge rst_n) begin
+      int unsigned id;
+      if (!rst_n) begin
+        rd_req_valid[c] <= 1'b0;
+        rd_req[c]       <= '0;
+      end else begin
+        // response beats
+        if (rd_rsp_valid[c]) begin
+          id = c * 32 + int'(rd_rsp[c].tag);
+          if (!bursts[id].active) fail($sformatf("read client %0d: beat for idle tag %0d", c, rd_rsp[c].tag));
+          if (!bursts[id].pass) begin
+            if (rd_rsp[c].err != ErrWindowFault) fail($sformatf("read id %0h: expected window fault", id));
+          end else if (bursts[id].slave_err && bursts[id].beats == bursts[id].len / 2) begin
+            if (rd_rsp[c].err != ErrReadError) fail($sformatf("read id %0h beat %0d: expected read error", id, bursts[id].beats));
+          end else begin
+            if (rd_rsp[c].err != ErrNone) fail($sformatf("read id %0h beat %0d: unexpected error %0d", id, bursts[id].beats, rd_rsp[c].err));
+            if (rd_rsp[c].data != pattern(bursts[id].addr + AxiAddrW'(32 * bursts[id].beats)))
+              fail($sformatf("read id %0h beat %0d: data mismatch", id, bursts[id].beats));
+          end
+          if (rd_rsp[c].last != (bursts[id].beats == bursts[id].len))
+            fail($sformatf("read id %0h beat %0d: last flag wrong", id, bursts[id].beats));
+          if (rd_rsp[c].last) begin
+            bursts[id].active = 1'b0;
+            read_out[bursts[id].session] = read_out[bursts[id].session] - 1;
+          end else begin
+            bursts[id].beats = bursts[id].beats + 1;
+          end
+        end
+
+        // request handshake
+        if (rd_req_valid[c] && rd_req_ready[c]) begin
+          id = c * 32 + int'(rd_req[c].tag);
+          bursts[id].active    = 1'b1;
+          bursts[id].session   = int'(rd_req[c].session);
+          bursts[id].job_seq   = rd_req[c].job_seq;
+          bursts[id].addr      = rd_req[c].addr;
+          bursts[id].len       = int'(rd_req[c].len);
+          bursts[id].pass      = window_ok(bursts[id].session, rd_req[c].addr, bursts[id].len, 1'b0);
+          bursts[id].slave_err = bursts[id].pass && slave_error(rd_req[c].addr, 1'b0);
+          bursts[id].beats     = 0;
+          read_out[bursts[id].session] = read_out[bursts[id].session] + 1;
+          if (read_out[bursts[id].session] > limit_of(bursts[id].session))
+            fail($sformatf("session %0d exceeds its read limit", bursts[id].session));
+          if (!bursts[id].pass) begin
+            expect_fault(bursts[id].session, bursts[id].job_seq, ErrWindowFault);
+            stat_window_faults = stat_window_faults + 1;
+          end else if (bursts[id].slave_err) begin
+            expect_fault(bursts[id].session, bursts[id].job_seq, ErrReadError);
+            stat_read_faults = stat_read_faults + 1;
+          end
+          stat_reads = stat_reads + 1;
+          rd_req_valid[c] <= 1'b0;
+        end else if (rd_req_valid[c]) begin
+          if (read_out[rd_req[c].session] >= limit_of(int'(rd_req[c].session)))
+            stat_limit_waits = stat_limit_waits + 1;
+        end
+
+        // next request
+        if (!(rd_req_valid[c] && !rd_req_ready[c]) && traffic_on && ($urandom % 4 == 0)) begin
+          int unsigned tag;
+          int unsigned len;
+          int unsigned session;
+          tag = $urandom % TagsPerClient;
+          if (!bursts[c * 32 + tag].active && !(rd_req_valid[c] && rd_req[c].tag == AxiTagW'(tag)
+                                                && !rd_req_ready[c])) begin
+            len     = $urandom % 16;
+            session = $urandom % ActiveSess;
+            rd_req_valid[c]    <= 1'b1;
+            rd_req[c].tag      <= AxiTagW'(tag);
+            rd_req[c].len      <= AxiLenW'(len);
+            rd_req[c].session  <= SessionW'(session);
+            rd_req[c].job_seq  <= JobSeqW'($urandom);
+            rd_req[c].addr     <= pick_addr(session, len, 1'b0);
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Write clients
+  // ==========================================================================
+
+  for (genvar w = 0; w < NumWrClients; w++) begin : g_wr_client
+    int unsigned beat_ids [$];
+    int unsigned beat_index;
+
+    always @(posedge clk or negedge rst_n) begin
+      int unsigned id;
+      if (!rst_n) begin
+        wr_req_valid[w] <= 1'b0;
+        wr_req[w]       <= '0;
+        wr_dat_valid[w] <= 1'b0;
+        wr_dat[w]       <= '0;
+        beat_ids.delete();
+        beat_index = 0;
+      end else begin
+        // responses
+        if (wr_rsp_valid[w]) begin
+          id = (4 + w) * 32 + int'(wr_rsp[w].tag);
+          if (!bursts[id].active) fail($sformatf("write client %0d: response for idle tag", w));
+          if (bursts[id].beats != bursts[id].len + 1) fail($sformatf("write id %0h: response before its beats", id));
+          if (wr_rsp[w].err != (!bursts[id].pass ? ErrWindowFault : bursts[id].slave_err ? ErrWriteError : ErrNone))
+            fail($sformatf("write id %0h: response code %0d", id, wr_rsp[w].err));
+          bursts[id].active = 1'b0;
+          write_out[bursts[id].session] = write_out[bursts[id].session] - 1;
+        end
+
+        // data beats, in request order
+        if (wr_dat_valid[w] && wr_dat_ready[w]) begin
+          id = beat_ids[0];
+          bursts[id].beats = bursts[id].beats + 1;
+          beat_index = beat_index + 1;
+          if (beat_index == bursts[id].len + 1) begin
+            void'(beat_ids.pop_front());
+            beat_index = 0;
+          end
+        end
+        if (!(wr_dat_valid[w] && !wr_dat_ready[w])) begin
+          if (beat_ids.size() != 0 && ($urandom % 3 != 0)) begin
+            id = beat_ids[0];
+            wr_dat_valid[w]     <= 1'b1;
+            wr_dat[w].data      <= pattern(bursts[id].addr + AxiAddrW'(32 * beat_index));
+            wr_dat[w].strb      <= AxiStrbW'({$urandom, $urandom});
+            wr_dat[w].last      <= (beat_index == bursts[id].len);
+          end else begin
+            wr_dat_valid[w] <= 1'b0;
+          end
+        end
+
+        // request handshake
+        if (wr_req_valid[w] && wr_req_ready[w]) begin
+          id = (4 + w) * 32 + int'(wr_req[w].tag);
+          bursts[id].active    = 1'b1;
+          bursts[id].session   = int'(wr_req[w].session);
+          bursts[id].job_seq   = wr_req[w].job_seq;
+          bursts[id].addr      = wr_req[w].addr;
+          bursts[id].len       = int'(wr_req[w].len);
+          bursts[id].pass      = window_ok(bursts[id].session, wr_req[w].addr, bursts[id].len, 1'b1);
+          bursts[id].slave_err = bursts[id].pass && slave_error(wr_req[w].addr, 1'b1);
+          bursts[id].beats     = 0;
+          write_out[bursts[id].session] = write_out[bursts[id].session] + 1;
+          beat_ids.push_back(id);
+          if (!bursts[id].pass) begin
+            expect_fault(bursts[id].session, bursts[id].job_seq, ErrWindowFault);
+            stat_window_faults = stat_window_faults + 1;
+          end else if (bursts[id].slave_err) begin
+            expect_fault(bursts[id].session, bursts[id].job_seq, ErrWriteError);
+            stat_write_faults = stat_write_faults + 1;
+          end
+          stat_writes = stat_writes + 1;
+          wr_req_valid[w] <= 1'b0;
+        end
+
+        if (!(wr_req_valid[w] && !wr_req_ready[w]) && traffic_on && ($urandom % 6 == 0)) begin
+          int unsigned tag;
+          int unsigned len;
+          int unsigned session;
+          tag = $urandom % TagsPerClient;
+          if (!bursts[(4 + w) * 32 + tag].active
+              && !(wr_req_valid[w] && wr_req[w].tag == AxiTagW'(tag) && !wr_req_ready[w])) begin
+            len     = $urandom % 16;
+            session = $urandom % ActiveSess;
+            wr_req_valid[w]    <= 1'b1;
+            wr_req[w].tag      <= AxiTagW'(tag);
+            wr_req[w].len      <= AxiLenW'(len);
+            wr_req[w].session  <= SessionW'(session);
+            wr_req[w].job_seq  <= JobSeqW'($urandom);
+            wr_req[w].addr     <= pick_addr(session, len, 1'b1);
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // AXI slave: reads
+  // ==========================================================================
+
+  typedef struct {
+    logic [AxiIdW-1:0]   id;
+    logic [AxiAddrW-1:0] addr;
+    int unsigned         len;
+    int unsigned         beat;
+    longint unsigned     ready_at;
+  } slave_burst_t;
+
+  slave_burst_t    read_list [$];
+  slave_burst_t    write_addr_list [$];
+  slave_burst_t    write_rsp_list [$];
+  longint unsigned cycle;
+  logic [AxiIdW-1:0] last_rid;
+
+  // window monitor: the issued burst must be one the model lets through
+  function automatic void check_issue(logic [AxiIdW-1:0] id, logic [AxiAddrW-1:0] addr,
+                                      int unsigned len, logic write);
+    int unsigned slot;
+    slot = int'(id);
+    if (!bursts[slot].active) fail($sformatf("issued id %0h has no request", id));
+    if (bursts[slot].addr != addr || bursts[slot].len != len) fail($sformatf("issued id %0h: address or length differ", id));
+    if (!window_ok(bursts[slot].session, addr, len, write)) fail($sformatf("issued id %0h lies outside its windows", id));
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    slave_burst_t entry;
+    if (!rst_n) begin
+      arready <= 1'b0;
+      rvalid  <= 1'b0;
+      rid     <= '0;
+      rdata   <= '0;
+      rresp   <= '0;
+      rlast   <= 1'b0;
+      read_list.delete();
+    end else begin
+      if (arvalid && arready) begin
+        check_issue(arid, araddr, int'(arlen), 1'b0);
+        if (arsize != 3'd5 || arburst != 2'b01 || arlock || arcache != 4'b0011 || arprot != '0 || arqos != '0)
+          fail("read burst attributes wrong");
+        entry.id       = arid;
+        entry.addr     = araddr;
+        entry.len      = int'(arlen);
+        entry.beat     = 0;
+        entry.ready_at = cycle + 4 + ($urandom % 60);
+        read_list.push_back(entry);
+      end
+      arready <= ($urandom % 4 != 0);
+
+      if (rvalid && !rready) stat_rready_low = stat_rready_low + 1;
+      if (!(rvalid && !rready)) begin
+        if (rvalid && rlast) begin
+          for (int k = 0; k < read_list.size(); k++) begin
+            if (read_list[k].id == rid) begin
+              read_list.delete(k);
+              break;
+            end
+          end
+        end
+        rvalid <= 1'b0;
+        if (read_list.size() != 0 && ($urandom % 5 != 0)) begin
+          int pick;
+          pick = $urandom % read_list.size();
+          if (read_list[pick].ready_at <= cycle) begin
+            entry = read_list[pick];
+            if (rvalid && entry.id != last_rid) stat_interleaves = stat_interleaves + 1;
+            last_rid <= entry.id;
+            rvalid <= 1'b1;
+            rid    <= entry.id;
+            rdata  <= pattern(entry.addr + AxiAddrW'(32 * entry.beat));
+            rresp  <= (slave_error(entry.addr, 1'b0) && entry.beat == entry.len / 2) ? {1'b1, entry.addr[5]} : 2'b00;
+            rlast  <= (entry.beat == entry.len);
+            read_list[pick].beat = entry.beat + 1;
+            if (entry.beat == entry.len) read_list[pick].ready_at = 64'hFFFF_FFFF_FFFF_FFFF;
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // AXI slave: writes
+  // ==========================================================================
+
+  int unsigned w_beat;
+
+  always @(posedge clk or negedge rst_n) begin
+    slave_burst_t entry;
+    if (!rst_n) begin
+      awready <= 1'b0;
+      wready  <= 1'b0;
+      bvalid  <= 1'b0;
+      bid     <= '0;
+      bresp   <= '0;
+      write_addr_list.delete();
+      write_rsp_list.delete();
+      w_beat = 0;
+    end else begin
+      if (awvalid && awready) begin
+        check_issue(awid, awaddr, int'(awlen), 1'b1);
+        if (awsize != 3'd5 || awburst != 2'b01 || awlock || awcache != 4'b0011 || awprot != '0 || awqos != '0)
+          fail("write burst attributes wrong");
+        entry.id   = awid;
+        entry.addr = awaddr;
+        entry.len  = int'(awlen);
+        entry.beat = 0;
+        write_addr_list.push_back(entry);
+      end
+      awready <= ($urandom % 3 != 0);
+
+      // W may lead AW, so a beat is accepted only once its address is known
+      if (wvalid && wready) begin
+        if (write_addr_list.size() == 0) fail("W beat with no write address");
+        entry = write_addr_list[0];
+        if (wdata != pattern(entry.addr + AxiAddrW'(32 * w_beat)))
+          fail($sformatf("write id %0h beat %0d: data out of order or wrong", entry.id, w_beat));
+        if (wlast != (w_beat == entry.len)) fail($sformatf("write id %0h: WLAST at beat %0d", entry.id, w_beat));
+        if (wlast) begin
+          entry.ready_at = cycle + 2 + ($urandom % 40);
+          write_rsp_list.push_back(entry);
+          void'(write_addr_list.pop_front());
+          w_beat = 0;
+        end else begin
+          w_beat = w_beat + 1;
+        end
+      end
+      wready <= (write_addr_list.size() != 0) && ($urandom % 4 != 0);
+
+      if (!(bvalid && !bready)) begin
+        bvalid <= 1'b0;
+        if (write_rsp_list.size() != 0) begin
+          int pick;
+          pick = $urandom % write_rsp_list.size();
+          if (write_rsp_list[pick].ready_at <= cycle) begin
+            bvalid <= 1'b1;
+            bid    <= write_rsp_list[pick].id;
+            bresp  <= slave_error(write_rsp_list[pick].addr, 1'b1) ? 2'b10 : 2'b00;
+            write_rsp_list.delete(pick);
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Faults, busy and reset checks
+  // ==========================================================================
+
+  int unsigned fault_stall;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fault_ready <= 1'b0;
+      fault_stall = 0;
+    end else begin
+      if (fault_valid && fault_ready) begin
+        if (!expected_faults.exists(fault) || expected_faults[fault] == 0)
+          fail($sformatf("unexpected fault session %0d seq %0d code %0d", fault.session, fault.job_seq, fault.code));
+        expected_faults[fault] = expected_faults[fault] - 1;
+      end
+      // long stalls now and then fill the fault queues
+      if (fault_stall != 0) fault_stall = fault_stall - 1;
+      else if ($urandom % 500 == 0) fault_stall = 200 + $urandom % 400;
+      fault_ready <= !fault_hold && (fault_stall == 0) && ($urandom % 2 == 0);
+    end
+  end
+
+  logic first_cycle_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) first_cycle_q <= 1'b1;
+    else first_cycle_q <= 1'b0;
+  end
+
+  // Both sides settle after the edge, so busy is compared on the falling edge.
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int s = 0; s < NumSessions; s++) begin
+        if (sess_busy[s] != (read_out[s] + write_out[s] != 0))
+          fail($sformatf("sess_busy[%0d] disagrees with the outstanding count", s));
+      end
+    end
+  end
+
+  // No VALID or READY leaves the port in reset or in the cycle after it.
+  always @(posedge clk) begin
+    logic any_ready;
+    if (!rst_n || first_cycle_q) begin
+      any_ready = arvalid || awvalid || wvalid || rready || bready || fault_valid;
+      for (int c = 0; c < NumRdClients; c++) any_ready |= rd_req_ready[c] || rd_rsp_valid[c];
+      for (int w = 0; w < NumWrClients; w++) any_ready |= wr_req_ready[w] || wr_dat_ready[w] || wr_rsp_valid[w];
+      if (any_ready) fail($sformatf("handshake signal asserted in or right after reset (%b%b%b%b%b%b)",
+                                    arvalid, awvalid, wvalid, rready, bready, fault_valid));
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cycle <= 0;
+    else cycle <= cycle + 1;
+  end
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  task automatic drain_and_check(string phase);
+    int unsigned waited;
+    traffic_on = 1'b0;
+    waited = 0;
+    while (waited < DrainCycles) begin
+      logic busy;
+      @(posedge clk);
+      busy = !idle || fault_valid;
+      for (int id = 0; id < NumIds; id++) busy |= bursts[id].active;
+      for (int c = 0; c < NumRdClients; c++) busy |= rd_req_valid[c];
+      for (int w = 0; w < NumWrClients; w++) busy |= wr_req_valid[w];
+      if (!busy) break;
+      waited++;
+    end
+    if (waited == DrainCycles) fail({phase, ": traffic did not drain"});
+    repeat (20) @(posedge clk);
+    if (!idle) fail({phase, ": port not idle after drain"});
+    foreach (expected_faults[key]) begin
+      if (expected_faults[key] != 0)
+        fail($sformatf("%s: fault session %0d seq %0d code %0d never reported", phase, key.session, key.job_seq, key.code));
+    end
+  endtask
+
+  initial begin
+    traffic_on       = 1'b0;
+    fault_hold       = 1'b0;
+    clean_addresses  = 1'b0;
+    stat_reads       = 0;
+    stat_writes      = 0;
+    stat_read_faults = 0;
+    stat_window_faults = 0;
+    stat_write_faults  = 0;
+    stat_limit_waits   = 0;
+    stat_interleaves   = 0;
+    stat_rready_low    = 0;
+    clear_scoreboard();
+    rst_n = 1'b1;
+    #0.2 rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    #0.5 rst_n = 1'b1;
+    traffic_on = 1'b1;
+
+    // traffic, then a reset of port and memory in mid-traffic
+    repeat (PhaseCycles) @(posedge clk);
+    #0.5 rst_n = 1'b0;
+    clear_scoreboard();
+    repeat (4) @(posedge clk);
+    #0.5 rst_n = 1'b1;
+
+    // traffic again from the first cycle after reset, with the fault queue
+    // blocked for a while so the response paths back up, then drain. Clients
+    // stay inside their windows meanwhile, because a window fault waiting for
+    // the blocked queue would stop every read behind it.
+    repeat (PhaseCycles / 2 - 500) @(posedge clk);
+    clean_addresses = 1'b1;
+    repeat (500) @(posedge clk);
+    fault_hold = 1'b1;
+    repeat (PhaseCycles / 4) @(posedge clk);
+    fault_hold      = 1'b0;
+    clean_addresses = 1'b0;
+    repeat (PhaseCycles / 4) @(posedge clk);
+    drain_and_check("after reset");
+
+    if (stat_limit_waits == 0) fail("no request ever waited at its session limit");
+    if (stat_rready_low == 0) fail("fault queue never held the read data path");
+    if (stat_interleaves == 0) fail("slave never interleaved read data");
+    $display("reads=%0d writes=%0d window_faults=%0d read_faults=%0d write_faults=%0d",
+             stat_reads, stat_writes, stat_window_faults, stat_read_faults, stat_write_faults);
+    $display("limit_wait_cycles=%0d interleaved_beats=%0d rready_low_cycles=%0d",
+             stat_limit_waits, stat_interleaves, stat_rready_low);
+    $display("PASS tb_mme_axi_port");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+dv/unit/sched/tb_mme_sched.sv

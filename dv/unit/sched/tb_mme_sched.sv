@@ -1,0 +1,506 @@
+// ============================================================================
+// tb_mme_sched.sv : scheduler testbench with a behavioural descriptor engine
+// ============================================================================
+
+// The descriptor model keeps its counters in variables updated by blocking
+// assignment inside clocked blocks, and mixes int with field widths, so
+// helpers take int arguments wider than the fields they fill.
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+
+module tb_mme_sched;
+  import mme_pkg::*;
+
+  localparam int unsigned NumSess   = NumSessions;
+  localparam int unsigned SbPeriod  = 6;
+  localparam int unsigned Watchdog  = 400000;
+  localparam int unsigned FairSbs   = 2000;
+  localparam int unsigned LiveBound = 1;
+
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  function automatic void fail(string message);
+    $display("FAIL tb_mme_sched: %s", message);
+    $fatal(1, "tb_mme_sched: %s", message);
+  endfunction
+
+  initial begin : watchdog
+    repeat (Watchdog) @(posedge clk);
+    fail("cycle watchdog expired");
+  end
+
+  // ==========================================================================
+  // Device under test
+  // ==========================================================================
+
+  sess_cfg_t           sess_cfg   [NumSess];
+  logic                enable;
+  logic                quiesce;
+  logic [QuantumW-1:0] sess_avail [NumSess];
+  logic                resident   [NumSess];
+  logic                sess_clear [NumSess];
+  logic                grant_valid;
+  logic                grant_ready;
+  grant_t              grant;
+  logic                end_valid;
+  grant_t              quantum_end;
+
+  mme_sched u_dut (
+    .clk_i              (clk),
+    .rst_ni             (rst_n),
+    .sess_cfg_i         (sess_cfg),
+    .enable_i           (enable),
+    .quiesce_i          (quiesce),
+    .sess_avail_i       (sess_avail),
+    .resident_i         (resident),
+    .sess_clear_i       (sess_clear),
+    .grant_valid_o      (grant_valid),
+    .grant_ready_i      (grant_ready),
+    .grant_o            (grant),
+    .quantum_end_valid_i(end_valid),
+    .quantum_end_i      (quantum_end)
+  );
+
+  // ==========================================================================
+  // Behavioural descriptor engine
+  // ==========================================================================
+
+  // Each SB takes SbPeriod cycles to be accepted. A session halts when the
+  // model is told to, which ends its quantum early and drops its SBs to zero.
+  int unsigned remaining   [NumSess];
+  int unsigned accepted_sb [NumSess];
+  int unsigned granted_sb  [NumSess];
+  int unsigned grants_to   [NumSess];
+  int unsigned total_sb;
+  int unsigned total_grants;
+  int unsigned early_ends;
+  int unsigned halt_percent;
+  int unsigned live_demand_period;
+  int          live_demand_session;
+  logic        halted      [NumSess];
+
+  logic        busy_q;
+  int unsigned quantum_session;
+  int unsigned quantum_count;
+  int unsigned quantum_accepted;
+  int unsigned sb_timer;
+
+  always_comb begin
+    for (int s = 0; s < NumSess; s++) begin
+      sess_avail[s] = halted[s] ? '0 : QuantumW'((remaining[s] > 8) ? 8 : remaining[s]);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q      <= 1'b0;
+      end_valid   <= 1'b0;
+      quantum_end <= '0;
+      grant_ready <= 1'b0;
+    end else begin
+      end_valid   <= 1'b0;
+      grant_ready <= ($urandom % 4 != 0);
+
+      if (grant_valid && grant_ready) begin
+        if (busy_q) fail("grant taken while a quantum is outstanding");
+        quantum_session  = int'(grant.session);
+        quantum_count    = int'(grant.count);
+        quantum_accepted = 0;
+        sb_timer         = SbPeriod;
+        granted_sb[quantum_session] += quantum_count;
+        grants_to[quantum_session]  += 1;
+        total_grants += 1;
+        busy_q <= 1'b1;
+      end else if (busy_q) begin
+        logic finish;
+        finish = 1'b0;
+        sb_timer = sb_timer - 1;
+        if (sb_timer == 0) begin
+          sb_timer = SbPeriod;
+          if (halted[quantum_session] || ($urandom % 100 < halt_percent)) begin
+            finish = 1'b1;
+            early_ends += 1;
+          end else begin
+            quantum_accepted += 1;
+            accepted_sb[quantum_session] += 1;
+            remaining[quantum_session] -= 1;
+            total_sb += 1;
+            if (live_demand_session >= 0 && (total_sb % live_demand_period) == 0)
+              remaining[live_demand_session] += 1;
+            if (quantum_accepted == quantum_count || remaining[quantum_session] == 0) finish = 1'b1;
+          end
+        end
+        if (finish) begin
+          end_valid           <= 1'b1;
+          quantum_end.session <= SessionW'(quantum_session);
+          quantum_end.count   <= QuantumW'(quantum_accepted);
+          busy_q              <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+
+  logic outstanding_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) outstanding_q <= 1'b0;
+    else if (grant_valid && grant_ready) outstanding_q <= 1'b1;
+    else if (end_valid) outstanding_q <= 1'b0;
+  end
+
+  logic [QuantumW-1:0] avail_of_grant_q;
+  logic                running_q;
+
+  always @(posedge clk) begin
+    avail_of_grant_q <= sess_avail[u_dut.count_session_q];
+    running_q        <= enable && !quiesce;
+  end
+
+  // (a) one quantum at a time
+  a_one_quantum : assert property (@(posedge clk) disable iff (!rst_n) grant_valid |-> !outstanding_q)
+    else fail("grant offered while a quantum is outstanding");
+  // (b) every grant gets exactly one end before the next grant
+  a_end_once : assert property (@(posedge clk) disable iff (!rst_n)
+                                (grant_valid && grant_ready) |=> (!grant_valid until_with end_valid))
+    else fail("quantum did not end exactly once before the next grant");
+  a_end_after_grant : assert property (@(posedge clk) disable iff (!rst_n) end_valid |-> outstanding_q)
+    else fail("quantum end without a grant");
+  a_grant_hold : assert property (@(posedge clk) disable iff (!rst_n)
+                                  grant_valid && !grant_ready |=> grant_valid && $stable(grant))
+    else fail("grant dropped or changed before it was taken");
+  // (d) the granted session was eligible when the offer was made
+  a_grant_eligible : assert property (@(posedge clk) disable iff (!rst_n)
+                                      $rose(grant_valid) |-> running_q && (avail_of_grant_q >= grant.count)
+                                                             && (grant.count != '0))
+    else fail("grant to a session that was not eligible");
+  a_bw_covered : assert property (@(posedge clk) disable iff (!rst_n)
+                                  u_dut.charge_pending_q |->
+                                  ($signed({1'b0, u_dut.bw_level_q[u_dut.granted_session_q]}) + u_dut.bw_delta_q >= 0))
+    else fail("bandwidth bucket charged below zero");
+
+  // (c) bounded wait, counted in grants to other sessions
+  int unsigned live_wait [NumSess];
+  int unsigned vod_wait  [NumSess];
+  int unsigned vod_bound [NumSess];
+  int unsigned live_wait_max;
+  int unsigned vod_wait_max;
+  logic        live_waits [NumSess];
+  logic        vod_waits  [NumSess];
+
+  always_comb begin
+    logic token_free;
+    token_free = 1'b1;
+    for (int s = 0; s < NumSess; s++) begin
+      if (u_dut.live_q[s] && u_dut.eligible[s] && (u_dut.cap_level_q[s] >= 256)) token_free = 1'b0;
+    end
+    for (int x = 0; x < NumSess; x++) begin
+      logic first;
+      first        = 1'b1;
+      vod_bound[x] = 1;
+      for (int y = 0; y < NumSess; y++) begin
+        if (y != x && u_dut.live_q[y]
+            && ((u_dut.priority_q[y] > u_dut.priority_q[x])
+                || ((u_dut.priority_q[y] == u_dut.priority_q[x]) && (y < x)))) first = 1'b0;
+        if (y != x && !u_dut.live_q[y]) vod_bound[x] += 2 * int'(u_dut.weight_q[y]);
+      end
+      live_waits[x] = u_dut.live_q[x] && first && u_dut.eligible[x] && (u_dut.cap_level_q[x] >= 256);
+      vod_waits[x]  = !u_dut.live_q[x] && u_dut.eligible[x] && token_free;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int x = 0; x < NumSess; x++) begin
+        live_wait[x] = 0;
+        vod_wait[x]  = 0;
+      end
+    end else begin
+      for (int x = 0; x < NumSess; x++) begin
+        if (!live_waits[x] || (grant_valid && grant_ready && grant.session == SessionW'(x))) live_wait[x] = 0;
+        else if (grant_valid && grant_ready) live_wait[x] += 1;
+        if (!vod_waits[x] || (grant_valid && grant_ready && grant.session == SessionW'(x))) vod_wait[x] = 0;
+        else if (grant_valid && grant_ready) vod_wait[x] += 1;
+        if (live_wait[x] > live_wait_max) live_wait_max = live_wait[x];
+        if (vod_wait[x] > vod_wait_max) vod_wait_max = vod_wait[x];
+      end
+    end
+  end
+
+  // pointer lemmas behind the on-demand bound: an offer made after a session
+  // began to wait never passes over it, and never goes to a live session
+  // without a token
+  int unsigned vod_age [NumSess];
+  logic        offer_rise;
+  logic        grant_valid_q;
+  logic [4:0]  pointer;
+
+  assign offer_rise = grant_valid && !grant_valid_q;
+  assign pointer    = u_dut.vod_pointer_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_valid_q <= 1'b0;
+      for (int x = 0; x < NumSess; x++) vod_age[x] <= 0;
+    end else begin
+      grant_valid_q <= grant_valid;
+      for (int x = 0; x < NumSess; x++) vod_age[x] <= vod_waits[x] ? vod_age[x] + 1 : 0;
+    end
+  end
+
+  for (genvar x = 0; x < NumSess; x++) begin : g_wait
+    a_live_wait : assert property (@(posedge clk) disable iff (!rst_n) live_wait[x] <= LiveBound)
+      else fail($sformatf("live session %0d waited past %0d grants", x, LiveBound));
+    a_vod_wait : assert property (@(posedge clk) disable iff (!rst_n) vod_wait[x] <= vod_bound[x])
+      else fail($sformatf("on-demand session %0d waited past %0d grants", x, vod_bound[x]));
+    a_vod_pointer : assert property (@(posedge clk) disable iff (!rst_n)
+                                     offer_rise && vod_waits[x] && (vod_age[x] >= 8)
+                                     && (u_dut.granted_kind_q == 2'd1) && (grant.session != SessionW'(x))
+                                     |-> 5'(grant.session - pointer) < 5'(5'(x) - pointer))
+      else fail($sformatf("pointer passed over waiting session %0d", x));
+    a_vod_first : assert property (@(posedge clk) disable iff (!rst_n)
+                                   offer_rise && vod_waits[x] && (vod_age[x] >= 8) |-> u_dut.granted_kind_q != 2'd2)
+      else fail($sformatf("live session without a token served ahead of waiting session %0d", x));
+  end
+
+  // ==========================================================================
+  // Scenario helpers
+  // ==========================================================================
+
+  function automatic sess_cfg_t vod_cfg(int unsigned weight);
+    sess_cfg_t cfg;
+    cfg            = '0;
+    cfg.sess_class = ClassVod;
+    cfg.weight     = WeightW'(weight);
+    cfg.live_cap   = 8'h40;
+    cfg.live_depth = 4'd8;
+    cfg.bw_depth   = '1;
+    return cfg;
+  endfunction
+
+  function automatic sess_cfg_t live_cfg(int unsigned priority_level, int unsigned cap,
+                                         int unsigned depth);
+    sess_cfg_t cfg;
+    cfg                = vod_cfg(1);
+    cfg.sess_class     = ClassLive;
+    cfg.priority_level = PriorityW'(priority_level);
+    cfg.live_cap       = CapW'(cap);
+    cfg.live_depth     = 4'(depth);
+    return cfg;
+  endfunction
+
+  task automatic start_scenario();
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    for (int s = 0; s < NumSess; s++) begin
+      remaining[s]   = 0;
+      accepted_sb[s] = 0;
+      granted_sb[s]  = 0;
+      grants_to[s]   = 0;
+      halted[s]      = 1'b0;
+      sess_clear[s]  = 1'b0;
+      resident[s]    = 1'b1;
+      sess_cfg[s]    = vod_cfg(1);
+    end
+    total_sb            = 0;
+    total_grants        = 0;
+    early_ends          = 0;
+    halt_percent        = 0;
+    live_demand_session = -1;
+    live_demand_period  = 1;
+    enable              = 1'b1;
+    quiesce             = 1'b0;
+  endtask
+
+  task automatic release_reset();
+    #0.5 rst_n = 1'b1;
+  endtask
+
+  task automatic run_until_sbs(int unsigned sbs, string name);
+    int unsigned cycles;
+    cycles = 0;
+    while (total_sb < sbs) begin
+      @(posedge clk);
+      cycles++;
+      if (cycles > 200000) fail({name, ": no progress"});
+    end
+  endtask
+
+  function automatic void check_share(string name, int unsigned got, int unsigned total,
+                                      real expected, real tolerance);
+    real share;
+    share = real'(got) / real'(total);
+    $display("%s: share %0.4f expected %0.4f", name, share, expected);
+    if (share < expected * (1.0 - tolerance) || share > expected * (1.0 + tolerance))
+      fail($sformatf("%s: share %0.4f outside %0.1f%% of %0.4f", name, share, 100.0 * tolerance, expected));
+  endfunction
+
+  // ==========================================================================
+  // Scenarios
+  // ==========================================================================
+
+  int unsigned fair_weights [8] = '{1, 1, 2, 2, 4, 4, 8, 8};
+
+  task automatic fairness(logic live_backlogged);
+    int unsigned weight_sum;
+    int unsigned vod_sbs;
+    real         live_expected;
+    start_scenario();
+    weight_sum = 0;
+    for (int s = 0; s < 8; s++) begin
+      sess_cfg[s]  = vod_cfg(fair_weights[s]);
+      remaining[s] = 1000000;
+      weight_sum  += fair_weights[s];
+    end
+    sess_cfg[8] = live_cfg(3, 64, 8);
+    if (live_backlogged) begin
+      remaining[8]  = 1000000;
+      live_expected = 0.25;
+    end else begin
+      // one new live SB every ten searches, under the 25% cap
+      remaining[8]        = 0;
+      live_demand_session = 8;
+      live_demand_period  = 10;
+      live_expected       = 0.10;
+    end
+    release_reset();
+    run_until_sbs(FairSbs, "fairness");
+    check_share("live", accepted_sb[8], total_sb, live_expected, 0.03);
+    vod_sbs = total_sb - accepted_sb[8];
+    for (int s = 0; s < 8; s++) begin
+      check_share($sformatf("vod%0d weight %0d", s, fair_weights[s]), accepted_sb[s], vod_sbs,
+                  real'(fair_weights[s]) / real'(weight_sum), 0.03);
+    end
+  endtask
+
+  task automatic two_live();
+    start_scenario();
+    sess_cfg[3]  = live_cfg(9, 64, 4);
+    sess_cfg[20] = live_cfg(2, 64, 4);
+    remaining[3]  = 1000000;
+    remaining[20] = 1000000;
+    release_reset();
+    run_until_sbs(1000, "two live");
+    $display("two live: session 3 %0d SBs, session 20 %0d SBs", accepted_sb[3], accepted_sb[20]);
+    check_share("two live, high priority", accepted_sb[3], total_sb, 0.5, 0.1);
+    check_share("two live, low priority", accepted_sb[20], total_sb, 0.5, 0.1);
+  endtask
+
+  task automatic bandwidth_limited();
+    longint unsigned allowed_beats;
+    longint unsigned charged_beats;
+    int unsigned     cycles;
+    start_scenario();
+    for (int s = 0; s < 4; s++) begin
+      sess_cfg[s]  = vod_cfg(2);
+      remaining[s] = 1000000;
+    end
+    // session 1: one beat a cycle with a bucket of 12,000 beats, and not
+    // resident, so every quantum carries the refill charge
+    sess_cfg[1].bw_rate  = 16'd4096;
+    sess_cfg[1].bw_depth = 20'd12000;
+    release_reset();
+    cycles = 0;
+    while (total_sb < 1500) begin
+      resident[1] = 1'b0;
+      @(posedge clk);
+      cycles++;
+    end
+    charged_beats = longint'(granted_sb[1]) * BeatsPerSb + longint'(grants_to[1]) * BeatsRefill;
+    allowed_beats = 12000 + longint'(cycles);
+    $display("bandwidth: session 1 granted %0d SBs in %0d grants, %0d beats charged, %0d allowed in %0d cycles",
+             granted_sb[1], grants_to[1], charged_beats, allowed_beats, cycles);
+    if (charged_beats > allowed_beats) fail("bandwidth-limited session exceeded its bucket");
+    // it must also use its budget, short of one bucket and one largest quantum
+    if (charged_beats + 12000 + 8 * BeatsPerSb + BeatsRefill < allowed_beats)
+      fail("bandwidth-limited session granted less than its bucket allows");
+    for (int s = 0; s < 4; s++) begin
+      if (s != 1) check_share($sformatf("bandwidth, session %0d", s), accepted_sb[s], total_sb - accepted_sb[1],
+                              1.0 / 3.0, 0.05);
+    end
+  endtask
+
+  task automatic halts();
+    int unsigned last_total;
+    start_scenario();
+    for (int s = 0; s < 6; s++) begin
+      sess_cfg[s]  = vod_cfg(1 + s);
+      remaining[s] = 1000000;
+    end
+    sess_cfg[6]  = live_cfg(5, 128, 2);
+    sess_cfg[7]  = live_cfg(5, 32, 1);
+    remaining[6] = 1000000;
+    remaining[7] = 1000000;
+    halt_percent = 10;
+    release_reset();
+    for (int round = 0; round < 40; round++) begin
+      int unsigned victim;
+      logic        work;
+      last_total = total_sb;
+      repeat (200) @(posedge clk);
+      work = 1'b0;
+      for (int s = 0; s < 8; s++) work |= !halted[s] && (remaining[s] != 0);
+      if (work && total_sb == last_total) begin
+        for (int s = 0; s < 8; s++)
+          $display("session %0d avail %0d halted %0b remaining %0d deficit %0d cap %0d", s, sess_avail[s], halted[s],
+                   remaining[s], u_dut.deficit_q[s], u_dut.cap_level_q[s]);
+        $display("outstanding %0b offer %0b settle %0d busy %0b", u_dut.outstanding_q, u_dut.offer_q, u_dut.settle_q, busy_q);
+        fail("halts: no SB accepted for 200 cycles");
+      end
+      victim = $urandom % 8;
+      case ($urandom % 3)
+        0: halted[victim] = ~halted[victim];
+        1: begin
+          sess_clear[victim] = 1'b1;
+          @(posedge clk);
+          sess_clear[victim] = 1'b0;
+          remaining[victim] = $urandom % 20;
+        end
+        default: begin
+          halted[victim]    = 1'b0;
+          remaining[victim] = 1000000;
+        end
+      endcase
+      // quiesce and resume now and then
+      if (round % 10 == 9) begin
+        quiesce = 1'b1;
+        repeat (60) @(posedge clk);
+        quiesce = 1'b0;
+      end
+    end
+    $display("halts: %0d SBs, %0d grants, %0d early ends", total_sb, total_grants, early_ends);
+    if (early_ends == 0) fail("halts: no quantum ended early");
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  initial begin
+    live_wait_max = 0;
+    vod_wait_max  = 0;
+    rst_n = 1'b1;
+    #0.2 rst_n = 1'b0;
+
+    fairness(1'b1);
+    fairness(1'b0);
+    two_live();
+    bandwidth_limited();
+    halts();
+
+    $display("worst waits: live %0d grants (bound %0d), on-demand %0d grants", live_wait_max, LiveBound,
+             vod_wait_max);
+    $display("PASS tb_mme_sched");
+    $finish;
+  end
+
+endmodule

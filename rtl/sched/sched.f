@@ -1,0 +1,2 @@
+rtl/sched/mme_sched_pick.sv
+rtl/sched/mme_sched.sv
