@@ -1,0 +1,59 @@
+# ============================================================================
+# config.mk : OpenROAD flow setup for one Moab-ME unit on ASAP7
+# ============================================================================
+
+UNIT     ?= top
+MME_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+
+# ============================================================================
+# Design
+# ============================================================================
+
+MME_UNITS := $(filter-out common top,$(notdir $(patsubst %/,%,$(sort $(dir \
+               $(wildcard $(MME_ROOT)/rtl/*/*.f))))))
+MME_LISTS := rtl/common/common.f \
+             $(if $(filter top,$(UNIT)),$(foreach u,$(MME_UNITS),rtl/$(u)/$(u).f)) \
+             rtl/$(UNIT)/$(UNIT).f
+
+export PLATFORM             = asap7
+export DESIGN_NAME          = mme_$(UNIT)
+export DESIGN_NICKNAME      = mme_$(UNIT)
+export VERILOG_FILES        = $(addprefix $(MME_ROOT)/,$(shell cd $(MME_ROOT) && cat $(MME_LISTS)))
+export VERILOG_INCLUDE_DIRS = $(MME_ROOT)/rtl/common
+export VERILOG_DEFINES      = -D SYNTHESIS -D MME_FAKERAM
+export SDC_FILE             = $(MME_ROOT)/syn/constraint.sdc
+
+# ============================================================================
+# Synthesis
+# ============================================================================
+
+export SYNTH_HDL_FRONTEND   = slang
+export SYNTH_ARGS           = -noabc
+export ADDER_MAP_FILE       =
+
+# The interpolator and SAD arrays repeat one module hundreds of times, and a
+# flat run of them does not fit in memory, so modules are kept.
+export SYNTH_HIERARCHICAL   ?= 1
+
+# ============================================================================
+# Corners and macros
+# ============================================================================
+
+MME_MACROS := fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64
+
+export ADDITIONAL_LEFS      = $(foreach m,$(MME_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(m).lef)
+export ADDITIONAL_LIBS      = $(foreach m,$(MME_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY      = fake.*
+
+export CORNER               = WC
+export CORNERS              = WC BC
+export WC_LIB_FILES         = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ============================================================================
+# Floorplan and placement
+# ============================================================================
+
+export CORE_UTILIZATION     ?= 40
+export PLACE_DENSITY        ?= 0.60
+export MACRO_PLACE_HALO     = 2 2

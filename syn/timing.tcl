@@ -1,0 +1,137 @@
+# ============================================================================
+# timing.tcl : corner timing, latches and loops of one run
+# ============================================================================
+
+source $::env(SCRIPTS_DIR)/load.tcl
+
+set stage    [expr {[info exists ::env(MME_STAGE)] ? $::env(MME_STAGE) : "synth"}]
+set summary  $::env(REPORTS_DIR)/mme_${stage}_timing.txt
+set detail   $::env(REPORTS_DIR)/mme_${stage}_paths.rpt
+set failures 0
+
+if {$stage eq "synth"} {
+  load_design 1_synth.odb 1_synth.sdc
+  # The reset net has no buffer tree before placement, so recovery and
+  # removal checks wait for the layout run.
+  set sta_recovery_removal_checks_enabled 0
+  # Synthesis leaves high-fanout nets unbuffered. They are buffered here as
+  # placement will buffer them, so the report shows logic depth instead.
+  repair_design
+  set corners {WC}
+  set checks  {max}
+} else {
+  load_design 6_final.odb 6_final.sdc
+  if {[file exists $::env(RESULTS_DIR)/6_final.spef]} {
+    read_spef $::env(RESULTS_DIR)/6_final.spef
+  } else {
+    estimate_parasitics -global_routing
+  }
+  set corners {WC BC}
+  set checks  {max min}
+}
+
+set out [open $summary w]
+
+# ============================================================================
+# Cells
+# ============================================================================
+
+set cells   [get_cells *]
+set latches 0
+set macros  0
+foreach cell $cells {
+  set master [get_property $cell ref_name]
+  if {[string match {DHLx*} $master] || [string match {DLLx*} $master]} {
+    incr latches
+  }
+  if {[string match {fake*} $master]} {
+    incr macros
+  }
+}
+puts $out [format "%-24s %s" cells [llength $cells]]
+puts $out [format "%-24s %s" macros $macros]
+puts $out [format "%-24s %s" latches $latches]
+if {$latches > 0} {
+  incr failures
+}
+
+# ============================================================================
+# Router violations
+# ============================================================================
+
+if {$stage ne "synth"} {
+  set drc_report $::env(REPORTS_DIR)/5_route_drc.rpt
+  if {[file exists $drc_report]} {
+    set violations [regexp -all -line {^violation type} [exec cat $drc_report]]
+  } else {
+    set violations "no report"
+    incr failures
+  }
+  puts $out [format "%-24s %s" "router violations" $violations]
+  if {$violations ne "0"} {
+    incr failures
+  }
+}
+
+# ============================================================================
+# Worst paths per corner
+# ============================================================================
+
+set report [open $detail w]
+close $report
+
+foreach corner $corners {
+  foreach check $checks {
+    set path_ends [find_timing_paths -path_delay $check -corner $corner -group_path_count 1]
+    if {[llength $path_ends] == 0} {
+      puts $out [format "%-24s no constrained path" "$corner $check"]
+      incr failures
+      continue
+    }
+    set end   [lindex $path_ends 0]
+    set path  [$end path]
+    set slack [$end slack]
+    set pins   [$path pins]
+    set start  [get_full_name [lindex $pins end]]
+    set names  {}
+    foreach pin [lrange $pins 1 end-1] {
+      set inst [$pin instance]
+      if {$inst ne "NULL" && [lsearch -exact $names [get_full_name $inst]] < 0} {
+        lappend names [get_full_name $inst]
+      }
+    }
+    # the launching flop is not a logic level
+    set launch [[lindex $pins end] instance]
+    if {$launch ne "NULL"} {
+      set names [lsearch -all -inline -not -exact $names [get_full_name $launch]]
+    }
+    set levels [llength $names]
+    puts $out [format "%-24s %.1f ps" "$corner $check slack" [sta::time_sta_ui $slack]]
+    puts $out [format "%-24s %s" "$corner $check from" $start]
+    puts $out [format "%-24s %s" "$corner $check to" [get_full_name [$end pin]]]
+    puts $out [format "%-24s %s" "$corner $check levels" $levels]
+    if {$slack < 0} {
+      incr failures
+    }
+    report_checks -path_delay $check -corner $corner -group_path_count 20 \
+      -format end >> $detail
+    report_checks -path_delay $check -corner $corner -fields {fanout} \
+      -digits 1 >> $detail
+  }
+}
+
+# ============================================================================
+# Combinational loops
+# ============================================================================
+
+set loop_report $::env(REPORTS_DIR)/mme_${stage}_loops.rpt
+check_setup -verbose -loops > $loop_report
+set loops [regexp -all -line {^\S} [exec cat $loop_report]]
+puts $out [format "%-24s %s" "loop report lines" $loops]
+if {$loops > 0} {
+  incr failures
+}
+
+puts $out [format "%-24s %s" result [expr {$failures ? "FAIL" : "PASS"}]]
+close $out
+puts [exec cat $summary]
