@@ -317,7 +317,7 @@ module mme_source_avg
     for (int column = 0; column < 16; column++) begin
       if (5'(column) < avg_cols_q) begin
         if (job_q.bd10) begin
-          beat.data.data[32*column+:16]  = 16'(avg_row_q[column]);
+          beat.data.data[16*column+:16]  = 16'(avg_row_q[column]);
           beat.data.strb[2*column+:2]    = 2'b11;
         end else begin
           beat.data.data[8*(32'(offset)+column)+:8] = avg_row_q[column][7:0];
