@@ -215,9 +215,12 @@ module mme_desc
     end
   end
 
+  // The fetch's own fault (it carries next_seq) halts the session through the
+  // read response, so only other faults discard the fetch.
   assign fetch_discard = fetch_busy && (sess_q[fetch_session].state != SessRunning ||
                                         (cmd_valid_i && cmd_i.session == fetch_session) ||
-                                        (fault_fire && fault_i.session == fetch_session));
+                                        (fault_fire && fault_i.session == fetch_session &&
+                                         fault_i.job_seq != sess_q[fetch_session].next_seq));
 
   mme_desc_fetch u_fetch (
     .clk_i            (clk_i),
