@@ -8,7 +8,10 @@ VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
 PYTHON    ?= python3
-JOBS      ?= 2
+NPROC     := $(shell nproc)
+JOBS      ?= $(NPROC)
+UNIT_JOBS ?= 2
+TEST_JOBS ?= $(shell echo $$(( $(NPROC) > 3 ? $(NPROC) / 2 : 1 )))
 SEED      ?= 1
 export TMPDIR ?= /tmp
 
@@ -27,9 +30,10 @@ VERILATOR_LINT := $(VERILATOR) --lint-only -Wall -Irtl/common lint/waivers.vlt
 
 # Testbench builds print warnings without stopping, because testbench code is
 # not shipped; the lint target holds the RTL to -Wall.
-VERILATOR_SIM := $(VERILATOR) --binary --timing --assert -Wall -Wno-fatal -j $(JOBS) \
+# Light C++ optimization keeps the large top-level build short.
+VERILATOR_SIM := $(VERILATOR) --binary --timing --assert -Wall -Wno-fatal \
                  --timescale-override 1ns/1ps --x-initial unique --x-assign unique \
-                 -Irtl/common -Idv/tb lint/waivers.vlt
+                 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" -Irtl/common -Idv/tb lint/waivers.vlt
 SIM_ARGS      := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 .PHONY: all ci lint elab test model-test help $(addprefix lint-,$(LINT_UNITS)) \
@@ -76,16 +80,23 @@ $(addprefix elab-,$(LINT_UNITS)): elab-%:
 # Tests
 # ============================================================================
 
-test:
-	@pass=0; fail=0; known=0; failed=""; \
-	for t in $(UNIT_TESTS) model; do \
-	  if $(MAKE) --no-print-directory test-$$t > $(BUILD)/test-$$t.log 2>&1; then \
-	    pass=$$((pass + 1)); echo "PASS test-$$t"; \
-	  elif echo " $(KNOWN) " | grep -q " test-$$t "; then \
-	    known=$$((known + 1)); echo "KNOWN test-$$t failed (listed in doc/known_issues.rst)"; \
+# Tests run side by side, each logging to $(BUILD)/<test>.log. The top-level
+# simulator is built once before them.
+TESTS = $(addprefix test-,$(UNIT_TESTS)) test-model $(if $(HAS_TOP),$(addprefix test-top-,$(TOP_SHORT)))
+
+test: $(if $(HAS_TOP),$(TOP_SIM))
+	@rm -rf $(BUILD)/status && mkdir -p $(BUILD)/status
+	@printf '%s\n' $(TESTS) | xargs -P $(TEST_JOBS) -I{} sh -c \
+	  '$(MAKE) --no-print-directory {} > $(BUILD)/{}.log 2>&1 && touch $(BUILD)/status/{}.pass || true'
+	@pass=0; fail=0; known=0; \
+	for t in $(TESTS); do \
+	  if [ -f $(BUILD)/status/$$t.pass ]; then \
+	    pass=$$((pass + 1)); echo "PASS $$t"; \
+	  elif echo " $(KNOWN) " | grep -q " $$t "; then \
+	    known=$$((known + 1)); echo "KNOWN $$t failed (listed in doc/known_issues.rst)"; \
 	  else \
-	    fail=$$((fail + 1)); failed="$$failed test-$$t"; echo "FAIL test-$$t (log $(BUILD)/test-$$t.log)"; \
-	    tail -n 20 $(BUILD)/test-$$t.log; \
+	    fail=$$((fail + 1)); echo "FAIL $$t (log $(BUILD)/$$t.log)"; \
+	    grep -m 5 '^FAIL' $(BUILD)/$$t.log; tail -n 5 $(BUILD)/$$t.log; \
 	  fi; \
 	done; \
 	echo "known-issue failures: $$known"; \
@@ -94,7 +105,7 @@ test:
 
 $(addprefix test-,$(UNIT_TESTS)): test-%:
 	@mkdir -p $(BUILD)/test/$*
-	$(VERILATOR_SIM) -f $(COMMON_F) $(if $(wildcard rtl/$*/$*.f),-f rtl/$*/$*.f) -f dv/unit/$*/tb.f \
+	$(VERILATOR_SIM) -j $(UNIT_JOBS) -f $(COMMON_F) $(if $(wildcard rtl/$*/$*.f),-f rtl/$*/$*.f) -f dv/unit/$*/tb.f \
 	  --top-module tb_mme_$* -Mdir $(BUILD)/test/$*/obj > $(BUILD)/test/$*/build.log 2>&1 \
 	  || { tail -n 40 $(BUILD)/test/$*/build.log; exit 1; }
 	$(BUILD)/test/$*/obj/Vtb_mme_$* $(SIM_ARGS) | tee $(BUILD)/test/$*/run.log
@@ -104,3 +115,142 @@ test-model: model-test
 
 model-test:
 	$(PYTHON) dv/model/test_model.py
+
+# ============================================================================
+# Top-level tests
+# ============================================================================
+
+# Cases come from dv/tests/gen_cases.py. The long ones are the acceptance,
+# fair-sharing and isolation runs of the requirements.
+TOP_BUILD  := $(BUILD)/top
+TOP_RTL    ?= -f $(COMMON_F) $(foreach u,$(UNITS),-f rtl/$(u)/$(u).f) -f rtl/top/top.f
+TOP_SIM    := $(TOP_BUILD)/obj/Vtb_mme_top
+TOP_SHORT  := smoke corners fault reset_with_memory_traffic reset_quiesce_traffic \
+              apb_first_cycle_after_reset session_reset_backpressure fault_on_next_job \
+              bad_desc_after_valid abort_between_quanta fault_mid_quantum write_fault \
+              completion_write_fault desc_fetch_fault slow_neighbour live_rotation \
+              cost_table_rewrite job_overlap_latency small_frames_back_to_back \
+              avg_then_search narrow_frame_w48 narrow_frame_w64 edge_vectors
+TOP_LONG   := perf_single_session fair_share_full_range fair_share_short_jobs isolation
+TOP_CYCLES ?= 1500000
+TOP_SOURCE := $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/*/*.f dv/tb/*.sv dv/tb/tb.f)
+TOP_MODEL  := dv/tests/gen_cases.py $(wildcard dv/model/*.py)
+
+.PHONY: top-build top-tests accept fairness isolation quality \
+        $(addprefix test-top-,$(TOP_SHORT) $(TOP_LONG))
+
+top-build: $(TOP_SIM)
+
+$(TOP_SIM): $(TOP_SOURCE)
+	@mkdir -p $(TOP_BUILD)
+	$(VERILATOR_SIM) -j $(JOBS) $(TOP_RTL) -f dv/tb/tb.f --top-module tb_mme_top -Mdir $(TOP_BUILD)/obj \
+	  > $(TOP_BUILD)/build.log 2>&1 || { tail -n 40 $(TOP_BUILD)/build.log; exit 1; }
+
+$(TOP_BUILD)/cases/%/script.txt: $(TOP_MODEL)
+	$(PYTHON) dv/tests/gen_cases.py --out $(TOP_BUILD)/cases $*
+
+# A case passes only when the simulation and the model's record check both
+# print PASS.
+$(addprefix test-top-,$(TOP_SHORT) $(TOP_LONG)): test-top-%: $(TOP_SIM) $(TOP_BUILD)/cases/%/script.txt
+	@mkdir -p $(TOP_BUILD)/run
+	@set -o pipefail; status=0; dir=$(TOP_BUILD)/cases/$*; rm -f $$dir/actual.hex; \
+	$(TOP_SIM) $(SIM_ARGS) +test=$* +cases=$(TOP_BUILD)/cases \
+	  +max_cycles=$(if $(filter $*,$(TOP_LONG)),400000000,$(TOP_CYCLES)) 2>&1 \
+	  | tee $(TOP_BUILD)/run/$*.log || status=1; \
+	if [ -f $$dir/actual.hex ]; then \
+	  $(PYTHON) dv/model/mme_model.py check --mem $$dir/mem.hex --actual $$dir/actual.hex \
+	    --jobs $$dir/jobs.txt 2>&1 | tee $(TOP_BUILD)/run/$*.check.log || status=1; \
+	else echo "FAIL no memory image to check" | tee $(TOP_BUILD)/run/$*.check.log; fi; \
+	grep -q '^PASS' $(TOP_BUILD)/run/$*.log && ! grep -q '^FAIL' $(TOP_BUILD)/run/$*.log && \
+	  grep -q '^PASS' $(TOP_BUILD)/run/$*.check.log && test $$status -eq 0
+
+top-tests: $(TOP_SIM)
+	@pass=0; fail=0; known=0; \
+	for t in $(TOP_SHORT); do \
+	  if $(MAKE) --no-print-directory test-top-$$t > $(TOP_BUILD)/test-top-$$t.log 2>&1; then \
+	    pass=$$((pass + 1)); echo "PASS test-top-$$t"; \
+	  elif echo " $(KNOWN) " | grep -q " test-top-$$t "; then \
+	    known=$$((known + 1)); echo "KNOWN test-top-$$t failed (listed in doc/known_issues.rst)"; \
+	  else \
+	    fail=$$((fail + 1)); echo "FAIL test-top-$$t (log $(TOP_BUILD)/test-top-$$t.log)"; \
+	    grep -m 5 '^FAIL' $(TOP_BUILD)/test-top-$$t.log; \
+	  fi; \
+	done; \
+	echo "known-issue failures: $$known"; \
+	echo "top-tests: $$pass passed, $$fail failed"; \
+	test $$fail -eq 0
+
+# use case 1, measured from the first doorbell to the last completion
+accept:
+	@status=0; $(MAKE) --no-print-directory test-top-perf_single_session || status=1; \
+	grep '^timer 0' $(TOP_BUILD)/run/perf_single_session.log \
+	  || { echo "FAIL accept: no measurement"; status=1; }; \
+	test $$status -eq 0
+
+fairness:
+	@status=0; for t in fair_share_full_range fair_share_short_jobs; do \
+	  $(MAKE) --no-print-directory test-top-$$t || status=1; done; test $$status -eq 0
+
+isolation: test-top-isolation
+
+# search quality of the acceptance run's records, rerun if older than the build
+quality: $(TOP_SIM) $(TOP_BUILD)/cases/perf_single_session/script.txt
+	@dir=$(TOP_BUILD)/cases/perf_single_session; \
+	if [ ! $$dir/actual.hex -nt $(TOP_SIM) ]; then \
+	  $(MAKE) --no-print-directory test-top-perf_single_session || true; fi; \
+	test -f $$dir/actual.hex || { echo "FAIL quality: no memory image from the acceptance run"; exit 1; }; \
+	$(PYTHON) dv/model/mme_model.py quality --mem $$dir/mem.hex --actual $$dir/actual.hex \
+	  --jobs $$dir/jobs.txt
+
+# ============================================================================
+# Synthesis and layout
+# ============================================================================
+
+# Both run the OpenROAD flow from FLOW_HOME with syn/config.mk, one build
+# folder per unit. UNIT picks the builds (default: the whole design for
+# synth, regs for pnr). pnr stays out of CI because a layout takes hours.
+SYN_UNITS := $(if $(UNIT),$(UNIT),$(ELAB_TOP))
+PNR_UNITS := $(if $(UNIT),$(UNIT),regs)
+ORFS       = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+             DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=$(1) WORK_HOME=$(CURDIR)/$(BUILD)/syn/$(1) \
+             NUM_CORES=$(JOBS)
+ORFS_SUMMARY = $(BUILD)/syn/$(1)/reports/asap7/mme_$(1)/base/mme_$(2)_timing.txt
+
+.PHONY: synth pnr flow-home $(addprefix synth-,$(LINT_UNITS)) $(addprefix pnr-,$(LINT_UNITS))
+
+synth: $(addprefix synth-,$(SYN_UNITS))
+	@echo "synth: $(words $(SYN_UNITS)) builds timed"
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	@echo "pnr: $(words $(PNR_UNITS)) layouts clean"
+
+flow-home:
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "FAIL: FLOW_HOME does not hold the OpenROAD flow"; exit 1; }
+
+$(addprefix synth-,$(LINT_UNITS)): synth-%: flow-home
+	@mkdir -p $(BUILD)/syn && rm -f $(call ORFS_SUMMARY,$*,synth)
+	$(call ORFS,$*) synth > $(BUILD)/syn/$*.log 2>&1 || { tail -n 30 $(BUILD)/syn/$*.log; exit 1; }
+	$(call ORFS,$*) RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=mme_timing run >> $(BUILD)/syn/$*.log 2>&1
+	@cat $(call ORFS_SUMMARY,$*,synth)
+	@grep -q '^result *PASS' $(call ORFS_SUMMARY,$*,synth)
+
+$(addprefix pnr-,$(LINT_UNITS)): pnr-%: flow-home
+	@mkdir -p $(BUILD)/syn && rm -f $(call ORFS_SUMMARY,$*,final)
+	$(call ORFS,$*) finish > $(BUILD)/syn/$*-pnr.log 2>&1 || { tail -n 30 $(BUILD)/syn/$*-pnr.log; exit 1; }
+	MME_STAGE=final $(call ORFS,$*) RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=mme_timing run >> $(BUILD)/syn/$*-pnr.log 2>&1
+	@cat $(call ORFS_SUMMARY,$*,final)
+	@grep -q '^result *PASS' $(call ORFS_SUMMARY,$*,final)
+
+# ============================================================================
+# Mutants
+# ============================================================================
+
+# Deliberate one-line faults from dv/mutants/table.md, each applied to a copy
+# under $(BUILD)/mutants and run against its unit test. MUTANTS picks rows by
+# id or unit and is empty for every row.
+MUTANTS ?=
+
+.PHONY: mutants
+
+mutants:
+	BUILD=$(BUILD) dv/mutants/run.sh $(MUTANTS)

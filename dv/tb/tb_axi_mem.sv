@@ -56,8 +56,10 @@ module tb_axi_mem #(
 
   int unsigned latency_min  = 100;
   int unsigned latency_max  = 400;
+  int unsigned wlatency_min = 2;
+  int unsigned wlatency_max = 30;
   int unsigned stall_pct    = 20;
-  int unsigned error_pct    = 0;
+  bit          hold_w       = 1'b0;
   longint      cycle        = 0;
   int unsigned errors       = 0;
   bit          reset_seen   = 1'b0;
@@ -73,8 +75,15 @@ module tb_axi_mem #(
   longint read_beats  = 0;
   longint write_beats = 0;
   longint record_beats [NumSessions];
-  longint live_start_cycle    = -1;
-  int     live_session        = -1;
+
+  // write addresses counted in a watched range
+  longint watch_low   = 0;
+  longint watch_high  = -1;
+  int     watch_count = 0;
+
+  // ranges that no burst may touch any more
+  longint fence_low  [$];
+  longint fence_high [$];
 
   // completion order
   logic [AddrW-1:0] cpl_base    [NumSessions];
@@ -131,6 +140,13 @@ module tb_axi_mem #(
   // Window monitor
   // ==========================================================================
 
+  function automatic bit fenced(longint first, longint last);
+    foreach (fence_low[i]) begin
+      if (first <= fence_high[i] && last >= fence_low[i]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic int owner(longint addr, bit write, output int window);
     for (int s = 0; s < NumSessions; s++) begin
       for (int n = 0; n < NumWindows; n++) begin
@@ -154,6 +170,10 @@ module tb_axi_mem #(
         (addr / 4096) != ((addr + BeatBytes * (longint'(len) + 1) - 1) / 4096)) begin
       $display("FAIL %s burst id %h addr %h len %0d size %0d burst %0d breaks the burst rules",
                kind, id, addr, len, size, burst);
+      errors++;
+    end
+    if (fenced(addr, addr + BeatBytes * (longint'(len) + 1) - 1)) begin
+      $display("FAIL %s burst id %h addr %h len %0d touches a fenced range", kind, id, addr, len);
       errors++;
     end
     for (int beat = 0; beat <= len; beat++) begin
@@ -201,7 +221,6 @@ module tb_axi_mem #(
     for (int beat = 0; beat <= len; beat++) begin
       if (read_fault.exists(addr + BeatBytes * beat)) return read_fault[addr + BeatBytes * beat];
     end
-    if (error_pct != 0 && $urandom_range(999, 0) < error_pct) return 2'b10;
     return 2'b00;
   endfunction
 
@@ -247,11 +266,6 @@ module tb_axi_mem #(
         txn.due  = cycle + longint'($urandom_range(latency_max, latency_min));
         txn.resp = read_response(txn.addr, txn.len);
         reads.push_back(txn);
-        if (live_session >= 0 && live_start_cycle < 0 && arid_i[IdW-1-:3] == 3'd1 &&
-            win_set[live_session][1] && araddr_i >= win_low[live_session][1] &&
-            araddr_i <= win_high[live_session][1]) begin
-          live_start_cycle = cycle;
-        end
       end
       arready_o <= $urandom_range(99, 0) >= stall_pct;
 
@@ -340,6 +354,7 @@ module tb_axi_mem #(
         writes.push_back(txn);
         session = owner(txn.addr, 1'b1, window);
         if (session >= 0 && window == 2) record_beats[session] += longint'(txn.len) + 1;
+        if (txn.addr >= watch_low && txn.addr <= watch_high) watch_count++;
         check_completion(txn.addr);
       end
       if (wvalid_i && wready_o) begin
@@ -350,7 +365,7 @@ module tb_axi_mem #(
         beats.push_back(beat);
       end
       awready_o <= $urandom_range(99, 0) >= stall_pct;
-      wready_o  <= $urandom_range(99, 0) >= stall_pct;
+      wready_o  <= !hold_w && $urandom_range(99, 0) >= stall_pct;
 
       // match data beats to addresses in order
       while (writes.size() != 0 && beats.size() != 0) begin
@@ -362,6 +377,12 @@ module tb_axi_mem #(
                    writes[0].beat, writes[0].len + 1, writes[0].addr);
           errors++;
         end
+        if (fenced(writes[0].addr + BeatBytes * writes[0].beat,
+                   writes[0].addr + BeatBytes * longint'(writes[0].beat + 1) - 1)) begin
+          $display("FAIL write beat lands at %h in a fenced range",
+                   writes[0].addr + BeatBytes * writes[0].beat);
+          errors++;
+        end
         if (writes[0].resp == 2'b00) begin
           poke(writes[0].addr + BeatBytes * writes[0].beat, beat.data, beat.strb);
         end
@@ -369,7 +390,7 @@ module tb_axi_mem #(
           write_rsp_t rsp;
           rsp.id   = writes[0].id;
           rsp.resp = writes[0].resp;
-          rsp.due  = cycle + longint'($urandom_range(30, 2));
+          rsp.due  = cycle + longint'($urandom_range(wlatency_max, wlatency_min));
           rsps.push_back(rsp);
           void'(writes.pop_front());
         end else begin
@@ -397,6 +418,12 @@ module tb_axi_mem #(
       end
     end
   end
+
+  // no transaction of any kind is outstanding
+  function automatic bit quiet();
+    return reads.size() == 0 && writes.size() == 0 && beats.size() == 0 && rsps.size() == 0 &&
+           !rvalid_o && !bvalid_o;
+  endfunction
 
 endmodule
 /* verilator lint_on PROCASSINIT */

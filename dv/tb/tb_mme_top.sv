@@ -22,19 +22,23 @@ module tb_mme_top;
   localparam int unsigned RegCmd      = 32'hC0;
   localparam logic [7:0]  Poison      = 8'hEE;
 
-  logic clk_i  = 1'b0;
-  logic rst_ni = 1'b1;
+  // The block and the memory side have separate resets, so that the block can
+  // be reset alone after a quiesce.
+  logic clk_i      = 1'b0;
+  logic rst_ni     = 1'b1;
+  logic mem_rst_ni = 1'b1;
 
   always #1 clk_i = ~clk_i;
 
   longint cycles      = 0;
   longint max_cycles  = 64'd200_000_000;
   int     fail_count  = 0;
+  string  step        = "reset";
 
   always @(posedge clk_i) begin
     cycles <= cycles + 1;
     if (cycles > max_cycles) begin
-      $display("FAIL watchdog: %0d cycles", cycles);
+      $display("FAIL watchdog: %0d cycles, in script command %s", cycles, step);
       $fatal(1);
     end
   end
@@ -148,7 +152,7 @@ module tb_mme_top;
 
   tb_axi_mem memory (
     .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
+    .rst_ni    (mem_rst_ni),
     .awid_i    (m_axi_awid),
     .awaddr_i  (m_axi_awaddr),
     .awlen_i   (m_axi_awlen),
@@ -199,7 +203,15 @@ module tb_mme_top;
              $stable({m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst}))
   `TB_ASSERT(stable_w, m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid &&
              $stable({m_axi_wdata, m_axi_wstrb, m_axi_wlast}))
-  `TB_ASSERT(ready_high, m_axi_rready && m_axi_bready)
+  // the block leaves reset on the third rising edge after rst_ni rises
+  int unsigned edges_since_reset = 0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) edges_since_reset <= 0;
+    else if (edges_since_reset < 8) edges_since_reset <= edges_since_reset + 1;
+  end
+
+  `TB_ASSERT(ready_high, edges_since_reset < 3 || (m_axi_rready && m_axi_bready))
   `TB_ASSERT(fixed_ar_attributes, !m_axi_arvalid || (m_axi_arlock == 1'b0 &&
              m_axi_arcache == 4'b0011 && m_axi_arprot == 3'b000 && m_axi_arqos == 4'd0))
   `TB_ASSERT(fixed_aw_attributes, !m_axi_awvalid || (m_axi_awlock == 1'b0 &&
@@ -325,14 +337,70 @@ module tb_mme_top;
   // Reset
   // ==========================================================================
 
-  // The memory side is reset with the block, as an AXI interface reset requires.
-  task automatic global_reset();
+  localparam int unsigned ResetReadyCycles = 8;
+
+  // The memory side is reset with the block, as an AXI interface reset
+  // requires, unless the block is reset alone after a quiesce.
+  task automatic enter_reset(bit with_memory);
     @(negedge clk_i);
     rst_ni = 1'b0;
+    if (with_memory) mem_rst_ni = 1'b0;
     repeat (8) @(posedge clk_i);
     for (int s = 0; s < NumSessions; s++) memory.cpl_next[s] = 0;
     @(negedge clk_i);
-    rst_ni = 1'b1;
+  endtask
+
+  task automatic global_reset();
+    enter_reset(1'b1);
+    rst_ni     = 1'b1;
+    mem_rst_ni = 1'b1;
+  endtask
+
+  // An APB access that starts in reset or in the first cycle after rst_ni
+  // rises must complete within ResetReadyCycles rising edges of the release.
+  task automatic reset_access(bit with_memory, bit during, bit write, logic [15:0] addr,
+                              logic [31:0] data, logic [31:0] mask, bit expect_err);
+    int edges;
+    enter_reset(with_memory);
+    apb_psel_i    = 1'b1;
+    apb_penable_i = 1'b0;
+    apb_pwrite_i  = write;
+    apb_paddr_i   = addr;
+    apb_pwdata_i  = data;
+    apb_pstrb_i   = 4'hF;
+    if (during) begin
+      @(negedge clk_i);
+      apb_penable_i = 1'b1;
+      repeat (2) @(negedge clk_i);
+    end
+    rst_ni     = 1'b1;
+    mem_rst_ni = 1'b1;
+    edges      = 0;
+    if (!during) begin
+      @(posedge clk_i);
+      edges++;
+      @(negedge clk_i);
+      apb_penable_i = 1'b1;
+    end
+    do begin
+      @(posedge clk_i);
+      edges++;
+    end while (apb_pready_o !== 1'b1 && edges <= 64);
+    if (edges > ResetReadyCycles) begin
+      $display("FAIL APB access to %h after reset took %0d cycles, bound %0d", addr, edges,
+               ResetReadyCycles);
+      fail_count++;
+    end
+    if (apb_pslverr_o !== expect_err || (!write && (apb_prdata_o & mask) !== (data & mask))) begin
+      $display("FAIL APB %0s %h after reset: data %h PSLVERR %b, expected %h under mask %h PSLVERR %0b",
+               write ? "write" : "read", addr, apb_prdata_o, apb_pslverr_o, data, mask,
+               expect_err);
+      fail_count++;
+    end
+    $display("APB %0s %h completed %0d cycles after reset", write ? "write" : "read", addr, edges);
+    @(negedge clk_i);
+    apb_psel_i    = 1'b0;
+    apb_penable_i = 1'b0;
   endtask
 
   // ==========================================================================
@@ -455,7 +523,36 @@ module tb_mme_top;
   longint timer_beats [4];
   longint timer_value [4];
 
-  task automatic fair_shares(int total, int live, int cap, int depth, ref longint counts[32]);
+  // first source read of a watched live session, in the frame window
+  int     live       = -1;
+  longint live_start = -1;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && live >= 0 && live_start < 0 && m_axi_arvalid && m_axi_arready &&
+        m_axi_arid[7:5] == 3'd1 && memory.win_set[live][1] &&
+        m_axi_araddr >= memory.win_low[live][1] && m_axi_araddr <= memory.win_high[live][1]) begin
+      live_start = cycles;
+    end
+  end
+
+  task automatic live_check(longint limit, longint timeout);
+    longint start = cycles;
+    while (live_start < 0 && cycles - start <= timeout) @(posedge clk_i);
+    if (live_start < 0) begin
+      $display("FAIL live session %0d made no source read within %0d cycles", live, timeout);
+      fail_count++;
+    end else begin
+      $display("live session %0d: first source read %0d cycles after its doorbell", live,
+               live_start - doorbell_cycle[live]);
+      if (live_start - doorbell_cycle[live] > limit) begin
+        $display("FAIL live start later than %0d cycles", limit);
+        fail_count++;
+      end
+    end
+  endtask
+
+  task automatic fair_shares(int total, int live_session, int cap, int depth,
+                             ref longint counts[32]);
     longint sum;
     do begin
       @(posedge clk_i);
@@ -467,8 +564,9 @@ module tb_mme_top;
     for (int s = 0; s < NumSessions; s++) begin
       if (counts[s] != 0) $display("  session %0d: %0d SBs", s, counts[s]);
     end
-    if (real'(counts[live]) > real'(cap) / 256.0 * real'(sum) + real'(depth)) begin
-      $display("FAIL live session %0d got %0d SBs, cap allows %0.1f", live, counts[live],
+    if (real'(counts[live_session]) > real'(cap) / 256.0 * real'(sum) + real'(depth)) begin
+      $display("FAIL live session %0d got %0d SBs, cap allows %0.1f", live_session,
+               counts[live_session],
                real'(cap) / 256.0 * real'(sum) + real'(depth));
       fail_count++;
     end
@@ -478,172 +576,229 @@ module tb_mme_top;
   // Script
   // ==========================================================================
 
+  int script_fd;
+
+  // read the fields of one script command, and stop on a short line
+  task automatic fields(string command, int count, output longint value [6]);
+    int got;
+    got = 0;
+    for (int n = 0; n < count; n++) got += $fscanf(script_fd, "%h", value[n]);
+    if (got != count) begin
+      $display("FAIL unparsed script line: %s takes %0d fields, read %0d", command, count, got);
+      $fatal(1);
+    end
+  endtask
+
   initial begin
     string        test;
     string        root;
     string        command;
-    int           fd;
-    longint       a;
-    longint       b;
-    longint       c;
-    longint       d;
-    longint       e;
-    longint       f;
-    int           i;
-    int           j;
+    longint       v [6];
     int unsigned  seed;
     longint       counts [32];
-    int           live;
 
     seed = 1;
-    live = -1;
-
     if (!$value$plusargs("test=%s", test)) test = "smoke";
     if (!$value$plusargs("cases=%s", root)) root = "cases";
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("max_cycles=%d", max_cycles));
-    void'($value$plusargs("lat_min=%d", memory.latency_min));
-    void'($value$plusargs("lat_max=%d", memory.latency_max));
-    void'($value$plusargs("stall=%d", memory.stall_pct));
-    void'($value$plusargs("rd_err=%d", memory.error_pct));
     void'($urandom(seed));
     case_dir = {root, "/", test};
     $display("test %s from %s, seed %0d", test, case_dir, seed);
 
     memory.load({case_dir, "/mem.hex"});
     for (int s = 0; s < NumSessions; s++) memory.cpl_next[s] = 0;
-    fd = $fopen({case_dir, "/script.txt"}, "r");
-    if (fd == 0) begin
+    script_fd = $fopen({case_dir, "/script.txt"}, "r");
+    if (script_fd == 0) begin
       $display("FAIL cannot open %s/script.txt", case_dir);
       $fatal(1);
     end
 
-    // a falling edge on rst_ni, so that every asynchronous reset fires
-    @(negedge clk_i);
-    rst_ni = 1'b0;
+    // Power-up reset falls before the first clock edge, so that every
+    // asynchronous reset fires before anything samples the random state.
+    #0.5;
+    rst_ni     = 1'b0;
+    mem_rst_ni = 1'b0;
     repeat (8) @(posedge clk_i);
     @(negedge clk_i);
-    rst_ni = 1'b1;
+    rst_ni     = 1'b1;
+    mem_rst_ni = 1'b1;
 
     forever begin
-      if ($fscanf(fd, "%s", command) != 1) begin
+      if ($fscanf(script_fd, "%s", command) != 1) begin
         $display("FAIL script ended without end");
         $fatal(1);
       end
       if (command == "end") break;
+      step = command;
       case (command)
+
+        // registers
         "apbw": begin
-          void'($fscanf(fd, "%h %h %h", a, b, c));
-          apb_write(16'(a), 32'(b), c != 0);
+          fields(command, 3, v);
+          apb_write(16'(v[0]), 32'(v[1]), v[2] != 0);
         end
         "apbr": begin
-          void'($fscanf(fd, "%h %h %h %h", a, b, c, d));
-          apb_read_check(16'(a), 32'(b), 32'(c), d != 0);
+          fields(command, 4, v);
+          apb_read_check(16'(v[0]), 32'(v[1]), 32'(v[2]), v[3] != 0);
         end
         "poll": begin
-          void'($fscanf(fd, "%h %h %h %h", a, b, c, d));
-          apb_poll(16'(a), 32'(b), 32'(c), d, 1'b0);
+          fields(command, 4, v);
+          apb_poll(16'(v[0]), 32'(v[1]), 32'(v[2]), v[3], 1'b0);
         end
         "pollge": begin
-          void'($fscanf(fd, "%h %h %h", a, b, c));
-          apb_poll(16'(a), 32'(b), 32'hFFFF, c, 1'b1);
+          fields(command, 3, v);
+          apb_poll(16'(v[0]), 32'(v[1]), 32'hFFFF, v[2], 1'b1);
         end
-        "win": begin
-          void'($fscanf(fd, "%h %h %h %h %h %h", i, j, c, d, e, f));
-          memory.win_low[i][j]   = 40'(c);
-          memory.win_high[i][j]  = 40'(d);
-          memory.win_read[i][j]  = e != 0;
-          memory.win_write[i][j] = f != 0;
-          memory.win_set[i][j]   = 1'b1;
-          a = longint'(SessionBase) + 'h100 * longint'(i) + 'h10 * longint'(j);
-          apb_write(16'(a + 'h40), 32'(c) & 32'hFFFF_FFC0, 1'b0);
-          apb_write(16'(a + 'h44), 32'(c >> 32) & 32'hFF | 32'(e != 0) << 8 | 32'(f != 0) << 9,
-                    1'b0);
-          apb_write(16'(a + 'h48), 32'(d) & 32'hFFFF_FFC0, 1'b0);
-          apb_write(16'(a + 'h4C), 32'(d >> 32) & 32'hFF, 1'b0);
-        end
-        "wait": begin
-          void'($fscanf(fd, "%h", i));
-          repeat (i) @(posedge clk_i);
-        end
-        "reset": global_reset();
-        "reload": memory.load({case_dir, "/mem.hex"});
-        "inject": begin
-          void'($fscanf(fd, "%h %h", a, b));
-          memory.read_fault[a] = 2'(b);
-        end
-        "injectw": begin
-          void'($fscanf(fd, "%h %h", a, b));
-          memory.write_fault[a] = 2'(b);
+        "win", "winreg": begin
+          longint block;
+          fields(command, 6, v);
+          if (command == "win") begin
+            memory.win_low[v[0]][v[1]]   = 40'(v[2]);
+            memory.win_high[v[0]][v[1]]  = 40'(v[3]);
+            memory.win_read[v[0]][v[1]]  = v[4] != 0;
+            memory.win_write[v[0]][v[1]] = v[5] != 0;
+            memory.win_set[v[0]][v[1]]   = 1'b1;
+          end
+          block = longint'(SessionBase) + 'h100 * v[0] + 'h10 * v[1];
+          apb_write(16'(block + 'h40), 32'(v[2]) & 32'hFFFF_FFC0, 1'b0);
+          apb_write(16'(block + 'h44), 32'(v[2] >> 32) & 32'hFF | 32'(v[4] != 0) << 8 |
+                    32'(v[5] != 0) << 9, 1'b0);
+          apb_write(16'(block + 'h48), 32'(v[3]) & 32'hFFFF_FFC0, 1'b0);
+          apb_write(16'(block + 'h4C), 32'(v[3] >> 32) & 32'hFF, 1'b0);
         end
         "irq": begin
-          void'($fscanf(fd, "%h %h", i, b));
+          fields(command, 2, v);
           @(posedge clk_i);
-          if (irq_o[i] !== b[0]) begin
-            $display("FAIL irq_o[%0d] = %b, expected %0d", i, irq_o[i], b);
+          if (irq_o[v[0]] !== v[1][0]) begin
+            $display("FAIL irq_o[%0d] = %b, expected %0d", v[0], irq_o[v[0]], v[1]);
             fail_count++;
           end
         end
+
+        // resets
+        "reset": global_reset();
+        "resetapb": begin
+          fields(command, 6, v);
+          reset_access(v[0][0], v[0][1], v[1] != 0, 16'(v[2]), 32'(v[3]), 32'(v[4]), v[5] != 0);
+        end
+        "reload": memory.load({case_dir, "/mem.hex"});
+
+        // memory behaviour
+        "wait": begin
+          fields(command, 1, v);
+          repeat (v[0]) @(posedge clk_i);
+        end
+        "latency": begin
+          fields(command, 4, v);
+          memory.latency_min  = 32'(v[0]);
+          memory.latency_max  = 32'(v[1]);
+          memory.wlatency_min = 32'(v[2]);
+          memory.wlatency_max = 32'(v[3]);
+        end
+        "stall": begin
+          fields(command, 1, v);
+          memory.stall_pct = 32'(v[0]);
+        end
+        "inject", "injectw", "clear": begin
+          fields(command, 2, v);
+          if (command == "inject") memory.read_fault[v[0]] = 2'(v[1]);
+          else if (command == "injectw") memory.write_fault[v[0]] = 2'(v[1]);
+          else if (v[1] != 0) memory.write_fault.delete(v[0]);
+          else memory.read_fault.delete(v[0]);
+        end
+        "holdw": begin
+          fields(command, 1, v);
+          memory.hold_w = v[0] != 0;
+        end
+        "watch": begin
+          fields(command, 2, v);
+          memory.watch_low   = v[0];
+          memory.watch_high  = v[1];
+          memory.watch_count = 0;
+        end
+        "waitwatch": begin
+          longint start;
+          fields(command, 2, v);
+          start = cycles;
+          while (memory.watch_count < int'(v[0]) && cycles - start <= v[1]) @(posedge clk_i);
+          if (memory.watch_count < int'(v[0])) begin
+            $display("FAIL %0d write bursts to %h..%h seen in %0d cycles, waiting for %0d",
+                     memory.watch_count, memory.watch_low, memory.watch_high, v[1], v[0]);
+            $fatal(1);
+          end
+        end
+        "fence": begin
+          fields(command, 2, v);
+          memory.fence_low.push_back(v[0]);
+          memory.fence_high.push_back(v[1]);
+        end
+        "memidle": begin
+          if (!memory.quiet()) begin
+            $display("FAIL STATUS.IDLE read while the memory holds outstanding transactions");
+            fail_count++;
+          end
+        end
+
+        // measurements
         "tstart": begin
-          void'($fscanf(fd, "%h", i));
-          timer_start[i] = cycles;
-          timer_beats[i] = memory.read_beats;
+          fields(command, 1, v);
+          timer_start[v[0]] = cycles;
+          timer_beats[v[0]] = memory.read_beats;
         end
         "tstop": begin
-          void'($fscanf(fd, "%h %h", i, b));
-          timer_value[i] = cycles - timer_start[i];
+          fields(command, 2, v);
+          timer_value[v[0]] = cycles - timer_start[v[0]];
           $display("timer %0d: %0d cycles, %0d SB searches, %0.1f cycles per SB-reference, %0.1f read beats per SB",
-                   i, timer_value[i], b, real'(timer_value[i]) / real'(b),
-                   real'(memory.read_beats - timer_beats[i]) / real'(b));
-          timer_value[i] = timer_value[i] * 1000 / b;
+                   v[0], timer_value[v[0]], v[1], real'(timer_value[v[0]]) / real'(v[1]),
+                   real'(memory.read_beats - timer_beats[v[0]]) / real'(v[1]));
+          timer_value[v[0]] = timer_value[v[0]] * 1000 / v[1];
         end
         "limit": begin
-          void'($fscanf(fd, "%h %h", i, b));
-          if (timer_value[i] > b * 1000) begin
-            $display("FAIL timer %0d: %0.1f cycles per SB-reference, limit %0d", i,
-                     real'(timer_value[i]) / 1000.0, b);
+          fields(command, 2, v);
+          $display("timer %0d: %0.1f cycles per SB-reference, limit %0d", v[0],
+                   real'(timer_value[v[0]]) / 1000.0, v[1]);
+          if (timer_value[v[0]] > v[1] * 1000) begin
+            $display("FAIL timer %0d over its limit", v[0]);
             fail_count++;
           end
         end
         "tcompare": begin
-          void'($fscanf(fd, "%h %h %h", i, j, c));
-          $display("timer %0d against timer %0d: %0.2f%%", j, i,
-                   100.0 * real'(timer_value[j]) / real'(timer_value[i]) - 100.0);
-          if (timer_value[j] * 100 > timer_value[i] * (100 + c)) begin
-            $display("FAIL throughput of timer %0d more than %0d%% below timer %0d", j, c, i);
+          fields(command, 3, v);
+          $display("timer %0d against timer %0d: %0.2f%%", v[1], v[0],
+                   100.0 * real'(timer_value[v[1]]) / real'(timer_value[v[0]]) - 100.0);
+          if (timer_value[v[1]] * 100 > timer_value[v[0]] * (100 + v[2])) begin
+            $display("FAIL throughput of timer %0d more than %0d%% below timer %0d", v[1], v[2],
+                     v[0]);
             fail_count++;
           end
         end
         "live": begin
-          void'($fscanf(fd, "%h %h", live, b));
-          memory.live_session = live;
+          fields(command, 1, v);
+          live       = int'(v[0]);
+          live_start = -1;
+        end
+        "livecheck": begin
+          fields(command, 2, v);
+          live_check(v[0], v[1]);
         end
         "fair": begin
-          void'($fscanf(fd, "%h %h %h %h", a, b, c, d));
-          fair_shares(int'(a), int'(b), int'(c), int'(d), counts);
-          if (live >= 0) begin
-            longint latency;
-            latency = memory.live_start_cycle - doorbell_cycle[live];
-            $display("live session %0d: first source read %0d cycles after its doorbell", live,
-                     latency);
-            if (memory.live_start_cycle < 0 || latency > 40000) begin
-              $display("FAIL live start later than 40000 cycles");
-              fail_count++;
-            end
-          end
+          fields(command, 4, v);
+          fair_shares(int'(v[0]), int'(v[1]), int'(v[2]), int'(v[3]), counts);
+          live_check(40000, 0);
         end
         "share": begin
           longint vod;
           real    share;
           real    target;
+          fields(command, 3, v);
           vod = 0;
-          void'($fscanf(fd, "%h %h %h", i, b, c));
           for (int s = 0; s < 8; s++) vod += counts[s];
-          share  = real'(counts[i]) / real'(vod);
-          target = real'(b) / real'(c);
-          $display("session %0d share %0.4f, weighted share %0.4f", i, share, target);
+          share  = real'(counts[v[0]]) / real'(vod);
+          target = real'(v[1]) / real'(v[2]);
+          $display("session %0d share %0.4f, weighted share %0.4f", v[0], share, target);
           if (share - target > 0.03 * target || target - share > 0.03 * target) begin
-            $display("FAIL session %0d share outside 3%% of its weighted share", i);
+            $display("FAIL session %0d share outside 3%% of its weighted share", v[0]);
             fail_count++;
           end
         end
@@ -653,7 +808,7 @@ module tb_mme_top;
         end
       endcase
     end
-    $fclose(fd);
+    $fclose(script_fd);
 
     // let write responses land before the memory is read back
     repeat (100) @(posedge clk_i);

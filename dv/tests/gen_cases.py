@@ -4,6 +4,7 @@
 # =============================================================================
 
 import argparse
+import copy
 import os
 import shutil
 import subprocess
@@ -34,9 +35,16 @@ REG = dict(SCHED=0x00, LIVE_CAP=0x04, BW_RATE=0x08, BW_DEPTH=0x0C, OUT_LIMIT=0x1
            DESC_LO=0x20, DESC_HI=0x24, CPL_LO=0x28, CPL_HI=0x2C, RING_LOG2=0x30,
            DOORBELL=0x34, HEAD=0x38, CPL_COUNT=0x3C, COST=0x80, CMD=0xC0, STATUS=0xC4,
            IRQ_ENABLE=0xC8, IRQ_PENDING=0xCC)
-CTRL = 0x08
+ID, VERSION, CTRL, STATUS, OUT_MIN, IRQ_STATUS, PERF_SB = 0x00, 0x04, 0x08, 0x0C, 0x10, 0x14, 0x18
 CMD_ABORT, CMD_RESET, CMD_RESUME = 1, 2, 4
-IDLE, RUNNING, HALTED = 0, 1, 2
+IDLE, RUNNING, HALTED, RESETTING = 0, 1, 2, 3
+SLVERR = 2
+
+# resetapb modes: memory side reset too, access started during reset
+WITH_MEMORY, DURING = 1, 2
+
+# second ring of a session, used after a session reset
+RING2_DESC, RING2_CPL = 0x8000, 0x4000
 
 
 def reg(session, name):
@@ -120,12 +128,13 @@ class Case:
         self.emit("apbr", addr, data, mask, err)
 
     # session registers and windows
-    def add_session(self, session, ring_log2=4, cost=None, sched=None, live_cap=None):
+    def add_session(self, session, ring_log2=4, cost=None, sched=None, live_cap=None,
+                    read_back=0):
         base = self.base(session)
         cost = list(cost) if cost is not None else [0, 4, 8, 12, 16, 20, 24, 28] + [32] * 8
         windows = [(base + DESC_OFF, base + DESC_OFF + DESC_SIZE - 1, 1, 0),
                    (base + FRAME_OFF, base + FRAME_OFF + FRAME_SIZE - 1, 1, 0),
-                   (base + WRITE_OFF, base + WRITE_OFF + WRITE_SIZE - 1, 0, 1),
+                   (base + WRITE_OFF, base + WRITE_OFF + WRITE_SIZE - 1, read_back, 1),
                    (base + CPL_OFF, base + CPL_OFF + CPL_SIZE - 1, 0, 1)]
         self.sessions[session] = model.Session(desc_base=base + DESC_OFF, cpl_base=base + CPL_OFF,
                                                ring_log2=ring_log2, cost=cost, windows=windows)
@@ -221,6 +230,61 @@ class Case:
     def wait_state(self, session, state, timeout=0x400000):
         self.emit("poll", reg(session, "STATUS"), state, 3, timeout)
 
+    def check_status(self, session, state, error=0):
+        self.apbr(reg(session, "STATUS"), state | error << 8, 0xF03)
+
+    def set_cost(self, session, cost):
+        self.sessions[session].cost = list(cost)
+        for word in range(4):
+            value = sum(cost[4 * word + i] << (8 * i) for i in range(4))
+            self.apbw(reg(session, "COST") + 4 * word, value)
+
+    def second_ring(self, session, ring_log2=4):
+        """Move the rings of an idle session to fresh slots, as software does after a reset."""
+        old = self.sessions[session]
+        state = model.Session(desc_base=old.desc_base + RING2_DESC,
+                              cpl_base=old.cpl_base + RING2_CPL, ring_log2=ring_log2,
+                              cost=old.cost, windows=old.windows)
+        self.sessions[session] = state
+        self.tails[session] = 0
+        self.apbw(reg(session, "DESC_LO"), state.desc_base & 0xFFFFFFC0)
+        self.apbw(reg(session, "DESC_HI"), state.desc_base >> 32)
+        self.apbw(reg(session, "CPL_LO"), state.cpl_base & 0xFFFFFFE0)
+        self.apbw(reg(session, "CPL_HI"), state.cpl_base >> 32)
+        self.apbw(reg(session, "RING_LOG2"), ring_log2)
+        self.memory.write(state.cpl_base, bytes([model.POISON]) * (32 * state.entries))
+
+    def ring_to(self, session, tail):
+        self.apbw(reg(session, "DOORBELL"), tail & 0xFFFF)
+
+    def cpl_addr(self, session, index):
+        state = self.sessions[session]
+        return state.cpl_base + 32 * (index % state.entries)
+
+    def expect_killed(self, session, index, job, code):
+        """Halting code exact, records only where they were started."""
+        job.cost = self.sessions[session].cost
+        model.run_job(self.memory, self.expect, job, index, optional=True)
+        self.expect_code(session, index, job, code)
+
+    def expect_code(self, session, index, job, code):
+        """Completion with its halting code, RECORDS left free."""
+        care = np.full(model.CPL_BYTES, 0xFF, dtype=np.uint8)
+        care[4:8] = 0
+        self.expect.put(self.cpl_addr(session, index),
+                        model.completion_image(code, 0, job.tag, index), care=care)
+
+    def expect_flushed(self, session, index, job):
+        """FLUSHED when the job was admitted before the halt, untouched otherwise."""
+        self.expect.put(self.cpl_addr(session, index),
+                        model.completion_image(model.FLUSHED, 0, job.tag, index), optional=True)
+
+    def expect_untouched(self, addr, length):
+        self.expect.put(addr, np.full(length, model.POISON, dtype=np.uint8))
+
+    def record_area(self, job):
+        return job.record_addr, job.record_addr + model.RECORD_BYTES * job.sb_cols * job.sb_rows - 1
+
     def save(self, root):
         folder = os.path.join(root, self.name)
         os.makedirs(folder, exist_ok=True)
@@ -257,8 +321,8 @@ def case_smoke():
     return case
 
 
-def case_accept():
-    case = Case("accept", 2)
+def case_perf_single_session():
+    case = Case("perf_single_session", 2)
     case.add_session(0, ring_log2=4)
     plan = [("testsrc2", 8, [(0, 0)]),
             ("testsrc2", 10, [(1, 0), (2, 1), (3, 0)]),
@@ -342,8 +406,8 @@ def case_corners():
     return case
 
 
-def case_reset():
-    case = Case("reset", 4)
+def case_reset_with_memory_traffic():
+    case = Case("reset_with_memory_traffic", 4)
     case.add_session(0)
     case.add_session(2)
     rng = case.rng
@@ -358,10 +422,21 @@ def case_reset():
     case.emit("wait", 30000)
 
     # block and memory side reset together, then an access in the first cycle
-    case.emit("reset")
-    case.apbr(0x0000, 0x4D4D4531)
+    case.emit("resetapb", WITH_MEMORY, 0, ID, 0x4D4D4531, 0xFFFFFFFF, 0)
     case.apbr(reg(0, "HEAD"), 0)
-    case.apbr(reg(0, "STATUS"), IDLE, 0xF03)
+    case.check_status(0, IDLE)
+
+    # again in mid-traffic, with the access already waiting in reset
+    for session in (0, 2):
+        case.program(session)
+    case.enable()
+    case.ring(0)
+    case.ring(2)
+    case.emit("wait", 12000)
+    case.emit("resetapb", WITH_MEMORY | DURING, 0, reg(2, "STATUS"), IDLE, 3, 0)
+    case.apbr(CTRL, 0)
+
+    # the jobs run again from ring slot 0
     for session in (0, 2):
         case.program(session)
     case.enable()
@@ -369,7 +444,7 @@ def case_reset():
     case.ring(2)
     case.wait_completions(0, 2)
     case.wait_completions(2, 2)
-    case.apbr(0x000C, 1, 1)
+    case.apbr(STATUS, 1, 1)
     for session in (0, 2):
         case.expect_jobs(session, 0, 2)
     return case
@@ -517,8 +592,8 @@ def case_isolation():
     return case
 
 
-def case_fairness():
-    case = Case("fairness", 7)
+def fair_share(name, seed, short_jobs):
+    case = Case(name, seed)
     rng = case.rng
     weights = [1, 1, 2, 2, 4, 4, 8, 8]
     live = 8
@@ -533,13 +608,17 @@ def case_fairness():
     shares = [0.75 * w / sum(weights) for w in weights] + [0.25]
     for session, share in enumerate(shares):
         jobs = min(int(share * total / 8 * 1.4) + 3, case.sessions[session].entries)
+        fast = short_jobs and session != live
         for number in range(jobs):
             src, ref = pairs[number % 2]
-            case.put_job(session, case.make_job(session, src, ref, lam=32))
+            case.put_job(session, case.make_job(session, src, ref, lam=32,
+                                                range_x=8 if fast else 64,
+                                                range_y=8 if fast else 32,
+                                                quarter_stop=int(fast)))
         case.expect_jobs(session, 0, jobs, optional=True)
     for session in range(9):
         case.ring(session)
-    case.emit("live", live, reg(live, "DOORBELL"))
+    case.emit("live", live)
     case.enable()
     case.emit("fair", total, live, 0x40, 8)
     for session, weight in enumerate(weights):
@@ -547,9 +626,695 @@ def case_fairness():
     return case
 
 
-CASES = {"smoke": case_smoke, "accept": case_accept, "corners": case_corners,
-         "reset": case_reset, "fault": case_fault, "isolation": case_isolation,
-         "fairness": case_fairness}
+def case_fair_share_full_range():
+    return fair_share("fair_share_full_range", 7, False)
+
+
+def case_fair_share_short_jobs():
+    return fair_share("fair_share_short_jobs", 8, True)
+
+
+# =============================================================================
+# Resets
+# =============================================================================
+
+def case_reset_quiesce_traffic():
+    case = Case("reset_quiesce_traffic", 20)
+    rng = case.rng
+    for session in (0, 2):
+        case.add_session(session)
+        ref = smooth(rng, 128, 192, 8)
+        for number in range(2):
+            case.put_job(session, case.make_job(session, shifted(rng, ref, 4 - number, 3, 8), ref,
+                                                avg_writeback=1, range_x=32, range_y=16))
+    case.enable()
+    case.ring(0)
+    case.ring(2)
+    case.emit("wait", 15000)
+
+    # quiesce, wait for idle, then reset the block alone
+    case.apbw(CTRL, 3)
+    case.emit("poll", STATUS, 1, 1, 0x100000)
+    case.emit("memidle")
+    case.emit("resetapb", DURING, 0, ID, 0x4D4D4531, 0xFFFFFFFF, 0)
+
+    # every register back at its reset value
+    for addr, value in ((VERSION, 0x00010000), (CTRL, 0), (STATUS, 1), (OUT_MIN, 0x20),
+                        (IRQ_STATUS, 0), (PERF_SB, 0)):
+        case.apbr(addr, value)
+    for session in (0, 2):
+        for name, value in (("SCHED", 0x100), ("LIVE_CAP", 0x840), ("BW_RATE", 0),
+                            ("BW_DEPTH", 0xFFFFF), ("OUT_LIMIT", 0x40), ("DESC_LO", 0),
+                            ("RING_LOG2", 1), ("DOORBELL", 0), ("HEAD", 0), ("CPL_COUNT", 0),
+                            ("COST", 0), ("STATUS", 0), ("IRQ_ENABLE", 0), ("IRQ_PENDING", 0)):
+            case.apbr(reg(session, name), value)
+    case.emit("irq", 0, 0)
+
+    # a second block reset with the access in the first cycle after it
+    case.emit("resetapb", 0, 1, OUT_MIN, 0x11, 0xFFFFFFFF, 0)
+    case.apbr(OUT_MIN, 0x11)
+    case.apbw(OUT_MIN, 0x20)
+
+    # the jobs run again from ring slot 0
+    for session in (0, 2):
+        case.program(session)
+    case.enable()
+    case.ring(0)
+    case.ring(2)
+    case.wait_completions(0, 2)
+    case.wait_completions(2, 2)
+    for session in (0, 2):
+        case.check_status(session, IDLE)
+        case.expect_jobs(session, 0, 2)
+    return case
+
+
+def case_apb_first_cycle_after_reset():
+    case = Case("apb_first_cycle_after_reset", 21)
+    case.add_session(3)
+    steps = [(WITH_MEMORY, 0, ID, 0x4D4D4531, 0xFFFFFFFF, 0),
+             (WITH_MEMORY | DURING, 0, VERSION, 0x00010000, 0xFFFFFFFF, 0),
+             (0, 0, STATUS, 1, 1, 0),
+             (DURING, 0, reg(3, "STATUS"), IDLE, 0xF03, 0),
+             (WITH_MEMORY, 1, CTRL, 2, 0, 0),
+             (0, 1, OUT_MIN, 0x05, 0, 0),
+             (DURING, 1, reg(3, "SCHED"), 0x31, 0, 0),
+             (WITH_MEMORY, 0, 0x0800, 0, 0xFFFFFFFF, 1),
+             (0, 1, ID, 0, 0, 1)]
+    for mode, write, addr, data, mask, err in steps:
+        case.emit("resetapb", mode, write, addr, data, mask, err)
+        if write and not err:
+            case.apbr(addr, data)
+    case.apbr(reg(3, "RING_LOG2"), 1)
+    return case
+
+
+def case_session_reset_backpressure():
+    case = Case("session_reset_backpressure", 22)
+    rng = case.rng
+    case.add_session(0)
+    case.add_session(1)
+    ref = smooth(rng, 128, 192, 8)
+    src = shifted(rng, ref, -7, 4, 8)
+    old = case.make_job(0, src, ref, range_x=32, range_y=16)
+    case.put_job(0, old)
+    other_ref = smooth(rng, 128, 128, 8)
+    case.put_job(1, case.make_job(1, shifted(rng, other_ref, 3, 3, 8), other_ref))
+    old_ring = case.sessions[0]
+
+    # hold WREADY low from the first record write of session 0
+    low, high = case.record_area(old)
+    case.emit("watch", low, high)
+    case.emit("holdw", 1)
+    case.enable()
+    case.ring(0)
+    case.emit("waitwatch", 1, 0x200000)
+    case.apbw(reg(0, "CMD"), CMD_RESET)
+    case.check_status(0, RESETTING)
+    case.apbw(reg(0, "DOORBELL"), 1, err=1)
+    case.ring(1)
+    case.emit("wait", 3000)
+    case.check_status(0, RESETTING)
+
+    # release, then nothing of the old job may land
+    case.emit("holdw", 0)
+    case.wait_state(0, IDLE)
+    case.emit("fence", low, high)
+    case.emit("fence", old_ring.cpl_base, old_ring.cpl_base + 32 * old_ring.entries - 1)
+    case.expect_untouched(old_ring.cpl_base, 32)
+    case.check_status(0, IDLE)
+    case.apbr(reg(0, "HEAD"), 0)
+    case.apbr(reg(0, "CPL_COUNT"), 0)
+    case.apbr(reg(0, "IRQ_PENDING"), 0)
+
+    # software moves the ring and reruns the search
+    case.second_ring(0)
+    case.put_job(0, case.make_job(0, src, ref, range_x=32, range_y=16))
+    case.ring(0)
+    case.wait_completions(0, 1)
+    case.wait_completions(1, 1)
+    case.expect_jobs(0, 0, 1)
+    case.expect_jobs(1, 0, 1)
+    return case
+
+
+# =============================================================================
+# Faults
+# =============================================================================
+
+def case_fault_on_next_job():
+    case = Case("fault_on_next_job", 23)
+    rng = case.rng
+    ref = smooth(rng, 128, 192, 8)
+    for session in (0, 1):
+        case.add_session(session, sched=16 << 8)
+    jobs = {}
+    for session in (0, 1):
+        jobs[session] = [case.make_job(session, shifted(rng, ref, 5 - 4 * n + session, 2, 8), ref)
+                         for n in range(3)]
+    jobs[1][1].ref_addr = UNMAPPED
+    for session in (0, 1):
+        for job in jobs[session]:
+            case.put_job(session, job)
+    case.emit("inject", jobs[0][1].src_addr, SLVERR)
+    case.enable()
+    case.ring(0)
+    case.ring(1)
+    for session, code in ((0, model.READ_ERROR), (1, model.WINDOW_FAULT)):
+        case.wait_state(session, HALTED)
+        case.wait_completions(session, 2)
+        case.check_status(session, HALTED, code)
+        case.apbr(reg(session, "IRQ_PENDING"), 2, 2)
+        case.expect_flushed(session, 2, jobs[session][2])
+    case.expect_jobs(0, 0, 1)
+    case.expect_killed(0, 1, jobs[0][1], model.READ_ERROR)
+    case.expect_jobs(1, 0, 2)
+    return case
+
+
+def case_bad_desc_after_valid():
+    case = Case("bad_desc_after_valid", 24)
+    rng = case.rng
+    case.add_session(0)
+    ref = smooth(rng, 64, 128, 8)
+    corruptions = [("magic", 0x44), ("reserved", {12: 1}), ("width", 15), ("range_x", 65),
+                   ("src_stride", None), ("search_en", 0)]
+    for number, (field, value) in enumerate(corruptions):
+        case.put_job(0, case.make_job(0, shifted(rng, ref, number - 2, 1, 8), ref, range_x=16,
+                                      range_y=8))
+        bad = case.make_job(0, ref, ref, range_x=16, range_y=8)
+        if field == "src_stride":
+            bad.src_stride += 16
+        else:
+            setattr(bad, field, value)
+        case.put_job(0, bad)
+    last = case.make_job(0, shifted(rng, ref, 1, 1, 8), ref, range_x=16, range_y=8)
+    case.put_job(0, last)
+    case.enable()
+    case.ring(0)
+
+    # each halt admits nothing past the bad descriptor until RESUME
+    for number in range(len(corruptions)):
+        done = 2 * number + 2
+        case.wait_state(0, HALTED)
+        case.wait_completions(0, done)
+        case.apbr(reg(0, "HEAD"), done)
+        case.check_status(0, HALTED, model.BAD_DESCRIPTOR)
+        case.expect_jobs(0, done - 2, done)
+        case.apbw(reg(0, "CMD"), CMD_RESUME)
+    case.wait_completions(0, case.tails[0])
+    case.wait_state(0, IDLE)
+    case.expect_jobs(0, case.tails[0] - 1, case.tails[0])
+    return case
+
+
+def case_abort_between_quanta():
+    case = Case("abort_between_quanta", 25)
+    rng = case.rng
+    frame = smooth(rng, 64, 256, 8)
+
+    # admitted, never granted: grants are held off by ENABLE
+    case.add_session(2)
+    held = case.make_job(2, shifted(rng, frame, 2, 2, 8), frame)
+    case.put_job(2, held)
+    case.ring(2)
+    case.emit("poll", reg(2, "HEAD"), 1, 0xFFFF, 0x10000)
+    case.emit("wait", 200)
+    case.apbw(reg(2, "CMD"), CMD_ABORT)
+    case.wait_state(2, HALTED)
+    case.check_status(2, HALTED, model.ABORTED)
+
+    # one SB granted, then starved by its bandwidth bucket
+    case.add_session(1)
+    case.apbw(reg(1, "BW_RATE"), 1)
+    case.apbw(reg(1, "BW_DEPTH"), 968 + 2016)
+    case.apbw(reg(1, "CMD"), CMD_RESET)
+    case.wait_state(1, IDLE)
+    starved = case.make_job(1, shifted(rng, frame, -3, 1, 8), frame)
+    case.put_job(1, starved)
+    case.enable()
+    case.wait_completions(2, 1)
+    case.ring(1)
+    case.emit("pollge", PERF_SB, 1, 0x100000)
+    case.emit("wait", 3000)
+    case.apbr(PERF_SB, 1)
+    case.apbw(reg(1, "CMD"), CMD_ABORT)
+    case.wait_state(1, HALTED)
+    case.wait_completions(1, 1)
+    case.check_status(1, HALTED, model.ABORTED)
+    case.apbr(reg(1, "IRQ_PENDING"), 3, 3)
+
+    # resumed with nothing left, both go idle
+    for session in (1, 2):
+        case.apbw(reg(session, "CMD"), CMD_RESUME)
+        case.wait_state(session, IDLE)
+        case.check_status(session, IDLE, model.ABORTED)
+    case.expect.put(case.cpl_addr(2, 0), model.completion_image(model.ABORTED, 0, held.tag, 0))
+    case.expect.put(case.cpl_addr(1, 0), model.completion_image(model.ABORTED, 1, starved.tag, 0))
+    starved.cost = case.sessions[1].cost
+    first = model.search_job(case.memory, starved)[0]
+    case.expect.put(starved.record_addr, model.record_image(first[0], first[1], starved.tag,
+                                                            *first[2:]))
+    case.expect_untouched(starved.record_addr + model.RECORD_BYTES, model.RECORD_BYTES)
+    return case
+
+
+def case_fault_mid_quantum():
+    case = Case("fault_mid_quantum", 26)
+    rng = case.rng
+    ref = smooth(rng, 128, 256, 8)
+    jobs = {}
+    for session in (0, 1, 2):
+        case.add_session(session, sched=8 << 8)
+        jobs[session] = case.make_job(session, shifted(rng, ref, 2 * session - 3, 3, 8), ref)
+        case.put_job(session, jobs[session])
+    more = case.make_job(1, shifted(rng, ref, 6, -2, 8), ref)
+    case.put_job(1, more)
+
+    # SLVERR on the third SB of session 0 and an abort of session 2 in its quantum
+    case.emit("inject", jobs[0].src_addr + 128, SLVERR)
+    case.enable()
+    case.ring(0)
+    case.ring(2)
+    case.ring(1)
+    case.emit("wait", 15000)
+    case.apbw(reg(2, "CMD"), CMD_ABORT)
+    case.wait_state(0, HALTED)
+    case.wait_state(2, HALTED)
+    case.wait_completions(0, 1)
+    case.wait_completions(2, 1)
+    case.wait_completions(1, 2)
+    case.check_status(0, HALTED, model.READ_ERROR)
+    case.check_status(2, HALTED, model.ABORTED)
+    case.check_status(1, IDLE)
+    case.expect_killed(0, 0, jobs[0], model.READ_ERROR)
+    case.expect_killed(2, 0, jobs[2], model.ABORTED)
+    case.expect_jobs(1, 0, 2)
+    return case
+
+
+def case_write_fault():
+    case = Case("write_fault", 27)
+    rng = case.rng
+    ref = smooth(rng, 128, 128, 8)
+    jobs = {}
+    for session in (0, 1, 2):
+        case.add_session(session)
+        jobs[session] = [case.make_job(session, shifted(rng, ref, n - session, 2, 8), ref,
+                                       avg_writeback=int(session == 2)) for n in range(3)]
+
+    # SLVERR on a record, a record area in a read-only window, SLVERR on an averaged row
+    case.emit("injectw", jobs[0][1].record_addr + model.RECORD_BYTES, SLVERR)
+    jobs[1][1].record_addr = case.base(1) + FRAME_OFF + FRAME_SIZE - 2 * GUARD
+    case.emit("injectw", jobs[2][1].src_avg_addr + jobs[2][1].avg_stride, SLVERR)
+    for session in (0, 1, 2):
+        for job in jobs[session]:
+            case.put_job(session, job)
+        case.ring(session)
+    case.enable()
+    for session, code in ((0, model.WRITE_ERROR), (1, model.WINDOW_FAULT),
+                          (2, model.WRITE_ERROR)):
+        case.wait_state(session, HALTED)
+        case.wait_completions(session, 2)
+        case.check_status(session, HALTED, code)
+        case.expect_jobs(session, 0, 1)
+        case.expect_code(session, 1, jobs[session][1], code)
+        case.expect_flushed(session, 2, jobs[session][2])
+    return case
+
+
+def case_completion_write_fault():
+    case = Case("completion_write_fault", 28)
+    rng = case.rng
+    ref = smooth(rng, 64, 128, 8)
+    for session in (0, 1):
+        case.add_session(session)
+    jobs = {s: [case.make_job(s, shifted(rng, ref, 3 * n - s, 1, 8), ref, range_x=24, range_y=12)
+                for n in range(2)] for s in (0, 1)}
+    for session in (0, 1):
+        for job in jobs[session]:
+            case.put_job(session, job)
+
+    # SLVERR on the first completion, and a completion ring in a read-only window
+    case.emit("injectw", case.cpl_addr(0, 0), SLVERR)
+    state = case.sessions[1]
+    state.cpl_base = case.base(1) + FRAME_OFF + FRAME_SIZE - 2 * GUARD
+    case.apbw(reg(1, "CPL_LO"), state.cpl_base & 0xFFFFFFE0)
+    case.apbw(reg(1, "CPL_HI"), state.cpl_base >> 32)
+    case.enable()
+    case.ring_to(0, 1)
+    case.ring_to(1, 1)
+    for session, code in ((0, model.WRITE_ERROR), (1, model.WINDOW_FAULT)):
+        case.wait_state(session, HALTED)
+        case.wait_completions(session, 1)
+        case.apbr(reg(session, "HEAD"), 1)
+        case.check_status(session, HALTED, code)
+        case.apbr(reg(session, "IRQ_PENDING"), 3, 3)
+        jobs[session][0].cost = case.sessions[session].cost
+        model.run_job(case.memory, case.expect, jobs[session][0], 0)
+
+    # session 0 resumes and its next completion lands
+    case.emit("clear", case.cpl_addr(0, 0), 1)
+    case.apbw(reg(0, "CMD"), CMD_RESUME)
+    case.ring_to(0, 2)
+    case.wait_completions(0, 2)
+    case.wait_state(0, IDLE)
+    case.check_status(0, IDLE, model.WRITE_ERROR)
+    case.expect_jobs(0, 1, 2)
+    return case
+
+
+def case_desc_fetch_fault():
+    case = Case("desc_fetch_fault", 29)
+    rng = case.rng
+    ref = smooth(rng, 64, 128, 8)
+    for session in (0, 1):
+        case.add_session(session)
+    jobs = {s: [case.make_job(s, shifted(rng, ref, 2 * n + s, -1, 8), ref, range_x=24,
+                              range_y=12) for n in range(2)] for s in (0, 1)}
+    for session in (0, 1):
+        for job in jobs[session]:
+            case.put_job(session, job)
+
+    # SLVERR on the second descriptor, and a descriptor window holding only slot 0
+    slot1 = case.sessions[0].desc_base + 64
+    case.emit("inject", slot1, SLVERR)
+    desc_base = case.sessions[1].desc_base
+    case.emit("winreg", 1, 0, desc_base, desc_base + 63, 1, 0)
+    case.emit("fence", desc_base + 64, desc_base + 127)
+    case.enable()
+    case.ring(0)
+    case.ring(1)
+    for session, code in ((0, model.READ_ERROR), (1, model.WINDOW_FAULT)):
+        case.wait_state(session, HALTED)
+        case.wait_completions(session, 1)
+        case.apbr(reg(session, "HEAD"), 1)
+        case.check_status(session, HALTED, code)
+        case.expect_jobs(session, 0, 1)
+    case.expect_untouched(case.cpl_addr(1, 1), 32)
+
+    # the descriptor is fetched again after RESUME
+    case.emit("clear", slot1, 0)
+    case.apbw(reg(0, "CMD"), CMD_RESUME)
+    case.wait_completions(0, 2)
+    case.wait_state(0, IDLE)
+    case.expect_jobs(0, 1, 2)
+
+    # a window change needs a session reset
+    case.apbw(reg(1, "CMD"), CMD_RESET)
+    case.wait_state(1, IDLE)
+    case.apbr(reg(1, "HEAD"), 0)
+    case.check_status(1, IDLE)
+    return case
+
+
+# =============================================================================
+# Scheduling
+# =============================================================================
+
+def case_slow_neighbour():
+    case = Case("slow_neighbour", 30)
+    rng = case.rng
+    others, live, slow = (0, 1), 2, 3
+    ref = smooth(rng, 128, 192, 8)
+    for session in others + (live, slow):
+        case.add_session(session)
+    searches = 0
+    for session in others:
+        for number in range(3):
+            job = case.make_job(session, shifted(rng, ref, number - session, 2, 8), ref)
+            case.put_job(session, job)
+            searches += job.sb_cols * job.sb_rows
+    live_ref = smooth(rng, 64, 128, 8)
+    case.put_job(live, case.make_job(live, shifted(rng, live_ref, 2, 2, 8), live_ref))
+    searches += 2
+    slow_job = case.make_job(slow, shifted(rng, ref, -4, 4, 8), ref)
+    case.put_job(slow, slow_job)
+
+    def run(timer, with_slow):
+        for session in others:
+            case.apbw(reg(session, "SCHED"), 4 << 8)
+        case.apbw(reg(live, "SCHED"), 1 | 8 << 4)
+        if with_slow:
+            # lowest rate, one SB of bucket, lowest outstanding limit
+            case.apbw(reg(slow, "SCHED"), 8 << 8)
+            case.apbw(reg(slow, "BW_RATE"), 1)
+            case.apbw(reg(slow, "BW_DEPTH"), 968 + 2016)
+            case.apbw(reg(slow, "OUT_LIMIT"), 1)
+            case.apbw(reg(slow, "CMD"), CMD_RESET)
+            case.wait_state(slow, IDLE)
+        case.enable()
+        case.emit("tstart", timer)
+        if with_slow:
+            case.ring(slow)
+        for session in others:
+            case.ring(session)
+        case.emit("wait", 20000)
+        case.emit("live", live)
+        case.ring(live)
+        case.emit("livecheck", 40000, 0x100000)
+        for session in others:
+            case.wait_completions(session, 3)
+        case.wait_completions(live, 1)
+        case.emit("tstop", timer, searches)
+
+    run(0, False)
+    case.emit("reset")
+    case.emit("reload")
+    for session in others + (live, slow):
+        case.program(session)
+    run(1, True)
+    case.emit("tcompare", 0, 1, 5)
+    case.apbr(reg(slow, "CPL_COUNT"), 0)
+    for session in others + (live,):
+        case.expect_jobs(session, 0, case.tails[session])
+    slow_job.cost = case.sessions[slow].cost
+    first = model.search_job(case.memory, slow_job)[0]
+    case.expect.put(slow_job.record_addr, model.record_image(first[0], first[1], slow_job.tag,
+                                                             *first[2:]), optional=True)
+    case.expect_untouched(slow_job.record_addr + model.RECORD_BYTES, model.RECORD_BYTES)
+    case.expect_untouched(case.cpl_addr(slow, 0), 32)
+    return case
+
+
+def case_live_rotation():
+    case = Case("live_rotation", 31)
+    rng = case.rng
+    busy, quiet = 4, 9
+    case.add_session(busy, sched=1 | 9 << 4, live_cap=0x101)
+    case.add_session(quiet, sched=1 | 2 << 4, live_cap=0x101)
+    wide = smooth(rng, 64, 512, 8)
+    for number in range(3):
+        case.put_job(busy, case.make_job(busy, shifted(rng, wide, number, 2, 8), wide))
+    small = smooth(rng, 64, 64, 8)
+    for number in range(2):
+        case.put_job(quiet, case.make_job(quiet, shifted(rng, small, 2 - number, 3, 8), small))
+    case.enable()
+    case.ring(busy)
+    case.emit("wait", 5000)
+    case.ring_to(quiet, 1)
+    case.wait_completions(quiet, 1)
+
+    # both past their caps: the second job goes by rotation
+    case.emit("live", quiet)
+    case.ring_to(quiet, 2)
+    case.emit("livecheck", 40000, 0x100000)
+    case.wait_completions(quiet, 2)
+    case.wait_completions(busy, 3)
+    for session in (busy, quiet):
+        case.expect_jobs(session, 0, case.tails[session])
+    return case
+
+
+def case_cost_table_rewrite():
+    case = Case("cost_table_rewrite", 32)
+    rng = case.rng
+    old_cost = [0, 6, 12, 20, 30, 44, 60, 80] + [90] * 8
+    new_cost = [40, 0, 2, 4, 8, 16, 32, 64] + [99] * 8
+    other_cost = [0, 1, 2, 3, 60, 70, 80, 90] + [95] * 8
+    case.add_session(0, cost=old_cost, sched=1 << 8)
+    case.add_session(1, cost=other_cost, sched=1 << 8)
+    ref = smooth(rng, 128, 192, 8)
+    src = shifted(rng, ref, 9, -5, 8)
+    first = case.make_job(0, src, ref, lam=700)
+    case.put_job(0, first)
+    case.put_job(1, case.make_job(1, shifted(rng, ref, -6, 3, 8), ref, lam=700))
+    case.enable()
+    case.ring(1)
+    case.ring(0)
+
+    # rewrite the table while job 0 is in flight, then ring job 1
+    case.emit("poll", reg(0, "HEAD"), 1, 0xFFFF, 0x10000)
+    case.emit("wait", 4000)
+    case.expect_jobs(0, 0, 1)
+    first.cost = old_cost
+    old_records = model.search_job(case.memory, first)
+    case.set_cost(0, new_cost)
+    case.apbr(reg(0, "CPL_COUNT"), 0, 0xFFFF)
+    case.put_job(0, case.make_job(0, src, ref, lam=700))
+    case.ring(0)
+    case.wait_completions(0, 2)
+    case.wait_completions(1, 1)
+    case.expect_jobs(0, 1, 2)
+    case.expect_jobs(1, 0, 1)
+    first.cost = new_cost
+    new_records = model.search_job(case.memory, first)
+    if all(np.array_equal(a[2], b[2]) for a, b in zip(old_records, new_records)):
+        raise RuntimeError("cost tables give the same vectors")
+    return case
+
+
+def case_job_overlap_latency():
+    case = Case("job_overlap_latency", 33)
+    rng = case.rng
+    case.emit("latency", 400, 400, 100, 300)
+    case.emit("stall", 50)
+    for session in (0, 1):
+        case.add_session(session)
+        ref = smooth(rng, 64, 128, 8)
+        for number in range(3):
+            case.put_job(session, case.make_job(session, shifted(rng, ref, number, session, 8),
+                                                ref, range_x=24, range_y=12))
+    case.enable()
+    case.ring(0)
+    case.ring(1)
+    for session in (0, 1):
+        case.wait_completions(session, 3)
+        case.wait_state(session, IDLE)
+        case.expect_jobs(session, 0, 3)
+    case.apbr(STATUS, 1, 1)
+    return case
+
+
+# =============================================================================
+# Search corners
+# =============================================================================
+
+def case_small_frames_back_to_back():
+    case = Case("small_frames_back_to_back", 34)
+    rng = case.rng
+    case.add_session(0)
+    for height, width in ((64, 64), (64, 256)):
+        refs = [smooth(rng, height, width, 8) for _ in range(3)]
+        src = shifted(rng, refs[1], 3, -2, 8)
+        for number, ref in enumerate(refs):
+            case.put_job(0, case.make_job(0, src, ref, family=number, range_x=32, range_y=16))
+    case.enable()
+    case.ring(0)
+    case.wait_completions(0, case.tails[0])
+    case.expect_jobs(0, 0, case.tails[0])
+    return case
+
+
+def case_avg_then_search():
+    case = Case("avg_then_search", 35)
+    rng = case.rng
+    case.emit("latency", 100, 400, 200, 600)
+    case.add_session(0, read_back=1)
+    for height, width, search in ((64, 64, 1), (64, 128, 0)):
+        plane = smooth(rng, height, width, 8)
+        other = smooth(rng, height, width, 8)
+        writer = case.make_job(0, plane, other, avg_writeback=1, search_en=search)
+        reader = case.make_job(0, shifted(rng, plane, 11, 6, 8), plane)
+        reader.ref_avg_addr = writer.src_avg_addr
+        case.put_job(0, writer)
+        index = case.put_job(0, reader)
+
+        # the model searches against the plane that the writer leaves in memory
+        later = copy.deepcopy(case.memory)
+        model.write_plane(later, writer.src_avg_addr, writer.avg_stride,
+                          model.average_plane(plane), 0)
+        case.expect_jobs(0, index - 1, index)
+        model.run_session(later, case.expect, case.sessions[0], index, index + 1)
+        reader.cost = case.sessions[0].cost
+        if all(np.array_equal(a[2], b[2]) for a, b in
+               zip(model.search_job(case.memory, reader), model.search_job(later, reader))):
+            raise RuntimeError("averaged reference does not change the search")
+    case.enable()
+    case.ring(0)
+    case.wait_completions(0, case.tails[0])
+    return case
+
+
+def narrow_frame(width, seed):
+    case = Case("narrow_frame_w%d" % width, seed)
+    rng = case.rng
+    case.add_session(0, sched=1 << 8)
+    case.add_session(1, sched=1 << 8)
+    height = 256 if width == 48 else 320
+    tall = smooth(rng, height, width, 8)
+    tall10 = smooth(rng, 192, width, 10)
+    case.put_job(0, case.make_job(0, shifted(rng, tall, -5, 22, 8), tall, lam=24))
+    case.put_job(0, case.make_job(0, shifted(rng, tall10, 7, -20, 10), tall10, bd10=1, family=1,
+                                  lam=24))
+    case.enable()
+    case.ring(0)
+    case.wait_completions(0, 2)
+
+    # the same shape interleaved SB by SB with another session
+    case.put_job(0, case.make_job(0, shifted(rng, tall, 3, 27, 8), tall, lam=24))
+    square = smooth(rng, 128, 128, 8)
+    case.put_job(1, case.make_job(1, shifted(rng, square, -9, 4, 8), square, lam=24))
+    case.ring(0)
+    case.ring(1)
+    case.wait_completions(0, 3)
+    case.wait_completions(1, 1)
+    case.expect_jobs(0, 0, 3)
+    case.expect_jobs(1, 0, 1)
+    return case
+
+
+def case_narrow_frame_w48():
+    return narrow_frame(48, 36)
+
+
+def case_narrow_frame_w64():
+    return narrow_frame(64, 37)
+
+
+def case_edge_vectors():
+    case = Case("edge_vectors", 38)
+    rng = case.rng
+    case.add_session(0)
+    ref = smooth(rng, 80, 128, 8)
+    for dx, dy in ((60, 31), (-60, -31), (63, -32), (-64, 32)):
+        case.put_job(0, case.make_job(0, shifted(rng, ref, dx, dy, 8), ref, lam=4))
+    ref10 = smooth(rng, 72, 96, 10)
+    case.put_job(0, case.make_job(0, shifted(rng, ref10, -50, 25, 10), ref10, bd10=1, family=1,
+                                  lam=4))
+    tiny = smooth(rng, 16, 16, 8)
+    case.put_job(0, case.make_job(0, shifted(rng, tiny, 12, -9, 8), tiny, family=2))
+    case.enable()
+    case.ring(0)
+    case.wait_completions(0, case.tails[0])
+    case.expect_jobs(0, 0, case.tails[0])
+    return case
+
+
+CASES = {"smoke": case_smoke, "perf_single_session": case_perf_single_session,
+         "corners": case_corners, "fault": case_fault, "isolation": case_isolation,
+         "fair_share_full_range": case_fair_share_full_range,
+         "fair_share_short_jobs": case_fair_share_short_jobs,
+         "reset_with_memory_traffic": case_reset_with_memory_traffic,
+         "reset_quiesce_traffic": case_reset_quiesce_traffic,
+         "apb_first_cycle_after_reset": case_apb_first_cycle_after_reset,
+         "session_reset_backpressure": case_session_reset_backpressure,
+         "fault_on_next_job": case_fault_on_next_job,
+         "bad_desc_after_valid": case_bad_desc_after_valid,
+         "abort_between_quanta": case_abort_between_quanta,
+         "fault_mid_quantum": case_fault_mid_quantum,
+         "write_fault": case_write_fault,
+         "completion_write_fault": case_completion_write_fault,
+         "desc_fetch_fault": case_desc_fetch_fault,
+         "slow_neighbour": case_slow_neighbour,
+         "live_rotation": case_live_rotation,
+         "cost_table_rewrite": case_cost_table_rewrite,
+         "job_overlap_latency": case_job_overlap_latency,
+         "small_frames_back_to_back": case_small_frames_back_to_back,
+         "avg_then_search": case_avg_then_search,
+         "narrow_frame_w48": case_narrow_frame_w48,
+         "narrow_frame_w64": case_narrow_frame_w64,
+         "edge_vectors": case_edge_vectors}
 
 
 def main():
