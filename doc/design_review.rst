@@ -37,7 +37,7 @@ or run that covers it.
      - Tokens and outstanding bursts carry a per-session job sequence
        number. A fault kills its job and later ones only. Earlier jobs drain
        and complete normally, and later admitted jobs complete with FLUSHED.
-     - Top-level test fault_on_next_job (planned)
+     - Top-level test fault_on_next_job (passes)
    * - 2
      - Job 8 fails validation while job 7's SBs are in the pipeline, or a
        session is aborted between quanta with no token in flight. No token
@@ -47,15 +47,16 @@ or run that covers it.
      - Every job ends with a job-end token behind its last SB token, or
        alone. Every completion is written from it.
      - Top-level tests bad_desc_after_valid and abort_between_quanta
-       (planned)
+       (pass)
    * - 3
      - A VoD session granted SBs 16 to 23 halts after SB 17. The next grant
        waits for SB 23 to be accepted, and the engine hangs.
      - High
      - A quantum ends on its last SB, or on halt, abort, reset or job end.
        The deficit is charged for accepted SBs only.
-     - Scheduler proof sched_formal at four sessions with halt, abort and
-       reset inputs, and top-level test fault_mid_quantum (planned)
+     - Scheduler proof at four sessions with early quantum ends (safety
+       task, k-induction at depth 20, proved), and top-level test
+       fault_mid_quantum (passes)
    * - 4
      - A session regulated to 0.1 beat per cycle, or limited to 4
        outstanding reads, needs over 9,000 cycles per SB. The in-order
@@ -65,7 +66,7 @@ or run that covers it.
      - Bandwidth is charged at grant for the quantum's worst-case beats and
        granted reads are never throttled. The outstanding-read limit has a
        programmable minimum that sustains full rate at 400 cycles latency.
-     - Top-level test slow_neighbour (planned)
+     - Top-level test slow_neighbour (passes)
    * - 5
      - A live cap counted in SBs per cycle gives 18% of SB searches when the
        other jobs are fast (±8 range, quarter stop) and 34% when they are
@@ -75,7 +76,7 @@ or run that covers it.
        Live sessions are granted without a token only when no VoD session is
        eligible.
      - Top-level tests fair_share_full_range and fair_share_short_jobs
-       (planned)
+       (written, not yet run on the design); scheduler unit test (passes)
    * - 6
      - The block is reset alone while a 24-beat write has sent 10 beats and a
        read has returned 6 of 16. Stale beats meet a cleared ID map, and later
@@ -84,7 +85,7 @@ or run that covers it.
      - ``rst_ni`` is also the AXI interface reset. A reset of the block alone
        is preceded by QUIESCE and waits for STATUS.IDLE.
      - Top-level tests reset_quiesce_traffic, reset_with_memory_traffic and
-       apb_first_cycle_after_reset (planned)
+       apb_first_cycle_after_reset (pass)
    * - 7
      - At W = 48 or 64 the SB below is coarse-searched while the SB above is
        still in refinement, so its above predictor is stale and depends on
@@ -93,7 +94,7 @@ or run that covers it.
      - Coarse search holds its candidate list whenever the previous SB token
        belongs to the same job, until that SB's predictor is written.
      - Top-level tests narrow_frame_w48 and narrow_frame_w64, alone and
-       beside another session (planned)
+       beside another session (pass)
    * - 8
      - The cost table is rewritten after job k + 1 is rung while job k's
        SBs are in flight, or two stages need two sessions' tables at once,
@@ -101,14 +102,15 @@ or run that covers it.
      - Medium
      - The cost table is copied into the job at admission and travels with
        the token.
-     - Top-level test cost_table_rewrite (planned)
+     - Top-level test cost_table_rewrite (passes)
    * - 9
      - On 64×64 or 256×64 frames, with each job searching another reference,
        window strips match on column and band only, so job J + 1 searches
        job J's reference.
      - Medium
      - Strip tags include the job sequence number.
-     - Top-level test small_frames_back_to_back (planned)
+     - Top-level test small_frames_back_to_back (passes), and a directed
+       sequence in the reference cache unit test (passes)
    * - 10
      - At 10 bits the new window columns started 16 bytes past a 32-byte
        boundary, so a 64-column fill took 720 beats, not 576, and refills
@@ -117,15 +119,15 @@ or run that covers it.
      - Strips are 16 columns wide and the window runs from 64 sx − 80 to
        64 sx + 143. The refill is in the traffic budget and in the grant
        charge.
-     - Run perf_single_session reporting read beats per SB, and run
-       fair_share_full_range reporting refills (planned)
+     - Run perf_single_session reports 713.9 read beats per SB (passes);
+       the refill count of fair_share_full_range is not implemented
    * - 11
      - The five candidate checks read the partition directly, but edge
        replication was applied only during the region copy.
      - Low
      - Coordinate clamping applies to every partition read.
      - Top-level test edge_vectors with predictors and centers past every
-       frame edge (planned)
+       frame edge (passes)
    * - 12
      - On 64×64 frames job 1 of a session writes the averaged plane of frame
        F and job 2 searches against F. Job 2's averaged reference reads are
@@ -137,7 +139,7 @@ or run that covers it.
        SBs it has received. A later job of the session sees the written
        plane.
      - Top-level test avg_then_search with random write response latency
-       (planned)
+       (passes)
    * - 13
      - Two live sessions with priorities 9 and 2 are past their caps and no
        VoD work is pending. Tokenless live grants by priority give every
@@ -145,8 +147,8 @@ or run that covers it.
      - High
      - Tokenless live grants go in rotation, and only when no live session
        holds a token and no VoD session is eligible.
-     - Top-level test live_rotation and a rotation property in sched_formal
-       (planned)
+     - Top-level test live_rotation (passes) and the two-live-session
+       case of the scheduler unit test (passes)
    * - 14
      - Job k drains while job k + 1 of the same session is current. Job k's
        last write responses and read data carry an older sequence number and
@@ -156,7 +158,7 @@ or run that covers it.
        response is counted so that slots and outstanding counts are
        released.
      - Top-level test job_overlap_latency with 400-cycle reads and write
-       backpressure, and fault_on_next_job (planned)
+       backpressure, and fault_on_next_job (pass)
    * - 15
      - A session is reset while its record write is held by WREADY low. The
        session reads IDLE at once, software reprograms its windows and
@@ -164,11 +166,12 @@ or run that covers it.
      - High
      - The session passes through RESETTING and returns to IDLE only when
        none of its tokens and none of its reads or writes remain.
-     - Top-level test session_reset_backpressure (planned)
+     - Top-level test session_reset_backpressure (passes)
 
 2 Status
 ========
 
-No test or run named in the table has been written yet. A row marked planned
-has no test, and its fix has not been shown to work in simulation or proof.
-The row is closed when the named test runs in CI and passes.
+Every test named as passing runs in ``make test`` and passes on the design.
+The fair-sharing cases of row 5 are written but have not been run on the
+design, and the refill count of row 10 is not reported, so those two rows are
+still open. doc/known_issues.rst lists them.

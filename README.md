@@ -1,0 +1,122 @@
+# Moab-ME
+
+Moab-ME is a 32-session VP9 luma motion-estimation engine for the encode tile
+of a transcoding ASIC. It searches each 64×64 superblock of a source frame
+against a reference frame with a hierarchical integer search over ±64 × ±32
+full pel and an eighth-pel refinement with the regular, sharp, smooth and
+bilinear filter families, for 8-bit and 10-bit video. For every superblock it
+writes the vector and SAD of all 85 square partitions (64×64 down to 8×8).
+Sessions share the engine in quanta of up to eight superblocks, with a live
+class under a token-bucket cap and a video-on-demand class served by
+deficit-weighted round robin. The block has an APB4 slave, one 256-bit AXI4
+master and one interrupt line per session, and runs on one clock with a
+533 MHz target on ASAP7.
+
+## Block diagram
+
+```
+        APB4                                              irq_o[31:0]
+          |                                                    ^
+    +-----v----+  doorbells, commands  +-----------+  grants   |
+    | mme_regs |---------------------->| mme_desc  |<-------+  |
+    |          |<-- head, state -------|           |        |  |
+    +----------+                       +-----+-----+   +----+--+---+
+                                             | tokens  | mme_sched |
+                                             v         +-----------+
+    +--------------+   +------------+   +------------+   +--------------+
+    | mme_refcache |-->| mme_source |-->| mme_coarse |-->| mme_intref   |
+    | 4 partitions |   | 4 slots    |   | averaged   |   | +-4 around   |
+    | 2 region sets|   | averaging  |   | plane scan |   | two centers  |
+    +------+-------+   +-----+------+   +------------+   +------+-------+
+           | regions         | source rows                       |
+           v                 v                                   v
+    +-----------------------------------+   +------------+
+    | mme_frac  <-->  mme_interp (2x)   |-->| mme_result |--> records,
+    | half, quarter and eighth steps    |   |            |    completions
+    +-----------------------------------+   +------------+
+
+    Every unit reads and writes memory through mme_axi_port
+    (window firewall, IDs, error attribution) to the AXI4 master.
+```
+
+Tokens flow in order through refcache, source, coarse, intref, frac and
+result. doc/architecture.rst describes the units, and doc/interface.rst is the
+specification of everything seen at the ports.
+
+## Repository
+
+| Path | Content |
+|---|---|
+| rtl/ | one folder per unit with its .f file list; rtl/common holds the package and wrappers |
+| dv/unit/ | unit testbenches |
+| dv/tb/ | top-level testbench, APB tasks and AXI memory model |
+| dv/model/ | Python and NumPy transaction-level reference model |
+| dv/tests/ | test case generator (inputs are generated at test time) |
+| dv/formal/ | SymbiYosys proofs |
+| doc/ | specification, architecture, design review, known issues |
+| sw/include/ | C register header |
+| syn/ | synthesis and layout configuration |
+| lint/ | lint waivers, each with its reason |
+
+## Features
+
+- 32 sessions, each with its own descriptor and completion rings, four
+  base/limit memory windows, cost table, class, weight, live cap and
+  bandwidth settings, and an interrupt line.
+- Hierarchical search: 4×4-averaged coarse scan over ±RANGE_X/4 × ±RANGE_Y/4
+  (up to ±64 × ±32 full pel), left, above and zero predictors, ±4 integer
+  refinement around two centers with all 85 partitions from one SAD tree, and
+  half, quarter and eighth-pel steps with an optional quarter-pel stop.
+- Interpolation with the regular, sharp, smooth and bilinear families, all
+  eight phases, 8-bit and 10-bit samples, each pass rounded by 7 bits and
+  clamped, in shift-and-add form.
+- Averaged-plane writeback, so a source frame can serve as a later
+  reference.
+- Scheduling in quanta of up to 8 superblocks: live sessions under a
+  token-bucket cap, video-on-demand sessions by deficit-weighted round robin,
+  bandwidth charged at grant.
+- A window firewall on every burst, errors charged to the session and job
+  that caused them, per-job kills, FLUSHED completions for later jobs, and a
+  session reset that waits for the session's traffic to drain.
+
+## Running
+
+The checks need Verilator 5.052, slang, Yosys with read_slang, Python 3 with
+NumPy, and ffmpeg for the acceptance sequences. The CI entry `.ci/run`
+installs the distribution packages and then runs the test command:
+
+```
+make ci
+```
+
+`make ci` runs `make lint` (Verilator -Wall and slang on every unit and on the
+top), `make test` (every unit testbench, the model self-test and the short
+top-level cases, fixed seeds, random initial state, assertions on) and
+`make elab` (Yosys elaboration of the whole design, failing on a latch, a
+logic loop, or an undriven or multiply driven net). On an 8-core machine it
+takes about half an hour, most of it in Verilator builds and top-level
+simulation.
+
+Single runs:
+
+| Command | Runs |
+|---|---|
+| `make test-<unit>` | one unit testbench, for example `make test-interp` |
+| `make test-top-<case>` | one top-level case, for example `make test-top-smoke` |
+| `make accept` | use case 1: 640×360 sequences, cycles per SB-reference |
+| `make fairness` | use case 2: eight weighted VoD sessions and one live session |
+| `make isolation` | use case 3: a rogue session beside healthy ones |
+| `make quality` | use case 4: mean SAD against the exhaustive search |
+| `make mutants` | the deliberate test bugs of dv/mutants/table.md |
+| `make synth`, `make pnr` | ASAP7 synthesis and layout through the OpenROAD flow |
+
+## Measured results
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Cycles per SB-reference, use case 1 | at most 4,387 | 3,074.5 | `make accept` |
+| Records equal to the reference model, use case 1 | all | all 480 SB records | `make accept` |
+| Read beats per SB, use case 1 | none | 713.9 | `make accept` |
+
+doc/known_issues.rst lists every target that is missed or not yet measured,
+with the checks that are not finished.
