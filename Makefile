@@ -64,7 +64,10 @@ $(addprefix lint-,$(LINT_UNITS)): lint-%:
 # Elaboration
 # ============================================================================
 
-# Any latch, logic loop, undriven or multiply driven net stops the build.
+# Any latch, logic loop, undriven or multiply driven net stops the build. The
+# RAM wrappers elaborate to their macro instances, read as port-only
+# blackboxes, because the behavioural arrays become millions of flops that
+# take Yosys over half an hour to check.
 ELAB_TOP := $(if $(HAS_TOP),top,$(UNITS))
 
 elab: $(addprefix elab-,$(ELAB_TOP))
@@ -72,9 +75,9 @@ elab: $(addprefix elab-,$(ELAB_TOP))
 
 $(addprefix elab-,$(LINT_UNITS)): elab-%:
 	@mkdir -p $(BUILD)/elab
-	$(YOSYS) -q -l $(BUILD)/elab/$*.log -p "read_slang -D SYNTHESIS -I rtl/common --top mme_$* \
-	  $(call flat_files,$*); hierarchy -check -top mme_$*; proc; flatten; opt_clean; \
-	  check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
+	$(YOSYS) -q -l $(BUILD)/elab/$*.log -p "read_slang -D SYNTHESIS -D MME_FAKERAM -I rtl/common \
+	  --top mme_$* lint/fakeram_stubs.sv $(call flat_files,$*); hierarchy -check -top mme_$*; proc; \
+	  flatten; opt_clean; check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
 
 # ============================================================================
 # Tests
