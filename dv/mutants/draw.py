@@ -287,7 +287,7 @@ def main():
     args = parser.parse_args()
 
     table = TABLE.read_text() if TABLE.exists() else HEADER
-    rows = [line for line in table.splitlines() if re.match(r"\|\s*\d+\s*\|", line)]
+    rows = [line for line in table.splitlines() if re.match(r"\| \d+ \| \w+ \| rtl/", line)]
     taken = {line.split("|")[3].strip() for line in rows}
     units = sorted(path.parent.name for path in ROOT.glob("dv/unit/*/tb_mme_*.sv")
                    if (ROOT / "rtl" / path.parent.name).is_dir())
@@ -328,7 +328,8 @@ def main():
                         f"{cell(mutant)} | test-{unit} | not run |")
 
     lines = table.splitlines()
-    last = max([i for i, line in enumerate(lines) if line.startswith("|")])
+    last = max(i for i, line in enumerate(lines)
+               if re.match(r"\| \d+ \| \w+ \| rtl/", line) or line.startswith("|----|------|"))
     lines[last + 1:last + 1] = new_rows
     TABLE.write_text("\n".join(lines) + "\n")
     print(f"draw: {len(new_rows)} rows added to {TABLE.relative_to(ROOT)}")

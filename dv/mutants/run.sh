@@ -14,7 +14,7 @@ limit=${MUTANT_TIMEOUT:-1800}
 
 # table rows as tab-separated id, unit, location, old, new, test, result
 rows() {
-  sed -n 's/\\|/\x01/g; /^| *[0-9]/p' "$table" | awk -F'|' -v OFS='\t' '{
+  sed -n 's/\\|/\x01/g; /^| *[0-9]* | [a-z_]* | rtl\//p' "$table" | awk -F'|' -v OFS='\t' '{
     for (i = 2; i <= 9; i++) { gsub(/^ *`?|`? *$/, "", $i); gsub(/\x01/, "|", $i) }
     print $2, $3, $4, $6, $7, $8, $9 }'
 }

@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_mme_common.sv : FIFO, RAM and reset synchronizer checks
+// tb_mme_common.sv : FIFO, RAM, reset synchronizer and kill rule checks
 // ============================================================================
 
 
@@ -126,6 +126,55 @@ module tb_mme_common;
     $fatal(1, "tb_mme_common: %s", message);
   endtask
 
+  // Expected tokens follow sections 9.2 to 9.4 of the interface
+  // specification and do not call the package helpers under test.
+  task automatic check_kill_rule();
+    mme_pkg::sb_token_t token;
+    mme_pkg::sb_token_t want;
+    mme_pkg::sb_token_t got;
+    mme_pkg::kill_t     kill;
+    logic               kill_valid;
+    logic [mme_pkg::JobSeqW-1:0] offset;
+    logic [mme_pkg::JobSeqW-1:0] span;
+    int unsigned        hits;
+    int unsigned        status_changes;
+
+    hits = 0;
+    status_changes = 0;
+    for (int n = 0; n < 4000; n++) begin
+      token             = '0;
+      token.kind        = mme_pkg::tok_kind_e'($urandom_range(1));
+      token.kill        = ($urandom_range(3) == 0);
+      token.status      = ($urandom_range(3) == 0) ? mme_pkg::ErrWindowFault : mme_pkg::ErrNone;
+      token.job.session = $bits(token.job.session)'($urandom_range(1));
+      token.job.job_seq = $bits(token.job.job_seq)'($urandom());
+      token.sb_index    = $bits(token.sb_index)'($urandom());
+      kill_valid        = ($urandom_range(3) != 0);
+      kill.session      = $bits(kill.session)'($urandom_range(1));
+      kill.seq_first    = token.job.job_seq - $bits(kill.seq_first)'($urandom_range(4));
+      kill.seq_last     = kill.seq_first + $bits(kill.seq_last)'($urandom_range(3));
+      kill.code         = ($urandom_range(1) == 0) ? mme_pkg::ErrSessionReset : mme_pkg::ErrReadError;
+
+      want   = token;
+      offset = token.job.job_seq - kill.seq_first;
+      span   = kill.seq_last - kill.seq_first;
+      if (kill_valid && kill.session == token.job.session && offset <= span) begin
+        hits++;
+        want.kill = 1'b1;
+        if (token.kind == mme_pkg::TokJobEnd && token.status == mme_pkg::ErrNone) begin
+          want.status = (kill.code == mme_pkg::ErrSessionReset || offset == '0) ? kill.code
+                                                                                 : mme_pkg::ErrFlushed;
+          status_changes++;
+        end
+      end
+
+      got = mme_ctrl_pkg::apply_kill(token, kill_valid, kill);
+      if (got !== want) fail($sformatf("kill rule: kill %0d status %0d, expected kill %0d status %0d",
+                                       got.kill, got.status, want.kill, want.status));
+    end
+    if (hits < 500 || status_changes < 100) fail("kill rule rarely exercised");
+  endtask
+
   initial begin : watchdog
     repeat (Watchdog) @(posedge clk);
     fail("cycle watchdog expired");
@@ -238,6 +287,8 @@ module tb_mme_common;
       if (dp_re) dp_expect = dp_model[dp_raddr];
       if (dp_we) dp_model[dp_waddr] = dp_wdata;
     end
+
+    check_kill_rule();
 
     if (fifo_pops < Cycles / 4) fail("FIFO traffic too low");
     if (full_cycles == 0) fail("FIFO never filled");

@@ -298,6 +298,16 @@ module tb_mme_regs;
       wr(sreg(s, 'h3C), 32'h1, 1'b1);
       wr(sreg(s, 'hC4), 32'h1, 1'b1);
     end
+
+    // window enables written apart
+    for (int enables = 0; enables < 4; enables++) begin
+      wr(sreg(0, 'h64), 32'(enables) << 8, 1'b0);
+      rd(sreg(0, 'h64), 32'(enables) << 8, 1'b0);
+      if (cfg[0].windows[2].read_en != enables[0] || cfg[0].windows[2].write_en != enables[1])
+        $fatal(1, "window 2 enables %0d%0d, written %0d", cfg[0].windows[2].write_en,
+               cfg[0].windows[2].read_en, enables);
+    end
+
     begin
       logic [31:0] lo;
       logic [31:0] hi;

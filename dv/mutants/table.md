@@ -58,38 +58,56 @@ twice.
 
 ## 4 Rows
 
-The table gives each mutant, the test that must catch it and the result of the
-last run (`killed`, `survived`, `no-build`, `timeout` or `not run`).
+The table gives each mutant, the test that must catch it and its result.
+`run.sh` reports `killed`, `survived`, `no-build`, `timeout` or `not-run` for
+every row. A survivor is listed here as equivalent once eqy proves it so, and
+as waived with its reason in section 5.
 
 | Id | Unit | Location | Class | Old text | New text | Test | Result |
 |----|------|----------|-------|----------|----------|------|--------|
-| 1 | axi_port | rtl/axi_port/mme_axi_wr.sv:452 | control | `wr_rsp_valid_o[w] = drop_send && (order_head.client == WrClientW'(w));` | `wr_rsp_valid_o[w] = drop_send && (order_head.client != WrClientW'(w));` | test-axi_port | not run |
-| 2 | common | rtl/common/mme_ctrl_pkg.sv:106 | control | `if (kill_valid && kill_hits(kill, token.job.session, token.job.job_seq)) begin` | `if (kill_valid \|\| kill_hits(kill, token.job.session, token.job.job_seq)) begin` | test-common | not run |
-| 3 | desc | rtl/desc/mme_desc.sv:181 | datapath | `found   = 1'b0;` | `found   = 1'b1;` | test-desc | not run |
-| 4 | frac | rtl/frac/mme_frac_window.sv:283 | datapath | `load_q[s].block_x <= load_q[s-1].block_x;` | `load_q[s].block_x <= load_q[s+1].block_x;` | test-frac | not run |
-| 5 | interp | rtl/interp/mme_interp_filter.sv:66 | datapath | `assign ordered[k] = mirror ? samples_i[FilterTaps-1-k] : samples_i[k];` | `assign ordered[k] = mirror ? samples_i[k] : samples_i[FilterTaps-1-k];` | test-interp | not run |
-| 6 | intref | rtl/intref/mme_intref.sv:291 | control | `state_d = emit_ready ? StIdle : StHandoff;` | `state_d = emit_ready ? StHandoff : StIdle;` | test-intref | not run |
-| 7 | refcache | rtl/refcache/mme_refcache.sv:161 | datapath | `if (PartitionW'(part) == assigned) begin` | `if (PartitionW'(part) != assigned) begin` | test-refcache | not run |
-| 8 | regs | rtl/regs/mme_regs.sv:345 | datapath | `perf_sb_q     <= perf_sb_q + 32'(perf_sb_i);` | `perf_sb_q     <= perf_sb_q - 32'(perf_sb_i);` | test-regs | not run |
-| 9 | result | rtl/result/mme_result.sv:125 | control | `assign part_we         = part_fire && (part_idx_q[1:0] == 2'd3 \|\| part_last);` | `assign part_we         = part_fire && (part_idx_q[1:0] != 2'd3 \|\| part_last);` | test-result | not run |
-| 10 | sched | rtl/sched/mme_sched_pick.sv:92 | datapath | `live_after[i]   = 1'b0;` | `live_after[i]   = 1'b1;` | test-sched | not run |
-| 11 | source | rtl/source/mme_source_store.sv:77 | control | `read_enable = 1'b1;` | `read_enable = 1'b0;` | test-source | not run |
-| 12 | axi_port | rtl/axi_port/mme_axi_wr.sv:140 | datapath | `picked_client = '0;` | `picked_client = '1;` | test-axi_port | not run |
-| 13 | common | rtl/common/mme_ctrl_pkg.sv:107 | control | `result.kill = 1'b1;` | `result.kill = 1'b0;` | test-common | not run |
-| 14 | desc | rtl/desc/mme_desc.sv:477 | datapath | `iss_accepted_q <= iss_accepted_q + QuantumW'(1);` | `iss_accepted_q <= iss_accepted_q - QuantumW'(1);` | test-desc | not run |
-| 15 | frac | rtl/frac/mme_frac.sv:212 | control | `assign out_tok_valid_o = (bank_state_q[out_ptr_q] == BankDone);` | `assign out_tok_valid_o = (bank_state_q[out_ptr_q] != BankDone);` | test-frac | not run |
-| 16 | interp | rtl/interp/mme_interp_lane.sv:129 | datapath | `assign rsp_o.tag   = control_q[Latency-1].tag;` | `assign rsp_o.tag   = control_q[Latency+1].tag;` | test-interp | not run |
-| 17 | intref | rtl/intref/mme_intref.sv:322 | datapath | `part_released_q <= 1'b1;` | `part_released_q <= 1'b0;` | test-intref | not run |
-| 18 | refcache | rtl/refcache/mme_refcache_copy.sv:56 | datapath | `assign sb_col    = coord_t'({copy_req_i.sb_x, 6'b0}) - coord_t'(RegionMargin);` | `assign sb_col    = coord_t'({copy_req_i.sb_x, 6'b0}) + coord_t'(RegionMargin);` | test-refcache | not run |
-| 19 | regs | rtl/regs/mme_regs.sv:312 | datapath | `pslverr_q <= !mapped \|\| (write_q && write_error);` | `pslverr_q <= !mapped && (write_q && write_error);` | test-regs | not run |
-| 20 | result | rtl/result/mme_result.sv:124 | control | `assign part_last       = part_idx_q == PartIdxW'(NumParts - 1);` | `assign part_last       = part_idx_q == PartIdxW'(NumParts + 1);` | test-result | not run |
-| 21 | sched | rtl/sched/mme_sched.sv:530 | control | `if ((end_count_q == '0) \|\| (deficit_q[granted_session_q] <= deficit_t'(end_count_q))) begin` | `if ((end_count_q == '1) \|\| (deficit_q[granted_session_q] <= deficit_t'(end_count_q))) begin` | test-sched | not run |
-| 22 | source | rtl/source/mme_source_avg.sv:135 | datapath | `+ (job_q.bd10 ? AxiAddrW'({sb_x_q, 5'd0}) : AxiAddrW'({sb_x_q, 4'd0}));` | `+ (job_q.bd10 ? AxiAddrW'({sb_x_q, 4'd0}) : AxiAddrW'({sb_x_q, 5'd0}));` | test-source | not run |
-| 23 | axi_port | rtl/axi_port/mme_axi_rd.sv:427 | datapath | `rd_rsp_o[c].err    = beat_error_q ? ErrReadError : ErrNone;` | `rd_rsp_o[c].err    = beat_error_q ? ErrNone : ErrReadError;` | test-axi_port | not run |
-| 24 | common | rtl/common/mme_fifo.sv:37 | control | `assign in_ready_o  = (count_q != CountW'(Depth));` | `assign in_ready_o  = (count_q == CountW'(Depth));` | test-common | not run |
-| 25 | desc | rtl/desc/mme_desc_fetch.sv:203 | datapath | `assign row_bytes     = bd10 ? {width_field[14:0], 1'b0} : width_field;` | `assign row_bytes     = bd10 ? width_field : {width_field[14:0], 1'b0};` | test-desc | not run |
-| 26 | frac | rtl/frac/mme_frac.sv:403 | control | `end else if (drain_read && (out_ptr_q == 1'(b))) begin` | `end else if (drain_read && (out_ptr_q != 1'(b))) begin` | test-frac | not run |
-| 27 | interp | rtl/interp/mme_interp_lane.sv:62 | control | `if (valid_q[s-1]) begin` | `if (valid_q[s+1]) begin` | test-interp | not run |
-| 28 | intref | rtl/intref/mme_intref.sv:345 | control | `if (column_last && row_last) begin` | `if (column_last \|\| row_last) begin` | test-intref | not run |
-| 29 | refcache | rtl/refcache/mme_refcache_fill.sv:327 | control | `unit_total_q <= UnitCntW'(unit_last - unit_first + StripW'(1));` | `unit_total_q <= UnitCntW'(unit_last + unit_first + StripW'(1));` | test-refcache | not run |
-| 30 | regs | rtl/regs/mme_regs.sv:405 | control | `cfg_q[s].windows[win].read_en           <= wdata_q[8];` | `cfg_q[s].windows[win].read_en           <= wdata_q[9];` | test-regs | not run |
+| 1 | axi_port | rtl/axi_port/mme_axi_wr.sv:452 | control | `wr_rsp_valid_o[w] = drop_send && (order_head.client == WrClientW'(w));` | `wr_rsp_valid_o[w] = drop_send && (order_head.client != WrClientW'(w));` | test-axi_port | killed |
+| 2 | common | rtl/common/mme_ctrl_pkg.sv:106 | control | `if (kill_valid && kill_hits(kill, token.job.session, token.job.job_seq)) begin` | `if (kill_valid \|\| kill_hits(kill, token.job.session, token.job.job_seq)) begin` | test-common | killed by a new test |
+| 3 | desc | rtl/desc/mme_desc.sv:181 | datapath | `found   = 1'b0;` | `found   = 1'b1;` | test-desc | killed |
+| 4 | frac | rtl/frac/mme_frac_window.sv:283 | datapath | `load_q[s].block_x <= load_q[s-1].block_x;` | `load_q[s].block_x <= load_q[s+1].block_x;` | test-frac | waived, see section 5 |
+| 5 | interp | rtl/interp/mme_interp_filter.sv:66 | datapath | `assign ordered[k] = mirror ? samples_i[FilterTaps-1-k] : samples_i[k];` | `assign ordered[k] = mirror ? samples_i[k] : samples_i[FilterTaps-1-k];` | test-interp | killed |
+| 6 | intref | rtl/intref/mme_intref.sv:291 | control | `state_d = emit_ready ? StIdle : StHandoff;` | `state_d = emit_ready ? StHandoff : StIdle;` | test-intref | killed |
+| 7 | refcache | rtl/refcache/mme_refcache.sv:161 | datapath | `if (PartitionW'(part) == assigned) begin` | `if (PartitionW'(part) != assigned) begin` | test-refcache | survived |
+| 8 | regs | rtl/regs/mme_regs.sv:345 | datapath | `perf_sb_q     <= perf_sb_q + 32'(perf_sb_i);` | `perf_sb_q     <= perf_sb_q - 32'(perf_sb_i);` | test-regs | killed |
+| 9 | result | rtl/result/mme_result.sv:125 | control | `assign part_we         = part_fire && (part_idx_q[1:0] == 2'd3 \|\| part_last);` | `assign part_we         = part_fire && (part_idx_q[1:0] != 2'd3 \|\| part_last);` | test-result | killed |
+| 10 | sched | rtl/sched/mme_sched_pick.sv:92 | datapath | `live_after[i]   = 1'b0;` | `live_after[i]   = 1'b1;` | test-sched | equivalent, eqy |
+| 11 | source | rtl/source/mme_source_store.sv:77 | control | `read_enable = 1'b1;` | `read_enable = 1'b0;` | test-source | not run, test fails unmutated |
+| 12 | axi_port | rtl/axi_port/mme_axi_wr.sv:140 | datapath | `picked_client = '0;` | `picked_client = '1;` | test-axi_port | waived, see section 5 |
+| 13 | common | rtl/common/mme_ctrl_pkg.sv:107 | control | `result.kill = 1'b1;` | `result.kill = 1'b0;` | test-common | killed by a new test |
+| 14 | desc | rtl/desc/mme_desc.sv:477 | datapath | `iss_accepted_q <= iss_accepted_q + QuantumW'(1);` | `iss_accepted_q <= iss_accepted_q - QuantumW'(1);` | test-desc | killed |
+| 15 | frac | rtl/frac/mme_frac.sv:212 | control | `assign out_tok_valid_o = (bank_state_q[out_ptr_q] == BankDone);` | `assign out_tok_valid_o = (bank_state_q[out_ptr_q] != BankDone);` | test-frac | killed |
+| 16 | interp | rtl/interp/mme_interp_lane.sv:129 | datapath | `assign rsp_o.tag   = control_q[Latency-1].tag;` | `assign rsp_o.tag   = control_q[Latency+1].tag;` | test-interp | killed |
+| 17 | intref | rtl/intref/mme_intref.sv:322 | datapath | `part_released_q <= 1'b1;` | `part_released_q <= 1'b0;` | test-intref | killed |
+| 18 | refcache | rtl/refcache/mme_refcache_copy.sv:56 | datapath | `assign sb_col    = coord_t'({copy_req_i.sb_x, 6'b0}) - coord_t'(RegionMargin);` | `assign sb_col    = coord_t'({copy_req_i.sb_x, 6'b0}) + coord_t'(RegionMargin);` | test-refcache | killed |
+| 19 | regs | rtl/regs/mme_regs.sv:312 | datapath | `pslverr_q <= !mapped \|\| (write_q && write_error);` | `pslverr_q <= !mapped && (write_q && write_error);` | test-regs | killed |
+| 20 | result | rtl/result/mme_result.sv:124 | control | `assign part_last       = part_idx_q == PartIdxW'(NumParts - 1);` | `assign part_last       = part_idx_q == PartIdxW'(NumParts + 1);` | test-result | killed |
+| 21 | sched | rtl/sched/mme_sched.sv:530 | control | `if ((end_count_q == '0) \|\| (deficit_q[granted_session_q] <= deficit_t'(end_count_q))) begin` | `if ((end_count_q == '1) \|\| (deficit_q[granted_session_q] <= deficit_t'(end_count_q))) begin` | test-sched | survived |
+| 22 | source | rtl/source/mme_source_avg.sv:135 | datapath | `+ (job_q.bd10 ? AxiAddrW'({sb_x_q, 5'd0}) : AxiAddrW'({sb_x_q, 4'd0}));` | `+ (job_q.bd10 ? AxiAddrW'({sb_x_q, 4'd0}) : AxiAddrW'({sb_x_q, 5'd0}));` | test-source | not run, test fails unmutated |
+| 23 | axi_port | rtl/axi_port/mme_axi_rd.sv:427 | datapath | `rd_rsp_o[c].err    = beat_error_q ? ErrReadError : ErrNone;` | `rd_rsp_o[c].err    = beat_error_q ? ErrNone : ErrReadError;` | test-axi_port | killed |
+| 24 | common | rtl/common/mme_fifo.sv:37 | control | `assign in_ready_o  = (count_q != CountW'(Depth));` | `assign in_ready_o  = (count_q == CountW'(Depth));` | test-common | killed |
+| 25 | desc | rtl/desc/mme_desc_fetch.sv:203 | datapath | `assign row_bytes     = bd10 ? {width_field[14:0], 1'b0} : width_field;` | `assign row_bytes     = bd10 ? width_field : {width_field[14:0], 1'b0};` | test-desc | killed |
+| 26 | frac | rtl/frac/mme_frac.sv:403 | control | `end else if (drain_read && (out_ptr_q == 1'(b))) begin` | `end else if (drain_read && (out_ptr_q != 1'(b))) begin` | test-frac | killed |
+| 27 | interp | rtl/interp/mme_interp_lane.sv:62 | control | `if (valid_q[s-1]) begin` | `if (valid_q[s+1]) begin` | test-interp | killed |
+| 28 | intref | rtl/intref/mme_intref.sv:345 | control | `if (column_last && row_last) begin` | `if (column_last \|\| row_last) begin` | test-intref | killed |
+| 29 | refcache | rtl/refcache/mme_refcache_fill.sv:327 | control | `unit_total_q <= UnitCntW'(unit_last - unit_first + StripW'(1));` | `unit_total_q <= UnitCntW'(unit_last + unit_first + StripW'(1));` | test-refcache | killed |
+| 30 | regs | rtl/regs/mme_regs.sv:405 | control | `cfg_q[s].windows[win].read_en           <= wdata_q[8];` | `cfg_q[s].windows[win].read_en           <= wdata_q[9];` | test-regs | killed by a new test |
+
+## 5 Survivors
+
+The first run of all 30 rows killed 20 and left 8 alive. Rows 11 and 22 did
+not run, because `test-source` fails without a mutant (its watchdog expires at
+cycle 600,001). The following table gives the analysis of each survivor.
+
+| Id | Resolution |
+|----|------------|
+| 2, 13 | `tb_mme_common` now checks `apply_kill` on 4,000 random tokens against the kill rule of the interface specification (sections 9.2 to 9.4). Both rows are killed. |
+| 30 | `tb_mme_regs` now writes the two enables of a window apart and reads them back. The row is killed. |
+| 10 | eqy proves the mutant equivalent. `live_after` is overwritten for every session below `NumSess`, and elsewhere it is only ANDed with a request that is zero. |
+| 12 | Waived. `picked_client` differs only while no client is granted, and the window stage loads it only when a grant is present, so the mutant is equivalent at every register. eqy on `mme_axi_port` did not finish its partition step within 20 minutes, so the proof is not done. |
+| 4 | Waived. The mutant reads `load_q[5]`, one past the last stage. Verilator 5.052 wraps that read to `load_q[1]`, so stage 3 still carries the original `block_x` and no Verilator test can see the fault. A simulator that returns X for the read would select the wrong source columns. |
+| 7 | Open. The partition just filled keeps its age and every other partition is set to age 0, which changes only the choice of victim. `tb_mme_refcache` checks data, not which partition is replaced, so a test of the least-recently-used order is needed. |
+| 21 | Open. After a VoD quantum that ends with no SB, the mutant keeps the visit open while the session has deficit, and the RTL moves the pointer on. `tb_mme_sched` does not check the pointer after such a quantum. Note that section 8.4 of the interface specification grants an eligible session with deficit again, so the RTL rule for a quantum of zero SBs needs to be checked against it before a test is written. |
