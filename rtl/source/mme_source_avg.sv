@@ -94,6 +94,7 @@ module mme_source_avg
   logic group_out_valid;
   logic rsp_seen;
   logic beat_popped;
+  logic beat_skipped;
 
   assign issue_group = (state_q == AvgRun) && (group_q < 5'(AvgRows)) && (credits_q != '0);
 
@@ -158,7 +159,7 @@ module mme_source_avg
       endcase
 
       // credits bound what the writeback queue must hold
-      credits_q <= credits_q - 5'(issue_group) + 5'(beat_popped);
+      credits_q <= credits_q - 5'(issue_group) + 5'(beat_popped) + 5'(beat_skipped);
       if (wr_req_valid_o && wr_req_ready_i) begin
         writes_issued_q <= writes_issued_q + 5'd1;
       end
@@ -332,7 +333,8 @@ module mme_source_avg
 
   // The credit count covers the beats that never enter the queue, so the
   // issue side only has to know the queue depth.
-  assign beat_popped = (beat_valid && beat_ready) || (group_out_valid && !beat_push);
+  assign beat_popped  = beat_valid && beat_ready;
+  assign beat_skipped = group_out_valid && !beat_push;
 
   mme_fifo #(
     .data_t(wb_beat_t),
