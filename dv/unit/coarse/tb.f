@@ -1,0 +1,1 @@
+dv/unit/coarse/tb_mme_coarse.sv

@@ -1,0 +1,918 @@
+// ============================================================================
+// tb_mme_coarse.sv : coarse search unit testbench
+// ============================================================================
+
+// The models keep their state in blocking assignments inside clocked
+// processes (BLKSEQ), integer arithmetic mixes widths on purpose (WIDTH*), and
+// helpers take whole tokens of which they read a few fields (UNUSEDSIGNAL).
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off UNUSEDSIGNAL */
+module tb_mme_coarse;
+
+  import mme_pkg::*;
+
+  // ==========================================================================
+  // Test parameters
+  // ==========================================================================
+
+  localparam longint WatchdogCycles = 1_500_000;
+  localparam int     ReadLatencyMin = 6;
+  localparam int     ReadLatencyMax = 200;
+  localparam int     KillDelayMax   = 40;
+
+  // ==========================================================================
+  // Clock, reset and DUT
+  // ==========================================================================
+
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+
+  always #5 clk_i = ~clk_i;
+
+  logic        in_tok_valid_i;
+  logic        in_tok_ready_o;
+  sb_token_t   in_tok_i;
+  logic        out_tok_valid_o;
+  logic        out_tok_ready_i;
+  sb_token_t   out_tok_o;
+  cand_list_t  out_cands_o;
+  logic        kill_valid_i;
+  kill_t       kill_i;
+  logic        rd_req_valid_o;
+  logic        rd_req_ready_i;
+  axi_rd_req_t rd_req_o;
+  logic        rd_rsp_valid_i;
+  axi_rd_rsp_t rd_rsp_i;
+  logic        avg_rd_valid_o;
+  avg_rd_req_t avg_rd_o;
+  avg_row_t    avg_rd_data_i;
+  logic        pred_wr_valid_i;
+  pred_wr_t    pred_wr_i;
+
+  mme_coarse dut (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .in_tok_valid_i (in_tok_valid_i),
+      .in_tok_ready_o (in_tok_ready_o),
+      .in_tok_i       (in_tok_i),
+      .out_tok_valid_o(out_tok_valid_o),
+      .out_tok_ready_i(out_tok_ready_i),
+      .out_tok_o      (out_tok_o),
+      .out_cands_o    (out_cands_o),
+      .kill_valid_i   (kill_valid_i),
+      .kill_i         (kill_i),
+      .rd_req_valid_o (rd_req_valid_o),
+      .rd_req_ready_i (rd_req_ready_i),
+      .rd_req_o       (rd_req_o),
+      .rd_rsp_valid_i (rd_rsp_valid_i),
+      .rd_rsp_i       (rd_rsp_i),
+      .avg_rd_valid_o (avg_rd_valid_o),
+      .avg_rd_o       (avg_rd_o),
+      .avg_rd_data_i  (avg_rd_data_i),
+      .pred_wr_valid_i(pred_wr_valid_i),
+      .pred_wr_i      (pred_wr_i)
+  );
+
+  longint cycle = 0;
+
+  always @(posedge clk_i) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      report_state();
+      $fatal(1, "FAIL watchdog at cycle %0d", cycle);
+    end
+  end
+
+  // ==========================================================================
+  // Jobs and planes
+  // ==========================================================================
+
+  typedef enum int {
+    PlaneRandom,
+    PlaneFlat,
+    PlaneTwoLevel
+  } plane_e;
+
+  typedef enum int {
+    KillNone,
+    KillAtRead,
+    KillAtOutput
+  } kill_mode_e;
+
+  typedef struct {
+    int         session;
+    int         seq;
+    int         width;
+    int         height;
+    bit         bd10;
+    bit         search_en;
+    int         range_x;
+    int         range_y;
+    plane_e     plane;
+    longint     ref_addr;
+    int         stride;
+    int         avg_width;
+    int         avg_height;
+    int         sb_cols;
+    int         sb_rows;
+    kill_mode_e kill_mode;
+    int         kill_sb;
+    int         kill_span;
+    err_e       kill_code;
+    bit         killed;
+  } job_t;
+
+  job_t       jobs    [$];
+  int         job_of  [int];
+  int         next_seq[NumSessions];
+  logic [7:0] mem     [longint];
+  int         src_avg [longint];
+
+  function automatic int clamp(int value, int low, int high);
+    return (value < low) ? low : ((value > high) ? high : value);
+  endfunction
+
+  function automatic int bps(int job);
+    return jobs[job].bd10 ? 2 : 1;
+  endfunction
+
+  function automatic int plane_value(plane_e plane, bit bd10, int base);
+    case (plane)
+      PlaneFlat:     return base;
+      PlaneTwoLevel: return base + $urandom_range(1);
+      default:       return bd10 ? $urandom_range(1023) : $urandom_range(255);
+    endcase
+  endfunction
+
+  function automatic longint src_key(int job, int ax, int ay);
+    return (longint'(job) << 32) | (longint'(ay) << 16) | longint'(ax);
+  endfunction
+
+  function automatic void add_job(int session, int width, int height, bit bd10, bit search_en,
+                                  int range_x, int range_y, plane_e plane, longint ref_addr,
+                                  int stride_pad, kill_mode_e kill_mode, int kill_sb,
+                                  int kill_span, err_e kill_code);
+    job_t job;
+    int   ref_base;
+    int   src_base;
+    job.session       = session;
+    job.seq           = next_seq[session];
+    job.width         = width;
+    job.height        = height;
+    job.bd10          = bd10;
+    job.search_en     = search_en;
+    job.range_x       = range_x;
+    job.range_y       = range_y;
+    job.plane         = plane;
+    job.ref_addr      = ref_addr;
+    job.avg_width     = (width + 3) / 4;
+    job.avg_height    = (height + 3) / 4;
+    job.stride        = ((job.avg_width * (bd10 ? 2 : 1) + 31) / 32 + stride_pad) * 32;
+    job.sb_cols       = (width + 63) / 64;
+    job.sb_rows       = (height + 63) / 64;
+    job.kill_mode     = kill_mode;
+    job.kill_sb       = kill_sb;
+    job.kill_span     = kill_span;
+    job.kill_code     = kill_code;
+    job.killed        = 1'b0;
+    next_seq[session] = (next_seq[session] + 1) % 256;
+    job_of[session*256+job.seq] = jobs.size();
+    jobs.push_back(job);
+
+    // averaged reference plane with random padding and high bits
+    ref_base = bd10 ? 500 : 120;
+    src_base = bd10 ? 300 : 90;
+    for (int row = 0; row < job.avg_height; row++) begin
+      for (int col = 0; col < job.stride; col++) begin
+        mem[ref_addr+longint'(row)*job.stride+col] = 8'($urandom);
+      end
+      for (int col = 0; col < job.avg_width; col++) begin
+        longint addr;
+        int     value;
+        addr  = ref_addr + longint'(row) * job.stride + col * (bd10 ? 2 : 1);
+        value = plane_value(plane, bd10, ref_base);
+        if (bd10) begin
+          mem[addr]   = 8'(value);
+          mem[addr+1] = {6'($urandom), 2'(value >> 8)};
+        end else begin
+          mem[addr] = 8'(value);
+        end
+      end
+    end
+
+    // averaged source plane
+    for (int row = 0; row < job.avg_height; row++) begin
+      for (int col = 0; col < job.avg_width; col++) begin
+        src_avg[src_key(jobs.size() - 1, col, row)] = plane_value(plane, bd10, src_base);
+      end
+    end
+  endfunction
+
+  function automatic int ref_avg(int job, int ax, int ay);
+    longint addr;
+    addr = jobs[job].ref_addr + longint'(clamp(ay, 0, jobs[job].avg_height - 1)) * jobs[job].stride +
+           clamp(ax, 0, jobs[job].avg_width - 1) * bps(job);
+    if (jobs[job].bd10) return int'({mem[addr+1][1:0], mem[addr]});
+    return int'(mem[addr]);
+  endfunction
+
+  // ==========================================================================
+  // Coarse model
+  // ==========================================================================
+
+  function automatic void coarse_model(int job, int sx, int sy, output int_mv_t c0,
+                                       output int_mv_t c1);
+    int window[48][32];
+    int source[16][16];
+    int valid_cols;
+    int valid_rows;
+    int range_x;
+    int range_y;
+    int best_sad;
+    int best_dx;
+    int best_dy;
+    int second_sad;
+    int second_dx;
+    int second_dy;
+    range_x    = jobs[job].range_x >> 2;
+    range_y    = jobs[job].range_y >> 2;
+    valid_cols = clamp(jobs[job].avg_width - 16 * sx, 0, 16);
+    valid_rows = clamp(jobs[job].avg_height - 16 * sy, 0, 16);
+    for (int u = 0; u < 48; u++) begin
+      for (int v = 0; v < 32; v++) window[u][v] = ref_avg(job, 16 * sx - 16 + u, 16 * sy - 8 + v);
+    end
+    for (int i = 0; i < valid_cols; i++) begin
+      for (int j = 0; j < valid_rows; j++) source[i][j] = src_avg[src_key(job, 16*sx+i, 16*sy+j)];
+    end
+    best_sad   = -1;
+    second_sad = -1;
+    best_dx    = 0;
+    best_dy    = 0;
+    second_dx  = 0;
+    second_dy  = 0;
+    for (int dy = -range_y; dy <= range_y; dy++) begin
+      for (int dx = -range_x; dx <= range_x; dx++) begin
+        int sad;
+        sad = 0;
+        for (int j = 0; j < valid_rows; j++) begin
+          for (int i = 0; i < valid_cols; i++) begin
+            int diff;
+            diff = source[i][j] - window[16+i+dx][8+j+dy];
+            sad += (diff < 0) ? -diff : diff;
+          end
+        end
+        if (best_sad < 0 || sad < best_sad) begin
+          second_sad = best_sad;
+          second_dx  = best_dx;
+          second_dy  = best_dy;
+          best_sad   = sad;
+          best_dx    = dx;
+          best_dy    = dy;
+        end else if (second_sad < 0 || sad < second_sad) begin
+          second_sad = sad;
+          second_dx  = dx;
+          second_dy  = dy;
+        end
+      end
+    end
+    if (second_sad < 0) begin
+      second_dx = best_dx;
+      second_dy = best_dy;
+    end
+    c0.x = IntMvW'(4 * best_dx);
+    c0.y = IntMvW'(4 * best_dy);
+    c1.x = IntMvW'(4 * second_dx);
+    c1.y = IntMvW'(4 * second_dy);
+  endfunction
+
+  // ==========================================================================
+  // Tokens
+  // ==========================================================================
+
+  typedef struct {
+    int job;
+    int sb;
+    bit job_end;
+  } tok_ref_t;
+
+  tok_ref_t tokens[$];
+
+  function automatic sb_token_t make_token(tok_ref_t ref_entry);
+    sb_token_t token;
+    job_t      job;
+    job = jobs[ref_entry.job];
+    for (int index = 0; index < $bits(sb_token_t); index++) token[index] = 1'($urandom);
+    token.kind             = ref_entry.job_end ? TokJobEnd : TokSb;
+    token.kill             = 1'b0;
+    token.status           = ErrNone;
+    token.job.session      = job.session;
+    token.job.job_seq      = job.seq;
+    token.job.desc_index   = ref_entry.job;
+    token.job.search_en    = job.search_en;
+    token.job.bd10         = job.bd10;
+    token.job.width        = job.width;
+    token.job.height       = job.height;
+    token.job.sb_cols      = job.sb_cols;
+    token.job.sb_rows      = job.sb_rows;
+    token.job.range_x      = job.range_x;
+    token.job.range_y      = job.range_y;
+    token.job.avg_stride   = job.stride;
+    token.job.ref_avg_addr = job.ref_addr;
+    token.sb_x             = ref_entry.sb % job.sb_cols;
+    token.sb_y             = ref_entry.sb / job.sb_cols;
+    token.sb_index         = ref_entry.sb;
+    token.first_in_job     = ref_entry.sb == 0;
+    token.last_in_job      = ref_entry.sb == job.sb_cols * job.sb_rows - 1;
+    return token;
+  endfunction
+
+  task automatic build_sequence();
+    int pending[NumSessions][$];
+    int next_sb[NumSessions];
+    int active;
+    active = 0;
+    for (int session = 0; session < NumSessions; session++) next_sb[session] = 0;
+    foreach (jobs[index]) pending[jobs[index].session].push_back(index);
+    for (int session = 0; session < NumSessions; session++) begin
+      if (pending[session].size() != 0) active++;
+    end
+    while (active != 0) begin
+      int session;
+      int quantum;
+      int job;
+      do session = $urandom_range(NumSessions - 1); while (pending[session].size() == 0);
+      job     = pending[session][0];
+      quantum = $urandom_range(8, 1);
+      while (quantum != 0 && next_sb[session] < jobs[job].sb_cols * jobs[job].sb_rows) begin
+        tokens.push_back('{job, next_sb[session], 1'b0});
+        next_sb[session]++;
+        quantum--;
+      end
+      if (next_sb[session] == jobs[job].sb_cols * jobs[job].sb_rows) begin
+        tokens.push_back('{job, 0, 1'b1});
+        void'(pending[session].pop_front());
+        next_sb[session] = 0;
+        if (pending[session].size() == 0) active--;
+      end
+    end
+  endtask
+
+  function automatic bit kill_covers(int session, int seq, kill_t kill);
+    int offset;
+    int span;
+    offset = (seq - int'(kill.seq_first)) & 255;
+    span   = (int'(kill.seq_last) - int'(kill.seq_first)) & 255;
+    return session == int'(kill.session) && offset <= span;
+  endfunction
+
+  function automatic sb_token_t apply_kill(sb_token_t token, kill_t kill);
+    sb_token_t result;
+    result = token;
+    if (kill_covers(int'(token.job.session), int'(token.job.job_seq), kill)) begin
+      result.kill = 1'b1;
+      if (token.kind == TokJobEnd && token.status == ErrNone) begin
+        result.status = (kill.code == ErrSessionReset || token.job.job_seq == kill.seq_first) ?
+            kill.code : ErrFlushed;
+      end
+    end
+    return result;
+  endfunction
+
+  // ==========================================================================
+  // Scoreboard state
+  // ==========================================================================
+
+  typedef struct {
+    sb_token_t expected;
+    int        job;
+    int        sb;
+  } held_t;
+
+  typedef struct {
+    bit     held;
+    int     job;
+    int     sb;
+    longint free_at;
+  } slot_t;
+
+  typedef struct {
+    int     tag;
+    longint addr;
+    int     beats;
+    int     sent;
+    longint due;
+  } burst_t;
+
+  typedef struct {
+    bit      valid;
+    longint  due;
+    int      job;
+    int      sb;
+    int_mv_t mv;
+  } pred_t;
+
+  held_t   dut_q       [$];
+  slot_t   slots       [NumSourceSlots];
+  avg_row_t slot_rows  [NumSourceSlots][16];
+  burst_t  rd_bursts   [$];
+  bit      rd_tag_busy [32];
+  kill_t   kill_history[$];
+  kill_t   kill_plan   [$];
+  longint  kill_due    [$];
+  bit      kill_armed  [int];
+  int_mv_t pred_line   [longint];
+  bit      pred_known  [longint];
+  pred_t   pred_pending;
+
+  int tokens_sent = 0;
+  int tokens_out = 0;
+  int searched = 0;
+  int passed = 0;
+  int pred_waits = 0;
+  int pred_early = 0;
+  int read_bursts = 0;
+  int avg_reads = 0;
+  int last_job = -1;
+  int last_sb = -1;
+  bit last_pred_done = 1'b1;
+  bit in_taken = 1'b0;
+  bit sink_busy = 1'b0;
+  longint sink_hold = 0;
+
+  function automatic longint pred_key(int job, int sx, int sy);
+    return (longint'(job) << 32) | (longint'(sy) << 16) | longint'(sx);
+  endfunction
+
+  function automatic int lookup_job(int session, int seq);
+    if (!job_of.exists(session * 256 + seq)) begin
+      $fatal(1, "FAIL request for unknown job s%0d q%0d", session, seq);
+    end
+    return job_of[session*256+seq];
+  endfunction
+
+  task automatic report_state();
+    $display("tokens in %0d out %0d of %0d, held by the unit %0d", tokens_sent, tokens_out,
+             tokens.size(), dut_q.size());
+    if (dut_q.size() != 0) begin
+      $display("oldest held: job %0d SB %0d kind %0d kill %0b", dut_q[0].job, dut_q[0].sb,
+               dut_q[0].expected.kind, dut_q[0].expected.kill);
+    end
+    $display("last searched out: job %0d SB %0d, its pred_wr sent %0b", last_job, last_sb,
+             last_pred_done);
+    $display("reads outstanding %0d, out valid %0b, read valid %0b", rd_bursts.size(),
+             out_tok_valid_o, rd_req_valid_o);
+  endtask
+
+  // ==========================================================================
+  // Averaged reference reads
+  // ==========================================================================
+
+  task automatic check_read_request(axi_rd_req_t req);
+    int     job;
+    longint offset;
+    int     row;
+    int     beat;
+    bit     legal;
+    burst_t burst;
+    job = lookup_job(int'(req.session), int'(req.job_seq));
+    if (req.addr[4:0] != 0) $fatal(1, "FAIL read address %h not 32-byte aligned", req.addr);
+    if (int'(req.addr[11:0]) + 32 * (int'(req.len) + 1) > 4096) begin
+      $fatal(1, "FAIL read at %h, %0d beats, crosses 4 KiB", req.addr, req.len + 1);
+    end
+    if (rd_tag_busy[req.tag]) $fatal(1, "FAIL read tag %0d reused while outstanding", req.tag);
+    if (!jobs[job].search_en) $fatal(1, "FAIL read %h for job %0d without search", req.addr, job);
+    offset = longint'(req.addr) - jobs[job].ref_addr;
+    if (offset < 0) $fatal(1, "FAIL read %h below the averaged reference of job %0d", req.addr, job);
+    row  = int'(offset / jobs[job].stride);
+    beat = int'(offset % jobs[job].stride) / 32;
+
+    // rows and columns of an SB that the unit holds, inside the averaged plane
+    legal = 1'b0;
+    foreach (dut_q[index]) begin
+      int sx;
+      int sy;
+      int first;
+      int last;
+      if (dut_q[index].job != job || dut_q[index].expected.kind != TokSb) continue;
+      sx    = dut_q[index].sb % jobs[job].sb_cols;
+      sy    = dut_q[index].sb / jobs[job].sb_cols;
+      first = (clamp(16 * sx - 16, 0, 1 << 20) * bps(job)) / 32;
+      last  = ((clamp(16 * sx + 31, 0, jobs[job].avg_width - 1) + 1) * bps(job) - 1) / 32;
+      if (row >= 16 * sy - 8 && row <= 16 * sy + 23 && row < jobs[job].avg_height &&
+          beat >= first && beat + int'(req.len) <= last) legal = 1'b1;
+    end
+    if (!legal) begin
+      $fatal(1, "FAIL read %h (%0d beats) of job %0d, averaged row %0d beat %0d, is outside the window of every held SB",
+             req.addr, req.len + 1, job, row, beat);
+    end
+    foreach (dut_q[index]) begin
+      if (dut_q[index].job == job && jobs[job].kill_mode == KillAtRead &&
+          dut_q[index].sb == jobs[job].kill_sb && !kill_armed.exists(job)) begin
+        kill_t kill;
+        kill_armed[job] = 1'b1;
+        kill.session    = jobs[job].session;
+        kill.seq_first  = jobs[job].seq;
+        kill.seq_last   = 8'(jobs[job].seq + jobs[job].kill_span);
+        kill.code       = jobs[job].kill_code;
+        kill_plan.push_back(kill);
+        kill_due.push_back(cycle + $urandom_range(KillDelayMax));
+      end
+    end
+    burst.tag   = int'(req.tag);
+    burst.addr  = longint'(req.addr);
+    burst.beats = int'(req.len) + 1;
+    burst.sent  = 0;
+    burst.due   = cycle + $urandom_range(ReadLatencyMax, ReadLatencyMin);
+    rd_tag_busy[req.tag] = 1'b1;
+    rd_bursts.push_back(burst);
+    read_bursts++;
+  endtask
+
+  // ==========================================================================
+  // Averaged source port, two-cycle latency
+  // ==========================================================================
+
+  logic        avg_valid_q;
+  avg_rd_req_t avg_req_q;
+
+  always @(posedge clk_i) begin
+    avg_valid_q <= rst_ni && avg_rd_valid_o;
+    avg_req_q   <= avg_rd_o;
+    if (avg_valid_q) begin
+      avg_rd_data_i <= slot_rows[avg_req_q.slot][avg_req_q.row];
+      avg_reads++;
+    end else begin
+      for (int i = 0; i < 16; i++) avg_rd_data_i[i] <= SampleW'($urandom);
+    end
+  end
+
+  // ==========================================================================
+  // Monitor (rising edge)
+  // ==========================================================================
+
+  bit          read_stalled = 1'b0;
+  axi_rd_req_t read_held;
+  bit          out_stalled = 1'b0;
+  sb_token_t   out_held;
+  cand_list_t  cands_held;
+
+  // valid and payload held until ready
+  task automatic check_holds();
+    if (read_stalled && (!rd_req_valid_o || rd_req_o != read_held)) begin
+      $fatal(1, "FAIL read request %h tag %0d withdrawn or changed while stalled", read_held.addr,
+             read_held.tag);
+    end
+    if (out_stalled && (!out_tok_valid_o || out_cands_o != cands_held ||
+        (out_tok_o != out_held && out_tok_o != apply_kill(out_held, kill_i)))) begin
+      if (!(out_tok_o.kill && out_tok_valid_o && out_tok_o == apply_kill(out_held, kill_i))) begin
+        $fatal(1, "FAIL output token or candidates withdrawn or changed while stalled");
+      end
+    end
+    read_stalled = rd_req_valid_o && !rd_req_ready_i;
+    read_held    = rd_req_o;
+    out_stalled  = out_tok_valid_o && !out_tok_ready_i;
+    out_held     = out_tok_o;
+    cands_held   = out_cands_o;
+  endtask
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      check_holds();
+      in_taken = in_tok_valid_i && in_tok_ready_o;
+
+      if (in_taken) begin
+        held_t entry;
+        entry.expected = in_tok_i;
+        entry.job      = int'(in_tok_i.job.desc_index);
+        entry.sb       = int'(in_tok_i.sb_index);
+        dut_q.push_back(entry);
+        tokens_sent++;
+      end
+
+      // predictor write seen before the output check of the same cycle
+      if (pred_wr_valid_i) last_pred_done = 1'b1;
+
+      // output held for the predictor of the previous SB of the same job
+      if (out_tok_valid_o && dut_q.size() != 0) begin
+        sb_token_t front;
+        front = dut_q[0].expected;
+        if (front.kind == TokSb && front.job.search_en && !front.kill && !out_tok_o.kill &&
+            dut_q[0].job == last_job && !last_pred_done && !jobs[last_job].killed) begin
+          $fatal(1, "FAIL job %0d SB %0d presented before pred_wr of SB %0d", dut_q[0].job,
+                 dut_q[0].sb, last_sb);
+        end
+      end
+
+      if (out_tok_valid_o && out_tok_ready_i) begin
+        held_t     entry;
+        sb_token_t got;
+        sb_token_t expected_killed;
+        if (dut_q.size() == 0) $fatal(1, "FAIL token out with none held");
+        entry           = dut_q.pop_front();
+        got             = out_tok_o;
+        expected_killed = kill_valid_i ? apply_kill(entry.expected, kill_i) : entry.expected;
+        if (got != entry.expected && got != expected_killed) begin
+          $fatal(1, "FAIL token %0d out of order or changed: job %0d SB %0d kind %0d kill %0b status %0d, expected job %0d SB %0d kind %0d kill %0b status %0d",
+                 tokens_out, got.job.desc_index, got.sb_index, got.kind, got.kill, got.status,
+                 entry.job, entry.sb, entry.expected.kind, expected_killed.kill,
+                 expected_killed.status);
+        end
+        tokens_out++;
+        if (got.kind == TokSb && got.job.search_en && !got.kill) begin
+          int_mv_t c0;
+          int_mv_t c1;
+          int      sx;
+          int      sy;
+          cand_list_t expected;
+          sx = entry.sb % jobs[entry.job].sb_cols;
+          sy = entry.sb / jobs[entry.job].sb_cols;
+          coarse_model(entry.job, sx, sy, c0, c1);
+          expected[0] = c0;
+          expected[1] = c1;
+          expected[2] = '0;
+          expected[3] = '0;
+          expected[4] = '0;
+          if (sx != 0) begin
+            if (!pred_known.exists(pred_key(entry.job, sx - 1, sy))) begin
+              $fatal(1, "FAIL job %0d SB %0d out before the left predictor was written",
+                     entry.job, entry.sb);
+            end
+            expected[2] = pred_line[pred_key(entry.job, sx-1, sy)];
+          end
+          if (sy != 0) begin
+            if (!pred_known.exists(pred_key(entry.job, sx, sy - 1))) begin
+              $fatal(1, "FAIL job %0d SB %0d out before the above predictor was written",
+                     entry.job, entry.sb);
+            end
+            expected[3] = pred_line[pred_key(entry.job, sx, sy-1)];
+          end
+          for (int k = 0; k < NumCands; k++) begin
+            if (out_cands_o[k] != expected[k]) begin
+              int got_x;
+              int got_y;
+              int expected_x;
+              int expected_y;
+              got_x      = int'(out_cands_o[k].x);
+              got_y      = int'(out_cands_o[k].y);
+              expected_x = int'(expected[k].x);
+              expected_y = int'(expected[k].y);
+              $fatal(1, "FAIL job %0d SB %0d (%0d, %0d) candidate %0d: got (%0d, %0d), expected (%0d, %0d)",
+                     entry.job, entry.sb, sx, sy, k, got_x, got_y, expected_x, expected_y);
+            end
+          end
+          searched++;
+
+          // integer refinement answers after a random time, late or early
+          last_job       = entry.job;
+          last_sb        = entry.sb;
+          last_pred_done = 1'b0;
+          pred_pending.valid = 1'b1;
+          pred_pending.job   = entry.job;
+          pred_pending.sb    = entry.sb;
+          pred_pending.mv.x  = IntMvW'($urandom_range(2 * jobs[entry.job].range_x) -
+                                       jobs[entry.job].range_x);
+          pred_pending.mv.y  = IntMvW'($urandom_range(2 * jobs[entry.job].range_y) -
+                                       jobs[entry.job].range_y);
+          case ($urandom_range(3))
+            0:       pred_pending.due = cycle + $urandom_range(3, 1);
+            1:       pred_pending.due = cycle + $urandom_range(400, 20);
+            default: pred_pending.due = cycle + $urandom_range(4000, 1000);
+          endcase
+          if (jobs[entry.job].kill_mode == KillAtOutput && entry.sb == jobs[entry.job].kill_sb) begin
+            kill_t kill;
+            pred_pending.due = cycle + 3000;
+            kill.session     = jobs[entry.job].session;
+            kill.seq_first   = jobs[entry.job].seq;
+            kill.seq_last    = 8'(jobs[entry.job].seq + jobs[entry.job].kill_span);
+            kill.code        = jobs[entry.job].kill_code;
+            kill_plan.push_back(kill);
+            kill_due.push_back(cycle + $urandom_range(600, 200));
+          end
+          sink_busy = 1'b1;
+        end else begin
+          passed++;
+        end
+        if (got.kind == TokSb) begin
+          slots[got.src_slot].free_at = cycle + $urandom_range(300);
+        end
+      end
+
+      if (kill_valid_i) begin
+        foreach (dut_q[index]) dut_q[index].expected = apply_kill(dut_q[index].expected, kill_i);
+        foreach (jobs[index]) begin
+          if (kill_covers(jobs[index].session, jobs[index].seq, kill_i)) jobs[index].killed = 1'b1;
+        end
+      end
+
+      if (rd_req_valid_o && rd_req_ready_i) check_read_request(rd_req_o);
+    end
+  end
+
+  // ==========================================================================
+  // Drivers (falling edge)
+  // ==========================================================================
+
+  int next_token = 0;
+
+  always @(negedge clk_i) begin
+    if (rst_ni) begin
+
+      // kill broadcast
+      kill_valid_i = 1'b0;
+      if (kill_plan.size() != 0 && kill_due[0] <= cycle) begin
+        kill_valid_i = 1'b1;
+        kill_i       = kill_plan.pop_front();
+        void'(kill_due.pop_front());
+        kill_history.push_back(kill_i);
+        if (in_tok_valid_i) in_tok_i = apply_kill(in_tok_i, kill_i);
+      end
+
+      // token source, each SB in a free source slot
+      if (in_tok_valid_i && in_taken) in_tok_valid_i = 1'b0;
+      if (!in_tok_valid_i && next_token < tokens.size() && $urandom_range(3) != 0) begin
+        sb_token_t token;
+        int        free_slot;
+        free_slot = -1;
+        if (!tokens[next_token].job_end) begin
+          for (int slot = 0; slot < NumSourceSlots; slot++) begin
+            if (!slots[slot].held && free_slot < 0) free_slot = slot;
+          end
+        end
+        if (tokens[next_token].job_end || free_slot >= 0) begin
+          token = make_token(tokens[next_token]);
+          foreach (kill_history[index]) token = apply_kill(token, kill_history[index]);
+          if (!tokens[next_token].job_end) begin
+            int job;
+            int sx;
+            int sy;
+            job                     = tokens[next_token].job;
+            sx                      = tokens[next_token].sb % jobs[job].sb_cols;
+            sy                      = tokens[next_token].sb / jobs[job].sb_cols;
+            token.src_slot          = SourceSlotW'(free_slot);
+            slots[free_slot].held    = 1'b1;
+            slots[free_slot].job     = job;
+            slots[free_slot].sb      = tokens[next_token].sb;
+            slots[free_slot].free_at = 64'h7fff_ffff_ffff_ffff;
+
+            // samples past the averaged plane are junk, so they must be masked
+            for (int row = 0; row < 16; row++) begin
+              for (int i = 0; i < 16; i++) begin
+                if (16 * sx + i < jobs[job].avg_width && 16 * sy + row < jobs[job].avg_height) begin
+                  slot_rows[free_slot][row][i] = SampleW'(src_avg[src_key(job, 16*sx+i, 16*sy+row)]);
+                end else begin
+                  slot_rows[free_slot][row][i] = SampleW'($urandom_range(jobs[job].bd10 ? 1023 : 255));
+                end
+              end
+            end
+          end
+          in_tok_i       = token;
+          in_tok_valid_i = 1'b1;
+          next_token++;
+        end
+      end
+      in_taken = 1'b0;
+
+      // slots come back after the later stages are done with them
+      for (int slot = 0; slot < NumSourceSlots; slot++) begin
+        if (slots[slot].held && cycle >= slots[slot].free_at) slots[slot].held = 1'b0;
+      end
+
+      // predictor write, dropped when the job has been killed
+      pred_wr_valid_i = 1'b0;
+      if (pred_pending.valid && cycle >= pred_pending.due) begin
+        int sx;
+        int sy;
+        sx                 = pred_pending.sb % jobs[pred_pending.job].sb_cols;
+        sy                 = pred_pending.sb / jobs[pred_pending.job].sb_cols;
+        pred_pending.valid = 1'b0;
+        sink_busy          = 1'b0;
+        if (!jobs[pred_pending.job].killed) begin
+          pred_wr_valid_i   = 1'b1;
+          pred_wr_i.session = SessionW'(jobs[pred_pending.job].session);
+          pred_wr_i.job_seq = JobSeqW'(jobs[pred_pending.job].seq);
+          pred_wr_i.sb_x    = SbColW'(sx);
+          pred_wr_i.sb_y    = SbRowW'(sy);
+          pred_wr_i.mv      = pred_pending.mv;
+          pred_line[pred_key(pred_pending.job, sx, sy)]  = pred_pending.mv;
+          pred_known[pred_key(pred_pending.job, sx, sy)] = 1'b1;
+          if (dut_q.size() != 0 && dut_q[0].job == pred_pending.job && !out_tok_valid_o) begin
+            pred_early++;
+          end
+          if (out_tok_valid_o && dut_q.size() != 0 && dut_q[0].job == pred_pending.job) begin
+            pred_waits++;
+          end
+        end
+      end
+      if (pred_pending.valid && jobs[pred_pending.job].killed) begin
+        pred_pending.valid = 1'b0;
+        sink_busy          = 1'b0;
+      end
+
+      // integer refinement takes one SB at a time
+      out_tok_ready_i = !sink_busy && ($urandom_range(9) < 7);
+
+      // read responses, interleaved across tags
+      rd_req_ready_i = $urandom_range(4) != 0;
+      rd_rsp_valid_i = 1'b0;
+      begin
+        int ready[$];
+        ready.delete();
+        foreach (rd_bursts[index]) if (rd_bursts[index].due <= cycle) ready.push_back(index);
+        if (ready.size() != 0 && $urandom_range(5) != 0) begin
+          int     pick;
+          longint addr;
+          pick = ready[$urandom_range(ready.size() - 1)];
+          addr = rd_bursts[pick].addr + 32 * rd_bursts[pick].sent;
+          for (int lane = 0; lane < 32; lane++) rd_rsp_i.data[8*lane+:8] = mem[addr+lane];
+          rd_rsp_i.tag   = AxiTagW'(rd_bursts[pick].tag);
+          rd_rsp_i.err   = ErrNone;
+          rd_rsp_valid_i = 1'b1;
+          rd_bursts[pick].sent++;
+          rd_rsp_i.last = rd_bursts[pick].sent == rd_bursts[pick].beats;
+          if (rd_rsp_i.last) begin
+            rd_tag_busy[rd_bursts[pick].tag] = 1'b0;
+            rd_bursts.delete(pick);
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Test sequence
+  // ==========================================================================
+
+  initial begin
+    in_tok_valid_i  = 1'b0;
+    in_tok_i        = '0;
+    out_tok_ready_i = 1'b0;
+    kill_valid_i    = 1'b0;
+    kill_i          = '0;
+    rd_req_ready_i  = 1'b0;
+    rd_rsp_valid_i  = 1'b0;
+    rd_rsp_i        = '0;
+    pred_wr_valid_i = 1'b0;
+    pred_wr_i       = '0;
+    pred_pending.valid = 1'b0;
+    for (int slot = 0; slot < NumSourceSlots; slot++) slots[slot].held = 1'b0;
+    for (int session = 0; session < NumSessions; session++) next_seq[session] = (250 + session) % 256;
+    next_seq[7] = 255;
+
+    // session, W, H, bd10, search, range, plane, base, stride pad, kill mode, SB, span, code
+    add_job(0, 200, 130, 1'b0, 1'b1, 64, 32, PlaneRandom, 40'h00_0010_0000, 0, KillNone, 0, 0,
+            ErrNone);
+    add_job(1, 130, 100, 1'b1, 1'b1, 64, 32, PlaneRandom, 40'h00_0020_0fc0, 1, KillNone, 0, 0,
+            ErrNone);
+    add_job(2, 16, 16, 1'b0, 1'b1, 64, 32, PlaneRandom, 40'h00_0030_0000, 0, KillNone, 0, 0,
+            ErrNone);
+    add_job(2, 48, 40, 1'b1, 1'b1, 3, 2, PlaneRandom, 40'h12_3440_0000, 0, KillNone, 0, 0,
+            ErrNone);
+    add_job(3, 300, 70, 1'b0, 1'b1, 7, 13, PlaneRandom, 40'h00_0050_0fe0, 0, KillNone, 0, 0,
+            ErrNone);
+    add_job(4, 100, 64, 1'b0, 1'b1, 64, 32, PlaneFlat, 40'h00_0060_0000, 0, KillNone, 0, 0,
+            ErrNone);
+    add_job(4, 70, 140, 1'b1, 1'b1, 20, 9, PlaneTwoLevel, 40'h00_0070_0f80, 0, KillNone, 0, 0,
+            ErrNone);
+    add_job(5, 64, 200, 1'b0, 1'b1, 64, 32, PlaneRandom, 40'h00_0080_0000, 0, KillNone, 0, 0,
+            ErrNone);
+    add_job(6, 150, 90, 1'b0, 1'b0, 64, 32, PlaneRandom, 40'h00_0090_0000, 0, KillNone, 0, 0,
+            ErrNone);
+    add_job(7, 260, 130, 1'b1, 1'b1, 64, 32, PlaneRandom, 40'h00_00a0_0000, 0, KillAtRead, 2, 1,
+            ErrReadError);
+    add_job(7, 64, 64, 1'b0, 1'b1, 64, 32, PlaneRandom, 40'h00_00b0_0000, 0, KillNone, 0, 0,
+            ErrNone);
+    add_job(8, 200, 128, 1'b0, 1'b1, 64, 32, PlaneRandom, 40'h00_00c0_0000, 0, KillAtOutput, 1,
+            0, ErrAborted);
+    add_job(9, 33, 17, 1'b1, 1'b1, 64, 0, PlaneRandom, 40'h00_00d0_0fe0, 0, KillNone, 0, 0,
+            ErrNone);
+    add_job(1, 90, 66, 1'b0, 1'b1, 0, 32, PlaneTwoLevel, 40'h00_00e0_0000, 0, KillNone, 0, 0,
+            ErrNone);
+    add_job(10, 128, 128, 1'b1, 1'b1, 64, 32, PlaneFlat, 40'h00_00f0_0000, 0, KillNone, 0, 0,
+            ErrNone);
+    build_sequence();
+    $display("jobs %0d, tokens %0d", jobs.size(), tokens.size());
+
+    repeat (5) @(posedge clk_i);
+    rst_ni <= 1'b1;
+
+    wait (tokens_out == tokens.size());
+    repeat (300) @(posedge clk_i);
+    if (dut_q.size() != 0) $fatal(1, "FAIL %0d tokens left in the unit", dut_q.size());
+    if (rd_bursts.size() != 0) $fatal(1, "FAIL %0d read bursts outstanding", rd_bursts.size());
+    if (kill_history.size() < 2) $fatal(1, "FAIL the kills were not all sent");
+    if (pred_waits == 0) $fatal(1, "FAIL no output waited for a predictor");
+    if (pred_early == 0) $fatal(1, "FAIL no predictor arrived before the next SB was ready");
+
+    $display("tokens %0d, searched SBs checked %0d, passed through %0d", tokens_out, searched,
+             passed);
+    $display("read bursts %0d, averaged rows served %0d, kills %0d", read_bursts, avg_reads,
+             kill_history.size());
+    $display("predictor waits %0d, early predictors %0d", pred_waits, pred_early);
+    $display("cycles %0d", cycle);
+    $display("PASS");
+    $finish;
+  end
+
+endmodule
