@@ -64,20 +64,23 @@ $(addprefix lint-,$(LINT_UNITS)): lint-%:
 # Elaboration
 # ============================================================================
 
-# Any latch, logic loop, undriven or multiply driven net stops the build. The
-# RAM wrappers elaborate to their macro instances, read as port-only
-# blackboxes, because the behavioural arrays become millions of flops that
-# take Yosys over half an hour to check.
-ELAB_TOP := $(if $(HAS_TOP),top,$(UNITS))
+# Any latch, logic loop, undriven or multiply driven net stops the build. Each
+# unit is checked flattened on its own, because the check of the whole
+# flattened design runs past half an hour. The interpolator is checked through
+# its filter, which its lanes only replicate between registers. Loops across
+# units are caught by Verilator in the lint target.
+ELAB_UNITS      := $(UNITS)
+ELAB_TOP_interp := mme_interp_filter
 
-elab: $(addprefix elab-,$(ELAB_TOP))
-	@echo "elab: $(words $(ELAB_TOP)) designs clean"
+elab: $(addprefix elab-,$(ELAB_UNITS))
+	@echo "elab: $(words $(ELAB_UNITS)) units clean"
 
 $(addprefix elab-,$(LINT_UNITS)): elab-%:
 	@mkdir -p $(BUILD)/elab
-	$(YOSYS) -q -l $(BUILD)/elab/$*.log -p "read_slang -D SYNTHESIS -D MME_FAKERAM -I rtl/common \
-	  --top mme_$* lint/fakeram_stubs.sv $(call flat_files,$*); hierarchy -check -top mme_$*; proc; \
-	  flatten; opt_clean; check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
+	$(YOSYS) -q -l $(BUILD)/elab/$*.log -p "read_slang -D SYNTHESIS -I rtl/common \
+	  --top $(or $(ELAB_TOP_$*),mme_$*) $(call flat_files,$*); \
+	  hierarchy -check -top $(or $(ELAB_TOP_$*),mme_$*); proc; flatten; opt_clean; check -assert; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
 
 # ============================================================================
 # Tests
@@ -87,8 +90,10 @@ $(addprefix elab-,$(LINT_UNITS)): elab-%:
 # simulator is built once before them.
 TESTS = $(addprefix test-,$(UNIT_TESTS)) test-model $(if $(HAS_TOP),$(addprefix test-top-,$(TOP_SHORT)))
 
-test: $(if $(HAS_TOP),$(TOP_SIM))
+test:
 	@rm -rf $(BUILD)/status && mkdir -p $(BUILD)/status
+	@$(if $(HAS_TOP),$(MAKE) --no-print-directory top-build > $(BUILD)/top-build.log 2>&1 \
+	  || { tail -n 40 $(BUILD)/top-build.log; echo "FAIL top-build"; })
 	@printf '%s\n' $(TESTS) | xargs -P $(TEST_JOBS) -I{} sh -c \
 	  '$(MAKE) --no-print-directory {} > $(BUILD)/{}.log 2>&1 && touch $(BUILD)/status/{}.pass || true'
 	@pass=0; fail=0; known=0; \

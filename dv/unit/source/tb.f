@@ -1,0 +1,1 @@
+dv/unit/source/tb_mme_source.sv
