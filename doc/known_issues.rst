@@ -48,8 +48,9 @@ The following table lists what ``make ci`` runs.
        result writer, registers, scheduler, AXI port), the reference model
        self-test, and the short top-level cases (``make top-tests``)
    * - ``make elab``
-     - Yosys elaboration of the flattened ``mme_top`` with no latch, logic
-       loop, undriven or multiply driven net
+     - Yosys elaboration of each unit, flattened, with no latch, logic loop,
+       undriven or multiply driven net. The interpolator is checked through
+       its filter module, which its lanes replicate between registers
 
 The following table gives the figures measured so far. Targets are those of
 the requirements.
@@ -145,8 +146,21 @@ the requirements.
        at depth 20 with four sessions. The video-on-demand wait bound is only
        checked by a bounded model check to depth 30, which cannot reach the
        bound, so it is not proved.
+   * - Elaboration of the whole design (``make elab``)
+     - Yosys's check of the flattened ``mme_top`` ran past twenty minutes
+       without a result, so ``make elab`` checks each unit on its own and the
+       interpolator through its filter. Logic loops that cross a unit boundary
+       are left to Verilator's UNOPTFLAT warning in ``make lint``, which
+       reports none.
    * - Mutants (``make mutants``)
-     - Table and runs in progress; see ``dv/mutants``.
+     - Not yet in CI. The table of 30 deliberate test bugs is in
+       ``dv/mutants/table.md`` with the results of one full run: 23 killed,
+       one proved equivalent with eqy, two waived with reasons, two open
+       survivors (row 7, the reference cache's replacement order, which no
+       test checks, and row 21, the scheduler after a quantum that ends with
+       no SB, where the specification's deficit rule and the RTL must be
+       settled first) and two not run (rows 11 and 22, blocked by the source
+       unit test). The coarse search has no row yet.
    * - Synthesis (``make synth``)
      - Only ``mme_regs`` has a timing result. ``mme_result`` synthesized but
        its timing run did not finish: static timing stalls on designs with

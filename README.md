@@ -92,10 +92,10 @@ make ci
 `make ci` runs `make lint` (Verilator -Wall and slang on every unit and on the
 top), `make test` (every unit testbench, the model self-test and the short
 top-level cases, fixed seeds, random initial state, assertions on) and
-`make elab` (Yosys elaboration of the whole design, failing on a latch, a
-logic loop, or an undriven or multiply driven net). On an 8-core machine it
-takes about half an hour, most of it in Verilator builds and top-level
-simulation.
+`make elab` (Yosys elaboration of each unit, failing on a latch, a logic
+loop, or an undriven or multiply driven net). On an 8-core machine it takes
+about three quarters of an hour, most of it in Verilator builds, top-level
+simulation and the elaboration of the two largest units.
 
 Single runs:
 
