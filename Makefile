@@ -30,10 +30,13 @@ VERILATOR_LINT := $(VERILATOR) --lint-only -Wall -Irtl/common lint/waivers.vlt
 
 # Testbench builds print warnings without stopping, because testbench code is
 # not shipped; the lint target holds the RTL to -Wall.
-# Light C++ optimization keeps the large top-level build short.
+# Light C++ optimization keeps the builds short: unit testbenches run briefly
+# and build unoptimized, the top-level simulator runs long and gets -O1.
 VERILATOR_SIM := $(VERILATOR) --binary --timing --assert -Wall -Wno-fatal \
                  --timescale-override 1ns/1ps --x-initial unique --x-assign unique \
-                 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" -Irtl/common -Idv/tb lint/waivers.vlt
+                 -Irtl/common -Idv/tb lint/waivers.vlt
+UNIT_OPT      := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
+TOP_OPT       := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
 SIM_ARGS      := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 .PHONY: all ci lint elab test model-test help $(addprefix lint-,$(LINT_UNITS)) \
@@ -113,7 +116,7 @@ test:
 
 $(addprefix test-,$(UNIT_TESTS)): test-%:
 	@mkdir -p $(BUILD)/test/$*
-	$(VERILATOR_SIM) -j $(UNIT_JOBS) -f $(COMMON_F) $(if $(wildcard rtl/$*/$*.f),-f rtl/$*/$*.f) -f dv/unit/$*/tb.f \
+	$(VERILATOR_SIM) $(UNIT_OPT) -j $(UNIT_JOBS) -f $(COMMON_F) $(if $(wildcard rtl/$*/$*.f),-f rtl/$*/$*.f) -f dv/unit/$*/tb.f \
 	  --top-module tb_mme_$* -Mdir $(BUILD)/test/$*/obj > $(BUILD)/test/$*/build.log 2>&1 \
 	  || { tail -n 40 $(BUILD)/test/$*/build.log; exit 1; }
 	$(BUILD)/test/$*/obj/Vtb_mme_$* $(SIM_ARGS) | tee $(BUILD)/test/$*/run.log
@@ -151,7 +154,7 @@ top-build: $(TOP_SIM)
 
 $(TOP_SIM): $(TOP_SOURCE)
 	@mkdir -p $(TOP_BUILD)
-	$(VERILATOR_SIM) -j $(JOBS) $(TOP_RTL) -f dv/tb/tb.f --top-module tb_mme_top -Mdir $(TOP_BUILD)/obj \
+	$(VERILATOR_SIM) $(TOP_OPT) -j $(JOBS) $(TOP_RTL) -f dv/tb/tb.f --top-module tb_mme_top -Mdir $(TOP_BUILD)/obj \
 	  > $(TOP_BUILD)/build.log 2>&1 || { tail -n 40 $(TOP_BUILD)/build.log; exit 1; }
 
 $(TOP_BUILD)/cases/%/script.txt: $(TOP_MODEL)

@@ -17,16 +17,7 @@ finished, and weaknesses found by review, with a reason for each.
 
 The test runner reads lines of the form ``known-failing: test-<name>`` in
 this file and reports such a test as a known failure instead of failing the
-run. One line is present:
-
-known-failing: test-source
-
-The source unit testbench found three faults in ``mme_source``: a read
-request whose tag changed while it waited, 10-bit averaged samples written
-at a four-byte spacing, and a hang on partial SBs with averaged writeback,
-where a writeback credit was lost when a beat left the queue in the same cycle
-as a skipped row. All three are fixed in the RTL. The test stays listed until
-it has passed in CI.
+run. No such line is present: every test in ``make test`` passes.
 
 2 Checks and measured figures
 =============================
