@@ -236,9 +236,9 @@ listed below.
      - 2 × 16,000 bytes
    * - Source slots
      - source
-     - 4 slots of 64×64 samples and the 16×16 averaged SB, 10 bits a
-       sample, read 4 rows per request
-     - 4 × 5,440 bytes
+     - 4 slots of 64×64 samples, held in two copies, and the 16×16 averaged
+       SB, 10 bits a sample, read 4 rows per request
+     - 4 × 10,560 bytes
    * - Averaged reference window
      - coarse
      - 48 × 32 averaged samples, double buffered
@@ -275,6 +275,17 @@ refinement and fractional search read only their own region slot, which
 passes with the token from refinement to fractional search. Each partition
 thus has one reader and one writer, and it can slide while two SBs are still
 being searched.
+
+The source slots are held in two copies, and every write goes to both. A copy
+has four banks, one for each value of the row number modulo 4, so that any
+four consecutive rows are read in one cycle. Each bank holds its rows of all
+four slots, 64 words of 640 bits. Integer refinement reads one copy in every
+cycle of its search. Fractional search reads the other copy at most two cycles
+in four, and the averaging of a newly fetched SB reads it in the cycles left
+free. A bank maps to ten 64 × 64 register-file macros with every row in use,
+80 macros for both copies. Storage of one slot per bank set would need 160
+such macros, each a quarter full, because refinement's four-row read fixes
+the width of every slot's banks.
 
 6 Scheduling and residency
 ==========================

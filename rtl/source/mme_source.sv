@@ -191,6 +191,7 @@ module mme_source
   assign row_bytes = gen_token.job.bd10 ? {gen_cols_q, 1'b0} : {1'b0, gen_cols_q};
 
   logic gen_finish;
+  logic clear_write;
   assign gen_finish = (gen_state_q == GenIssue)
                       && (gen_killed || (issue && row_last && (gen_second_q || !row_split)));
 
@@ -247,9 +248,11 @@ module mme_source
           gen_state_q       <= (gen_cols_q != 7'd64 || gen_rows_q != 7'd64) ? GenClear : GenIssue;
         end
         GenClear: begin
-          gen_clear_q <= gen_clear_q + 4'd1;
-          if (gen_clear_q == 4'd15) begin
-            gen_state_q <= GenIssue;
+          if (clear_write) begin
+            gen_clear_q <= gen_clear_q + 4'd1;
+            if (gen_clear_q == 4'd15) begin
+              gen_state_q <= GenIssue;
+            end
           end
         end
         GenIssue: begin
@@ -294,6 +297,10 @@ module mme_source
       end
     end
   end
+
+  // A clear shares the bank write ports with the beats of the previous SB,
+  // which still arrive, so it waits for a cycle without a beat.
+  assign clear_write = (gen_state_q == GenClear) && !rsp_valid_q;
 
   tag_entry_t     rsp_entry;
   logic [1:0]     rsp_beat;
@@ -397,7 +404,7 @@ module mme_source
     .wr_row_i       (rsp_entry.row),
     .wr_segment_en_i(write_segments),
     .wr_data_i      (write_row),
-    .clear_valid_i  (gen_state_q == GenClear),
+    .clear_valid_i  (clear_write),
     .clear_slot_i   (gen_token.src_slot),
     .clear_address_i(gen_clear_q),
     .rd_valid_i     ({avg_rd_valid, src_b_rd_valid_i, src_a_rd_valid_i}),
@@ -429,6 +436,8 @@ module mme_source
   assign avg_start = avg_ready && !avg_busy && avg_token.kind == TokSb && !avg_token.kill;
   assign avg_advance = (avg_ready && !avg_busy && (avg_token.kind != TokSb || avg_token.kill)) || avg_done;
 
+  // Averaging shares a storage copy with the src_b port and reads only in
+  // cycles that src_b leaves free. Fractional search reads two cycles in four.
   mme_source_avg u_avg (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
@@ -439,6 +448,7 @@ module mme_source
     .start_sb_y_i  (avg_token.sb_y),
     .busy_o        (avg_busy),
     .done_o        (avg_done),
+    .rd_grant_i    (!src_b_rd_valid_i),
     .rd_valid_o    (avg_rd_valid),
     .rd_req_o      (avg_rd_req),
     .rd_data_i     (avg_rd_data),

@@ -19,7 +19,8 @@ module mme_source_avg
   output logic                   busy_o,
   output logic                   done_o,
 
-  // slot read port
+  // slot read port, shared with fractional search
+  input  logic                   rd_grant_i,
   output logic                   rd_valid_o,
   output src_rd_req_t            rd_req_o,
   input  source_rows_t           rd_data_i,
@@ -96,7 +97,8 @@ module mme_source_avg
   logic beat_popped;
   logic beat_skipped;
 
-  assign issue_group = (state_q == AvgRun) && (group_q < 5'(AvgRows)) && (credits_q != '0);
+  assign issue_group = (state_q == AvgRun) && (group_q < 5'(AvgRows)) && (credits_q != '0)
+                       && rd_grant_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

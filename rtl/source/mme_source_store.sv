@@ -17,7 +17,7 @@ module mme_source_store
   input  logic [3:0]             wr_segment_en_i,
   input  sample_row64_t          wr_data_i,
 
-  // clear writes, never to the slot that takes beats in the same cycle
+  // clear writes, never in a cycle with a beat write
   input  logic                   clear_valid_i,
   input  logic [SourceSlotW-1:0] clear_slot_i,
   input  logic [3:0]             clear_address_i,
@@ -28,11 +28,20 @@ module mme_source_store
   output source_rows_t [2:0]     rd_data_o
 );
 
-  localparam int unsigned NumPorts   = 3;
-  localparam int unsigned Banks      = PortRows;
-  localparam int unsigned BankDepth  = SbSize / Banks;
-  localparam int unsigned RowBits    = SbSize * SampleW;
+  localparam int unsigned NumPorts    = 3;
+  localparam int unsigned NumCopies   = 2;
+  localparam int unsigned Banks       = PortRows;
+  localparam int unsigned GroupW      = $clog2(SbSize / Banks);
+  localparam int unsigned BankAddrW   = SourceSlotW + GroupW;
+  localparam int unsigned BankDepth   = NumSourceSlots * SbSize / Banks;
+  localparam int unsigned RowBits     = SbSize * SampleW;
   localparam int unsigned SegmentBits = RowBits / 4;
+
+  // Every slot sits in both copies, so a bank is as deep as four slots.
+  // Copy 0 serves port 0 (integer refinement), which reads every cycle of its
+  // search. Copy 1 serves ports 1 (fractional search) and 2 (averaging),
+  // which the source unit never requests in the same cycle.
+  localparam logic [NumPorts-1:0] PortCopy = 3'b110;
 
   // ==========================================================================
   // Request stage
@@ -59,45 +68,57 @@ module mme_source_store
   end
 
   // ==========================================================================
-  // Slot banks
+  // Bank writes
   // ==========================================================================
 
-  logic [NumSourceSlots-1:0][Banks-1:0][RowBits-1:0] bank_data;
+  // Rows are spread over the banks by their two low bits, so any four
+  // consecutive rows come from four different banks.
+  logic [Banks-1:0][3:0]           write_enable;
+  logic [Banks-1:0][BankAddrW-1:0] write_address;
+  logic [Banks-1:0][RowBits-1:0]   write_data;
 
-  for (genvar slot = 0; slot < NumSourceSlots; slot++) begin : g_slot
-    // reader of this slot
+  always_comb begin
+    for (int bank = 0; bank < Banks; bank++) begin
+      write_enable[bank]  = '0;
+      write_address[bank] = {clear_slot_i, clear_address_i};
+      write_data[bank]    = '0;
+      if (wr_valid_i && wr_row_i[1:0] == 2'(bank)) begin
+        write_enable[bank]  = wr_segment_en_i;
+        write_address[bank] = {wr_slot_i, wr_row_i[5:2]};
+        write_data[bank]    = wr_data_i;
+      end else if (clear_valid_i) begin
+        write_enable[bank] = '1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Copies
+  // ==========================================================================
+
+  logic [NumCopies-1:0][Banks-1:0][RowBits-1:0] bank_data;
+
+  for (genvar copy = 0; copy < NumCopies; copy++) begin : g_copy
+    // reader of this copy
     logic       read_enable;
     logic [5:0] read_row;
+    logic [SourceSlotW-1:0] read_slot;
 
     always_comb begin
       read_enable = 1'b0;
       read_row    = '0;
+      read_slot   = '0;
       for (int port = 0; port < NumPorts; port++) begin
-        if (req_valid_q[port] && req_q[port].slot == SourceSlotW'(slot)) begin
+        if (req_valid_q[port] && PortCopy[port] == 1'(copy)) begin
           read_enable = 1'b1;
           read_row    = req_q[port].row;
+          read_slot   = req_q[port].slot;
         end
       end
     end
 
     for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
-      logic [3:0]                 write_enable;
-      logic [$clog2(BankDepth)-1:0] write_address;
-      logic [RowBits-1:0]         write_data;
-      logic [5:0]                 bank_row;
-
-      always_comb begin
-        write_enable  = '0;
-        write_address = clear_address_i;
-        write_data    = '0;
-        if (wr_valid_i && wr_slot_i == SourceSlotW'(slot) && wr_row_i[1:0] == 2'(bank)) begin
-          write_enable  = wr_segment_en_i;
-          write_address = wr_row_i[5:2];
-          write_data    = wr_data_i;
-        end else if (clear_valid_i && clear_slot_i == SourceSlotW'(slot)) begin
-          write_enable = '1;
-        end
-      end
+      logic [5:0] bank_row;
 
       // row of the four that this bank supplies
       assign bank_row = read_row + {4'd0, 2'(bank) - read_row[1:0]};
@@ -108,12 +129,12 @@ module mme_source_store
         .Granule(SegmentBits)
       ) u_bank (
         .clk_i  (clk_i),
-        .we_i   (write_enable),
-        .waddr_i(write_address),
-        .wdata_i(write_data),
+        .we_i   (write_enable[bank]),
+        .waddr_i(write_address[bank]),
+        .wdata_i(write_data[bank]),
         .re_i   (read_enable),
-        .raddr_i(bank_row[5:2]),
-        .rdata_o(bank_data[slot][bank])
+        .raddr_i({read_slot, bank_row[5:2]}),
+        .rdata_o(bank_data[copy][bank])
       );
     end
   end
@@ -127,7 +148,7 @@ module mme_source_store
       for (int row = 0; row < PortRows; row++) begin
         logic [1:0] bank;
         bank = data_req_q[port].row[1:0] + 2'(row);
-        rd_data_o[port][row] = bank_data[data_req_q[port].slot][bank];
+        rd_data_o[port][row] = bank_data[PortCopy[port]][bank];
       end
     end
   end
@@ -140,8 +161,7 @@ module mme_source_store
               clk_i, rst_ni)
   `MME_ASSERT(a_one_reader_a_c, !(req_valid_q[0] && req_valid_q[2] && req_q[0].slot == req_q[2].slot),
               clk_i, rst_ni)
-  `MME_ASSERT(a_one_reader_b_c, !(req_valid_q[1] && req_valid_q[2] && req_q[1].slot == req_q[2].slot),
-              clk_i, rst_ni)
-  `MME_ASSERT(a_clear_apart, !(wr_valid_i && clear_valid_i && wr_slot_i == clear_slot_i), clk_i, rst_ni)
+  `MME_ASSERT(a_shared_copy, !(rd_valid_i[1] && rd_valid_i[2]), clk_i, rst_ni)
+  `MME_ASSERT(a_clear_apart, !(wr_valid_i && clear_valid_i), clk_i, rst_ni)
 
 endmodule

@@ -390,6 +390,8 @@ module tb_mme_source;
   int split_bursts = 0;
   int mid_fetch_kills = 0;
   int full_stalls = 0;
+  int clear_waits = 0;
+  int avg_yields = 0;
   bit in_taken = 1'b0;
 
   function automatic int sb_key(int job, int sb);
@@ -845,6 +847,11 @@ module tb_mme_source;
 
       if (slots[0].held && slots[1].held && slots[2].held && slots[3].held &&
           in_tok_valid_i && in_tok_i.kind == TokSb) full_stalls++;
+
+      // a slot clear held back by a beat, and averaging held back by port B
+      if (dut.gen_state_q == dut.GenClear && dut.rsp_valid_q) clear_waits++;
+      if (dut.u_avg.state_q == dut.u_avg.AvgRun && dut.u_avg.group_q < 16 &&
+          dut.u_avg.credits_q != 0 && src_b_rd_valid_i) avg_yields++;
     end
   end
 
@@ -1106,11 +1113,15 @@ module tb_mme_source;
     if (mid_fetch_kills == 0) $fatal(1, "FAIL no kill met an outstanding fetch");
     if (killed_out == 0) $fatal(1, "FAIL no killed SB token passed");
     if (full_stalls == 0) $fatal(1, "FAIL the slots were never all held");
+    if (clear_waits == 0) $fatal(1, "FAIL no slot clear met a read beat");
+    if (avg_yields == 0) $fatal(1, "FAIL averaging never waited for port B");
 
     $display("tokens %0d, SBs checked %0d, killed SBs %0d, row reads %0d, averaged reads %0d",
              tokens_out, sb_checked, killed_out, rows_checked, avg_rows_checked);
     $display("averaged writes %0d (%0d after a kill), plane bytes %0d, split bursts %0d, kills %0d",
              avg_writes, late_writes, bytes_checked, split_bursts, kill_history.size());
+    $display("clear cycles held by a beat %0d, averaging cycles held by port B %0d", clear_waits,
+             avg_yields);
     $display("cycles %0d", cycle);
     $display("PASS");
     $finish;
