@@ -105,7 +105,7 @@ module mme_frac_window
   logic                                                      xfer_lane_q;
   lane_geom_t                                                xfer_geom_q;
   block_ctx_t                                                xfer_ctx_q;
-  window16_t                                                 lane_win_q     [    NumLanes];
+  window16_t      [  NumLanes-1:0]                           lane_win_q;
   lane_geom_t                                                lane_geom_q    [    NumLanes];
   logic           [     RingW-1:0]                           lane_slot_q    [    NumLanes];
   logic           [     RingW-1:0]                           ring_ptr_q     [    NumLanes];
