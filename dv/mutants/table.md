@@ -75,7 +75,7 @@ as waived with its reason in section 5.
 | 8 | regs | rtl/regs/mme_regs.sv:345 | datapath | `perf_sb_q     <= perf_sb_q + 32'(perf_sb_i);` | `perf_sb_q     <= perf_sb_q - 32'(perf_sb_i);` | test-regs | killed |
 | 9 | result | rtl/result/mme_result.sv:125 | control | `assign part_we         = part_fire && (part_idx_q[1:0] == 2'd3 \|\| part_last);` | `assign part_we         = part_fire && (part_idx_q[1:0] != 2'd3 \|\| part_last);` | test-result | killed |
 | 10 | sched | rtl/sched/mme_sched_pick.sv:92 | datapath | `live_after[i]   = 1'b0;` | `live_after[i]   = 1'b1;` | test-sched | equivalent, eqy |
-| 11 | source | rtl/source/mme_source_store.sv:77 | control | `read_enable = 1'b1;` | `read_enable = 1'b0;` | test-source | not run, test fails unmutated |
+| 11 | source | rtl/source/mme_source_store.sv:113 | control | `read_enable = 1'b1;` | `read_enable = 1'b0;` | test-source | not run, test fails unmutated |
 | 12 | axi_port | rtl/axi_port/mme_axi_wr.sv:140 | datapath | `picked_client = '0;` | `picked_client = '1;` | test-axi_port | waived, see section 5 |
 | 13 | common | rtl/common/mme_ctrl_pkg.sv:107 | control | `result.kill = 1'b1;` | `result.kill = 1'b0;` | test-common | killed by a new test |
 | 14 | desc | rtl/desc/mme_desc.sv:477 | datapath | `iss_accepted_q <= iss_accepted_q + QuantumW'(1);` | `iss_accepted_q <= iss_accepted_q - QuantumW'(1);` | test-desc | killed |
@@ -86,7 +86,7 @@ as waived with its reason in section 5.
 | 19 | regs | rtl/regs/mme_regs.sv:312 | datapath | `pslverr_q <= !mapped \|\| (write_q && write_error);` | `pslverr_q <= !mapped && (write_q && write_error);` | test-regs | killed |
 | 20 | result | rtl/result/mme_result.sv:124 | control | `assign part_last       = part_idx_q == PartIdxW'(NumParts - 1);` | `assign part_last       = part_idx_q == PartIdxW'(NumParts + 1);` | test-result | killed |
 | 21 | sched | rtl/sched/mme_sched.sv:530 | control | `if ((end_count_q == '0) \|\| (deficit_q[granted_session_q] <= deficit_t'(end_count_q))) begin` | `if ((end_count_q == '1) \|\| (deficit_q[granted_session_q] <= deficit_t'(end_count_q))) begin` | test-sched | survived |
-| 22 | source | rtl/source/mme_source_avg.sv:135 | datapath | `+ (job_q.bd10 ? AxiAddrW'({sb_x_q, 5'd0}) : AxiAddrW'({sb_x_q, 4'd0}));` | `+ (job_q.bd10 ? AxiAddrW'({sb_x_q, 4'd0}) : AxiAddrW'({sb_x_q, 5'd0}));` | test-source | not run, test fails unmutated |
+| 22 | source | rtl/source/mme_source_avg.sv:138 | datapath | `+ (job_q.bd10 ? AxiAddrW'({sb_x_q, 5'd0}) : AxiAddrW'({sb_x_q, 4'd0}));` | `+ (job_q.bd10 ? AxiAddrW'({sb_x_q, 4'd0}) : AxiAddrW'({sb_x_q, 5'd0}));` | test-source | not run, test fails unmutated |
 | 23 | axi_port | rtl/axi_port/mme_axi_rd.sv:427 | datapath | `rd_rsp_o[c].err    = beat_error_q ? ErrReadError : ErrNone;` | `rd_rsp_o[c].err    = beat_error_q ? ErrNone : ErrReadError;` | test-axi_port | killed |
 | 24 | common | rtl/common/mme_fifo.sv:37 | control | `assign in_ready_o  = (count_q != CountW'(Depth));` | `assign in_ready_o  = (count_q == CountW'(Depth));` | test-common | killed |
 | 25 | desc | rtl/desc/mme_desc_fetch.sv:203 | datapath | `assign row_bytes     = bd10 ? {width_field[14:0], 1'b0} : width_field;` | `assign row_bytes     = bd10 ? width_field : {width_field[14:0], 1'b0};` | test-desc | killed |
