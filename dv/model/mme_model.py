@@ -4,6 +4,7 @@
 # =============================================================================
 
 import argparse
+import os
 import sys
 
 import numpy as np
@@ -749,33 +750,58 @@ def check_records(memory, actual, jobs):
 
 
 def search_quality(memory, actual, jobs, limit=0.04):
-    """Mean SAD of the reported vectors against the exhaustive search, per job."""
+    """Mean SAD of the reported vectors against the exhaustive search, one line per job.
+
+    actual is the memory image of a run, or None to grade the model's own search.
+    """
     misses = []
     for job in jobs:
         if not job.search_en:
             continue
-        reported = []
-        for sb_x, sb_y, _, sads, valid in search_job(memory, job, exhaustive=True):
-            raw = actual.read(job.record_addr + RECORD_BYTES * (sb_y * job.sb_cols + sb_x),
-                              RECORD_BYTES)
-            _, got, got_valid = decode_record(raw)
-            reported.append((got[got_valid].sum(), sads[valid].sum()))
-        found = sum(r[0] for r in reported)
-        best = sum(r[1] for r in reported)
+        engine = None if actual is not None else search_job(memory, job)
+        found = best = 0
+        missing = 0
+        for number, (sb_x, sb_y, _, sads, valid) in enumerate(search_job(memory, job,
+                                                                        exhaustive=True)):
+            if engine is None:
+                raw = actual.read(job.record_addr + RECORD_BYTES * (sb_y * job.sb_cols + sb_x),
+                                  RECORD_BYTES)
+                if (raw == POISON).all() or not raw.any():
+                    missing += 1
+                    continue
+                _, got, got_valid = decode_record(raw)
+            else:
+                _, _, _, got, got_valid = engine[number]
+            found += int(got[got_valid].sum())
+            best += int(sads[valid].sum())
         ratio = found / best - 1.0 if best else 0.0
-        print("job tag %08x: mean SAD %.4f%% above exhaustive" % (job.tag, 100.0 * ratio))
-        if ratio > limit:
+        miss = ratio > limit or missing > 0
+        print("job tag %08x %dx%d %d-bit family %d%s: mean SAD %.2f%% above exhaustive, "
+              "limit %.2f%%%s %s"
+              % (job.tag, job.width, job.height, job.bd, job.family,
+                 " quarter stop" if job.quarter_stop else "", 100.0 * ratio, 100.0 * limit,
+                 ", %d records missing" % missing if missing else "", "MISS" if miss else "ok"))
+        if miss:
             misses.append(job.tag)
     return misses
 
 
 def load_jobs(path):
+    """Jobs of a case, each with its session's cost table from costs.txt beside it."""
+    costs = {}
+    with open(os.path.join(os.path.dirname(path), "costs.txt")) as lines:
+        for line in lines:
+            fields = line.split()
+            if fields and fields[0] == "cost":
+                costs[int(fields[1], 16)] = [int(v) for v in fields[2:18]]
     jobs = []
     with open(path) as lines:
         for line in lines:
             fields = line.split()
             if fields and fields[0] == "job":
-                jobs.append(Job.decode(bytes.fromhex(fields[-1])))
+                job = Job.decode(bytes.fromhex(fields[-1]))
+                job.cost = costs[int(fields[1], 16)]
+                jobs.append(job)
     return jobs
 
 
@@ -788,18 +814,21 @@ def main(argv=None):
     check.add_argument("--jobs", required=True, help="jobs list of the case")
     quality = sub.add_parser("quality", help="search quality against the exhaustive search")
     quality.add_argument("--mem", required=True, help="initial memory image")
-    quality.add_argument("--actual", required=True, help="memory image dumped after the run")
+    quality.add_argument("--actual", help="memory image dumped after the run, or none to "
+                         "grade the model's own search")
     quality.add_argument("--jobs", required=True, help="jobs list of the case")
     args = parser.parse_args(argv)
 
     memory = Memory.load(args.mem)
-    actual = Memory.load(args.actual)
+    actual = Memory.load(args.actual) if args.actual else None
     if args.command == "quality":
         misses = search_quality(memory, actual, load_jobs(args.jobs))
         for tag in misses:
             print("FAIL job tag %08x misses the search quality target" % tag)
         print("PASS" if not misses else "FAIL %d jobs" % len(misses))
         return 1 if misses else 0
+    if actual is None:
+        parser.error("check needs --actual")
     failures = check_records(memory, actual, load_jobs(args.jobs))
     for failure in failures[:50]:
         print("FAIL " + failure)
