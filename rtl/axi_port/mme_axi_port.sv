@@ -111,11 +111,11 @@ module mme_axi_port
   // Read side
   // ==========================================================================
 
-  logic [NumFaultSources-1:0] source_valid;
-  logic [NumFaultSources-1:0] source_ready;
-  fault_t                     source_fault [NumFaultSources];
-  logic                       read_busy    [NumSessions];
-  logic                       write_busy   [NumSessions];
+  logic   source_valid [NumFaultSources];
+  fault_t source_fault [NumFaultSources];
+  logic   read_busy    [NumSessions];
+  logic   write_busy   [NumSessions];
+  logic   fault_busy   [NumSessions];
 
   mme_axi_rd u_rd (
     .clk_i            (clk_i),
@@ -128,10 +128,8 @@ module mme_axi_port
     .sess_cfg_i       (sess_cfg_i),
     .out_min_i        (out_min_i),
     .win_fault_valid_o(source_valid[0]),
-    .win_fault_ready_i(source_ready[0]),
     .win_fault_o      (source_fault[0]),
     .rsp_fault_valid_o(source_valid[1]),
-    .rsp_fault_ready_i(source_ready[1]),
     .rsp_fault_o      (source_fault[1]),
     .busy_o           (read_busy),
     .m_axi_arid_o     (m_axi_arid_o),
@@ -164,10 +162,8 @@ module mme_axi_port
     .wr_rsp_o         (wr_rsp_o),
     .sess_cfg_i       (sess_cfg_i),
     .win_fault_valid_o(source_valid[2]),
-    .win_fault_ready_i(source_ready[2]),
     .win_fault_o      (source_fault[2]),
     .rsp_fault_valid_o(source_valid[3]),
-    .rsp_fault_ready_i(source_ready[3]),
     .rsp_fault_o      (source_fault[3]),
     .busy_o           (write_busy),
     .m_axi_awid_o     (m_axi_awid_o),
@@ -187,47 +183,20 @@ module mme_axi_port
   );
 
   // ==========================================================================
-  // Fault queue
+  // Pending faults
   // ==========================================================================
 
-  logic [NumFaultSources-1:0] source_grant;
-  logic                       queue_ready;
-  fault_t                     picked_fault;
-
-  mme_axi_rr #(
-    .Width(NumFaultSources)
-  ) u_fault_arb (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .request_i(source_valid),
-    .advance_i(queue_ready),
-    .grant_o  (source_grant)
-  );
-
-  always_comb begin
-    picked_fault = '0;
-    for (int k = 0; k < NumFaultSources; k++) begin
-      source_ready[k] = source_grant[k] && queue_ready;
-      if (source_grant[k]) begin
-        picked_fault = source_fault[k];
-      end
-    end
-  end
-
-  mme_fifo #(
-    .data_t(fault_t),
-    .Depth (2)
-  ) u_fault_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
-    .in_valid_i (source_valid != '0),
-    .in_ready_o (queue_ready),
-    .in_data_i  (picked_fault),
-    .out_valid_o(fault_valid_o),
-    .out_ready_i(fault_ready_i),
-    .out_data_o (fault_o),
-    .count_o    ()
+  mme_axi_fault #(
+    .NumSources(NumFaultSources)
+  ) u_fault (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .source_valid_i(source_valid),
+    .source_fault_i(source_fault),
+    .fault_valid_o (fault_valid_o),
+    .fault_ready_i (fault_ready_i),
+    .fault_o       (fault_o),
+    .pending_o     (fault_busy)
   );
 
   // ==========================================================================
@@ -237,7 +206,7 @@ module mme_axi_port
   always_comb begin
     idle_o = 1'b1;
     for (int s = 0; s < NumSessions; s++) begin
-      sess_busy_o[s] = read_busy[s] || write_busy[s];
+      sess_busy_o[s] = read_busy[s] || write_busy[s] || fault_busy[s];
       if (sess_busy_o[s]) idle_o = 1'b0;
     end
   end
@@ -265,6 +234,21 @@ module mme_axi_port
               clk_i, rst_ni)
 
 `ifndef MME_NO_SVA
+  // RREADY and BREADY are high from the first cycle a transfer may start.
+  logic settled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settled_q <= 1'b0;
+    end else begin
+      settled_q <= 1'b1;
+    end
+  end
+
+  a_ready_high : assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                  settled_q |-> m_axi_rready_o && m_axi_bready_o)
+    else $error("assertion a_ready_high failed");
+
   // Burst lengths from AW and beat counts from W, matched in order. Data may
   // lead its address, so neither side waits for the other.
   int unsigned write_lens [$];

@@ -21,10 +21,8 @@ module mme_axi_rd
   input  logic [OutLimitW-1:0] out_min_i,
 
   output logic                 win_fault_valid_o,
-  input  logic                 win_fault_ready_i,
   output fault_t               win_fault_o,
   output logic                 rsp_fault_valid_o,
-  input  logic                 rsp_fault_ready_i,
   output fault_t               rsp_fault_o,
 
   output logic                 busy_o [NumSessions],
@@ -46,8 +44,6 @@ module mme_axi_rd
   localparam int unsigned RdIdW       = RdClientW + AxiTagW;
   localparam int unsigned NumRdIds    = 1 << RdIdW;
   localparam int unsigned CountW      = OutLimitW + 1;
-  localparam int unsigned FaultDepth  = 4;
-  localparam int unsigned FaultCountW = $clog2(FaultDepth + 1);
   localparam int unsigned BeatW       = $clog2(AxiMaxBeats);
 
   typedef struct packed {
@@ -141,11 +137,48 @@ module mme_axi_rd
   logic                    window_ready;
   axi_rd_req_t             picked_req;
   logic [AxiClientW-1:0]   picked_client;
+  logic                    park_valid_q [NumRdClients];
+  axi_rd_req_t             park_q       [NumRdClients];
+  logic                    park_go      [NumRdClients];
+  logic                    park_take    [NumRdClients];
+  logic                    head_go      [NumRdClients];
+  axi_rd_req_t             candidate    [NumRdClients];
 
-  // A request whose session is at its limit waits at the head of its client.
+  // A request whose session is at its limit moves to its client's park slot,
+  // so the client's next request, for another session, can pass it. The
+  // parked request goes first once its session is below the limit.
   always_comb begin
     for (int c = 0; c < NumRdClients; c++) begin
-      eligible[c] = run_q && rd_req_valid_i[c] && !at_limit[rd_req_i[c].session];
+      park_go[c]   = run_q && park_valid_q[c] && !at_limit[park_q[c].session];
+      head_go[c]   = run_q && rd_req_valid_i[c] && !at_limit[rd_req_i[c].session];
+      park_take[c] = run_q && rd_req_valid_i[c] && at_limit[rd_req_i[c].session]
+                     && !park_valid_q[c];
+      eligible[c]  = park_go[c] || head_go[c];
+      candidate[c] = park_go[c] ? park_q[c] : rd_req_i[c];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < NumRdClients; c++) begin
+        park_valid_q[c] <= 1'b0;
+      end
+    end else begin
+      for (int c = 0; c < NumRdClients; c++) begin
+        if (park_take[c]) begin
+          park_valid_q[c] <= 1'b1;
+        end else if (grant[c] && window_ready && park_go[c]) begin
+          park_valid_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int c = 0; c < NumRdClients; c++) begin
+      if (park_take[c]) begin
+        park_q[c] <= rd_req_i[c];
+      end
     end
   end
 
@@ -163,9 +196,9 @@ module mme_axi_rd
     picked_req    = '0;
     picked_client = '0;
     for (int c = 0; c < NumRdClients; c++) begin
-      rd_req_ready_o[c] = grant[c] && window_ready;
+      rd_req_ready_o[c] = park_take[c] || (grant[c] && window_ready && !park_go[c]);
       if (grant[c]) begin
-        picked_req    = rd_req_i[c];
+        picked_req    = candidate[c];
         picked_client = AxiClientW'(c);
       end
     end
@@ -207,17 +240,15 @@ module mme_axi_rd
 
   logic             ar_push_ready;
   logic             error_push_ready;
-  logic             win_fault_push_ready;
   logic             ar_push;
   logic             error_push;
   ar_beat_t         ar_push_data;
   error_burst_t     error_push_data;
-  fault_t           win_fault_push_data;
   logic [RdIdW-1:0] issue_id;
 
-  assign checked_ready = checked_pass ? ar_push_ready : (error_push_ready && win_fault_push_ready);
+  assign checked_ready = checked_pass ? ar_push_ready : error_push_ready;
   assign ar_push       = checked_valid && checked_pass && ar_push_ready;
-  assign error_push    = checked_valid && !checked_pass && error_push_ready && win_fault_push_ready;
+  assign error_push    = checked_valid && !checked_pass && error_push_ready;
   assign issue_id      = {checked_client[RdClientW-1:0], checked_req.tag};
 
   assign ar_push_data.id   = {checked_client, checked_req.tag};
@@ -229,9 +260,10 @@ module mme_axi_rd
   assign error_push_data.last_beat = checked_req.len[BeatW-1:0];
   assign error_push_data.session   = checked_req.session;
 
-  assign win_fault_push_data.session = checked_req.session;
-  assign win_fault_push_data.job_seq = checked_req.job_seq;
-  assign win_fault_push_data.code    = ErrWindowFault;
+  assign win_fault_valid_o   = error_push;
+  assign win_fault_o.session = checked_req.session;
+  assign win_fault_o.job_seq = checked_req.job_seq;
+  assign win_fault_o.code    = ErrWindowFault;
 
   mme_fifo #(
     .data_t(ar_beat_t),
@@ -246,22 +278,6 @@ module mme_axi_rd
     .out_valid_o(m_axi_arvalid_o),
     .out_ready_i(m_axi_arready_i),
     .out_data_o ({m_axi_arid_o, m_axi_araddr_o, m_axi_arlen_o}),
-    .count_o    ()
-  );
-
-  mme_fifo #(
-    .data_t(fault_t),
-    .Depth (2)
-  ) u_win_fault_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
-    .in_valid_i (error_push),
-    .in_ready_o (win_fault_push_ready),
-    .in_data_i  (win_fault_push_data),
-    .out_valid_o(win_fault_valid_o),
-    .out_ready_i(win_fault_ready_i),
-    .out_data_o (win_fault_o),
     .count_o    ()
   );
 
@@ -294,7 +310,6 @@ module mme_axi_rd
   // Read data
   // ==========================================================================
 
-  logic [FaultCountW-1:0] rsp_fault_count;
   logic                   beat_valid_q;
   logic [RdIdW-1:0]       beat_id_q;
   logic [AxiDataW-1:0]    beat_data_q;
@@ -305,9 +320,8 @@ module mme_axi_rd
   logic [RdIdW-1:0]       beat_index;
   logic                   burst_failed;
 
-  // RREADY drops only while the response fault queue is nearly full, so a
-  // fault is held back rather than lost.
-  assign m_axi_rready_o = run_q && (rsp_fault_count <= FaultCountW'(FaultDepth - 2));
+  // Every beat and fault is taken without backpressure.
+  assign m_axi_rready_o = run_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -348,27 +362,10 @@ module mme_axi_rd
     end
   end
 
-  fault_t rsp_fault_push_data;
-
-  assign rsp_fault_push_data.session = beat_owner.session;
-  assign rsp_fault_push_data.job_seq = beat_owner.job_seq;
-  assign rsp_fault_push_data.code    = ErrReadError;
-
-  mme_fifo #(
-    .data_t(fault_t),
-    .Depth (FaultDepth)
-  ) u_rsp_fault_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
-    .in_valid_i (beat_valid_q && beat_last_q && burst_failed),
-    .in_ready_o (),
-    .in_data_i  (rsp_fault_push_data),
-    .out_valid_o(rsp_fault_valid_o),
-    .out_ready_i(rsp_fault_ready_i),
-    .out_data_o (rsp_fault_o),
-    .count_o    (rsp_fault_count)
-  );
+  assign rsp_fault_valid_o   = beat_valid_q && beat_last_q && burst_failed;
+  assign rsp_fault_o.session = beat_owner.session;
+  assign rsp_fault_o.job_seq = beat_owner.job_seq;
+  assign rsp_fault_o.code    = ErrReadError;
 
   // ==========================================================================
   // Window fault beats
@@ -442,8 +439,8 @@ module mme_axi_rd
   `MME_ASSERT(a_rid_client, !m_axi_rvalid_i || (m_axi_rid_i[AxiIdW-1:RdIdW] == '0), clk_i, rst_ni)
   `MME_ASSERT(a_rid_outstanding, !beat_valid_q || outstanding_q[beat_index], clk_i, rst_ni)
   `MME_ASSERT(a_tag_unique, !ar_push || !outstanding_q[issue_id], clk_i, rst_ni)
-  `MME_ASSERT(a_rsp_fault_room, !(beat_valid_q && beat_last_q && burst_failed)
-              || (rsp_fault_count != FaultCountW'(FaultDepth)), clk_i, rst_ni)
+  `MME_ASSERT(a_rready_high, !run_q || m_axi_rready_o, clk_i, rst_ni)
+  `MME_ASSERT(a_issue_below_limit, !issue_inc || !at_limit[issue_session], clk_i, rst_ni)
   `MME_ASSERT(a_count_issue, !issue_inc || (count_q[issue_session] != '1), clk_i, rst_ni)
   `MME_ASSERT(a_count_rsp, !rsp_dec || (count_q[rsp_session] != '0), clk_i, rst_ni)
   `MME_ASSERT(a_count_error, !error_dec || (count_q[error_session] != '0), clk_i, rst_ni)

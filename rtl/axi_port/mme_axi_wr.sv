@@ -23,10 +23,8 @@ module mme_axi_wr
   input  sess_cfg_t            sess_cfg_i [NumSessions],
 
   output logic                 win_fault_valid_o,
-  input  logic                 win_fault_ready_i,
   output fault_t               win_fault_o,
   output logic                 rsp_fault_valid_o,
-  input  logic                 rsp_fault_ready_i,
   output fault_t               rsp_fault_o,
 
   output logic                 busy_o [NumSessions],
@@ -52,8 +50,6 @@ module mme_axi_wr
   localparam int unsigned NumWrIds    = 1 << WrIdW;
   localparam int unsigned CountW      = WrIdW + 1;
   localparam int unsigned OrderDepth  = 4;
-  localparam int unsigned FaultDepth  = 4;
-  localparam int unsigned FaultCountW = $clog2(FaultDepth + 1);
   localparam int unsigned BeatW       = $clog2(AxiMaxBeats);
 
   // write clients sit after the read clients in the AXI ID client field
@@ -194,17 +190,14 @@ module mme_axi_wr
 
   logic             aw_push_ready;
   logic             order_push_ready;
-  logic             win_fault_push_ready;
   logic             dispatch;
   logic             aw_push;
   aw_beat_t         aw_push_data;
   order_t           order_push_data;
-  fault_t           win_fault_push_data;
   logic [WrIdW-1:0] issue_id;
 
   // Every burst enters the order queue, so a failed one still drains its beats.
-  assign checked_ready = order_push_ready
-                         && (checked_pass ? aw_push_ready : win_fault_push_ready);
+  assign checked_ready = order_push_ready && (!checked_pass || aw_push_ready);
   assign dispatch      = checked_valid && checked_ready;
   assign aw_push       = dispatch && checked_pass;
   assign issue_id      = {checked_client[WrClientW-1:0], checked_req.tag};
@@ -219,9 +212,10 @@ module mme_axi_wr
   assign order_push_data.drop      = !checked_pass;
   assign order_push_data.session   = checked_req.session;
 
-  assign win_fault_push_data.session = checked_req.session;
-  assign win_fault_push_data.job_seq = checked_req.job_seq;
-  assign win_fault_push_data.code    = ErrWindowFault;
+  assign win_fault_valid_o   = dispatch && !checked_pass;
+  assign win_fault_o.session = checked_req.session;
+  assign win_fault_o.job_seq = checked_req.job_seq;
+  assign win_fault_o.code    = ErrWindowFault;
 
   mme_fifo #(
     .data_t(aw_beat_t),
@@ -236,22 +230,6 @@ module mme_axi_wr
     .out_valid_o(m_axi_awvalid_o),
     .out_ready_i(m_axi_awready_i),
     .out_data_o ({m_axi_awid_o, m_axi_awaddr_o, m_axi_awlen_o}),
-    .count_o    ()
-  );
-
-  mme_fifo #(
-    .data_t(fault_t),
-    .Depth (2)
-  ) u_win_fault_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
-    .in_valid_i (dispatch && !checked_pass),
-    .in_ready_o (win_fault_push_ready),
-    .in_data_i  (win_fault_push_data),
-    .out_valid_o(win_fault_valid_o),
-    .out_ready_i(win_fault_ready_i),
-    .out_data_o (win_fault_o),
     .count_o    ()
   );
 
@@ -378,16 +356,14 @@ module mme_axi_wr
   // Write responses
   // ==========================================================================
 
-  logic [FaultCountW-1:0] rsp_fault_count;
   logic                   resp_valid_q;
   logic [WrIdW-1:0]       resp_id_q;
   logic                   resp_error_q;
   logic [WrClientW-1:0]   resp_client;
   logic [NumWrIds-1:0]    outstanding_q;
-  fault_t                 rsp_fault_push_data;
 
-  // BREADY drops only while the response fault queue is nearly full.
-  assign m_axi_bready_o = run_q && (rsp_fault_count <= FaultCountW'(FaultDepth - 2));
+  // Every response and fault is taken without backpressure.
+  assign m_axi_bready_o = run_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -422,25 +398,10 @@ module mme_axi_wr
     end
   end
 
-  assign rsp_fault_push_data.session = resp_owner.session;
-  assign rsp_fault_push_data.job_seq = resp_owner.job_seq;
-  assign rsp_fault_push_data.code    = ErrWriteError;
-
-  mme_fifo #(
-    .data_t(fault_t),
-    .Depth (FaultDepth)
-  ) u_rsp_fault_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
-    .in_valid_i (resp_valid_q && resp_error_q),
-    .in_ready_o (),
-    .in_data_i  (rsp_fault_push_data),
-    .out_valid_o(rsp_fault_valid_o),
-    .out_ready_i(rsp_fault_ready_i),
-    .out_data_o (rsp_fault_o),
-    .count_o    (rsp_fault_count)
-  );
+  assign rsp_fault_valid_o   = resp_valid_q && resp_error_q;
+  assign rsp_fault_o.session = resp_owner.session;
+  assign rsp_fault_o.job_seq = resp_owner.job_seq;
+  assign rsp_fault_o.code    = ErrWriteError;
 
   always_comb begin
     for (int w = 0; w < NumWrClients; w++) begin
@@ -467,8 +428,7 @@ module mme_axi_wr
               clk_i, rst_ni)
   `MME_ASSERT(a_tag_unique, !aw_push || !outstanding_q[issue_id], clk_i, rst_ni)
   `MME_ASSERT(a_client_wlast, !beat_take || (beat_in.last == beat_last), clk_i, rst_ni)
-  `MME_ASSERT(a_rsp_fault_room, !(resp_valid_q && resp_error_q)
-              || (rsp_fault_count != FaultCountW'(FaultDepth)), clk_i, rst_ni)
+  `MME_ASSERT(a_bready_high, !run_q || m_axi_bready_o, clk_i, rst_ni)
   `MME_ASSERT(a_count_rsp, !rsp_dec || (count_q[rsp_session] != '0), clk_i, rst_ni)
   `MME_ASSERT(a_count_drop, !drop_dec || (count_q[drop_session] != '0), clk_i, rst_ni)
 

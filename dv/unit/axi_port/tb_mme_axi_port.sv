@@ -17,17 +17,19 @@ module tb_mme_axi_port;
 
   localparam int unsigned PhaseCycles   = 25000;
   localparam int unsigned DrainCycles   = 20000;
-  localparam int unsigned Watchdog      = 2 * PhaseCycles + 2 * DrainCycles + 1000;
-  localparam int unsigned ActiveSess    = 8;
+  localparam int unsigned Watchdog      = 3 * PhaseCycles + 4 * DrainCycles + 5000;
   localparam int unsigned TagsPerClient = 8;
   localparam int unsigned OutMin        = 1;
   localparam int unsigned NumIds        = 256;
 
-  logic clk;
-  logic rst_n;
+  logic            clk;
+  logic            rst_n;
+  longint unsigned cycle;
   logic traffic_on;
   logic fault_hold;
   logic clean_addresses;
+  int unsigned active_sessions;
+  int          held_session;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -178,11 +180,14 @@ module tb_mme_axi_port;
     return data;
   endfunction
 
-  // slave error on about one burst in 14
+  // Slave error on about one burst in 32, and on about one in 4 for sessions
+  // 8 and up, which run only in the fault flood.
   function automatic logic slave_error(logic [AxiAddrW-1:0] addr, logic write);
     logic [31:0] mixed;
+    logic        flood;
     mixed = (addr[36:5] ^ {31'h0, write}) * 32'h2545_F491;
-    return mixed[31:28] == 4'd7 && mixed[3];
+    flood = (addr[AxiAddrW-1:20] >= 20'h18) && (addr[AxiAddrW-1:20] < 20'h30);
+    return flood ? (mixed[31:30] == 2'd1) : (mixed[31:28] == 4'd7 && mixed[3]);
   endfunction
 
   // burst fully inside one enabled window, in byte addresses
@@ -276,10 +281,22 @@ module tb_mme_axi_port;
     int unsigned         beats;
   } burst_t;
 
+  // A reported fault must match an expected one exactly. An expected fault
+  // may go unreported only when a fault of an older or the same job of its
+  // session was reported after it was raised in the port, because the port
+  // keeps one pending fault per session and the oldest job's.
+  typedef struct {
+    fault_t          key;
+    longint unsigned raised;
+    logic            covered;
+  } expect_t;
+
   burst_t      bursts [NumIds];
-  int unsigned expected_faults [fault_t];
+  expect_t     expected_faults [$];
+  int unsigned open_faults [NumSessions];
   int unsigned read_out  [NumSessions];
   int unsigned write_out [NumSessions];
+  int unsigned ar_out    [NumSessions];
   int unsigned stat_reads;
   int unsigned stat_writes;
   int unsigned stat_read_faults;
@@ -288,29 +305,75 @@ module tb_mme_axi_port;
   int unsigned stat_limit_waits;
   int unsigned stat_interleaves;
   int unsigned stat_rready_low;
+  int unsigned stat_merged;
+  int unsigned stat_reported;
+  int unsigned stat_hold_issues;
+  logic        issued [NumIds];
+
+  function automatic logic seq_older(logic [JobSeqW-1:0] a, logic [JobSeqW-1:0] b);
+    logic [JobSeqW-1:0] difference;
+    difference = a - b;
+    return difference[JobSeqW-1];
+  endfunction
 
   function automatic void expect_fault(int unsigned session, logic [JobSeqW-1:0] job_seq,
-                                       err_e code);
-    fault_t key;
-    key.session = SessionW'(session);
-    key.job_seq = job_seq;
-    key.code    = code;
-    if (expected_faults.exists(key)) expected_faults[key] = expected_faults[key] + 1;
-    else expected_faults[key] = 1;
+                                       err_e code, longint unsigned raised);
+    expect_t entry;
+    entry.key.session = SessionW'(session);
+    entry.key.job_seq = job_seq;
+    entry.key.code    = code;
+    entry.raised      = raised;
+    entry.covered     = 1'b0;
+    expected_faults.push_back(entry);
+    open_faults[session] = open_faults[session] + 1;
+  endfunction
+
+  function automatic void report_fault(fault_t key, longint unsigned now);
+    int found;
+    found = -1;
+    for (int k = 0; k < expected_faults.size(); k++) begin
+      if (expected_faults[k].key == key) begin
+        found = k;
+        break;
+      end
+    end
+    if (found < 0)
+      fail($sformatf("unexpected fault session %0d seq %0d code %0d", key.session, key.job_seq, key.code));
+    expected_faults.delete(found);
+    open_faults[key.session] = open_faults[key.session] - 1;
+    stat_reported = stat_reported + 1;
+    for (int k = 0; k < expected_faults.size(); k++) begin
+      if (expected_faults[k].key.session == key.session && expected_faults[k].raised <= now
+          && !seq_older(expected_faults[k].key.job_seq, key.job_seq))
+        expected_faults[k].covered = 1'b1;
+    end
+  endfunction
+
+  // The jobs of a session in flight span less than half the sequence space,
+  // so their order is well defined, as in the block.
+  function automatic logic [JobSeqW-1:0] pick_seq(int unsigned session);
+    return JobSeqW'(session * 37 + $urandom % 64);
   endfunction
 
   function automatic void clear_scoreboard();
-    for (int id = 0; id < NumIds; id++) bursts[id].active = 1'b0;
+    for (int id = 0; id < NumIds; id++) begin
+      bursts[id].active = 1'b0;
+      issued[id]        = 1'b0;
+    end
     expected_faults.delete();
     for (int s = 0; s < NumSessions; s++) begin
-      read_out[s]  = 0;
-      write_out[s] = 0;
+      read_out[s]    = 0;
+      write_out[s]   = 0;
+      ar_out[s]      = 0;
+      open_faults[s] = 0;
     end
   endfunction
 
   // ==========================================================================
   // Read clients
   // ==========================================================================
+
+  axi_rd_req_t directed [NumRdClients][$];
 
   for (genvar c = 0; c < NumRdClients; c++) begin : g_rd_client
     always @(posedge clk or negedge rst_n) begin
@@ -335,6 +398,8 @@ module tb_mme_axi_port;
           if (rd_rsp[c].last != (bursts[id].beats == bursts[id].len))
             fail($sformatf("read id %0h beat %0d: last flag wrong", id, bursts[id].beats));
           if (rd_rsp[c].last) begin
+            if (bursts[id].pass && bursts[id].slave_err)
+              expect_fault(bursts[id].session, bursts[id].job_seq, ErrReadError, cycle);
             bursts[id].active = 1'b0;
             read_out[bursts[id].session] = read_out[bursts[id].session] - 1;
           end else begin
@@ -345,6 +410,7 @@ module tb_mme_axi_port;
         // request handshake
         if (rd_req_valid[c] && rd_req_ready[c]) begin
           id = c * 32 + int'(rd_req[c].tag);
+          issued[id]           = 1'b0;
           bursts[id].active    = 1'b1;
           bursts[id].session   = int'(rd_req[c].session);
           bursts[id].job_seq   = rd_req[c].job_seq;
@@ -354,24 +420,24 @@ module tb_mme_axi_port;
           bursts[id].slave_err = bursts[id].pass && slave_error(rd_req[c].addr, 1'b0);
           bursts[id].beats     = 0;
           read_out[bursts[id].session] = read_out[bursts[id].session] + 1;
-          if (read_out[bursts[id].session] > limit_of(bursts[id].session))
-            fail($sformatf("session %0d exceeds its read limit", bursts[id].session));
           if (!bursts[id].pass) begin
-            expect_fault(bursts[id].session, bursts[id].job_seq, ErrWindowFault);
+            expect_fault(bursts[id].session, bursts[id].job_seq, ErrWindowFault, cycle);
             stat_window_faults = stat_window_faults + 1;
           end else if (bursts[id].slave_err) begin
-            expect_fault(bursts[id].session, bursts[id].job_seq, ErrReadError);
             stat_read_faults = stat_read_faults + 1;
           end
           stat_reads = stat_reads + 1;
           rd_req_valid[c] <= 1'b0;
         end else if (rd_req_valid[c]) begin
-          if (read_out[rd_req[c].session] >= limit_of(int'(rd_req[c].session)))
+          if (ar_out[rd_req[c].session] >= limit_of(int'(rd_req[c].session)))
             stat_limit_waits = stat_limit_waits + 1;
         end
 
-        // next request
-        if (!(rd_req_valid[c] && !rd_req_ready[c]) && traffic_on && ($urandom % 4 == 0)) begin
+        // next request, directed ones first
+        if (!(rd_req_valid[c] && !rd_req_ready[c]) && directed[c].size() != 0) begin
+          rd_req_valid[c] <= 1'b1;
+          rd_req[c]       <= directed[c].pop_front();
+        end else if (!(rd_req_valid[c] && !rd_req_ready[c]) && traffic_on && ($urandom % 4 == 0)) begin
           int unsigned tag;
           int unsigned len;
           int unsigned session;
@@ -379,12 +445,12 @@ module tb_mme_axi_port;
           if (!bursts[c * 32 + tag].active && !(rd_req_valid[c] && rd_req[c].tag == AxiTagW'(tag)
                                                 && !rd_req_ready[c])) begin
             len     = $urandom % 16;
-            session = $urandom % ActiveSess;
+            session = $urandom % active_sessions;
             rd_req_valid[c]    <= 1'b1;
             rd_req[c].tag      <= AxiTagW'(tag);
             rd_req[c].len      <= AxiLenW'(len);
             rd_req[c].session  <= SessionW'(session);
-            rd_req[c].job_seq  <= JobSeqW'($urandom);
+            rd_req[c].job_seq  <= pick_seq(session);
             rd_req[c].addr     <= pick_addr(session, len, 1'b0);
           end
         end
@@ -417,6 +483,8 @@ module tb_mme_axi_port;
           if (bursts[id].beats != bursts[id].len + 1) fail($sformatf("write id %0h: response before its beats", id));
           if (wr_rsp[w].err != (!bursts[id].pass ? ErrWindowFault : bursts[id].slave_err ? ErrWriteError : ErrNone))
             fail($sformatf("write id %0h: response code %0d", id, wr_rsp[w].err));
+          if (bursts[id].pass && bursts[id].slave_err)
+            expect_fault(bursts[id].session, bursts[id].job_seq, ErrWriteError, cycle);
           bursts[id].active = 1'b0;
           write_out[bursts[id].session] = write_out[bursts[id].session] - 1;
         end
@@ -457,10 +525,9 @@ module tb_mme_axi_port;
           write_out[bursts[id].session] = write_out[bursts[id].session] + 1;
           beat_ids.push_back(id);
           if (!bursts[id].pass) begin
-            expect_fault(bursts[id].session, bursts[id].job_seq, ErrWindowFault);
+            expect_fault(bursts[id].session, bursts[id].job_seq, ErrWindowFault, cycle);
             stat_window_faults = stat_window_faults + 1;
           end else if (bursts[id].slave_err) begin
-            expect_fault(bursts[id].session, bursts[id].job_seq, ErrWriteError);
             stat_write_faults = stat_write_faults + 1;
           end
           stat_writes = stat_writes + 1;
@@ -475,12 +542,12 @@ module tb_mme_axi_port;
           if (!bursts[(4 + w) * 32 + tag].active
               && !(wr_req_valid[w] && wr_req[w].tag == AxiTagW'(tag) && !wr_req_ready[w])) begin
             len     = $urandom % 16;
-            session = $urandom % ActiveSess;
+            session = $urandom % active_sessions;
             wr_req_valid[w]    <= 1'b1;
             wr_req[w].tag      <= AxiTagW'(tag);
             wr_req[w].len      <= AxiLenW'(len);
             wr_req[w].session  <= SessionW'(session);
-            wr_req[w].job_seq  <= JobSeqW'($urandom);
+            wr_req[w].job_seq  <= pick_seq(session);
             wr_req[w].addr     <= pick_addr(session, len, 1'b1);
           end
         end
@@ -497,13 +564,13 @@ module tb_mme_axi_port;
     logic [AxiAddrW-1:0] addr;
     int unsigned         len;
     int unsigned         beat;
+    int unsigned         session;
     longint unsigned     ready_at;
   } slave_burst_t;
 
   slave_burst_t    read_list [$];
   slave_burst_t    write_addr_list [$];
   slave_burst_t    write_rsp_list [$];
-  longint unsigned cycle;
   logic [AxiIdW-1:0] last_rid;
 
   // window monitor: the issued burst must be one the model lets through
@@ -514,6 +581,8 @@ module tb_mme_axi_port;
     if (!bursts[slot].active) fail($sformatf("issued id %0h has no request", id));
     if (bursts[slot].addr != addr || bursts[slot].len != len) fail($sformatf("issued id %0h: address or length differ", id));
     if (!window_ok(bursts[slot].session, addr, len, write)) fail($sformatf("issued id %0h lies outside its windows", id));
+    issued[slot] = 1'b1;
+    if (fault_hold) stat_hold_issues = stat_hold_issues + 1;
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
@@ -535,8 +604,12 @@ module tb_mme_axi_port;
         entry.addr     = araddr;
         entry.len      = int'(arlen);
         entry.beat     = 0;
+        entry.session  = bursts[int'(arid)].session;
         entry.ready_at = cycle + 4 + ($urandom % 60);
         read_list.push_back(entry);
+        ar_out[entry.session] = ar_out[entry.session] + 1;
+        if (ar_out[entry.session] > limit_of(entry.session))
+          fail($sformatf("session %0d exceeds its read limit", entry.session));
       end
       arready <= ($urandom % 4 != 0);
 
@@ -545,6 +618,7 @@ module tb_mme_axi_port;
         if (rvalid && rlast) begin
           for (int k = 0; k < read_list.size(); k++) begin
             if (read_list[k].id == rid) begin
+              ar_out[read_list[k].session] = ar_out[read_list[k].session] - 1;
               read_list.delete(k);
               break;
             end
@@ -554,7 +628,7 @@ module tb_mme_axi_port;
         if (read_list.size() != 0 && ($urandom % 5 != 0)) begin
           int pick;
           pick = $urandom % read_list.size();
-          if (read_list[pick].ready_at <= cycle) begin
+          if (read_list[pick].ready_at <= cycle && int'(read_list[pick].session) != held_session) begin
             entry = read_list[pick];
             if (rvalid && entry.id != last_rid) stat_interleaves = stat_interleaves + 1;
             last_rid <= entry.id;
@@ -646,11 +720,7 @@ module tb_mme_axi_port;
       fault_ready <= 1'b0;
       fault_stall = 0;
     end else begin
-      if (fault_valid && fault_ready) begin
-        if (!expected_faults.exists(fault) || expected_faults[fault] == 0)
-          fail($sformatf("unexpected fault session %0d seq %0d code %0d", fault.session, fault.job_seq, fault.code));
-        expected_faults[fault] = expected_faults[fault] - 1;
-      end
+      if (fault_valid && fault_ready) report_fault(fault, cycle);
       // long stalls now and then fill the fault queues
       if (fault_stall != 0) fault_stall = fault_stall - 1;
       else if ($urandom % 500 == 0) fault_stall = 200 + $urandom % 400;
@@ -666,12 +736,23 @@ module tb_mme_axi_port;
   end
 
   // Both sides settle after the edge, so busy is compared on the falling edge.
+  // A session without transfers is busy only while it may hold a fault.
   always @(negedge clk) begin
     if (rst_n) begin
       for (int s = 0; s < NumSessions; s++) begin
-        if (sess_busy[s] != (read_out[s] + write_out[s] != 0))
-          fail($sformatf("sess_busy[%0d] disagrees with the outstanding count", s));
+        if (!sess_busy[s] && (read_out[s] + write_out[s] != 0))
+          fail($sformatf("sess_busy[%0d] low with transfers outstanding", s));
+        if (sess_busy[s] && (read_out[s] + write_out[s] == 0) && open_faults[s] == 0)
+          fail($sformatf("sess_busy[%0d] high with nothing outstanding", s));
       end
+    end
+  end
+
+  // RREADY and BREADY high in every cycle outside reset but the first
+  always @(posedge clk) begin
+    if (rst_n && !first_cycle_q && !(rready && bready)) begin
+      stat_rready_low = stat_rready_low + 1;
+      fail("RREADY or BREADY low outside reset");
     end
   end
 
@@ -705,7 +786,7 @@ module tb_mme_axi_port;
       @(posedge clk);
       busy = !idle || fault_valid;
       for (int id = 0; id < NumIds; id++) busy |= bursts[id].active;
-      for (int c = 0; c < NumRdClients; c++) busy |= rd_req_valid[c];
+      for (int c = 0; c < NumRdClients; c++) busy |= rd_req_valid[c] || (directed[c].size() != 0);
       for (int w = 0; w < NumWrClients; w++) busy |= wr_req_valid[w];
       if (!busy) break;
       waited++;
@@ -713,24 +794,80 @@ module tb_mme_axi_port;
     if (waited == DrainCycles) fail({phase, ": traffic did not drain"});
     repeat (20) @(posedge clk);
     if (!idle) fail({phase, ": port not idle after drain"});
-    foreach (expected_faults[key]) begin
-      if (expected_faults[key] != 0)
-        fail($sformatf("%s: fault session %0d seq %0d code %0d never reported", phase, key.session, key.job_seq, key.code));
+    foreach (expected_faults[k]) begin
+      if (!expected_faults[k].covered)
+        fail($sformatf("%s: fault session %0d seq %0d code %0d never reported", phase,
+                       expected_faults[k].key.session, expected_faults[k].key.job_seq,
+                       expected_faults[k].key.code));
     end
+    stat_merged = stat_merged + expected_faults.size();
+    expected_faults.delete();
+    for (int s = 0; s < NumSessions; s++) open_faults[s] = 0;
+  endtask
+
+  task automatic hold_faults(int unsigned cycles, string phase);
+    int unsigned issues;
+    issues = stat_hold_issues;
+    fault_hold = 1'b1;
+    repeat (cycles) @(posedge clk);
+    fault_hold = 1'b0;
+    if (stat_hold_issues - issues < cycles / 8)
+      fail($sformatf("%s: only %0d bursts issued while faults were held", phase,
+                     stat_hold_issues - issues));
+  endtask
+
+  // Session 0 is held at its limit of two by the slave. A third request of it
+  // waits in the client's park slot while two requests of other sessions from
+  // the same client pass it.
+  task automatic park_check();
+    axi_rd_req_t request;
+    int unsigned waited;
+    held_session    = 0;
+    clean_addresses = 1'b1;
+    for (int id = 0; id < NumIds; id++) issued[id] = 1'b0;
+    for (int k = 0; k < 5; k++) begin
+      request         = '0;
+      request.tag     = AxiTagW'(k);
+      request.len     = AxiLenW'(3);
+      request.session = SessionW'((k < 3) ? 0 : k + 2);
+      request.job_seq = JobSeqW'(k);
+      request.addr    = pick_addr(int'(request.session), 3, 1'b0);
+      directed[RdClientSource].push_back(request);
+    end
+    waited = 0;
+    while (!(issued[32 * RdClientSource + 3] && issued[32 * RdClientSource + 4]) && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited == 200) fail("park: a session at its limit blocked another session of the client");
+    if (!bursts[32 * RdClientSource + 2].active || issued[32 * RdClientSource + 2])
+      fail("park: request of the session at its limit not parked");
+    if (!issued[32 * RdClientSource + 0] || !issued[32 * RdClientSource + 1])
+      fail("park: session not at its limit");
+    repeat (50) @(posedge clk);
+    if (issued[32 * RdClientSource + 2]) fail("park: parked request issued over the limit");
+    held_session    = -1;
+    clean_addresses = 1'b0;
+    drain_and_check("park");
   endtask
 
   initial begin
-    traffic_on       = 1'b0;
-    fault_hold       = 1'b0;
-    clean_addresses  = 1'b0;
-    stat_reads       = 0;
-    stat_writes      = 0;
-    stat_read_faults = 0;
+    traffic_on         = 1'b0;
+    fault_hold         = 1'b0;
+    clean_addresses    = 1'b0;
+    active_sessions    = 8;
+    held_session       = -1;
+    stat_reads         = 0;
+    stat_writes        = 0;
+    stat_read_faults   = 0;
     stat_window_faults = 0;
     stat_write_faults  = 0;
     stat_limit_waits   = 0;
     stat_interleaves   = 0;
     stat_rready_low    = 0;
+    stat_merged        = 0;
+    stat_reported      = 0;
+    stat_hold_issues   = 0;
     clear_scoreboard();
     rst_n = 1'b1;
     #0.2 rst_n = 1'b0;
@@ -745,26 +882,31 @@ module tb_mme_axi_port;
     repeat (4) @(posedge clk);
     #0.5 rst_n = 1'b1;
 
-    // traffic again from the first cycle after reset, with the fault queue
-    // blocked for a while so the response paths back up, then drain. Clients
-    // stay inside their windows meanwhile, because a window fault waiting for
-    // the blocked queue would stop every read behind it.
-    repeat (PhaseCycles / 2 - 500) @(posedge clk);
-    clean_addresses = 1'b1;
-    repeat (500) @(posedge clk);
-    fault_hold = 1'b1;
-    repeat (PhaseCycles / 4) @(posedge clk);
-    fault_hold      = 1'b0;
-    clean_addresses = 1'b0;
+    // traffic again from the first cycle after reset, with the fault output
+    // blocked for a while, then drain
+    repeat (PhaseCycles / 2) @(posedge clk);
+    hold_faults(PhaseCycles / 4, "after reset");
     repeat (PhaseCycles / 4) @(posedge clk);
     drain_and_check("after reset");
 
+    park_check();
+
+    // fault flood from every session with the fault output blocked
+    active_sessions = NumSessions;
+    traffic_on      = 1'b1;
+    repeat (PhaseCycles / 4) @(posedge clk);
+    hold_faults(PhaseCycles / 2, "flood");
+    repeat (PhaseCycles / 4) @(posedge clk);
+    drain_and_check("flood");
+
     if (stat_limit_waits == 0) fail("no request ever waited at its session limit");
-    if (stat_rready_low == 0) fail("fault queue never held the read data path");
     if (stat_interleaves == 0) fail("slave never interleaved read data");
+    if (stat_merged == 0) fail("no fault was ever merged into a pending one");
     $display("reads=%0d writes=%0d window_faults=%0d read_faults=%0d write_faults=%0d",
              stat_reads, stat_writes, stat_window_faults, stat_read_faults, stat_write_faults);
-    $display("limit_wait_cycles=%0d interleaved_beats=%0d rready_low_cycles=%0d",
+    $display("faults_reported=%0d faults_merged=%0d issued_while_faults_held=%0d",
+             stat_reported, stat_merged, stat_hold_issues);
+    $display("limit_wait_cycles=%0d interleaved_beats=%0d ready_low_cycles=%0d",
              stat_limit_waits, stat_interleaves, stat_rready_low);
     $display("PASS tb_mme_axi_port");
     $finish;
