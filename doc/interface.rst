@@ -1641,6 +1641,12 @@ response of a job that has been killed or reset is accepted and discarded,
 and changes nothing. A response of a job that has not been killed is always
 used, even when a later job of the same session has been admitted.
 
+Faults are taken without backpressure on any AXI channel. When faults of
+several jobs of one session are raised close together, they take effect in
+job order, not necessarily in the order the responses arrived. The fault of
+the oldest of those jobs then takes effect, and the faults of the later jobs
+change nothing, because section 9.2 kills their jobs.
+
 The effect of an error response or a window fault depends on the transfer,
 as the following table shows.
 
