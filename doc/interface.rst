@@ -1855,7 +1855,9 @@ killed has the effects below, whatever the state of the session.
 
 A fault on a job that has already been killed changes nothing. A fault on a
 job whose completion has already been issued is a fault on the completion
-write, and section 7.5 gives its effect.
+write, and section 7.5 gives its effect. A read of such a job can only belong
+to a job that was killed, so its fault changes nothing, also when it arrives
+after RESUME.
 
 9.3 Abort
 ---------

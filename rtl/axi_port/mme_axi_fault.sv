@@ -25,6 +25,7 @@ module mme_axi_fault
   typedef struct packed {
     logic [JobSeqW-1:0] job_seq;
     err_e               code;
+    logic               write;
   } slot_t;
 
   // seq a is older than seq b within half the sequence space
@@ -113,6 +114,7 @@ module mme_axi_fault
       out_q.session <= drain_session;
       out_q.job_seq <= drain_slot.job_seq;
       out_q.code    <= drain_slot.code;
+      out_q.write   <= drain_slot.write;
     end
   end
 
@@ -146,6 +148,7 @@ module mme_axi_fault
       if (source_win[k]) begin
         slot_q[source_fault_i[k].session].job_seq <= source_fault_i[k].job_seq;
         slot_q[source_fault_i[k].session].code    <= source_fault_i[k].code;
+        slot_q[source_fault_i[k].session].write   <= source_fault_i[k].write;
       end
     end
   end

@@ -264,6 +264,7 @@ module mme_axi_rd
   assign win_fault_o.session = checked_req.session;
   assign win_fault_o.job_seq = checked_req.job_seq;
   assign win_fault_o.code    = ErrWindowFault;
+  assign win_fault_o.write   = 1'b0;
 
   mme_fifo #(
     .data_t(ar_beat_t),
@@ -366,6 +367,7 @@ module mme_axi_rd
   assign rsp_fault_o.session = beat_owner.session;
   assign rsp_fault_o.job_seq = beat_owner.job_seq;
   assign rsp_fault_o.code    = ErrReadError;
+  assign rsp_fault_o.write   = 1'b0;
 
   // ==========================================================================
   // Window fault beats

@@ -216,6 +216,7 @@ module mme_axi_wr
   assign win_fault_o.session = checked_req.session;
   assign win_fault_o.job_seq = checked_req.job_seq;
   assign win_fault_o.code    = ErrWindowFault;
+  assign win_fault_o.write   = 1'b1;
 
   mme_fifo #(
     .data_t(aw_beat_t),
@@ -402,6 +403,7 @@ module mme_axi_wr
   assign rsp_fault_o.session = resp_owner.session;
   assign rsp_fault_o.job_seq = resp_owner.job_seq;
   assign rsp_fault_o.code    = ErrWriteError;
+  assign rsp_fault_o.write   = 1'b1;
 
   always_comb begin
     for (int w = 0; w < NumWrClients; w++) begin

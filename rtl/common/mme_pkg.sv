@@ -247,6 +247,7 @@ package mme_pkg;
     logic [SessionW-1:0] session;
     logic [JobSeqW-1:0]  job_seq;
     err_e                code;
+    logic                write;
   } fault_t;
 
   // ==========================================================================

@@ -294,7 +294,10 @@ module mme_desc
   assign fault_live   = fault_fire && !fault_ignore && fault_done != fault_sess.next_seq &&
                         seq_in_range(fault_i.job_seq, fault_done,
                                      fault_sess.next_seq - JobSeqW'(1));
-  assign fault_late   = fault_fire && !fault_ignore && !fault_live;
+  // Only a completion write can fault after its job's completion is issued.
+  // A read fault there belongs to a killed job whose kill record RESUME may
+  // already have cleared, so it is dropped.
+  assign fault_late   = fault_fire && !fault_ignore && !fault_live && fault_i.write;
 
   always_comb begin
     kill_valid_d = 1'b0;

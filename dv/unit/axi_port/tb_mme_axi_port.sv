@@ -317,11 +317,12 @@ module tb_mme_axi_port;
   endfunction
 
   function automatic void expect_fault(int unsigned session, logic [JobSeqW-1:0] job_seq,
-                                       err_e code, longint unsigned raised);
+                                       err_e code, logic write, longint unsigned raised);
     expect_t entry;
     entry.key.session = SessionW'(session);
     entry.key.job_seq = job_seq;
     entry.key.code    = code;
+    entry.key.write   = write;
     entry.raised      = raised;
     entry.covered     = 1'b0;
     expected_faults.push_back(entry);
@@ -399,7 +400,7 @@ module tb_mme_axi_port;
             fail($sformatf("read id %0h beat %0d: last flag wrong", id, bursts[id].beats));
           if (rd_rsp[c].last) begin
             if (bursts[id].pass && bursts[id].slave_err)
-              expect_fault(bursts[id].session, bursts[id].job_seq, ErrReadError, cycle);
+              expect_fault(bursts[id].session, bursts[id].job_seq, ErrReadError, 1'b0, cycle);
             bursts[id].active = 1'b0;
             read_out[bursts[id].session] = read_out[bursts[id].session] - 1;
           end else begin
@@ -421,7 +422,7 @@ module tb_mme_axi_port;
           bursts[id].beats     = 0;
           read_out[bursts[id].session] = read_out[bursts[id].session] + 1;
           if (!bursts[id].pass) begin
-            expect_fault(bursts[id].session, bursts[id].job_seq, ErrWindowFault, cycle);
+            expect_fault(bursts[id].session, bursts[id].job_seq, ErrWindowFault, 1'b0, cycle);
             stat_window_faults = stat_window_faults + 1;
           end else if (bursts[id].slave_err) begin
             stat_read_faults = stat_read_faults + 1;
@@ -484,7 +485,7 @@ module tb_mme_axi_port;
           if (wr_rsp[w].err != (!bursts[id].pass ? ErrWindowFault : bursts[id].slave_err ? ErrWriteError : ErrNone))
             fail($sformatf("write id %0h: response code %0d", id, wr_rsp[w].err));
           if (bursts[id].pass && bursts[id].slave_err)
-            expect_fault(bursts[id].session, bursts[id].job_seq, ErrWriteError, cycle);
+            expect_fault(bursts[id].session, bursts[id].job_seq, ErrWriteError, 1'b1, cycle);
           bursts[id].active = 1'b0;
           write_out[bursts[id].session] = write_out[bursts[id].session] - 1;
         end
@@ -525,7 +526,7 @@ module tb_mme_axi_port;
           write_out[bursts[id].session] = write_out[bursts[id].session] + 1;
           beat_ids.push_back(id);
           if (!bursts[id].pass) begin
-            expect_fault(bursts[id].session, bursts[id].job_seq, ErrWindowFault, cycle);
+            expect_fault(bursts[id].session, bursts[id].job_seq, ErrWindowFault, 1'b1, cycle);
             stat_window_faults = stat_window_faults + 1;
           end else if (bursts[id].slave_err) begin
             stat_write_faults = stat_write_faults + 1;

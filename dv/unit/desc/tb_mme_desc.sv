@@ -410,10 +410,10 @@ module tb_mme_desc;
     cmd_valid = 1'b0;
   endtask
 
-  task automatic send_fault(int s, int seq, err_e code);
+  task automatic send_fault(int s, int seq, err_e code, logic write = 1'b0);
     @(negedge clk);
     fault_valid = 1'b1;
-    fault       = '{session: SessionW'(s), job_seq: JobSeqW'(seq), code: code};
+    fault       = '{session: SessionW'(s), job_seq: JobSeqW'(seq), code: code, write: write};
     do @(posedge clk); while (!fault_ready);
     @(negedge clk);
     fault_valid = 1'b0;
@@ -619,6 +619,19 @@ module tb_mme_desc;
     tick(4);
     if (kills.size() != 0 || error[2] != ErrReadError) $fatal(1, "fault on a killed job acted");
     send_cmd(2, CmdResume);
+    wait_state(2, SessIdle, 100);
+
+    // a late read fault of a killed job, after RESUME cleared the kill record
+    put_desc(2, 3, make_desc(128, 128, 0, 'h403));
+    hold[2] = 1'b1;
+    ring(2, 4);
+    wait (head[2] == 16'd4);
+    send_fault(2, 1, ErrReadError);
+    tick(4);
+    if (kills.size() != 0 || state[2] != SessRunning) $fatal(1, "stale read fault after RESUME acted");
+    hold[2] = 1'b0;
+    tick(200);
+    expect_cpl(2, 3, ErrNone);
     wait_state(2, SessIdle, 100);
     $display("fault on job k+1: done");
 
