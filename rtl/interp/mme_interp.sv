@@ -7,25 +7,25 @@
 module mme_interp
   import mme_pkg::*;
 #(
-  localparam int unsigned NumLanes = 2,
-  localparam int unsigned Latency  = 7
+    localparam int unsigned NumLanes = 2,
+    localparam int unsigned Latency  = 7
 ) (
-  input  logic                       clk_i,
-  input  logic                       rst_ni,
-  input  logic        [NumLanes-1:0] lane_valid_i,
-  input  interp_req_t [NumLanes-1:0] lane_req_i,
-  output logic        [NumLanes-1:0] lane_valid_o,
-  output interp_rsp_t [NumLanes-1:0] lane_rsp_o
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic        [NumLanes-1:0] lane_valid_i,
+    input  interp_req_t [NumLanes-1:0] lane_req_i,
+    output logic        [NumLanes-1:0] lane_valid_o,
+    output interp_rsp_t [NumLanes-1:0] lane_rsp_o
 );
 
   for (genvar l = 0; l < NumLanes; l++) begin : g_lane
     mme_interp_lane u_lane (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .valid_i (lane_valid_i[l]),
-      .req_i   (lane_req_i[l]),
-      .valid_o (lane_valid_o[l]),
-      .rsp_o   (lane_rsp_o[l])
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(lane_valid_i[l]),
+        .req_i  (lane_req_i[l]),
+        .valid_o(lane_valid_o[l]),
+        .rsp_o  (lane_rsp_o[l])
     );
   end
 

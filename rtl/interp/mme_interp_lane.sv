@@ -6,19 +6,18 @@
 
 module mme_interp_lane
   import mme_pkg::*;
+  import mme_interp_pkg::*;
 #(
-  localparam int unsigned PassStages = 3,
-  localparam int unsigned Latency    = 1 + 2 * PassStages
+    localparam int unsigned Latency = 1 + 2 * PassStages
 ) (
-  input  logic        clk_i,
-  input  logic        rst_ni,
-  input  logic        valid_i,
-  input  interp_req_t req_i,
-  output logic        valid_o,
-  output interp_rsp_t rsp_o
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  logic        valid_i,
+    input  interp_req_t req_i,
+    output logic        valid_o,
+    output interp_rsp_t rsp_o
 );
 
-  localparam int unsigned Taps       = 8;
   localparam int unsigned VerticalAt = 1 + PassStages;
 
   typedef struct packed {
@@ -32,9 +31,9 @@ module mme_interp_lane
   // Input register and control pipeline
   // ==========================================================================
 
-  logic [Latency-1:0] valid_q;
-  interp_req_t        req_q;
-  control_t           control_q [Latency];
+  logic        [Latency-1:0] valid_q;
+  interp_req_t               req_q;
+  control_t                  control_q[Latency];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -51,11 +50,11 @@ module mme_interp_lane
   end
 
   assign control_q[0] = '{
-    phase_y: req_q.phase_y,
-    family:  req_q.family,
-    bd10:    req_q.bd10,
-    tag:     req_q.tag
-  };
+          phase_y: req_q.phase_y,
+          family: req_q.family,
+          bd10: req_q.bd10,
+          tag: req_q.tag
+      };
 
   for (genvar s = 1; s < Latency; s++) begin : g_control
     always_ff @(posedge clk_i) begin
@@ -66,6 +65,19 @@ module mme_interp_lane
   end
 
   // ==========================================================================
+  // Select decode
+  // ==========================================================================
+
+  // Each line keeps its own registered copy of the decoded select.
+  filter_select_t across_select;
+  filter_select_t down_select;
+
+  assign across_select = SelectTable[{req_q.family, req_q.phase_x}];
+  assign down_select = SelectTable[{
+    control_q[VerticalAt-1].family, control_q[VerticalAt-1].phase_y
+  }];
+
+  // ==========================================================================
   // Horizontal pass
   // ==========================================================================
 
@@ -73,24 +85,15 @@ module mme_interp_lane
   logic [InterpWin-1:0][BlockSize-1:0][SampleW-1:0] across;
 
   for (genvar r = 0; r < InterpWin; r++) begin : g_row
-    for (genvar c = 0; c < BlockSize; c++) begin : g_col
-      logic [Taps-1:0][SampleW-1:0] samples;
-
-      for (genvar k = 0; k < Taps; k++) begin : g_tap
-        assign samples[k] = req_q.window[r][c+k];
-      end
-
-      mme_interp_filter u_filter (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .load_i    (valid_q[PassStages-1:0]),
-        .samples_i (samples),
-        .phase_i   (req_q.phase_x),
-        .family_i  (req_q.family),
-        .bd10_i    (control_q[PassStages-1].bd10),
-        .sample_o  (across[r][c])
-      );
-    end
+    mme_interp_line u_line (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .load_i   (valid_q[PassStages-1:0]),
+        .samples_i(req_q.window[r]),
+        .select_i (across_select),
+        .bd10_i   (req_q.bd10),
+        .samples_o(across[r])
+    );
   end
 
   // ==========================================================================
@@ -99,24 +102,26 @@ module mme_interp_lane
 
   block8_t block;
 
-  for (genvar r = 0; r < BlockSize; r++) begin : g_out_row
-    for (genvar c = 0; c < BlockSize; c++) begin : g_out_col
-      logic [Taps-1:0][SampleW-1:0] samples;
+  for (genvar c = 0; c < BlockSize; c++) begin : g_col
+    logic [InterpWin-1:0][SampleW-1:0] column;
+    logic [BlockSize-1:0][SampleW-1:0] column_out;
 
-      for (genvar k = 0; k < Taps; k++) begin : g_tap
-        assign samples[k] = across[r+k][c];
-      end
+    for (genvar r = 0; r < InterpWin; r++) begin : g_in
+      assign column[r] = across[r][c];
+    end
 
-      mme_interp_filter u_filter (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .load_i    (valid_q[VerticalAt+PassStages-2:VerticalAt-1]),
-        .samples_i (samples),
-        .phase_i   (control_q[VerticalAt-1].phase_y),
-        .family_i  (control_q[VerticalAt-1].family),
-        .bd10_i    (control_q[Latency-2].bd10),
-        .sample_o  (block[r][c])
-      );
+    mme_interp_line u_line (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .load_i   (valid_q[VerticalAt+PassStages-2:VerticalAt-1]),
+        .samples_i(column),
+        .select_i (down_select),
+        .bd10_i   (control_q[VerticalAt-1].bd10),
+        .samples_o(column_out)
+    );
+
+    for (genvar r = 0; r < BlockSize; r++) begin : g_out
+      assign block[r][c] = column_out[r];
     end
   end
 
