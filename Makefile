@@ -69,11 +69,9 @@ $(addprefix lint-,$(LINT_UNITS)): lint-%:
 
 # Any latch, logic loop, undriven or multiply driven net stops the build. Each
 # unit is checked flattened on its own, because the check of the whole
-# flattened design runs past half an hour. The interpolator is checked through
-# its filter, which its lanes only replicate between registers. Loops across
-# units are caught by Verilator in the lint target.
+# flattened design runs past half an hour. Loops across units are caught by
+# Verilator in the lint target.
 ELAB_UNITS      := $(UNITS)
-ELAB_TOP_interp := mme_interp_filter
 
 elab: $(addprefix elab-,$(ELAB_UNITS))
 	@echo "elab: $(words $(ELAB_UNITS)) units clean"

@@ -46,17 +46,27 @@ module mme_interp_filter
     logic [MultipleW-1:0] quad;
     logic [MultipleW-1:0] chosen;
     logic [MultipleW-1:0] signed_chosen;
+    logic [          3:0] multiple;
+    logic                 negate;
+
+    assign multiple = select_i.digits[n].multiple & DigitMultiples[n];
+
+    if (DigitSign[n] == SignMixed) begin : g_mixed
+      assign negate = select_i.digits[n].negate;
+    end else begin : g_fixed
+      assign negate = (DigitSign[n] == SignNegative);
+    end
 
     assign single = MultipleW'(multiples_i[Tap].single);
     assign double = single << 1;
     assign quad = single << 2;
 
-    assign chosen = ({MultipleW{select_i.digits[n].multiple[0]}} & single)
-                  | ({MultipleW{select_i.digits[n].multiple[1]}} & double)
-                  | ({MultipleW{select_i.digits[n].multiple[2]}} & multiples_i[Tap].triple)
-                  | ({MultipleW{select_i.digits[n].multiple[3]}} & quad);
+    assign chosen = ({MultipleW{multiple[0]}} & single)
+                  | ({MultipleW{multiple[1]}} & double)
+                  | ({MultipleW{multiple[2]}} & multiples_i[Tap].triple)
+                  | ({MultipleW{multiple[3]}} & quad);
 
-    assign signed_chosen = chosen ^ {MultipleW{select_i.digits[n].negate}};
+    assign signed_chosen = chosen ^ {MultipleW{negate}};
     assign term[n] = sum_t'(signed_chosen) << Shift;
   end
 

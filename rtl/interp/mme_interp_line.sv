@@ -24,6 +24,7 @@ module mme_interp_line
 
   multiples_t     [LineSamples-1:0] multiples_d;
   multiples_t     [LineSamples-1:0] multiples_q;
+  filter_select_t                   select_d;
   filter_select_t                   select_q;
   logic           [            1:0] bd10_q;
 
@@ -32,10 +33,23 @@ module mme_interp_line
     assign multiples_d[s].triple = (MultipleW'(samples_i[s]) << 1) + MultipleW'(samples_i[s]);
   end
 
+  // Select bits that no family or phase sets are left out of the copy.
+  assign select_d.offset = select_i.offset;
+
+  for (genvar n = 0; n < NumDigits; n++) begin : g_select
+    assign select_d.digits[n].multiple = select_i.digits[n].multiple & DigitMultiples[n];
+
+    if (DigitSign[n] == SignMixed) begin : g_mixed
+      assign select_d.digits[n].negate = select_i.digits[n].negate;
+    end else begin : g_fixed
+      assign select_d.digits[n].negate = (DigitSign[n] == SignNegative);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (load_i[0]) begin
       multiples_q <= multiples_d;
-      select_q    <= select_i;
+      select_q    <= select_d;
       bd10_q[0]   <= bd10_i;
     end
     if (load_i[1]) begin
@@ -64,10 +78,19 @@ module mme_interp_line
   // ==========================================================================
 
   for (genvar n = 0; n < NumDigits; n++) begin : g_check
+    logic sign_ok;
+
+    if (DigitSign[n] == SignMixed) begin : g_mixed
+      assign sign_ok = !select_i.digits[n].negate || (select_i.digits[n].multiple != '0);
+    end else begin : g_fixed
+      assign sign_ok = (select_i.digits[n].negate == (DigitSign[n] == SignNegative));
+    end
+
     `MME_ASSERT(a_digit_onehot, !load_i[0] || $onehot0(select_i.digits[n].multiple), clk_i, rst_ni)
-    `MME_ASSERT(a_negate_nonzero,
-                !load_i[0] || !select_i.digits[n].negate || (select_i.digits[n].multiple != '0),
-                clk_i, rst_ni)
+    `MME_ASSERT(a_digit_multiple,
+                !load_i[0] || ((select_i.digits[n].multiple & ~DigitMultiples[n]) == '0), clk_i,
+                rst_ni)
+    `MME_ASSERT(a_digit_sign, !load_i[0] || sign_ok, clk_i, rst_ni)
   end
 
   `MME_ASSERT(a_samples_known, !load_i[0] || !$isunknown({samples_i, bd10_i}), clk_i, rst_ni)

@@ -100,9 +100,56 @@ package mme_interp_pkg;
       0
   };
 
+  // Multiples and signs that each digit takes over every family and phase.
+  // Lines and filters build only these, and the line checks every select
+  // against them.
+  typedef enum logic [1:0] {
+    SignMixed    = 2'd0,
+    SignPositive = 2'd1,
+    SignNegative = 2'd2
+  } digit_sign_e;
+
+  localparam logic [3:0] DigitMultiples[NumDigits] = '{
+      4'b1111,
+      4'b1111,
+      4'b0001,
+      4'b1111,
+      4'b1111,
+      4'b1111,
+      4'b1111,
+      4'b0011,
+      4'b1111,
+      4'b1111,
+      4'b0011,
+      4'b1111,
+      4'b1111,
+      4'b1111,
+      4'b0001,
+      4'b1111
+  };
+  localparam digit_sign_e DigitSign[NumDigits] = '{
+      SignNegative,
+      SignMixed,
+      SignPositive,
+      SignMixed,
+      SignMixed,
+      SignMixed,
+      SignMixed,
+      SignPositive,
+      SignMixed,
+      SignMixed,
+      SignPositive,
+      SignMixed,
+      SignMixed,
+      SignMixed,
+      SignPositive,
+      SignNegative
+  };
+
   // The multiple is one-hot in the order 1x, 2x, 3x, 4x and zero for a zero
   // digit. A negative digit inverts the multiple, and the select's offset
-  // makes up the difference to the negation.
+  // makes up the difference to the negation. A digit that is never positive
+  // inverts even when zero, so its inversion needs no gate.
   typedef struct packed {
     logic       negate;
     logic [3:0] multiple;
@@ -149,7 +196,7 @@ package mme_interp_pkg;
       if (magnitude != 0) begin
         select.digits[n].multiple[magnitude-1] = 1'b1;
       end
-      if (digit < 0) begin
+      if (digit < 0 || DigitSign[n] == SignNegative) begin
         select.digits[n].negate = 1'b1;
         offset -= ((1 << MultipleW) - 1) << (DigitShift * DigitWeight[n]);
       end
