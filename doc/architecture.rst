@@ -203,10 +203,16 @@ The wait costs only a few cycles because refinement writes that result as it
 finishes.
 
 The interpolator lanes take one 15×15 window each per cycle and return an 8×8
-prediction after a fixed latency without stalling. Each filter replaces its
-multiplications by shifts and adds, with subexpressions shared within a
-family. The horizontal pass produces 15 rows of 8 samples, each rounded and
-clipped to the bit depth, and the vertical pass reduces them to 8 rows.
+prediction seven cycles later without stalling. Each line of 15 samples (a
+row in the horizontal pass, a column in the vertical pass) feeds eight
+filters. The line registers every sample with its triple and its own copy of
+the decoded filter select, so no select drives more than eight filters. The
+taps are recoded at elaboration into radix-8 digits of −4 to 4, so a filter
+takes one to four times a sample per digit and sums the digits and one
+constant per family and phase in a carry-save tree. The constant carries the
+rounding term and the corrections of the negated digits. The horizontal pass
+produces 15 rows of 8 samples, each rounded and clipped to the bit depth, and
+the vertical pass reduces them to 8 rows.
 
 5 Storage
 =========
