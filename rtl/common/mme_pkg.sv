@@ -175,12 +175,18 @@ package mme_pkg;
     logic [BwDepthW-1:0]  bw_depth;
     logic [OutLimitW-1:0] out_limit;
     window_t [3:0]        windows;
-    logic [AxiAddrW-7:0]  desc_base;
     logic [AxiAddrW-6:0]  cpl_base;
     logic [RingLog2W-1:0] ring_log2;
   } sess_cfg_t;
 
   typedef logic [CostEntries-1:0][CostEntryW-1:0] cost_table_t;
+
+  // session context held in the register file RAM, read at fetch start and
+  // at admission
+  typedef struct packed {
+    logic [AxiAddrW-7:0] desc_base;
+    cost_table_t         cost;
+  } sess_ctx_t;
 
   // ==========================================================================
   // Jobs and tokens

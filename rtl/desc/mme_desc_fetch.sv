@@ -16,7 +16,6 @@ module mme_desc_fetch
   input  logic [SessionW-1:0]   start_session_i,
   input  logic [RingIdxW-1:0]   start_head_i,
   input  logic [JobSeqW-1:0]    start_seq_i,
-  input  logic [AxiAddrW-7:0]   start_desc_base_i,
   input  logic [RingLog2W-1:0]  start_ring_log2_i,
   input  logic                  discard_i,
 
@@ -29,8 +28,9 @@ module mme_desc_fetch
   input  logic                  rd_rsp_valid_i,
   input  axi_rd_rsp_t           rd_rsp_i,
 
-  output logic [SessionW-1:0]   cost_rd_session_o,
-  input  cost_table_t           cost_rd_data_i,
+  output logic                  ctx_rd_valid_o,
+  output logic [SessionW-1:0]   ctx_rd_session_o,
+  input  sess_ctx_t             ctx_rd_data_i,
 
   output logic                  admit_valid_o,
   output job_params_t           admit_job_o,
@@ -59,7 +59,6 @@ module mme_desc_fetch
   logic [SessionW-1:0]  session_q;
   logic [RingIdxW-1:0]  head_q;
   logic [JobSeqW-1:0]   seq_q;
-  logic [AxiAddrW-7:0]  base_q;
   logic [RingLog2W-1:0] ring_log2_q;
   logic [AxiAddrW-1:0]  addr_q;
   logic                 discard_q;
@@ -73,7 +72,12 @@ module mme_desc_fetch
   assign start_ready_o     = (state_q == FetchIdle);
   assign busy_o            = (state_q != FetchIdle);
   assign session_o         = session_q;
-  assign cost_rd_session_o = session_q;
+
+  // The context RAM returns a read one cycle later and holds it only until
+  // the next read, so the descriptor base is used in FetchAddr and the cost
+  // table in FetchAdmit, each right after its own read.
+  assign ctx_rd_valid_o   = (state_q == FetchIdle && start_valid_i) || (state_q == FetchCheck);
+  assign ctx_rd_session_o = (state_q == FetchIdle) ? start_session_i : session_q;
 
   // ==========================================================================
   // Sequence
@@ -85,7 +89,6 @@ module mme_desc_fetch
       session_q   <= '0;
       head_q      <= '0;
       seq_q       <= '0;
-      base_q      <= '0;
       ring_log2_q <= '0;
       addr_q      <= '0;
       discard_q   <= 1'b0;
@@ -98,7 +101,6 @@ module mme_desc_fetch
             session_q   <= start_session_i;
             head_q      <= start_head_i;
             seq_q       <= start_seq_i;
-            base_q      <= start_desc_base_i;
             ring_log2_q <= start_ring_log2_i;
             discard_q   <= 1'b0;
             beat_q      <= 1'b0;
@@ -107,7 +109,7 @@ module mme_desc_fetch
           end
         end
         FetchAddr: begin
-          addr_q  <= {base_q, 6'b0} + (AxiAddrW'(ring_slot(head_q, ring_log2_q)) << 6);
+          addr_q  <= {ctx_rd_data_i.desc_base, 6'b0} + (AxiAddrW'(ring_slot(head_q, ring_log2_q)) << 6);
           state_q <= FetchReq;
         end
         FetchReq: begin
@@ -271,7 +273,7 @@ module mme_desc_fetch
     admit_job_o.src_avg_addr  = {words_q[5][23:16], words_q[8]};
     admit_job_o.ref_avg_addr  = {words_q[5][31:24], words_q[9]};
     admit_job_o.record_addr   = {words_q[11][7:0], words_q[10]};
-    admit_job_o.cost          = cost_rd_data_i;
+    admit_job_o.cost          = ctx_rd_data_i.cost;
   end
 
   // ==========================================================================

@@ -40,8 +40,9 @@ module mme_regs
   output logic        [NumSessions-1:0][RingIdxW-1:0] cpl_count_o,
   output logic                                   cmd_valid_o,
   output sess_cmd_t                              cmd_o,
-  input  logic        [SessionW-1:0]             cost_rd_session_i,
-  output cost_table_t                            cost_rd_data_o,
+  input  logic                                   ctx_rd_valid_i,
+  input  logic        [SessionW-1:0]             ctx_rd_session_i,
+  output sess_ctx_t                              ctx_rd_data_o,
   input  logic        [NumSessions-1:0][RingIdxW-1:0] head_i,
   input  sess_state_e [NumSessions-1:0]          state_i,
   input  err_e        [NumSessions-1:0]          error_i,
@@ -54,6 +55,12 @@ module mme_regs
 );
 
   localparam int unsigned WordW = ApbAddrW - 2;
+
+  // context RAM words: COST0 to COST3, DESC_LO, DESC_HI
+  localparam int unsigned CtxWords    = CostEntries * CostEntryW / 32 + 2;
+  localparam int unsigned CtxDescLo   = CtxWords - 2;
+  localparam int unsigned CtxDescHi   = CtxWords - 1;
+  localparam int unsigned CtxWordSelW = $clog2(CtxWords);
 
   typedef enum logic [1:0] {
     ApbIdle,
@@ -109,7 +116,7 @@ module mme_regs
   // ==========================================================================
 
   sess_cfg_t           cfg_q      [NumSessions];
-  cost_table_t         cost_q     [NumSessions];
+  logic [CtxWords-1:0] ctx_valid_q [NumSessions];
   logic [RingIdxW-1:0] tail_q     [NumSessions];
   logic [RingIdxW-1:0] cpl_count_q [NumSessions];
   logic [1:0]          irq_en_q   [NumSessions];
@@ -146,8 +153,31 @@ module mme_regs
   assign sel        = {~addr_q[10], addr_q[9:6]};
   assign offset     = addr_q[5:0];
 
+  logic                   ctx_word;
+  logic [CtxWordSelW-1:0] ctx_index;
+
+  always_comb begin
+    ctx_word  = is_session;
+    ctx_index = CtxWordSelW'(offset[1:0]);
+    if (offset == OffDescLo) begin
+      ctx_index = CtxWordSelW'(CtxDescLo);
+    end else if (offset == OffDescHi) begin
+      ctx_index = CtxWordSelW'(CtxDescHi);
+    end else if (offset < OffCostFirst || offset > OffCostLast) begin
+      ctx_word = 1'b0;
+    end
+  end
+
+  // The descriptor engine owns the context RAM read port in any cycle it
+  // reads, because its fetch cannot wait. An APB access to a context word
+  // stays in ApbSelect for that cycle. The engine never reads in two
+  // consecutive cycles, so the access gains at most one wait state.
+  logic apb_ctx_wait;
+
+  assign apb_ctx_wait = ctx_word && ctx_rd_valid_i;
+
   sess_cfg_t           snap_cfg_q;
-  cost_table_t         snap_cost_q;
+  logic [CtxWords-1:0] snap_ctx_valid_q;
   logic [RingIdxW-1:0] snap_tail_q;
   logic [1:0]          snap_irq_en_q;
   logic [1:0]          snap_irq_pend_q;
@@ -174,7 +204,11 @@ module mme_regs
             apb_q       <= ApbSelect;
           end
         end
-        ApbSelect: apb_q <= ApbEval;
+        ApbSelect: begin
+          if (!apb_ctx_wait) begin
+            apb_q <= ApbEval;
+          end
+        end
         ApbEval:   apb_q <= ApbResp;
         default:   apb_q <= ApbIdle;
       endcase
@@ -185,7 +219,7 @@ module mme_regs
   always_ff @(posedge clk_i) begin
     if (apb_q == ApbSelect) begin
       snap_cfg_q      <= cfg_q[sel];
-      snap_cost_q     <= cost_q[sel];
+      snap_ctx_valid_q <= ctx_valid_q[sel];
       snap_tail_q     <= tail_q[sel];
       snap_irq_en_q   <= irq_en_q[sel];
       snap_irq_pend_q <= irq_pend_q[sel];
@@ -211,6 +245,7 @@ module mme_regs
   logic [RingIdxW-1:0] tail_used;
   logic [RingIdxW-1:0] cpl_now;
   logic [1:0]  win;
+  logic [31:0] ctx_word_rdata;
 
   assign win = offset[3:2];
 
@@ -261,7 +296,7 @@ module mme_regs
           default: rdata = {24'd0, snap_cfg_q.windows[win].limit_block[33:26]};
         endcase
       end else if (offset >= OffCostFirst && offset <= OffCostLast) begin
-        rdata = snap_cost_q[4*offset[1:0]+:4];
+        rdata = ctx_word_rdata;
       end else begin
         unique case (offset)
           OffSched:     rdata = {16'd0, snap_cfg_q.weight, snap_cfg_q.priority_level, 3'd0,
@@ -270,8 +305,8 @@ module mme_regs
           OffBwRate:    rdata = 32'(snap_cfg_q.bw_rate);
           OffBwDepth:   rdata = 32'(snap_cfg_q.bw_depth);
           OffOutLimit:  rdata = 32'(snap_cfg_q.out_limit);
-          OffDescLo:    begin rdata = {snap_cfg_q.desc_base[25:0], 6'd0};   idle_only = 1'b1; end
-          OffDescHi:    begin rdata = 32'(snap_cfg_q.desc_base[33:26]);     idle_only = 1'b1; end
+          OffDescLo:    begin rdata = ctx_word_rdata;                       idle_only = 1'b1; end
+          OffDescHi:    begin rdata = ctx_word_rdata;                       idle_only = 1'b1; end
           OffCplLo:     begin rdata = {snap_cfg_q.cpl_base[26:0], 5'd0};    idle_only = 1'b1; end
           OffCplHi:     begin rdata = 32'(snap_cfg_q.cpl_base[34:27]);      idle_only = 1'b1; end
           OffRingLog2:  begin rdata = 32'(snap_cfg_q.ring_log2);            idle_only = 1'b1; end
@@ -357,7 +392,6 @@ module mme_regs
         cfg_q[s].bw_depth    <= BwDepthReset;
         cfg_q[s].out_limit   <= OutLimitReset;
         cfg_q[s].ring_log2   <= RingReset;
-        cost_q[s]            <= '0;
         tail_q[s]            <= '0;
         cpl_count_q[s]       <= '0;
         irq_en_q[s]          <= '0;
@@ -389,8 +423,6 @@ module mme_regs
             OffBwRate:    cfg_q[s].bw_rate   <= wdata_q[BwRateW-1:0];
             OffBwDepth:   cfg_q[s].bw_depth  <= wdata_q[BwDepthW-1:0];
             OffOutLimit:  cfg_q[s].out_limit <= wdata_q[OutLimitW-1:0];
-            OffDescLo:    cfg_q[s].desc_base[25:0]  <= wdata_q[31:6];
-            OffDescHi:    cfg_q[s].desc_base[33:26] <= wdata_q[7:0];
             OffCplLo:     cfg_q[s].cpl_base[26:0]   <= wdata_q[31:5];
             OffCplHi:     cfg_q[s].cpl_base[34:27]  <= wdata_q[7:0];
             OffRingLog2:  cfg_q[s].ring_log2 <= wdata_q[RingLog2W-1:0];
@@ -408,9 +440,6 @@ module mme_regs
                   2'd2: cfg_q[s].windows[win].limit_block[25:0]  <= wdata_q[31:6];
                   default: cfg_q[s].windows[win].limit_block[33:26] <= wdata_q[7:0];
                 endcase
-              end
-              if (offset >= OffCostFirst && offset <= OffCostLast) begin
-                cost_q[s][4*offset[1:0]+:4] <= wdata_q;
               end
             end
           endcase
@@ -447,9 +476,76 @@ module mme_regs
     end
   end
 
-  // cost table read port
-  always_ff @(posedge clk_i) begin
-    cost_rd_data_o <= cost_q[cost_rd_session_i];
+  // ==========================================================================
+  // Context RAM
+  // ==========================================================================
+
+  // The RAM is not reset. A word reads as 0 until its first write after
+  // reset, which the valid bits track.
+  logic [CtxWords-1:0]        ctx_rd_valid_q;
+  logic [CtxWords-1:0]        ram_we;
+  logic [CtxWords-1:0][31:0]  ram_wdata;
+  logic                       ram_re;
+  logic [SessionW-1:0]        ram_raddr;
+  logic [CtxWords-1:0][31:0]  ram_rdata;
+  logic [CtxWords-1:0][31:0]  ctx_words;
+  logic [31:0]                ctx_wword;
+
+  // stored as read back
+  always_comb begin
+    ctx_wword = wdata_q;
+    if (offset == OffDescLo) begin
+      ctx_wword = {wdata_q[31:6], 6'd0};
+    end else if (offset == OffDescHi) begin
+      ctx_wword = 32'(wdata_q[7:0]);
+    end
+  end
+
+  assign ram_we    = (ses_write && ctx_word) ? CtxWords'(1) << ctx_index : '0;
+  assign ram_wdata = {CtxWords{ctx_wword}};
+  assign ram_re    = ctx_rd_valid_i || (apb_q == ApbSelect && ctx_word);
+  assign ram_raddr = ctx_rd_valid_i ? ctx_rd_session_i : sel;
+
+  mme_ram_1r1w_be #(
+    .Depth  (NumSessions),
+    .Width  (CtxWords * 32),
+    .Granule(32)
+  ) u_ctx_ram (
+    .clk_i  (clk_i),
+    .we_i   (ram_we),
+    .waddr_i(sel),
+    .wdata_i(ram_wdata),
+    .re_i   (ram_re),
+    .raddr_i(ram_raddr),
+    .rdata_o(ram_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < NumSessions; s++) begin
+        ctx_valid_q[s] <= '0;
+      end
+      ctx_rd_valid_q <= '0;
+    end else begin
+      if (ses_write && ctx_word) begin
+        ctx_valid_q[sel][ctx_index] <= 1'b1;
+      end
+      if (ctx_rd_valid_i) begin
+        ctx_rd_valid_q <= ctx_valid_q[ctx_rd_session_i];
+      end
+    end
+  end
+
+  // APB word, read in ApbSelect and used in ApbEval
+  assign ctx_word_rdata = snap_ctx_valid_q[ctx_index] ? ram_rdata[ctx_index] : '0;
+
+  // descriptor engine view
+  always_comb begin
+    for (int w = 0; w < CtxWords; w++) begin
+      ctx_words[w] = ctx_rd_valid_q[w] ? ram_rdata[w] : '0;
+    end
+    ctx_rd_data_o.cost      = ctx_words[CostEntries*CostEntryW/32-1:0];
+    ctx_rd_data_o.desc_base = {ctx_words[CtxDescHi][7:0], ctx_words[CtxDescLo][31:6]};
   end
 
   // ==========================================================================
@@ -478,5 +574,6 @@ module mme_regs
   `MME_ASSERT(a_apb_stable, apb_q != ApbIdle |-> apb_psel_i && apb_penable_i, clk_i, rst_ni)
   `MME_ASSERT_KNOWN(a_pready_known, apb_pready_o, clk_i, rst_ni)
   `MME_ASSERT_KNOWN(a_irq_known, irq_o, clk_i, rst_ni)
+  `MME_ASSERT(a_ctx_read_spacing, ctx_rd_valid_i |=> !ctx_rd_valid_i, clk_i, rst_ni)
 
 endmodule

@@ -110,8 +110,9 @@ module mme_top
   logic        [NumSessions-1:0][RingIdxW-1:0] head;
   logic                          cmd_valid;
   sess_cmd_t                     cmd;
-  logic        [SessionW-1:0]    cost_rd_session;
-  cost_table_t                   cost_rd_data;
+  logic                          ctx_rd_valid;
+  logic        [SessionW-1:0]    ctx_rd_session;
+  sess_ctx_t                     ctx_rd_data;
   sess_state_e [NumSessions-1:0] sess_state;
   err_e        [NumSessions-1:0] sess_error;
   logic        [NumSessions-1:0] reset_done;
@@ -254,8 +255,9 @@ module mme_top
     .cpl_count_o      (cpl_count),
     .cmd_valid_o      (cmd_valid),
     .cmd_o            (cmd),
-    .cost_rd_session_i(cost_rd_session),
-    .cost_rd_data_o   (cost_rd_data),
+    .ctx_rd_valid_i   (ctx_rd_valid),
+    .ctx_rd_session_i (ctx_rd_session),
+    .ctx_rd_data_o    (ctx_rd_data),
     .head_i           (head),
     .state_i          (sess_state),
     .error_i          (sess_error),
@@ -278,8 +280,9 @@ module mme_top
     .cpl_count_i        (cpl_count),
     .cmd_valid_i        (cmd_valid),
     .cmd_i              (cmd),
-    .cost_rd_session_o  (cost_rd_session),
-    .cost_rd_data_i     (cost_rd_data),
+    .ctx_rd_valid_o     (ctx_rd_valid),
+    .ctx_rd_session_o   (ctx_rd_session),
+    .ctx_rd_data_i      (ctx_rd_data),
     .head_o             (head),
     .state_o            (sess_state),
     .error_o            (sess_error),

@@ -28,8 +28,9 @@ module tb_mme_desc;
   logic        [NumSessions-1:0][RingIdxW-1:0]  cpl_count;
   logic                                         cmd_valid;
   sess_cmd_t                                    cmd;
-  logic        [SessionW-1:0]                   cost_session;
-  cost_table_t                                  cost_data;
+  logic                                         ctx_valid;
+  logic        [SessionW-1:0]                   ctx_session;
+  sess_ctx_t                                    ctx_data;
   logic        [NumSessions-1:0][RingIdxW-1:0]  head;
   sess_state_e [NumSessions-1:0]                state;
   err_e        [NumSessions-1:0]                error;
@@ -71,8 +72,9 @@ module tb_mme_desc;
     .cpl_count_i        (cpl_count),
     .cmd_valid_i        (cmd_valid),
     .cmd_i              (cmd),
-    .cost_rd_session_o  (cost_session),
-    .cost_rd_data_i     (cost_data),
+    .ctx_rd_valid_o     (ctx_valid),
+    .ctx_rd_session_o   (ctx_session),
+    .ctx_rd_data_i      (ctx_data),
     .head_o             (head),
     .state_o            (state),
     .error_o            (error),
@@ -461,7 +463,14 @@ module tb_mme_desc;
   int resets_done [NumSessions];
 
   always @(posedge clk) begin
-    cost_data <= costs[cost_session];
+    // Context RAM model. Between reads the data is overwritten, as an APB
+    // read of another session would do.
+    if (ctx_valid) begin
+      ctx_data.desc_base <= ring_base(ctx_session)[AxiAddrW-1:6];
+      ctx_data.cost      <= costs[ctx_session];
+    end else begin
+      ctx_data <= '1;
+    end
     for (int s = 0; s < NumSessions; s++) begin
       if (rst_n && sess_clear[s]) clears[s]++;
       if (rst_n && reset_done[s]) resets_done[s]++;
@@ -483,7 +492,6 @@ module tb_mme_desc;
     tok_ready_random = 1'b1;
     cfg         = '0;
     for (int s = 0; s < NumSessions; s++) begin
-      cfg[s].desc_base = ring_base(s)[AxiAddrW-1:6];
       cfg[s].ring_log2 = RingLog2W'(RingLog2);
       for (int e = 0; e < CostEntries; e++) costs[s][e] = CostEntryW'(s * 16 + e);
       exp_job[s]   = 0;

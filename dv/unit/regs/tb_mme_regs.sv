@@ -39,8 +39,9 @@ module tb_mme_regs;
   logic        [NumSessions-1:0][RingIdxW-1:0] cpl_count;
   logic                                        cmd_valid;
   sess_cmd_t                                   cmd;
-  logic        [SessionW-1:0]                  cost_session;
-  cost_table_t                                 cost_data;
+  logic                                        ctx_valid;
+  logic        [SessionW-1:0]                  ctx_session;
+  sess_ctx_t                                   ctx_data;
   logic        [NumSessions-1:0][RingIdxW-1:0] head;
   sess_state_e [NumSessions-1:0]               state;
   err_e        [NumSessions-1:0]               error;
@@ -72,8 +73,9 @@ module tb_mme_regs;
     .cpl_count_o      (cpl_count),
     .cmd_valid_o      (cmd_valid),
     .cmd_o            (cmd),
-    .cost_rd_session_i(cost_session),
-    .cost_rd_data_o   (cost_data),
+    .ctx_rd_valid_i   (ctx_valid),
+    .ctx_rd_session_i (ctx_session),
+    .ctx_rd_data_o    (ctx_data),
     .head_i           (head),
     .state_i          (state),
     .error_i          (error),
@@ -95,6 +97,13 @@ module tb_mme_regs;
       cmds_seen++;
       last_cmd = cmd;
     end
+  end
+
+  // APB accesses held back by the engine's context reads
+  int ctx_waits;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.apb_ctx_wait) ctx_waits++;
   end
 
   task automatic apb(input logic write, input logic [15:0] addr, input logic [31:0] data,
@@ -208,7 +217,8 @@ module tb_mme_regs;
     cpl_valid  = 1'b0;
     cpl        = '0;
     perf_sb    = 1'b0;
-    cost_session = '0;
+    ctx_valid  = 1'b0;
+    ctx_session = '0;
     cmds_seen  = 0;
     tick(4);
 
@@ -313,18 +323,45 @@ module tb_mme_regs;
       logic [31:0] hi;
       lo = 32'hA5C3_F00F ^ 32'(5 * 32'h0101_0101);
       hi = 32'hA5C3_F00F ^ 32'(6 * 32'h0101_0101);
-      if (cfg[31].desc_base != {hi[7:0], lo[31:6]} || cfg[31].weight != 8'hF0 ||
-          cfg[31].sess_class != ClassLive)
+      if (cfg[31].weight != 8'hF0 || cfg[31].sess_class != ClassLive)
         $fatal(1, "configuration outputs");
+      @(negedge clk);
+      ctx_valid   = 1'b1;
+      ctx_session = 5'd31;
+      @(negedge clk);
+      ctx_valid   = 1'b0;
+      if (ctx_data.desc_base != {hi[7:0], lo[31:6]}) $fatal(1, "descriptor base read port");
     end
 
-    // cost table read port, one cycle after the session is given
+    // context read port, one cycle after the session is given
     wr(sreg(7, 'h84), 32'h4433_2211, 1'b0);
     @(negedge clk);
-    cost_session = 5'd7;
-    @(posedge clk);
+    ctx_valid   = 1'b1;
+    ctx_session = 5'd7;
     @(negedge clk);
-    if (cost_data[4] != 8'h11 || cost_data[7] != 8'h44) $fatal(1, "cost read port");
+    ctx_valid   = 1'b0;
+    if (ctx_data.cost[4] != 8'h11 || ctx_data.cost[7] != 8'h44) $fatal(1, "cost read port");
+    if (ctx_data.cost[3:0] != '0 || ctx_data.cost[15:8] != '0)
+      $fatal(1, "unwritten cost words read %h", ctx_data.cost);
+
+    // context reads in every cycle offset of an APB cost read; the APB
+    // waits and the engine's read is returned intact
+    ctx_waits = 0;
+    for (int offset = 0; offset < 6; offset++) begin
+      wr(sreg(9, 'h8C), 32'hCAFE_0000 + 32'(offset), 1'b0);
+      fork
+        rd(sreg(9, 'h8C), 32'hCAFE_0000 + 32'(offset), 1'b0);
+        begin
+          repeat (offset) @(negedge clk);
+          ctx_valid   = 1'b1;
+          ctx_session = 5'd7;
+          @(negedge clk);
+          ctx_valid   = 1'b0;
+          if (ctx_data.cost[7] != 8'h44) $fatal(1, "engine read lost at offset %0d", offset);
+        end
+      join
+    end
+    if (ctx_waits == 0) $fatal(1, "no APB access waited for the context read port");
 
     // RW-idle refused outside IDLE, ordinary RW accepted
     state[3] = SessRunning;
