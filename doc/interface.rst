@@ -1981,6 +1981,12 @@ session's state.
        of another
      - Independent. Another session's records, completions and bounds do not
        change.
+   * - R17
+     - APB access to COSTm, DESC_LO, DESC_HI, CPL_LO or CPL_HI in the cycle in
+       which the descriptor engine reads the session context of any session
+     - The engine's read is served first and the access takes one more wait
+       state, which stays within the limit of section 3.1. The value read or
+       written is unchanged.
 
 10.2 Memory and pipeline races
 ------------------------------

@@ -175,7 +175,6 @@ package mme_pkg;
     logic [BwDepthW-1:0]  bw_depth;
     logic [OutLimitW-1:0] out_limit;
     window_t [3:0]        windows;
-    logic [AxiAddrW-6:0]  cpl_base;
     logic [RingLog2W-1:0] ring_log2;
   } sess_cfg_t;
 

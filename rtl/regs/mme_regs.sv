@@ -49,6 +49,10 @@ module mme_regs
   input  logic        [NumSessions-1:0]          reset_done_i,
 
   // result writer
+  input  logic                                   cpl_base_rd_valid_i,
+  output logic                                   cpl_base_rd_ready_o,
+  input  logic        [SessionW-1:0]             cpl_base_rd_session_i,
+  output logic        [AxiAddrW-6:0]             cpl_base_rd_data_o,
   input  logic                                   cpl_valid_i,
   input  cpl_event_t                             cpl_i,
   input  logic                                   perf_sb_i
@@ -56,10 +60,13 @@ module mme_regs
 
   localparam int unsigned WordW = ApbAddrW - 2;
 
-  // context RAM words: COST0 to COST3, DESC_LO, DESC_HI
-  localparam int unsigned CtxWords    = CostEntries * CostEntryW / 32 + 2;
-  localparam int unsigned CtxDescLo   = CtxWords - 2;
-  localparam int unsigned CtxDescHi   = CtxWords - 1;
+  // context RAM words: COST0 to COST3, DESC_LO, DESC_HI, CPL_LO, CPL_HI
+  localparam int unsigned CostWords   = CostEntries * CostEntryW / 32;
+  localparam int unsigned CtxDescLo   = CostWords;
+  localparam int unsigned CtxDescHi   = CostWords + 1;
+  localparam int unsigned CtxCplLo    = CostWords + 2;
+  localparam int unsigned CtxCplHi    = CostWords + 3;
+  localparam int unsigned CtxWords    = CostWords + 4;
   localparam int unsigned CtxWordSelW = $clog2(CtxWords);
 
   typedef enum logic [1:0] {
@@ -163,6 +170,10 @@ module mme_regs
       ctx_index = CtxWordSelW'(CtxDescLo);
     end else if (offset == OffDescHi) begin
       ctx_index = CtxWordSelW'(CtxDescHi);
+    end else if (offset == OffCplLo) begin
+      ctx_index = CtxWordSelW'(CtxCplLo);
+    end else if (offset == OffCplHi) begin
+      ctx_index = CtxWordSelW'(CtxCplHi);
     end else if (offset < OffCostFirst || offset > OffCostLast) begin
       ctx_word = 1'b0;
     end
@@ -171,10 +182,13 @@ module mme_regs
   // The descriptor engine owns the context RAM read port in any cycle it
   // reads, because its fetch cannot wait. An APB access to a context word
   // stays in ApbSelect for that cycle. The engine never reads in two
-  // consecutive cycles, so the access gains at most one wait state.
+  // consecutive cycles, so the access gains at most one wait state. The
+  // result writer reads last, as it reads well ahead of its completion.
   logic apb_ctx_wait;
+  logic apb_ctx_read;
 
   assign apb_ctx_wait = ctx_word && ctx_rd_valid_i;
+  assign apb_ctx_read = (apb_q == ApbSelect) && ctx_word && !ctx_rd_valid_i;
 
   sess_cfg_t           snap_cfg_q;
   logic [CtxWords-1:0] snap_ctx_valid_q;
@@ -307,8 +321,8 @@ module mme_regs
           OffOutLimit:  rdata = 32'(snap_cfg_q.out_limit);
           OffDescLo:    begin rdata = ctx_word_rdata;                       idle_only = 1'b1; end
           OffDescHi:    begin rdata = ctx_word_rdata;                       idle_only = 1'b1; end
-          OffCplLo:     begin rdata = {snap_cfg_q.cpl_base[26:0], 5'd0};    idle_only = 1'b1; end
-          OffCplHi:     begin rdata = 32'(snap_cfg_q.cpl_base[34:27]);      idle_only = 1'b1; end
+          OffCplLo:     begin rdata = ctx_word_rdata;                       idle_only = 1'b1; end
+          OffCplHi:     begin rdata = ctx_word_rdata;                       idle_only = 1'b1; end
           OffRingLog2:  begin rdata = 32'(snap_cfg_q.ring_log2);            idle_only = 1'b1; end
           OffDoorbell:  rdata = 32'(snap_tail_q);
           OffHead:      begin rdata = 32'(head_i[sel]);                     read_only = 1'b1; end
@@ -423,8 +437,6 @@ module mme_regs
             OffBwRate:    cfg_q[s].bw_rate   <= wdata_q[BwRateW-1:0];
             OffBwDepth:   cfg_q[s].bw_depth  <= wdata_q[BwDepthW-1:0];
             OffOutLimit:  cfg_q[s].out_limit <= wdata_q[OutLimitW-1:0];
-            OffCplLo:     cfg_q[s].cpl_base[26:0]   <= wdata_q[31:5];
-            OffCplHi:     cfg_q[s].cpl_base[34:27]  <= wdata_q[7:0];
             OffRingLog2:  cfg_q[s].ring_log2 <= wdata_q[RingLog2W-1:0];
             OffDoorbell:  tail_q[s]   <= wdata_q[RingIdxW-1:0];
             OffIrqEnable: irq_en_q[s] <= wdata_q[1:0];
@@ -486,6 +498,7 @@ module mme_regs
   logic [CtxWords-1:0]        ram_we;
   logic [CtxWords-1:0][31:0]  ram_wdata;
   logic                       ram_re;
+  logic                       engine_re;
   logic [SessionW-1:0]        ram_raddr;
   logic [CtxWords-1:0][31:0]  ram_rdata;
   logic [CtxWords-1:0][31:0]  ctx_words;
@@ -496,15 +509,23 @@ module mme_regs
     ctx_wword = wdata_q;
     if (offset == OffDescLo) begin
       ctx_wword = {wdata_q[31:6], 6'd0};
-    end else if (offset == OffDescHi) begin
+    end else if (offset == OffCplLo) begin
+      ctx_wword = {wdata_q[31:5], 5'd0};
+    end else if (offset == OffDescHi || offset == OffCplHi) begin
       ctx_wword = 32'(wdata_q[7:0]);
     end
   end
 
   assign ram_we    = (ses_write && ctx_word) ? CtxWords'(1) << ctx_index : '0;
   assign ram_wdata = {CtxWords{ctx_wword}};
-  assign ram_re    = ctx_rd_valid_i || (apb_q == ApbSelect && ctx_word);
-  assign ram_raddr = ctx_rd_valid_i ? ctx_rd_session_i : sel;
+
+  // read port order: descriptor engine, APB, result writer
+  assign cpl_base_rd_ready_o = !ctx_rd_valid_i && !apb_ctx_read;
+
+  assign engine_re = ctx_rd_valid_i || (cpl_base_rd_valid_i && cpl_base_rd_ready_o);
+  assign ram_re    = engine_re || apb_ctx_read;
+  assign ram_raddr = ctx_rd_valid_i ? ctx_rd_session_i :
+                     apb_ctx_read   ? sel              : cpl_base_rd_session_i;
 
   mme_ram_1r1w_be #(
     .Depth  (NumSessions),
@@ -530,8 +551,8 @@ module mme_regs
       if (ses_write && ctx_word) begin
         ctx_valid_q[sel][ctx_index] <= 1'b1;
       end
-      if (ctx_rd_valid_i) begin
-        ctx_rd_valid_q <= ctx_valid_q[ctx_rd_session_i];
+      if (engine_re) begin
+        ctx_rd_valid_q <= ctx_valid_q[ram_raddr];
       end
     end
   end
@@ -539,13 +560,14 @@ module mme_regs
   // APB word, read in ApbSelect and used in ApbEval
   assign ctx_word_rdata = snap_ctx_valid_q[ctx_index] ? ram_rdata[ctx_index] : '0;
 
-  // descriptor engine view
+  // descriptor engine and result writer view
   always_comb begin
     for (int w = 0; w < CtxWords; w++) begin
       ctx_words[w] = ctx_rd_valid_q[w] ? ram_rdata[w] : '0;
     end
-    ctx_rd_data_o.cost      = ctx_words[CostEntries*CostEntryW/32-1:0];
+    ctx_rd_data_o.cost      = ctx_words[CostWords-1:0];
     ctx_rd_data_o.desc_base = {ctx_words[CtxDescHi][7:0], ctx_words[CtxDescLo][31:6]};
+    cpl_base_rd_data_o      = {ctx_words[CtxCplHi][7:0], ctx_words[CtxCplLo][31:5]};
   end
 
   // ==========================================================================
@@ -575,5 +597,7 @@ module mme_regs
   `MME_ASSERT_KNOWN(a_pready_known, apb_pready_o, clk_i, rst_ni)
   `MME_ASSERT_KNOWN(a_irq_known, irq_o, clk_i, rst_ni)
   `MME_ASSERT(a_ctx_read_spacing, ctx_rd_valid_i |=> !ctx_rd_valid_i, clk_i, rst_ni)
+  `MME_ASSERT_HANDSHAKE(a_cpl_base_rd, cpl_base_rd_valid_i, cpl_base_rd_ready_o,
+                        cpl_base_rd_session_i, clk_i, rst_ni)
 
 endmodule

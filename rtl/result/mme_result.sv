@@ -34,6 +34,10 @@ module mme_result
 
   // session view
   input  sess_cfg_t [NumSessions-1:0]   sess_cfg_i,
+  output logic                          cpl_base_rd_valid_o,
+  input  logic                          cpl_base_rd_ready_i,
+  output logic      [SessionW-1:0]      cpl_base_rd_session_o,
+  input  logic      [AxiAddrW-6:0]      cpl_base_rd_data_i,
   input  logic      [NumSessions-1:0]   sess_resetting_i,
 
   // events
@@ -70,6 +74,9 @@ module mme_result
   logic [2:0][63:0]    lanes_q;
   logic [1:0]          end_wait_q;
   logic [AxiAddrW-6:0] cpl_base_q;
+  logic                cpl_rd_pend_q;
+  logic                cpl_rd_data_q;
+  logic                cpl_base_ok_q;
   logic [RingLog2W-1:0] ring_log2_q;
   logic [AxiAddrW-1:0] cpl_addr_q;
   logic                retire_q;
@@ -110,6 +117,12 @@ module mme_result
   assign session    = tok_q.job.session;
   assign tok_killed = apply_kill(tok_q, kill_valid_i, kill_i);
   assign kill_now  = tok_killed.kill != tok_q.kill || tok_killed.status != tok_q.status;
+
+  // The completion base is read from the register file when a job-end
+  // arrives. The read may wait for the port, so the completion is issued
+  // only once the base has landed.
+  assign cpl_base_rd_valid_o   = cpl_rd_pend_q;
+  assign cpl_base_rd_session_o = session;
 
   assign in_tok_ready_o = (tok_state_q == TokIdle);
   assign tok_fire       = in_tok_valid_i && in_tok_ready_o;
@@ -179,6 +192,9 @@ module mme_result
       part_idx_q       <= '0;
       end_wait_q       <= '0;
       cpl_base_q       <= '0;
+      cpl_rd_pend_q    <= 1'b0;
+      cpl_rd_data_q    <= 1'b0;
+      cpl_base_ok_q    <= 1'b0;
       ring_log2_q      <= '0;
       cpl_addr_q       <= '0;
       retire_q         <= 1'b0;
@@ -197,7 +213,14 @@ module mme_result
       end
 
       // completion address
-      cpl_base_q   <= sess_cfg_i[session].cpl_base;
+      cpl_rd_data_q <= cpl_base_rd_valid_o && cpl_base_rd_ready_i;
+      if (cpl_base_rd_valid_o && cpl_base_rd_ready_i) begin
+        cpl_rd_pend_q <= 1'b0;
+      end
+      if (cpl_rd_data_q) begin
+        cpl_base_q    <= cpl_base_rd_data_i;
+        cpl_base_ok_q <= 1'b1;
+      end
       ring_log2_q  <= sess_cfg_i[session].ring_log2;
       cpl_addr_q   <= {cpl_base_q, 5'b0} +
                       (AxiAddrW'(ring_slot(tok_q.job.desc_index, ring_log2_q)) << 5);
@@ -209,7 +232,9 @@ module mme_result
             rec_offset_q <= ((SbIdxW + 10)'(in_tok_i.sb_index) << 9) +
                             ((SbIdxW + 10)'(in_tok_i.sb_index) << 8);
             if (in_tok_i.kind == TokJobEnd) begin
-              end_wait_q  <= '0;
+              end_wait_q    <= '0;
+              cpl_rd_pend_q <= 1'b1;
+              cpl_base_ok_q <= 1'b0;
               tok_state_q <= TokEndWait;
             end else if (parts_expected) begin
               tok_state_q <= TokSlot;
@@ -241,7 +266,7 @@ module mme_result
         TokEndWait: begin
           if (end_wait_q != 2'(EndWaitCycles)) begin
             end_wait_q <= end_wait_q + 2'd1;
-          end else if (!pending) begin
+          end else if (!pending && cpl_base_ok_q) begin
             if (end_silent) begin
               werr_q[session]  <= ErrNone;
               count_q[session] <= '0;
@@ -349,6 +374,9 @@ module mme_result
   `MME_ASSERT(a_cpl_hold, cpl_req_valid && !cpl_req_ready |=> tok_state_q == TokEndIssue,
               clk_i, rst_ni)
   `MME_ASSERT_KNOWN(a_retire_known, retire_valid_o, clk_i, rst_ni)
+  `MME_ASSERT_HANDSHAKE(a_cpl_base_rd, cpl_base_rd_valid_o, cpl_base_rd_ready_i,
+                        cpl_base_rd_session_o, clk_i, rst_ni)
+  `MME_ASSERT(a_cpl_base_issue, tok_state_q == TokEndIssue |-> cpl_base_ok_q, clk_i, rst_ni)
   `MME_ASSERT_KNOWN(a_cpl_known, cpl_valid_o, clk_i, rst_ni)
   `MME_ASSERT_KNOWN(a_ready_known, in_tok_ready_o, clk_i, rst_ni)
 

@@ -42,6 +42,10 @@ module tb_mme_regs;
   logic                                        ctx_valid;
   logic        [SessionW-1:0]                  ctx_session;
   sess_ctx_t                                   ctx_data;
+  logic                                        cpl_base_valid;
+  logic                                        cpl_base_ready;
+  logic        [SessionW-1:0]                  cpl_base_session;
+  logic        [AxiAddrW-6:0]                  cpl_base_data;
   logic        [NumSessions-1:0][RingIdxW-1:0] head;
   sess_state_e [NumSessions-1:0]               state;
   err_e        [NumSessions-1:0]               error;
@@ -51,38 +55,42 @@ module tb_mme_regs;
   logic                                        perf_sb;
 
   mme_regs u_dut (
-    .clk_i            (clk),
-    .rst_ni           (rst_n),
-    .apb_psel_i       (psel),
-    .apb_penable_i    (penable),
-    .apb_pwrite_i     (pwrite),
-    .apb_paddr_i      (paddr),
-    .apb_pwdata_i     (pwdata),
-    .apb_pstrb_i      (pstrb),
-    .apb_pprot_i      (3'b000),
-    .apb_prdata_o     (prdata),
-    .apb_pready_o     (pready),
-    .apb_pslverr_o    (pslverr),
-    .irq_o            (irq),
-    .sess_cfg_o       (cfg),
-    .enable_o         (enable),
-    .quiesce_o        (quiesce),
-    .out_min_o        (out_min),
-    .idle_i           (idle),
-    .tail_o           (tail),
-    .cpl_count_o      (cpl_count),
-    .cmd_valid_o      (cmd_valid),
-    .cmd_o            (cmd),
-    .ctx_rd_valid_i   (ctx_valid),
-    .ctx_rd_session_i (ctx_session),
-    .ctx_rd_data_o    (ctx_data),
-    .head_i           (head),
-    .state_i          (state),
-    .error_i          (error),
-    .reset_done_i     (reset_done),
-    .cpl_valid_i      (cpl_valid),
-    .cpl_i            (cpl),
-    .perf_sb_i        (perf_sb)
+    .clk_i                (clk),
+    .rst_ni               (rst_n),
+    .apb_psel_i           (psel),
+    .apb_penable_i        (penable),
+    .apb_pwrite_i         (pwrite),
+    .apb_paddr_i          (paddr),
+    .apb_pwdata_i         (pwdata),
+    .apb_pstrb_i          (pstrb),
+    .apb_pprot_i          (3'b000),
+    .apb_prdata_o         (prdata),
+    .apb_pready_o         (pready),
+    .apb_pslverr_o        (pslverr),
+    .irq_o                (irq),
+    .sess_cfg_o           (cfg),
+    .enable_o             (enable),
+    .quiesce_o            (quiesce),
+    .out_min_o            (out_min),
+    .idle_i               (idle),
+    .tail_o               (tail),
+    .cpl_count_o          (cpl_count),
+    .cmd_valid_o          (cmd_valid),
+    .cmd_o                (cmd),
+    .ctx_rd_valid_i       (ctx_valid),
+    .ctx_rd_session_i     (ctx_session),
+    .ctx_rd_data_o        (ctx_data),
+    .cpl_base_rd_valid_i  (cpl_base_valid),
+    .cpl_base_rd_ready_o  (cpl_base_ready),
+    .cpl_base_rd_session_i(cpl_base_session),
+    .cpl_base_rd_data_o   (cpl_base_data),
+    .head_i               (head),
+    .state_i              (state),
+    .error_i              (error),
+    .reset_done_i         (reset_done),
+    .cpl_valid_i          (cpl_valid),
+    .cpl_i                (cpl),
+    .perf_sb_i            (perf_sb)
   );
 
   // ==========================================================================
@@ -219,6 +227,8 @@ module tb_mme_regs;
     perf_sb    = 1'b0;
     ctx_valid  = 1'b0;
     ctx_session = '0;
+    cpl_base_valid   = 1'b0;
+    cpl_base_session = '0;
     cmds_seen  = 0;
     tick(4);
 
@@ -362,6 +372,27 @@ module tb_mme_regs;
       join
     end
     if (ctx_waits == 0) $fatal(1, "no APB access waited for the context read port");
+
+    // completion base port: held until ready, data in the cycle after the
+    // grant, in every cycle offset of an APB read of the same RAM
+    wr(sreg(12, 'h28), 32'h1234_5660, 1'b0);
+    wr(sreg(12, 'h2C), 32'h0000_00AB, 1'b0);
+    for (int offset = 0; offset < 6; offset++) begin
+      fork
+        rd(sreg(9, 'h8C), 32'hCAFE_0005, 1'b0);
+        begin
+          repeat (offset) @(negedge clk);
+          cpl_base_valid   = 1'b1;
+          cpl_base_session = 5'd12;
+          @(posedge clk);
+          while (!cpl_base_ready) @(posedge clk);
+          @(negedge clk);
+          cpl_base_valid = 1'b0;
+          if (cpl_base_data != {8'hAB, 27'(32'h1234_5660 >> 5)})
+            $fatal(1, "completion base read %h at offset %0d", cpl_base_data, offset);
+        end
+      join
+    end
 
     // RW-idle refused outside IDLE, ordinary RW accepted
     state[3] = SessRunning;

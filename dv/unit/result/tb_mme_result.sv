@@ -37,6 +37,10 @@ module tb_mme_result;
   logic                         wr_rsp_valid;
   axi_wr_rsp_t                  wr_rsp;
   sess_cfg_t [NumSessions-1:0]  cfg;
+  logic                         cpl_base_valid;
+  logic                         cpl_base_ready;
+  logic      [SessionW-1:0]     cpl_base_session;
+  logic      [AxiAddrW-6:0]     cpl_base_data;
   logic      [NumSessions-1:0]  resetting;
   logic                         cpl_valid;
   cpl_event_t                   cpl;
@@ -47,33 +51,37 @@ module tb_mme_result;
   logic                         perf_sb;
 
   mme_result u_dut (
-    .clk_i           (clk),
-    .rst_ni          (rst_n),
-    .kill_valid_i    (kill_valid),
-    .kill_i          (kill),
-    .in_tok_valid_i  (tok_valid),
-    .in_tok_ready_o  (tok_ready),
-    .in_tok_i        (tok),
-    .in_part_valid_i (part_valid),
-    .in_part_ready_o (part_ready),
-    .in_part_i       (part),
-    .wr_req_valid_o  (wr_req_valid),
-    .wr_req_ready_i  (wr_req_ready),
-    .wr_req_o        (wr_req),
-    .wr_dat_valid_o  (wr_dat_valid),
-    .wr_dat_ready_i  (wr_dat_ready),
-    .wr_dat_o        (wr_dat),
-    .wr_rsp_valid_i  (wr_rsp_valid),
-    .wr_rsp_i        (wr_rsp),
-    .sess_cfg_i      (cfg),
-    .sess_resetting_i(resetting),
-    .cpl_valid_o     (cpl_valid),
-    .cpl_o           (cpl),
-    .retire_valid_o  (retire_valid),
-    .retire_session_o(retire_session),
-    .job_done_valid_o(done_valid),
-    .job_done_o      (done),
-    .perf_sb_o       (perf_sb)
+    .clk_i                (clk),
+    .rst_ni               (rst_n),
+    .kill_valid_i         (kill_valid),
+    .kill_i               (kill),
+    .in_tok_valid_i       (tok_valid),
+    .in_tok_ready_o       (tok_ready),
+    .in_tok_i             (tok),
+    .in_part_valid_i      (part_valid),
+    .in_part_ready_o      (part_ready),
+    .in_part_i            (part),
+    .wr_req_valid_o       (wr_req_valid),
+    .wr_req_ready_i       (wr_req_ready),
+    .wr_req_o             (wr_req),
+    .wr_dat_valid_o       (wr_dat_valid),
+    .wr_dat_ready_i       (wr_dat_ready),
+    .wr_dat_o             (wr_dat),
+    .wr_rsp_valid_i       (wr_rsp_valid),
+    .wr_rsp_i             (wr_rsp),
+    .sess_cfg_i           (cfg),
+    .cpl_base_rd_valid_o  (cpl_base_valid),
+    .cpl_base_rd_ready_i  (cpl_base_ready),
+    .cpl_base_rd_session_o(cpl_base_session),
+    .cpl_base_rd_data_i   (cpl_base_data),
+    .sess_resetting_i     (resetting),
+    .cpl_valid_o          (cpl_valid),
+    .cpl_o                (cpl),
+    .retire_valid_o       (retire_valid),
+    .retire_session_o     (retire_session),
+    .job_done_valid_o     (done_valid),
+    .job_done_o           (done),
+    .perf_sb_o            (perf_sb)
   );
 
   // ==========================================================================
@@ -106,6 +114,17 @@ module tb_mme_result;
   int                  splits;
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  // Completion base port of the register file. The port is busy on random
+  // cycles, and between reads the data is overwritten as another read would.
+  always @(posedge clk) begin
+    cpl_base_ready <= ($urandom_range(3) != 0);
+    if (cpl_base_valid && cpl_base_ready) begin
+      cpl_base_data <= (AxiAddrW - 5)'((CplRegion + 40'(cpl_base_session) * 40'h1000) >> 5);
+    end else begin
+      cpl_base_data <= '1;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -396,7 +415,6 @@ module tb_mme_result;
     b_max      = 40;
     cycle      = 0;
     for (int s = 0; s < NumSessions; s++) begin
-      cfg[s].cpl_base  = (CplRegion + 40'(s) * 40'h1000) >> 5;
       cfg[s].ring_log2 = RingLog2W'(2);
       open_writes[s]   = 0;
       done_seq[s]      = 0;
