@@ -110,8 +110,13 @@ module mme_top
   logic        [NumSessions-1:0][RingIdxW-1:0] head;
   logic                          cmd_valid;
   sess_cmd_t                     cmd;
-  logic        [SessionW-1:0]    cost_rd_session;
-  cost_table_t                   cost_rd_data;
+  logic                          ctx_rd_valid;
+  logic        [SessionW-1:0]    ctx_rd_session;
+  sess_ctx_t                     ctx_rd_data;
+  logic                          cpl_base_rd_valid;
+  logic                          cpl_base_rd_ready;
+  logic        [SessionW-1:0]    cpl_base_rd_session;
+  logic        [AxiAddrW-6:0]    cpl_base_rd_data;
   sess_state_e [NumSessions-1:0] sess_state;
   err_e        [NumSessions-1:0] sess_error;
   logic        [NumSessions-1:0] reset_done;
@@ -232,37 +237,42 @@ module mme_top
   // The block is idle when the port has nothing outstanding and no token or
   // descriptor fetch is in flight.
   mme_regs u_regs (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_n),
-    .apb_psel_i       (apb_psel_i),
-    .apb_penable_i    (apb_penable_i),
-    .apb_pwrite_i     (apb_pwrite_i),
-    .apb_paddr_i      (apb_paddr_i),
-    .apb_pwdata_i     (apb_pwdata_i),
-    .apb_pstrb_i      (apb_pstrb_i),
-    .apb_pprot_i      (apb_pprot_i),
-    .apb_prdata_o     (apb_prdata_o),
-    .apb_pready_o     (apb_pready_o),
-    .apb_pslverr_o    (apb_pslverr_o),
-    .irq_o            (irq_o),
-    .sess_cfg_o       (sess_cfg),
-    .enable_o         (enable),
-    .quiesce_o        (quiesce),
-    .out_min_o        (out_min),
-    .idle_i           (port_idle && pipe_empty),
-    .tail_o           (tail),
-    .cpl_count_o      (cpl_count),
-    .cmd_valid_o      (cmd_valid),
-    .cmd_o            (cmd),
-    .cost_rd_session_i(cost_rd_session),
-    .cost_rd_data_o   (cost_rd_data),
-    .head_i           (head),
-    .state_i          (sess_state),
-    .error_i          (sess_error),
-    .reset_done_i     (reset_done),
-    .cpl_valid_i      (cpl_valid),
-    .cpl_i            (cpl),
-    .perf_sb_i        (perf_sb)
+    .clk_i                (clk_i),
+    .rst_ni               (rst_n),
+    .apb_psel_i           (apb_psel_i),
+    .apb_penable_i        (apb_penable_i),
+    .apb_pwrite_i         (apb_pwrite_i),
+    .apb_paddr_i          (apb_paddr_i),
+    .apb_pwdata_i         (apb_pwdata_i),
+    .apb_pstrb_i          (apb_pstrb_i),
+    .apb_pprot_i          (apb_pprot_i),
+    .apb_prdata_o         (apb_prdata_o),
+    .apb_pready_o         (apb_pready_o),
+    .apb_pslverr_o        (apb_pslverr_o),
+    .irq_o                (irq_o),
+    .sess_cfg_o           (sess_cfg),
+    .enable_o             (enable),
+    .quiesce_o            (quiesce),
+    .out_min_o            (out_min),
+    .idle_i               (port_idle && pipe_empty),
+    .tail_o               (tail),
+    .cpl_count_o          (cpl_count),
+    .cmd_valid_o          (cmd_valid),
+    .cmd_o                (cmd),
+    .ctx_rd_valid_i       (ctx_rd_valid),
+    .ctx_rd_session_i     (ctx_rd_session),
+    .ctx_rd_data_o        (ctx_rd_data),
+    .cpl_base_rd_valid_i  (cpl_base_rd_valid),
+    .cpl_base_rd_ready_o  (cpl_base_rd_ready),
+    .cpl_base_rd_session_i(cpl_base_rd_session),
+    .cpl_base_rd_data_o   (cpl_base_rd_data),
+    .head_i               (head),
+    .state_i              (sess_state),
+    .error_i              (sess_error),
+    .reset_done_i         (reset_done),
+    .cpl_valid_i          (cpl_valid),
+    .cpl_i                (cpl),
+    .perf_sb_i            (perf_sb)
   );
 
   // ==========================================================================
@@ -278,8 +288,9 @@ module mme_top
     .cpl_count_i        (cpl_count),
     .cmd_valid_i        (cmd_valid),
     .cmd_i              (cmd),
-    .cost_rd_session_o  (cost_rd_session),
-    .cost_rd_data_i     (cost_rd_data),
+    .ctx_rd_valid_o     (ctx_rd_valid),
+    .ctx_rd_session_o   (ctx_rd_session),
+    .ctx_rd_data_i      (ctx_rd_data),
     .head_o             (head),
     .state_o            (sess_state),
     .error_o            (sess_error),
@@ -553,33 +564,37 @@ module mme_top
   // ==========================================================================
 
   mme_result u_result (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_n),
-    .kill_valid_i    (kill_valid),
-    .kill_i          (kill),
-    .in_tok_valid_i  (frac_tok_valid),
-    .in_tok_ready_o  (frac_tok_ready),
-    .in_tok_i        (frac_tok),
-    .in_part_valid_i (frac_part_valid),
-    .in_part_ready_o (frac_part_ready),
-    .in_part_i       (frac_part),
-    .wr_req_valid_o  (wr_req_valid[WrClientResult]),
-    .wr_req_ready_i  (wr_req_ready[WrClientResult]),
-    .wr_req_o        (wr_req[WrClientResult]),
-    .wr_dat_valid_o  (wr_dat_valid[WrClientResult]),
-    .wr_dat_ready_i  (wr_dat_ready[WrClientResult]),
-    .wr_dat_o        (wr_dat[WrClientResult]),
-    .wr_rsp_valid_i  (wr_rsp_valid[WrClientResult]),
-    .wr_rsp_i        (wr_rsp[WrClientResult]),
-    .sess_cfg_i      (sess_cfg),
-    .sess_resetting_i(sess_resetting),
-    .cpl_valid_o     (cpl_valid),
-    .cpl_o           (cpl),
-    .retire_valid_o  (retire_valid),
-    .retire_session_o(retire_session),
-    .job_done_valid_o(job_done_valid),
-    .job_done_o      (job_done),
-    .perf_sb_o       (perf_sb)
+    .clk_i                (clk_i),
+    .rst_ni               (rst_n),
+    .kill_valid_i         (kill_valid),
+    .kill_i               (kill),
+    .in_tok_valid_i       (frac_tok_valid),
+    .in_tok_ready_o       (frac_tok_ready),
+    .in_tok_i             (frac_tok),
+    .in_part_valid_i      (frac_part_valid),
+    .in_part_ready_o      (frac_part_ready),
+    .in_part_i            (frac_part),
+    .wr_req_valid_o       (wr_req_valid[WrClientResult]),
+    .wr_req_ready_i       (wr_req_ready[WrClientResult]),
+    .wr_req_o             (wr_req[WrClientResult]),
+    .wr_dat_valid_o       (wr_dat_valid[WrClientResult]),
+    .wr_dat_ready_i       (wr_dat_ready[WrClientResult]),
+    .wr_dat_o             (wr_dat[WrClientResult]),
+    .wr_rsp_valid_i       (wr_rsp_valid[WrClientResult]),
+    .wr_rsp_i             (wr_rsp[WrClientResult]),
+    .sess_cfg_i           (sess_cfg),
+    .cpl_base_rd_valid_o  (cpl_base_rd_valid),
+    .cpl_base_rd_ready_i  (cpl_base_rd_ready),
+    .cpl_base_rd_session_o(cpl_base_rd_session),
+    .cpl_base_rd_data_i   (cpl_base_rd_data),
+    .sess_resetting_i     (sess_resetting),
+    .cpl_valid_o          (cpl_valid),
+    .cpl_o                (cpl),
+    .retire_valid_o       (retire_valid),
+    .retire_session_o     (retire_session),
+    .job_done_valid_o     (job_done_valid),
+    .job_done_o           (job_done),
+    .perf_sb_o            (perf_sb)
   );
 
   // ==========================================================================
