@@ -1765,14 +1765,24 @@ demand is below the cap it gets all of it.
 ---------------------------
 
 Each VoD session has a deficit counted in SBs. A pointer selects the VoD
-session being served. When the session at the pointer is eligible and its
-deficit is at least 1, it is granted again. Otherwise the pointer moves to
-the next eligible VoD session in increasing number, wrapping from 31 to 0,
-and that session's WEIGHT is added to its deficit before the grant. Each SB
-searched takes 1 from the deficit. A session that has no SB left to grant,
-or that is not RUNNING, loses its deficit. A session passed over only for its
-bandwidth bucket keeps its deficit. The deficit is 0 after a global reset and
-after a session reset.
+session being visited. While a visit lasts, its session is granted again
+whenever it is eligible and its deficit is at least 1. Each SB searched takes
+1 from the deficit, and a quantum that ends with no SB searched takes
+nothing.
+
+A visit ends when a quantum of it leaves the deficit at 0, when a quantum of
+it ends with no SB searched, or when its session is reset. The pointer then
+moves one session on. A visit also ends when a VoD grant goes to another
+session because the visited one is not eligible. A new visit goes to the
+first eligible VoD session at or after the pointer, in increasing number and
+wrapping from 31 to 0, and the pointer moves to that session. At the start of a visit the session's deficit
+is cut to at most WEIGHT and WEIGHT is then added, so a visit starts with at
+most 2 × WEIGHT. A visit therefore holds at most 2 × WEIGHT quanta.
+
+A session that has no SB left to grant, or that is not RUNNING, loses its
+deficit. A session that is passed over only for its bandwidth bucket, or
+whose visit ends with no SB searched, keeps its deficit for its next visit.
+The deficit is 0 after a global reset and after a session reset.
 
 8.5 Bandwidth regulation
 ------------------------

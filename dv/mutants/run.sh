@@ -9,8 +9,10 @@ cd "$(dirname "$0")/../.."
 BUILD=${BUILD:-build}
 out=$BUILD/mutants
 table=dv/mutants/table.md
-jobs=${MUTANT_JOBS:-3}
-limit=${MUTANT_TIMEOUT:-1800}
+jobs=${MUTANT_JOBS:-$(nproc)}
+limit=${MUTANT_TIMEOUT:-900}
+max_waived=2
+TIMEFORMAT='%R %U %S'
 
 # table rows as tab-separated id, unit, location, old, new, test, result
 rows() {
@@ -19,26 +21,34 @@ rows() {
     print $2, $3, $4, $6, $7, $8, $9 }'
 }
 
-# copy of rtl, dv, lint and Makefile under one folder
+# the sources a unit test builds from, under one folder
 copy_tree() {
-  rm -rf "$1" && mkdir -p "$1" && cp -r rtl dv lint Makefile "$1/"
+  rm -rf "$1" && mkdir -p "$1/dv" && cp -r rtl lint Makefile "$1/" && cp -r dv/unit "$1/dv/"
 }
 
-# one unit test in a copy: prints result and evidence
+# One unit test in a copy prints its result, wall and CPU seconds and the
+# evidence. Builds run side by side, so each takes one Verilator job and the
+# C++ flags of make test.
 run_test() {
-  local src=$1 unit=$2 log=$1/make.log rc
-  timeout "$limit" make -C "$src" --no-print-directory test-"$unit" BUILD=build JOBS=1 \
-    > "$log" 2>&1
-  rc=$?
+  local src=$1 unit=$2 log=$1/make.log rc wall user sys
+  { time {
+    timeout "$limit" make -C "$src" --no-print-directory test-"$unit" BUILD=build UNIT_JOBS=1 \
+      > "$log" 2>&1
+    echo $? > "$src/rc"
+  }; } 2> "$src/time"
+  rc=$(cat "$src/rc")
+  read -r wall user sys < <(tail -n 1 "$src/time")
+  local cost
+  cost=$(awk -v w="$wall" -v u="$user" -v s="$sys" 'BEGIN { printf "%.1f\t%.1f", w, u + s }')
   local run=$src/build/test/$unit/run.log
-  if [ $rc -eq 124 ]; then
-    echo "timeout	wall clock past ${limit}s"
+  if [ "$rc" -eq 124 ]; then
+    echo "timeout	$cost	wall clock past ${limit}s"
   elif [ ! -x "$src/build/test/$unit/obj/Vtb_mme_$unit" ]; then
-    echo "no-build	$(grep -m1 '%Error' "$src/build/test/$unit/build.log" 2>/dev/null)"
-  elif [ $rc -eq 0 ]; then
-    echo "survived	$(grep -m1 '^PASS' "$run")"
+    echo "no-build	$cost	$(grep -m1 '%Error' "$src/build/test/$unit/build.log" 2>/dev/null)"
+  elif [ "$rc" -eq 0 ]; then
+    echo "survived	$cost	$(grep -m1 '^PASS' "$run")"
   else
-    echo "killed	$(grep -m1 -E '^FAIL|%Error|%Fatal|[Ww]atchdog|[Aa]ssertion' "$run" ||
+    echo "killed	$cost	$(grep -m1 -E '^FAIL|%Error|%Fatal|[Ww]atchdog|[Aa]ssertion' "$run" ||
       echo "make exit $rc")"
   fi
   rm -rf "$src/build/test/$unit/obj"
@@ -50,9 +60,9 @@ run_row() {
   IFS=$'\t' read -r id unit location old new test result < <(rows | awk -F'\t' -v id="$1" '$1 == id') ||
     return 1
   local dir=$out/$id file=${location%:*} line=${location##*:} at
-  mkdir -p "$dir"
+  rm -rf "$dir" && mkdir -p "$dir"
   if ! grep -q "	pass	" "$out/base-$unit/result" 2>/dev/null; then
-    printf '%s\t%s\tnot-run\ttest-%s fails without a mutant\n' "$id" "$unit" "$unit" > "$dir/result"
+    printf '%s\t%s\tnot-run\t0\t0\ttest-%s fails without a mutant\n' "$id" "$unit" "$unit" > "$dir/result"
     return
   fi
   copy_tree "$dir/src"
@@ -64,26 +74,34 @@ run_row() {
     s == ENVIRON["OLD"] { hits++; last = FNR; if (FNR == want) here = FNR }
     END { print here ? here : (hits == 1 ? last : 0) }' "$file" 2>/dev/null)
   if [ "${at:-0}" -eq 0 ]; then
-    printf '%s\t%s\tno-build\told text not found at %s\n' "$id" "$unit" "$location" > "$dir/result"
+    printf '%s\t%s\tno-build\t0\t0\told text not found at %s\n' "$id" "$unit" "$location" > "$dir/result"
     return
   fi
   NEW=$new awk -v at="$at" 'FNR == at { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"] }
     { print }' "$file" > "$dir/src/$file"
   if [ "$(diff "$file" "$dir/src/$file" | grep -c '^[<>]')" -ne 2 ]; then
-    printf '%s\t%s\tno-build\tchange is not one line\n' "$id" "$unit" > "$dir/result"
+    printf '%s\t%s\tno-build\t0\t0\tchange is not one line\n' "$id" "$unit" > "$dir/result"
     return
   fi
   local moved=""
   [ "$at" -eq "$line" ] || moved=" (line now $at)"
   printf '%s\t%s\t%s%s\n' "$id" "$unit" "$(run_test "$dir/src" "${test#test-}")" "$moved" > "$dir/result"
+  rm -rf "$dir/src"
 }
 
-# unmutated test of one unit
+# Unmutated test of one unit. A pass of make test in this build folder that
+# is newer than every source is taken as it is.
 run_base() {
-  local dir=$out/base-$1
+  local dir=$out/base-$1 status=$BUILD/status/test-$1.pass
+  mkdir -p "$dir"
+  if [ -f "$status" ] && [ -z "$(find rtl "dv/unit/$1" Makefile -newer "$status" -print -quit)" ]; then
+    printf 'base\t%s\tpass\t0\t0\tfrom make test\n' "$1" > "$dir/result"
+    return
+  fi
   copy_tree "$dir/src"
   printf 'base\t%s\t%s\n' "$1" "$(run_test "$dir/src" "$1" | sed 's/^survived/pass/; s/^killed/fail/')" \
     > "$dir/result"
+  rm -rf "$dir/src"
 }
 
 case ${1:-} in
@@ -101,21 +119,27 @@ ids=$(rows | awk -F'\t' -v pick=" $* " \
 [ -n "$ids" ] || { echo "FAIL mutants: no rows selected"; exit 1; }
 units=$(rows | awk -F'\t' -v ids=" $(echo $ids) " 'index(ids, " " $1 " ") { print $2 }' | sort -u)
 
+start=$SECONDS
 echo "$units" | xargs -P "$jobs" -I{} "$0" --base {}
 echo "$ids" | xargs -P "$jobs" -I{} "$0" --row {}
+elapsed=$((SECONDS - start))
 
 # ============================================================================
 # Results
 # ============================================================================
 
-# A survivor listed in the table as equivalent or waived is expected; any
-# other row that is not killed fails the run, and so does a failing base test.
 {
-  for unit in $units; do cat "$out/base-$unit/result" 2>/dev/null || printf 'base\t%s\tmissing\n' "$unit"; done
-  for id in $ids; do cat "$out/$id/result" 2>/dev/null || printf '%s\t?\tmissing\n' "$id"; done
-} | awk -F'\t' '{ printf "%-5s %-9s %-9s %s\n", $1, $2, $3, $4 }' > "$out/results.txt"
+  for unit in $units; do
+    cat "$out/base-$unit/result" 2>/dev/null || printf 'base\t%s\tmissing\t0\t0\n' "$unit"
+  done
+  for id in $ids; do cat "$out/$id/result" 2>/dev/null || printf '%s\t?\tmissing\t0\t0\n' "$id"; done
+} | awk -F'\t' '{ printf "%-5s %-9s %-9s %7s %7s  %s\n", $1, $2, $3, $4, $5, $6 }' > "$out/results.txt"
+echo "id    unit      result       wall     cpu  evidence"
 cat "$out/results.txt"
 
+# A survivor listed in the table as equivalent or waived is expected; any
+# other row that is not killed fails the run, and so does a failing base test
+# or a table with more waivers than allowed.
 status=0
 while read -r id unit result _; do
   expected=$(rows | awk -F'\t' -v id="$id" '$1 == id { print $7 }')
@@ -125,6 +149,18 @@ while read -r id unit result _; do
     echo "FAIL mutants: row $id $result"; status=1
   fi
 done < "$out/results.txt"
+waived=$(rows | awk -F'\t' '$7 ~ /^waived/' | wc -l)
+if [ "$waived" -gt "$max_waived" ]; then
+  echo "FAIL mutants: $waived rows waived, at most $max_waived allowed"; status=1
+fi
+
+# CPU seconds and the wall time they take on 2 and 8 cores, longest first
+awk '{ print $5 }' "$out/results.txt" | sort -rn | awk '
+  { cpu += $1; m = 1; for (k = 2; k <= 8; k++) if (c8[k] < c8[m]) m = k; c8[m] += $1
+    n = (c2[1] <= c2[2]) ? 1 : 2; c2[n] += $1 }
+  END { w2 = (c2[1] > c2[2]) ? c2[1] : c2[2]; w8 = 0; for (k = 1; k <= 8; k++) if (c8[k] > w8) w8 = c8[k]
+        printf "mutants: %.0f s CPU, packed on 2 cores %.0f s, on 8 cores %.0f s\n", cpu, w2, w8 }'
+echo "mutants: $elapsed s wall with $jobs jobs"
 killed=$(awk '$1 != "base" && $3 == "killed"' "$out/results.txt" | wc -l)
 echo "mutants: $killed of $(echo $ids | wc -w) killed"
 [ $status -eq 0 ] && echo "PASS mutants" || echo "FAIL mutants"

@@ -84,6 +84,9 @@ module tb_mme_sched;
   int unsigned live_demand_period;
   int          live_demand_session;
   logic        halted      [NumSess];
+  int          zero_end_session;
+  int unsigned grant_log_session [$];
+  int unsigned grant_log_count   [$];
 
   logic        busy_q;
   int unsigned quantum_session;
@@ -116,6 +119,8 @@ module tb_mme_sched;
         granted_sb[quantum_session] += quantum_count;
         grants_to[quantum_session]  += 1;
         total_grants += 1;
+        grant_log_session.push_back(quantum_session);
+        grant_log_count.push_back(quantum_count);
         busy_q <= 1'b1;
       end else if (busy_q) begin
         logic finish;
@@ -123,9 +128,11 @@ module tb_mme_sched;
         sb_timer = sb_timer - 1;
         if (sb_timer == 0) begin
           sb_timer = SbPeriod;
-          if (halted[quantum_session] || ($urandom % 100 < halt_percent)) begin
+          if (halted[quantum_session] || ($urandom % 100 < halt_percent)
+              || (int'(quantum_session) == zero_end_session)) begin
             finish = 1'b1;
             early_ends += 1;
+            if (int'(quantum_session) == zero_end_session) zero_end_session = -1;
           end else begin
             quantum_accepted += 1;
             accepted_sb[quantum_session] += 1;
@@ -317,6 +324,9 @@ module tb_mme_sched;
     halt_percent        = 0;
     live_demand_session = -1;
     live_demand_period  = 1;
+    zero_end_session    = -1;
+    grant_log_session.delete();
+    grant_log_count.delete();
     enable              = 1'b1;
     quiesce             = 1'b0;
   endtask
@@ -481,6 +491,28 @@ module tb_mme_sched;
     if (early_ends == 0) fail("halts: no quantum ended early");
   endtask
 
+  // A VoD quantum that ends with no SB closes the visit. The pointer moves on
+  // and the session keeps its deficit, of which one weight carries into its
+  // next visit.
+  task automatic zero_quantum();
+    int unsigned expected_session [5] = '{0, 1, 2, 0, 1};
+    int unsigned expected_count   [5] = '{4, 4, 4, 8, 4};
+    start_scenario();
+    for (int s = 0; s < 3; s++) begin
+      sess_cfg[s]  = vod_cfg(4);
+      remaining[s] = 1000000;
+    end
+    zero_end_session = 0;
+    release_reset();
+    while (grant_log_session.size() < 5) @(posedge clk);
+    for (int k = 0; k < 5; k++) begin
+      $display("zero quantum: grant %0d to session %0d, %0d SBs", k, grant_log_session[k], grant_log_count[k]);
+      if (grant_log_session[k] != expected_session[k] || grant_log_count[k] != expected_count[k])
+        fail($sformatf("zero quantum: grant %0d went to session %0d for %0d SBs, expected session %0d for %0d",
+                       k, grant_log_session[k], grant_log_count[k], expected_session[k], expected_count[k]));
+    end
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -496,6 +528,7 @@ module tb_mme_sched;
     two_live();
     bandwidth_limited();
     halts();
+    zero_quantum();
 
     $display("worst waits: live %0d grants (bound %0d), on-demand %0d grants", live_wait_max, LiveBound,
              vod_wait_max);
