@@ -119,6 +119,7 @@ module mme_sched
   logic [QuantumW-1:0]  end_count_q;
   logic                 offer_load;
   logic                 any_clear;
+  logic                 visit_lost;
 
   always_comb begin
     any_clear = 1'b0;
@@ -129,7 +130,7 @@ module mme_sched
 
   assign grant_fire = offer_q && grant_ready_i;
   assign probe      = !outstanding_q && !offer_q && (settle_q == '0) && !offer_load;
-  assign flush      = offer_load || offer_q || outstanding_q || any_clear;
+  assign flush      = offer_load || offer_q || outstanding_q || any_clear || visit_lost;
 
   // State written at a quantum end or a session clear settles into the
   // eligibility register before a new probe starts, so no pick is made from
@@ -154,7 +155,7 @@ module mme_sched
       if (quantum_end_valid_i && outstanding_q) begin
         outstanding_q <= 1'b0;
         settle_q      <= 2'(SettleCycles + 1);
-      end else if (any_clear) begin
+      end else if (any_clear || visit_lost) begin
         settle_q <= 2'(SettleCycles + 1);
       end else if (settle_q != '0) begin
         settle_q <= settle_q - 2'd1;
@@ -276,7 +277,7 @@ module mme_sched
   logic [1:0]          size_kind_q;
   logic [QuantumW-1:0] size_cover_q;
   logic [QuantumW-1:0] size_limit_q;
-  deficit_t            size_deficit_q;
+  logic                size_continue_q;
   logic                size_regulated_q;
   logic                size_resident_q;
   logic [BwRateW-1:0]  size_rate_q;
@@ -309,7 +310,7 @@ module mme_sched
     size_session_q   <= load_session_q;
     size_kind_q      <= load_kind_q;
     size_cover_q     <= covered;
-    size_deficit_q   <= visit_deficit;
+    size_continue_q  <= load_continue_q;
     size_regulated_q <= load_regulated_q;
     size_resident_q  <= load_resident_q;
     size_rate_q      <= load_rate_q;
@@ -326,7 +327,7 @@ module mme_sched
   logic [SessIdxW-1:0] count_session_q;
   logic [1:0]          count_kind_q;
   logic [QuantumW-1:0] count_q;
-  deficit_t            count_deficit_q;
+  logic                count_continue_q;
   logic                count_regulated_q;
   logic                count_resident_q;
   logic [BwRateW-1:0]  count_rate_q;
@@ -346,7 +347,7 @@ module mme_sched
     count_session_q   <= size_session_q;
     count_kind_q      <= size_kind_q;
     count_q           <= min_count(min_count(avail_now, size_limit_q), size_cover_q);
-    count_deficit_q   <= size_deficit_q;
+    count_continue_q  <= size_continue_q;
     count_regulated_q <= size_regulated_q;
     count_resident_q  <= size_resident_q;
     count_rate_q      <= size_rate_q;
@@ -362,7 +363,9 @@ module mme_sched
   logic                     grant_regulated_q;
   logic                     grant_resident_q;
   logic [BwRateW-1:0]       grant_rate_q;
-  deficit_t                 grant_deficit_q;
+  logic                     grant_continue_q;
+  deficit_t                 granted_deficit;
+  deficit_t                 granted_weight;
   logic [QuantumW-1:0]      offer_avail;
   logic [QuantumW-1:0]      offer_count;
 
@@ -370,7 +373,7 @@ module mme_sched
   // trimmed to what it has in the cycle the offer is made.
   assign offer_avail = sess_avail_i[count_session_q];
   assign offer_count = min_count(count_q, offer_avail);
-  assign offer_load  = count_valid_q && running && !any_clear && (offer_count != '0)
+  assign offer_load  = count_valid_q && running && !any_clear && !visit_lost && (offer_count != '0)
                        && !offer_q && !outstanding_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -387,7 +390,7 @@ module mme_sched
 
   always_ff @(posedge clk_i) begin
     if (offer_load) begin
-      grant_deficit_q   <= count_deficit_q;
+      grant_continue_q  <= count_continue_q;
       grant_regulated_q <= count_regulated_q;
       grant_resident_q  <= count_resident_q;
       grant_rate_q      <= count_rate_q;
@@ -424,6 +427,11 @@ module mme_sched
   bw_level_t  bw_level_d  [NumSess];
   cap_level_t cap_level_d [NumSess];
   deficit_t   deficit_d   [NumSess];
+
+  // The visit deficit is taken again from the deficit at the grant, because
+  // the session may have lost its deficit since the pick read it.
+  assign granted_deficit = deficit_q[granted_session_q];
+  assign granted_weight  = deficit_t'(weight_q[granted_session_q]);
 
   // Buckets and deficits change at a grant, one cycle after a quantum end,
   // or on a session clear, which wins.
@@ -468,7 +476,8 @@ module mme_sched
       if (sess_clear_i[s]) begin
         deficit_d[s] = '0;
       end else if (granted_here && (granted_kind_q == KindVod)) begin
-        deficit_d[s] = grant_deficit_q;
+        deficit_d[s] = grant_continue_q ? granted_deficit
+                       : ((granted_deficit > granted_weight) ? granted_weight : granted_deficit) + granted_weight;
       end else if (end_valid_q && (granted_session_q == SessIdxW'(s)) && (granted_kind_q == KindVod)) begin
         deficit_d[s] = (deficit_q[s] > deficit_t'(end_count_q)) ? deficit_q[s] - deficit_t'(end_count_q)
                        : '0;
@@ -516,7 +525,13 @@ module mme_sched
 
   // The on-demand pointer stays while the visit's deficit covers another SB.
   // A quantum that ends with nothing accepted closes the visit, so a session
-  // that keeps failing cannot hold the pointer.
+  // that keeps failing cannot hold the pointer. So does a deficit lost between
+  // quanta (a session reset, or no SB left between two jobs), or a session
+  // with short jobs would start visit after visit at the pointer. That move
+  // restarts the pick, so no pick made with the old pointer is granted.
+  assign visit_lost = visit_open_q && (deficit_q[vod_pointer_q] == '0)
+                      && !((offer_q || outstanding_q || end_valid_q) && (granted_session_q == vod_pointer_q));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       vod_pointer_q  <= '0;
@@ -531,7 +546,7 @@ module mme_sched
           vod_pointer_q <= next_session;
           visit_open_q  <= 1'b0;
         end
-      end else if (sess_clear_i[vod_pointer_q] && visit_open_q) begin
+      end else if (visit_lost) begin
         vod_pointer_q <= (vod_pointer_q == SessIdxW'(NumSess - 1)) ? '0 : vod_pointer_q + SessIdxW'(1);
         visit_open_q  <= 1'b0;
       end

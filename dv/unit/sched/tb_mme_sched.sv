@@ -18,6 +18,7 @@ module tb_mme_sched;
   localparam int unsigned Watchdog  = 400000;
   localparam int unsigned FairSbs   = 2000;
   localparam int unsigned LiveBound = 1;
+  localparam int unsigned JobGap    = 3;
 
   logic clk;
   logic rst_n;
@@ -85,6 +86,9 @@ module tb_mme_sched;
   int          live_demand_session;
   logic        halted      [NumSess];
   int          zero_end_session;
+  int unsigned job_sbs     [NumSess];
+  int unsigned job_left    [NumSess];
+  int unsigned job_gap     [NumSess];
   int unsigned grant_log_session [$];
   int unsigned grant_log_count   [$];
 
@@ -96,7 +100,10 @@ module tb_mme_sched;
 
   always_comb begin
     for (int s = 0; s < NumSess; s++) begin
-      sess_avail[s] = halted[s] ? '0 : QuantumW'((remaining[s] > 8) ? 8 : remaining[s]);
+      int unsigned avail;
+      avail = (remaining[s] > 8) ? 8 : remaining[s];
+      if (job_sbs[s] != 0 && job_left[s] < avail) avail = job_left[s];
+      sess_avail[s] = (halted[s] || job_gap[s] != 0) ? '0 : QuantumW'(avail);
     end
   end
 
@@ -109,6 +116,9 @@ module tb_mme_sched;
     end else begin
       end_valid   <= 1'b0;
       grant_ready <= ($urandom % 4 != 0);
+      for (int s = 0; s < NumSess; s++) begin
+        if (job_gap[s] != 0 && !(busy_q && quantum_session == s)) job_gap[s] -= 1;
+      end
 
       if (grant_valid && grant_ready) begin
         if (busy_q) fail("grant taken while a quantum is outstanding");
@@ -137,6 +147,14 @@ module tb_mme_sched;
             quantum_accepted += 1;
             accepted_sb[quantum_session] += 1;
             remaining[quantum_session] -= 1;
+            if (job_sbs[quantum_session] != 0) begin
+              job_left[quantum_session] -= 1;
+              if (job_left[quantum_session] == 0) begin
+                finish = 1'b1;
+                job_left[quantum_session] = job_sbs[quantum_session];
+                job_gap[quantum_session]  = JobGap;
+              end
+            end
             total_sb += 1;
             if (live_demand_session >= 0 && (total_sb % live_demand_period) == 0)
               remaining[live_demand_session] += 1;
@@ -145,6 +163,7 @@ module tb_mme_sched;
         end
         if (finish) begin
           end_valid           <= 1'b1;
+          // the next job is admitted some cycles after the last SB
           quantum_end.session <= SessionW'(quantum_session);
           quantum_end.count   <= QuantumW'(quantum_accepted);
           busy_q              <= 1'b0;
@@ -315,6 +334,9 @@ module tb_mme_sched;
       grants_to[s]   = 0;
       halted[s]      = 1'b0;
       sess_clear[s]  = 1'b0;
+      job_sbs[s]     = 0;
+      job_left[s]    = 0;
+      job_gap[s]     = 0;
       resident[s]    = 1'b1;
       sess_cfg[s]    = vod_cfg(1);
     end
@@ -513,6 +535,26 @@ module tb_mme_sched;
     end
   endtask
 
+  // Session 0 runs two-SB jobs with a gap between them, so it loses its
+  // deficit between quanta. Its visit must end there, or it holds the pointer
+  // and session 1 waits past its bound.
+  task automatic short_jobs();
+    start_scenario();
+    sess_cfg[0]  = vod_cfg(4);
+    sess_cfg[1]  = vod_cfg(1);
+    sess_cfg[2]  = vod_cfg(2);
+    remaining[0] = 1000000;
+    remaining[1] = 1000000;
+    remaining[2] = 1000000;
+    job_sbs[0]   = 2;
+    job_left[0]  = 2;
+    release_reset();
+    run_until_sbs(400, "short jobs");
+    $display("short jobs: sessions 0, 1, 2 searched %0d, %0d, %0d SBs", accepted_sb[0], accepted_sb[1],
+             accepted_sb[2]);
+    if (accepted_sb[1] < 40 || accepted_sb[2] < 80) fail("short jobs: a backlogged session was starved");
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -529,6 +571,7 @@ module tb_mme_sched;
     bandwidth_limited();
     halts();
     zero_quantum();
+    short_jobs();
 
     $display("worst waits: live %0d grants (bound %0d), on-demand %0d grants", live_wait_max, LiveBound,
              vod_wait_max);
