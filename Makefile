@@ -261,7 +261,39 @@ $(addprefix pnr-,$(LINT_UNITS)): pnr-%: flow-home
 # id or unit and is empty for every row.
 MUTANTS ?=
 
-.PHONY: mutants
+# CI takes the rows of every unit whose own test passes. Rows run side by
+# side, one per core, each building its unit test as make test does.
+MUTANT_CI_UNITS := axi_port common desc frac interp intref refcache regs result sched source
+
+.PHONY: mutants mutants-ci
 
 mutants:
 	BUILD=$(BUILD) dv/mutants/run.sh $(MUTANTS)
+
+mutants-ci:
+	BUILD=$(BUILD) dv/mutants/run.sh $(MUTANT_CI_UNITS)
+
+# ============================================================================
+# Formal
+# ============================================================================
+
+# SymbiYosys proofs of the scheduler at four sessions. Each task runs in its
+# own folder and passes only on a PASS status, so a failed, undecided or
+# timed-out proof fails the target.
+SBY            ?= sby
+FORMAL_TASKS   := safety wait
+FORMAL_TIMEOUT ?= 1200
+
+.PHONY: formal $(addprefix formal-,$(FORMAL_TASKS))
+
+formal: $(addprefix formal-,$(FORMAL_TASKS))
+	@echo "formal: $(words $(FORMAL_TASKS)) proofs passed"
+
+$(addprefix formal-,$(FORMAL_TASKS)): formal-%:
+	@mkdir -p $(BUILD)/formal
+	@rm -rf $(BUILD)/formal/mme_sched_$*
+	@start=$$SECONDS; cd dv/formal/sched && timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(abspath $(BUILD))/formal/mme_sched_$* \
+	  mme_sched.sby $* > $(abspath $(BUILD))/formal/$*.log 2>&1; cd $(CURDIR); \
+	status=$$(cd $(BUILD)/formal/mme_sched_$* 2>/dev/null && ls PASS FAIL UNKNOWN ERROR TIMEOUT 2>/dev/null); \
+	echo "formal-$*: $${status:-no result} in $$((SECONDS - start)) s"; \
+	test "$$status" = PASS || { tail -n 20 $(BUILD)/formal/$*.log; exit 1; }

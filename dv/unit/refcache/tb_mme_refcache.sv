@@ -185,6 +185,9 @@ module tb_mme_refcache;
   sb_token_t tokens             [          $];
   int        directed_first;
   int        back_to_back_first;
+  int        lru_first;
+  int        lru_token_first;
+  bit        pipe_idle = 1'b0;
 
   function automatic void add_job(int session, int frame, bit search_en, bit slow, int fault_burst);
     job_t job;
@@ -312,7 +315,7 @@ module tb_mme_refcache;
     // five sessions on four partitions: the first one loses its partition
     // at SB (1,1) and comes back for SB (2,1), a full-window refill
     for (int sb = 0; sb < 7; sb++) tokens.push_back(make_token(directed_first, sb, 1'b0));
-    for (int index = directed_first + 1; index < jobs.size(); index++) begin
+    for (int index = directed_first + 1; index < lru_first; index++) begin
       tokens.push_back(make_token(index, 0, 1'b0));
       tokens.push_back(make_token(index, 0, 1'b1));
     end
@@ -320,6 +323,14 @@ module tb_mme_refcache;
       tokens.push_back(make_token(directed_first, sb, 1'b0));
     end
     tokens.push_back(make_token(directed_first, 0, 1'b1));
+
+    // one-SB jobs sent one at a time, so every partition is free at each
+    // choice and the victim is the least recently used one
+    lru_token_first = tokens.size();
+    for (int index = lru_first; index < jobs.size(); index++) begin
+      tokens.push_back(make_token(index, 0, 1'b0));
+      tokens.push_back(make_token(index, 0, 1'b1));
+    end
   endtask
 
   // ==========================================================================
@@ -371,6 +382,10 @@ module tb_mme_refcache;
     foreach (tokens[index]) begin
       sb_token_t token;
       token = tokens[index];
+      if (index >= lru_token_first) begin
+        wait (pipe_idle);
+        repeat (20) @(negedge clk_i);
+      end
       if (killed[token.job.session][token.job.job_seq]) begin
         token.kill = 1'b1;
         if (token.kind == TokJobEnd) token.status = ErrFlushed;
@@ -407,11 +422,35 @@ module tb_mme_refcache;
   longint    switch_keys           [            $];
   int        switch_jobs           [            $];
   int        last_part_of          [  NumSessions];
+  longint    part_used             [NumPartitions];
+  int        lru_checked = 0;
+
+  // A resident session gets its own partition back. Any other session takes
+  // the partition whose last SB is the oldest.
+  function automatic void check_replacement(sb_token_t token);
+    int expected;
+    expected = -1;
+    for (int part = 0; part < NumPartitions; part++) begin
+      if (part_session[part] == int'(token.job.session)) expected = part;
+    end
+    if (expected < 0) begin
+      for (int part = 0; part < NumPartitions; part++) begin
+        if (part_used[part] < 0) $fatal(1, "FAIL partition %0d unused before the replacement check", part);
+        if (expected < 0 || part_used[part] < part_used[expected]) expected = part;
+      end
+    end
+    if (int'(token.partition) != expected) begin
+      $fatal(1, "FAIL replacement order: session %0d placed in partition %0d, expected %0d",
+             token.job.session, token.partition, expected);
+    end
+    lru_checked++;
+  endfunction
 
   initial begin
     for (int part = 0; part < NumPartitions; part++) begin
       part_session[part] = -1;
       part_count[part]   = 0;
+      part_used[part]    = -1;
     end
     for (int session = 0; session < NumSessions; session++) last_part_of[session] = -1;
   end
@@ -443,6 +482,8 @@ module tb_mme_refcache;
         if (token.kind == TokSb && token.job.search_en && !token.kill) begin
           int part;
           part = token.partition;
+          if (tokens_seen >= lru_token_first) check_replacement(token);
+          part_used[part] = cycle;
           if (part_count[part] != 0 && part_session[part] != token.job.session) begin
             $fatal(1, "FAIL partition %0d shared by sessions %0d and %0d", part,
                    part_session[part], token.job.session);
@@ -928,6 +969,14 @@ module tb_mme_refcache;
   // Test sequence
   // ==========================================================================
 
+  always @(posedge clk_i) begin
+    pipe_idle <= (tokens_done == tokens_sent) && (bursts.size() == 0) && (in_flight == 0)
+                 && (pipe_q.size() == 0) && !in_tok_valid_i && !out_tok_valid_o;
+  end
+
+  // four sessions fill the partitions, then hits and misses rotate them
+  int lru_sessions[] = '{14, 15, 16, 17, 14, 18, 15, 16, 14, 17};
+
   task automatic report();
     int     steady_count = 0;
     longint steady_beats = 0;
@@ -998,6 +1047,7 @@ module tb_mme_refcache;
       end
     end
     $display("10-bit refills after a partition switch checked: %0d", refills);
+    $display("replacement order checked on %0d SBs", lru_checked);
     $display("fill bursts %0d beats %0d, error bursts %0d, kills %0d, partition switches %0d",
              bursts_total, beats_total, error_bursts, kills_sent, switches);
     $display("candidate rows checked %0d, region rows checked %0d, SBs searched %0d", cand_checked,
@@ -1061,6 +1111,8 @@ module tb_mme_refcache;
     add_job(10, 3, 1'b1, 1'b0, -1);
     add_job(11, 5, 1'b1, 1'b0, -1);
     add_job(12, 4, 1'b1, 1'b0, -1);
+    lru_first = jobs.size();
+    foreach (lru_sessions[index]) add_job(lru_sessions[index], 5, 1'b1, 1'b0, -1);
     build_sequence();
     $display("jobs %0d, tokens %0d", jobs.size(), tokens.size());
 
@@ -1073,6 +1125,8 @@ module tb_mme_refcache;
     if (bursts.size() != 0) $fatal(1, "FAIL %0d fill bursts still outstanding", bursts.size());
     if (in_flight != 0 || pipe_q.size() != 0) $fatal(1, "FAIL tokens left in the pipe");
     if (kills_sent == 0) $fatal(1, "FAIL the error injection never produced a kill");
+    if (lru_checked != lru_sessions.size()) $fatal(1, "FAIL %0d replacement checks, expected %0d", lru_checked,
+                                                   lru_sessions.size());
     report();
     $display("PASS");
     $finish;

@@ -59,6 +59,8 @@ twice.
 ## 4 Rows
 
 The table gives each mutant, the test that must catch it and its result.
+`make mutants-ci` runs the rows of every unit whose unit test passes, which
+is now every row.
 `run.sh` reports `killed`, `survived`, `no-build`, `timeout` or `not-run` for
 every row. A survivor is listed here as equivalent once eqy proves it so, and
 as waived with its reason in section 5.
@@ -71,11 +73,11 @@ as waived with its reason in section 5.
 | 4 | frac | rtl/frac/mme_frac_window.sv:283 | datapath | `load_q[s].block_x <= load_q[s-1].block_x;` | `load_q[s].block_x <= load_q[s+1].block_x;` | test-frac | waived, see section 5 |
 | 5 | interp | rtl/interp/mme_interp_filter.sv:66 | datapath | `assign ordered[k] = mirror ? samples_i[FilterTaps-1-k] : samples_i[k];` | `assign ordered[k] = mirror ? samples_i[k] : samples_i[FilterTaps-1-k];` | test-interp | killed |
 | 6 | intref | rtl/intref/mme_intref.sv:291 | control | `state_d = emit_ready ? StIdle : StHandoff;` | `state_d = emit_ready ? StHandoff : StIdle;` | test-intref | killed |
-| 7 | refcache | rtl/refcache/mme_refcache.sv:161 | datapath | `if (PartitionW'(part) == assigned) begin` | `if (PartitionW'(part) != assigned) begin` | test-refcache | survived |
+| 7 | refcache | rtl/refcache/mme_refcache.sv:161 | datapath | `if (PartitionW'(part) == assigned) begin` | `if (PartitionW'(part) != assigned) begin` | test-refcache | killed by a new test |
 | 8 | regs | rtl/regs/mme_regs.sv:345 | datapath | `perf_sb_q     <= perf_sb_q + 32'(perf_sb_i);` | `perf_sb_q     <= perf_sb_q - 32'(perf_sb_i);` | test-regs | killed |
 | 9 | result | rtl/result/mme_result.sv:125 | control | `assign part_we         = part_fire && (part_idx_q[1:0] == 2'd3 \|\| part_last);` | `assign part_we         = part_fire && (part_idx_q[1:0] != 2'd3 \|\| part_last);` | test-result | killed |
 | 10 | sched | rtl/sched/mme_sched_pick.sv:92 | datapath | `live_after[i]   = 1'b0;` | `live_after[i]   = 1'b1;` | test-sched | equivalent, eqy |
-| 11 | source | rtl/source/mme_source_store.sv:77 | control | `read_enable = 1'b1;` | `read_enable = 1'b0;` | test-source | not run, test fails unmutated |
+| 11 | source | rtl/source/mme_source_store.sv:77 | control | `read_enable = 1'b1;` | `read_enable = 1'b0;` | test-source | killed |
 | 12 | axi_port | rtl/axi_port/mme_axi_wr.sv:140 | datapath | `picked_client = '0;` | `picked_client = '1;` | test-axi_port | waived, see section 5 |
 | 13 | common | rtl/common/mme_ctrl_pkg.sv:107 | control | `result.kill = 1'b1;` | `result.kill = 1'b0;` | test-common | killed by a new test |
 | 14 | desc | rtl/desc/mme_desc.sv:477 | datapath | `iss_accepted_q <= iss_accepted_q + QuantumW'(1);` | `iss_accepted_q <= iss_accepted_q - QuantumW'(1);` | test-desc | killed |
@@ -85,8 +87,8 @@ as waived with its reason in section 5.
 | 18 | refcache | rtl/refcache/mme_refcache_copy.sv:56 | datapath | `assign sb_col    = coord_t'({copy_req_i.sb_x, 6'b0}) - coord_t'(RegionMargin);` | `assign sb_col    = coord_t'({copy_req_i.sb_x, 6'b0}) + coord_t'(RegionMargin);` | test-refcache | killed |
 | 19 | regs | rtl/regs/mme_regs.sv:312 | datapath | `pslverr_q <= !mapped \|\| (write_q && write_error);` | `pslverr_q <= !mapped && (write_q && write_error);` | test-regs | killed |
 | 20 | result | rtl/result/mme_result.sv:124 | control | `assign part_last       = part_idx_q == PartIdxW'(NumParts - 1);` | `assign part_last       = part_idx_q == PartIdxW'(NumParts + 1);` | test-result | killed |
-| 21 | sched | rtl/sched/mme_sched.sv:530 | control | `if ((end_count_q == '0) \|\| (deficit_q[granted_session_q] <= deficit_t'(end_count_q))) begin` | `if ((end_count_q == '1) \|\| (deficit_q[granted_session_q] <= deficit_t'(end_count_q))) begin` | test-sched | survived |
-| 22 | source | rtl/source/mme_source_avg.sv:135 | datapath | `+ (job_q.bd10 ? AxiAddrW'({sb_x_q, 5'd0}) : AxiAddrW'({sb_x_q, 4'd0}));` | `+ (job_q.bd10 ? AxiAddrW'({sb_x_q, 4'd0}) : AxiAddrW'({sb_x_q, 5'd0}));` | test-source | not run, test fails unmutated |
+| 21 | sched | rtl/sched/mme_sched.sv:530 | control | `if ((end_count_q == '0) \|\| (deficit_q[granted_session_q] <= deficit_t'(end_count_q))) begin` | `if ((end_count_q == '1) \|\| (deficit_q[granted_session_q] <= deficit_t'(end_count_q))) begin` | test-sched | killed by a new test |
+| 22 | source | rtl/source/mme_source_avg.sv:135 | datapath | `+ (job_q.bd10 ? AxiAddrW'({sb_x_q, 5'd0}) : AxiAddrW'({sb_x_q, 4'd0}));` | `+ (job_q.bd10 ? AxiAddrW'({sb_x_q, 4'd0}) : AxiAddrW'({sb_x_q, 5'd0}));` | test-source | killed |
 | 23 | axi_port | rtl/axi_port/mme_axi_rd.sv:427 | datapath | `rd_rsp_o[c].err    = beat_error_q ? ErrReadError : ErrNone;` | `rd_rsp_o[c].err    = beat_error_q ? ErrNone : ErrReadError;` | test-axi_port | killed |
 | 24 | common | rtl/common/mme_fifo.sv:37 | control | `assign in_ready_o  = (count_q != CountW'(Depth));` | `assign in_ready_o  = (count_q == CountW'(Depth));` | test-common | killed |
 | 25 | desc | rtl/desc/mme_desc_fetch.sv:203 | datapath | `assign row_bytes     = bd10 ? {width_field[14:0], 1'b0} : width_field;` | `assign row_bytes     = bd10 ? width_field : {width_field[14:0], 1'b0};` | test-desc | killed |
@@ -99,8 +101,9 @@ as waived with its reason in section 5.
 ## 5 Survivors
 
 The first run of all 30 rows killed 20 and left 8 alive. Rows 11 and 22 did
-not run, because `test-source` fails without a mutant (its watchdog expires at
-cycle 600,001). The following table gives the analysis of each survivor.
+not run, because `test-source` failed without a mutant (its watchdog expired
+at cycle 600,001). Once the source test passed, both rows were run and
+killed. The following table gives the analysis of each survivor.
 
 | Id | Resolution |
 |----|------------|
@@ -109,5 +112,5 @@ cycle 600,001). The following table gives the analysis of each survivor.
 | 10 | eqy proves the mutant equivalent. `live_after` is overwritten for every session below `NumSess`, and elsewhere it is only ANDed with a request that is zero. |
 | 12 | Waived. `picked_client` differs only while no client is granted, and the window stage loads it only when a grant is present, so the mutant is equivalent at every register. eqy on `mme_axi_port` did not finish its partition step within 20 minutes, so the proof is not done. |
 | 4 | Waived. The mutant reads `load_q[5]`, one past the last stage. Verilator 5.052 wraps that read to `load_q[1]`, so stage 3 still carries the original `block_x` and no Verilator test can see the fault. A simulator that returns X for the read would select the wrong source columns. |
-| 7 | Open. The partition just filled keeps its age and every other partition is set to age 0, which changes only the choice of victim. `tb_mme_refcache` checks data, not which partition is replaced, so a test of the least-recently-used order is needed. |
-| 21 | Open. After a VoD quantum that ends with no SB, the mutant keeps the visit open while the session has deficit, and the RTL moves the pointer on. `tb_mme_sched` does not check the pointer after such a quantum. Note that section 8.4 of the interface specification grants an eligible session with deficit again, so the RTL rule for a quantum of zero SBs needs to be checked against it before a test is written. |
+| 7 | The partition just filled keeps its age and every other partition is set to age 0, which changes only the choice of victim. `tb_mme_refcache` now ends with ten one-SB jobs of five sessions sent one at a time, so every partition is free at each choice, and checks that a session without a partition takes the one whose last SB is the oldest. The row is killed. |
+| 21 | After a VoD quantum that ends with no SB, the mutant keeps the visit open while the session has deficit, and the RTL moves the pointer on. Section 8.4 of the interface specification now states the RTL rule. `tb_mme_sched` ends the first quantum of one of three VoD sessions with no SB and checks the next five grants, including the deficit carried into that session's next visit. The row is killed. |
