@@ -1744,7 +1744,8 @@ charge the bucket covers.
    * - Live with a token
      - Whole SBs in the cap bucket
    * - VoD
-     - Deficit of the session
+     - Deficit of the session, including the WEIGHT added when the grant
+       starts a visit (section 8.4)
    * - Live without a token
      - None
 
@@ -1771,13 +1772,14 @@ whenever it is eligible and its deficit is at least 1. Each SB searched takes
 nothing.
 
 A visit ends when a quantum of it leaves the deficit at 0, when a quantum of
-it ends with no SB searched, or when its session is reset. The pointer then
-moves one session on. A visit also ends when a VoD grant goes to another
-session because the visited one is not eligible. A new visit goes to the
-first eligible VoD session at or after the pointer, in increasing number and
-wrapping from 31 to 0, and the pointer moves to that session. At the start of a visit the session's deficit
-is cut to at most WEIGHT and WEIGHT is then added, so a visit starts with at
-most 2 × WEIGHT. A visit therefore holds at most 2 × WEIGHT quanta.
+it ends with no SB searched, or when its session loses its deficit between
+quanta (below). The pointer then moves one session on. A visit also ends when
+a VoD grant goes to another session because the visited one is not eligible.
+A new visit goes to the first eligible VoD session at or after the pointer,
+in increasing number and wrapping from 31 to 0, and the pointer moves to that
+session. At the start of a visit the session's deficit is cut to at most
+WEIGHT and WEIGHT is then added, so a visit starts with at most 2 × WEIGHT. A
+visit therefore holds at most 2 × WEIGHT quanta.
 
 A session that has no SB left to grant, or that is not RUNNING, loses its
 deficit. A session that is passed over only for its bandwidth bucket, or
@@ -1811,17 +1813,52 @@ interval of T cycles the charges granted to a session are at most
 8.6 Bounds
 ----------
 
-The following bounds hold and are checked by the top-level tests and by the
-formal proofs of the scheduler.
+The scheduler keeps the bounds below. Waits are counted in grants to other
+sessions. A live session waits while it is eligible, holds a cap token and is
+first among live sessions by PRIORITY (ties to the lower session number). A
+VoD session waits while it is eligible and no live session is eligible with a
+cap token.
 
-* A quantum waits behind at most one other quantum.
+* A quantum is granted only when the previous quantum has ended, so a
+  quantum waits behind at most one other quantum.
 * Every quantum ends exactly once, including on halt, abort and reset.
+* A waiting live session gets the next grant but one, so at most one grant
+  (the one already offered) goes to another session during its wait.
+* A waiting VoD session x gets a grant before more than
+  1 + Σ 2 × WEIGHT(y) grants go to other sessions, where the sum runs over
+  the other VoD sessions y.
 * The first quantum of a live job starts within 40,000 cycles of the
   DOORBELL write that makes the job available, when the session holds a cap
   token at that write and stays eligible apart from the admission of the
   job. The start is the address handshake of the job's first source read
   (client 1).
 * The shares of section 12 hold for the fair-sharing load.
+
+The scheduler unit testbench checks the first four bounds with 32 sessions.
+``make formal`` proves the first three on the scheduler alone with four
+sessions by k-induction. Its proof of the VoD bound, for WEIGHT up to 3, is
+not yet decided. The proofs rest on the assumptions in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Input
+     - Assumption
+   * - Reset
+     - Asserted in the first cycle only.
+   * - Session configuration
+     - Any value, unchanged after reset. The VoD bound proof takes WEIGHT
+       from 0 to 3.
+   * - ENABLE, QUIESCE, session resets
+     - Any value in any cycle.
+   * - SBs left and partition residency
+     - Any value in any cycle, SBs left from 0 to 8.
+   * - Grant handshake
+     - Ready in any cycle.
+   * - Quantum end
+     - At most once for every grant, in any later cycle, with at most the
+       granted number of SBs.
 
 9 Jobs, completions and errors
 ==============================
