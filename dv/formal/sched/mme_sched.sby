@@ -1,20 +1,18 @@
 [tasks]
 safety
-wait_bmc
+wait
 
 [options]
-safety: mode prove
-safety: depth 20
-wait_bmc: mode bmc
-wait_bmc: depth 30
+mode prove
+safety: depth 12
+wait: depth 12
 
 [engines]
-safety: smtbmc yices
-wait_bmc: smtbmc yices
+smtbmc yices
 
 [script]
 safety: read_slang -D FORMAL -D MME_NO_SVA -I. mme_pkg.sv mme_sched_pick.sv mme_sched.sv mme_sched_formal.sv --top mme_sched_formal
-wait_bmc: read_slang -D FORMAL -D MME_NO_SVA -D WAIT_BOUND -I. mme_pkg.sv mme_sched_pick.sv mme_sched.sv mme_sched_formal.sv --top mme_sched_formal
+wait: read_slang -D FORMAL -D MME_NO_SVA -D WAIT_BOUND -I. mme_pkg.sv mme_sched_pick.sv mme_sched.sv mme_sched_formal.sv --top mme_sched_formal
 prep -top mme_sched_formal
 
 [files]

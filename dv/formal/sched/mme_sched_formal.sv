@@ -21,6 +21,7 @@ module mme_sched_formal
   localparam int unsigned NumSess   = 4;
   localparam int unsigned WaitW     = 6;
   localparam int unsigned LiveBound = 1;
+  localparam int unsigned WeightMax = 3;
 
   // ==========================================================================
   // Device under test
@@ -88,9 +89,8 @@ module mme_sched_formal
     for (int s = 0; s < NumSess; s++) begin
       assume (sess_avail_i[s] <= QuantumW'(QuantumMax));
 `ifdef WAIT_BOUND
-      // small weights and no bandwidth regulation keep the wait proof small
-      assume (sess_cfg_i[s].weight <= 8'd1);
-      assume (sess_cfg_i[s].bw_rate == '0);
+      // weights up to three keep the wait counters short
+      assume (sess_cfg_i[s].weight <= 8'(WeightMax));
 `endif
     end
   end
@@ -213,17 +213,22 @@ module mme_sched_formal
   // Bounded wait
   // ==========================================================================
 
+  // Grants to other sessions are counted while a session waits. A live session
+  // waits while it is eligible with a token and first among live sessions by
+  // priority. An on-demand session waits while it is eligible and no live
+  // session is eligible with a token.
+  localparam int unsigned BudgetW = 12;
+
+  typedef logic [BudgetW-1:0] budget_t;
+
   logic [WaitW-1:0] live_wait_q [NumSess];
   logic [WaitW-1:0] vod_wait_q  [NumSess];
   logic             live_first  [NumSess];
   logic             live_waits  [NumSess];
   logic             vod_waits   [NumSess];
   logic             token_free;
-  logic [WaitW-1:0] vod_bound   [NumSess];
+  budget_t          vod_bound   [NumSess];
 
-  // A live session waits with a token and the top priority among live
-  // sessions (ties to the lower number). An on-demand session waits while no
-  // live session is eligible with a token.
   always @(*) begin
     token_free = 1'b1;
     for (int s = 0; s < NumSess; s++) begin
@@ -231,63 +236,19 @@ module mme_sched_formal
     end
     for (int x = 0; x < NumSess; x++) begin
       live_first[x] = 1'b1;
-      vod_bound[x]  = WaitW'(1);
+      vod_bound[x]  = budget_t'(1);
       for (int y = 0; y < NumSess; y++) begin
         if (y != x && u_dut.live_q[y]) begin
           if ((u_dut.priority_q[y] > u_dut.priority_q[x])
               || ((u_dut.priority_q[y] == u_dut.priority_q[x]) && (y < x))) live_first[x] = 1'b0;
         end
-        if (y != x) vod_bound[x] = vod_bound[x] + WaitW'(2) * WaitW'(u_dut.weight_q[y]);
+        if (y != x && !u_dut.live_q[y]) vod_bound[x] = vod_bound[x] + budget_t'(2) * budget_t'(u_dut.weight_q[y]);
       end
       live_waits[x] = u_dut.live_q[x] && live_first[x] && u_dut.eligible[x]
                       && (u_dut.cap_level_q[x] >= 12'd256);
       vod_waits[x]  = !u_dut.live_q[x] && u_dut.eligible[x] && token_free;
     end
   end
-
-  // An offer counts as fresh for a waiting on-demand session when the wait
-  // had begun before the probe behind the offer was launched.
-  localparam int unsigned FreshAge = 8;
-
-  logic [3:0] vod_age_q   [NumSess];
-  logic       fresh_q     [NumSess];
-  logic       fresh       [NumSess];
-  logic       offer_rise;
-  logic [1:0] pointer;
-
-  assign offer_rise = grant_valid && !valid_q;
-  assign pointer    = u_dut.vod_pointer_q;
-
-  always @(*) begin
-    for (int x = 0; x < NumSess; x++) begin
-      fresh[x] = offer_rise ? (vod_age_q[x] >= 4'(FreshAge)) : fresh_q[x];
-    end
-  end
-
-  always @(posedge clk_i) begin
-    for (int x = 0; x < NumSess; x++) begin
-      fresh_q[x] <= fresh[x];
-      if (!rst_ni || !vod_waits[x]) vod_age_q[x] <= '0;
-      else if (vod_age_q[x] != '1) vod_age_q[x] <= vod_age_q[x] + 4'd1;
-    end
-  end
-
-`ifndef WAIT_BOUND
-  always @(posedge clk_i) begin
-    if (rst_ni && !init_q) begin
-      for (int x = 0; x < NumSess; x++) begin
-        if (offer_rise && fresh[x] && vod_waits[x]) begin
-          // the pointer never passes over a waiting on-demand session
-          if ((u_dut.granted_kind_q == 2'd1) && (grant.session != SessionW'(x))) begin
-            assert (2'(grant.session[1:0] - pointer) < 2'(2'(x) - pointer));
-          end
-          // and live sessions without tokens wait behind it
-          assert (u_dut.granted_kind_q != 2'd2);
-        end
-      end
-    end
-  end
-`endif
 
   always @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -305,12 +266,117 @@ module mme_sched_formal
     end
   end
 
+  // A waiting on-demand session is fresh once a grant has gone to another
+  // session during its wait, because every pick starts at least four cycles
+  // after a grant and so sees it as eligible.
+  logic [4:0] gap_q;
+  logic       fresh [NumSess];
+  logic [1:0] pointer;
+
+  assign pointer = u_dut.vod_pointer_q;
+
+  always @(*) begin
+    for (int x = 0; x < NumSess; x++) fresh[x] = (vod_wait_q[x] != '0);
+  end
+
+  // cycles since the last grant, up to 16
+  always @(posedge clk_i) begin
+    if (!rst_ni) gap_q <= 5'd16;
+    else if (grant_fire) gap_q <= '0;
+    else if (gap_q < 5'd16) gap_q <= gap_q + 5'd1;
+  end
+
+  // Budget: the grants that on-demand sessions from the pointer up to a
+  // waiting session can still take before it. A visit starts with at most
+  // min(deficit, weight) + weight and each of its quanta takes at least one
+  // SB or ends it.
+  budget_t cost   [NumSess];
+  budget_t budget [NumSess];
+  logic    own_quantum [NumSess];
+  logic    own_offer   [NumSess];
+
+  always @(*) begin
+    for (int y = 0; y < NumSess; y++) begin
+      budget_t deficit;
+      budget_t weight;
+      budget_t fresh_visit;
+      deficit        = budget_t'(u_dut.deficit_q[y]);
+      weight         = budget_t'(u_dut.weight_q[y]);
+      fresh_visit    = ((deficit > weight) ? weight : deficit) + weight;
+      own_quantum[y] = (u_dut.outstanding_q || u_dut.end_valid_q) && (u_dut.granted_session_q == 2'(y))
+                       && (u_dut.granted_kind_q == 2'd1);
+      own_offer[y]   = u_dut.offer_q && (u_dut.granted_session_q == 2'(y)) && (u_dut.granted_kind_q == 2'd1);
+      if (u_dut.live_q[y]) cost[y] = '0;
+      else if (own_quantum[y]) cost[y] = (deficit == '0) ? '0 : deficit - budget_t'(1);
+      else if (own_offer[y]) cost[y] = u_dut.grant_continue_q ? ((deficit == '0) ? budget_t'(1) : deficit)
+                                                               : fresh_visit;
+      else if ((pointer == 2'(y)) && u_dut.visit_open_q) cost[y] = deficit;
+      else cost[y] = fresh_visit;
+    end
+    for (int x = 0; x < NumSess; x++) begin
+      logic reached;
+      reached   = 1'b0;
+      budget[x] = '0;
+      for (int k = 0; k < NumSess; k++) begin
+        logic [1:0] y;
+        y = pointer + 2'(k);
+        if (y == 2'(x)) reached = 1'b1;
+        if (!reached) budget[x] = budget[x] + cost[y];
+      end
+    end
+  end
+
+`ifdef WAIT_BOUND
+  always @(posedge clk_i) begin
+    if (rst_ni && !init_q) begin
+      assert (!(u_dut.offer_q && u_dut.outstanding_q));
+      assert (gap_q <= 5'd16);
+      if (u_dut.u_pick.pick_valid_q) assert (u_dut.u_pick.pick_kind_q != 2'd3);
+      if (u_dut.load_valid_q) assert (u_dut.load_kind_q != 2'd3);
+      if (u_dut.size_valid_q) assert (u_dut.size_kind_q != 2'd3);
+      if (u_dut.count_valid_q) assert (u_dut.count_kind_q != 2'd3);
+      if (u_dut.offer_q || u_dut.outstanding_q || u_dut.end_valid_q) assert (u_dut.granted_kind_q != 2'd3);
+      // kinds match the class of their session
+      if (u_dut.u_pick.pick_valid_q && u_dut.u_pick.pick_found_q)
+        assert ((u_dut.u_pick.pick_kind_q == 2'd1) == !u_dut.live_q[u_dut.u_pick.pick_session_q]);
+      if (u_dut.load_valid_q) assert ((u_dut.load_kind_q == 2'd1) == !u_dut.live_q[u_dut.load_session_q]);
+      if (u_dut.size_valid_q) assert ((u_dut.size_kind_q == 2'd1) == !u_dut.live_q[u_dut.size_session_q]);
+      if (u_dut.count_valid_q) assert ((u_dut.count_kind_q == 2'd1) == !u_dut.live_q[u_dut.count_session_q]);
+      if (u_dut.offer_q || u_dut.outstanding_q || u_dut.end_valid_q)
+        assert ((u_dut.granted_kind_q == 2'd1) == !u_dut.live_q[u_dut.granted_session_q]);
+      if (!u_dut.outstanding_q && !u_dut.offer_q) assert (gap_q >= 5'd4 - 5'(u_dut.settle_q));
+      if (u_dut.u_pick.group_probe_q) assert (gap_q >= 5'd5);
+      if (u_dut.u_pick.pick_valid_q) assert (gap_q >= 5'd6);
+      if (u_dut.load_valid_q) assert (gap_q >= 5'd7);
+      if (u_dut.size_valid_q) assert (gap_q >= 5'd8);
+      if (u_dut.count_valid_q) assert (gap_q >= 5'd9);
+      if (u_dut.offer_q) assert (gap_q >= 5'd10);
+    end
+  end
+`endif
+
   always @(posedge clk_i) begin
     if (rst_ni && !init_q) begin
       for (int x = 0; x < NumSess; x++) begin
-        // (c) grants to other sessions while the session waits
 `ifdef WAIT_BOUND
-        assert (vod_wait_q[x] <= vod_bound[x]);
+        // an on-demand quantum belongs to the visit at the pointer
+        assert (u_dut.outstanding_q == outstanding_q);
+        if ((u_dut.outstanding_q || u_dut.end_valid_q || (u_dut.offer_q && u_dut.grant_continue_q))
+            && (u_dut.granted_kind_q == 2'd1)) begin
+          assert ((pointer == u_dut.granted_session_q) && u_dut.visit_open_q);
+        end
+        // deficits stay within two weights
+        if (settled_q) assert (u_dut.deficit_q[x] <= 9'(2) * 9'(u_dut.weight_q[x]));
+        // an offer never passes over a fresh waiting on-demand session and
+        // goes to no live session
+        if (grant_valid && vod_waits[x] && fresh[x] && (grant.session != SessionW'(x))) begin
+          assert (u_dut.granted_kind_q == 2'd1);
+          assert (2'(grant.session[1:0] - pointer) < 2'(2'(x) - pointer));
+        end
+        // grants before a waiting session fit in the budget, so the wait is
+        // bounded
+        if (settled_q && vod_waits[x]) assert (budget_t'(vod_wait_q[x]) + budget[x] <= vod_bound[x]);
+        assert (budget_t'(vod_wait_q[x]) <= vod_bound[x]);
 `else
         assert (live_wait_q[x] <= WaitW'(LiveBound));
         // once another grant has gone by, the next offer is the waiting one
