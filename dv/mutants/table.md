@@ -103,7 +103,14 @@ as waived with its reason in section 5.
 The first run of all 30 rows killed 20 and left 8 alive. Rows 11 and 22 did
 not run, because `test-source` failed without a mutant (its watchdog expired
 at cycle 600,001). Once the source test passed, both rows were run and
-killed. The following table gives the analysis of each survivor.
+killed.
+
+After the new tests below, a second run of all 30 rows killed 27. Rows 4 and
+12 survive as waived and row 10 as equivalent. Rows 14, 21 and 22 were found
+by their text a few lines from their drawn location. The rows took 1,822 s of
+CPU time in all, with 230 s for the longest (row 4, which runs the whole
+fractional search test). The following table gives the analysis of each
+survivor.
 
 | Id | Resolution |
 |----|------------|
