@@ -18,6 +18,7 @@ module tb_mme_sched;
   localparam int unsigned Watchdog  = 400000;
   localparam int unsigned FairSbs   = 2000;
   localparam int unsigned LiveBound = 1;
+  localparam int unsigned JobGap    = 3;
 
   logic clk;
   logic rst_n;
@@ -84,6 +85,12 @@ module tb_mme_sched;
   int unsigned live_demand_period;
   int          live_demand_session;
   logic        halted      [NumSess];
+  int          zero_end_session;
+  int unsigned job_sbs     [NumSess];
+  int unsigned job_left    [NumSess];
+  int unsigned job_gap     [NumSess];
+  int unsigned grant_log_session [$];
+  int unsigned grant_log_count   [$];
 
   logic        busy_q;
   int unsigned quantum_session;
@@ -93,7 +100,10 @@ module tb_mme_sched;
 
   always_comb begin
     for (int s = 0; s < NumSess; s++) begin
-      sess_avail[s] = halted[s] ? '0 : QuantumW'((remaining[s] > 8) ? 8 : remaining[s]);
+      int unsigned avail;
+      avail = (remaining[s] > 8) ? 8 : remaining[s];
+      if (job_sbs[s] != 0 && job_left[s] < avail) avail = job_left[s];
+      sess_avail[s] = (halted[s] || job_gap[s] != 0) ? '0 : QuantumW'(avail);
     end
   end
 
@@ -106,6 +116,9 @@ module tb_mme_sched;
     end else begin
       end_valid   <= 1'b0;
       grant_ready <= ($urandom % 4 != 0);
+      for (int s = 0; s < NumSess; s++) begin
+        if (job_gap[s] != 0 && !(busy_q && quantum_session == s)) job_gap[s] -= 1;
+      end
 
       if (grant_valid && grant_ready) begin
         if (busy_q) fail("grant taken while a quantum is outstanding");
@@ -116,6 +129,8 @@ module tb_mme_sched;
         granted_sb[quantum_session] += quantum_count;
         grants_to[quantum_session]  += 1;
         total_grants += 1;
+        grant_log_session.push_back(quantum_session);
+        grant_log_count.push_back(quantum_count);
         busy_q <= 1'b1;
       end else if (busy_q) begin
         logic finish;
@@ -123,13 +138,23 @@ module tb_mme_sched;
         sb_timer = sb_timer - 1;
         if (sb_timer == 0) begin
           sb_timer = SbPeriod;
-          if (halted[quantum_session] || ($urandom % 100 < halt_percent)) begin
+          if (halted[quantum_session] || ($urandom % 100 < halt_percent)
+              || (int'(quantum_session) == zero_end_session)) begin
             finish = 1'b1;
             early_ends += 1;
+            if (int'(quantum_session) == zero_end_session) zero_end_session = -1;
           end else begin
             quantum_accepted += 1;
             accepted_sb[quantum_session] += 1;
             remaining[quantum_session] -= 1;
+            if (job_sbs[quantum_session] != 0) begin
+              job_left[quantum_session] -= 1;
+              if (job_left[quantum_session] == 0) begin
+                finish = 1'b1;
+                job_left[quantum_session] = job_sbs[quantum_session];
+                job_gap[quantum_session]  = JobGap;
+              end
+            end
             total_sb += 1;
             if (live_demand_session >= 0 && (total_sb % live_demand_period) == 0)
               remaining[live_demand_session] += 1;
@@ -138,6 +163,7 @@ module tb_mme_sched;
         end
         if (finish) begin
           end_valid           <= 1'b1;
+          // the next job is admitted some cycles after the last SB
           quantum_end.session <= SessionW'(quantum_session);
           quantum_end.count   <= QuantumW'(quantum_accepted);
           busy_q              <= 1'b0;
@@ -308,6 +334,9 @@ module tb_mme_sched;
       grants_to[s]   = 0;
       halted[s]      = 1'b0;
       sess_clear[s]  = 1'b0;
+      job_sbs[s]     = 0;
+      job_left[s]    = 0;
+      job_gap[s]     = 0;
       resident[s]    = 1'b1;
       sess_cfg[s]    = vod_cfg(1);
     end
@@ -317,6 +346,9 @@ module tb_mme_sched;
     halt_percent        = 0;
     live_demand_session = -1;
     live_demand_period  = 1;
+    zero_end_session    = -1;
+    grant_log_session.delete();
+    grant_log_count.delete();
     enable              = 1'b1;
     quiesce             = 1'b0;
   endtask
@@ -481,6 +513,48 @@ module tb_mme_sched;
     if (early_ends == 0) fail("halts: no quantum ended early");
   endtask
 
+  // A VoD quantum that ends with no SB closes the visit. The pointer moves on
+  // and the session keeps its deficit, of which one weight carries into its
+  // next visit.
+  task automatic zero_quantum();
+    int unsigned expected_session [5] = '{0, 1, 2, 0, 1};
+    int unsigned expected_count   [5] = '{4, 4, 4, 8, 4};
+    start_scenario();
+    for (int s = 0; s < 3; s++) begin
+      sess_cfg[s]  = vod_cfg(4);
+      remaining[s] = 1000000;
+    end
+    zero_end_session = 0;
+    release_reset();
+    while (grant_log_session.size() < 5) @(posedge clk);
+    for (int k = 0; k < 5; k++) begin
+      $display("zero quantum: grant %0d to session %0d, %0d SBs", k, grant_log_session[k], grant_log_count[k]);
+      if (grant_log_session[k] != expected_session[k] || grant_log_count[k] != expected_count[k])
+        fail($sformatf("zero quantum: grant %0d went to session %0d for %0d SBs, expected session %0d for %0d",
+                       k, grant_log_session[k], grant_log_count[k], expected_session[k], expected_count[k]));
+    end
+  endtask
+
+  // Session 0 runs two-SB jobs with a gap between them, so it loses its
+  // deficit between quanta. Its visit must end there, or it holds the pointer
+  // and session 1 waits past its bound.
+  task automatic short_jobs();
+    start_scenario();
+    sess_cfg[0]  = vod_cfg(4);
+    sess_cfg[1]  = vod_cfg(1);
+    sess_cfg[2]  = vod_cfg(2);
+    remaining[0] = 1000000;
+    remaining[1] = 1000000;
+    remaining[2] = 1000000;
+    job_sbs[0]   = 2;
+    job_left[0]  = 2;
+    release_reset();
+    run_until_sbs(400, "short jobs");
+    $display("short jobs: sessions 0, 1, 2 searched %0d, %0d, %0d SBs", accepted_sb[0], accepted_sb[1],
+             accepted_sb[2]);
+    if (accepted_sb[1] < 40 || accepted_sb[2] < 80) fail("short jobs: a backlogged session was starved");
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -496,6 +570,8 @@ module tb_mme_sched;
     two_live();
     bandwidth_limited();
     halts();
+    zero_quantum();
+    short_jobs();
 
     $display("worst waits: live %0d grants (bound %0d), on-demand %0d grants", live_wait_max, LiveBound,
              vod_wait_max);
