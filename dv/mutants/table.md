@@ -71,7 +71,6 @@ as waived with its reason in section 5.
 | 2 | common | rtl/common/mme_ctrl_pkg.sv:106 | control | `if (kill_valid && kill_hits(kill, token.job.session, token.job.job_seq)) begin` | `if (kill_valid \|\| kill_hits(kill, token.job.session, token.job.job_seq)) begin` | test-common | killed by a new test |
 | 3 | desc | rtl/desc/mme_desc.sv:181 | datapath | `found   = 1'b0;` | `found   = 1'b1;` | test-desc | killed |
 | 4 | frac | rtl/frac/mme_frac_window.sv:283 | datapath | `load_q[s].block_x <= load_q[s-1].block_x;` | `load_q[s].block_x <= load_q[s+1].block_x;` | test-frac | waived, see section 5 |
-| 5 | interp | rtl/interp/mme_interp_filter.sv:66 | datapath | `assign ordered[k] = mirror ? samples_i[FilterTaps-1-k] : samples_i[k];` | `assign ordered[k] = mirror ? samples_i[k] : samples_i[FilterTaps-1-k];` | test-interp | killed |
 | 6 | intref | rtl/intref/mme_intref.sv:291 | control | `state_d = emit_ready ? StIdle : StHandoff;` | `state_d = emit_ready ? StHandoff : StIdle;` | test-intref | killed |
 | 7 | refcache | rtl/refcache/mme_refcache.sv:161 | datapath | `if (PartitionW'(part) == assigned) begin` | `if (PartitionW'(part) != assigned) begin` | test-refcache | killed by a new test |
 | 8 | regs | rtl/regs/mme_regs.sv:345 | datapath | `perf_sb_q     <= perf_sb_q + 32'(perf_sb_i);` | `perf_sb_q     <= perf_sb_q - 32'(perf_sb_i);` | test-regs | killed |
@@ -114,6 +113,7 @@ survivor.
 
 | Id | Resolution |
 |----|------------|
+| 5 | Left the table. The interpolator's filters were rewritten to share sample multiples per line, and the sample reversal of mirrored phases that the row changed no longer exists. No row has been drawn in its place. |
 | 2, 13 | `tb_mme_common` now checks `apply_kill` on 4,000 random tokens against the kill rule of the interface specification (sections 9.2 to 9.4). Both rows are killed. |
 | 30 | `tb_mme_regs` now writes the two enables of a window apart and reads them back. The row is killed. |
 | 10 | eqy proves the mutant equivalent. `live_after` is overwritten for every session below `NumSess`, and elsewhere it is only ANDed with a request that is zero. |
