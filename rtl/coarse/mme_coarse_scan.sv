@@ -319,7 +319,12 @@ module mme_coarse_scan
   logic signed [4:0]   tree_dy_q [TreeDepth];
 
   // absolute differences, four to a sum
+  win_row_t           compute_rows [Block];
   logic [RowSumW-1:0] quad_sum [Block][4];
+
+  // Select the band once, so that synthesis builds one band-wide multiplexer
+  // rather than one per sample read.
+  assign compute_rows = band_q[compute_band_q];
 
   always_comb begin
     for (int row = 0; row < Block; row++) begin
@@ -328,9 +333,9 @@ module mme_coarse_scan
         for (int lane = 0; lane < 4; lane++) begin
           if (source_row_valid[row] && source_col_valid[4*quad+lane]) begin
             quad_sum[row][quad] = quad_sum[row][quad] + RowSumW'(SampleW'(
-                (band_q[compute_band_q][row][4*quad+lane] > source_q[row][4*quad+lane])
-                ? band_q[compute_band_q][row][4*quad+lane] - source_q[row][4*quad+lane]
-                : source_q[row][4*quad+lane] - band_q[compute_band_q][row][4*quad+lane]));
+                (compute_rows[row][4*quad+lane] > source_q[row][4*quad+lane])
+                ? compute_rows[row][4*quad+lane] - source_q[row][4*quad+lane]
+                : source_q[row][4*quad+lane] - compute_rows[row][4*quad+lane]));
           end
         end
       end
