@@ -9,9 +9,11 @@ SLANG     ?= slang
 YOSYS     ?= yosys
 PYTHON    ?= python3
 NPROC     := $(shell nproc)
-JOBS      ?= $(NPROC)
-UNIT_JOBS ?= 2
-TEST_JOBS ?= $(shell echo $$(( $(NPROC) > 3 ? $(NPROC) / 2 : 1 )))
+MEM_GB    := $(shell awk '/^MemTotal/ {print int($$2 / 1048576)}' /proc/meminfo)
+SLOTS     := $(shell n=$$(( $(MEM_GB) / 3 )); echo $$(( n < 1 ? 1 : (n < $(NPROC) ? n : $(NPROC)) )))
+JOBS      ?= $(SLOTS)
+UNIT_JOBS ?= 1
+TEST_JOBS ?= $(SLOTS)
 SEED      ?= 1
 export TMPDIR ?= /tmp
 
@@ -31,20 +33,36 @@ VERILATOR_LINT := $(VERILATOR) --lint-only -Wall -Irtl/common lint/waivers.vlt
 # Testbench builds print warnings without stopping, because testbench code is
 # not shipped; the lint target holds the RTL to -Wall.
 # Light C++ optimization keeps the builds short: unit testbenches run briefly
-# and build unoptimized, the top-level simulator runs long and gets -O1.
+# and build unoptimized as one C++ file, the top-level simulator runs long and
+# gets -O1.
 VERILATOR_SIM := $(VERILATOR) --binary --timing --assert -Wall -Wno-fatal \
                  --timescale-override 1ns/1ps --x-initial unique --x-assign unique \
                  -Irtl/common -Idv/tb lint/waivers.vlt
-UNIT_OPT      := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
+UNIT_OPT      := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 VM_PARALLEL_BUILDS=0"
 TOP_OPT       := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
 SIM_ARGS      := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-.PHONY: all ci lint elab test model-test help $(addprefix lint-,$(LINT_UNITS)) \
+# Verilator's run-time library takes longer to compile than most testbenches,
+# so it is built once, from an empty model with the same options, and every
+# simulator links those objects instead of compiling its own copy.
+RUNTIME_DIR   := $(BUILD)/runtime
+RUNTIME_OBJS  := $(addprefix $(CURDIR)/$(RUNTIME_DIR)/obj/,verilated.o verilated_timing.o verilated_threads.o)
+SIM_RUNTIME   := -MAKEFLAGS "VM_GLOBAL_FAST= VM_GLOBAL_SLOW=" $(RUNTIME_OBJS)
+
+.PHONY: all ci lint elab test model-test help runtime $(addprefix lint-,$(LINT_UNITS)) \
         $(addprefix elab-,$(LINT_UNITS)) $(addprefix test-,$(UNIT_TESTS))
 
 all: ci
 
-ci: lint test elab
+# Further CI targets join through CI_EXTRA and run after the three below.
+# Every target runs even if one before it failed.
+CI_EXTRA ?=
+
+ci:
+	@status=0; for target in lint test elab $(CI_EXTRA); do \
+	  start=$$(date +%s); $(MAKE) --no-print-directory $$target || { status=1; echo "FAIL $$target"; }; \
+	  echo "ci: $$target took $$(( $$(date +%s) - start )) s"; \
+	done; test $$status -eq 0
 
 help:
 	@echo "targets: lint test elab ci, lint-<unit>, elab-<unit>, test-<unit>, model-test"
@@ -67,38 +85,41 @@ $(addprefix lint-,$(LINT_UNITS)): lint-%:
 # Elaboration
 # ============================================================================
 
-# Any latch, logic loop, undriven or multiply driven net stops the build. Each
-# unit is checked flattened on its own, because the check of the whole
-# flattened design runs past half an hour. The interpolator is checked through
-# its filter, which its lanes only replicate between registers. Loops across
-# units are caught by Verilator in the lint target.
-ELAB_UNITS      := $(UNITS)
-ELAB_TOP_interp := mme_interp_filter
+# Yosys reads the whole design, flattened, and any latch, logic loop, undriven
+# or multiply driven net stops the build. Before the check, register arrays of
+# at most 64 words become flops and wide multiplexers become gates, because
+# the check's run time grows with the square of a cell's port width. RAMs stay
+# memories. Each unit can also be checked on its own.
+ELAB_UNITS := $(if $(HAS_TOP),top,$(UNITS))
 
 elab: $(addprefix elab-,$(ELAB_UNITS))
-	@echo "elab: $(words $(ELAB_UNITS)) units clean"
+	@echo "elab: $(ELAB_UNITS) clean"
 
 $(addprefix elab-,$(LINT_UNITS)): elab-%:
 	@mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/$*.log -p "read_slang -D SYNTHESIS -I rtl/common \
-	  --top $(or $(ELAB_TOP_$*),mme_$*) $(call flat_files,$*); \
-	  hierarchy -check -top $(or $(ELAB_TOP_$*),mme_$*); proc; flatten; opt_clean; check -assert; \
-	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
+	  --top mme_$* $(call flat_files,$*); hierarchy -check -top mme_$*; proc; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	  flatten; memory_collect; memory_map t:\$$mem_v2 r:SIZE<=64 %i; pmuxtree; \
+	  techmap t:\$$demux t:\$$bmux t:\$$shift t:\$$shiftx; simplemap; opt_clean; check -assert"
 
 # ============================================================================
 # Tests
 # ============================================================================
 
-# Tests run side by side, each logging to $(BUILD)/<test>.log. The top-level
-# simulator is built once before them.
-TESTS = $(addprefix test-,$(UNIT_TESTS)) test-model $(if $(HAS_TOP),$(addprefix test-top-,$(TOP_SHORT)))
+# Tests run side by side, TEST_JOBS at a time, each logging to
+# $(BUILD)/<test>.log. The top-level simulator builds alongside the unit tests,
+# and its cases run once it is built.
+UNIT_RUNS = $(addprefix test-,$(UNIT_TESTS)) test-model
+TOP_RUNS  = $(if $(HAS_TOP),$(addprefix test-top-,$(TOP_SHORT)))
+TESTS     = $(UNIT_RUNS) $(TOP_RUNS)
 
-test:
+test: runtime
 	@rm -rf $(BUILD)/status && mkdir -p $(BUILD)/status
-	@$(if $(HAS_TOP),$(MAKE) --no-print-directory top-build > $(BUILD)/top-build.log 2>&1 \
-	  || { tail -n 40 $(BUILD)/top-build.log; echo "FAIL top-build"; })
-	@printf '%s\n' $(TESTS) | xargs -P $(TEST_JOBS) -I{} sh -c \
-	  '$(MAKE) --no-print-directory {} > $(BUILD)/{}.log 2>&1 && touch $(BUILD)/status/{}.pass || true'
+	@printf '%s\n' $(if $(HAS_TOP),top-build) $(UNIT_RUNS) | xargs -P $(TEST_JOBS) -I{} $(MAKE) --no-print-directory run-{}
+	@$(if $(HAS_TOP),test -f $(BUILD)/status/top-build.pass || { tail -n 40 $(BUILD)/top-build.log; echo "FAIL top-build"; })
+	@$(if $(TOP_RUNS),test -f $(BUILD)/status/top-build.pass && printf '%s\n' $(TOP_RUNS) \
+	  | xargs -P $(TEST_JOBS) -I{} $(MAKE) --no-print-directory run-{} || true)
 	@pass=0; fail=0; known=0; \
 	for t in $(TESTS); do \
 	  if [ -f $(BUILD)/status/$$t.pass ]; then \
@@ -114,15 +135,27 @@ test:
 	echo "test: $$pass passed, $$fail failed"; \
 	test $$fail -eq 0
 
-$(addprefix test-,$(UNIT_TESTS)): test-%:
+# one test of the suite, with its log and a pass mark
+run-%:
+	@$(MAKE) --no-print-directory $* > $(BUILD)/$*.log 2>&1 && touch $(BUILD)/status/$*.pass || true
+
+$(addprefix test-,$(UNIT_TESTS)): test-%: runtime
 	@mkdir -p $(BUILD)/test/$*
-	$(VERILATOR_SIM) $(UNIT_OPT) -j $(UNIT_JOBS) -f $(COMMON_F) $(if $(wildcard rtl/$*/$*.f),-f rtl/$*/$*.f) -f dv/unit/$*/tb.f \
+	$(VERILATOR_SIM) $(UNIT_OPT) $(SIM_RUNTIME) -j $(UNIT_JOBS) -f $(COMMON_F) $(if $(wildcard rtl/$*/$*.f),-f rtl/$*/$*.f) -f dv/unit/$*/tb.f \
 	  --top-module tb_mme_$* -Mdir $(BUILD)/test/$*/obj > $(BUILD)/test/$*/build.log 2>&1 \
 	  || { tail -n 40 $(BUILD)/test/$*/build.log; exit 1; }
 	$(BUILD)/test/$*/obj/Vtb_mme_$* $(SIM_ARGS) | tee $(BUILD)/test/$*/run.log
 	@grep -q '^PASS' $(BUILD)/test/$*/run.log && ! grep -q '^FAIL' $(BUILD)/test/$*/run.log
 
 test-model: model-test
+
+runtime: $(firstword $(RUNTIME_OBJS))
+
+$(firstword $(RUNTIME_OBJS)):
+	@mkdir -p $(RUNTIME_DIR)
+	@printf 'module mme_runtime;\n  initial #1 $$finish;\nendmodule\n' > $(RUNTIME_DIR)/mme_runtime.sv
+	$(VERILATOR_SIM) $(UNIT_OPT) -j $(UNIT_JOBS) $(RUNTIME_DIR)/mme_runtime.sv --top-module mme_runtime \
+	  -Mdir $(RUNTIME_DIR)/obj > $(RUNTIME_DIR)/build.log 2>&1 || { tail -n 40 $(RUNTIME_DIR)/build.log; exit 1; }
 
 model-test:
 	$(PYTHON) dv/model/test_model.py
@@ -152,9 +185,9 @@ TOP_MODEL  := dv/tests/gen_cases.py $(wildcard dv/model/*.py)
 
 top-build: $(TOP_SIM)
 
-$(TOP_SIM): $(TOP_SOURCE)
+$(TOP_SIM): $(TOP_SOURCE) | runtime
 	@mkdir -p $(TOP_BUILD)
-	$(VERILATOR_SIM) $(TOP_OPT) -j $(JOBS) $(TOP_RTL) -f dv/tb/tb.f --top-module tb_mme_top -Mdir $(TOP_BUILD)/obj \
+	$(VERILATOR_SIM) $(TOP_OPT) $(SIM_RUNTIME) -j $(JOBS) $(TOP_RTL) -f dv/tb/tb.f --top-module tb_mme_top -Mdir $(TOP_BUILD)/obj \
 	  > $(TOP_BUILD)/build.log 2>&1 || { tail -n 40 $(TOP_BUILD)/build.log; exit 1; }
 
 $(TOP_BUILD)/cases/%/script.txt: $(TOP_MODEL)
