@@ -85,23 +85,27 @@ $(addprefix lint-,$(LINT_UNITS)): lint-%:
 # Elaboration
 # ============================================================================
 
-# Yosys reads the whole design, flattened, and any latch, logic loop, undriven
-# or multiply driven net stops the build. Before the check, register arrays of
-# at most 64 words become flops and wide multiplexers become gates, because
-# the check's run time grows with the square of a cell's port width. RAMs stay
-# memories. Each unit can also be checked on its own.
-ELAB_UNITS := $(if $(HAS_TOP),top,$(UNITS))
+# Any latch, logic loop, undriven or multiply driven net stops the build. Each
+# unit is checked flattened on its own. Before the check, register arrays of at
+# most 64 words become flops and wide multiplexers become gates, because the
+# check's run time grows with the square of a cell's port width, while RAMs
+# stay memories. The whole design is then read once more for latches, and the
+# top's own nets are checked with the units kept as cells. Loops across units
+# are caught by Verilator in lint-top.
+ELAB_UNITS  := $(UNITS) $(if $(HAS_TOP),top)
+LATCHES     := t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr
+ELAB_UNIT   := flatten; memory_collect; memory_map t:\$$mem_v2 r:SIZE<=64 %i; pmuxtree; \
+               techmap t:\$$demux t:\$$bmux t:\$$shift t:\$$shiftx; simplemap; opt_clean; check -assert
+ELAB_WHOLE  := check -assert mme_top
 
 elab: $(addprefix elab-,$(ELAB_UNITS))
-	@echo "elab: $(ELAB_UNITS) clean"
+	@echo "elab: $(words $(ELAB_UNITS)) builds clean"
 
 $(addprefix elab-,$(LINT_UNITS)): elab-%:
 	@mkdir -p $(BUILD)/elab
-	$(YOSYS) -q -l $(BUILD)/elab/$*.log -p "read_slang -D SYNTHESIS -I rtl/common \
+	$(YOSYS) -q -l $(BUILD)/elab/$*.log -p "read_slang -D SYNTHESIS -I rtl/common $(if $(filter top,$*),--keep-hierarchy) \
 	  --top mme_$* $(call flat_files,$*); hierarchy -check -top mme_$*; proc; \
-	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
-	  flatten; memory_collect; memory_map t:\$$mem_v2 r:SIZE<=64 %i; pmuxtree; \
-	  techmap t:\$$demux t:\$$bmux t:\$$shift t:\$$shiftx; simplemap; opt_clean; check -assert"
+	  select -assert-none $(LATCHES); $(if $(filter top,$*),$(ELAB_WHOLE),$(ELAB_UNIT))"
 
 # ============================================================================
 # Tests
