@@ -98,7 +98,11 @@ ELAB_UNIT   := flatten; memory_collect; memory_map t:\$$mem_v2 c:*.g_model.mem_q
                techmap t:\$$demux t:\$$bmux t:\$$shift t:\$$shiftx; simplemap; opt_clean; check -assert
 ELAB_WHOLE  := check -assert mme_top
 
-elab: $(addprefix elab-,$(ELAB_UNITS))
+# A unit's check takes up to about 5 GB, which sets how many run at once.
+ELAB_JOBS ?= $(shell n=$$(( $(MEM_GB) / 6 )); echo $$(( n < 1 ? 1 : (n < $(NPROC) ? n : $(NPROC)) )))
+
+elab:
+	@$(MAKE) --no-print-directory -k -j $(ELAB_JOBS) $(addprefix elab-,$(ELAB_UNITS))
 	@echo "elab: $(words $(ELAB_UNITS)) builds clean"
 
 $(addprefix elab-,$(LINT_UNITS)): elab-%:
