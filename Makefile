@@ -89,12 +89,14 @@ $(addprefix lint-,$(LINT_UNITS)): lint-%:
 # unit is checked flattened on its own. Before the check, register arrays
 # become flops and wide multiplexers become gates, because the check's run time
 # grows with the square of a cell's port width. The RAM wrappers' arrays stay
-# memories. The whole design is then read once more for latches, and the
+# memories. A mapped array whose size is not a power of two leaves read
+# multiplexer inputs for the missing words open, and only those are tied off. The whole design is then read once more for latches, and the
 # top's own nets are checked with the units kept as cells. Loops across units
 # are caught by Verilator in lint-top.
 ELAB_UNITS  := $(UNITS) $(if $(HAS_TOP),top)
 LATCHES     := t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr
-ELAB_UNIT   := flatten; memory_collect; memory_map t:\$$mem_v2 c:*.g_model.mem_q %d; pmuxtree; \
+ELAB_UNIT   := flatten; memory_collect; memory_map t:\$$mem_v2 c:*.g_model.mem_q %d; \
+               setundef -undriven -zero w:*\$$rdmux*; pmuxtree; \
                techmap t:\$$demux t:\$$bmux t:\$$shift t:\$$shiftx; simplemap; opt_clean; check -assert
 ELAB_WHOLE  := check -assert mme_top
 
