@@ -220,17 +220,34 @@ quality: $(TOP_SIM) $(TOP_BUILD)/cases/perf_single_session/script.txt
 # Both run the OpenROAD flow from FLOW_HOME with syn/config.mk, one build
 # folder per unit. UNIT picks the builds (default: the whole design for
 # synth, regs for pnr). pnr stays out of CI because a layout takes hours.
-SYN_UNITS := $(if $(UNIT),$(UNIT),$(ELAB_TOP))
+SYN_UNITS := $(if $(UNIT),$(UNIT),top)
 PNR_UNITS := $(if $(UNIT),$(UNIT),regs)
+# a timing run that has not ended in this many seconds fails
+SYN_TIMEOUT ?= 1800
 ORFS       = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
              DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=$(1) WORK_HOME=$(CURDIR)/$(BUILD)/syn/$(1) \
              NUM_CORES=$(JOBS)
 ORFS_SUMMARY = $(BUILD)/syn/$(1)/reports/asap7/mme_$(1)/base/mme_$(2)_timing.txt
+# A summary without its slack, cell, flop or macro line prints no row and fails.
+SYN_ROW      = awk -v unit=$(1) '$$1 == "WC" && $$3 == "slack" { slack = sprintf("%+.1f ps", $$4) } \
+                 $$1 ~ /^(cells|flops|macros)$$/ { n[$$1] = $$2 } \
+                 END { if (slack == "" || !("cells" in n) || !("flops" in n) || !("macros" in n)) { \
+                   print "FAIL synth-" unit ": timing summary incomplete or missing"; exit 1 } \
+                   printf "| %s | %s | %s | %s | %s | `make synth UNIT=%s` |\n", \
+                   unit, slack, n["cells"], n["flops"], n["macros"], unit }' \
+                 $(call ORFS_SUMMARY,$(1),synth)
 
-.PHONY: synth pnr flow-home $(addprefix synth-,$(LINT_UNITS)) $(addprefix pnr-,$(LINT_UNITS))
+.PHONY: synth synth-table pnr flow-home $(addprefix synth-,$(LINT_UNITS)) $(addprefix pnr-,$(LINT_UNITS))
 
 synth: $(addprefix synth-,$(SYN_UNITS))
 	@echo "synth: $(words $(SYN_UNITS)) builds timed"
+
+# one README row per unit from the timing summaries on hand
+synth-table:
+	@echo "| Unit | Worst setup slack, WC | Cells | Flops | Macros | Make target |"
+	@echo "|---|---|---|---|---|---|"
+	@status=0; for u in $(SYN_UNITS); do \
+	  $(call SYN_ROW,$$u) || status=1; done; test $$status -eq 0
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 	@echo "pnr: $(words $(PNR_UNITS)) layouts clean"
@@ -241,8 +258,10 @@ flow-home:
 $(addprefix synth-,$(LINT_UNITS)): synth-%: flow-home
 	@mkdir -p $(BUILD)/syn && rm -f $(call ORFS_SUMMARY,$*,synth)
 	$(call ORFS,$*) synth > $(BUILD)/syn/$*.log 2>&1 || { tail -n 30 $(BUILD)/syn/$*.log; exit 1; }
-	$(call ORFS,$*) RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=mme_timing run >> $(BUILD)/syn/$*.log 2>&1
+	timeout $(SYN_TIMEOUT) $(call ORFS,$*) RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=mme_timing run \
+	  >> $(BUILD)/syn/$*.log 2>&1 || { tail -n 30 $(BUILD)/syn/$*.log; echo "FAIL synth-$*: timing run"; exit 1; }
 	@cat $(call ORFS_SUMMARY,$*,synth)
+	@$(call SYN_ROW,$*)
 	@grep -q '^result *PASS' $(call ORFS_SUMMARY,$*,synth)
 
 $(addprefix pnr-,$(LINT_UNITS)): pnr-%: flow-home

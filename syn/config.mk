@@ -45,10 +45,21 @@ export ADDITIONAL_LEFS      = $(foreach m,$(MME_MACROS),$(FLOW_HOME)/platforms/a
 export ADDITIONAL_LIBS      = $(foreach m,$(MME_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY      = fake.*
 
+# The macros have one Liberty file for every corner. OpenSTA drops a library
+# read twice under one name, and linking a design with macros then stalls, so
+# the fast corner reads copies renamed with a _bc suffix.
+MME_LIB_DIR := $(or $(WORK_HOME),.)/lib
+MME_BC_LIBS := $(foreach m,$(MME_MACROS),$(MME_LIB_DIR)/$(m)_bc.lib)
+MME_RENAME  := 1s/^library(\([^)]*\))/library(\1_bc)/
+$(foreach m,$(MME_MACROS),$(shell mkdir -p $(MME_LIB_DIR) && \
+  test -f $(MME_LIB_DIR)/$(m)_bc.lib || \
+  { sed '$(MME_RENAME)' $(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib > $(MME_LIB_DIR)/$(m)_bc.tmp && \
+    mv $(MME_LIB_DIR)/$(m)_bc.tmp $(MME_LIB_DIR)/$(m)_bc.lib; }))
+
 export CORNER               = WC
 export CORNERS              = WC BC
 export WC_LIB_FILES         = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(MME_BC_LIBS)
 
 # ============================================================================
 # Floorplan and placement

@@ -10,13 +10,16 @@ set detail   $::env(REPORTS_DIR)/mme_${stage}_paths.rpt
 set failures 0
 
 if {$stage eq "synth"} {
+  # Setup is timed at the slow corner only. OpenSTA keeps an arrival tag per
+  # input port and corner, and on units with ten thousand input bits a
+  # second corner makes the search run for tens of minutes.
+  set ::env(CORNERS) WC
   load_design 1_synth.odb 1_synth.sdc
   # The reset net has no buffer tree before placement, so recovery and
   # removal checks wait for the layout run.
   set sta_recovery_removal_checks_enabled 0
-  # Synthesis leaves high-fanout nets unbuffered. They are buffered here as
-  # placement will buffer them, so the report shows logic depth instead.
-  repair_design
+  # Gates keep the sizes and buffers that abc gave them. repair_design found
+  # nothing to fix here and stalled the later search on units with macros.
   set corners {WC}
   set checks  {max}
 } else {
@@ -37,6 +40,7 @@ set out [open $summary w]
 # ============================================================================
 
 set cells   [get_cells *]
+set flops   [llength [all_registers -cells -edge_triggered]]
 set latches 0
 set macros  0
 foreach cell $cells {
@@ -49,6 +53,7 @@ foreach cell $cells {
   }
 }
 puts $out [format "%-24s %s" cells [llength $cells]]
+puts $out [format "%-24s %s" flops $flops]
 puts $out [format "%-24s %s" macros $macros]
 puts $out [format "%-24s %s" latches $latches]
 if {$latches > 0} {
