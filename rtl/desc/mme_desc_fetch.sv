@@ -237,9 +237,12 @@ module mme_desc_fetch
 
   logic fetch_ok;
 
-  assign fetch_ok       = (state_q == FetchAdmit) && !discard_q && !discard_i;
+  // Admission leaves out the discard of this cycle to keep commands off the
+  // head update path. The session already refuses an admission under a
+  // command, a fault or a state other than running, which is every discard.
+  assign fetch_ok       = (state_q == FetchAdmit) && !discard_q;
   assign admit_valid_o  = fetch_ok && (err_q == ErrNone);
-  assign fail_valid_o   = fetch_ok && (err_q != ErrNone);
+  assign fail_valid_o   = fetch_ok && !discard_i && (err_q != ErrNone);
   assign fail_session_o = session_q;
   assign fail_code_o    = err_q;
   assign admit_bad_o    = bad_q;
