@@ -296,6 +296,14 @@ module mme_desc
                                      fault_sess.next_seq - JobSeqW'(1));
   assign fault_late   = fault_fire && !fault_ignore && !fault_live;
 
+  // Both candidates for the first killed job are checked against the kill
+  // range in parallel, ahead of the choice between them, for timing.
+  logic fault_first_killed;
+
+  assign fault_first_killed = fault_live ?
+      seq_in_range(fault_i.job_seq, fault_sess.kill_first, fault_sess.kill_last) :
+      seq_in_range(fault_done, fault_sess.kill_first, fault_sess.kill_last);
+
   always_comb begin
     kill_valid_d = 1'b0;
     kill_d       = '0;
@@ -607,8 +615,7 @@ module mme_desc
           sess_d[s].error = fault_i.code;
         end
         if (kill_valid_d) begin
-          if (!(sess_q[s].kill_valid &&
-                seq_in_range(kill_d.seq_first, sess_q[s].kill_first, sess_q[s].kill_last))) begin
+          if (!(sess_q[s].kill_valid && fault_first_killed)) begin
             sess_d[s].kill_first = kill_d.seq_first;
             sess_d[s].kill_code  = kill_d.code;
           end
