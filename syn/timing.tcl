@@ -97,6 +97,10 @@ foreach corner $corners {
     set path  [$end path]
     set slack [$end slack]
     set pins   [$path pins]
+    # a register launch starts at its clock pin, not at the clock port
+    while {[llength $pins] > 1 && [sta::is_clock [lindex $pins end-1]]} {
+      set pins [lrange $pins 0 end-1]
+    }
     set start  [get_full_name [lindex $pins end]]
     set names  {}
     foreach pin [lrange $pins 1 end-1] {
