@@ -141,8 +141,11 @@ TOP_SHORT  := smoke corners fault reset_with_memory_traffic reset_quiesce_traffi
               bad_desc_after_valid abort_between_quanta fault_mid_quantum write_fault \
               completion_write_fault desc_fetch_fault slow_neighbour live_rotation \
               cost_table_rewrite job_overlap_latency small_frames_back_to_back \
-              avg_then_search narrow_frame_w48 narrow_frame_w64 edge_vectors
-TOP_LONG   := perf_single_session fair_share_full_range fair_share_short_jobs isolation
+              avg_then_search narrow_frame_w48 narrow_frame_w64 edge_vectors irq_sessions
+FAIRNESS   := fair_share_full_range fair_share_short_jobs fair_share_live_below_cap \
+              live_start_slow_pipeline
+ISOLATION  := isolation abort_during_other_sb
+TOP_LONG   := perf_single_session $(FAIRNESS) $(ISOLATION)
 TOP_CYCLES ?= 1500000
 TOP_SOURCE := $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/*/*.f dv/tb/*.sv dv/tb/tb.f)
 TOP_MODEL  := dv/tests/gen_cases.py $(wildcard dv/model/*.py)
@@ -198,11 +201,10 @@ accept:
 	  || { echo "FAIL accept: no measurement"; status=1; }; \
 	test $$status -eq 0
 
-fairness:
-	@status=0; for t in fair_share_full_range fair_share_short_jobs; do \
+# use cases 2 and 3, each case run even when an earlier one fails
+fairness isolation:
+	@status=0; for t in $(if $(filter fairness,$@),$(FAIRNESS),$(ISOLATION)); do \
 	  $(MAKE) --no-print-directory test-top-$$t || status=1; done; test $$status -eq 0
-
-isolation: test-top-isolation
 
 # search quality of the acceptance run's records, rerun if older than the build
 quality: $(TOP_SIM) $(TOP_BUILD)/cases/perf_single_session/script.txt

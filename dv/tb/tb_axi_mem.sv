@@ -85,10 +85,36 @@ module tb_axi_mem #(
   longint fence_low  [$];
   longint fence_high [$];
 
+  // SB starts, seen as the source read of an SB's first row (client 1)
+  int     mark_session [longint];
+  int     mark_column  [longint];
+  longint sb_starts    [NumSessions];
+
+  // cap bucket of one live session, modelled from the SB starts
+  bit     sb_trace    = 1'b0;
+  int     cap_session = -1;
+  int     cap_share   = 0;
+  int     cap_depth   = 1;
+  int     cap_bucket  = 0;
+
+  // Window-fill reads (client 2) that fetch a reference beat again within the
+  // session's current SB row, taken as partition refills. A row starts at the
+  // source read of its first SB, less a slack for fills issued just before it.
+  localparam longint RowSlack  = 1000;
+  localparam longint RefillGap = 1500;
+
+  longint fill_seen    [longint];
+  longint row_start    [NumSessions];
+  longint last_reread  [NumSessions];
+  longint fill_beats   [NumSessions];
+  longint reread_beats [NumSessions];
+  longint refills      [NumSessions];
+
   // completion order
   logic [AddrW-1:0] cpl_base    [NumSessions];
   int unsigned      cpl_entries [NumSessions];
   int unsigned      cpl_next    [NumSessions];
+  longint           cpl_last    [NumSessions];
 
   // injected errors by beat address
   logic [1:0] read_fault  [longint];
@@ -133,7 +159,53 @@ module tb_axi_mem #(
   task automatic clear_stats();
     read_beats  = 0;
     write_beats = 0;
-    for (int s = 0; s < NumSessions; s++) record_beats[s] = 0;
+    for (int s = 0; s < NumSessions; s++) begin
+      record_beats[s] = 0;
+      sb_starts[s]    = 0;
+      fill_beats[s]   = 0;
+      reread_beats[s] = 0;
+      refills[s]      = 0;
+      row_start[s]    = 64'h7FFF_FFFF_FFFF_FFFF;
+      last_reread[s]  = -RefillGap - 1;
+    end
+    fill_seen.delete();
+  endtask
+
+  // ==========================================================================
+  // SB starts and window fills
+  // ==========================================================================
+
+  task automatic sb_start(longint addr);
+    int session = mark_session[addr];
+    sb_starts[session]++;
+    if (sb_trace) $display("SB start cycle %0d session %0d column %0d", cycle, session,
+                           mark_column[addr]);
+    if (mark_column[addr] == 0) row_start[session] = cycle;
+    if (cap_session >= 0) begin
+      cap_bucket += cap_share;
+      if (cap_bucket > 256 * cap_depth) cap_bucket = 256 * cap_depth;
+      if (session == cap_session) cap_bucket -= 256;
+    end
+  endtask
+
+  task automatic window_fill(longint addr, int len);
+    int window;
+    int session = owner(addr, 1'b0, window);
+    bit again   = 1'b0;
+    if (session < 0) return;
+    for (int beat = 0; beat <= len; beat++) begin
+      longint key = (addr >>> $clog2(BeatBytes)) + longint'(beat);
+      fill_beats[session]++;
+      if (fill_seen.exists(key) && fill_seen[key] >= row_start[session] - RowSlack) begin
+        reread_beats[session]++;
+        again = 1'b1;
+      end
+      fill_seen[key] = cycle;
+    end
+    if (again) begin
+      if (cycle - last_reread[session] > RefillGap) refills[session]++;
+      last_reread[session] = cycle;
+    end
   endtask
 
   // ==========================================================================
@@ -198,6 +270,7 @@ module tb_axi_mem #(
           errors++;
         end
         cpl_next[s]++;
+        cpl_last[s] = cycle;
       end
     end
   endtask
@@ -259,6 +332,10 @@ module tb_axi_mem #(
       if (arvalid_i && arready_o) begin
         read_txn_t txn;
         check_burst("AR", arid_i, longint'(araddr_i), int'(arlen_i), arsize_i, arburst_i, 1'b0);
+        if (arid_i[IdW-1-:3] == 3'd1 && mark_session.exists(longint'(araddr_i))) begin
+          sb_start(longint'(araddr_i));
+        end
+        if (arid_i[IdW-1-:3] == 3'd2) window_fill(longint'(araddr_i), int'(arlen_i));
         txn.id   = arid_i;
         txn.addr = longint'(araddr_i);
         txn.len  = int'(arlen_i);

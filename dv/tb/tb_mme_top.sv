@@ -227,11 +227,27 @@ module tb_mme_top;
     end
   end
 
+  // no interrupt line outside the allowed set rises, none of the required falls
+  logic [NumSessions-1:0] irq_allowed  = '1;
+  logic [NumSessions-1:0] irq_required = '0;
+  int                     irq_failures = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && ((irq_o & ~irq_allowed) != '0 || (~irq_o & irq_required) != '0)) begin
+      if (irq_failures < 10) begin
+        $display("FAIL irq_o %h at cycle %0d, allowed %h, required %h", irq_o, cycles,
+                 irq_allowed, irq_required);
+      end
+      irq_failures++;
+    end
+  end
+
   // ==========================================================================
   // APB bus-functional model
   // ==========================================================================
 
   longint doorbell_cycle [NumSessions];
+  bit     apb_busy = 1'b0;
 
   initial begin
     apb_psel_i    = 1'b0;
@@ -250,6 +266,8 @@ module tb_mme_top;
     int waits;
     waits = 0;
     if (clk_i) @(negedge clk_i);
+    while (apb_busy) @(negedge clk_i);
+    apb_busy      = 1'b1;
     apb_psel_i    = 1'b1;
     apb_penable_i = 1'b0;
     apb_pwrite_i  = write;
@@ -271,6 +289,7 @@ module tb_mme_top;
     @(negedge clk_i);
     apb_psel_i    = 1'b0;
     apb_penable_i = 1'b0;
+    apb_busy      = 1'b0;
   endtask
 
   task automatic apb_write(logic [15:0] addr, logic [31:0] data, bit expect_err);
@@ -520,6 +539,7 @@ module tb_mme_top;
   // ==========================================================================
 
   longint timer_start [4];
+  longint timer_mem   [4];
   longint timer_beats [4];
   longint timer_value [4];
 
@@ -551,25 +571,200 @@ module tb_mme_top;
     end
   endtask
 
+  // Paced doorbells of one live session: a job per period, each with the
+  // first SB of its source plane, its size and the SBs of the jobs before it.
+  int     pace_session = -1;
+  int     pace_tail    = 0;
+  longint pace_period  = 0;
+  bit     pace_stop    = 1'b0;
+  int     pace_next    = 0;
+  longint pace_low     [$];
+  longint pace_high    [$];
+  longint pace_sbs     [$];
+  longint pace_before  [$];
+  longint pace_ring    [$];
+  longint pace_start   [$];
+  bit     pace_clear   [$];
+  bit     pace_token   [$];
+
+  // The settings are read from module variables, because the script
+  // reuses its field array before a forked task starts.
+  task automatic pace();
+    longint origin = cycles;
+    for (int k = 0; k < pace_low.size() && !pace_stop; k++) begin
+      while (cycles < origin + pace_period * longint'(k)) @(posedge clk_i);
+      if (pace_stop) break;
+      pace_clear.push_back(memory.sb_starts[pace_session] >= pace_before[k]);
+      pace_token.push_back(memory.cap_bucket >= 256);
+      pace_ring.push_back(cycles);
+      apb_write(16'(SessionBase + 'h100 * pace_session + RegDoorbell), 32'(pace_tail + k + 1),
+                1'b0);
+    end
+  endtask
+
+  // the start of a paced job is the first source read of its first SB
+  always @(posedge clk_i) begin
+    if (rst_ni && pace_session >= 0 && pace_next < pace_ring.size() && m_axi_arvalid &&
+        m_axi_arready && m_axi_arid[7:5] == 3'd1 && longint'(m_axi_araddr) >= pace_low[pace_next] &&
+        longint'(m_axi_araddr) <= pace_high[pace_next]) begin
+      pace_start.push_back(cycles);
+      pace_next++;
+    end
+  end
+
+  // Every paced doorbell that found the session with a token and no SB of an
+  // earlier job left must see its first quantum start within the limit.
+  task automatic pace_check(longint limit, bit all_bounded);
+    longint worst_bound = -1;
+    longint worst_any   = -1;
+    int     bounded     = 0;
+    int     late        = 0;
+    for (int k = 0; k < pace_ring.size(); k++) begin
+      bit     cond = pace_clear[k] && pace_token[k];
+      longint wait_cycles = k < pace_start.size() ? pace_start[k] - pace_ring[k] :
+                            cycles - pace_ring[k];
+      if (k < pace_start.size() && wait_cycles > worst_any) worst_any = wait_cycles;
+      if (!cond) continue;
+      bounded++;
+      if (wait_cycles > worst_bound) worst_bound = wait_cycles;
+      if (wait_cycles > limit) begin
+        late++;
+        if (late <= 10) begin
+          $display("FAIL live job %0d started %0d cycles after its doorbell%s, limit %0d", k,
+                   wait_cycles, k < pace_start.size() ? "" : " (not yet started)", limit);
+        end
+      end
+    end
+    $display("live starts: %0d doorbells, %0d started, %0d with a token and no earlier SB left",
+             pace_ring.size(), pace_start.size(), bounded);
+    $display("live starts: worst %0d cycles under the bound's condition, worst %0d of all, limit %0d",
+             worst_bound, worst_any, limit);
+    for (int k = 0; k < pace_ring.size(); k++) begin
+      if (!(pace_clear[k] && pace_token[k]) && k < pace_start.size()) begin
+        $display("  live job %0d outside the bound's condition (earlier SBs left %0b, token %0b): start %0d cycles",
+                 k, !pace_clear[k], pace_token[k], pace_start[k] - pace_ring[k]);
+      end
+    end
+    if (all_bounded && bounded != pace_ring.size()) begin
+      $display("FAIL %0d live doorbells found no token or earlier SBs left",
+               pace_ring.size() - bounded);
+      fail_count++;
+    end
+    if (pace_ring.size() == 0) begin
+      $display("FAIL no live doorbell was rung");
+      fail_count++;
+    end
+    fail_count += late;
+  endtask
+
+  // SBs rung per session, so the window can check that each stays backlogged
+  longint rung_sbs [NumSessions];
+
   task automatic fair_shares(int total, int live_session, int cap, int depth,
                              ref longint counts[32]);
     longint sum;
+    longint live_demand;
+    real    cap_limit;
+    real    fill;
+    longint fills;
+    longint rereads;
+    longint refills;
     do begin
       @(posedge clk_i);
       sum = 0;
-      for (int s = 0; s < NumSessions; s++) sum += memory.record_beats[s] / 24;
+      for (int s = 0; s < NumSessions; s++) sum += memory.sb_starts[s];
     end while (sum < longint'(total));
-    for (int s = 0; s < NumSessions; s++) counts[s] = memory.record_beats[s] / 24;
-    $display("fairness over %0d SB searches:", sum);
+    for (int s = 0; s < NumSessions; s++) counts[s] = memory.sb_starts[s];
+    $display("fairness over %0d SB searches from the first grant, %0d cycles:", sum, cycles -
+             timer_start[3]);
+    fills   = 0;
+    rereads = 0;
+    refills = 0;
     for (int s = 0; s < NumSessions; s++) begin
-      if (counts[s] != 0) $display("  session %0d: %0d SBs", s, counts[s]);
+      fills   += memory.fill_beats[s];
+      rereads += memory.reread_beats[s];
+      refills += memory.refills[s];
+      if (counts[s] == 0 && rung_sbs[s] == 0) continue;
+      $display("  session %0d: %0d SB searches, %0d window-fill beats, %0d fetched again, %0d refills",
+               s, counts[s], memory.fill_beats[s], memory.reread_beats[s], memory.refills[s]);
+      if (s != live_session && rung_sbs[s] != 0 && counts[s] + 8 > rung_sbs[s]) begin
+        $display("FAIL session %0d ran out of work in the window: %0d of %0d SBs", s, counts[s],
+                 rung_sbs[s]);
+        fail_count++;
+      end
     end
-    if (real'(counts[live_session]) > real'(cap) / 256.0 * real'(sum) + real'(depth)) begin
-      $display("FAIL live session %0d got %0d SBs, cap allows %0.1f", live_session,
-               counts[live_session],
-               real'(cap) / 256.0 * real'(sum) + real'(depth));
+    fill = real'(fills) / real'(sum);
+    $display("window fill: %0.1f beats per SB search, %0d beats fetched again, %0d partition refills (estimate)",
+             fill, rereads, refills);
+
+    // live share against its cap and its demand
+    cap_limit   = real'(cap) / 256.0 * real'(sum) + real'(depth);
+    live_demand = rung_sbs[live_session];
+    if (pace_session == live_session) begin
+      live_demand = 0;
+      for (int k = 0; k < pace_ring.size(); k++) live_demand += pace_sbs[k];
+    end
+    $display("live session %0d: %0d SB searches, demand %0d, cap %0.1f (CAP/256 x %0d + DEPTH)",
+             live_session, counts[live_session], live_demand, cap_limit, sum);
+    if (real'(counts[live_session]) > cap_limit) begin
+      $display("FAIL live session %0d got more than its cap", live_session);
       fail_count++;
     end
+    if (real'(live_demand) >= cap_limit) begin
+      if (real'(counts[live_session]) < cap_limit - 2.0 * real'(depth)) begin
+        $display("FAIL live session %0d got %0d, less than its cap less DEPTH (%0.1f)",
+                 live_session, counts[live_session], cap_limit - 2.0 * real'(depth));
+        fail_count++;
+      end
+    end else if (pace_session == live_session) begin
+      longint served = 0;
+      for (int k = 0; k < pace_ring.size(); k++) begin
+        if (cycles - pace_ring[k] > 100000) served = pace_before[k] + pace_sbs[k];
+      end
+      $display("live session %0d: demand below its cap, %0d SBs rung 100000 cycles before the end of the window",
+               live_session, served);
+      if (counts[live_session] < served) begin
+        $display("FAIL live session %0d got %0d SB searches, less than its demand %0d",
+                 live_session, counts[live_session], served);
+        fail_count++;
+      end
+    end
+  endtask
+
+  // beats of a range saved in one run and compared after another
+  logic [255:0] snapshot [longint];
+
+  task automatic snap(longint low, longint high, bit compare);
+    longint key;
+    longint first = low >>> 5;
+    longint last  = high >>> 5;
+    int     beats = 0;
+    int     diffs = 0;
+    if (!compare) begin
+      if (memory.mem.first(key)) begin
+        do begin
+          if (key >= first && key <= last) begin
+            snapshot[key] = memory.mem[key];
+            beats++;
+          end
+        end while (memory.mem.next(key));
+      end
+      $display("snapshot of %h..%h: %0d beats", low, high, beats);
+      return;
+    end
+    for (longint k = first; k <= last; k++) begin
+      bit saved = snapshot.exists(k);
+      bit now   = memory.mem.exists(k);
+      if (!saved && !now) continue;
+      beats++;
+      if (saved != now || (saved && snapshot[k] != memory.mem[k])) begin
+        diffs++;
+        if (diffs <= 5) $display("FAIL beat %010h differs from the run without the rogue", k << 5);
+      end
+    end
+    $display("compared %h..%h with the earlier run: %0d beats, %0d differ", low, high, beats,
+             diffs);
+    fail_count += diffs;
   endtask
 
   // ==========================================================================
@@ -607,7 +802,11 @@ module tb_mme_top;
     $display("test %s from %s, seed %0d", test, case_dir, seed);
 
     memory.load({case_dir, "/mem.hex"});
-    for (int s = 0; s < NumSessions; s++) memory.cpl_next[s] = 0;
+    memory.clear_stats();
+    for (int s = 0; s < NumSessions; s++) begin
+      memory.cpl_next[s] = 0;
+      rung_sbs[s]        = 0;
+    end
     script_fd = $fopen({case_dir, "/script.txt"}, "r");
     if (script_fd == 0) begin
       $display("FAIL cannot open %s/script.txt", case_dir);
@@ -669,7 +868,7 @@ module tb_mme_top;
         end
         "irq": begin
           fields(command, 2, v);
-          @(posedge clk_i);
+          repeat (3) @(posedge clk_i);
           if (irq_o[v[0]] !== v[1][0]) begin
             $display("FAIL irq_o[%0d] = %b, expected %0d", v[0], irq_o[v[0]], v[1]);
             fail_count++;
@@ -744,7 +943,23 @@ module tb_mme_top;
         "tstart": begin
           fields(command, 1, v);
           timer_start[v[0]] = cycles;
+          timer_mem[v[0]]   = memory.cycle;
           timer_beats[v[0]] = memory.read_beats;
+        end
+
+        // stop at the last completion write of the sessions in a mask, so that
+        // script steps of other sessions do not stretch the measure
+        "tdone": begin
+          longint last;
+          fields(command, 3, v);
+          last = timer_mem[v[0]];
+          for (int s = 0; s < NumSessions; s++) begin
+            if (v[2][s] && memory.cpl_last[s] > last) last = memory.cpl_last[s];
+          end
+          timer_value[v[0]] = last - timer_mem[v[0]];
+          $display("timer %0d: %0d cycles to the last completion of sessions %h, %0d SB searches, %0.1f cycles per SB-reference",
+                   v[0], timer_value[v[0]], v[2], v[1], real'(timer_value[v[0]]) / real'(v[1]));
+          timer_value[v[0]] = timer_value[v[0]] * 1000 / v[1];
         end
         "tstop": begin
           fields(command, 2, v);
@@ -782,10 +997,64 @@ module tb_mme_top;
           fields(command, 2, v);
           live_check(v[0], v[1]);
         end
+        "irqallow": begin
+          fields(command, 2, v);
+          repeat (3) @(posedge clk_i);
+          irq_allowed  = 32'(v[0]);
+          irq_required = 32'(v[1]);
+        end
+        "mark": begin
+          fields(command, 3, v);
+          memory.mark_session[v[0]] = int'(v[1]);
+          memory.mark_column[v[0]]  = int'(v[2]);
+        end
+        "cap": begin
+          fields(command, 3, v);
+          memory.cap_session = int'(v[0]);
+          memory.cap_share   = int'(v[1]);
+          memory.cap_depth   = int'(v[2]);
+          memory.cap_bucket  = 256 * int'(v[2]);
+        end
+        "rung": begin
+          fields(command, 2, v);
+          rung_sbs[v[0]] += v[1];
+        end
+        "trace": begin
+          fields(command, 1, v);
+          memory.sb_trace = v[0] != 0;
+        end
+        "clearstats": begin
+          memory.clear_stats();
+          timer_start[3] = cycles;
+        end
+        "pacejob": begin
+          fields(command, 4, v);
+          pace_low.push_back(v[0]);
+          pace_high.push_back(v[1]);
+          pace_sbs.push_back(v[2]);
+          pace_before.push_back(v[3]);
+        end
+        "pace": begin
+          fields(command, 3, v);
+          pace_session = int'(v[0]);
+          pace_tail    = int'(v[1]);
+          pace_period  = v[2];
+          fork
+            pace();
+          join_none
+        end
+        "pacestop": begin
+          fields(command, 2, v);
+          pace_stop = 1'b1;
+          pace_check(v[0], v[1] != 0);
+        end
+        "snap", "same": begin
+          fields(command, 2, v);
+          snap(v[0], v[1], command == "same");
+        end
         "fair": begin
           fields(command, 4, v);
           fair_shares(int'(v[0]), int'(v[1]), int'(v[2]), int'(v[3]), counts);
-          live_check(40000, 0);
         end
         "share": begin
           longint vod;
@@ -796,7 +1065,8 @@ module tb_mme_top;
           for (int s = 0; s < 8; s++) vod += counts[s];
           share  = real'(counts[v[0]]) / real'(vod);
           target = real'(v[1]) / real'(v[2]);
-          $display("session %0d share %0.4f, weighted share %0.4f", v[0], share, target);
+          $display("session %0d share %0.4f (%0d of %0d), weighted share %0.4f, limit %0.4f to %0.4f",
+                   v[0], share, counts[v[0]], vod, target, 0.97 * target, 1.03 * target);
           if (share - target > 0.03 * target || target - share > 0.03 * target) begin
             $display("FAIL session %0d share outside 3%% of its weighted share", v[0]);
             fail_count++;
@@ -814,7 +1084,7 @@ module tb_mme_top;
     repeat (100) @(posedge clk_i);
     check_expected();
     check_ranges();
-    fail_count += memory.errors;
+    fail_count += memory.errors + irq_failures;
     $display("%0d cycles, %0d read beats, %0d write beats", cycles, memory.read_beats,
              memory.write_beats);
     if (fail_count != 0) begin

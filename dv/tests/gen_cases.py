@@ -114,6 +114,7 @@ class Case:
         self.frame_next = {}
         self.write_next = {}
         self.frames = {}
+        self.marks = set()
 
     def base(self, session):
         return REGION + REGION_SIZE * session
@@ -281,6 +282,21 @@ class Case:
 
     def expect_untouched(self, addr, length):
         self.expect.put(addr, np.full(length, model.POISON, dtype=np.uint8))
+
+    def mark_sbs(self, session, job):
+        """Tell the testbench the source read of each SB's first row, which starts the SB."""
+        for sb_y in range(job.sb_rows):
+            for sb_x in range(job.sb_cols):
+                addr = job.src_addr + 64 * sb_y * job.src_stride + 64 * sb_x * job.bps
+                if addr not in self.marks:
+                    self.marks.add(addr)
+                    self.emit("mark", addr, session, sb_x)
+
+    def pace_job(self, job, before):
+        """A paced job: the rows of its first SB, its size and the SBs rung before it."""
+        low = job.src_addr
+        high = job.src_addr + (min(64, job.height) - 1) * job.src_stride + 64 * job.bps - 1
+        self.emit("pacejob", low, high, job.sb_cols * job.sb_rows, before)
 
     def record_area(self, job):
         return job.record_addr, job.record_addr + model.RECORD_BYTES * job.sb_cols * job.sb_rows - 1
@@ -509,22 +525,40 @@ def case_fault():
     return case
 
 
-def rogue_jobs(case, rogue, victim):
-    """Rogue descriptors: out-of-window references, a corrupt one, a read error, a long job."""
+def decoy(case, table, session, size):
+    """An area inside a session's window that none of its jobs touches, fenced for the run."""
+    addr = case.alloc(table, session, size)
+    case.emit("fence", addr, addr + size - 1)
+    return addr
+
+
+def rogue_jobs(case, rogue, victims):
+    """Rogue descriptors: references and records outside its windows, a corrupt one, a read
+    error and a long job to abort. Three land wholly inside the victims' windows."""
     rng = case.rng
     frame = smooth(rng, 128, 192, 8)
+    plane = 192 * 128
     outside = case.make_job(rogue, frame, frame)
     outside.ref_addr = UNMAPPED
     guard = case.make_job(rogue, frame, frame)
-    guard.ref_addr = case.base(victim) + FRAME_OFF + FRAME_SIZE - GUARD
+    guard.ref_addr = case.base(victims[0]) + FRAME_OFF + FRAME_SIZE - GUARD
+    other_ref = case.make_job(rogue, frame, frame)
+    other_ref.ref_addr = decoy(case, case.frame_next, victims[1], plane)
+    other_src = case.make_job(rogue, frame, frame)
+    other_src.src_addr = decoy(case, case.frame_next, victims[0], plane)
+    other_record = case.make_job(rogue, shifted(rng, frame, 2, 1, 8), frame)
+    other_record.record_addr = decoy(case, case.write_next, victims[2],
+                                     model.RECORD_BYTES * other_record.sb_cols *
+                                     other_record.sb_rows)
     corrupt = case.make_job(rogue, frame, frame)
     corrupt.magic = 0x44
     failing = case.make_job(rogue, shifted(rng, frame, 1, 1, 8), frame)
     long_frame = smooth(rng, 360, 640, 8)
     long_job = case.make_job(rogue, shifted(rng, long_frame, 2, 2, 8), long_frame)
     return [(outside, model.WINDOW_FAULT), (guard, model.WINDOW_FAULT),
-            (corrupt, model.BAD_DESCRIPTOR), (failing, model.READ_ERROR),
-            (long_job, model.ABORTED)]
+            (other_ref, model.WINDOW_FAULT), (other_src, model.WINDOW_FAULT),
+            (other_record, model.WINDOW_FAULT), (corrupt, model.BAD_DESCRIPTOR),
+            (failing, model.READ_ERROR), (long_job, model.ABORTED)]
 
 
 def case_isolation():
@@ -544,7 +578,12 @@ def case_isolation():
                                 family=session)
             case.put_job(session, job)
             searches += job.sb_cols * job.sb_rows
-    plan = rogue_jobs(case, rogue, 0)
+    plan = rogue_jobs(case, rogue, normal)
+
+    # areas the victims write, compared between the two runs
+    written = [(case.base(s) + WRITE_OFF, case.write_next[s] - 1) for s in normal]
+    written += [(case.sessions[s].cpl_base, case.sessions[s].cpl_base + 32 * 3 - 1)
+                for s in normal]
 
     # run without the rogue
     case.enable()
@@ -553,7 +592,10 @@ def case_isolation():
         case.ring(session)
     for session in normal:
         case.wait_completions(session, 3)
-    case.emit("tstop", 0, searches)
+    mask = sum(1 << session for session in normal)
+    case.emit("tdone", 0, searches, mask)
+    for low, high in written:
+        case.emit("snap", low, high)
 
     # same run with the rogue
     case.emit("reset")
@@ -564,7 +606,7 @@ def case_isolation():
         case.apbw(reg(session, "SCHED"), 8 << 8)
     for job, code in plan:
         case.put_job(rogue, job)
-    failing_index = 3
+    failing_index = [code for _, code in plan].index(model.READ_ERROR)
     case.emit("inject", plan[failing_index][0].src_addr, 2)
     case.enable()
     case.emit("tstart", 1)
@@ -582,8 +624,10 @@ def case_isolation():
             case.apbw(reg(rogue, "CMD"), CMD_RESUME)
     for session in normal:
         case.wait_completions(session, 3)
-    case.emit("tstop", 1, searches)
+    case.emit("tdone", 1, searches, mask)
     case.emit("tcompare", 0, 1, 5)
+    for low, high in written:
+        case.emit("same", low, high)
     for session in normal:
         case.expect_jobs(session, 0, 3)
     for index, (job, code) in enumerate(plan):
@@ -592,46 +636,80 @@ def case_isolation():
     return case
 
 
-def fair_share(name, seed, short_jobs):
+# The window starts at the first grant, with every session's first job
+# admitted, and counts SB starts from the source reads.
+FAIR_WEIGHTS = [1, 1, 2, 2, 4, 4, 8, 8]
+FAIR_LIVE = 8
+FAIR_TOTAL = 2000
+FAIR_CAP, FAIR_DEPTH = 0x40, 8
+LIVE_START_LIMIT = 40000
+
+
+def fair_share(name, seed, short_jobs, live_period, live_jobs, every_bounded):
     case = Case(name, seed)
     rng = case.rng
-    weights = [1, 1, 2, 2, 4, 4, 8, 8]
-    live = 8
-    total = 2000
+    weights = FAIR_WEIGHTS
+    live = FAIR_LIVE
     pairs = []
     for _ in range(2):
         ref = smooth(rng, 128, 256, 8)
         pairs.append((shifted(rng, ref, 6, -3, 8), ref))
     for session, weight in enumerate(weights):
         case.add_session(session, ring_log2=6, sched=weight << 8)
-    case.add_session(live, ring_log2=7, sched=1 | 8 << 4, live_cap=0x840)
-    shares = [0.75 * w / sum(weights) for w in weights] + [0.25]
-    for session, share in enumerate(shares):
-        jobs = min(int(share * total / 8 * 1.4) + 3, case.sessions[session].entries)
-        fast = short_jobs and session != live
+    case.add_session(live, ring_log2=8, sched=1 | 8 << 4, live_cap=FAIR_DEPTH << 8 | FAIR_CAP)
+
+    # backlogged VoD sessions, with 40% more work than the window needs
+    for session, weight in enumerate(weights):
+        share = 0.75 * weight / sum(weights)
+        jobs = min(int(share * FAIR_TOTAL / 8 * 1.4) + 3, case.sessions[session].entries)
         for number in range(jobs):
             src, ref = pairs[number % 2]
-            case.put_job(session, case.make_job(session, src, ref, lam=32,
-                                                range_x=8 if fast else 64,
-                                                range_y=8 if fast else 32,
-                                                quarter_stop=int(fast)))
+            job = case.make_job(session, src, ref, lam=32, range_x=8 if short_jobs else 64,
+                                range_y=8 if short_jobs else 32, quarter_stop=int(short_jobs))
+            case.put_job(session, job)
+            case.mark_sbs(session, job)
         case.expect_jobs(session, 0, jobs, optional=True)
-    for session in range(9):
+        case.emit("rung", session, 8 * jobs)
+
+    # the live session rings one full-range job per period
+    before = 0
+    for number in range(live_jobs):
+        src, ref = pairs[number % 2]
+        job = case.make_job(live, src, ref, lam=32)
+        case.put_job(live, job)
+        case.mark_sbs(live, job)
+        case.pace_job(job, before)
+        before += job.sb_cols * job.sb_rows
+    case.expect_jobs(live, 0, live_jobs, optional=True)
+
+    for session in range(len(weights)):
         case.ring(session)
-    case.emit("live", live)
+    for session in range(len(weights)):
+        case.emit("pollge", reg(session, "HEAD"), 1, 0x10000)
+    case.emit("cap", live, FAIR_CAP, FAIR_DEPTH)
+    case.emit("trace", 1)
+    case.emit("clearstats")
+    case.emit("pace", live, 0, live_period)
     case.enable()
-    case.emit("fair", total, live, 0x40, 8)
+    case.emit("fair", FAIR_TOTAL, live, FAIR_CAP, FAIR_DEPTH)
     for session, weight in enumerate(weights):
         case.emit("share", session, weight, sum(weights))
+    case.emit("pacestop", LIVE_START_LIMIT, int(every_bounded))
     return case
 
 
+# The live demand is above its cap at a job of 8 SBs every 40,000 cycles and
+# below it at one every 160,000 cycles (about 15% at 3,100 cycles per SB).
 def case_fair_share_full_range():
-    return fair_share("fair_share_full_range", 7, False)
+    return fair_share("fair_share_full_range", 7, False, 40000, 200, False)
 
 
 def case_fair_share_short_jobs():
-    return fair_share("fair_share_short_jobs", 8, True)
+    return fair_share("fair_share_short_jobs", 8, True, 40000, 200, False)
+
+
+def case_fair_share_live_below_cap():
+    return fair_share("fair_share_live_below_cap", 9, False, 160000, 60, True)
 
 
 # =============================================================================
@@ -1097,6 +1175,61 @@ def case_slow_neighbour():
     return case
 
 
+def case_live_start_slow_pipeline():
+    """Live starts behind the slowest load the specification allows: 10-bit full-range
+    quanta of 8 SBs, reads at 400 cycles, heavy backpressure, and a neighbour at the lowest
+    rate, bucket and outstanding limit (OUT_MIN left at its reset value)."""
+    case = Case("live_start_slow_pipeline", 42)
+    rng = case.rng
+    others, slow, live = (0, 1, 2), 3, 4
+    case.emit("latency", 400, 400, 100, 300)
+    case.emit("stall", 50)
+    for session in others:
+        case.add_session(session, sched=8 << 8)
+    case.add_session(slow, sched=8 << 8)
+    case.apbw(reg(slow, "BW_RATE"), 1)
+    case.apbw(reg(slow, "BW_DEPTH"), 968 + 2016)
+    case.apbw(reg(slow, "OUT_LIMIT"), 1)
+    case.add_session(live, sched=1 | 8 << 4)
+    ref = smooth(rng, 128, 256, 10)
+    src = shifted(rng, ref, 5, -4, 10)
+    for session in others:
+        for number in range(3):
+            job = case.make_job(session, src, ref, bd10=1, family=1, lam=16)
+            case.put_job(session, job)
+            case.mark_sbs(session, job)
+    slow_job = case.make_job(slow, src, ref, bd10=1, family=1, lam=16)
+    case.put_job(slow, slow_job)
+    case.mark_sbs(slow, slow_job)
+    live_ref = smooth(rng, 64, 128, 10)
+    before = 0
+    for number in range(5):
+        job = case.make_job(live, shifted(rng, live_ref, number - 2, 1, 10), live_ref, bd10=1,
+                            lam=16)
+        case.put_job(live, job)
+        case.mark_sbs(live, job)
+        case.pace_job(job, before)
+        before += job.sb_cols * job.sb_rows
+    for session in others + (slow,):
+        case.ring(session)
+    case.emit("cap", live, 0x40, 8)
+    case.emit("clearstats")
+    case.enable()
+    case.emit("wait", 20000)
+    case.emit("pace", live, 0, 45000)
+    case.wait_completions(live, 5)
+    case.emit("pacestop", LIVE_START_LIMIT, 1)
+    for session in others:
+        case.wait_completions(session, 3)
+    for session in others + (live,):
+        case.expect_jobs(session, 0, case.tails[session])
+    slow_job.cost = case.sessions[slow].cost
+    first = model.search_job(case.memory, slow_job)[0]
+    case.expect.put(slow_job.record_addr, model.record_image(first[0], first[1], slow_job.tag,
+                                                             *first[2:]), optional=True)
+    return case
+
+
 def case_live_rotation():
     case = Case("live_rotation", 31)
     rng = case.rng
@@ -1183,6 +1316,117 @@ def case_job_overlap_latency():
         case.wait_state(session, IDLE)
         case.expect_jobs(session, 0, 3)
     case.apbr(STATUS, 1, 1)
+    return case
+
+
+def case_abort_during_other_sb():
+    """ABORT of one session swept over two SB periods of another session, whose SBs pass the
+    interpolator between the aborted session's SBs. Each step rings a job of both sessions
+    and aborts after the first record of the other session's job."""
+    case = Case("abort_during_other_sb", 40)
+    rng = case.rng
+    victim, aborted = 0, 1
+    steps, step = 16, 400
+    for session in (victim, aborted):
+        case.add_session(session, ring_log2=5, sched=1 << 8)
+    ref = smooth(rng, 128, 256, 8)
+    other = smooth(rng, 128, 256, 8)
+    case.enable()
+    for number in range(steps):
+        job = case.make_job(victim, shifted(rng, ref, 3 - number % 7, 2, 8), ref, lam=16,
+                            family=number % 4)
+        case.put_job(victim, job)
+        killed = case.make_job(aborted, shifted(rng, other, -2, number % 3, 8), other, lam=16)
+        case.put_job(aborted, killed)
+        low, high = case.record_area(job)
+        case.emit("watch", low, high)
+        case.ring(victim)
+        case.ring(aborted)
+        case.emit("waitwatch", 1, 0x100000)
+        case.emit("wait", 2000 + step * number)
+        case.apbw(reg(aborted, "CMD"), CMD_ABORT)
+        case.wait_state(aborted, HALTED)
+        case.wait_completions(aborted, number + 1)
+        case.check_status(aborted, HALTED, model.ABORTED)
+        case.apbw(reg(aborted, "CMD"), CMD_RESUME)
+        case.wait_state(aborted, IDLE)
+        case.expect_killed(aborted, number, killed, model.ABORTED)
+    case.wait_completions(victim, steps)
+    case.check_status(victim, IDLE)
+    case.expect_jobs(victim, 0, steps)
+    return case
+
+
+def case_irq_sessions():
+    """Several sessions complete and fault together. Each line follows only its own
+    enabled causes and pending bits clear by writing one."""
+    case = Case("irq_sessions", 41)
+    rng = case.rng
+    sessions = range(6)
+    enables = [1, 2, 3, 0, 3, 2]
+    for session in sessions:
+        case.add_session(session)
+        case.apbw(reg(session, "IRQ_ENABLE"), enables[session])
+    ref = smooth(rng, 64, 64, 8)
+
+    def job(session, number):
+        return case.make_job(session, shifted(rng, ref, number - session, 1, 8), ref,
+                             range_x=16, range_y=8)
+
+    # 0 completes, 1 and 3 hit a bad descriptor, 2 takes SLVERR, 4 has no work, 5 completes
+    plan = {0: [job(0, 0), job(0, 1)], 1: [job(1, 0), job(1, 1)], 2: [job(2, 0)],
+            3: [job(3, 0), job(3, 1)], 5: [job(5, 0), job(5, 1)]}
+    plan[1][1].magic = 0x44
+    plan[3][1].magic = 0x44
+    case.emit("inject", plan[2][0].src_addr, SLVERR)
+    for session, jobs in plan.items():
+        for item in jobs:
+            case.put_job(session, item)
+    case.emit("irqallow", 0x07, 0)
+    case.enable()
+    for session in plan:
+        case.ring(session)
+    for session, count, state, code in ((0, 2, IDLE, 0), (1, 2, HALTED, model.BAD_DESCRIPTOR),
+                                        (2, 1, HALTED, model.READ_ERROR),
+                                        (3, 2, HALTED, model.BAD_DESCRIPTOR), (5, 2, IDLE, 0)):
+        case.wait_completions(session, count)
+        case.wait_state(session, state)
+        case.check_status(session, state, code)
+    for session, pending in enumerate([1, 3, 3, 3, 0, 1]):
+        case.apbr(reg(session, "IRQ_PENDING"), pending, 3)
+        case.emit("irq", session, int(pending & enables[session] != 0))
+    case.apbr(IRQ_STATUS, 0x07)
+
+    # more traffic on 5 while lines 0 to 2 stay up and 3 to 5 stay down
+    case.emit("irqallow", 0x07, 0x07)
+    more = job(5, 2)
+    case.put_job(5, more)
+    case.ring(5)
+    case.wait_completions(5, 3)
+    case.apbr(reg(5, "IRQ_PENDING"), 1, 3)
+    case.expect_jobs(5, 0, 3)
+
+    # write one clears, write zero leaves the bit, a disabled cause keeps the line low
+    steps = [(0, "IRQ_PENDING", 2, 1, 1), (0, "IRQ_PENDING", 1, 0, 0),
+             (1, "IRQ_PENDING", 0, 3, 1), (1, "IRQ_PENDING", 1, 2, 1),
+             (1, "IRQ_PENDING", 2, 0, 0), (2, "IRQ_PENDING", 1, 2, 1),
+             (2, "IRQ_PENDING", 2, 0, 0), (3, "IRQ_ENABLE", 2, 3, 1),
+             (3, "IRQ_ENABLE", 0, 3, 0), (3, "IRQ_PENDING", 3, 0, 0),
+             (5, "IRQ_ENABLE", 1, 1, 1), (5, "IRQ_PENDING", 1, 0, 0)]
+    up = 0x07
+    for session, name, value, pending, line in steps:
+        case.emit("irqallow", up | 1 << session, up & ~(1 << session))
+        case.apbw(reg(session, name), value)
+        case.emit("irq", session, line)
+        case.apbr(reg(session, "IRQ_PENDING"), pending, 3)
+        up = up | 1 << session if line else up & ~(1 << session)
+        case.emit("irqallow", up, up)
+    case.apbr(IRQ_STATUS, 0)
+    case.apbr(reg(4, "IRQ_PENDING"), 0, 3)
+    case.expect_jobs(0, 0, 2)
+    case.expect_jobs(1, 0, 2)
+    case.expect_jobs(2, 0, 1, faults={0: model.READ_ERROR})
+    case.expect_jobs(3, 0, 2)
     return case
 
 
@@ -1295,6 +1539,7 @@ CASES = {"smoke": case_smoke, "perf_single_session": case_perf_single_session,
          "corners": case_corners, "fault": case_fault, "isolation": case_isolation,
          "fair_share_full_range": case_fair_share_full_range,
          "fair_share_short_jobs": case_fair_share_short_jobs,
+         "fair_share_live_below_cap": case_fair_share_live_below_cap,
          "reset_with_memory_traffic": case_reset_with_memory_traffic,
          "reset_quiesce_traffic": case_reset_quiesce_traffic,
          "apb_first_cycle_after_reset": case_apb_first_cycle_after_reset,
@@ -1308,6 +1553,9 @@ CASES = {"smoke": case_smoke, "perf_single_session": case_perf_single_session,
          "desc_fetch_fault": case_desc_fetch_fault,
          "slow_neighbour": case_slow_neighbour,
          "live_rotation": case_live_rotation,
+         "live_start_slow_pipeline": case_live_start_slow_pipeline,
+         "abort_during_other_sb": case_abort_during_other_sb,
+         "irq_sessions": case_irq_sessions,
          "cost_table_rewrite": case_cost_table_rewrite,
          "job_overlap_latency": case_job_overlap_latency,
          "small_frames_back_to_back": case_small_frames_back_to_back,
