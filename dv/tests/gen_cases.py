@@ -695,6 +695,10 @@ def fair_share(name, seed, short_jobs, live_period, live_jobs, every_bounded):
     for session, weight in enumerate(weights):
         case.emit("share", session, weight, sum(weights))
     case.emit("pacestop", LIVE_START_LIMIT, int(every_bounded))
+
+    # drain, so that no record is left half written when the run ends
+    case.apbw(CTRL, 3)
+    case.emit("poll", STATUS, 1, 1, 0x400000)
     return case
 
 
