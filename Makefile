@@ -265,3 +265,62 @@ MUTANTS ?=
 
 mutants:
 	BUILD=$(BUILD) dv/mutants/run.sh $(MUTANTS)
+
+# ============================================================================
+# Coverage
+# ============================================================================
+
+# The unit tests and the short top-level cases of make test run again on
+# builds with line, toggle and user coverage, each run writing its own data
+# file, and dv/tb/cov_report.py prints the merged figures over rtl/. Verilator
+# has no separate branch metric: every if, else and case item is a line point,
+# which the report counts as branch coverage. The run list of a unit or a case
+# that writes no data file is printed, and the target fails when no figure
+# can be produced or a cover group of the plan has no data.
+COV_BUILD   := $(BUILD)/cov
+COV_FLAGS   := --coverage-line --coverage-toggle --coverage-user
+COV_JOBS    ?= 2
+COV_TOP_SIM := $(COV_BUILD)/top/obj/Vtb_mme_top
+COV_RUNS     = $(addprefix cov-unit-,$(UNIT_TESTS)) $(if $(HAS_TOP),$(addprefix cov-top-,$(TOP_SHORT)))
+
+.PHONY: coverage cov-top-build $(addprefix cov-unit-,$(UNIT_TESTS)) $(addprefix cov-top-,$(TOP_SHORT))
+
+coverage:
+	@rm -rf $(COV_BUILD)/data && mkdir -p $(COV_BUILD)/data $(COV_BUILD)/log
+	@$(if $(HAS_TOP),$(MAKE) --no-print-directory cov-top-build > $(COV_BUILD)/log/top-build.log 2>&1 \
+	  || { tail -n 40 $(COV_BUILD)/log/top-build.log; echo "FAIL coverage build of the top"; exit 1; })
+	@printf '%s\n' $(COV_RUNS) | xargs -P $(COV_JOBS) -I{} sh -c \
+	  '$(MAKE) --no-print-directory {} > $(COV_BUILD)/log/{}.log 2>&1 || echo "run {} failed (log $(COV_BUILD)/log/{}.log)"'
+	@missing=""; for r in $(COV_RUNS); do \
+	  test -s $(COV_BUILD)/data/$$r.dat || missing="$$missing $$r"; done; \
+	echo "runs: $(words $(COV_RUNS)), without coverage data:$${missing:- none}"
+	verilator_coverage --write $(COV_BUILD)/merged.dat $(COV_BUILD)/data/*.dat
+	verilator_coverage --write-info $(COV_BUILD)/merged.info $(COV_BUILD)/merged.dat
+	@rm -rf $(COV_BUILD)/annotate && verilator_coverage --annotate $(COV_BUILD)/annotate \
+	  --annotate-min 1 $(COV_BUILD)/merged.dat > /dev/null
+	$(PYTHON) dv/tb/cov_report.py $(COV_BUILD)/merged.dat
+
+$(addprefix cov-unit-,$(UNIT_TESTS)): cov-unit-%:
+	@mkdir -p $(COV_BUILD)/unit/$*
+	$(VERILATOR_SIM) $(COV_FLAGS) $(UNIT_OPT) -j $(UNIT_JOBS) -f $(COMMON_F) $(if $(wildcard rtl/$*/$*.f),-f rtl/$*/$*.f) \
+	  -f dv/unit/$*/tb.f --top-module tb_mme_$* -Mdir $(COV_BUILD)/unit/$*/obj > $(COV_BUILD)/unit/$*/build.log 2>&1 \
+	  || { tail -n 40 $(COV_BUILD)/unit/$*/build.log; exit 1; }
+	$(COV_BUILD)/unit/$*/obj/Vtb_mme_$* $(SIM_ARGS) +verilator+coverage+file+$(COV_BUILD)/data/$@.dat \
+	  > $(COV_BUILD)/unit/$*/run.log 2>&1
+	@grep -q '^PASS' $(COV_BUILD)/unit/$*/run.log && ! grep -q '^FAIL' $(COV_BUILD)/unit/$*/run.log
+
+cov-top-build: $(COV_TOP_SIM)
+
+$(COV_TOP_SIM): $(TOP_SOURCE) dv/tb/tb_mme_cover.sv
+	@mkdir -p $(COV_BUILD)/top
+	$(VERILATOR_SIM) $(COV_FLAGS) $(TOP_OPT) -j $(COV_JOBS) $(TOP_RTL) -f dv/tb/tb.f dv/tb/tb_mme_cover.sv \
+	  --top-module tb_mme_top -Mdir $(COV_BUILD)/top/obj > $(COV_BUILD)/top/build.log 2>&1 \
+	  || { tail -n 40 $(COV_BUILD)/top/build.log; exit 1; }
+
+$(COV_BUILD)/cases/%/script.txt: $(TOP_MODEL)
+	$(PYTHON) dv/tests/gen_cases.py --out $(COV_BUILD)/cases $*
+
+$(addprefix cov-top-,$(TOP_SHORT)): cov-top-%: $(COV_TOP_SIM) $(COV_BUILD)/cases/%/script.txt
+	$(COV_TOP_SIM) $(SIM_ARGS) +test=$* +cases=$(COV_BUILD)/cases +max_cycles=$(TOP_CYCLES) \
+	  +verilator+coverage+file+$(COV_BUILD)/data/$@.dat > $(COV_BUILD)/log/$@.run.log 2>&1
+	@grep -q '^PASS' $(COV_BUILD)/log/$@.run.log && ! grep -q '^FAIL' $(COV_BUILD)/log/$@.run.log
