@@ -42,10 +42,15 @@ The figures are taken as follows.
 
 * Only points in files under ``rtl/`` count. Testbench code is not measured.
 * Verilator has no branch metric of its own. Every arm of an ``if``, ``else``
-  and ``case`` is a line point of type branch, and these points are given as
-  the branch figure. Straight-line blocks are the line figure.
-* A point counts as hit when any instance of its module hits it, so a unit
-  that runs in its own testbench and in the top is counted once.
+  and ``case`` is a line coverage point of type branch, and these points are
+  given as the branch figure. The other line coverage points are
+  straight-line blocks.
+* The line figure counts source lines. A line is hit when a block or a
+  branch arm that spans it is hit, which is how ``merged.info`` counts it.
+  The block figure is printed beside it.
+* A point counts as hit when any instance of its module hits it, under any
+  parameters, so a unit that runs in its own testbench and in the top is
+  counted once.
 * ``--coverage-expr`` is available in Verilator 5.052 but is not used.
 * Cover group bins are read from the data file, by the bin names that the
   cover groups write there. ``get_coverage()`` returns 0 in this Verilator,

@@ -4,8 +4,9 @@
 # ============================================================================
 """Print line, branch and toggle coverage of rtl/ by unit, and cover group bins.
 
-A code point counts as hit when any instance of its module hits it, so a unit
-that is instantiated by its unit testbench and by the top is measured once.
+A code point counts as hit when any instance of its module, under any
+parameters, hits it, so a unit that is instantiated by its unit testbench and
+by the top is measured once.
 Every cover group of the verification plan must appear in the data.
 """
 
@@ -15,6 +16,7 @@ from collections import defaultdict
 
 GOAL = 90.0
 CODE_TYPES = ("line", "branch", "toggle")
+COLUMNS = ("source", "line", "branch", "toggle")
 PLAN_GROUPS = (
     "cg_apb", "cg_command", "cg_state", "cg_global", "cg_irq", "cg_read", "cg_write",
     "cg_stall", "cg_job", "cg_rule", "cg_frame", "cg_sb", "cg_entry", "cg_completion",
@@ -62,31 +64,45 @@ def main():
         kind = fields.get("t", "")
         if not source.startswith("rtl/"):
             continue
-        key = tuple(sorted((k, v) for k, v in fields.items() if k != "h"))
+        key = tuple(sorted((k, v) for k, v in fields.items() if k not in ("h", "page")))
+        unit = source.split("/")[1]
+        if kind in ("line", "branch"):
+            for span in filter(None, fields.get("S", "").split(",")):
+                first, _, last = span.partition("-")
+                for number in range(int(first), int(last or first) + 1):
+                    code[(unit, "source", (source, number))] |= count > 0
         if kind in CODE_TYPES:
-            code[(source.split("/")[1], kind, key)] |= count > 0
+            code[(unit, kind, key)] |= count > 0
         else:
             user[(source, fields.get("o", ""), fields.get("l", ""))] |= count > 0
     if not code:
         fail("no line, branch or toggle point of rtl/ in the data")
 
     units = sorted({unit for unit, _, _ in code})
-    totals = {kind: [0, 0] for kind in CODE_TYPES}
-    print(f"{'unit':10} {'line':>20} {'branch':>20} {'toggle':>22}")
+    totals = {kind: [0, 0] for kind in COLUMNS}
+    print(f"{'unit':10} {'source lines':>20} {'line blocks':>20} {'branches':>20} {'toggles':>22}")
     for unit in units:
         row = []
-        for kind in CODE_TYPES:
+        for kind in COLUMNS:
             hits = [hit for (u, k, _), hit in code.items() if u == unit and k == kind]
             totals[kind][0] += sum(hits)
             totals[kind][1] += len(hits)
             row.append(percent(sum(hits), len(hits)))
-        print(f"{unit:10} {row[0]:>20} {row[1]:>20} {row[2]:>22}")
-    row = [percent(*totals[kind]) for kind in CODE_TYPES]
-    print(f"{'rtl':10} {row[0]:>20} {row[1]:>20} {row[2]:>22}")
-    for kind in ("line", "branch"):
+        print(f"{unit:10} {row[0]:>20} {row[1]:>20} {row[2]:>20} {row[3]:>22}")
+    row = [percent(*totals[kind]) for kind in COLUMNS]
+    print(f"{'rtl':10} {row[0]:>20} {row[1]:>20} {row[2]:>20} {row[3]:>22}")
+    for kind, name in (("source", "source lines"), ("branch", "branches")):
         hit, total = totals[kind]
         verdict = "met" if 100.0 * hit >= GOAL * total else "not met"
-        print(f"goal {kind} {GOAL:.0f}%: {verdict}")
+        print(f"goal {GOAL:.0f}% of {name}: {percent(hit, total).strip()}, {verdict}")
+    # line and branch holes by file, for the unit designers
+    holes = defaultdict(set)
+    for (unit, kind, key), hit in code.items():
+        if kind in ("line", "branch") and not hit:
+            fields = dict(key)
+            holes[fields["f"]].add(int(fields["l"]))
+    for source in sorted(holes):
+        print(f"holes {source}: lines {' '.join(str(n) for n in sorted(holes[source]))}")
     if user:
         print(f"RTL cover points: {percent(sum(user.values()), len(user))}")
         for (source, name, line), hit in sorted(user.items()):
