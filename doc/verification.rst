@@ -190,4 +190,134 @@ which ``make coverage`` reads from the data file as an RTL cover point.
 5 Results
 =========
 
-This section is filled in from ``make coverage``.
+The figures below were measured with ``make coverage`` over the unit tests
+and the 23 short top-level cases of ``make test``. The interpolator's unit
+test stops with a missing response in the coverage build (section 5.3), so
+its data file is missing and the interpolator is measured through the
+top-level cases alone.
+
+The following table gives the figures over ``rtl/``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Metric
+     - Goal
+     - Hit
+     - Figure
+   * - Source lines
+     - 90%
+     - 3,874 of 3,929
+     - 98.6%
+   * - Branches
+     - 90%
+     - 1,198 of 1,218
+     - 98.4%
+   * - Line blocks
+     - none
+     - 788 of 808
+     - 97.5%
+   * - Toggles
+     - none
+     - 134,607 of 144,432
+     - 93.2%
+   * - Cover group bins
+     - every bin
+     - 266 of 463
+     - 57.5%
+   * - RTL cover points
+     - every point
+     - none in the data
+     -
+
+Both goals for lines and branches are met. The cover point goal is not met.
+On this machine, under the load of other builds, the coverage build of the
+top took 11 minutes, the twelve unit runs 25 minutes one at a time and the
+23 cases 43 minutes two at a time, so a cold ``make coverage`` takes about
+an hour.
+
+5.1 Code holes
+--------------
+
+Every unit meets the goal for lines and branches on its own, except the ones
+named below. The line numbers of every missed block and branch arm are
+printed by ``make coverage`` and annotated in ``build/cov/annotate`` for the
+unit designers. A verifier does not read the RTL, so their reasons are not
+given here. Toggle coverage has no goal. The top's own file holds only
+connections, so it has toggle points and no line point.
+
+The branch figure of the scheduler is exactly 90.0% (81 of 90 arms), and
+the integer refinement has the lowest line figure (94.7%). The descriptor
+engine (76.5%), the reference cache (79.3%), the registers (78.7%) and the
+top's connections (79.6%) have the lowest toggle figures.
+
+5.2 Cover point holes
+---------------------
+
+The cover points that were not hit fall into the groups below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Holes
+     - Reason and the test that closes them
+   * - Session × class (7 of 64 bins hit), interrupt raised (5 of 32
+       sessions)
+     - The short cases use few sessions and three live ones. Closed by the
+       fair-sharing and isolation cases, which are not in the short list,
+       or by a short case that rings every session once in each class.
+   * - QUARTER_STOP in ``cg_job`` and ``cg_entry``, FAMILY × BD10 ×
+       QUARTER_STOP (9 of 16 bins missing)
+     - No short case sets QUARTER_STOP, and few cover every family at both
+       depths. The acceptance case sets it but is a long case. A short case
+       with one small job for each of the 16 modes closes them.
+   * - Bilinear phases 1 to 7 in x and in y (14 bins)
+     - The bilinear jobs of the short cases report phase 0 only. Closed by a
+       bilinear job on a frame moved by a fractional offset.
+   * - Validation rules for SRC_STRIDE, REF_STRIDE and AVG_STRIDE
+     - ``bad_desc_after_valid`` adds 16 to SRC_STRIDE, which breaks the
+       alignment rule and not the stride rule. A stride that is aligned but
+       too small closes each.
+   * - DECERR on reads and writes, EXOKAY on reads, SLVERR on the coarse
+       and window reads (12 bins)
+     - The memory model injects only SLVERR, on the address that a case
+       names, and never returns EXOKAY. Closed by DECERR injections and an
+       EXOKAY response option in the memory model.
+   * - Read bursts of 16 beats, descriptor reads of one beat (6 bins)
+     - Not required by the specification, which allows 1 to 16 beats. A
+       descriptor is two beats.
+   * - Commands crossed with state (22 of 31 bins)
+     - Software reads STATE before few of its commands, so most commands are
+       crossed with no known state. CMD with several bits or none set and a
+       refused command are not stimulated. Closed by a register case that
+       gives every command in every state and reads STATE first.
+   * - APB reads of an empty session offset, writes of an unmapped address,
+       refused RW-idle write
+     - Not stimulated. A register access case closes them.
+   * - ENABLE and QUIESCE both 0
+     - No case writes CTRL = 0.
+   * - Range zero, coarse search with a single offset
+     - No short case uses RANGE_X = RANGE_Y = 0 or ranges below 4.
+   * - SB rows and columns in the middle of the frame (3 bins)
+     - Middle SB rows occur only in frames one SB wide. A frame of three by
+       three SBs closes them.
+   * - READ_ERROR and FLUSHED with RECORDS above 0
+     - In the short cases no read fault came after a record of its job was
+       written, and no flushed job had started a record. A read fault late
+       in a long job closes them.
+   * - BAD_DESCRIPTOR with RECORDS above 0, invalid 64×64 partition
+     - Unreachable by the specification (RECORDS is 0 for an invalid
+       descriptor, and the 64×64 partition always holds the first sample
+       of its SB). These bins must be removed from the groups.
+
+5.3 Interpolator unit test in the coverage build
+------------------------------------------------
+
+The interpolator's unit testbench passes in its normal build (13,983 blocks
+checked in 7,921 cycles) but, built with the coverage options and run with
+the same seed, it stops with ``FAIL lane 0 tag 1b51 missing at cycle
+7919``. Coverage options must not change a
+result, so either the testbench has a race that the instrumentation
+exposes or the Verilator build differs. This is not yet explained.
