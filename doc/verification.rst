@@ -190,8 +190,11 @@ which ``make coverage`` reads from the data file as an RTL cover point.
 5 Results
 =========
 
-The figures below were measured with ``make coverage`` over the unit tests
-and the 23 short top-level cases of ``make test``. The interpolator's unit
+The figures below were measured with the targets of ``make coverage`` over
+the unit tests and the 23 short top-level cases of ``make test``. Its unit
+and case targets were started one or two at a time by hand, and its merge
+and report steps were then run on their data. The whole target was run end
+to end on one unit and one case only. The interpolator's unit
 test stops with a missing response in the coverage build (section 5.3), so
 its data file is missing and the interpolator is measured through the
 top-level cases alone.
