@@ -56,7 +56,7 @@ all: ci
 
 # Further CI targets join through CI_EXTRA and run after the three below.
 # Every target runs even if one before it failed.
-CI_EXTRA ?=
+CI_EXTRA ?= mutants-ci
 
 ci:
 	@status=0; for target in lint test elab $(CI_EXTRA); do \
