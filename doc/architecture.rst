@@ -255,8 +255,10 @@ listed below.
      - 4 KiB
    * - Session contexts and cost tables
      - regs
-     - 32 contexts
-     - About 2 KiB
+     - 32 × 256-bit context RAM (COST0 to COST3, descriptor and completion
+       bases), one write enable per 32-bit word; windows, ring size and
+       scheduler settings in flops
+     - 1 KiB RAM and about 13,000 flops
 
 A window partition holds, for SB (sx, sy), rows 64 sy − 40 to 64 sy + 103
 and the 14 strips from column 64 sx − 80 to 64 sx + 143. Only in-frame
