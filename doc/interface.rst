@@ -1837,7 +1837,11 @@ cap token.
   DOORBELL write that makes the job available, when the session holds a cap
   token at that write and stays eligible apart from the admission of the
   job. The start is the address handshake of the job's first source read
-  (client 1).
+  (client 1). The bound rests on the SB period, because the quantum ahead
+  of the live one can move up to 8 SBs. It holds while OUT_MIN is at least
+  its reset value and the slave meets the read latency of section 12. With a
+  lower OUT_MIN, a session with a small OUT_LIMIT slows every quantum behind
+  it and the bound is not kept.
 * The shares of section 12 hold for the fair-sharing load.
 
 The scheduler unit testbench checks the first four bounds with 32 sessions.
