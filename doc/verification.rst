@@ -191,7 +191,11 @@ which ``make coverage`` reads from the data file as an RTL cover point.
 =========
 
 The figures below were measured with the targets of ``make coverage`` over
-the unit tests and the 23 short top-level cases of ``make test``. Its unit
+the unit tests and the 23 short top-level cases of ``make test``, on the
+design as it stood before the shared-multiple interpolator, the two-copy
+source slots, the per-session fault slots of the AXI port, the register
+block's context RAM and the scheduler's visit rule were merged. They have
+not been measured again since. Its unit
 and case targets were started one or two at a time by hand, and its merge
 and report steps were then run on their data. The whole target was run end
 to end on one unit and one case only. The interpolator's unit
