@@ -10,10 +10,10 @@ Moab-ME Known Issues
 ========
 
 Every unit has RTL at full size and ``mme_top`` connects all eleven units.
-The block runs end to end: the top-level cases of section 2 pass with every
-record equal to the reference model's. This page is the one list of tests
-that fail, targets that are missed, features and checks that are not
-finished, and weaknesses found by review, with a reason for each.
+The block runs end to end, and every top-level case of ``make test`` passes
+with every record equal to the reference model's. This page is the one list
+of tests that fail, targets that are missed, features and checks that are
+not finished, and weaknesses found by review, with a reason for each.
 
 The test runner reads lines of the form ``known-failing: test-<name>`` in
 this file and reports such a test as a known failure instead of failing the
@@ -34,14 +34,17 @@ The following table lists what ``make ci`` runs.
      - Verilator ``-Wall`` and slang ``-Werror`` on every unit and on the top,
        with the waivers of ``lint/waivers.vlt``
    * - ``make test``
-     - Every unit testbench (wrappers, interpolator, integer refinement,
-       fractional search, reference cache, source unit, descriptor engine,
-       result writer, registers, scheduler, AXI port), the reference model
-       self-test, and the short top-level cases (``make top-tests``)
+     - Every unit testbench, the reference model self-test, and the 24 short
+       top-level cases, side by side, with the top-level simulator built
+       beside the unit tests
    * - ``make elab``
-     - Yosys elaboration of each unit, flattened, with no latch, logic loop,
-       undriven or multiply driven net. The interpolator is checked through
-       its filter module, which its lanes replicate between registers
+     - Yosys elaboration of each unit flattened, with no latch, logic loop,
+       undriven or multiply driven net, then the whole design read once
+       more for latches and the top's own nets checked with the units kept
+       as cells
+   * - ``make mutants-ci``
+     - Every row of ``dv/mutants/table.md`` applied to a copy and run
+       against its unit test, with the kill rule of the table
 
 The following table gives the figures measured so far. Targets are those of
 the requirements.
@@ -58,12 +61,16 @@ the requirements.
        640×360 8-bit and 10-bit sequences, one and three references, every
        family, read latency 100 to 400 cycles, random backpressure)
      - at most 4,387
-     - 3,074.5, every record equal to the model's
+     - 3,074.8, every record equal to the model's
      - ``make accept``
    * - Read beats per SB, same run
      - none given
      - 713.9
      - ``make accept``
+   * - Search quality, use case 4, on the RTL's records of the same run
+     - within 4% of the exhaustive search
+     - 4 of 8 jobs miss (section 3.1)
+     - ``make quality``
    * - Integer refinement cycles per SB, full range
      - about 3,072
      - 3,100
@@ -72,15 +79,18 @@ the requirements.
      - 3,226 and 2,150 (3,072 and 2,048 plus 5%)
      - 3,112 and 2,088
      - ``make test-frac``
-   * - Other sessions' throughput beside a session at its lowest bandwidth
-       rate, and live start after its doorbell
-     - within 5%, 40,000 cycles
-     - 2.75% lower, 17,607 cycles at most
-     - ``make test-top-slow_neighbour``
-   * - Worst setup slack of ``mme_regs`` after synthesis, slow corner
+   * - Worst setup slack after synthesis, slow corner, every unit timed
      - 0 or more at 1,876 ps
-     - +469.6 ps
-     - ``make synth UNIT=regs``
+     - +29.0 ps at least (``mme_regs``), table in the README
+     - ``make synth UNIT=<unit>``
+   * - Line and branch coverage of ``rtl/``
+     - 90% each
+     - 98.6% and 98.4%, on the design before this landing's unit changes
+     - ``make coverage``
+   * - Mutants killed
+     - all but at most two waived and the proved equivalent
+     - 26 of 29 killed, 2 waived, 1 equivalent
+     - ``make mutants-ci``
 
 3 Open items
 ============
@@ -97,20 +107,28 @@ the requirements.
      - Reason
    * - Search quality: mean SAD of the chosen vectors within 4% of the
        exhaustive ±64 × ±32 search with eighth-pel refinement (use case 4)
-     - testsrc2 8-bit 6.3%; testsrc2 10-bit, three references 6.7%, 17.5%
-       and 25.2%; mandelbrot sequences 0.6% to 1.7%. Computed by the
-       reference model on the model's own records of the acceptance run,
-       which the RTL matches bit for bit.
-     - The search refines ±4 full pel around two centers chosen on the
-       64×64 partition, so small partitions of synthetic content with
-       several motions miss vectors that a full search finds. The sequences
-       that miss are printed by ``make quality``, which has not yet been run
-       on the RTL's own records.
+     - ``make quality`` on the RTL's records of the acceptance run: testsrc2
+       jobs 6.36% (8 bit), 6.72%, 17.50% and 25.27% (10 bit) miss;
+       mandelbrot jobs 0.33%, 1.24%, 1.31% and 0.61% pass
+     - Both refinement centers are chosen on the 64×64 partition, so small
+       partitions of synthetic content with several motions miss vectors
+       that a full search finds. In the reference model, a second center
+       chosen per 32×32 quadrant from the coarse scan's quadrant minima
+       brings the four testsrc2 jobs to 6.04%, 6.35%, 3.71% and 8.43%,
+       still missing on three. Most of the remaining excess is in 16×16 and
+       8×8 partitions whose best vector lies more than 12 pel from any
+       center. Neither rule is in the RTL or the specification yet.
    * - Integer refinement at about 3,072 cycles per SB
      - 3,100 cycles (0.9% over)
      - Pipeline drains and handshakes between the candidate checks, the
        region copy and the search. The block-level target of 4,387 cycles
        per SB-reference is met.
+   * - Cover points of the verification plan
+     - 266 of 463 testbench bins
+     - The short cases do not reach every mode. ``doc/verification.rst``
+       section 5.2 lists each hole with the test that closes it. The RTL has
+       no cover points for quantum end causes, partition eviction, ties, or
+       an abort that meets a busy interpolator.
 
 3.2 Checks not finished
 -----------------------
@@ -121,52 +139,62 @@ the requirements.
 
    * - Check
      - State
-   * - Use case 2, fair sharing (``make fairness``)
-     - The cases are written but have not been run on the design. The
-       scheduler's own testbench meets the shares (``make test-sched``).
-       The refill count that design review row 10 asks this run to report is
-       not implemented.
-   * - Use case 3, isolation (``make isolation``)
-     - The case is written but has not been run on the design.
+   * - Formal proofs (``make formal``)
+     - The scheduler's safety properties (one quantum at a time, exactly one
+       end per grant, grants only to eligible sessions, the live bound of
+       one grant) are proved by k-induction at depth 12 with four sessions.
+       The video-on-demand wait bound, for weights up to 3 and any bandwidth
+       setting, is undecided at depths 12 and 18, so ``make formal`` fails.
+       Exactly-once completion through the descriptor engine and the result
+       writer is not proved on either side of their interfaces. Not in CI.
    * - Coverage (``make coverage``)
-     - Not implemented. No line, branch or cover point figure exists.
-   * - Formal proofs of the scheduler (``dv/formal/sched``)
-     - Run by hand, not yet a make target in CI. The safety properties
-       (one quantum outstanding, exactly one end per grant, grants only to
-       eligible sessions, live bound of one grant) are proved by k-induction
-       at depth 20 with four sessions. The video-on-demand wait bound is only
-       checked by a bounded model check to depth 30, which cannot reach the
-       bound, so it is not proved.
-   * - Elaboration of the whole design (``make elab``)
-     - Yosys's check of the flattened ``mme_top`` ran past twenty minutes
-       without a result, so ``make elab`` checks each unit on its own and the
-       interpolator through its filter. Logic loops that cross a unit boundary
-       are left to Verilator's UNOPTFLAT warning in ``make lint``, which
-       reports none.
-   * - Mutants (``make mutants``)
-     - Not yet in CI. The table of 30 deliberate test bugs is in
-       ``dv/mutants/table.md`` with the results of one full run: 23 killed,
-       one proved equivalent with eqy, two waived with reasons, two open
-       survivors (row 7, the reference cache's replacement order, which no
-       test checks, and row 21, the scheduler after a quantum that ends with
-       no SB, where the specification's deficit rule and the RTL must be
-       settled first) and two not run (rows 11 and 22, blocked by the source
-       unit test). The coarse search has no row yet.
+     - Measured on the design before this landing's interpolator, source,
+       AXI port, register and scheduler changes, and not since. The whole
+       target was run end to end on one unit and one case only, and a cold
+       run takes about an hour on a loaded machine, over the half-hour CI
+       aim. Not in CI.
+   * - Interpolator unit test in the coverage build
+     - It stops with ``FAIL lane 0 tag 1b51 missing at cycle 7919`` in the
+       coverage build and passes in the normal build with the same seed.
+       Seen on the interpolator before its rewrite, and not explained.
+   * - Use case 2, fair sharing (``make fairness``)
+     - The four cases passed on the design before the scheduler's visit
+       rule was changed (every VoD share equal to its weighted share, live
+       500 of 2,000 with a cap of 508, or all 320 of its demand below the
+       cap, worst live start 33,402 cycles, and 31,784 behind the slowest
+       allowed neighbour). ``fair_share_full_range`` ran before its live
+       pacing was fixed, so only its first live start is a paced figure.
+       The refill count of design review row 10 is an estimate from
+       window-fill re-reads (about 803 refills, 306.7 fill beats per SB).
    * - Synthesis (``make synth``)
-     - Only ``mme_regs`` has a timing result. ``mme_result`` synthesized but
-       its timing run did not finish: static timing stalls on designs with
-       the register-file macros. Flat synthesis of ``mme_interp`` ran out of
-       memory at 11.8 GB, and hierarchical synthesis did not finish in 45
-       minutes. The other units were not run.
+     - ``mme_coarse`` did not finish synthesis before its front-end fix and
+       has not been run since. ``mme_frac`` and ``mme_source`` pass the
+       synthesis step (156,600 and 138,429 cells) but their timing step has
+       not run. ``mme_interp`` is timed only on a netlist assembled from one
+       line synthesis and the lane with the line as a black box (+492.1 ps),
+       because hierarchical synthesis of a lane ran past an hour. Synthesis
+       of the whole ``mme_top`` has not run. Figures before placement are
+       taken without placement buffering.
    * - Layout (``make pnr``)
      - No routed run has finished, so there is no DRC, setup or hold figure.
    * - Gate-level simulation of a synthesized netlist
      - Not run.
    * - Fractional search unit test against the real interpolator
-     - Passes when run by hand with ``dv/unit/frac/tb_rtl_interp.f``; not yet
-       part of ``make test``.
+     - Passes when built by hand with ``dv/unit/frac/tb_rtl_interp.f``
+       (3,111.0 cycles per SB at full search); not part of ``make test``.
+   * - Elaboration of the whole flattened design
+     - Lowering the whole flattened design for the check passed 5 GB, so
+       each unit is checked flattened on its own, and loops that cross a
+       unit boundary are left to Verilator in ``make lint``. The largest
+       unit check (``frac``) takes 5.6 GB. Read multiplexer inputs for the
+       missing words of mapped arrays whose size is not a power of two are
+       tied to zero before the check.
+   * - Mutant draw
+     - Row 5 left the table when its line went with the interpolator
+       rewrite, and no row has been drawn in its place. The coarse search
+       has no row. Row 10's equivalence proof was not repeated.
    * - Verible formatting
-     - Not applied to the RTL.
+     - Applied to ``rtl/interp`` only.
 
 3.3 Weaknesses found by review
 ------------------------------
@@ -177,50 +205,51 @@ the requirements.
 
    * - Weakness
      - Effect
-   * - RREADY and BREADY drop while the four-entry response fault queue of
-       the AXI port is nearly full
-     - The specification promises both high outside reset. They stay high
-       only while the descriptor engine drains faults, which it does every
-       cycle without an APB command. A per-session pending-fault slot would
-       remove the queue.
-   * - One request port per AXI client
-     - A client's request waiting at its session's outstanding-read limit
-       blocks that client's later requests for other sessions. The limit's
-       programmable minimum keeps a granted session from reaching it at full
-       rate. The reference cache fill engine has the same property.
-   * - A window-failed request waiting on a full window-fault queue
-     - Stalls that side's request pipeline for every client until the
-       queue drains.
+   * - Second request of a session at its outstanding-read limit
+     - A read whose session is at its limit moves to its client's park slot,
+       and the client's next request for another session passes it. A second
+       request of the same session behind the parked one still blocks the
+       client. Removing this needs one request slot per session or partition
+       in the source unit, the reference cache fill and the coarse search.
+   * - A window-failed read
+     - It waits for room in the two-entry error-beat queue of the read side,
+       whose beats reach the client only in cycles without read data for
+       that client. Meanwhile the read request pipeline stalls for every
+       client.
+   * - Pending fault merge in the AXI port
+     - A session holds one pending fault, the oldest job's. A fault can be
+       lost only when an older fault of a killed job is still pending across
+       a RESUME, the next descriptor fetch and a new failing request.
+   * - First live quantum after reset
+     - In the fair-share runs the first live quantum after reset came after
+       10 VoD SBs and was split 4 + 1 + 3, and in steady state a live
+       quantum of 3 follows a VoD quantum of 8 where section 8.2 gives 2 and
+       then 1. The long-run share is unaffected. Seen from the SB start trace
+       only, not yet traced in the scheduler.
    * - 8-bit reference fills
      - A steady SB takes four beats a row instead of three, because a
        32-byte beat covers a strip pair that is not aligned to the new strips.
    * - Fractional search lane use
      - Neighbours outside the range still occupy lane cycles and are masked
        at the compare, so no cycles are saved for them.
-   * - Interpolator size
-     - 368 filters of about 4,400 cells each, about 1.6 million cells for
-       the unit. Place and route must go unit by unit or at reduced size.
-       ``phase`` and ``family`` each drive 120 filters of a lane and need
-       registered per-filter decodes for timing.
-   * - Source slot storage for synthesis
-     - Each 16 × 640-bit bank maps to ten register-file macros of which a
-       quarter of the rows is used, 240 macros in all. Deeper, narrower banks
-       would cut this.
-   * - Fractional search window registers
-     - ``lane_win_q`` (2 × 2,560 bits) is inferred as a memory over 4,096
-       bits and will fail the flow's memory-size check. It should be
-       declared as a packed array.
-   * - Register block size
-     - 19,000 flops and 127,000 cells after synthesis, because every session
-       context is held in flops.
-   * - Live start bound
-     - A live session with a token waits behind at most one quantum of 8 SBs
-       plus a source slot, about 39,500 cycles at 4,387 cycles per SB, so
-       the 40,000-cycle bound holds only while the pipeline runs near its
-       measured 3,100 cycles per SB.
+   * - Source slot storage
+     - The slots are held twice, 80 register-file macros for 20 KiB of
+       samples, because refinement's four-row read takes one copy every
+       cycle. Returning half rows to fractional search would cut the second
+       copy to 20 larger macros.
+   * - Interpolator window registers
+     - Each horizontal line's first register repeats part of the lane's
+       input window, about 2,250 flops a lane. Removing it changes the
+       latency.
+   * - Register block
+     - Windows, scheduler settings and RING_LOG2 stay in flops (13,297 flops)
+       because the firewall, the scheduler and the ring checks read them
+       every cycle. The context RAM uses half the rows of its four 64-row
+       macros, and its write enable path has +29.0 ps of slack after
+       synthesis.
    * - Scheduler proof assumptions
-     - The proofs hold the configuration constant after reset, and the wait
-       bound check assumes weights of at most one and no bandwidth limit.
+     - The proofs hold the configuration constant after reset and take the
+       descriptor engine side as abstract, as section 8.6 of the
+       specification lists.
    * - Module length
-     - ``mme_desc.sv`` (748 lines) and ``mme_frac.sv`` (695 lines) are past
-       the 600-line guide.
+     - ``mme_desc.sv`` and ``mme_frac.sv`` are past the 600-line guide.

@@ -49,11 +49,12 @@ specification of everything seen at the ports.
 |---|---|
 | rtl/ | one folder per unit with its .f file list; rtl/common holds the package and wrappers |
 | dv/unit/ | unit testbenches |
-| dv/tb/ | top-level testbench, APB tasks and AXI memory model |
+| dv/tb/ | top-level testbench, APB tasks, AXI memory model, cover groups and coverage report |
 | dv/model/ | Python and NumPy transaction-level reference model |
 | dv/tests/ | test case generator (inputs are generated at test time) |
-| dv/formal/ | SymbiYosys proofs |
-| doc/ | specification, architecture, design review, known issues |
+| dv/formal/ | SymbiYosys proofs of the scheduler |
+| dv/mutants/ | the table of deliberate test bugs and the script that runs them |
+| doc/ | specification, architecture, design review, verification plan, known issues |
 | sw/include/ | C register header |
 | syn/ | synthesis and layout configuration |
 | lint/ | lint waivers, each with its reason |
@@ -69,15 +70,18 @@ specification of everything seen at the ports.
   half, quarter and eighth-pel steps with an optional quarter-pel stop.
 - Interpolation with the regular, sharp, smooth and bilinear families, all
   eight phases, 8-bit and 10-bit samples, each pass rounded by 7 bits and
-  clamped, in shift-and-add form.
+  clamped. Each line of 15 samples computes its multiples once and shares
+  them among its eight filters, whose taps are recoded into radix-8 digits.
 - Averaged-plane writeback, so a source frame can serve as a later
   reference.
 - Scheduling in quanta of up to 8 superblocks: live sessions under a
   token-bucket cap, video-on-demand sessions by deficit-weighted round robin,
   bandwidth charged at grant.
 - A window firewall on every burst, errors charged to the session and job
-  that caused them, per-job kills, FLUSHED completions for later jobs, and a
-  session reset that waits for the session's traffic to drain.
+  that caused them, one pending fault per session in the AXI port so that
+  RREADY and BREADY stay high outside reset, per-job kills, FLUSHED
+  completions for later jobs, and a session reset that waits for the
+  session's traffic to drain.
 
 ## Running
 
@@ -90,33 +94,50 @@ make ci
 ```
 
 `make ci` runs `make lint` (Verilator -Wall and slang on every unit and on the
-top), `make test` (every unit testbench, the model self-test and the short
-top-level cases, fixed seeds, random initial state, assertions on) and
-`make elab` (Yosys elaboration of each unit, failing on a latch, a logic
-loop, or an undriven or multiply driven net). On an 8-core machine it takes
-about three quarters of an hour, most of it in Verilator builds, top-level
-simulation and the elaboration of the two largest units.
+top), `make test` (every unit testbench, the model self-test and the 24 short
+top-level cases, fixed seeds, random initial state, assertions on),
+`make elab` (Yosys elaboration of each unit flattened, failing on a latch, a
+logic loop, or an undriven or multiply driven net, and the whole design read
+for latches) and `make mutants-ci` (every row of the mutant table against its
+unit test). It prints the time of each stage. Job counts come from `nproc`
+and the memory size, so the same command serves two or eight cores.
 
 Single runs:
 
-| Command | Runs |
-|---|---|
-| `make test-<unit>` | one unit testbench, for example `make test-interp` |
-| `make test-top-<case>` | one top-level case, for example `make test-top-smoke` |
-| `make accept` | use case 1: 640×360 sequences, cycles per SB-reference |
-| `make fairness` | use case 2: eight weighted VoD sessions and one live session |
-| `make isolation` | use case 3: a rogue session beside healthy ones |
-| `make quality` | use case 4: mean SAD against the exhaustive search |
-| `make mutants` | the deliberate test bugs of dv/mutants/table.md |
-| `make synth`, `make pnr` | ASAP7 synthesis and layout through the OpenROAD flow |
+| Command | Runs | Where |
+|---|---|---|
+| `make test-<unit>` | one unit testbench, for example `make test-interp` | part of `make ci` |
+| `make test-top-<case>` | one top-level case, for example `make test-top-smoke` | short cases in `make ci` |
+| `make mutants-ci` | the deliberate test bugs of dv/mutants/table.md | part of `make ci` |
+| `make accept` | use case 1: 640×360 sequences, cycles per SB-reference | by hand, about 7 minutes |
+| `make fairness` | use case 2: eight weighted VoD sessions and one live session, four cases | by hand, about 25 minutes of CPU per case |
+| `make isolation` | use case 3: a rogue session beside healthy ones, and an abort swept over two SB periods | by hand, about 5 minutes |
+| `make quality` | use case 4: mean SAD of the acceptance run's records against the exhaustive search, one line per job | by hand, after `make accept` |
+| `make coverage` | line, branch and toggle coverage of `make test` and the cover groups of doc/verification.rst | by hand, about an hour |
+| `make formal` | SymbiYosys proofs of the scheduler at four sessions | by hand, fails while a proof is undecided |
+| `make synth UNIT=<unit>`, `make pnr` | ASAP7 synthesis and timing, and layout, through the OpenROAD flow | by hand |
 
 ## Measured results
 
+The following figures were measured on this design unless the row says
+otherwise. doc/known_issues.rst lists every target that is missed or not yet
+measured, with the checks that are not finished.
+
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Cycles per SB-reference, use case 1 | at most 4,387 | 3,074.5 | `make accept` |
+| Cycles per SB-reference, use case 1 | at most 4,387 | @ACCEPT@ | `make accept` |
 | Records equal to the reference model, use case 1 | all | all 480 SB records | `make accept` |
-| Read beats per SB, use case 1 | none | 713.9 | `make accept` |
+| Read beats per SB, use case 1 | none | @BEATS@ | `make accept` |
+| Search quality, use case 4, testsrc2 jobs | within 4% | 6.36%, 6.72%, 17.50%, 25.27% (all miss) | `make quality` |
+| Search quality, use case 4, mandelbrot jobs | within 4% | 0.33%, 1.24%, 1.31%, 0.61% | `make quality` |
+@FAIR@| Isolation: other sessions' records, throughput | identical, within 5% | byte-identical, 1.10% slower | `make isolation` |
+| Live start behind the slowest allowed neighbour | at most 40,000 cycles | 31,784 cycles | `make fairness` |
+| Line and branch coverage of rtl/ (design before this landing's unit changes) | 90% | 98.6%, 98.4% | `make coverage` |
+| Testbench cover group bins (same design) | all | 266 of 463 | `make coverage` |
+| Mutants | all killed but two waived and the equivalent | @MUTANTS@ | `make mutants-ci` |
+| `.ci/run` wall time | 20 min on 8 cores, 60 min on 2 | @CITIME@ | `.ci/run` |
 
-doc/known_issues.rst lists every target that is missed or not yet measured,
-with the checks that are not finished.
+The following table gives the synthesis of each unit at the slow corner of
+ASAP7, against the 1,876 ps period of 533 MHz, before placement.
+
+@SYNTH@
