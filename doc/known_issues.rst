@@ -71,6 +71,20 @@ the requirements.
      - within 4% of the exhaustive search
      - 4 of 8 jobs miss (section 3.1)
      - ``make quality``
+   * - VoD shares and live share, use case 2 (2,000 SB searches, three
+       load cases)
+     - each VoD share within 3%, live up to its cap
+     - every VoD share equal to its weighted share, live 500 (cap 508)
+     - ``make fairness``
+   * - Live start after a doorbell, under the condition of the bound
+     - at most 40,000 cycles
+     - 33,402 cycles, and 31,784 behind the slowest allowed neighbour
+     - ``make fairness``
+   * - Other sessions beside the rogue, use case 3
+     - records identical, throughput within 5%
+     - byte-identical, 1.10% slower, rogue halted with the right code after
+       each of 8 faults, no beat outside its windows
+     - ``make isolation``
    * - Integer refinement cycles per SB, full range
      - about 3,072
      - 3,100
@@ -79,9 +93,9 @@ the requirements.
      - 3,226 and 2,150 (3,072 and 2,048 plus 5%)
      - 3,112 and 2,088
      - ``make test-frac``
-   * - Worst setup slack after synthesis, slow corner, every unit timed
+   * - Worst setup slack after synthesis, slow corner, per unit
      - 0 or more at 1,876 ps
-     - +29.0 ps at least (``mme_regs``), table in the README
+     - 7 units meet, 3 miss (section 3.1), table in the README
      - ``make synth UNIT=<unit>``
    * - Line and branch coverage of ``rtl/``
      - 90% each
@@ -118,6 +132,17 @@ the requirements.
        still missing on three. Most of the remaining excess is in 16×16 and
        8×8 partitions whose best vector lies more than 12 pel from any
        center. Neither rule is in the RTL or the specification yet.
+   * - Setup slack of 0 or more at 1,876 ps after synthesis, slow corner
+     - ``mme_source`` −11,974.3 ps, ``mme_coarse`` −2,603.6 ps,
+       ``mme_regs`` −619.1 ps (``make synth UNIT=<unit>``)
+     - Each worst path ends at the write enable of a register-file macro:
+       from the read response register through the window or slot write
+       decode in ``mme_coarse`` and ``mme_source``, and from the APB address
+       through the context RAM write decode in ``mme_regs``. The write
+       enable of ``mme_source`` drives its 80 slot macros unbuffered before
+       placement. No pipelining has been tried yet. The figures are taken
+       without the flow's buffering, which the timing script no longer runs
+       because it did not finish on units with wide ports.
    * - Integer refinement at about 3,072 cycles per SB
      - 3,100 cycles (0.9% over)
      - Pipeline drains and handshakes between the candidate checks, the
@@ -158,23 +183,21 @@ the requirements.
        coverage build and passes in the normal build with the same seed.
        Seen on the interpolator before its rewrite, and not explained.
    * - Use case 2, fair sharing (``make fairness``)
-     - The four cases passed on the design before the scheduler's visit
-       rule was changed (every VoD share equal to its weighted share, live
-       500 of 2,000 with a cap of 508, or all 320 of its demand below the
-       cap, worst live start 33,402 cycles, and 31,784 behind the slowest
-       allowed neighbour). ``fair_share_full_range`` ran before its live
-       pacing was fixed, so only its first live start is a paced figure.
-       The refill count of design review row 10 is an estimate from
-       window-fill re-reads (about 803 refills, 306.7 fill beats per SB).
+     - The four cases pass, with the figures in the README. In the two runs
+       above the cap, the live session rings a job per period faster than
+       its cap serves it, so only its first doorbell meets the bound's
+       condition (a token and no earlier SB left), and only that start is
+       checked against 40,000 cycles. The refill count of design review
+       row 10 is an estimate from window-fill beats fetched again, because
+       neither a register nor the specification defines a refill.
    * - Synthesis (``make synth``)
-     - ``mme_coarse`` did not finish synthesis before its front-end fix and
-       has not been run since. ``mme_frac`` and ``mme_source`` pass the
-       synthesis step (156,600 and 138,429 cells) but their timing step has
-       not run. ``mme_interp`` is timed only on a netlist assembled from one
-       line synthesis and the lane with the line as a black box (+492.1 ps),
-       because hierarchical synthesis of a lane ran past an hour. Synthesis
-       of the whole ``mme_top`` has not run. Figures before placement are
-       taken without placement buffering.
+     - ``mme_interp`` is timed only on a netlist assembled from one line
+       synthesis and the lane with the line as a black box (+492.1 ps,
+       720,400 cells), because hierarchical synthesis of a lane ran past an
+       hour, so it has no ``make synth`` figure. Synthesis of the whole
+       ``mme_top`` has not run. The timing step times the slow corner only,
+       and reads renamed copies of the macro libraries for the fast corner
+       of a layout.
    * - Layout (``make pnr``)
      - No routed run has finished, so there is no DRC, setup or hold figure.
    * - Gate-level simulation of a synthesized netlist
@@ -242,11 +265,10 @@ the requirements.
        input window, about 2,250 flops a lane. Removing it changes the
        latency.
    * - Register block
-     - Windows, scheduler settings and RING_LOG2 stay in flops (13,297 flops)
+     - Windows, scheduler settings and RING_LOG2 stay in flops (13,301 flops)
        because the firewall, the scheduler and the ring checks read them
        every cycle. The context RAM uses half the rows of its four 64-row
-       macros, and its write enable path has +29.0 ps of slack after
-       synthesis.
+       macros. The cells went from 126,674 to 84,195.
    * - Scheduler proof assumptions
      - The proofs hold the configuration constant after reset and take the
        descriptor engine side as abstract, as section 8.6 of the

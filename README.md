@@ -125,19 +125,41 @@ measured, with the checks that are not finished.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Cycles per SB-reference, use case 1 | at most 4,387 | @ACCEPT@ | `make accept` |
+| Cycles per SB-reference, use case 1 | at most 4,387 | 3,074.8 | `make accept` |
 | Records equal to the reference model, use case 1 | all | all 480 SB records | `make accept` |
-| Read beats per SB, use case 1 | none | @BEATS@ | `make accept` |
+| Read beats per SB, use case 1 | none | 713.9 | `make accept` |
 | Search quality, use case 4, testsrc2 jobs | within 4% | 6.36%, 6.72%, 17.50%, 25.27% (all miss) | `make quality` |
 | Search quality, use case 4, mandelbrot jobs | within 4% | 0.33%, 1.24%, 1.31%, 0.61% | `make quality` |
-@FAIR@| Isolation: other sessions' records, throughput | identical, within 5% | byte-identical, 1.10% slower | `make isolation` |
+| Fair sharing: VoD shares, weights 1, 1, 2, 2, 4, 4, 8, 8, three load cases | within 3% of the weighted share | every share equal to its weighted share | `make fairness` |
+| Fair sharing: live session above its cap, full range and short jobs | up to its cap | 500 of 2,000 SB searches (cap 508) | `make fairness` |
+| Fair sharing: live session below its cap | all of its demand | 320 of 320 | `make fairness` |
+| Live start after a doorbell, under the condition of the bound | at most 40,000 cycles | 33,402 cycles | `make fairness` |
+| Partition refills, full range (estimate from re-fetched window beats) | none | 803, 306.7 fill beats per SB | `make fairness` |
+| Isolation: other sessions' records, throughput | identical, within 5% | byte-identical, 1.10% slower | `make isolation` |
 | Live start behind the slowest allowed neighbour | at most 40,000 cycles | 31,784 cycles | `make fairness` |
 | Line and branch coverage of rtl/ (design before this landing's unit changes) | 90% | 98.6%, 98.4% | `make coverage` |
 | Testbench cover group bins (same design) | all | 266 of 463 | `make coverage` |
-| Mutants | all killed but two waived and the equivalent | @MUTANTS@ | `make mutants-ci` |
-| `.ci/run` wall time | 20 min on 8 cores, 60 min on 2 | @CITIME@ | `.ci/run` |
+| Mutants | all killed but two waived and the equivalent | 26 of 29 killed, rows 4 and 12 waived, row 10 equivalent | `make mutants-ci` |
+| `.ci/run` wall time | 20 min on 8 cores, 60 min on 2 | 15 min 17 s on 8 cores; @CI2@ with `taskset -c 0,1` | `.ci/run` |
 
 The following table gives the synthesis of each unit at the slow corner of
 ASAP7, against the 1,876 ps period of 533 MHz, before placement.
 
-@SYNTH@
+| Unit | Worst setup slack, WC | Cells | Flops | Macros | Make target |
+|---|---|---|---|---|---|
+| mme_sched | +634.7 ps | 49,469 | 5,087 | 0 | `make synth UNIT=sched` |
+| mme_desc | +276.0 ps | 51,255 | 5,473 | 8 | `make synth UNIT=desc` |
+| mme_axi_port | +344.9 ps | 80,305 | 6,413 | 0 | `make synth UNIT=axi_port` |
+| mme_result | +647.8 ps | 19,358 | 3,407 | 4 | `make synth UNIT=result` |
+| mme_regs | −619.1 ps (miss) | 84,195 | 13,301 | 4 | `make synth UNIT=regs` |
+| mme_refcache | +294.7 ps | 230,058 | 15,353 | 96 | `make synth UNIT=refcache` |
+| mme_intref | +631.8 ps | 151,181 | 16,104 | 0 | `make synth UNIT=intref` |
+| mme_coarse | −2,603.6 ps (miss) | 171,189 | 21,830 | 12 | `make synth UNIT=coarse` |
+| mme_frac | +457.0 ps | 156,600 | 29,284 | 4 | `make synth UNIT=frac` |
+| mme_source | −11,974.3 ps (miss) | 138,429 | 11,496 | 83 | `make synth UNIT=source` |
+| mme_interp | +492.1 ps, assembled netlist | 720,400 | not counted | 0 | none (section 3.2 of doc/known_issues.rst) |
+
+The three misses end at the write enable of a register-file macro, which the
+netlist drives unbuffered before placement. mme_refcache and mme_intref were
+timed earlier in this landing on the same unit RTL. The whole mme_top has not been
+synthesized.
