@@ -234,6 +234,8 @@ the requirements.
        request of the same session behind the parked one still blocks the
        client. Removing this needs one request slot per session or partition
        in the source unit, the reference cache fill and the coarse search.
+       Beside a session at its lowest bandwidth rate and outstanding limit,
+       the other sessions run 2.71% slower (``make test-top-slow_neighbour``).
    * - A window-failed read
      - It waits for room in the two-entry error-beat queue of the read side,
        whose beats reach the client only in cycles without read data for

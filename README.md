@@ -110,7 +110,7 @@ Single runs:
 | `make test-top-<case>` | one top-level case, for example `make test-top-smoke` | short cases in `make ci` |
 | `make mutants-ci` | the deliberate test bugs of dv/mutants/table.md | part of `make ci` |
 | `make accept` | use case 1: 640×360 sequences, cycles per SB-reference | by hand, about 7 minutes |
-| `make fairness` | use case 2: eight weighted VoD sessions and one live session, four cases | by hand, about 25 minutes of CPU per case |
+| `make fairness` | use case 2: eight weighted VoD sessions and one live session, four cases | by hand, about 16 minutes per case |
 | `make isolation` | use case 3: a rogue session beside healthy ones, and an abort swept over two SB periods | by hand, about 5 minutes |
 | `make quality` | use case 4: mean SAD of the acceptance run's records against the exhaustive search, one line per job | by hand, after `make accept` |
 | `make coverage` | line, branch and toggle coverage of `make test` and the cover groups of doc/verification.rst | by hand, about an hour |
