@@ -140,7 +140,7 @@ measured, with the checks that are not finished.
 | Line and branch coverage of rtl/ (design before this landing's unit changes) | 90% | 98.6%, 98.4% | `make coverage` |
 | Testbench cover group bins (same design) | all | 266 of 463 | `make coverage` |
 | Mutants | all killed but two waived and the equivalent | 26 of 29 killed, rows 4 and 12 waived, row 10 equivalent | `make mutants-ci` |
-| `.ci/run` wall time | 20 min on 8 cores, 60 min on 2 | 15 min 17 s on 8 cores; @CI2@ with `taskset -c 0,1` | `.ci/run` |
+| `.ci/run` wall time | 20 min on 8 cores, 60 min on 2 | 15 min 17 s on 8 cores; 26 min 15 s with `taskset -c 0,1` | `.ci/run` |
 
 The following table gives the synthesis of each unit at the slow corner of
 ASAP7, against the 1,876 ps period of 533 MHz, before placement.
