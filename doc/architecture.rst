@@ -169,8 +169,8 @@ budgets with SB n in integer refinement, for a job at full range.
      - Averaged source SB, averaged reference window
    * - Integer refinement
      - n
-     - 5 candidates × 64 rows = 320 cycles, then 2 × 81 positions × 16
-       cycles = 2,592 cycles
+     - 5 candidates × 64 rows and 4 quadrant candidates × 32 rows = 448
+       cycles, then ±4 scans of 2 × 81 × 16 = 2,592 cycles (section 11)
      - Window partition for the candidates, then own region slot and
        source slot
    * - Fractional search
@@ -184,7 +184,7 @@ budgets with SB n in integer refinement, for a job at full range.
      - None
 
 The pipeline is bound by fractional search at about 3,100 cycles per SB, with
-integer refinement close behind at 2,912. The target average is 4,387 cycles
+integer refinement close behind at 3,040. The target average is 4,387 cycles
 per SB-reference with 100 to 400 cycles of read latency, so about 1,300
 cycles remain for handoff bubbles, row starts and memory stalls. Every fetch
 for an SB is issued at least one SB period before its data is needed.
@@ -231,9 +231,10 @@ listed below.
      - 4 × 72 KiB
    * - Region buffers
      - refcache
-     - 2 slots, each two 80×80 regions (one per center), 10 bits a sample,
-       read 4 rows per request
-     - 2 × 16,000 bytes
+     - 2 slots, each one 80×80 region at center A and four 48×48
+       regions at the quadrant centers (section 11), 10 bits a sample, read
+       4 rows per request
+     - 2 × 19,520 bytes
    * - Source slots
      - source
      - 4 slots of 64×64 samples and the 16×16 averaged SB, 10 bits a
@@ -432,3 +433,229 @@ first version.
 #. The reference cache is the first stage after the descriptor engine, so it
    assigns the partition and starts fills as tokens enter the pipeline
    rather than at grant time.
+
+11 Refinement centers
+=====================
+
+Integer refinement searches ±4 full pel around one center A for the whole SB
+and around a second center Bq for each 32×32 quadrant q, as section 6.6 of
+the interface specification defines. A is the best of c0, c1, LEFT, ABOVE
+and ZERO on the 64×64 partition. Bq is the best candidate other than A on
+the 32×32 partition of its quadrant, chosen from those five and the
+quadrant's own coarse vector Qq. The 32×32, 16×16 and 8×8 partitions of a
+quadrant see both squares, and the 64×64 partition sees the square of A.
+
+Two whole-SB centers were tried first. They are usually neighbours, because
+both come from the 64×64 ranking, so partitions that move differently from
+the SB find nothing within ±4. The table below gives the mean SAD of the
+reference model's search, in percent above the exhaustive ±64 × ±32 search
+with full eighth-pel refinement, for each variant tried. Every SB of every
+sequence was searched, at full range with λ = 64 and the cost table of the
+top-level cases. The sequences are 640×360 ffmpeg testsrc2 and mandelbrot
+frames (mandelbrot panned 6 and 3 samples a frame and zoomed), generated as
+``gen_cases.py`` does, with frame s searched against frame r. The first rows
+with frames 3 from 2, 1 and 0 are the acceptance jobs of
+``perf_single_session``. The variants are:
+
+* Current: centers A and B are the two best distinct candidates of five by
+  64×64 J.
+* Separated: the second coarse vector and B are kept at least 9 full pel
+  from the first.
+* Quadrant candidates: the four quadrant vectors Qq join the five, all nine
+  checked on the SB, and A and B are the two best by 64×64 J.
+* Sum of minima: nine candidates, and B is the candidate that most lowers
+  the sum over the 8×8 partitions of min(J at A, J at the candidate).
+* Per-quadrant B, 9 checks: nine candidates checked on the SB, A by 64×64 J,
+  and Bq the best other candidate by the J of quadrant q.
+* Per-quadrant B by sum of minima: as above, with Bq chosen by the sum of
+  minima over the 8×8 partitions of quadrant q.
+* Per-quadrant B, chosen: the rule of section 6.6, five candidates checked
+  on the SB and Qq on its quadrant only.
+
+The cycle row gives the integer refinement budget per SB with 64 cycles a
+whole-SB check, 32 cycles a quadrant check and 16 cycles a whole-SB
+position. The quadrant scans cost the same as one whole-SB scan, because a
+position of a 32×32 quadrant is a quarter of the samples.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 10 10 10 10 10 10
+
+   * - Sequence
+     - Current
+     - Separated
+     - Quadrant candidates
+     - Sum of minima
+     - Per-quadrant B, 9 checks
+     - Per-quadrant B by sum of minima
+     - Per-quadrant B, chosen
+   * - testsrc2 8-bit, 3 from 2, regular
+     - 6.36
+     - 6.63
+     - 6.36
+     - 6.26
+     - 6.05
+     - 5.59
+     - 6.04
+   * - testsrc2 10-bit, 3 from 2, sharp
+     - 6.72
+     - 7.04
+     - 6.72
+     - 6.65
+     - 6.32
+     - 5.96
+     - 6.35
+   * - testsrc2 10-bit, 3 from 1, smooth, quarter stop
+     - 17.50
+     - 12.36
+     - 17.50
+     - 6.73
+     - 3.83
+     - 3.70
+     - 3.71
+   * - testsrc2 10-bit, 3 from 0, bilinear
+     - 25.27
+     - 18.10
+     - 25.88
+     - 14.01
+     - 8.71
+     - 7.64
+     - 8.43
+   * - mandelbrot 8-bit, 3 from 2, smooth
+     - 0.33
+     - 0.31
+     - 0.33
+     - 0.36
+     - 0.28
+     - 0.25
+     - 0.28
+   * - mandelbrot 8-bit, 3 from 1, bilinear, quarter stop
+     - 1.24
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - 0.69
+   * - mandelbrot 8-bit, 3 from 0, sharp
+     - 1.31
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - 0.93
+   * - testsrc2 8-bit, 9 from 8, regular
+     - 5.17
+     - 7.48
+     - 5.16
+     - 3.78
+     - 4.70
+     - 5.40
+     - 4.75
+   * - testsrc2 8-bit, 9 from 7, sharp, quarter stop
+     - 14.94
+     - 10.29
+     - 14.88
+     - 6.82
+     - 4.28
+     - 3.91
+     - 4.45
+   * - testsrc2 8-bit, 9 from 6, smooth
+     - 15.60
+     - 12.41
+     - 15.57
+     - 7.18
+     - 3.51
+     - 3.51
+     - 3.62
+   * - testsrc2 10-bit, 9 from 8, bilinear
+     - 3.88
+     - 6.49
+     - 3.89
+     - 1.77
+     - 3.76
+     - 4.27
+     - 3.76
+   * - mandelbrot 8-bit, 9 from 8, regular, quarter stop
+     - 0.55
+     - 0.39
+     - 0.55
+     - 0.47
+     - 0.47
+     - 0.46
+     - 0.47
+   * - mandelbrot 10-bit, 9 from 8, sharp
+     - 0.35
+     - 0.19
+     - 0.35
+     - 0.28
+     - 0.26
+     - 0.26
+     - 0.26
+   * - mandelbrot 10-bit, 9 from 7, smooth
+     - 0.42
+     - 0.28
+     - 0.42
+     - 0.29
+     - 0.23
+     - 0.21
+     - 0.23
+   * - mandelbrot 10-bit, 9 from 6, bilinear, quarter stop
+     - 1.07
+     - 0.90
+     - 1.12
+     - 0.85
+     - 0.81
+     - 0.80
+     - not run
+   * - Refinement cycles per SB
+     - 2,912
+     - 2,912
+     - 3,168
+     - 3,168
+     - 3,168
+     - 3,168
+     - 3,040
+
+The chosen rule has the per-quadrant choice that fixes the multi-frame
+sequences and costs 128 cycles more than the current rule. Sums of minima
+gain a little on some sequences and lose on others, at the price of keeping
+the J of every candidate on 64 partitions until A is known, so the plain
+32×32 ranking was kept.
+
+Three acceptance sequences still miss the 4% target in the model (testsrc2
+with frame 3 searched against frame 2 at 8 and 10 bits, and against frame 0),
+and so do two of the further testsrc2 sequences. Every mandelbrot sequence
+stays below 1.3%. For testsrc2 frame 3 from 2 with the current rule, about
+half of the integer excess (3.9 of 7.6 points) came from 16×16 and 8×8
+partitions whose exhaustive best lies more than 12 samples from both
+centers, which no choice of centers within the candidates reaches. These
+are probably the blocks of the noise checkerboard, whose samples change
+every frame. Most of the rest lies 6 to 10 samples from the centers, on the
+moving diagonal band of partitions whose quadrant is mostly static
+background.
+
+The refinement stage changes as follows.
+
+* Coarse search outputs Q0 to Q3 besides c0 and c1. Its SAD tree already
+  forms the four 8×8 quadrant sums, so the scan takes no more cycles.
+* Refinement checks c0, c1, LEFT, ABOVE and ZERO on the SB (320 cycles), then
+  Qq on quadrant q with 32-sample row reads (4 × 32 = 128 cycles). It keeps
+  the best candidate other than A for each quadrant by 32×32 J.
+* The ±4 scan around A covers the whole SB (81 × 16 = 1,296 cycles). The
+  scans around the Bq run two quadrants side by side, the left half of the
+  integer array reading the region of B0 or B2 and the right half that of
+  B1 or B3, so each quadrant row takes 81 positions × 8 cycles and both take
+  1,296 cycles. The 64×64 sum is ignored in these passes.
+* A region slot holds one 80×80 region at A and four 48×48 regions at B0 to
+  B3, 15,616 samples or 19,520 bytes at 10 bits, against 12,800 samples
+  before. The copy takes 80 + 4 × 48 = 272 row cycles against 160.
+* Fractional search reads a partition of quadrant q from the region of A
+  when its integer vector lies within ±4 of A, and from the region of Bq
+  otherwise. The 64×64 partition always reads the region of A.
+
+Integer refinement then takes 448 + 2,592 = 3,040 cycles per SB, plus 112
+more row cycles of copy where the copy is not hidden, which stays below the
+4,387 cycles per SB-reference with about 1,200 cycles of margin. The
+pipeline stays bound by fractional search at 3,072 cycles.

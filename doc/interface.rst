@@ -998,18 +998,28 @@ the same way.
 
 Coarse search scans the averaged plane with ``CX = RANGE_X >> 2`` and
 ``CY = RANGE_Y >> 2``. For every offset (dx, dy) with ``|dx| ≤ CX`` and
-``|dy| ≤ CY`` it computes the sum below, over the averaged positions of the SB
-that lie inside the averaged frame.
+``|dy| ≤ CY`` it computes one sum for each quadrant q of the SB (0 top left,
+1 top right, 2 bottom left, 3 bottom right), over the averaged positions of
+the quadrant that lie inside the averaged frame. The quadrant covers i from
+``8 (q & 1)`` to ``8 (q & 1) + 7`` and j from ``8 (q >> 1)`` to
+``8 (q >> 1) + 7``. The sum of the SB is the sum of its four quadrants.
 
 .. code-block:: text
 
-   CSAD(dx, dy) = sum over i, j in 0..15 with 16 sx + i < AW and 16 sy + j < AH of
-                  | A(16 sx + i, 16 sy + j) − RA(16 sx + i + dx, 16 sy + j + dy) |
+   QSAD(q, dx, dy) = sum over i, j of the quadrant with 16 sx + i < AW and 16 sy + j < AH of
+                     | A(16 sx + i, 16 sy + j) − RA(16 sx + i + dx, 16 sy + j + dy) |
+
+   CSAD(dx, dy)    = QSAD(0, dx, dy) + QSAD(1, dx, dy) + QSAD(2, dx, dy) + QSAD(3, dx, dy)
+
+Both sums are exact. A quadrant sum is below 2^16 and an SB sum below 2^18
+at 10 bits, so no width saturates.
 
 The offsets are ordered by CSAD, ties going to the lower dy and then the
 lower dx. The first offset (dx0, dy0) gives candidate ``c0 = (4 dx0, 4 dy0)``
 and the second (dx1, dy1) gives ``c1 = (4 dx1, 4 dy1)``, both in full pel.
-When CX = CY = 0 only one offset exists and c1 = c0.
+When CX = CY = 0 only one offset exists and c1 = c0. For each quadrant q the
+offset with the lowest QSAD(q), with the same tie rule, gives the quadrant
+candidate Qq in the same way.
 
 6.4 Predictors
 --------------
@@ -1051,22 +1061,55 @@ The order is total, so every choice below has exactly one result.
 6.6 Integer refinement
 ----------------------
 
-The five candidates (c0, c1, LEFT, ABOVE, ZERO) are ranked by J on the 64×64
-partition in the order of section 6.5. The best is center A. The best
-candidate whose vector differs from A is center B, and B = A when all five
-are equal.
+Integer refinement searches ±4 full pel around one center A for the whole SB
+and around one more center Bq for each quadrant q. Every vector below is in
+full pel and every comparison uses the order of section 6.5.
 
-The evaluated set contains every full-pel vector (ix, iy) that lies within
-the range and within ±4 of a center.
+The SB candidates are c0, c1, LEFT, ABOVE and ZERO. Each is checked on the
+whole SB, which gives its SAD on all 85 partitions. The quadrant candidate Qq
+is checked on the 32×32 partition of quadrant q only. Center A and the
+centers Bq are chosen as follows.
+
+* A is the SB candidate that is best on the 64×64 partition.
+* Bq is chosen on the 32×32 partition of quadrant q, from the five SB
+  candidates and Qq. It is the best of those whose vector differs from A,
+  or A when all six equal A.
+
+A candidate that appears more than once in a list is the same vector with
+the same J, so duplicates never change a choice. The order of the checks
+never changes a result. The reference order is c0, c1, LEFT, ABOVE, ZERO,
+then Q0 to Q3.
+
+The square of a center (cx, cy) contains every full-pel vector (ix, iy) that
+lies within the range and within ±4 of the center.
 
 .. code-block:: text
 
-   |ix| ≤ RANGE_X  and  |iy| ≤ RANGE_Y  and
-   ( (|ix − Ax| ≤ 4 and |iy − Ay| ≤ 4)  or  (|ix − Bx| ≤ 4 and |iy − By| ≤ 4) )
+   |ix| ≤ RANGE_X  and  |iy| ≤ RANGE_Y  and  |ix − cx| ≤ 4  and  |iy − cy| ≤ 4
 
-Each valid partition takes the best vector of the set by its own J, using its
-own SAD and the prediction ``P(x, y) = R(x + ix, y + iy)``. The result for
-the 64×64 partition is the final integer vector that LEFT and ABOVE read.
+The partitions see the squares given in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Partitions
+     - Evaluated set
+   * - 64×64
+     - Square of A
+   * - 32×32 of quadrant q, and every 16×16 and 8×8 inside it
+     - Square of A and square of Bq
+
+Each valid partition takes the best vector of its evaluated set by its own
+J, using its own SAD and the prediction ``P(x, y) = R(x + ix, y + iy)``. The
+result for the 64×64 partition is the final integer vector that LEFT and
+ABOVE read.
+
+Every final integer vector therefore lies within ±4 of A, or, for a
+partition of quadrant q, within ±4 of Bq. Fractional refinement moves a
+vector by at most 7/8 pel and the filter reaches 3 samples left or above and
+4 right or below, so the reference samples of a partition lie in an 80×80
+region at A for the whole SB, or in a 48×48 region at Bq for quadrant q.
 
 6.7 Fractional refinement
 -------------------------

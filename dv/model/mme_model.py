@@ -66,6 +66,8 @@ for _size in (32, 16, 8):
 PART_SIZE = np.array([p[0] for p in PARTS])
 PART_ROW = np.array([p[1] for p in PARTS])
 PART_COL = np.array([p[2] for p in PARTS])
+PART_QUAD = np.where(PART_SIZE == 64, -1, PART_ROW // 32 * 2 + PART_COL // 32)
+QUAD_PARTS = [np.nonzero(PART_QUAD == q)[0] for q in range(4)]
 
 
 # =============================================================================
@@ -271,6 +273,7 @@ class SuperblockSearch:
 
 
 def coarse_candidates(job, avg_src, avg_ref, sb_x, sb_y):
+    """c0, c1 and the best offset of each quadrant, in full pel."""
     avg_h, avg_w = avg_src.shape
     reach_x, reach_y = job.range_x >> 2, job.range_y >> 2
     ax0, ay0 = 16 * sb_x, 16 * sb_y
@@ -281,12 +284,13 @@ def coarse_candidates(job, avg_src, avg_ref, sb_x, sb_y):
     ref_rows = np.clip(np.arange(ay0 - reach_y, ay0 + 16 + reach_y), 0, avg_ref.shape[0] - 1)
     ref_cols = np.clip(np.arange(ax0 - reach_x, ax0 + 16 + reach_x), 0, avg_ref.shape[1] - 1)
     window = avg_ref[ref_rows][:, ref_cols].astype(np.int64)
-    views = sliding_window_view(window, (16, 16))
-    csad = (np.abs(views - block) * mask).sum(axis=(2, 3)).ravel()
-    order = np.argsort(csad, kind="stable")
-    grid_w = 2 * reach_x + 1
+    diff = np.abs(sliding_window_view(window, (16, 16)) - block) * mask
+    grid_h, grid_w = diff.shape[:2]
+    quads = diff.reshape(grid_h, grid_w, 2, 8, 2, 8).sum(axis=(3, 5)).reshape(-1, 4)
+    order = np.argsort(quads.sum(axis=1), kind="stable")
     picks = [order[0], order[1] if len(order) > 1 else order[0]]
-    return [(4 * (p % grid_w - reach_x), 4 * (p // grid_w - reach_y)) for p in picks]
+    picks += [np.argmin(quads[:, quad]) for quad in range(4)]
+    return [(4 * (int(p) % grid_w - reach_x), 4 * (int(p) // grid_w - reach_y)) for p in picks]
 
 
 def tree_sums(diff):
@@ -306,25 +310,37 @@ def square(center, reach, range_x, range_y):
             if abs(x) <= range_x and abs(y) <= range_y]
 
 
+def refinement_centers(search, coarse, left, above):
+    """Center A of the SB and center B of each quadrant, from the candidate checks."""
+    cands = np.array(list(coarse[:2]) + [left, above, (0, 0)], dtype=np.int64)
+    keys = search.keys(search.sads85(cands * 8), cands * 8)
+    center_a = tuple(int(c) for c in cands[np.argmin(keys[:, 0])])
+    quad_cands = np.array(coarse[2:], dtype=np.int64)
+    quad_sads = search.sads85(quad_cands * 8)[np.arange(4), 1 + np.arange(4)]
+    quad_keys = search.keys(quad_sads, quad_cands * 8)
+    centers_b = []
+    for quad in range(4):
+        pool = [(keys[i, 1 + quad], tuple(int(c) for c in cands[i])) for i in range(5)]
+        pool.append((quad_keys[quad], tuple(int(c) for c in quad_cands[quad])))
+        pool = sorted(item for item in pool if item[1] != center_a)
+        centers_b.append(pool[0][1] if pool else center_a)
+    return center_a, centers_b
+
+
 def search_superblock(job, src, ref, avg_src, avg_ref, sb_x, sb_y, left, above):
     """Engine search of one SB. Returns vectors (85, 2), SADs, valid, 64x64 integer result."""
     search = SuperblockSearch(job, src, ref, sb_x, sb_y)
+    coarse = coarse_candidates(job, avg_src, avg_ref, sb_x, sb_y)
+    center_a, centers_b = refinement_centers(search, coarse, left, above)
 
-    # candidate ranking on the 64x64 partition
-    c0, c1 = coarse_candidates(job, avg_src, avg_ref, sb_x, sb_y)
-    cands = np.array([c0, c1, left, above, (0, 0)], dtype=np.int64)
-    eighth = cands * 8
-    sad64 = search.sads85(eighth)[:, 0]
-    ranked = cands[np.argsort(search.keys(sad64, eighth), kind="stable")]
-    center_a = tuple(ranked[0])
-    others = [tuple(c) for c in ranked if tuple(c) != center_a]
-    center_b = others[0] if others else center_a
-
-    # integer refinement over both squares
-    points = set(square(center_a, 4, job.range_x, job.range_y))
-    points |= set(square(center_b, 4, job.range_x, job.range_y))
-    points = np.array(sorted(points), dtype=np.int64) * 8
-    best, best_sad = search.best_of_set(points)
+    # integer refinement: A on every partition, B of a quadrant on its own
+    square_a = set(square(center_a, 4, job.range_x, job.range_y))
+    best, best_sad = search.best_of_set(np.array(sorted(square_a), dtype=np.int64) * 8)
+    for quad, center_b in enumerate(centers_b):
+        points = square_a | set(square(center_b, 4, job.range_x, job.range_y))
+        vectors, sads = search.best_of_set(np.array(sorted(points), dtype=np.int64) * 8)
+        parts = QUAD_PARTS[quad]
+        best[parts], best_sad[parts] = vectors[parts], sads[parts]
     integer_64 = (int(best[0, 0]) >> 3, int(best[0, 1]) >> 3)
 
     # fractional steps
@@ -749,22 +765,38 @@ def check_records(memory, actual, jobs):
 
 
 def search_quality(memory, actual, jobs, limit=0.04):
-    """Mean SAD of the reported vectors against the exhaustive search, per job."""
+    """Mean SAD of the reported vectors against the exhaustive search, one line per job.
+
+    actual is the memory image of a run, or None to grade the model's own search.
+    """
     misses = []
     for job in jobs:
         if not job.search_en:
             continue
-        reported = []
-        for sb_x, sb_y, _, sads, valid in search_job(memory, job, exhaustive=True):
-            raw = actual.read(job.record_addr + RECORD_BYTES * (sb_y * job.sb_cols + sb_x),
-                              RECORD_BYTES)
-            _, got, got_valid = decode_record(raw)
-            reported.append((got[got_valid].sum(), sads[valid].sum()))
-        found = sum(r[0] for r in reported)
-        best = sum(r[1] for r in reported)
+        engine = None if actual is not None else search_job(memory, job)
+        found = best = 0
+        missing = 0
+        for number, (sb_x, sb_y, _, sads, valid) in enumerate(search_job(memory, job,
+                                                                        exhaustive=True)):
+            if engine is None:
+                raw = actual.read(job.record_addr + RECORD_BYTES * (sb_y * job.sb_cols + sb_x),
+                                  RECORD_BYTES)
+                if (raw == POISON).all() or not raw.any():
+                    missing += 1
+                    continue
+                _, got, got_valid = decode_record(raw)
+            else:
+                _, _, _, got, got_valid = engine[number]
+            found += int(got[got_valid].sum())
+            best += int(sads[valid].sum())
         ratio = found / best - 1.0 if best else 0.0
-        print("job tag %08x: mean SAD %.4f%% above exhaustive" % (job.tag, 100.0 * ratio))
-        if ratio > limit:
+        miss = ratio > limit or missing > 0
+        print("job tag %08x %dx%d %d-bit family %d%s: mean SAD %.2f%% above exhaustive, "
+              "limit %.2f%%%s %s"
+              % (job.tag, job.width, job.height, job.bd, job.family,
+                 " quarter stop" if job.quarter_stop else "", 100.0 * ratio, 100.0 * limit,
+                 ", %d records missing" % missing if missing else "", "MISS" if miss else "ok"))
+        if miss:
             misses.append(job.tag)
     return misses
 
@@ -788,18 +820,21 @@ def main(argv=None):
     check.add_argument("--jobs", required=True, help="jobs list of the case")
     quality = sub.add_parser("quality", help="search quality against the exhaustive search")
     quality.add_argument("--mem", required=True, help="initial memory image")
-    quality.add_argument("--actual", required=True, help="memory image dumped after the run")
+    quality.add_argument("--actual", help="memory image dumped after the run, or none to "
+                         "grade the model's own search")
     quality.add_argument("--jobs", required=True, help="jobs list of the case")
     args = parser.parse_args(argv)
 
     memory = Memory.load(args.mem)
-    actual = Memory.load(args.actual)
+    actual = Memory.load(args.actual) if args.actual else None
     if args.command == "quality":
         misses = search_quality(memory, actual, load_jobs(args.jobs))
         for tag in misses:
             print("FAIL job tag %08x misses the search quality target" % tag)
         print("PASS" if not misses else "FAIL %d jobs" % len(misses))
         return 1 if misses else 0
+    if actual is None:
+        parser.error("check needs --actual")
     failures = check_records(memory, actual, load_jobs(args.jobs))
     for failure in failures[:50]:
         print("FAIL " + failure)

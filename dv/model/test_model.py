@@ -182,20 +182,29 @@ class BruteForce:
         avg_h, avg_w = avg_src.shape
         reach_x, reach_y = self.job.range_x >> 2, self.job.range_y >> 2
         scores = []
+        quad_scores = [[] for _ in range(4)]
         for dy in range(-reach_y, reach_y + 1):
             for dx in range(-reach_x, reach_x + 1):
-                total = 0
+                quad_totals = [0] * 4
                 for j in range(16):
                     for i in range(16):
                         ax, ay = 16 * sb_x + i, 16 * sb_y + j
                         if ax < avg_w and ay < avg_h:
                             rx = min(max(ax + dx, 0), avg_w - 1)
                             ry = min(max(ay + dy, 0), avg_h - 1)
-                            total += abs(int(avg_src[ay, ax]) - int(avg_ref[ry, rx]))
-                scores.append((total, dy, dx))
+                            quad_totals[j // 8 * 2 + i // 8] += \
+                                abs(int(avg_src[ay, ax]) - int(avg_ref[ry, rx]))
+                scores.append((sum(quad_totals), dy, dx))
+                for quad in range(4):
+                    quad_scores[quad].append((quad_totals[quad], dy, dx))
         scores.sort()
         picks = scores[:2] if len(scores) > 1 else scores * 2
+        picks += [min(quad_scores[quad]) for quad in range(4)]
         return [(4 * dx, 4 * dy) for _, dy, dx in picks]
+
+    def part_key(self, part, sb_x, sb_y, vector):
+        vx, vy = 8 * vector[0], 8 * vector[1]
+        return self.key(self.sad(part, sb_x, sb_y, vx, vy), vx, vy)
 
     def search(self, avg_ref):
         job = self.job
@@ -206,22 +215,29 @@ class BruteForce:
             for sb_x in range(job.sb_cols):
                 left = line.get((sb_x - 1, sb_y), (0, 0))
                 above = line.get((sb_x, sb_y - 1), (0, 0))
-                cands = self.coarse(avg_src, avg_ref, sb_x, sb_y) + [left, above, (0, 0)]
-                ranked = sorted(cands, key=lambda c: self.key(
-                    self.sad(0, sb_x, sb_y, 8 * c[0], 8 * c[1]), 8 * c[0], 8 * c[1]))
-                center_a = ranked[0]
-                center_b = next((c for c in ranked if c != center_a), center_a)
-                points = set()
-                for cx, cy in (center_a, center_b):
-                    for iy in range(cy - 4, cy + 5):
-                        for ix in range(cx - 4, cx + 5):
-                            if abs(ix) <= job.range_x and abs(iy) <= job.range_y:
-                                points.add((8 * ix, 8 * iy))
+                coarse = self.coarse(avg_src, avg_ref, sb_x, sb_y)
+                cands = coarse[:2] + [left, above, (0, 0)]
+                center_a = min(cands, key=lambda c: self.part_key(0, sb_x, sb_y, c))
+                centers_b = []
+                for quad in range(4):
+                    pool = [c for c in cands + [coarse[2 + quad]] if c != center_a]
+                    centers_b.append(min(pool, key=lambda c: self.part_key(1 + quad, sb_x, sb_y, c))
+                                     if pool else center_a)
                 result = []
                 for part in range(85):
                     if not self.part_valid(part, sb_x, sb_y):
                         result.append((0, 0, 0, False))
                         continue
+                    size, row, col = model.PARTS[part]
+                    centers = [center_a]
+                    if size < 64:
+                        centers.append(centers_b[row // 32 * 2 + col // 32])
+                    points = set()
+                    for cx, cy in centers:
+                        for iy in range(cy - 4, cy + 5):
+                            for ix in range(cx - 4, cx + 5):
+                                if abs(ix) <= job.range_x and abs(iy) <= job.range_y:
+                                    points.add((8 * ix, 8 * iy))
                     best = min(points, key=lambda v: self.key(self.sad(part, sb_x, sb_y, *v), *v))
                     if part == 0:
                         line[(sb_x, sb_y)] = (best[0] // 8, best[1] // 8)
@@ -309,7 +325,8 @@ def test_coarse(rng):
                       [tuple(c) for c in fast] == expected, "%s vs %s" % (fast, expected))
     flat = np.zeros((4, 4), dtype=np.int64)
     job = model.Job(width=16, height=16, range_x=8, range_y=4)
-    check("coarse ties", model.coarse_candidates(job, flat, flat, 0, 0) == [(-8, -4), (-4, -4)])
+    check("coarse ties", model.coarse_candidates(job, flat, flat, 0, 0)
+          == [(-8, -4), (-4, -4)] + [(-8, -4)] * 4)
 
 
 def test_exhaustive_vs_brute(rng):
