@@ -618,17 +618,20 @@ position of a 32×32 quadrant is a quarter of the samples.
      - 3,168
      - 3,040
 
-The chosen rule has the per-quadrant choice that fixes the multi-frame
-sequences and costs 128 cycles more than the current rule. Sums of minima
-gain a little on some sequences and lose on others, at the price of keeping
-the J of every candidate on 64 partitions until A is known, so the plain
-32×32 ranking was kept.
+The chosen rule brings the testsrc2 sequences searched against a frame two
+or three back from 15 to 25% down to 3.6 to 8.4%, and costs 128 cycles more
+than the current rule. Sums of minima gain a little on some sequences and
+lose on others, at the price of keeping the J of every candidate on 64
+partitions until A is known, so the plain 32×32 ranking was kept. The
+mandelbrot 10-bit acceptance job (frame 3 from 2, bilinear, quarter stop) and
+the chosen rule on mandelbrot 10-bit frame 9 from 6 were not run in time and
+are missing from the table.
 
 Three acceptance sequences still miss the 4% target in the model (testsrc2
 with frame 3 searched against frame 2 at 8 and 10 bits, and against frame 0),
 and so do two of the further testsrc2 sequences. Every mandelbrot sequence
-stays below 1.3%. For testsrc2 frame 3 from 2 with the current rule, about
-half of the integer excess (3.9 of 7.6 points) came from 16×16 and 8×8
+in the table stays below 1% with the chosen rule. For testsrc2 frame 3 from
+2 with the current rule, about half of the integer excess (3.9 of 7.6 points) came from 16×16 and 8×8
 partitions whose exhaustive best lies more than 12 samples from both
 centers, which no choice of centers within the candidates reaches. These
 are probably the blocks of the noise checkerboard, whose samples change
