@@ -545,6 +545,14 @@ position of a 32×32 quadrant is a quarter of the samples.
      - not run
      - not run
      - 0.93
+   * - mandelbrot 10-bit, 3 from 2, bilinear, quarter stop
+     - 0.61
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - 0.54
    * - testsrc2 8-bit, 9 from 8, regular
      - 5.17
      - 7.48
@@ -608,7 +616,7 @@ position of a 32×32 quadrant is a quarter of the samples.
      - 0.85
      - 0.81
      - 0.80
-     - not run
+     - 0.80
    * - Refinement cycles per SB
      - 2,912
      - 2,912
@@ -623,9 +631,8 @@ or three back from 15 to 25% down to 3.6 to 8.4%, and costs 128 cycles more
 than the current rule. Sums of minima gain a little on some sequences and
 lose on others, at the price of keeping the J of every candidate on 64
 partitions until A is known, so the plain 32×32 ranking was kept. The
-mandelbrot 10-bit acceptance job (frame 3 from 2, bilinear, quarter stop) and
-the chosen rule on mandelbrot 10-bit frame 9 from 6 were not run in time and
-are missing from the table.
+other variants were not run on three mandelbrot acceptance jobs, which the
+table marks as not run.
 
 Three acceptance sequences still miss the 4% target in the model (testsrc2
 with frame 3 searched against frame 2 at 8 and 10 bits, and against frame 0),
