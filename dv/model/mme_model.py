@@ -4,6 +4,7 @@
 # =============================================================================
 
 import argparse
+import os
 import sys
 
 import numpy as np
@@ -802,12 +803,21 @@ def search_quality(memory, actual, jobs, limit=0.04):
 
 
 def load_jobs(path):
+    """Jobs of a case, each with its session's cost table from costs.txt beside it."""
+    costs = {}
+    with open(os.path.join(os.path.dirname(path), "costs.txt")) as lines:
+        for line in lines:
+            fields = line.split()
+            if fields and fields[0] == "cost":
+                costs[int(fields[1], 16)] = [int(v) for v in fields[2:18]]
     jobs = []
     with open(path) as lines:
         for line in lines:
             fields = line.split()
             if fields and fields[0] == "job":
-                jobs.append(Job.decode(bytes.fromhex(fields[-1])))
+                job = Job.decode(bytes.fromhex(fields[-1]))
+                job.cost = costs[int(fields[1], 16)]
+                jobs.append(job)
     return jobs
 
 

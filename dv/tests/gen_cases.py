@@ -295,6 +295,9 @@ class Case:
         with open(os.path.join(folder, "jobs.txt"), "w") as out:
             for session, index, job in self.jobs:
                 out.write("job %x %x %s\n" % (session, index, job.encode().hex()))
+        with open(os.path.join(folder, "costs.txt"), "w") as out:
+            for session, state in sorted(self.sessions.items()):
+                out.write("cost %x %s\n" % (session, " ".join("%d" % v for v in state.cost)))
 
 
 # =============================================================================
