@@ -67,6 +67,8 @@ for _size in (32, 16, 8):
 PART_SIZE = np.array([p[0] for p in PARTS])
 PART_ROW = np.array([p[1] for p in PARTS])
 PART_COL = np.array([p[2] for p in PARTS])
+PART_QUAD = np.where(PART_SIZE == 64, -1, PART_ROW // 32 * 2 + PART_COL // 32)
+QUAD_PARTS = [np.nonzero(PART_QUAD == q)[0] for q in range(4)]
 
 
 # =============================================================================
@@ -272,6 +274,7 @@ class SuperblockSearch:
 
 
 def coarse_candidates(job, avg_src, avg_ref, sb_x, sb_y):
+    """c0, c1 and the best offset of each quadrant, in full pel."""
     avg_h, avg_w = avg_src.shape
     reach_x, reach_y = job.range_x >> 2, job.range_y >> 2
     ax0, ay0 = 16 * sb_x, 16 * sb_y
@@ -282,12 +285,13 @@ def coarse_candidates(job, avg_src, avg_ref, sb_x, sb_y):
     ref_rows = np.clip(np.arange(ay0 - reach_y, ay0 + 16 + reach_y), 0, avg_ref.shape[0] - 1)
     ref_cols = np.clip(np.arange(ax0 - reach_x, ax0 + 16 + reach_x), 0, avg_ref.shape[1] - 1)
     window = avg_ref[ref_rows][:, ref_cols].astype(np.int64)
-    views = sliding_window_view(window, (16, 16))
-    csad = (np.abs(views - block) * mask).sum(axis=(2, 3)).ravel()
-    order = np.argsort(csad, kind="stable")
-    grid_w = 2 * reach_x + 1
+    diff = np.abs(sliding_window_view(window, (16, 16)) - block) * mask
+    grid_h, grid_w = diff.shape[:2]
+    quads = diff.reshape(grid_h, grid_w, 2, 8, 2, 8).sum(axis=(3, 5)).reshape(-1, 4)
+    order = np.argsort(quads.sum(axis=1), kind="stable")
     picks = [order[0], order[1] if len(order) > 1 else order[0]]
-    return [(4 * (p % grid_w - reach_x), 4 * (p // grid_w - reach_y)) for p in picks]
+    picks += [np.argmin(quads[:, quad]) for quad in range(4)]
+    return [(4 * (int(p) % grid_w - reach_x), 4 * (int(p) // grid_w - reach_y)) for p in picks]
 
 
 def tree_sums(diff):
@@ -307,25 +311,37 @@ def square(center, reach, range_x, range_y):
             if abs(x) <= range_x and abs(y) <= range_y]
 
 
+def refinement_centers(search, coarse, left, above):
+    """Center A of the SB and center B of each quadrant, from the candidate checks."""
+    cands = np.array(list(coarse[:2]) + [left, above, (0, 0)], dtype=np.int64)
+    keys = search.keys(search.sads85(cands * 8), cands * 8)
+    center_a = tuple(int(c) for c in cands[np.argmin(keys[:, 0])])
+    quad_cands = np.array(coarse[2:], dtype=np.int64)
+    quad_sads = search.sads85(quad_cands * 8)[np.arange(4), 1 + np.arange(4)]
+    quad_keys = search.keys(quad_sads, quad_cands * 8)
+    centers_b = []
+    for quad in range(4):
+        pool = [(keys[i, 1 + quad], tuple(int(c) for c in cands[i])) for i in range(5)]
+        pool.append((quad_keys[quad], tuple(int(c) for c in quad_cands[quad])))
+        pool = sorted(item for item in pool if item[1] != center_a)
+        centers_b.append(pool[0][1] if pool else center_a)
+    return center_a, centers_b
+
+
 def search_superblock(job, src, ref, avg_src, avg_ref, sb_x, sb_y, left, above):
     """Engine search of one SB. Returns vectors (85, 2), SADs, valid, 64x64 integer result."""
     search = SuperblockSearch(job, src, ref, sb_x, sb_y)
+    coarse = coarse_candidates(job, avg_src, avg_ref, sb_x, sb_y)
+    center_a, centers_b = refinement_centers(search, coarse, left, above)
 
-    # candidate ranking on the 64x64 partition
-    c0, c1 = coarse_candidates(job, avg_src, avg_ref, sb_x, sb_y)
-    cands = np.array([c0, c1, left, above, (0, 0)], dtype=np.int64)
-    eighth = cands * 8
-    sad64 = search.sads85(eighth)[:, 0]
-    ranked = cands[np.argsort(search.keys(sad64, eighth), kind="stable")]
-    center_a = tuple(ranked[0])
-    others = [tuple(c) for c in ranked if tuple(c) != center_a]
-    center_b = others[0] if others else center_a
-
-    # integer refinement over both squares
-    points = set(square(center_a, 4, job.range_x, job.range_y))
-    points |= set(square(center_b, 4, job.range_x, job.range_y))
-    points = np.array(sorted(points), dtype=np.int64) * 8
-    best, best_sad = search.best_of_set(points)
+    # integer refinement: A on every partition, B of a quadrant on its own
+    square_a = set(square(center_a, 4, job.range_x, job.range_y))
+    best, best_sad = search.best_of_set(np.array(sorted(square_a), dtype=np.int64) * 8)
+    for quad, center_b in enumerate(centers_b):
+        points = square_a | set(square(center_b, 4, job.range_x, job.range_y))
+        vectors, sads = search.best_of_set(np.array(sorted(points), dtype=np.int64) * 8)
+        parts = QUAD_PARTS[quad]
+        best[parts], best_sad[parts] = vectors[parts], sads[parts]
     integer_64 = (int(best[0, 0]) >> 3, int(best[0, 1]) >> 3)
 
     # fractional steps
