@@ -688,3 +688,31 @@ Integer refinement then takes 448 + 2,592 = 3,040 cycles per SB, plus 112
 more row cycles of copy where the copy is not hidden, which stays below the
 4,387 cycles per SB-reference with about 1,200 cycles of margin. The
 pipeline stays bound by fractional search at 3,072 cycles.
+
+11.1 Interfaces between the stages
+----------------------------------
+
+The shared definitions are in ``mme_pkg``.
+
+* Coarse search gives ``out_quads_o`` (``quad_list_t``, Q0 to Q3 in full
+  pel) beside ``out_cands_o``, valid with its output token. ``out_cands_o``
+  keeps c0, c1, LEFT, ABOVE and ZERO.
+* The SB token and the copy request carry ``center_a`` and ``center_b``, a
+  ``quad_list_t`` with the center B of each quadrant.
+* A region slot holds region A, 80×80 samples whose first sample is at
+  (64 sx + Ax − 8, 64 sy + Ay − 8), and the regions B0 to B3, 48×48 samples
+  whose first sample is at (64 sx + 32 (q & 1) + Bqx − 8,
+  64 sy + 32 (q >> 1) + Bqy − 8), each clamped to the frame as every
+  reference read is.
+* A region read (``region_rd_req_t``) names the slot, the region
+  (``RegionA`` or ``RegionB0`` to ``RegionB3``) and the first of four rows.
+  For region A, sample c of a returned row is column c of the region. For a
+  region B, samples 0 to 47 are its columns and samples 48 to 79 carry no
+  meaning. A pair read (``pair`` set, region ``RegionB0`` or ``RegionB2``)
+  returns columns 4 to 43 of that region in samples 0 to 39 and columns 4 to
+  43 of the next region in samples 40 to 79, for the ±4 scan of two
+  quadrants side by side.
+* A partition result's ``region`` bit is 0 when its integer vector lies
+  within ±4 of A, which fractional search then reads from region A, and 1
+  otherwise, for region Bq of its quadrant. The 64×64 partition always has
+  0.

@@ -46,6 +46,7 @@ package mme_pkg;
   localparam int unsigned NumParts    = 85;
   localparam int unsigned PartIdxW    = 7;
   localparam int unsigned NumCands    = 5;
+  localparam int unsigned NumQuads    = 4;
 
   // interpolator
   localparam int unsigned InterpWin   = 15;
@@ -196,6 +197,9 @@ package mme_pkg;
     logic signed [IntMvW-1:0] y;
   } int_mv_t;
 
+  // center B of quadrants 0 (top left) to 3 (bottom right)
+  typedef int_mv_t [NumQuads-1:0] quad_list_t;
+
   typedef struct packed {
     logic [SessionW-1:0]  session;
     logic [JobSeqW-1:0]   job_seq;
@@ -238,7 +242,7 @@ package mme_pkg;
     logic [PartitionW-1:0]    partition;
     logic                     region_slot;
     int_mv_t                  center_a;
-    int_mv_t                  center_b;
+    quad_list_t               center_b;
   } sb_token_t;
 
   typedef struct packed {
@@ -264,8 +268,11 @@ package mme_pkg;
     logic signed [MvW-1:0] y;
   } mv_t;
 
+  // c0, c1, LEFT, ABOVE, ZERO in that order
   typedef int_mv_t [NumCands-1:0] cand_list_t;
 
+  // region: 0 reads the region of center A, 1 the region of center B of the
+  // partition's quadrant (never 1 for the 64x64 partition)
   typedef struct packed {
     logic            valid;
     logic            region;
@@ -277,8 +284,15 @@ package mme_pkg;
   // Storage read ports
   // ==========================================================================
 
-  localparam int unsigned RegionSize  = 80;
-  localparam int unsigned RegionRowW  = 7;
+  // A region slot holds one 80x80 region at center A and one 48x48 region at
+  // the center B of each quadrant. A pair read returns columns 4 to 43 of two
+  // quadrant regions side by side, which is what a +-4 scan of two 32x32
+  // quadrants reads.
+  localparam int unsigned RegionSize     = 80;
+  localparam int unsigned QuadRegionSize = 48;
+  localparam int unsigned PairColFirst   = 4;
+  localparam int unsigned PairCols       = 40;
+  localparam int unsigned RegionRowW     = 7;
   localparam int unsigned PortRows    = 4;
   localparam int unsigned FrameCoordW = 14;
 
@@ -305,16 +319,27 @@ package mme_pkg;
     logic [PartitionW-1:0] partition;
     logic                  slot;
     int_mv_t               center_a;
-    int_mv_t               center_b;
+    quad_list_t            center_b;
     logic [SbColW-1:0]     sb_x;
     logic [SbRowW-1:0]     sb_y;
     logic [DimW-1:0]       width;
     logic [DimW-1:0]       height;
   } copy_req_t;
 
+  typedef enum logic [2:0] {
+    RegionA  = 3'd0,
+    RegionB0 = 3'd1,
+    RegionB1 = 3'd2,
+    RegionB2 = 3'd3,
+    RegionB3 = 3'd4
+  } region_sel_e;
+
+  // pair = 1 only with region RegionB0 (quadrants 0 and 1) or RegionB2
+  // (quadrants 2 and 3)
   typedef struct packed {
     logic                  slot;
-    logic                  region;
+    region_sel_e           region;
+    logic                  pair;
     logic [RegionRowW-1:0] row;
   } region_rd_req_t;
 

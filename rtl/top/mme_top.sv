@@ -176,6 +176,7 @@ module mme_top
   logic        coarse_tok_ready;
   sb_token_t   coarse_tok;
   cand_list_t  coarse_cands;
+  quad_list_t  coarse_quads;
   logic        intref_tok_valid;
   logic        intref_tok_ready;
   sb_token_t   intref_tok;
@@ -454,6 +455,7 @@ module mme_top
     .out_tok_ready_i(coarse_tok_ready),
     .out_tok_o      (coarse_tok),
     .out_cands_o    (coarse_cands),
+    .out_quads_o    (coarse_quads),
     .kill_valid_i   (kill_valid),
     .kill_i         (kill),
     .rd_req_valid_o (rd_req_valid[RdClientCoarse]),
@@ -481,6 +483,7 @@ module mme_top
     .in_tok_ready_o     (coarse_tok_ready),
     .in_tok_i           (coarse_tok),
     .in_cands_i         (coarse_cands),
+    .in_quads_i         (coarse_quads),
     .out_tok_valid_o    (intref_tok_valid),
     .out_tok_ready_i    (intref_tok_ready),
     .out_tok_o          (intref_tok),
