@@ -264,7 +264,7 @@ listed below.
 A window partition holds, for SB (sx, sy), rows 64 sy − 40 to 64 sy + 103
 and the 14 strips from column 64 sx − 80 to 64 sx + 143. Only in-frame
 samples are fetched, and every read of a partition clamps its coordinates to
-the frame, so edge replication costs no storage or traffic. The two regions
+the frame, so edge replication costs no storage or traffic. The regions
 of an SB need columns 64 sx − 72 to 64 sx + 135, because a partition's final
 integer vector lies within ±4 of a center, its fractional candidates within
 7/8 pel of that, and the filter reaches 3 samples left and 4 right. Strips
@@ -278,8 +278,8 @@ A strip is valid only for the job sequence number in its tag, so a new job
 never reads an earlier job's reference.
 
 Integer refinement checks its five candidates with 64-sample row reads
-straight from the partition. It then copies both 80×80 regions of the SB into
-its region slot and releases the partition for fills. From then on
+straight from the partition. It then copies the five regions of the SB
+(section 11) into its region slot and releases the partition for fills. From then on
 refinement and fractional search read only their own region slot, which
 passes with the token from refinement to fractional search. Each partition
 thus has one reader and one writer, and it can slide while two SBs are still
@@ -683,6 +683,16 @@ The refinement stage changes as follows.
 * Fractional search reads a partition of quadrant q from the region of A
   when its integer vector lies within ±4 of A, and from the region of Bq
   otherwise. The 64×64 partition always reads the region of A.
+
+A region slot keeps one bank for each row modulo 4, and each bank is a left
+and a right RAM of 44 words of 48 samples. Region A takes words 0 to 19 of
+both halves (columns 0 to 47 on the left, 48 to 79 on the right), and B0 and
+B2 take words 20 to 43 of the left half while B1 and B3 take the same words
+of the right half, so a pair read uses one address in both halves and the two
+slots still map to 32 macros of 64 × 256 bits. The copy writes one row a
+cycle, 272 cycles in all, because the partition read port returns one row a
+cycle, and it reads only the 48 columns of a quadrant region so that no
+strip outside the window is read while a spare strip fills.
 
 Integer refinement then takes 448 + 2,592 = 3,040 cycles per SB, plus 112
 more row cycles of copy where the copy is not hidden, which stays below the

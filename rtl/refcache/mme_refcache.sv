@@ -361,6 +361,7 @@ module mme_refcache
   assign cand_req.partition = cand_rd_i.partition;
   assign cand_req.x         = cand_rd_i.x;
   assign cand_req.y         = cand_rd_i.y;
+  assign cand_req.narrow    = 1'b0;
   assign cand_req.last_col  = cand_ctx.last_col;
   assign cand_req.last_row  = cand_ctx.last_row;
   assign cand_req.base_row  = cand_ctx.base_row;
@@ -384,11 +385,11 @@ module mme_refcache
   // Region copy and region slots
   // ==========================================================================
 
-  logic                       region_wr_valid;
-  logic                       region_wr_slot;
-  logic                       region_wr_region;
-  logic      [RegionRowW-1:0] region_wr_row;
-  read_row_t                  region_wr_data;
+  logic                         region_wr_valid;
+  logic                         region_wr_slot;
+  region_sel_e                  region_wr_region;
+  logic        [RegionRowW-1:0] region_wr_row;
+  read_row_t                    region_wr_data;
 
   mme_refcache_copy u_copy (
       .clk_i           (clk_i),

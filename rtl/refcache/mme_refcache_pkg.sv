@@ -31,9 +31,15 @@ package mme_refcache_pkg;
   localparam int unsigned NumFillTags = 1 << AxiTagW;
   localparam int unsigned RowCountW = 8;
   localparam int unsigned UseCountW = 6;
-  localparam int unsigned RegionRowsPerBank = RegionSize / PortRows;
-  localparam int unsigned RegionDepth = 2 * RegionRowsPerBank;
-  localparam int unsigned RegionWordW = RegionSize * SampleW;
+  localparam int unsigned QuadReadLen = QuadRegionSize;
+
+  // region slot banks: left and right halves of 48 samples
+  localparam int unsigned RegionGroups = RegionSize / PortRows;
+  localparam int unsigned QuadGroups = QuadRegionSize / PortRows;
+  localparam int unsigned HalfCols = QuadRegionSize;
+  localparam int unsigned RightCols = RegionSize - HalfCols;
+  localparam int unsigned HalfDepth = RegionGroups + 2 * QuadGroups;
+  localparam int unsigned HalfWordW = HalfCols * SampleW;
 
   // ==========================================================================
   // Types
@@ -41,6 +47,7 @@ package mme_refcache_pkg;
 
   typedef logic [StripCols-1:0][StoreW-1:0] strip_row_t;
   typedef logic [ReadLen-1:0][SampleW-1:0] read_row_t;
+  typedef logic [HalfCols-1:0][SampleW-1:0] half_row_t;
   typedef logic signed [FrameCoordW-1:0] coord_t;
   typedef logic signed [StripW:0] strip_t;
 
@@ -95,10 +102,13 @@ package mme_refcache_pkg;
     strip_row_t           data;
   } beat_lane_t;
 
+  // narrow reads the 48 columns of a quadrant region, so that no strip past
+  // the window is enabled while a spare strip fills
   typedef struct packed {
     logic [PartitionW-1:0] partition;
     coord_t                x;
     coord_t                y;
+    logic                  narrow;
     logic [LastColW-1:0]   last_col;
     logic [LastRowW-1:0]   last_row;
     coord_t                base_row;

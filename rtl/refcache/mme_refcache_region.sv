@@ -11,11 +11,11 @@ module mme_refcache_region
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                       wr_valid_i,
-    input logic                       wr_slot_i,
-    input logic                       wr_region_i,
-    input logic      [RegionRowW-1:0] wr_row_i,
-    input read_row_t                  wr_data_i,
+    input logic                         wr_valid_i,
+    input logic                         wr_slot_i,
+    input region_sel_e                  wr_region_i,
+    input logic        [RegionRowW-1:0] wr_row_i,
+    input read_row_t                    wr_data_i,
 
     input  logic           a_valid_i,
     input  region_rd_req_t a_i,
@@ -26,34 +26,92 @@ module mme_refcache_region
     output region_rows_t   b_data_o
 );
 
-  localparam int unsigned BankAddrW = $clog2(RegionDepth);
+  localparam int unsigned HalfAddrW = $clog2(HalfDepth);
+  localparam int unsigned GroupW = RegionRowW - 1;
 
-  // rows past the region read its last group instead of the next region
-  function automatic logic [BankAddrW-1:0] bank_addr(logic region,
-                                                     logic [RegionRowW-2:0] row_group);
-    logic [RegionRowW-2:0] group;
-    group = row_group;
-    if (group > (RegionRowW - 1)'(RegionRowsPerBank - 1)) begin
-      group = (RegionRowW - 1)'(RegionRowsPerBank - 1);
+  typedef enum logic [1:0] {
+    FormA     = 2'd0,
+    FormLeft  = 2'd1,
+    FormRight = 2'd2,
+    FormPair  = 2'd3
+  } form_e;
+
+  // Region A takes words 0 to 19 of both halves. B0 and B2 sit in the left
+  // half and B1 and B3 in the right half at the same words, so a pair read
+  // uses one address for both.
+  function automatic logic [HalfAddrW-1:0] half_addr(region_sel_e region, logic [GroupW-1:0] group);
+    logic [GroupW-1:0] last;
+    logic [GroupW-1:0] clamped;
+    logic [HalfAddrW-1:0] base;
+    if (region == RegionA) begin
+      last = GroupW'(RegionGroups - 1);
+      base = '0;
+    end else if ((region == RegionB0) || (region == RegionB1)) begin
+      last = GroupW'(QuadGroups - 1);
+      base = HalfAddrW'(RegionGroups);
+    end else begin
+      last = GroupW'(QuadGroups - 1);
+      base = HalfAddrW'(RegionGroups + QuadGroups);
     end
-    return BankAddrW'(region ? RegionRowsPerBank : 0) + BankAddrW'(group);
+    // rows past the region read its last group instead of the next region
+    clamped = (group > last) ? last : group;
+    return base + HalfAddrW'(clamped);
+  endfunction
+
+  function automatic form_e read_form(region_rd_req_t request);
+    if (request.region == RegionA) begin
+      return FormA;
+    end else if (request.pair) begin
+      return FormPair;
+    end else if ((request.region == RegionB1) || (request.region == RegionB3)) begin
+      return FormRight;
+    end
+    return FormLeft;
   endfunction
 
   // ==========================================================================
-  // Banks: slot by row mod 4
+  // Write halves
   // ==========================================================================
 
-  logic [RegionWordW-1:0] bank_data[NumRegionSlots][PortRows];
+  logic      write_left;
+  logic      write_right;
+  half_row_t wdata_left;
+  half_row_t wdata_right;
+
+  assign write_left  = (wr_region_i == RegionA) || (wr_region_i == RegionB0) ||
+                       (wr_region_i == RegionB2);
+  assign write_right = (wr_region_i == RegionA) || (wr_region_i == RegionB1) ||
+                       (wr_region_i == RegionB3);
+
+  always_comb begin
+    for (int col = 0; col < HalfCols; col++) begin
+      wdata_left[col] = wr_data_i[col];
+      if (wr_region_i != RegionA) begin
+        wdata_right[col] = wr_data_i[col];
+      end else if (col < RightCols) begin
+        wdata_right[col] = wr_data_i[HalfCols+col];
+      end else begin
+        wdata_right[col] = '0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Banks: slot by row mod 4, each a left and a right half
+  // ==========================================================================
+
+  half_row_t left_data [NumRegionSlots][PortRows];
+  half_row_t right_data[NumRegionSlots][PortRows];
 
   for (genvar slot = 0; slot < NumRegionSlots; slot++) begin : g_slot
     for (genvar bank = 0; bank < PortRows; bank++) begin : g_bank
-      logic                  write;
-      logic                  read_a;
-      logic                  read_b;
-      logic                  reader_region;
-      logic [RegionRowW-1:0] reader_row;
-      logic [RegionRowW-2:0] read_group;
-      logic [ BankAddrW-1:0] addr;
+      logic                         write;
+      logic                         read_a;
+      logic                         read_b;
+      region_sel_e                  reader_region;
+      logic        [RegionRowW-1:0] reader_row;
+      logic        [    GroupW-1:0] read_group;
+      logic        [ HalfAddrW-1:0] addr;
 
       assign write = wr_valid_i && (wr_slot_i == slot[0]) && (wr_row_i[1:0] == bank[1:0]);
       assign read_a = a_valid_i && (a_i.slot == slot[0]);
@@ -61,24 +119,35 @@ module mme_refcache_region
       assign reader_region = read_a ? a_i.region : b_i.region;
       assign reader_row = read_a ? a_i.row : b_i.row;
       // bank k holds row r + ((k - r) mod 4) of the rows r .. r+3
-      assign read_group    = (RegionRowW - 1)'(({1'b0, reader_row} +
-                                                (RegionRowW + 1)'(PortRows - 1 - bank)) >> 2);
-      assign addr = write ? bank_addr(
+      assign read_group = GroupW'(({1'b0, reader_row} + (RegionRowW + 1)'(PortRows - 1 - bank)) >> 2);
+      assign addr = write ? half_addr(
           wr_region_i, {1'b0, wr_row_i[RegionRowW-1:2]}
-      ) : bank_addr(
+      ) : half_addr(
           reader_region, read_group
       );
 
       mme_ram_sp #(
-          .Depth(RegionDepth),
-          .Width(RegionWordW)
-      ) u_ram (
+          .Depth(HalfDepth),
+          .Width(HalfWordW)
+      ) u_left (
           .clk_i  (clk_i),
-          .req_i  (write || read_a || read_b),
+          .req_i  ((write && write_left) || read_a || read_b),
           .we_i   (write),
           .addr_i (addr),
-          .wdata_i(wr_data_i),
-          .rdata_o(bank_data[slot][bank])
+          .wdata_i(wdata_left),
+          .rdata_o(left_data[slot][bank])
+      );
+
+      mme_ram_sp #(
+          .Depth(HalfDepth),
+          .Width(HalfWordW)
+      ) u_right (
+          .clk_i  (clk_i),
+          .req_i  ((write && write_right) || read_a || read_b),
+          .we_i   (write),
+          .addr_i (addr),
+          .wdata_i(wdata_right),
+          .rdata_o(right_data[slot][bank])
       );
 
       `MME_ASSERT(a_no_read_while_write, !(write && (read_a || read_b)), clk_i, rst_ni)
@@ -86,23 +155,27 @@ module mme_refcache_region
   end
 
   // ==========================================================================
-  // Row order for each port
+  // Row order and sample layout for each port
   // ==========================================================================
 
-  logic       a_slot_q;
-  logic [1:0] a_phase_q;
-  logic       a_valid_q;
-  logic       b_slot_q;
-  logic [1:0] b_phase_q;
-  logic       b_valid_q;
+  logic        a_slot_q;
+  logic  [1:0] a_phase_q;
+  form_e       a_form_q;
+  logic        a_valid_q;
+  logic        b_slot_q;
+  logic  [1:0] b_phase_q;
+  form_e       b_form_q;
+  logic        b_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       a_slot_q  <= 1'b0;
       a_phase_q <= '0;
+      a_form_q  <= FormA;
       a_valid_q <= 1'b0;
       b_slot_q  <= 1'b0;
       b_phase_q <= '0;
+      b_form_q  <= FormA;
       b_valid_q <= 1'b0;
     end else begin
       a_valid_q <= a_valid_i;
@@ -110,22 +183,61 @@ module mme_refcache_region
       if (a_valid_i) begin
         a_slot_q  <= a_i.slot;
         a_phase_q <= a_i.row[1:0];
+        a_form_q  <= read_form(a_i);
       end
       if (b_valid_i) begin
         b_slot_q  <= b_i.slot;
         b_phase_q <= b_i.row[1:0];
+        b_form_q  <= read_form(b_i);
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  // Lanes 48 to 79 of a single B read carry the right half, which has no
+  // meaning there and saves a select input.
+  function automatic region_rows_t arrange(half_row_t [PortRows-1:0] left,
+                                           half_row_t [PortRows-1:0] right, form_e form);
+    region_rows_t rows;
     for (int offset = 0; offset < PortRows; offset++) begin
-      if (a_valid_q) begin
-        a_data_o[offset] <= bank_data[a_slot_q][2'(a_phase_q+2'(offset))];
+      for (int col = 0; col < RegionSize; col++) begin
+        if (form == FormPair) begin
+          if (col < PairCols) begin
+            rows[offset][col] = left[offset][PairColFirst+col];
+          end else begin
+            rows[offset][col] = right[offset][PairColFirst+col-PairCols];
+          end
+        end else if (col >= HalfCols) begin
+          rows[offset][col] = right[offset][col-HalfCols];
+        end else if (form == FormRight) begin
+          rows[offset][col] = right[offset][col];
+        end else begin
+          rows[offset][col] = left[offset][col];
+        end
       end
-      if (b_valid_q) begin
-        b_data_o[offset] <= bank_data[b_slot_q][2'(b_phase_q+2'(offset))];
-      end
+    end
+    return rows;
+  endfunction
+
+  half_row_t [PortRows-1:0] a_left;
+  half_row_t [PortRows-1:0] a_right;
+  half_row_t [PortRows-1:0] b_left;
+  half_row_t [PortRows-1:0] b_right;
+
+  always_comb begin
+    for (int offset = 0; offset < PortRows; offset++) begin
+      a_left[offset]  = left_data[a_slot_q][2'(a_phase_q+2'(offset))];
+      a_right[offset] = right_data[a_slot_q][2'(a_phase_q+2'(offset))];
+      b_left[offset]  = left_data[b_slot_q][2'(b_phase_q+2'(offset))];
+      b_right[offset] = right_data[b_slot_q][2'(b_phase_q+2'(offset))];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (a_valid_q) begin
+      a_data_o <= arrange(a_left, a_right, a_form_q);
+    end
+    if (b_valid_q) begin
+      b_data_o <= arrange(b_left, b_right, b_form_q);
     end
   end
 
@@ -134,5 +246,12 @@ module mme_refcache_region
   // ==========================================================================
 
   `MME_ASSERT(a_ports_apart, !(a_valid_i && b_valid_i && (a_i.slot == b_i.slot)), clk_i, rst_ni)
+  `MME_ASSERT(a_pair_region,
+              !(a_valid_i && a_i.pair) || (a_i.region == RegionB0) || (a_i.region == RegionB2),
+              clk_i, rst_ni)
+  `MME_ASSERT(a_pair_region_b,
+              !(b_valid_i && b_i.pair) || (b_i.region == RegionB0) || (b_i.region == RegionB2),
+              clk_i, rst_ni)
+  `MME_ASSERT(a_write_region, !wr_valid_i || (wr_region_i <= RegionB3), clk_i, rst_ni)
 
 endmodule

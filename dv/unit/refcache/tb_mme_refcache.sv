@@ -26,7 +26,6 @@ module tb_mme_refcache;
   localparam int LatencySpan = 81;
   localparam int SlowPeriod = 2900;
   localparam int CandReads = 12;
-  localparam int RegionReads = 12;
   localparam int WinStripsTb = 14;
 
   // ==========================================================================
@@ -677,51 +676,115 @@ module tb_mme_refcache;
     int y;
   } cand_check_t;
 
+  // Regions 0 (A) and 1 to 4 (B0 to B3) of a slot. Read forms 0 to 4 read
+  // one region, and forms 5 and 6 are the pair reads of B0|B1 and B2|B3.
+  localparam int NumRegionsTb = 5;
+  localparam int NumForms = 7;
+
   typedef struct {
-    bit valid;
     int job;
     int sb_x;
     int sb_y;
-    int center_x;
-    int center_y;
-    int row;
+    int center_x[NumRegionsTb];
+    int center_y[NumRegionsTb];
+  } slot_info_t;
+
+  typedef struct {
+    bit         valid;
+    slot_info_t info;
+    int         form;
+    int         row;
   } region_check_t;
 
   int            cand_job;
   cand_check_t   cand_pipe               [2];
-  region_check_t region_a_info;
-  region_check_t region_b_info;
+  slot_info_t    region_a_info;
+  slot_info_t    region_b_info;
+  int            region_a_form;
+  int            region_b_form;
   region_check_t a_pipe                  [2];
   region_check_t b_pipe                  [2];
   longint        cand_checked = 0;
   longint        region_rows_checked = 0;
+  longint        form_checked            [2] [NumForms];
+  longint        past_end_checked = 0;
 
   function automatic bit job_usable(int job_index);
     return !faulted[jobs[job_index].session][jobs[job_index].seq] &&
            !killed[jobs[job_index].session][jobs[job_index].seq];
   endfunction
 
-  task automatic check_region(string port, region_check_t info, region_rows_t data);
-    if (!info.valid || !job_usable(info.job)) return;
+  function automatic int form_region(int form);
+    if (form < NumRegionsTb) return form;
+    return (form == NumRegionsTb) ? 1 : 3;
+  endfunction
+
+  function automatic bit form_pair(int form);
+    return form >= NumRegionsTb;
+  endfunction
+
+  function automatic int region_size(int region);
+    return (region == 0) ? RegionSize : QuadRegionSize;
+  endfunction
+
+  function automatic string form_name(int form);
+    if (form == 0) return "A";
+    if (form_pair(form)) return $sformatf("B%0d|B%0d", form_region(form) - 1, form_region(form));
+    return $sformatf("B%0d", form - 1);
+  endfunction
+
+  // first frame sample of a region, before clamping
+  function automatic int region_x(slot_info_t info, int region);
+    if (region == 0) return 64 * info.sb_x + info.center_x[0] - 8;
+    return 64 * info.sb_x + 32 * ((region - 1) % 2) + info.center_x[region] - 8;
+  endfunction
+
+  function automatic int region_y(slot_info_t info, int region);
+    if (region == 0) return 64 * info.sb_y + info.center_y[0] - 8;
+    return 64 * info.sb_y + 32 * ((region - 1) / 2) + info.center_y[region] - 8;
+  endfunction
+
+  // a row past the region reads the row of the same bank in its last group
+  function automatic int region_row(int region, int row);
+    int size;
+    size = region_size(region);
+    return (row < size) ? row : size - PortRows + row % PortRows;
+  endfunction
+
+  function automatic int region_sample(slot_info_t info, int region, int row, int col);
+    return ref_sample(jobs[info.job].frame, region_x(info, region) + col,
+                      region_y(info, region) + region_row(region, row));
+  endfunction
+
+  task automatic check_region(int port, region_check_t check, region_rows_t data);
+    int cols;
+    if (!check.valid || !job_usable(check.info.job)) return;
+    cols = (check.form == 0 || form_pair(check.form)) ? RegionSize : QuadRegionSize;
     for (int offset = 0; offset < PortRows; offset++) begin
       int row;
-      row = info.row + offset;
-      if (row >= RegionSize) continue;
-      for (int col = 0; col < RegionSize; col++) begin
+      row = check.row + offset;
+      for (int col = 0; col < cols; col++) begin
+        int region;
+        int region_col;
         int expected;
-        expected = ref_sample(
-            jobs[info.job].frame,
-            64 * info.sb_x + info.center_x - 8 + col,
-            64 * info.sb_y + info.center_y - 8 + row
-        );
+        region     = form_region(check.form);
+        region_col = col;
+        if (form_pair(check.form)) begin
+          region     = region + col / PairCols;
+          region_col = PairColFirst + col % PairCols;
+        end
+        expected = region_sample(check.info, region, row, region_col);
         if (int'(data[offset][col]) != expected) begin
           $fatal(1,
-                 "FAIL region port %s row %0d col %0d: got %0d expected %0d (job %0d sb %0d,%0d)",
-                 port, row, col, data[offset][col], expected, info.job, info.sb_x, info.sb_y);
+                 "FAIL region port %s %s row %0d col %0d: got %0d expected %0d (job %0d sb %0d,%0d)",
+                 port ? "B" : "A", form_name(check.form), row, col, data[offset][col], expected,
+                 check.info.job, check.info.sb_x, check.info.sb_y);
         end
       end
+      if (row >= region_size(form_region(check.form))) past_end_checked++;
       region_rows_checked++;
     end
+    form_checked[port][check.form]++;
   endtask
 
   always @(posedge clk_i) begin
@@ -737,8 +800,8 @@ module tb_mme_refcache;
       end
       cand_checked++;
     end
-    check_region("A", a_pipe[1], reg_a_rd_data_o);
-    check_region("B", b_pipe[1], reg_b_rd_data_o);
+    check_region(0, a_pipe[1], reg_a_rd_data_o);
+    check_region(1, b_pipe[1], reg_b_rd_data_o);
 
     cand_pipe[1]       = cand_pipe[0];
     cand_pipe[0].valid = rst_ni && cand_rd_valid_i;
@@ -747,11 +810,13 @@ module tb_mme_refcache;
     cand_pipe[0].y     = int'(cand_rd_i.y);
 
     a_pipe[1]          = a_pipe[0];
-    a_pipe[0]          = region_a_info;
+    a_pipe[0].info     = region_a_info;
+    a_pipe[0].form     = region_a_form;
     a_pipe[0].valid    = rst_ni && reg_a_rd_valid_i;
     a_pipe[0].row      = int'(reg_a_rd_i.row);
     b_pipe[1]          = b_pipe[0];
-    b_pipe[0]          = region_b_info;
+    b_pipe[0].info     = region_b_info;
+    b_pipe[0].form     = region_b_form;
     b_pipe[0].valid    = rst_ni && reg_b_rd_valid_i;
     b_pipe[0].row      = int'(reg_b_rd_i.row);
   end
@@ -760,23 +825,28 @@ module tb_mme_refcache;
   // Refinement model: window, candidate rows, region copy, port A
   // ==========================================================================
 
-  typedef struct {
-    int job;
-    int sb_x;
-    int sb_y;
-    int center_x[2];
-    int center_y[2];
-  } slot_info_t;
-
-  slot_info_t slot_info        [2];
-  bit         slot_busy        [2];
-  slot_info_t frac_q           [$];
-  int         frac_slot_q      [$];
+  slot_info_t slot_info               [2];
+  bit         slot_busy               [2];
+  slot_info_t frac_q                  [$];
+  int         frac_slot_q             [$];
   int         tokens_done = 0;
   int         sbs_searched = 0;
-  longint     lead_last        [longint];
-  longint     lead_first       [longint];
-  longint     win_wait         [longint];
+  int         copies_requested = 0;
+  int         copies_finished = 0;
+  int         back_to_back_copies = 0;
+  int         edge_copies = 0;
+  longint     lead_last               [longint];
+  longint     lead_first              [longint];
+  longint     win_wait                [longint];
+
+  longint     copy_rows_beside_a = 0;
+  longint     copy_rows_beside_b = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && copy_done_o) copies_finished++;
+    if (rst_ni && dut.region_wr_valid && reg_a_rd_valid_i) copy_rows_beside_a++;
+    if (rst_ni && dut.region_wr_valid && reg_b_rd_valid_i) copy_rows_beside_b++;
+  end
 
   function automatic int pick_center(int range);
     int choice;
@@ -785,6 +855,138 @@ module tb_mme_refcache;
     if (choice == 1) return range;
     return $urandom_range(2 * range) - range;
   endfunction
+
+  // centers A and B0 to B3, some B equal to A as when every candidate is A
+  function automatic slot_info_t new_slot_info(int job_index, sb_token_t token);
+    slot_info_t info;
+    info.job  = job_index;
+    info.sb_x = token.sb_x;
+    info.sb_y = token.sb_y;
+    for (int region = 0; region < NumRegionsTb; region++) begin
+      info.center_x[region] = pick_center(64);
+      info.center_y[region] = pick_center(32);
+      if (region != 0 && $urandom_range(7) == 0) begin
+        info.center_x[region] = info.center_x[0];
+        info.center_y[region] = info.center_y[0];
+      end
+    end
+    return info;
+  endfunction
+
+  // a region that reaches past a frame edge
+  function automatic bit slot_clamped(slot_info_t info);
+    frame_t frame;
+    frame = frames[jobs[info.job].frame];
+    for (int region = 0; region < NumRegionsTb; region++) begin
+      if (region_x(info, region) < 0 || region_y(info, region) < 0 ||
+          region_x(info, region) + region_size(region) > frame.width ||
+          region_y(info, region) + region_size(region) > frame.height) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic request_copy(int slot, slot_info_t info, sb_token_t token);
+    copy_req_valid_i      = 1'b1;
+    copy_req_i.partition  = token.partition;
+    copy_req_i.slot       = slot[0];
+    copy_req_i.center_a.x = 8'(info.center_x[0]);
+    copy_req_i.center_a.y = 8'(info.center_y[0]);
+    for (int quad = 0; quad < NumQuads; quad++) begin
+      copy_req_i.center_b[quad].x = 8'(info.center_x[quad+1]);
+      copy_req_i.center_b[quad].y = 8'(info.center_y[quad+1]);
+    end
+    copy_req_i.sb_x   = token.sb_x;
+    copy_req_i.sb_y   = token.sb_y;
+    copy_req_i.width  = token.job.width;
+    copy_req_i.height = token.job.height;
+    while (!copy_req_ready_o) @(negedge clk_i);
+    @(negedge clk_i);
+    copy_req_valid_i = 1'b0;
+    copies_requested++;
+    if (slot_clamped(info)) edge_copies++;
+  endtask
+
+  task automatic wait_copies();
+    while (copies_finished != copies_requested) @(negedge clk_i);
+  endtask
+
+  // port A: every form from every row start to a few rows past the region,
+  // then one start far past it
+  task automatic sweep_slot(int slot, slot_info_t info);
+    for (int form = 0; form < NumForms; form++) begin
+      int size;
+      size = region_size(form_region(form));
+      for (int read = 0; read <= size + PortRows + 2; read++) begin
+        int row;
+        row = (read <= size + PortRows + 1) ? read : $urandom_range((1 << RegionRowW) - 1, size);
+        reg_a_rd_valid_i   = 1'b1;
+        reg_a_rd_i.slot    = slot[0];
+        reg_a_rd_i.region  = region_sel_e'(form_region(form));
+        reg_a_rd_i.pair    = form_pair(form);
+        reg_a_rd_i.row     = RegionRowW'(row);
+        region_a_info      = info;
+        region_a_form      = form;
+        @(negedge clk_i);
+      end
+    end
+    reg_a_rd_valid_i = 1'b0;
+  endtask
+
+  // window and candidate rows of one SB
+  task automatic open_window(sb_token_t token, int job_index);
+    longint start;
+    longint key;
+    start               = cycle;
+    key                 = sb_key(token.job.session, token.job.job_seq, token.sb_x, token.sb_y);
+    win_req_valid_i     = 1'b1;
+    win_req_i.partition = token.partition;
+    win_req_i.session   = token.job.session;
+    win_req_i.job_seq   = token.job.job_seq;
+    win_req_i.sb_x      = token.sb_x;
+    win_req_i.sb_y      = token.sb_y;
+    forever begin
+      @(negedge clk_i);
+      if (win_ready_o) break;
+      if (killed[token.job.session][token.job.job_seq]) break;
+    end
+    win_req_valid_i = 1'b0;
+    win_wait[key]   = cycle - start;
+    if (fill_stats.exists(key)) begin
+      lead_last[key]  = start - fill_stats[key].last_issue;
+      lead_first[key] = start - fill_stats[key].first_issue;
+    end
+    if (killed[token.job.session][token.job.job_seq]) return;
+
+    for (int read = 0; read < CandReads; read++) begin
+      cand_rd_valid_i = 1'b1;
+      cand_rd_i.partition = token.partition;
+      cand_rd_i.x = FrameCoordW'(64 * token.sb_x - 64 + $urandom_range(128));
+      cand_rd_i.y = FrameCoordW'(64 * token.sb_y + $urandom_range(64) - 32 + $urandom_range(63));
+      cand_job = job_index;
+      @(negedge clk_i);
+    end
+    cand_rd_valid_i = 1'b0;
+  endtask
+
+  function automatic bit token_live(sb_token_t token);
+    return !killed[token.job.session][token.job.job_seq];
+  endfunction
+
+  // a searched SB of another partition that can be copied straight after
+  function automatic bit pair_candidate(sb_token_t next, sb_token_t token);
+    return (next.kind == TokSb) && !next.kill && next.job.search_en && token_live(next) &&
+           (next.partition != token.partition) && !jobs[token_job(next)].slow;
+  endfunction
+
+  task automatic release_token(sb_token_t token, bit counted);
+    part_done_valid_i = 1'b1;
+    part_done_i       = token.partition;
+    if (counted) part_count[token.partition]--;
+    in_flight--;
+    tokens_done++;
+  endtask
 
   initial begin
     int region_slot;
@@ -798,16 +1000,21 @@ module tb_mme_refcache;
     part_done_i       = '0;
     reg_a_rd_valid_i  = 1'b0;
     reg_a_rd_i        = '0;
-    region_a_info     = '{default: 0};
+    region_a_form     = 0;
     cand_job          = 0;
     region_slot       = 0;
     @(posedge rst_ni);
     forever begin
       sb_token_t token;
+      sb_token_t second;
       bit        counted;
+      bit        second_counted;
+      bit        paired;
+      bit        second_live;
       int        job_index;
+      int        second_job;
+      int        other;
       longint    start;
-      longint    key;
       @(negedge clk_i);
       part_done_valid_i = 1'b0;
       if (pipe_q.size() == 0) continue;
@@ -820,97 +1027,59 @@ module tb_mme_refcache;
         tokens_done++;
         continue;
       end
-      if (token.kill || !token.job.search_en || killed[token.job.session][token.job.job_seq]) begin
+      if (token.kill || !token.job.search_en || !token_live(token)) begin
         repeat ($urandom_range(6, 1)) @(negedge clk_i);
-        part_done_valid_i = 1'b1;
-        part_done_i       = token.partition;
-        if (counted) part_count[token.partition]--;
-        in_flight--;
-        tokens_done++;
+        release_token(token, counted);
         continue;
       end
 
-      // window
-      start               = cycle;
-      key                 = sb_key(token.job.session, token.job.job_seq, token.sb_x, token.sb_y);
-      win_req_valid_i     = 1'b1;
-      win_req_i.partition = token.partition;
-      win_req_i.session   = token.job.session;
-      win_req_i.job_seq   = token.job.job_seq;
-      win_req_i.sb_x      = token.sb_x;
-      win_req_i.sb_y      = token.sb_y;
-      forever begin
-        @(negedge clk_i);
-        if (win_ready_o) break;
-        if (killed[token.job.session][token.job.job_seq]) break;
-      end
-      win_req_valid_i = 1'b0;
-      win_wait[key]   = cycle - start;
-      if (fill_stats.exists(key)) begin
-        lead_last[key]  = start - fill_stats[key].last_issue;
-        lead_first[key] = start - fill_stats[key].first_issue;
-      end
+      start       = cycle;
+      paired      = 1'b0;
+      second_live = 1'b0;
+      open_window(token, job_index);
 
-      if (!killed[token.job.session][token.job.job_seq]) begin
-        // candidate rows, back to back
-        for (int read = 0; read < CandReads; read++) begin
-          cand_rd_valid_i = 1'b1;
-          cand_rd_i.partition = token.partition;
-          cand_rd_i.x = FrameCoordW'(64 * token.sb_x - 64 + $urandom_range(128));
-          cand_rd_i.y =
-              FrameCoordW'(64 * token.sb_y + $urandom_range(64) - 32 + $urandom_range(63));
-          cand_job = job_index;
-          @(negedge clk_i);
+      if (token_live(token)) begin
+        // Every other SB, when the next token is a searched SB of another
+        // partition, both SBs are copied back to back into the two slots and
+        // port A sweeps the first slot while the second copy writes.
+        paired = (sbs_searched % 2 == 1) && !jobs[job_index].slow && (pipe_q.size() != 0) &&
+                 pair_candidate(pipe_q[0], token);
+        if (paired) begin
+          second         = pipe_q.pop_front();
+          second_counted = pipe_counted_q.pop_front();
+          in_flight++;
+          second_job = token_job(second);
+          open_window(second, second_job);
+          second_live = token_live(second);
         end
-        cand_rd_valid_i = 1'b0;
         if (jobs[job_index].slow) repeat (300) @(negedge clk_i);
 
-        // region copy into a free slot
-        while (slot_busy[region_slot]) @(negedge clk_i);
+        other = 1 - region_slot;
+        while (slot_busy[region_slot] || (second_live && slot_busy[other])) @(negedge clk_i);
         slot_busy[region_slot] = 1'b1;
-        slot_info[region_slot].job = job_index;
-        slot_info[region_slot].sb_x = token.sb_x;
-        slot_info[region_slot].sb_y = token.sb_y;
-        for (int region = 0; region < 2; region++) begin
-          slot_info[region_slot].center_x[region] = pick_center(64);
-          slot_info[region_slot].center_y[region] = pick_center(32);
+        slot_info[region_slot] = new_slot_info(job_index, token);
+        request_copy(region_slot, slot_info[region_slot], token);
+        if (second_live) begin
+          slot_busy[other] = 1'b1;
+          slot_info[other] = new_slot_info(second_job, second);
+          request_copy(other, slot_info[other], second);
+          sweep_slot(region_slot, slot_info[region_slot]);
+          wait_copies();
+          sweep_slot(other, slot_info[other]);
+          frac_q.push_back(slot_info[region_slot]);
+          frac_slot_q.push_back(region_slot);
+          frac_q.push_back(slot_info[other]);
+          frac_slot_q.push_back(other);
+          back_to_back_copies++;
+          sbs_searched += 2;
+        end else begin
+          wait_copies();
+          sweep_slot(region_slot, slot_info[region_slot]);
+          frac_q.push_back(slot_info[region_slot]);
+          frac_slot_q.push_back(region_slot);
+          region_slot = other;
+          sbs_searched++;
         end
-        copy_req_valid_i      = 1'b1;
-        copy_req_i.partition  = token.partition;
-        copy_req_i.slot       = region_slot[0];
-        copy_req_i.center_a.x = 8'(slot_info[region_slot].center_x[0]);
-        copy_req_i.center_a.y = 8'(slot_info[region_slot].center_y[0]);
-        copy_req_i.center_b.x = 8'(slot_info[region_slot].center_x[1]);
-        copy_req_i.center_b.y = 8'(slot_info[region_slot].center_y[1]);
-        copy_req_i.sb_x       = token.sb_x;
-        copy_req_i.sb_y       = token.sb_y;
-        copy_req_i.width      = token.job.width;
-        copy_req_i.height     = token.job.height;
-        while (!copy_req_ready_o) @(negedge clk_i);
-        @(negedge clk_i);
-        copy_req_valid_i = 1'b0;
-        do @(negedge clk_i); while (!copy_done_o);
-
-        // port A reads of the new slot
-        for (int read = 0; read < RegionReads; read++) begin
-          int region;
-          region                 = $urandom_range(1);
-          reg_a_rd_valid_i       = 1'b1;
-          reg_a_rd_i.slot        = region_slot[0];
-          reg_a_rd_i.region      = region[0];
-          reg_a_rd_i.row         = RegionRowW'($urandom_range(RegionSize - 1));
-          region_a_info.job      = job_index;
-          region_a_info.sb_x     = token.sb_x;
-          region_a_info.sb_y     = token.sb_y;
-          region_a_info.center_x = slot_info[region_slot].center_x[region];
-          region_a_info.center_y = slot_info[region_slot].center_y[region];
-          @(negedge clk_i);
-        end
-        reg_a_rd_valid_i = 1'b0;
-        frac_q.push_back(slot_info[region_slot]);
-        frac_slot_q.push_back(region_slot);
-        region_slot = 1 - region_slot;
-        sbs_searched++;
       end
 
       if (jobs[job_index].slow) begin
@@ -918,11 +1087,11 @@ module tb_mme_refcache;
       end else begin
         repeat ($urandom_range(100)) @(negedge clk_i);
       end
-      part_done_valid_i = 1'b1;
-      part_done_i       = token.partition;
-      if (counted) part_count[token.partition]--;
-      in_flight--;
-      tokens_done++;
+      release_token(token, counted);
+      if (paired) begin
+        @(negedge clk_i);
+        release_token(second, second_counted);
+      end
     end
   end
 
@@ -933,7 +1102,7 @@ module tb_mme_refcache;
   initial begin
     reg_b_rd_valid_i = 1'b0;
     reg_b_rd_i       = '0;
-    region_b_info    = '{default: 0};
+    region_b_form    = 0;
     slot_busy[0]     = 1'b0;
     slot_busy[1]     = 1'b0;
     @(posedge rst_ni);
@@ -947,17 +1116,18 @@ module tb_mme_refcache;
       slot   = frac_slot_q.pop_front();
       length = jobs[info.job].slow ? 2000 : $urandom_range(400, 100);
       for (int step = 0; step < length; step++) begin
-        int region;
-        region                 = $urandom_range(1);
-        reg_b_rd_valid_i       = ($urandom_range(1) == 0);
-        reg_b_rd_i.slot        = slot[0];
-        reg_b_rd_i.region      = region[0];
-        reg_b_rd_i.row         = RegionRowW'($urandom_range(RegionSize - 1));
-        region_b_info.job      = info.job;
-        region_b_info.sb_x     = info.sb_x;
-        region_b_info.sb_y     = info.sb_y;
-        region_b_info.center_x = info.center_x[region];
-        region_b_info.center_y = info.center_y[region];
+        int form;
+        int size;
+        form              = $urandom_range(NumForms - 1);
+        size              = region_size(form_region(form));
+        reg_b_rd_valid_i  = ($urandom_range(1) == 0);
+        reg_b_rd_i.slot   = slot[0];
+        reg_b_rd_i.region = region_sel_e'(form_region(form));
+        reg_b_rd_i.pair   = form_pair(form);
+        reg_b_rd_i.row    = RegionRowW'(($urandom_range(7) == 0) ?
+            $urandom_range((1 << RegionRowW) - 1) : $urandom_range(size - 1));
+        region_b_info     = info;
+        region_b_form     = form;
         @(negedge clk_i);
       end
       reg_b_rd_valid_i = 1'b0;
@@ -1052,6 +1222,15 @@ module tb_mme_refcache;
              bursts_total, beats_total, error_bursts, kills_sent, switches);
     $display("candidate rows checked %0d, region rows checked %0d, SBs searched %0d", cand_checked,
              region_rows_checked, sbs_searched);
+    $display("region copies %0d, back to back %0d, reaching a frame edge %0d", copies_finished,
+             back_to_back_copies, edge_copies);
+    $display("region rows written beside a read of the other slot: port A %0d, port B %0d",
+             copy_rows_beside_a, copy_rows_beside_b);
+    for (int form = 0; form < NumForms; form++) begin
+      $display("region reads %-6s port A %0d, port B %0d", form_name(form), form_checked[0][form],
+               form_checked[1][form]);
+    end
+    $display("region rows past the end checked %0d", past_end_checked);
   endtask
 
   initial begin
@@ -1128,6 +1307,18 @@ module tb_mme_refcache;
     if (lru_checked != lru_sessions.size()) $fatal(1, "FAIL %0d replacement checks, expected %0d", lru_checked,
                                                    lru_sessions.size());
     report();
+    for (int port = 0; port < 2; port++) begin
+      for (int form = 0; form < NumForms; form++) begin
+        if (form_checked[port][form] == 0) begin
+          $fatal(1, "FAIL no %s read checked on port %s", form_name(form), port ? "B" : "A");
+        end
+      end
+    end
+    if (back_to_back_copies == 0 || edge_copies == 0 || past_end_checked == 0 ||
+        copy_rows_beside_a == 0 || copy_rows_beside_b == 0) begin
+      $fatal(1, "FAIL region coverage: %0d back-to-back copies, %0d at an edge, %0d rows past the end",
+             back_to_back_copies, edge_copies, past_end_checked);
+    end
     $display("PASS");
     $finish;
   end
