@@ -1,5 +1,5 @@
 // ============================================================================
-// mme_intref.sv : integer refinement around two full-pel centers
+// mme_intref.sv : integer refinement around A and the quadrant centers
 // ============================================================================
 
 `include "mme_assert.svh"
@@ -18,6 +18,7 @@ module mme_intref
   output logic           in_tok_ready_o,
   input  sb_token_t      in_tok_i,
   input  cand_list_t     in_cands_i,
+  input  quad_list_t     in_quads_i,
 
   // tokens and results to fractional search
   output logic           out_tok_valid_o,
@@ -71,10 +72,6 @@ module mme_intref
     StHandoff
   } state_e;
 
-  // signed bounds wide enough for a center plus or minus the radius
-  localparam int unsigned BoundW = IntMvW + 1;
-  typedef logic signed [BoundW-1:0] bound_t;
-
   function automatic logic [CountW-1:0] count_inside(logic [DimW-1:0] dim, logic [5:0] sb_pos);
     logic signed [DimW+1:0] left;
     left = $signed({2'b00, dim}) - $signed((DimW + 2)'({sb_pos, 6'b0}));
@@ -102,6 +99,7 @@ module mme_intref
   sb_token_t         tok_q;
   sb_token_t         tok_now;
   cand_list_t        cands_q;
+  quad_list_t        quads_q;
   logic [CountW-1:0] cols_in_q;
   logic [CountW-1:0] rows_in_q;
   logic              killed;
@@ -128,65 +126,55 @@ module mme_intref
   logic                        issue_valid_q;
   meta_t                       issue_meta_q;
   part_result_t [NumParts-1:0] results;
+  logic                        rank_busy;
   int_mv_t                     best64;
   int_mv_t                     ranked_a;
-  int_mv_t                     ranked_b;
+  quad_list_t                  ranked_b;
 
-  assign pipe_busy = issue_valid_q || array_busy || tree_busy || select_busy;
+  assign pipe_busy = issue_valid_q || array_busy || tree_busy || select_busy || rank_busy;
 
   // ==========================================================================
   // Check and search counters
   // ==========================================================================
 
-  logic [CandIdxW-1:0]  cand_q;
+  logic [CheckIdxW-1:0] cand_q;
   logic [CheckRowW-1:0] check_row_q;
   logic                 pass_q;
+  logic                 quad_row_q;
   int_mv_t              position_q;
   logic [RowGroupW-1:0] group_q;
   logic                 first_q;
   int_mv_t              center_a_q;
-  int_mv_t              center_b_q;
-  bound_t [1:0]         low_x_q;
-  bound_t [1:0]         high_x_q;
-  bound_t [1:0]         low_y_q;
-  bound_t [1:0]         high_y_q;
-  logic [1:0]           pass_live;
-  int_mv_t              center;
-  int_mv_t              cand_vec;
+  quad_list_t           center_b_q;
+  bound_t [2:0]         low_x;
+  bound_t [2:0]         high_x;
+  bound_t [2:0]         low_y;
+  bound_t [2:0]         high_y;
+  logic [1:0]           quad_row_live;
+  logic [1:0]           window;
+  logic                 next_quad_row;
+  logic                 cand_end;
   logic                 check_last;
   logic                 group_last;
   logic                 row_last;
   logic                 column_last;
+  logic                 scan_last;
 
-  assign cand_vec    = cands_q[cand_q];
-  assign center      = pass_q ? center_b_q : center_a_q;
-  assign check_last  = (check_row_q == CheckRowW'(SbSize - 1)) &&
-                       (cand_q == CandIdxW'(NumCands - 1));
-  assign group_last  = (group_q == RowGroupW'(RowGroups - 1));
-  assign column_last = (bound_t'(position_q.x) == high_x_q[pass_q]);
-  assign row_last    = (bound_t'(position_q.y) == high_y_q[pass_q]);
+  // A check of a quadrant candidate reads the 32 rows of its quadrant only.
+  assign cand_end      = (cand_q < CheckIdxW'(NumCands)) ?
+                         (check_row_q == CheckRowW'(SbSize - 1)) :
+                         (check_row_q[CheckRowW-2:0] == '1);
+  assign check_last    = cand_end && (cand_q == CheckIdxW'(NumChecks - 1));
 
-  // window of each center clipped to the job range
-  always_ff @(posedge clk_i) begin
-    for (int c = 0; c < 2; c++) begin
-      automatic int_mv_t middle  = (c == 1) ? center_b_q : center_a_q;
-      automatic bound_t  limit_x = bound_t'(tok_q.job.range_x);
-      automatic bound_t  limit_y = bound_t'(tok_q.job.range_y);
-      automatic bound_t  low_x   = bound_t'(middle.x) - bound_t'(SearchRadius);
-      automatic bound_t  high_x  = bound_t'(middle.x) + bound_t'(SearchRadius);
-      automatic bound_t  low_y   = bound_t'(middle.y) - bound_t'(SearchRadius);
-      automatic bound_t  high_y  = bound_t'(middle.y) + bound_t'(SearchRadius);
-      low_x_q[c]  <= (low_x < -limit_x) ? -limit_x : low_x;
-      high_x_q[c] <= (high_x > limit_x) ? limit_x : high_x;
-      low_y_q[c]  <= (low_y < -limit_y) ? -limit_y : low_y;
-      high_y_q[c] <= (high_y > limit_y) ? limit_y : high_y;
-    end
-  end
-
-  // Center B gets no pass of its own when it equals A.
-  assign pass_live[0] = (low_x_q[0] <= high_x_q[0]) && (low_y_q[0] <= high_y_q[0]);
-  assign pass_live[1] = (low_x_q[1] <= high_x_q[1]) && (low_y_q[1] <= high_y_q[1]) &&
-                        (center_b_q != center_a_q);
+  // window 0 is the square of A, windows 1 and 2 the quadrant rows
+  assign window        = pass_q ? {quad_row_q, !quad_row_q} : 2'b00;
+  assign group_last    = pass_q ? (group_q[RowGroupW-2:0] == '1) :
+                                  (group_q == RowGroupW'(RowGroups - 1));
+  assign column_last   = (bound_t'(position_q.x) == high_x[window]);
+  assign row_last      = (bound_t'(position_q.y) == high_y[window]);
+  assign next_quad_row = pass_q || !quad_row_live[0];
+  assign scan_last     = group_last && column_last && row_last &&
+                         (pass_q ? (quad_row_q || !quad_row_live[1]) : (quad_row_live == 2'b00));
 
   // ==========================================================================
   // Region slots
@@ -276,13 +264,13 @@ module mme_intref
       end
       StCopy: begin
         if (copy_done_i) begin
-          state_d = (killed || !pass_live[0]) ? StDrain : StSearch;
+          state_d = killed ? StDrain : StSearch;
         end
       end
       StSearch: begin
         if (killed) begin
           state_d = StDrain;
-        end else if (group_last && column_last && row_last && (pass_q || !pass_live[1])) begin
+        end else if (scan_last) begin
           state_d = StDrain;
         end
       end
@@ -308,6 +296,7 @@ module mme_intref
       cand_q          <= '0;
       check_row_q     <= '0;
       pass_q          <= 1'b0;
+      quad_row_q      <= 1'b0;
       group_q         <= '0;
       first_q         <= 1'b0;
     end else begin
@@ -322,48 +311,61 @@ module mme_intref
         part_released_q <= 1'b1;
       end
 
-      // candidate rows, five candidates of 64 rows
+      // candidate rows: five SB candidates of 64 rows, then Q0 and Q1 on
+      // rows 0 to 31 and Q2 and Q3 on rows 32 to 63
       if (state_q == StWindow) begin
         cand_q      <= '0;
         check_row_q <= '0;
       end else if (state_q == StCheck) begin
         check_row_q <= check_row_q + CheckRowW'(1);
-        if (check_row_q == CheckRowW'(SbSize - 1)) begin
-          cand_q <= cand_q + CandIdxW'(1);
+        if (cand_end) begin
+          cand_q <= cand_q + CheckIdxW'(1);
+          if (cand_q == CheckIdxW'(NumCands)) begin
+            check_row_q <= '0;
+          end else if (cand_q == CheckIdxW'(NumCands + 2)) begin
+            check_row_q <= CheckRowW'(SbSize / 2);
+          end
         end
       end
 
-      // search positions, 16 row groups each
+      // search positions: 16 row groups around A, then 8 per quadrant row
       if (state_q == StCopy) begin
-        pass_q  <= 1'b0;
-        group_q <= '0;
-        first_q <= 1'b1;
+        pass_q     <= 1'b0;
+        quad_row_q <= 1'b0;
+        group_q    <= '0;
+        first_q    <= 1'b1;
       end else if (state_q == StSearch) begin
         group_q <= group_q + RowGroupW'(1);
         if (group_last) begin
           first_q <= 1'b0;
+          if (pass_q) begin
+            group_q <= {quad_row_q, 3'b000};
+          end
           if (column_last && row_last) begin
-            pass_q <= 1'b1;
+            pass_q     <= 1'b1;
+            quad_row_q <= next_quad_row;
+            group_q    <= {next_quad_row, 3'b000};
           end
         end
       end
     end
   end
 
-  // position within the clipped window of the current center
+  // Position within the clipped window, a vector around A and an offset
+  // from both centers in a quadrant row.
   always_ff @(posedge clk_i) begin
     if (state_q == StCopy) begin
-      position_q.x <= IntMvW'(low_x_q[0]);
-      position_q.y <= IntMvW'(low_y_q[0]);
+      position_q.x <= IntMvW'(low_x[0]);
+      position_q.y <= IntMvW'(low_y[0]);
     end else if (state_q == StSearch && group_last) begin
       if (!column_last) begin
         position_q.x <= position_q.x + IntMvW'(1);
       end else if (!row_last) begin
-        position_q.x <= IntMvW'(low_x_q[pass_q]);
+        position_q.x <= IntMvW'(low_x[window]);
         position_q.y <= position_q.y + IntMvW'(1);
       end else begin
-        position_q.x <= IntMvW'(low_x_q[1]);
-        position_q.y <= IntMvW'(low_y_q[1]);
+        position_q.x <= IntMvW'(low_x[{next_quad_row, !next_quad_row}]);
+        position_q.y <= IntMvW'(low_y[{next_quad_row, !next_quad_row}]);
       end
     end
   end
@@ -373,6 +375,7 @@ module mme_intref
     if (in_fire) begin
       tok_q     <= in_tok_killed;
       cands_q   <= in_cands_i;
+      quads_q   <= in_quads_i;
       cols_in_q <= count_inside(in_tok_i.job.width, in_tok_i.sb_x);
       rows_in_q <= count_inside(in_tok_i.job.height, in_tok_i.sb_y);
     end else begin
@@ -391,75 +394,69 @@ module mme_intref
   // Read issue
   // ==========================================================================
 
-  logic            issue_check;
-  logic            issue_search;
-  int_mv_t         offset;
-  logic [RegionRowW-1:0] region_row;
+  logic issue_check;
+  logic issue_search;
 
   assign issue_check  = (state_q == StCheck) && !killed;
   assign issue_search = (state_q == StSearch) && !killed;
-  assign offset.x     = position_q.x - center.x + IntMvW'(SearchRadius);
-  assign offset.y     = position_q.y - center.y + IntMvW'(RegionMargin);
-  assign region_row   = RegionRowW'({group_q, 2'b00}) + RegionRowW'(offset.y);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      issue_valid_q   <= 1'b0;
-      cand_rd_valid_o <= 1'b0;
-      reg_rd_valid_o  <= 1'b0;
-      src_rd_valid_o  <= 1'b0;
-      issue_meta_q    <= '0;
-    end else begin
-      issue_valid_q   <= issue_check || issue_search;
-      cand_rd_valid_o <= issue_check;
-      reg_rd_valid_o  <= issue_search;
-      src_rd_valid_o  <= issue_check || issue_search;
-      if (issue_check) begin
-        issue_meta_q       <= '0;
-        issue_meta_q.check <= 1'b1;
-        issue_meta_q.row   <= check_row_q;
-        issue_meta_q.cand  <= cand_q;
-        issue_meta_q.vec   <= cand_vec;
-      end else if (issue_search) begin
-        issue_meta_q        <= '0;
-        issue_meta_q.first  <= first_q;
-        issue_meta_q.center <= pass_q;
-        issue_meta_q.row    <= CheckRowW'(group_q);
-        issue_meta_q.vec    <= position_q;
-        issue_meta_q.shift  <= ShiftW'(offset.x);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    cand_rd_o.partition <= tok_q.partition;
-    cand_rd_o.x         <= FrameCoordW'({tok_q.sb_x, 6'b0}) + FrameCoordW'(cand_vec.x);
-    cand_rd_o.y         <= FrameCoordW'({tok_q.sb_y, 6'b0}) + FrameCoordW'(cand_vec.y) +
-                           FrameCoordW'(check_row_q);
-    reg_rd_o.slot       <= slot_q;
-    reg_rd_o.region     <= pass_q;
-    reg_rd_o.row        <= region_row;
-    src_rd_o.slot       <= tok_q.src_slot;
-    src_rd_o.row        <= issue_check ? check_row_q : {group_q, 2'b00};
-  end
+  mme_intref_scan u_scan (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .partition_i    (tok_q.partition),
+    .src_slot_i     (tok_q.src_slot),
+    .region_slot_i  (slot_q),
+    .sb_x_i         (tok_q.sb_x),
+    .sb_y_i         (tok_q.sb_y),
+    .range_x_i      (tok_q.job.range_x),
+    .range_y_i      (tok_q.job.range_y),
+    .cands_i        (cands_q),
+    .quads_i        (quads_q),
+    .center_a_i     (center_a_q),
+    .center_b_i     (center_b_q),
+    .issue_check_i  (issue_check),
+    .issue_search_i (issue_search),
+    .cand_i         (cand_q),
+    .check_row_i    (check_row_q),
+    .pass_i         (pass_q),
+    .quad_row_i     (quad_row_q),
+    .position_i     (position_q),
+    .group_i        (group_q),
+    .first_i        (first_q),
+    .low_x_o        (low_x),
+    .high_x_o       (high_x),
+    .low_y_o        (low_y),
+    .high_y_o       (high_y),
+    .quad_row_live_o(quad_row_live),
+    .issue_valid_o  (issue_valid_q),
+    .issue_meta_o   (issue_meta_q),
+    .cand_rd_valid_o(cand_rd_valid_o),
+    .cand_rd_o      (cand_rd_o),
+    .reg_rd_valid_o (reg_rd_valid_o),
+    .reg_rd_o       (reg_rd_o),
+    .src_rd_valid_o (src_rd_valid_o),
+    .src_rd_o       (src_rd_o)
+  );
 
   // ==========================================================================
   // Datapath
   // ==========================================================================
 
-  logic [CostSumW-1:0]  cost_sum;
-  logic [CostTermW-1:0] cost_term;
+  logic [1:0][CostSumW-1:0]  cost_sum;
+  logic [1:0][CostTermW-1:0] cost_term;
 
-  mme_intref_cost u_cost (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .valid_i    (issue_valid_q),
-    .vec_i      (issue_meta_q.vec),
-    .table_i    (tok_q.job.cost),
-    .lambda_i   (tok_q.job.lambda),
-    .cost_sum_o (cost_sum),
-    .cost_term_o(cost_term)
-  );
+  for (genvar h = 0; h < 2; h++) begin : g_cost
+    mme_intref_cost u_cost (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (issue_valid_q),
+      .vec_i      (issue_meta_q.vec[h]),
+      .table_i    (tok_q.job.cost),
+      .lambda_i   (tok_q.job.lambda),
+      .cost_sum_o (cost_sum[h]),
+      .cost_term_o(cost_term[h])
+    );
+  end
 
   logic                                      sum4_valid;
   meta_t                                     sum4_meta;
@@ -501,6 +498,7 @@ module mme_intref
   logic                            check_valid;
   meta_t                           check_meta;
   logic [Sad64W-1:0]               check_sad;
+  logic [NumQuads-1:0][Sad32W-1:0] check_quad;
 
   mme_intref_sad_tree u_sad_tree (
     .clk_i        (clk_i),
@@ -526,6 +524,7 @@ module mme_intref
     .check_valid_o(check_valid),
     .check_meta_o (check_meta),
     .check_sad_o  (check_sad),
+    .check_quad_o (check_quad),
     .busy_o       (tree_busy)
   );
 
@@ -547,16 +546,23 @@ module mme_intref
     .sad64_valid_i(sad64_valid),
     .sad64_meta_i (sad64_meta),
     .sad64_i      (sad64),
-    .check_valid_i(check_valid),
-    .check_meta_i (check_meta),
-    .check_sad_i  (check_sad),
     .cols_in_i    (cols_in_q),
     .rows_in_i    (rows_in_q),
     .results_o    (results),
     .best64_o     (best64),
+    .busy_o       (select_busy)
+  );
+
+  mme_intref_rank u_rank (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .check_valid_i(check_valid),
+    .check_meta_i (check_meta),
+    .check_sad_i  (check_sad),
+    .check_quad_i (check_quad),
     .center_a_o   (ranked_a),
     .center_b_o   (ranked_b),
-    .busy_o       (select_busy)
+    .busy_o       (rank_busy)
   );
 
   // ==========================================================================
@@ -651,7 +657,11 @@ module mme_intref
                in_range(in_cands_i[3], in_tok_i.job.range_x, in_tok_i.job.range_y) &&
                in_range(in_cands_i[4], in_tok_i.job.range_x, in_tok_i.job.range_y)),
               clk_i, rst_ni)
-  `MME_ASSERT(a_search_window, !(issue_search) || (offset.x >= 0 && offset.x <= 8 &&
-              offset.y >= 4 && offset.y <= 12), clk_i, rst_ni)
+  `MME_ASSERT(a_quads_in_range, !(in_fire && !pass_token) ||
+              (in_range(in_quads_i[0], in_tok_i.job.range_x, in_tok_i.job.range_y) &&
+               in_range(in_quads_i[1], in_tok_i.job.range_x, in_tok_i.job.range_y) &&
+               in_range(in_quads_i[2], in_tok_i.job.range_x, in_tok_i.job.range_y) &&
+               in_range(in_quads_i[3], in_tok_i.job.range_x, in_tok_i.job.range_y)),
+              clk_i, rst_ni)
 
 endmodule

@@ -14,6 +14,9 @@ package mme_intref_pkg;
   localparam int unsigned RowGroupW     = $clog2(RowGroups);
   localparam int unsigned CheckRowW     = $clog2(SbSize);
   localparam int unsigned CandIdxW      = $clog2(NumCands);
+  localparam int unsigned QuadIdxW      = $clog2(NumQuads);
+  localparam int unsigned NumChecks     = NumCands + NumQuads;
+  localparam int unsigned CheckIdxW     = $clog2(NumChecks);
   localparam int unsigned BlockCols     = SbSize / BlockSize;
   localparam int unsigned SearchRadius  = 4;
   localparam int unsigned RegionMargin  = 8;
@@ -23,6 +26,10 @@ package mme_intref_pkg;
   localparam int unsigned CostSumW      = CostEntryW + 1;
   localparam int unsigned CostShift     = 8;
   localparam int unsigned CostTermW     = LambdaW + CostSumW - CostShift;
+  localparam int unsigned BoundW        = IntMvW + 1;
+
+  // signed bounds wide enough for a center plus or minus the radius
+  typedef logic signed [BoundW-1:0] bound_t;
 
   // SAD widths per partition size (10-bit samples)
   localparam int unsigned Sad8W         = 16;
@@ -39,18 +46,23 @@ package mme_intref_pkg;
   // Pipeline tag
   // ==========================================================================
 
-  // Travels with every read through the datapath. The cost fields are
-  // filled from the third stage on.
+  // Travels with every read through the datapath. Index 0 of the per-half
+  // fields belongs to the left 32 columns and index 1 to the right ones,
+  // which differ only in a quadrant pass. The cost fields are filled from
+  // the third stage on.
   typedef struct packed {
-    logic                  check;
-    logic                  first;
-    logic                  center;
-    logic [CheckRowW-1:0]  row;
-    logic [CandIdxW-1:0]   cand;
-    int_mv_t               vec;
-    logic [ShiftW-1:0]     shift;
-    logic [CostSumW-1:0]   cost_sum;
-    logic [CostTermW-1:0]  cost_term;
+    logic                            check;
+    logic                            first;
+    logic                            last;
+    logic                            quad;
+    logic [CheckRowW-1:0]            row;
+    logic [CheckIdxW-1:0]            cand;
+    logic [1:0]                      live;
+    logic [1:0]                      near_a;
+    int_mv_t [1:0]                   vec;
+    logic [ShiftW-1:0]               shift;
+    logic [1:0][CostSumW-1:0]        cost_sum;
+    logic [1:0][CostTermW-1:0]       cost_term;
   } meta_t;
 
   // ==========================================================================

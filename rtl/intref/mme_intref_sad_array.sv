@@ -15,8 +15,8 @@ module mme_intref_sad_array
   input  logic                                      rst_ni,
   input  logic                                      valid_i,
   input  meta_t                                     meta_i,
-  input  logic [CostSumW-1:0]                       cost_sum_i,
-  input  logic [CostTermW-1:0]                      cost_term_i,
+  input  logic [1:0][CostSumW-1:0]                  cost_sum_i,
+  input  logic [1:0][CostTermW-1:0]                 cost_term_i,
   input  sample_row64_t                             cand_row_i,
   input  region_rows_t                              ref_rows_i,
   input  source_rows_t                              src_rows_i,
@@ -69,15 +69,22 @@ module mme_intref_sad_array
     assign row_live  = (row_index < rows_in_i) && (!meta_2_q.check || j == 0);
 
     for (genvar c = 0; c < SbSize; c++) begin : g_col
+      // A pair read holds columns 4 to 43 of two quadrant regions, so the
+      // left half starts 4 samples earlier than in region A and the right
+      // half 4 samples later.
+      localparam int unsigned BaseA    = RegionMargin - SearchRadius;
+      localparam int unsigned BasePair = (c < SbSize / 2) ? BaseA - PairColFirst :
+                                                            BaseA + PairColFirst;
       logic [SampleW-1:0] source;
       logic [SampleW-1:0] shifted;
 
-      // shift is 0..8, so column c reads region column c + 4 .. c + 12
+      // shift is 0..8
       always_comb begin
         shifted = '0;
         for (int step = 0; step < ShiftSteps; step++) begin
           if (meta_2_q.shift == ShiftW'(step)) begin
-            shifted = ref_rows_i[j][RegionMargin-SearchRadius+step+c];
+            shifted = meta_2_q.quad ? ref_rows_i[j][BasePair+step+c] :
+                                      ref_rows_i[j][BaseA+step+c];
           end
         end
       end

@@ -39,6 +39,7 @@ module mme_intref_sad_tree
   output logic                                      check_valid_o,
   output meta_t                                     check_meta_o,
   output logic [Sad64W-1:0]                         check_sad_o,
+  output logic [NumQuads-1:0][Sad32W-1:0]           check_quad_o,
 
   output logic                                      busy_o
 );
@@ -127,6 +128,10 @@ module mme_intref_sad_tree
   logic [3:0][Sad16W-1:0]          sad16_q;
   logic                            check_valid_q;
   logic [Sad64W-1:0]               check_sum_q;
+  logic [NumQuads-1:0][Sad32W-1:0] quad_sum_q;
+  logic                            lower_6;
+
+  assign lower_6 = meta_6_q.row[CheckRowW-1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -134,7 +139,7 @@ module mme_intref_sad_tree
       check_valid_q <= 1'b0;
     end else begin
       sad16_valid_q <= sad8_valid_q && sad8_row_q[0];
-      check_valid_q <= check_6_q && (meta_6_q.row == CheckRowW'(SbSize - 1));
+      check_valid_q <= check_6_q && meta_6_q.last;
     end
   end
 
@@ -148,8 +153,19 @@ module mme_intref_sad_tree
       sad16_q[q] <= half16_q[q] + Sad16W'(sad8_q[2*q]) + Sad16W'(sad8_q[2*q+1]);
     end
     if (check_6_q) begin
-      check_sum_q <= ((meta_6_q.row == '0) ? '0 : check_sum_q) +
+      check_sum_q <= (meta_6_q.first ? '0 : check_sum_q) +
                      Sad64W'(row_sum_q[0]) + Sad64W'(row_sum_q[1]);
+    end
+
+    // quadrant sums, of which a quadrant check uses its own only
+    for (int q = 0; q < NumQuads; q++) begin
+      if (check_6_q) begin
+        if (lower_6 == q[1]) begin
+          quad_sum_q[q] <= (meta_6_q.first ? '0 : quad_sum_q[q]) + Sad32W'(row_sum_q[q%2]);
+        end else if (meta_6_q.first) begin
+          quad_sum_q[q] <= '0;
+        end
+      end
     end
   end
 
@@ -233,6 +249,7 @@ module mme_intref_sad_tree
   assign check_valid_o = check_valid_q;
   assign check_meta_o  = meta_7_q;
   assign check_sad_o   = check_sum_q;
+  assign check_quad_o  = quad_sum_q;
 
   assign busy_o = valid_5_q || check_6_q || sad8_valid_q || sad16_valid_q || sad32_valid_q ||
                   sad64_valid_q || check_valid_q;

@@ -1,5 +1,5 @@
 // ============================================================================
-// mme_intref_select.sv : per-partition best vector and center ranking
+// mme_intref_select.sv : per-partition best vector
 // ============================================================================
 
 `include "mme_assert.svh"
@@ -30,17 +30,11 @@ module mme_intref_select
   input  meta_t                           sad64_meta_i,
   input  logic [Sad64W-1:0]               sad64_i,
 
-  input  logic                            check_valid_i,
-  input  meta_t                           check_meta_i,
-  input  logic [Sad64W-1:0]               check_sad_i,
-
   input  logic [CountW-1:0]               cols_in_i,
   input  logic [CountW-1:0]               rows_in_i,
 
   output part_result_t [NumParts-1:0]     results_o,
   output int_mv_t                         best64_o,
-  output int_mv_t                         center_a_o,
-  output int_mv_t                         center_b_o,
   output logic                            busy_o
 );
 
@@ -72,10 +66,6 @@ module mme_intref_select
   meta_t                           j64_meta_q;
   logic [CostW-1:0]                j64_q;
   logic [Sad64W-1:0]               j64_sad_q;
-
-  logic                            jc_valid_q;
-  meta_t                           jc_meta_q;
-  logic [CostW-1:0]                jc_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -84,13 +74,11 @@ module mme_intref_select
       j16_valid_q <= 1'b0;
       j32_valid_q <= 1'b0;
       j64_valid_q <= 1'b0;
-      jc_valid_q  <= 1'b0;
     end else begin
       j8_valid_q  <= sad8_valid_i;
       j16_valid_q <= sad16_valid_i;
       j32_valid_q <= sad32_valid_i;
-      j64_valid_q <= sad64_valid_i;
-      jc_valid_q  <= check_valid_i;
+      j64_valid_q <= sad64_valid_i && !sad64_meta_i.quad;
     end
   end
 
@@ -99,37 +87,35 @@ module mme_intref_select
     j8_meta_q  <= sad8_meta_i;
     j8_sad_q   <= sad8_i;
     for (int b = 0; b < BlockCols; b++) begin
-      j8_q[b] <= CostW'(sad8_i[b]) + CostW'(sad8_meta_i.cost_term);
+      j8_q[b] <= CostW'(sad8_i[b]) + CostW'(sad8_meta_i.cost_term[b/(BlockCols/2)]);
     end
 
     j16_row_q  <= sad16_row_i;
     j16_meta_q <= sad16_meta_i;
     j16_sad_q  <= sad16_i;
     for (int q = 0; q < 4; q++) begin
-      j16_q[q] <= CostW'(sad16_i[q]) + CostW'(sad16_meta_i.cost_term);
+      j16_q[q] <= CostW'(sad16_i[q]) + CostW'(sad16_meta_i.cost_term[q/2]);
     end
 
     j32_row_q  <= sad32_row_i;
     j32_meta_q <= sad32_meta_i;
     j32_sad_q  <= sad32_i;
     for (int h = 0; h < 2; h++) begin
-      j32_q[h] <= CostW'(sad32_i[h]) + CostW'(sad32_meta_i.cost_term);
+      j32_q[h] <= CostW'(sad32_i[h]) + CostW'(sad32_meta_i.cost_term[h]);
     end
 
     j64_meta_q <= sad64_meta_i;
     j64_sad_q  <= sad64_i;
-    j64_q      <= CostW'(sad64_i) + CostW'(sad64_meta_i.cost_term);
-
-    jc_meta_q  <= check_meta_i;
-    jc_q       <= CostW'(check_sad_i) + CostW'(check_meta_i.cost_term);
+    j64_q      <= CostW'(sad64_i) + CostW'(sad64_meta_i.cost_term[0]);
   end
 
   // ==========================================================================
   // Compare-select per partition
   // ==========================================================================
 
-  // A tie keeps the entry already held. Pass A runs first, so a vector that
-  // lies in both windows keeps region A.
+  // Equal keys mean equal vectors, so a tie keeps the entry already held.
+  // Each half of the array takes the vector, cost and range check of its own
+  // quadrant, and the 64x64 partition sees the pass around A only.
 
   key_t [NumParts-1:0]             best_key;
   logic [NumParts-1:0]             best_region;
@@ -139,24 +125,26 @@ module mme_intref_select
   key_t [BlockCols-1:0] key8;
 
   for (genvar b = 0; b < BlockCols; b++) begin : g_key8
-    assign key8[b] = make_key(j8_q[b], j8_meta_q.cost_sum, j8_meta_q.vec);
+    localparam int unsigned Half = b / (BlockCols / 2);
+    assign key8[b] = make_key(j8_q[b], j8_meta_q.cost_sum[Half], j8_meta_q.vec[Half]);
   end
 
   for (genvar p = 0; p < BlockCols * BlockCols; p++) begin : g_part8
     localparam int unsigned Part = Part8Base + p;
+    localparam int unsigned Half = (p % BlockCols) / (BlockCols / 2);
     logic             take;
     key_t             key_q;
     logic             region_q;
     logic [Sad8W-1:0] sad_q;
 
-    assign take = j8_valid_q && (j8_row_q == 3'(p / BlockCols)) &&
+    assign take = j8_valid_q && (j8_row_q == 3'(p / BlockCols)) && j8_meta_q.live[Half] &&
                   (j8_meta_q.first || key8[p % BlockCols] < key_q);
 
     always_ff @(posedge clk_i) begin
       if (take) begin
         key_q    <= key8[p % BlockCols];
-        region_q <= j8_meta_q.center;
-        sad_q               <= j8_sad_q[p % BlockCols];
+        region_q <= !j8_meta_q.near_a[Half];
+        sad_q    <= j8_sad_q[p % BlockCols];
       end
     end
 
@@ -169,24 +157,25 @@ module mme_intref_select
   key_t [3:0] key16;
 
   for (genvar q = 0; q < 4; q++) begin : g_key16
-    assign key16[q] = make_key(j16_q[q], j16_meta_q.cost_sum, j16_meta_q.vec);
+    assign key16[q] = make_key(j16_q[q], j16_meta_q.cost_sum[q/2], j16_meta_q.vec[q/2]);
   end
 
   for (genvar p = 0; p < 16; p++) begin : g_part16
     localparam int unsigned Part = Part16Base + p;
+    localparam int unsigned Half = (p % 4) / 2;
     logic              take;
     key_t              key_q;
     logic              region_q;
     logic [Sad16W-1:0] sad_q;
 
-    assign take = j16_valid_q && (j16_row_q == 2'(p / 4)) &&
+    assign take = j16_valid_q && (j16_row_q == 2'(p / 4)) && j16_meta_q.live[Half] &&
                   (j16_meta_q.first || key16[p % 4] < key_q);
 
     always_ff @(posedge clk_i) begin
       if (take) begin
         key_q    <= key16[p % 4];
-        region_q <= j16_meta_q.center;
-        sad_q               <= j16_sad_q[p % 4];
+        region_q <= !j16_meta_q.near_a[Half];
+        sad_q    <= j16_sad_q[p % 4];
       end
     end
 
@@ -199,24 +188,25 @@ module mme_intref_select
   key_t [1:0] key32;
 
   for (genvar h = 0; h < 2; h++) begin : g_key32
-    assign key32[h] = make_key(j32_q[h], j32_meta_q.cost_sum, j32_meta_q.vec);
+    assign key32[h] = make_key(j32_q[h], j32_meta_q.cost_sum[h], j32_meta_q.vec[h]);
   end
 
   for (genvar p = 0; p < 4; p++) begin : g_part32
     localparam int unsigned Part = Part32Base + p;
+    localparam int unsigned Half = p % 2;
     logic              take;
     key_t              key_q;
     logic              region_q;
     logic [Sad32W-1:0] sad_q;
 
-    assign take = j32_valid_q && (j32_row_q == 1'(p / 2)) &&
+    assign take = j32_valid_q && (j32_row_q == 1'(p / 2)) && j32_meta_q.live[Half] &&
                   (j32_meta_q.first || key32[p % 2] < key_q);
 
     always_ff @(posedge clk_i) begin
       if (take) begin
         key_q    <= key32[p % 2];
-        region_q <= j32_meta_q.center;
-        sad_q               <= j32_sad_q[p % 2];
+        region_q <= !j32_meta_q.near_a[Half];
+        sad_q    <= j32_sad_q[p % 2];
       end
     end
 
@@ -229,66 +219,21 @@ module mme_intref_select
   key_t              key64;
   logic              take64;
   key_t              key64_q;
-  logic              region64_q;
   logic [Sad64W-1:0] sad64_q;
 
-  assign key64  = make_key(j64_q, j64_meta_q.cost_sum, j64_meta_q.vec);
+  assign key64  = make_key(j64_q, j64_meta_q.cost_sum[0], j64_meta_q.vec[0]);
   assign take64 = j64_valid_q && (j64_meta_q.first || key64 < key64_q);
 
   always_ff @(posedge clk_i) begin
     if (take64) begin
-      key64_q    <= key64;
-      region64_q <= j64_meta_q.center;
-      sad64_q    <= j64_sad_q;
+      key64_q <= key64;
+      sad64_q <= j64_sad_q;
     end
   end
 
   assign best_key[0]    = key64_q;
-  assign best_region[0] = region64_q;
+  assign best_region[0] = 1'b0;
   assign best_sad[0]    = sad64_q;
-
-  // ==========================================================================
-  // Center ranking
-  // ==========================================================================
-
-  // The two best distinct vectors are kept. Equal keys mean equal vectors,
-  // so a repeated candidate never displaces anything.
-  key_t keyc;
-  key_t first_q;
-  key_t second_q;
-  logic second_valid_q;
-  logic restart;
-
-  assign keyc    = make_key(jc_q, jc_meta_q.cost_sum, jc_meta_q.vec);
-  assign restart = (jc_meta_q.cand == '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      second_valid_q <= 1'b0;
-    end else if (jc_valid_q) begin
-      if (restart) begin
-        second_valid_q <= 1'b0;
-      end else if (keyc != first_q) begin
-        second_valid_q <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (jc_valid_q) begin
-      if (restart) begin
-        first_q <= keyc;
-      end else if (keyc < first_q) begin
-        first_q  <= keyc;
-        second_q <= first_q;
-      end else if (keyc != first_q && (!second_valid_q || keyc < second_q)) begin
-        second_q <= keyc;
-      end
-    end
-  end
-
-  assign center_a_o = key_vec(first_q);
-  assign center_b_o = second_valid_q ? key_vec(second_q) : key_vec(first_q);
 
   // ==========================================================================
   // Results
@@ -336,13 +281,14 @@ module mme_intref_select
   end
 
   assign best64_o = key_vec(best_key[0]);
-  assign busy_o   = j8_valid_q || j16_valid_q || j32_valid_q || j64_valid_q || jc_valid_q;
+  assign busy_o   = j8_valid_q || j16_valid_q || j32_valid_q || j64_valid_q;
 
   // ==========================================================================
   // Checks
   // ==========================================================================
 
-  `MME_ASSERT(a_one_level_check, !(jc_valid_q && (j8_valid_q || j64_valid_q)), clk_i, rst_ni)
-  `MME_ASSERT(a_rank_order, !second_valid_q || first_q < second_q, clk_i, rst_ni)
+  `MME_ASSERT(a_first_whole, !(j8_valid_q && j8_meta_q.first) || j8_meta_q.live == 2'b11,
+              clk_i, rst_ni)
+  `MME_ASSERT(a_quad_no_first, !(j8_valid_q && j8_meta_q.quad) || !j8_meta_q.first, clk_i, rst_ni)
 
 endmodule

@@ -14,7 +14,7 @@ module tb_mme_intref;
   localparam int NumJobs       = 19;
   localparam int MaxW          = 320;
   localparam int MaxH          = 200;
-  localparam int CopyCycles    = 160;
+  localparam int CopyCycles    = 272;
   localparam int Watchdog      = 600000;
   localparam int StallLimit    = 30000;
   localparam int Parts         = 85;
@@ -37,6 +37,7 @@ module tb_mme_intref;
   logic           in_tok_ready;
   sb_token_t      in_tok;
   cand_list_t     in_cands;
+  quad_list_t     in_quads;
   logic           out_tok_valid;
   logic           out_tok_ready;
   sb_token_t      out_tok;
@@ -75,6 +76,7 @@ module tb_mme_intref;
     .in_tok_ready_o     (in_tok_ready),
     .in_tok_i           (in_tok),
     .in_cands_i         (in_cands),
+    .in_quads_i         (in_quads),
     .out_tok_valid_o    (out_tok_valid),
     .out_tok_ready_i    (out_tok_ready),
     .out_tok_o          (out_tok),
@@ -132,6 +134,7 @@ module tb_mme_intref;
     int          cand_limit_x;
     int          cand_limit_y;
     bit          cand_edges;
+    bit          quad_edges;
     int          win_delay;
     int          stall_percent;
     int          frac_busy;
@@ -142,6 +145,7 @@ module tb_mme_intref;
   typedef struct {
     sb_token_t  tok;
     cand_list_t cands;
+    quad_list_t quads;
     int         job;
     int         id;
   } entry_t;
@@ -156,13 +160,22 @@ module tb_mme_intref;
   } score_t;
 
 
+  // Besides the results, the reference counts the cases that the test must
+  // reach: a quadrant center equal to A, a chosen Bq that occurs more than
+  // once in its list, a quadrant-row offset in range for one quadrant only,
+  // and results with either region bit that come from a square of Bq.
   typedef struct {
     part_result_t results [Parts];
     int           ax;
     int           ay;
-    int           bx;
-    int           by;
+    int           bx [4];
+    int           by [4];
     int           positions;
+    int           b_is_a;
+    int           b_repeated;
+    int           split_clip;
+    int           region_b;
+    int           region_a_from_b;
   } expect_t;
 
 
@@ -181,7 +194,7 @@ module tb_mme_intref;
     /* verilator lint_on UNDRIVEN */
     shortint unsigned ref_mem [NumJobs][MaxH][MaxW];
     shortint unsigned src_mem [NumJobs][MaxH][MaxW];
-    shortint unsigned region_mem [2][2][RegionSize][RegionSize];
+    shortint unsigned region_mem [2][5][RegionSize][RegionSize];
     shortint unsigned source_mem [4][64][64];
 
     function automatic int rand_range(int low, int high);
@@ -236,19 +249,21 @@ module tb_mme_intref;
       return result;
     endfunction
 
-    // 8x8 SADs of one full-pel vector, in-frame source samples only
+    // 8x8 SADs of one full-pel vector over a square area of the SB, in-frame
+    // source samples only
     function void block_sads(input int j, input int sx, input int sy, input int ix, input int iy,
+                             input int row0, input int col0, input int size,
                              output int sad8 [8][8]);
       for (int by = 0; by < 8; by++) begin
         for (int bx = 0; bx < 8; bx++) begin
           sad8[by][bx] = 0;
         end
       end
-      for (int r = 0; r < 64; r++) begin
+      for (int r = row0; r < row0 + size; r++) begin
         int y;
         y = 64 * sy + r;
         if (y >= jobs[j].height) break;
-        for (int c = 0; c < 64; c++) begin
+        for (int c = col0; c < col0 + size; c++) begin
           int x;
           int diff;
           x = 64 * sx + c;
@@ -259,91 +274,164 @@ module tb_mme_intref;
       end
     endfunction
 
+    function bit in_job_range(int j, int ix, int iy);
+      return ix <= jobs[j].range_x && -ix <= jobs[j].range_x &&
+             iy <= jobs[j].range_y && -iy <= jobs[j].range_y;
+    endfunction
+
+    function bit near(int ax, int ay, int bx, int by);
+      return ax - bx <= 4 && bx - ax <= 4 && ay - by <= 4 && by - ay <= 4;
+    endfunction
+
+    // quadrant of a partition, -1 for the 64x64
+    function int part_quad(int p);
+      if (p == 0) return -1;
+      if (p < 5) return p - 1;
+      if (p < 21) return ((p - 5) / 8) * 2 + ((p - 5) % 4) / 2;
+      return ((p - 21) / 32) * 2 + ((p - 21) % 8) / 4;
+    endfunction
+
+    function int part_sad(int p, int sad8 [8][8]);
+      int sum;
+      int size;
+      int index;
+      int row0;
+      int col0;
+      if (p == 0) begin
+        size  = 8;
+        index = 0;
+      end else if (p < 5) begin
+        size  = 4;
+        index = p - 1;
+      end else if (p < 21) begin
+        size  = 2;
+        index = p - 5;
+      end else begin
+        size  = 1;
+        index = p - 21;
+      end
+      row0 = (index / (8 / size)) * size;
+      col0 = (index % (8 / size)) * size;
+      sum  = 0;
+      for (int a = row0; a < row0 + size; a++) begin
+        for (int b = col0; b < col0 + size; b++) sum += sad8[a][b];
+      end
+      return sum;
+    endfunction
+
+    // every partition of one quadrant (or all 85) against one vector
+    score_t best [Parts];
+    bit     have [Parts];
+
+    function void offer(int j, int sx, int sy, int ix, int iy, int quad);
+      int sad8 [8][8];
+      if (quad < 0) block_sads(j, sx, sy, ix, iy, 0, 0, 64, sad8);
+      else block_sads(j, sx, sy, ix, iy, 32 * (quad / 2), 32 * (quad % 2), 32, sad8);
+      for (int p = 0; p < Parts; p++) begin
+        score_t candidate;
+        if (quad >= 0 && part_quad(p) != quad) continue;
+        candidate = score(j, ix, iy, part_sad(p, sad8));
+        if (!have[p] || better(candidate, best[p])) begin
+          best[p] = candidate;
+          have[p] = 1'b1;
+        end
+      end
+    endfunction
+
     function expect_t compute_expected(entry_t e);
       expect_t ex;
-      score_t  ranked [5];
+      score_t  whole [5];
+      score_t  quarter [5][4];
+      score_t  own [4];
       score_t  first;
-      score_t  second;
-      bit      have_second;
-      score_t  best [Parts];
-      bit      have [Parts];
       int      sad8 [8][8];
       int      j;
       int      sx;
       int      sy;
-      int      centers_x [2];
-      int      centers_y [2];
 
       j  = e.job;
       sx = int'(e.tok.sb_x);
       sy = int'(e.tok.sb_y);
+      ex.b_is_a          = 0;
+      ex.b_repeated      = 0;
+      ex.split_clip      = 0;
+      ex.region_b        = 0;
+      ex.region_a_from_b = 0;
 
-      // candidate ranking on the 64x64 partition
+      // SB candidates on the 64x64 and on each quadrant, Qq on its quadrant
       for (int k = 0; k < 5; k++) begin
         int cx;
         int cy;
-        int total;
         cx = int'(e.cands[k].x);
         cy = int'(e.cands[k].y);
-        block_sads(j, sx, sy, cx, cy, sad8);
-        total = 0;
-        foreach (sad8[a, b]) total += sad8[a][b];
-        ranked[k] = score(j, cx, cy, total);
+        block_sads(j, sx, sy, cx, cy, 0, 0, 64, sad8);
+        whole[k] = score(j, cx, cy, part_sad(0, sad8));
+        for (int q = 0; q < 4; q++) quarter[k][q] = score(j, cx, cy, part_sad(1 + q, sad8));
       end
-      first = ranked[0];
+      for (int q = 0; q < 4; q++) begin
+        int cx;
+        int cy;
+        cx = int'(e.quads[q].x);
+        cy = int'(e.quads[q].y);
+        block_sads(j, sx, sy, cx, cy, 32 * (q / 2), 32 * (q % 2), 32, sad8);
+        own[q] = score(j, cx, cy, part_sad(1 + q, sad8));
+      end
+
+      // A by the 64x64, Bq by the quadrant among those other than A
+      first = whole[0];
       for (int k = 1; k < 5; k++) begin
-        if (better(ranked[k], first)) first = ranked[k];
-      end
-      have_second = 1'b0;
-      second = first;
-      for (int k = 0; k < 5; k++) begin
-        if (ranked[k].x == first.x && ranked[k].y == first.y) continue;
-        if (!have_second || better(ranked[k], second)) begin
-          second = ranked[k];
-          have_second = 1'b1;
-        end
+        if (better(whole[k], first)) first = whole[k];
       end
       ex.ax = first.x;
       ex.ay = first.y;
-      ex.bx = second.x;
-      ex.by = second.y;
-      centers_x = '{ex.ax, ex.bx};
-      centers_y = '{ex.ay, ex.by};
+      for (int q = 0; q < 4; q++) begin
+        score_t pool [6];
+        score_t pick;
+        bit     found;
+        int     copies;
+        for (int k = 0; k < 5; k++) pool[k] = quarter[k][q];
+        pool[5] = own[q];
+        found = 1'b0;
+        pick  = first;
+        foreach (pool[k]) begin
+          if (pool[k].x == ex.ax && pool[k].y == ex.ay) continue;
+          if (!found || better(pool[k], pick)) begin
+            pick  = pool[k];
+            found = 1'b1;
+          end
+        end
+        ex.bx[q] = pick.x;
+        ex.by[q] = pick.y;
+        copies = 0;
+        foreach (pool[k]) copies += int'(pool[k].x == pick.x && pool[k].y == pick.y);
+        if (!found) ex.b_is_a++;
+        else if (copies > 1) ex.b_repeated++;
+      end
 
-      // every vector within 4 of a center and inside the range
+      // square of A on every partition, square of Bq on quadrant q
       for (int p = 0; p < Parts; p++) have[p] = 1'b0;
       ex.positions = 0;
-      for (int c = 0; c < 2; c++) begin
-        for (int iy = centers_y[c] - 4; iy <= centers_y[c] + 4; iy++) begin
-          for (int ix = centers_x[c] - 4; ix <= centers_x[c] + 4; ix++) begin
-            int sad16 [4][4];
-            int sad32 [2][2];
-            int sad64;
-            if (ix > jobs[j].range_x || -ix > jobs[j].range_x) continue;
-            if (iy > jobs[j].range_y || -iy > jobs[j].range_y) continue;
+      for (int iy = ex.ay - 4; iy <= ex.ay + 4; iy++) begin
+        for (int ix = ex.ax - 4; ix <= ex.ax + 4; ix++) begin
+          if (!in_job_range(j, ix, iy)) continue;
+          ex.positions++;
+          offer(j, sx, sy, ix, iy, -1);
+        end
+      end
+      for (int q = 0; q < 4; q++) begin
+        for (int dy = -4; dy <= 4; dy++) begin
+          for (int dx = -4; dx <= 4; dx++) begin
+            bit here;
+            bit there;
+            here  = in_job_range(j, ex.bx[q] + dx, ex.by[q] + dy);
+            there = in_job_range(j, ex.bx[q ^ 1] + dx, ex.by[q ^ 1] + dy);
+            if (here != there && !(ex.bx[q] == ex.ax && ex.by[q] == ex.ay) &&
+                !(ex.bx[q ^ 1] == ex.ax && ex.by[q ^ 1] == ex.ay)) begin
+              ex.split_clip++;
+            end
+            if (!here) continue;
             ex.positions++;
-            block_sads(j, sx, sy, ix, iy, sad8);
-            foreach (sad16[a, b]) sad16[a][b] = 0;
-            foreach (sad32[a, b]) sad32[a][b] = 0;
-            sad64 = 0;
-            foreach (sad8[a, b]) begin
-              sad16[a / 2][b / 2] += sad8[a][b];
-              sad32[a / 4][b / 4] += sad8[a][b];
-              sad64 += sad8[a][b];
-            end
-            for (int p = 0; p < Parts; p++) begin
-              int     sad;
-              score_t candidate;
-              if (p == 0) sad = sad64;
-              else if (p < 5) sad = sad32[(p - 1) / 2][(p - 1) % 2];
-              else if (p < 21) sad = sad16[(p - 5) / 4][(p - 5) % 4];
-              else sad = sad8[(p - 21) / 8][(p - 21) % 8];
-              candidate = score(j, ix, iy, sad);
-              if (!have[p] || better(candidate, best[p])) begin
-                best[p] = candidate;
-                have[p] = 1'b1;
-              end
-            end
+            offer(j, sx, sy, ex.bx[q] + dx, ex.by[q] + dy, q);
           end
         end
       end
@@ -371,15 +459,16 @@ module tb_mme_intref;
         py = (index / (64 / size)) * size;
         ex.results[p] = '0;
         if (64 * sx + px < jobs[j].width && 64 * sy + py < jobs[j].height) begin
-          int dx;
-          int dy;
-          dx = best[p].x - ex.ax;
-          dy = best[p].y - ex.ay;
           ex.results[p].valid  = 1'b1;
           ex.results[p].mv.x   = MvW'(8 * best[p].x);
           ex.results[p].mv.y   = MvW'(8 * best[p].y);
           ex.results[p].sad    = SadW'(best[p].sad);
-          ex.results[p].region = !(dx <= 4 && dx >= -4 && dy <= 4 && dy >= -4);
+          ex.results[p].region = !near(best[p].x, best[p].y, ex.ax, ex.ay);
+          if (p != 0 && near(best[p].x, best[p].y, ex.bx[part_quad(p)], ex.by[part_quad(p)]) &&
+              !(ex.bx[part_quad(p)] == ex.ax && ex.by[part_quad(p)] == ex.ay)) begin
+            if (ex.results[p].region) ex.region_b++;
+            else ex.region_a_from_b++;
+          end
         end
       end
       return ex;
@@ -446,11 +535,22 @@ module tb_mme_intref;
       return row;
     endfunction
 
-    function region_rows_t region_rows_at(int slot, int region, int row);
+    // A region B row carries 48 samples, and the rest is filled with noise
+    // so that a read past them shows. A pair read returns columns 4 to 43 of
+    // two neighbouring regions.
+    function region_rows_t region_rows_at(int slot, int region, bit pair, int row);
       region_rows_t rows;
       for (int r = 0; r < 4; r++) begin
         for (int c = 0; c < RegionSize; c++) begin
-          rows[r][c] = SampleW'(region_mem[slot][region][row + r][c]);
+          if (pair) begin
+            rows[r][c] = (c < PairCols) ?
+                SampleW'(region_mem[slot][region][row + r][PairColFirst + c]) :
+                SampleW'(region_mem[slot][region + 1][row + r][PairColFirst + c - PairCols]);
+          end else if (region == 0 || c < QuadRegionSize) begin
+            rows[r][c] = SampleW'(region_mem[slot][region][row + r][c]);
+          end else begin
+            rows[r][c] = SampleW'($urandom_range(1023));
+          end
         end
       end
       return rows;
@@ -477,15 +577,23 @@ module tb_mme_intref;
       end
     endtask
 
+    // region A, then B0 to B3 at their quadrants
     task copy_regions(input int j, input copy_req_t req);
-      for (int region = 0; region < 2; region++) begin
+      for (int region = 0; region < 5; region++) begin
         int_mv_t mid;
-        mid = (region == 1) ? req.center_b : req.center_a;
+        int      size;
+        int      left;
+        int      top;
+        mid  = (region == 0) ? req.center_a : req.center_b[region-1];
+        size = (region == 0) ? RegionSize : QuadRegionSize;
+        left = (region == 0) ? 0 : 32 * ((region - 1) % 2);
+        top  = (region == 0) ? 0 : 32 * ((region - 1) / 2);
         for (int r = 0; r < RegionSize; r++) begin
           for (int c = 0; c < RegionSize; c++) begin
-            region_mem[req.slot][region][r][c] = shortint'(ref_sample(j,
-                64 * int'(req.sb_x) + int'(mid.x) - 8 + c,
-                64 * int'(req.sb_y) + int'(mid.y) - 8 + r));
+            region_mem[req.slot][region][r][c] = (r < size && c < size) ?
+                shortint'(ref_sample(j, 64 * int'(req.sb_x) + left + int'(mid.x) - 8 + c,
+                                     64 * int'(req.sb_y) + top + int'(mid.y) - 8 + r)) :
+                16'hffff;
           end
         end
       end
@@ -596,7 +704,7 @@ module tb_mme_intref;
         tok.partition    = PartitionW'(world.jobs[j].partition);
         tok.region_slot  = 1'($urandom_range(1));
         tok.center_a     = random_vector(100, 100);
-        tok.center_b     = random_vector(100, 100);
+        for (int q = 0; q < 4; q++) tok.center_b[q] = random_vector(100, 100);
         e.tok            = tok;
         e.job            = j;
         e.id             = id;
@@ -618,6 +726,33 @@ module tb_mme_intref;
           e.cands[3].y = IntMvW'(world.jobs[j].range_y);
         end
         if ($urandom_range(5) == 0) e.cands[1] = e.cands[0];
+
+        // quadrant candidates, some repeating an SB candidate or each other
+        for (int q = 0; q < 4; q++) begin
+          e.quads[q].x = IntMvW'(4 * rand_range(-coarse_x, coarse_x));
+          e.quads[q].y = IntMvW'(4 * rand_range(-coarse_y, coarse_y));
+          unique case ($urandom_range(7))
+            0: e.quads[q] = e.cands[0];
+            1: e.quads[q] = e.cands[1];
+            2: e.quads[q] = e.quads[(q + 3) % 4];
+            default: ;
+          endcase
+        end
+        if (world.jobs[j].quad_edges) begin
+          e.quads[0].x = IntMvW'(world.jobs[j].range_x);
+          e.quads[1].x = IntMvW'(-world.jobs[j].range_x + 2 * (sx % 2));
+          e.quads[2].y = IntMvW'(world.jobs[j].range_y);
+          e.quads[3].y = IntMvW'(-world.jobs[j].range_y);
+        end
+
+        // every SB candidate at zero, so a quadrant whose own candidate is
+        // zero too has no center other than A
+        if ($urandom_range(7) == 0) begin
+          e.cands = '0;
+          for (int q = 0; q < 4; q++) begin
+            if ($urandom_range(1) == 0) e.quads[q] = '0;
+          end
+        end
         pending.push_back(e);
         id++;
       end
@@ -631,6 +766,7 @@ module tb_mme_intref;
     tok.partition    = PartitionW'(world.jobs[j].partition);
     e.tok            = tok;
     e.cands          = '0;
+    e.quads          = '0;
     e.job            = j;
     e.id             = id;
     pending.push_back(e);
@@ -654,6 +790,7 @@ module tb_mme_intref;
     world.jobs[j].cand_limit_x  = range_x;
     world.jobs[j].cand_limit_y  = range_y;
     world.jobs[j].cand_edges    = 1'b0;
+    world.jobs[j].quad_edges    = 1'b0;
     world.jobs[j].win_delay     = 40;
     world.jobs[j].stall_percent = 30;
     world.jobs[j].frac_busy     = 0;
@@ -715,7 +852,7 @@ module tb_mme_intref;
     cand_pipe    <= (rst_n && cand_rd_valid) ?
                     world.cand_row_at(current_job, int'(cand_rd.x), int'(cand_rd.y)) : '0;
     reg_pipe     <= (rst_n && reg_rd_valid) ?
-                    world.region_rows_at(int'(reg_rd.slot), int'(reg_rd.region),
+                    world.region_rows_at(int'(reg_rd.slot), int'(reg_rd.region), reg_rd.pair,
                                          int'(reg_rd.row)) : '0;
     src_pipe     <= (rst_n && src_rd_valid) ?
                     world.source_rows_at(int'(src_rd.slot), int'(src_rd.row)) : '0;
@@ -825,6 +962,7 @@ module tb_mme_intref;
         in_tok_valid <= 1'b1;
         in_tok       <= e.tok;
         in_cands     <= e.cands;
+        in_quads     <= e.quads;
         in_entry     <= e;
         if (e.tok.kind == TokSb) world.fill_source_slot(e);
       end else begin
@@ -853,7 +991,29 @@ module tb_mme_intref;
   int      state_cycles [string];
   int      measure_total;
   int      lost_tokens;
-  int      same_centers;
+  int      b_is_a;
+  int      b_repeated;
+  int      split_clip;
+  int      region_b;
+  int      region_a_from_b;
+
+  task automatic check_centers(input string where, input int id, input int_mv_t a,
+                               input quad_list_t b);
+    bit wrong;
+    wrong = int'(a.x) != expected[id].ax || int'(a.y) != expected[id].ay;
+    for (int q = 0; q < 4; q++) begin
+      wrong |= int'(b[q].x) != expected[id].bx[q] || int'(b[q].y) != expected[id].by[q];
+    end
+    if (wrong) begin
+      fail($sformatf({"token %0d %s centers A (%0d,%0d) B (%0d,%0d) (%0d,%0d) (%0d,%0d) ",
+                      "(%0d,%0d), expected A (%0d,%0d) B (%0d,%0d) (%0d,%0d) (%0d,%0d) (%0d,%0d)"},
+                     id, where, int'(a.x), int'(a.y), int'(b[0].x), int'(b[0].y), int'(b[1].x),
+                     int'(b[1].y), int'(b[2].x), int'(b[2].y), int'(b[3].x), int'(b[3].y),
+                     expected[id].ax, expected[id].ay, expected[id].bx[0], expected[id].by[0],
+                     expected[id].bx[1], expected[id].by[1], expected[id].bx[2],
+                     expected[id].by[2], expected[id].bx[3], expected[id].by[3]));
+    end
+  endtask
   int      accept_kill_id;
   kill_t   accept_kill;
   bit      accept_kill_now;
@@ -915,7 +1075,15 @@ module tb_mme_intref;
           fail("reg_rd before the region copy finished");
         end
         if (reg_rd.slot != 1'(copy_slot[current_id])) fail("reg_rd slot");
-        if (int'(reg_rd.row) + 3 >= RegionSize) fail("reg_rd row past the region");
+        if (reg_rd.region == RegionA) begin
+          if (reg_rd.pair) fail("pair read of region A");
+          if (int'(reg_rd.row) + 3 >= RegionSize) fail("reg_rd row past region A");
+        end else begin
+          if (!reg_rd.pair || !(reg_rd.region inside {RegionB0, RegionB2})) begin
+            fail("quadrant read other than a pair read of B0 or B2");
+          end
+          if (int'(reg_rd.row) + 3 >= QuadRegionSize) fail("reg_rd row past a region B");
+        end
       end
 
       // region copy
@@ -931,17 +1099,7 @@ module tb_mme_intref;
           fail("copy_req geometry");
         end
         if (!inflight[$].tok.kill) begin
-          if (int'(copy_req.center_a.x) != expected[current_id].ax ||
-              int'(copy_req.center_a.y) != expected[current_id].ay ||
-              int'(copy_req.center_b.x) != expected[current_id].bx ||
-              int'(copy_req.center_b.y) != expected[current_id].by) begin
-            fail($sformatf("token %0d centers (%0d,%0d) (%0d,%0d), expected (%0d,%0d) (%0d,%0d)",
-                           current_id, int'($signed(copy_req.center_a.x)),
-                           int'($signed(copy_req.center_a.y)), int'($signed(copy_req.center_b.x)),
-                           int'($signed(copy_req.center_b.y)), expected[current_id].ax,
-                           expected[current_id].ay, expected[current_id].bx,
-                           expected[current_id].by));
-          end
+          check_centers("copy_req", current_id, copy_req.center_a, copy_req.center_b);
         end
         copy_slot[current_id]     = int'(copy_req.slot);
         copy_finished[current_id] = 1'b0;
@@ -1016,12 +1174,7 @@ module tb_mme_intref;
         if (want.kind == TokSb && want.job.search_en && copy_slot.exists(e.id)) begin
           if (!want.kill) begin
             if (int'(got.region_slot) != copy_slot[e.id]) fail("token region_slot");
-            if (int'(got.center_a.x) != expected[e.id].ax ||
-                int'(got.center_a.y) != expected[e.id].ay ||
-                int'(got.center_b.x) != expected[e.id].bx ||
-                int'(got.center_b.y) != expected[e.id].by) begin
-              fail("token centers");
-            end
+            check_centers("token", e.id, got.center_a, got.center_b);
             if (!pred_seen.exists(e.id)) fail("token sent before its pred_wr");
             slot_state[copy_slot[e.id]] = SlotFrac;
           end
@@ -1086,10 +1239,11 @@ module tb_mme_intref;
         part_done_count[e.id] = 0;
         if (searched(e.tok)) begin
           expected[e.id] = world.compute_expected(e);
-          if (expected[e.id].ax == expected[e.id].bx &&
-              expected[e.id].ay == expected[e.id].by) begin
-            same_centers++;
-          end
+          b_is_a          += expected[e.id].b_is_a;
+          b_repeated      += expected[e.id].b_repeated;
+          split_clip      += expected[e.id].split_clip;
+          region_b        += expected[e.id].region_b;
+          region_a_from_b += expected[e.id].region_a_from_b;
         end
         if (e.job == MeasureJob && e.tok.kind == TokSb) begin
           measure_accepts.push_back(cycle);
@@ -1156,6 +1310,7 @@ module tb_mme_intref;
     in_tok_valid    = 1'b0;
     in_tok          = '0;
     in_cands        = '0;
+    in_quads        = '0;
     cycle           = 0;
     last_progress   = 0;
     current_id      = -1;
@@ -1169,7 +1324,11 @@ module tb_mme_intref;
     measure_sbs     = 0;
     measure_positions = 0;
     lost_tokens     = 0;
-    same_centers    = 0;
+    b_is_a          = 0;
+    b_repeated      = 0;
+    split_clip      = 0;
+    region_b        = 0;
+    region_a_from_b = 0;
     accept_kill_id  = -1;
     accept_kills    = 0;
     slot_state      = '{SlotFree, SlotFree};
@@ -1185,6 +1344,7 @@ module tb_mme_intref;
     // 3: narrow range with predictors on its limits
     setup_job(3, 5, 201, 100, 40, 3, 2, FrameNoise);
     world.jobs[3].cand_edges = 1'b1;
+    world.jobs[2].quad_edges = 1'b1;
     // 4: search disabled
     setup_job(4, 7, 255, 150, 70, 16, 8, FrameNoise);
     world.jobs[4].search_en = 1'b0;
@@ -1266,7 +1426,12 @@ module tb_mme_intref;
     if (out_tok_valid || out_part_valid) fail("output still valid after the last token");
     if (measure_sbs < 2) fail("throughput job did not run");
     if (lost_tokens == 0) fail("the reset in mid-traffic dropped no token");
-    if (same_centers == 0) fail("no SB had equal centers");
+    $display("intref: quadrants with Bq = A %0d, Bq repeated in its list %0d, offsets clipped for one quadrant only %0d, region B results %0d, region A results from a square of Bq %0d",
+             b_is_a, b_repeated, split_clip, region_b, region_a_from_b);
+    if (b_is_a == 0) fail("no quadrant had Bq = A");
+    if (b_repeated == 0) fail("no Bq was repeated in its list");
+    if (split_clip == 0) fail("no offset was in range for one quadrant only");
+    if (region_b == 0 || region_a_from_b == 0) fail("region bit not reached both ways");
     if (accept_kills == 0) fail("no kill landed with a token accept");
     $display("intref: tokens %0d, results checked %0d, killed tokens %0d, lost to reset %0d",
              tokens_out, results_checked, killed_out, lost_tokens);
