@@ -80,14 +80,18 @@ module mme_intref
     return CountW'(left);
   endfunction
 
-  function automatic logic in_range(int_mv_t vec, logic [RangeXW-1:0] range_x,
-                                    logic [RangeYW-1:0] range_y);
-    bound_t x;
-    bound_t y;
-    x = BoundW'(vec.x);
-    y = BoundW'(vec.y);
-    return (x <= bound_t'(range_x)) && (-x <= bound_t'(range_x)) &&
-           (y <= bound_t'(range_y)) && (-y <= bound_t'(range_y));
+  function automatic logic all_in_range(int_mv_t [NumChecks-1:0] vecs,
+                                        logic [RangeXW-1:0] range_x,
+                                        logic [RangeYW-1:0] range_y);
+    logic result;
+    result = 1'b1;
+    for (int k = 0; k < NumChecks; k++) begin
+      automatic bound_t x = BoundW'(vecs[k].x);
+      automatic bound_t y = BoundW'(vecs[k].y);
+      result &= (x <= bound_t'(range_x)) && (-x <= bound_t'(range_x)) &&
+                (y <= bound_t'(range_y)) && (-y <= bound_t'(range_y));
+    end
+    return result;
   endfunction
 
   // ==========================================================================
@@ -650,18 +654,8 @@ module mme_intref
   `MME_ASSERT(a_free_busy_slot, !region_free_valid_i || slot_busy_q[region_free_i], clk_i, rst_ni)
   `MME_ASSERT(a_win_stable, win_req_valid_o && !win_ready_i |=>
               !win_req_valid_o || $stable(win_req_o), clk_i, rst_ni)
-  `MME_ASSERT(a_cands_in_range, !(in_fire && !pass_token) ||
-              (in_range(in_cands_i[0], in_tok_i.job.range_x, in_tok_i.job.range_y) &&
-               in_range(in_cands_i[1], in_tok_i.job.range_x, in_tok_i.job.range_y) &&
-               in_range(in_cands_i[2], in_tok_i.job.range_x, in_tok_i.job.range_y) &&
-               in_range(in_cands_i[3], in_tok_i.job.range_x, in_tok_i.job.range_y) &&
-               in_range(in_cands_i[4], in_tok_i.job.range_x, in_tok_i.job.range_y)),
-              clk_i, rst_ni)
-  `MME_ASSERT(a_quads_in_range, !(in_fire && !pass_token) ||
-              (in_range(in_quads_i[0], in_tok_i.job.range_x, in_tok_i.job.range_y) &&
-               in_range(in_quads_i[1], in_tok_i.job.range_x, in_tok_i.job.range_y) &&
-               in_range(in_quads_i[2], in_tok_i.job.range_x, in_tok_i.job.range_y) &&
-               in_range(in_quads_i[3], in_tok_i.job.range_x, in_tok_i.job.range_y)),
+  `MME_ASSERT(a_checks_in_range, !(in_fire && !pass_token) ||
+              all_in_range({in_quads_i, in_cands_i}, in_tok_i.job.range_x, in_tok_i.job.range_y),
               clk_i, rst_ni)
 
 endmodule

@@ -746,8 +746,9 @@ module tb_mme_intref;
         end
 
         // every SB candidate at zero, so a quadrant whose own candidate is
-        // zero too has no center other than A
-        if ($urandom_range(7) == 0) begin
+        // zero too has no center other than A (never in the throughput job,
+        // which must scan both quadrant rows, or in the job killed in them)
+        if (j != MeasureJob && j != 14 && $urandom_range(7) == 0) begin
           e.cands = '0;
           for (int q = 0; q < 4; q++) begin
             if ($urandom_range(1) == 0) e.quads[q] = '0;
@@ -1017,6 +1018,8 @@ module tb_mme_intref;
   int      accept_kill_id;
   kill_t   accept_kill;
   bit      accept_kill_now;
+  int      quad_kill_id;
+  kill_t   quad_kill;
   int      accept_kills;
 
   always @(posedge clk) begin
@@ -1209,7 +1212,8 @@ module tb_mme_intref;
         for (int k = 0; k < inflight.size(); k++) begin
           if (searched(inflight[k].tok) && kill_hits(inflight[k].tok, kill)) begin
             if (inflight[k].id == current_id && u_dut.state_q != u_dut.StIdle) begin
-              kill_phase[u_dut.state_q.name()]++;
+              kill_phase[(u_dut.state_q == u_dut.StSearch && u_dut.pass_q) ?
+                         "quadrant rows" : u_dut.state_q.name()]++;
             end else begin
               kill_phase["output"]++;
             end
@@ -1258,7 +1262,8 @@ module tb_mme_intref;
         end
       end
 
-      // kill broadcast, one of them timed to land with a token accept
+      // kill broadcast, one of them timed to land with a token accept and
+      // one in the quadrant rows
       kill_valid <= 1'b0;
       accept_kill_now = in_tok_valid && !in_tok_ready && u_dut.handoff_fire &&
                         in_entry.id == accept_kill_id;
@@ -1267,6 +1272,12 @@ module tb_mme_intref;
         kill           <= accept_kill;
         accept_kill_id = -1;
         accept_kills++;
+      end else if (current_id == quad_kill_id && u_dut.state_q == u_dut.StSearch &&
+                   u_dut.pass_q) begin
+        kill_valid   <= 1'b1;
+        kill         <= quad_kill;
+        quad_kill_id = -1;
+        accept_kill_now = 1'b1;
       end
       for (int k = 0; k < kill_due.size() && !accept_kill_now; k++) begin
         if (kill_due[k] <= cycle) begin
@@ -1300,9 +1311,11 @@ module tb_mme_intref;
   initial begin : main
     int id;
     int total_tokens;
-    // window wait, check, copy, early and late search, output hold
-    automatic int kill_delays [6] = '{1, 150, 420, 900, 1850, 4000};
-    automatic string required_phases [5] = '{"StWindow", "StCheck", "StCopy", "StSearch", "output"};
+    // window wait, check, copy, search around A, quadrant rows (taken when
+    // they start), output hold
+    automatic int kill_delays [6] = '{1, 150, 620, 1100, 0, 4500};
+    automatic string required_phases [6] = '{"StWindow", "StCheck", "StCopy", "StSearch",
+                                             "quadrant rows", "output"};
 
     rst_n           = 1'b0;
     kill_valid      = 1'b0;
@@ -1330,6 +1343,7 @@ module tb_mme_intref;
     region_b        = 0;
     region_a_from_b = 0;
     accept_kill_id  = -1;
+    quad_kill_id    = -1;
     accept_kills    = 0;
     slot_state      = '{SlotFree, SlotFree};
 
@@ -1394,7 +1408,10 @@ module tb_mme_intref;
         kill_plans.push_back('{first_id, 5, make_kill(2, 9, 9, ErrAborted)});
         kill_plans.push_back('{first_id + 1, 250, make_kill(2, 8, 8, ErrAborted)});
       end
-      if (j >= 10) begin
+      if (j == 14) begin
+        quad_kill_id = first_id + 1;
+        quad_kill    = make_kill(4, 20 + j, 20 + j, ErrReadError);
+      end else if (j >= 10) begin
         kill_plans.push_back('{first_id + 1, kill_delays[j - 10],
                                make_kill(4, 20 + j, 20 + j, ErrReadError)});
       end
