@@ -293,10 +293,12 @@ module mme_coarse
   logic [2:0]        win_write_enable;
   logic [47:0][SampleW-1:0] win_write_data;
   logic [1:0]        buffer_bd10_q;
+  logic              burst_done;
 
   assign rsp_entry   = tag_table_q[rsp_q.tag];
   assign rsp_beat    = tag_beat_q[rsp_q.tag];
   assign rsp_bd10    = buffer_bd10_q[rsp_entry.buffer];
+  assign burst_done  = rsp_valid_q && rsp_q.last;
   assign rsp_granule = rsp_bd10 ? 4'(rsp_entry.granule) + 4'(rsp_beat)
                                 : 4'(rsp_entry.granule) + 4'({rsp_beat, 1'b0});
 
@@ -325,6 +327,34 @@ module mme_coarse
     if (!rsp_valid_q) win_write_enable = '0;
   end
 
+  // Window write register. The tag lookup and granule compare leave no time
+  // for the RAM's setup, so a beat is written one cycle after it is decoded.
+  // The end of its burst reaches buffer_open_q one cycle later as well, so a
+  // scan never starts before the last row has landed.
+  logic [2:0]               win_we_q;
+  logic [5:0]               win_address_q;
+  logic [47:0][SampleW-1:0] win_data_q;
+  logic                     burst_done_q;
+  logic                     burst_buffer_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_we_q       <= '0;
+      win_address_q  <= '0;
+      win_data_q     <= '0;
+      burst_done_q   <= 1'b0;
+      burst_buffer_q <= 1'b0;
+    end else begin
+      win_we_q     <= win_write_enable;
+      burst_done_q <= burst_done;
+      if (rsp_valid_q) begin
+        win_address_q  <= {rsp_entry.buffer, rsp_entry.row};
+        win_data_q     <= win_write_data;
+        burst_buffer_q <= rsp_entry.buffer;
+      end
+    end
+  end
+
   logic       scan_win_rd;
   logic [5:0] scan_win_address;
   logic [47:0][SampleW-1:0] scan_win_data;
@@ -335,16 +365,13 @@ module mme_coarse
     .Granule(16 * SampleW)
   ) u_window (
     .clk_i  (clk_i),
-    .we_i   (win_write_enable),
-    .waddr_i({rsp_entry.buffer, rsp_entry.row}),
-    .wdata_i(win_write_data),
+    .we_i   (win_we_q),
+    .waddr_i(win_address_q),
+    .wdata_i(win_data_q),
     .re_i   (scan_win_rd),
     .raddr_i(scan_win_address),
     .rdata_o(scan_win_data)
   );
-
-  logic burst_done;
-  assign burst_done = rsp_valid_q && rsp_q.last;
 
   logic [4:0] issue_window_row;
   assign issue_window_row = 5'(fetch_row_q - (DimW'({fetch_token.sb_y, 4'd0}) - DimW'(8)));
@@ -373,7 +400,7 @@ module mme_coarse
       for (int buffer = 0; buffer < 2; buffer++) begin
         buffer_open_q[buffer] <= buffer_open_q[buffer]
                                  + OpenW'(issue && fetch_ptr_q == 1'(buffer))
-                                 - OpenW'(burst_done && rsp_entry.buffer == 1'(buffer));
+                                 - OpenW'(burst_done_q && burst_buffer_q == 1'(buffer));
       end
       if (fetch_state_q == FetchSetup) begin
         buffer_bd10_q[fetch_ptr_q] <= fetch_token.job.bd10;
