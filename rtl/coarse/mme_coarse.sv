@@ -18,6 +18,7 @@ module mme_coarse
   input  logic        out_tok_ready_i,
   output sb_token_t   out_tok_o,
   output cand_list_t  out_cands_o,
+  output quad_list_t  out_quads_o,
   input  logic        kill_valid_i,
   input  kill_t       kill_i,
 
@@ -420,6 +421,7 @@ module mme_coarse
   logic       scan_done;
   int_mv_t    scan_best0;
   int_mv_t    scan_best1;
+  quad_list_t scan_quads;
   logic [4:0] reach_x;
   logic [3:0] reach_y;
 
@@ -449,6 +451,7 @@ module mme_coarse
     .done_o            (scan_done),
     .best0_o           (scan_best0),
     .best1_o           (scan_best1),
+    .quads_o           (scan_quads),
     .avg_rd_valid_o    (avg_rd_valid_o),
     .avg_rd_o          (avg_rd_o),
     .avg_rd_data_i     (avg_rd_data_i),
@@ -477,6 +480,7 @@ module mme_coarse
   int_mv_t             above_q;
   int_mv_t             best0_q;
   int_mv_t             best1_q;
+  quad_list_t          quads_q;
   logic [1:0]          line_step_q;
 
   mme_ram_1r1w #(
@@ -514,6 +518,7 @@ module mme_coarse
   assign out_tok_valid_o = pass || (out_state_q == OutSend);
   assign out_tok_o       = out_token;
   assign out_cands_o     = '{default: '0, 0: best0_q, 1: best1_q, 2: left_q, 3: above_q};
+  assign out_quads_o     = quads_q;
   assign send            = out_tok_valid_o && out_tok_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -526,6 +531,7 @@ module mme_coarse
       above_q        <= '0;
       best0_q        <= '0;
       best1_q        <= '0;
+      quads_q        <= '0;
       last_valid_q   <= 1'b0;
       last_session_q <= '0;
       last_job_seq_q <= '0;
@@ -548,6 +554,7 @@ module mme_coarse
           if (scan_done) begin
             best0_q     <= scan_best0;
             best1_q     <= scan_best1;
+            quads_q     <= scan_quads;
             out_state_q <= OutWaitPred;
           end
         end

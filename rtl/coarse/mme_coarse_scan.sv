@@ -1,5 +1,5 @@
 // ============================================================================
-// mme_coarse_scan.sv : averaged-plane scan keeping the two best offsets
+// mme_coarse_scan.sv : averaged-plane scan, two best and quadrant best
 // ============================================================================
 
 `include "mme_assert.svh"
@@ -24,6 +24,7 @@ module mme_coarse_scan
   output logic                   done_o,
   output int_mv_t                best0_o,
   output int_mv_t                best1_o,
+  output quad_list_t             quads_o,
 
   // averaged source SB
   output logic                   avg_rd_valid_o,
@@ -39,10 +40,11 @@ module mme_coarse_scan
   localparam int unsigned WinCols  = 48;
   localparam int unsigned WinRows  = 32;
   localparam int unsigned Block    = 16;
-  localparam int unsigned RowSumW  = SampleW + 2;
-  localparam int unsigned PartSumW = SampleW + 4;
-  localparam int unsigned QuadSumW = SampleW + 6;
-  localparam int unsigned CsadW    = SampleW + 8;
+  localparam int unsigned LaneSumW  = SampleW + 2;
+  localparam int unsigned PairSumW  = SampleW + 4;
+  localparam int unsigned QuadSumW  = SampleW + 6;
+  localparam int unsigned CsadW     = SampleW + 8;
+  localparam int unsigned Pairs     = Block / 2;
   localparam int unsigned TreeDepth = 4;
 
   typedef enum logic [2:0] {
@@ -310,17 +312,19 @@ module mme_coarse_scan
   // SAD tree
   // ==========================================================================
 
-  logic [RowSumW-1:0]  quad_q [Block][4];
-  logic [PartSumW-1:0] row_q [Block];
-  logic [QuadSumW-1:0] group_q [4];
-  logic [CsadW-1:0]    csad_q;
+  // Stage 1 sums four lanes of a row, stage 2 a 2 x 8 half of a row pair,
+  // stage 3 the 8 x 8 quadrant and stage 4 the whole SB.
+  logic [LaneSumW-1:0]  lanes_q [Block][4];
+  logic [PairSumW-1:0]  pair_q [Pairs][2];
+  logic [QuadSumW-1:0]  qsad_q [NumQuads];
+  logic [CsadW-1:0]     csad_q;
   logic [TreeDepth-1:0] tree_valid_q;
-  logic signed [5:0]   tree_dx_q [TreeDepth];
-  logic signed [4:0]   tree_dy_q [TreeDepth];
+  logic signed [5:0]    tree_dx_q [TreeDepth];
+  logic signed [4:0]    tree_dy_q [TreeDepth];
 
   // absolute differences, four to a sum
-  win_row_t           compute_rows [Block];
-  logic [RowSumW-1:0] quad_sum [Block][4];
+  win_row_t            compute_rows [Block];
+  logic [LaneSumW-1:0] lanes_sum [Block][4];
 
   // Select the band once, so that synthesis builds one band-wide multiplexer
   // rather than one per sample read.
@@ -328,14 +332,14 @@ module mme_coarse_scan
 
   always_comb begin
     for (int row = 0; row < Block; row++) begin
-      for (int quad = 0; quad < 4; quad++) begin
-        quad_sum[row][quad] = '0;
+      for (int group = 0; group < 4; group++) begin
+        lanes_sum[row][group] = '0;
         for (int lane = 0; lane < 4; lane++) begin
-          if (source_row_valid[row] && source_col_valid[4*quad+lane]) begin
-            quad_sum[row][quad] = quad_sum[row][quad] + RowSumW'(SampleW'(
-                (compute_rows[row][4*quad+lane] > source_q[row][4*quad+lane])
-                ? compute_rows[row][4*quad+lane] - source_q[row][4*quad+lane]
-                : source_q[row][4*quad+lane] - compute_rows[row][4*quad+lane]));
+          if (source_row_valid[row] && source_col_valid[4*group+lane]) begin
+            lanes_sum[row][group] = lanes_sum[row][group] + LaneSumW'(SampleW'(
+                (compute_rows[row][4*group+lane] > source_q[row][4*group+lane])
+                ? compute_rows[row][4*group+lane] - source_q[row][4*group+lane]
+                : source_q[row][4*group+lane] - compute_rows[row][4*group+lane]));
           end
         end
       end
@@ -351,13 +355,16 @@ module mme_coarse_scan
         tree_dy_q[stage] <= '0;
       end
       for (int row = 0; row < Block; row++) begin
-        row_q[row] <= '0;
-        for (int quad = 0; quad < 4; quad++) begin
-          quad_q[row][quad] <= '0;
+        for (int group = 0; group < 4; group++) begin
+          lanes_q[row][group] <= '0;
         end
       end
-      for (int group = 0; group < 4; group++) begin
-        group_q[group] <= '0;
+      for (int pair = 0; pair < Pairs; pair++) begin
+        pair_q[pair][0] <= '0;
+        pair_q[pair][1] <= '0;
+      end
+      for (int quad = 0; quad < NumQuads; quad++) begin
+        qsad_q[quad] <= '0;
       end
     end else begin
       tree_valid_q <= {tree_valid_q[TreeDepth-2:0], compute_active_q};
@@ -369,20 +376,24 @@ module mme_coarse_scan
       end
 
       for (int row = 0; row < Block; row++) begin
-        for (int quad = 0; quad < 4; quad++) begin
-          quad_q[row][quad] <= quad_sum[row][quad];
+        for (int group = 0; group < 4; group++) begin
+          lanes_q[row][group] <= lanes_sum[row][group];
         end
       end
 
-      for (int row = 0; row < Block; row++) begin
-        row_q[row] <= PartSumW'(quad_q[row][0]) + PartSumW'(quad_q[row][1])
-                      + PartSumW'(quad_q[row][2]) + PartSumW'(quad_q[row][3]);
+      for (int pair = 0; pair < Pairs; pair++) begin
+        for (int half = 0; half < 2; half++) begin
+          pair_q[pair][half] <= PairSumW'(lanes_q[2*pair][2*half]) + PairSumW'(lanes_q[2*pair][2*half+1])
+                                + PairSumW'(lanes_q[2*pair+1][2*half])
+                                + PairSumW'(lanes_q[2*pair+1][2*half+1]);
+        end
       end
-      for (int group = 0; group < 4; group++) begin
-        group_q[group] <= QuadSumW'(row_q[4*group]) + QuadSumW'(row_q[4*group+1])
-                          + QuadSumW'(row_q[4*group+2]) + QuadSumW'(row_q[4*group+3]);
+      for (int quad = 0; quad < NumQuads; quad++) begin
+        qsad_q[quad] <= QuadSumW'(pair_q[4*(quad>>1)][quad&1]) + QuadSumW'(pair_q[4*(quad>>1)+1][quad&1])
+                        + QuadSumW'(pair_q[4*(quad>>1)+2][quad&1])
+                        + QuadSumW'(pair_q[4*(quad>>1)+3][quad&1]);
       end
-      csad_q <= CsadW'(group_q[0]) + CsadW'(group_q[1]) + CsadW'(group_q[2]) + CsadW'(group_q[3]);
+      csad_q <= CsadW'(qsad_q[0]) + CsadW'(qsad_q[1]) + CsadW'(qsad_q[2]) + CsadW'(qsad_q[3]);
     end
   end
 
@@ -432,6 +443,45 @@ module mme_coarse_scan
 
   assign best0_o = best0_q;
   assign best1_o = best1_valid_q ? best1_q : best0_q;
+
+  // ==========================================================================
+  // Best offset of each quadrant
+  // ==========================================================================
+
+  // Quadrant sums leave the tree one stage before the SB sum, with the offset
+  // of that stage. The scan runs in raster order, so a strict compare keeps
+  // the lower dy, then the lower dx, on a tie.
+  logic [QuadSumW-1:0] quad_sad_q [NumQuads];
+  quad_list_t          quad_best_q;
+  logic                quad_valid_q;
+  logic                quad_score_valid;
+  int_mv_t             quad_vector;
+
+  assign quad_score_valid = tree_valid_q[TreeDepth-2];
+  assign quad_vector.x    = IntMvW'(tree_dx_q[TreeDepth-2]) <<< 2;
+  assign quad_vector.y    = IntMvW'(tree_dy_q[TreeDepth-2]) <<< 2;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quad_valid_q <= 1'b0;
+      quad_best_q  <= '0;
+      for (int quad = 0; quad < NumQuads; quad++) begin
+        quad_sad_q[quad] <= '0;
+      end
+    end else if (state_q == ScanSource) begin
+      quad_valid_q <= 1'b0;
+    end else if (quad_score_valid) begin
+      quad_valid_q <= 1'b1;
+      for (int quad = 0; quad < NumQuads; quad++) begin
+        if (!quad_valid_q || qsad_q[quad] < quad_sad_q[quad]) begin
+          quad_sad_q[quad]  <= qsad_q[quad];
+          quad_best_q[quad] <= quad_vector;
+        end
+      end
+    end
+  end
+
+  assign quads_o = quad_best_q;
 
   // ==========================================================================
   // Control

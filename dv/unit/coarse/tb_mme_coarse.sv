@@ -38,6 +38,7 @@ module tb_mme_coarse;
   logic        out_tok_ready_i;
   sb_token_t   out_tok_o;
   cand_list_t  out_cands_o;
+  quad_list_t  out_quads_o;
   logic        kill_valid_i;
   kill_t       kill_i;
   logic        rd_req_valid_o;
@@ -61,6 +62,7 @@ module tb_mme_coarse;
       .out_tok_ready_i(out_tok_ready_i),
       .out_tok_o      (out_tok_o),
       .out_cands_o    (out_cands_o),
+      .out_quads_o    (out_quads_o),
       .kill_valid_i   (kill_valid_i),
       .kill_i         (kill_i),
       .rd_req_valid_o (rd_req_valid_o),
@@ -222,10 +224,22 @@ module tb_mme_coarse;
   // Coarse model
   // ==========================================================================
 
+  // Quadrant q covers columns 8 (q & 1) to 8 (q & 1) + 7 and rows 8 (q >> 1)
+  // to 8 (q >> 1) + 7 of the averaged SB. Besides the answer, the model counts
+  // quadrants whose minimum is shared (ties), shared by an offset further
+  // left on a lower row (where a column-first rule would differ), and
+  // quadrants with no sample inside the frame.
   function automatic void coarse_model(int job, int sx, int sy, output int_mv_t c0,
-                                       output int_mv_t c1);
+                                       output int_mv_t c1, output quad_list_t quads,
+                                       output int ties, output int column_ties,
+                                       output int outside);
     int window[48][32];
     int source[16][16];
+    int quad_sad[17*33][4];
+    int quad_best_sad[4];
+    int quad_best_dx[4];
+    int quad_best_dy[4];
+    int offsets;
     int valid_cols;
     int valid_rows;
     int range_x;
@@ -252,17 +266,35 @@ module tb_mme_coarse;
     best_dy    = 0;
     second_dx  = 0;
     second_dy  = 0;
+    for (int quad = 0; quad < 4; quad++) begin
+      quad_best_sad[quad] = -1;
+      quad_best_dx[quad]  = 0;
+      quad_best_dy[quad]  = 0;
+    end
+    offsets = 0;
     for (int dy = -range_y; dy <= range_y; dy++) begin
       for (int dx = -range_x; dx <= range_x; dx++) begin
         int sad;
+        int qsad[4];
         sad = 0;
+        for (int quad = 0; quad < 4; quad++) qsad[quad] = 0;
         for (int j = 0; j < valid_rows; j++) begin
           for (int i = 0; i < valid_cols; i++) begin
             int diff;
             diff = source[i][j] - window[16+i+dx][8+j+dy];
-            sad += (diff < 0) ? -diff : diff;
+            qsad[2*(j/8)+i/8] += (diff < 0) ? -diff : diff;
           end
         end
+        for (int quad = 0; quad < 4; quad++) begin
+          sad += qsad[quad];
+          quad_sad[offsets][quad] = qsad[quad];
+          if (quad_best_sad[quad] < 0 || qsad[quad] < quad_best_sad[quad]) begin
+            quad_best_sad[quad] = qsad[quad];
+            quad_best_dx[quad]  = dx;
+            quad_best_dy[quad]  = dy;
+          end
+        end
+        offsets++;
         if (best_sad < 0 || sad < best_sad) begin
           second_sad = best_sad;
           second_dx  = best_dx;
@@ -285,6 +317,27 @@ module tb_mme_coarse;
     c0.y = IntMvW'(4 * best_dy);
     c1.x = IntMvW'(4 * second_dx);
     c1.y = IntMvW'(4 * second_dy);
+
+    ties        = 0;
+    column_ties = 0;
+    outside     = 0;
+    for (int quad = 0; quad < 4; quad++) begin
+      int shared;
+      bit column_first;
+      quads[quad].x = IntMvW'(4 * quad_best_dx[quad]);
+      quads[quad].y = IntMvW'(4 * quad_best_dy[quad]);
+      shared        = 0;
+      column_first  = 1'b0;
+      for (int offset = 0; offset < offsets; offset++) begin
+        if (quad_sad[offset][quad] == quad_best_sad[quad]) begin
+          shared++;
+          if (offset % (2 * range_x + 1) - range_x < quad_best_dx[quad]) column_first = 1'b1;
+        end
+      end
+      if (shared > 1) ties++;
+      if (column_first) column_ties++;
+      if (valid_cols <= 8 * (quad & 1) || valid_rows <= 8 * (quad >> 1)) outside++;
+    end
   endfunction
 
   // ==========================================================================
@@ -431,6 +484,11 @@ module tb_mme_coarse;
   int searched = 0;
   int passed = 0;
   int pred_waits = 0;
+  int quad_checks = 0;
+  int quad_ties = 0;
+  int quad_column_ties = 0;
+  int quad_outside = 0;
+  int zero_reach = 0;
   int pred_early = 0;
   int read_bursts = 0;
   int avg_reads = 0;
@@ -557,6 +615,7 @@ module tb_mme_coarse;
   bit          out_stalled = 1'b0;
   sb_token_t   out_held;
   cand_list_t  cands_held;
+  quad_list_t  quads_held;
 
   // valid and payload held until ready
   task automatic check_holds();
@@ -564,7 +623,7 @@ module tb_mme_coarse;
       $fatal(1, "FAIL read request %h tag %0d withdrawn or changed while stalled", read_held.addr,
              read_held.tag);
     end
-    if (out_stalled && (!out_tok_valid_o || out_cands_o != cands_held ||
+    if (out_stalled && (!out_tok_valid_o || out_cands_o != cands_held || out_quads_o != quads_held ||
         (out_tok_o != out_held && out_tok_o != apply_kill(out_held, kill_i)))) begin
       if (!(out_tok_o.kill && out_tok_valid_o && out_tok_o == apply_kill(out_held, kill_i))) begin
         $fatal(1, "FAIL output token or candidates withdrawn or changed while stalled");
@@ -575,6 +634,7 @@ module tb_mme_coarse;
     out_stalled  = out_tok_valid_o && !out_tok_ready_i;
     out_held     = out_tok_o;
     cands_held   = out_cands_o;
+    quads_held   = out_quads_o;
   endtask
 
   always @(posedge clk_i) begin
@@ -621,14 +681,18 @@ module tb_mme_coarse;
         end
         tokens_out++;
         if (got.kind == TokSb && got.job.search_en && !got.kill) begin
-          int_mv_t c0;
-          int_mv_t c1;
-          int      sx;
-          int      sy;
+          int_mv_t    c0;
+          int_mv_t    c1;
+          quad_list_t quads;
+          int         ties;
+          int         column_ties;
+          int         outside;
+          int         sx;
+          int         sy;
           cand_list_t expected;
           sx = entry.sb % jobs[entry.job].sb_cols;
           sy = entry.sb / jobs[entry.job].sb_cols;
-          coarse_model(entry.job, sx, sy, c0, c1);
+          coarse_model(entry.job, sx, sy, c0, c1, quads, ties, column_ties, outside);
           expected[0] = c0;
           expected[1] = c1;
           expected[2] = '0;
@@ -662,6 +726,18 @@ module tb_mme_coarse;
                      entry.job, entry.sb, sx, sy, k, got_x, got_y, expected_x, expected_y);
             end
           end
+          for (int quad = 0; quad < NumQuads; quad++) begin
+            if (out_quads_o[quad] != quads[quad]) begin
+              $fatal(1, "FAIL job %0d SB %0d (%0d, %0d) quadrant %0d: got (%0d, %0d), expected (%0d, %0d)",
+                     entry.job, entry.sb, sx, sy, quad, int'(out_quads_o[quad].x),
+                     int'(out_quads_o[quad].y), int'(quads[quad].x), int'(quads[quad].y));
+            end
+          end
+          quad_checks += NumQuads;
+          quad_ties += ties;
+          quad_column_ties += column_ties;
+          quad_outside += outside;
+          if (jobs[entry.job].range_x < 4 && jobs[entry.job].range_y < 4) zero_reach++;
           searched++;
 
           // integer refinement answers after a random time, late or early
@@ -891,6 +967,10 @@ module tb_mme_coarse;
             ErrNone);
     add_job(10, 128, 128, 1'b1, 1'b1, 64, 32, PlaneFlat, 40'h00_00f0_0000, 0, KillNone, 0, 0,
             ErrNone);
+    add_job(11, 150, 70, 1'b0, 1'b1, 3, 3, PlaneTwoLevel, 40'h00_0100_0000, 0, KillNone, 0, 0,
+            ErrNone);
+    add_job(12, 128, 100, 1'b1, 1'b1, 24, 12, PlaneTwoLevel, 40'h00_0110_0fc0, 0, KillNone, 0, 0,
+            ErrNone);
     build_sequence();
     $display("jobs %0d, tokens %0d", jobs.size(), tokens.size());
 
@@ -904,12 +984,18 @@ module tb_mme_coarse;
     if (kill_history.size() < 2) $fatal(1, "FAIL the kills were not all sent");
     if (pred_waits == 0) $fatal(1, "FAIL no output waited for a predictor");
     if (pred_early == 0) $fatal(1, "FAIL no predictor arrived before the next SB was ready");
+    if (quad_ties == 0 || quad_column_ties == 0) $fatal(1, "FAIL no quadrant minimum was tied");
+    if (quad_outside == 0) $fatal(1, "FAIL no quadrant lay outside the frame");
+    if (zero_reach == 0) $fatal(1, "FAIL no SB was searched with CX = CY = 0");
 
     $display("tokens %0d, searched SBs checked %0d, passed through %0d", tokens_out, searched,
              passed);
     $display("read bursts %0d, averaged rows served %0d, kills %0d", read_bursts, avg_reads,
              kill_history.size());
     $display("predictor waits %0d, early predictors %0d", pred_waits, pred_early);
+    $display("quadrants checked %0d, tied %0d, tied further left %0d, outside the frame %0d",
+             quad_checks, quad_ties, quad_column_ties, quad_outside);
+    $display("SBs searched with CX = CY = 0: %0d", zero_reach);
     $display("cycles %0d", cycle);
     $display("PASS");
     $finish;
