@@ -656,6 +656,9 @@ module mme_coarse
   `MME_ASSERT(a_rsp_tag_busy, rsp_valid_q |-> tag_busy_q[rsp_q.tag], clk_i, rst_ni)
   `MME_ASSERT(a_burst_len, rd_req_valid_o |-> rd_req_o.len < AxiLenW'(4), clk_i, rst_ni)
   `MME_ASSERT(a_scan_single, scan_start |-> !scan_busy, clk_i, rst_ni)
+  `MME_ASSERT(a_window_write_open, |win_we_q |-> buffer_open_q[win_address_q[5]] != '0, clk_i, rst_ni)
+  `MME_ASSERT(a_window_read_write, !(scan_win_rd && |win_we_q && scan_win_address[5] == win_address_q[5]),
+              clk_i, rst_ni)
 
   logic unused;
   assign unused = ^{rsp_q.err, fetch_row_first_q, span_col_first, span_row_first, span_col_last[1:0]};
