@@ -360,19 +360,22 @@ module mme_coarse
   logic [5:0] scan_win_address;
   logic [47:0][SampleW-1:0] scan_win_data;
 
-  mme_ram_1r1w_be #(
-    .Depth  (2 * WinRows),
-    .Width  (48 * SampleW),
-    .Granule(16 * SampleW)
-  ) u_window (
-    .clk_i  (clk_i),
-    .we_i   (win_we_q),
-    .waddr_i(win_address_q),
-    .wdata_i(win_data_q),
-    .re_i   (scan_win_rd),
-    .raddr_i(scan_win_address),
-    .rdata_o(scan_win_data)
-  );
+  // One RAM per 16-sample granule, so each write enable drives the enables
+  // of three macros. A masked RAM would drive 160 mask pins from each one.
+  for (genvar granule = 0; granule < 3; granule++) begin : g_window
+    mme_ram_1r1w #(
+      .Depth(2 * WinRows),
+      .Width(16 * SampleW)
+    ) u_window (
+      .clk_i  (clk_i),
+      .we_i   (win_we_q[granule]),
+      .waddr_i(win_address_q),
+      .wdata_i(win_data_q[16*granule+:16]),
+      .re_i   (scan_win_rd),
+      .raddr_i(scan_win_address),
+      .rdata_o(scan_win_data[16*granule+:16])
+    );
+  end
 
   logic [4:0] issue_window_row;
   assign issue_window_row = 5'(fetch_row_q - (DimW'({fetch_token.sb_y, 4'd0}) - DimW'(8)));
