@@ -42,7 +42,13 @@ module mme_coarse
   localparam int unsigned WinRows  = 32;
   localparam int unsigned NumTags  = 1 << AxiTagW;
   localparam int unsigned OpenW    = 7;
-  localparam int unsigned LineCols = 1 << SbColW;
+  localparam int unsigned LineCols  = 1 << SbColW;
+  localparam int unsigned LineLanes = 4;
+  localparam int unsigned LineBanks = 4;
+  localparam int unsigned LineRows  = NumSessions * LineCols / (LineLanes * LineBanks);
+  localparam int unsigned LaneW     = $clog2(LineLanes);
+  localparam int unsigned BankW     = $clog2(LineBanks);
+  localparam int unsigned LineRowW  = $clog2(LineRows);
 
   typedef enum logic [2:0] {
     FetchIdle,
@@ -486,18 +492,57 @@ module mme_coarse
   quad_list_t          quads_q;
   logic [1:0]          line_step_q;
 
-  mme_ram_1r1w #(
-    .Depth(NumSessions * LineCols),
-    .Width($bits(int_mv_t))
-  ) u_line (
-    .clk_i  (clk_i),
-    .we_i   (pred_wr_valid_i),
-    .waddr_i({pred_wr_i.session, pred_wr_i.sb_x}),
-    .wdata_i(pred_wr_i.mv),
-    .re_i   (line_read_q),
-    .raddr_i(line_address_q),
-    .rdata_o(line_data)
-  );
+  // The line is four RAMs of eight sessions, each row holding four SB
+  // columns with a write enable per column. The RAM wrapper would otherwise
+  // pack the narrow words itself, and one lane decode would drive the mask
+  // pins of every bank.
+  logic [BankW-1:0]    pred_bank;
+  logic [LaneW-1:0]    pred_lane;
+  logic [LineRowW-1:0] pred_row;
+  logic [BankW-1:0]    line_bank;
+  logic [LineRowW-1:0] line_row;
+  logic [BankW-1:0]    line_bank_q;
+  logic [LaneW-1:0]    line_lane_q;
+  int_mv_t [LineBanks-1:0][LineLanes-1:0] line_rdata;
+
+  assign pred_bank = pred_wr_i.session[SessionW-1-:BankW];
+  assign pred_lane = pred_wr_i.sb_x[LaneW-1:0];
+  assign pred_row  = {pred_wr_i.session[SessionW-BankW-1:0], pred_wr_i.sb_x[SbColW-1:LaneW]};
+  assign line_bank = line_address_q[SessionW+SbColW-1-:BankW];
+  assign line_row  = {line_address_q[SessionW+SbColW-BankW-1:SbColW], line_address_q[SbColW-1:LaneW]};
+  assign line_data = line_rdata[line_bank_q][line_lane_q];
+
+  for (genvar bank = 0; bank < LineBanks; bank++) begin : g_line
+    logic [LineLanes-1:0] write;
+
+    for (genvar lane = 0; lane < LineLanes; lane++) begin : g_lane
+      assign write[lane] = pred_wr_valid_i && pred_bank == BankW'(bank) && pred_lane == LaneW'(lane);
+    end
+
+    mme_ram_1r1w_be #(
+      .Depth  (LineRows),
+      .Width  (LineLanes * $bits(int_mv_t)),
+      .Granule($bits(int_mv_t))
+    ) u_line (
+      .clk_i  (clk_i),
+      .we_i   (write),
+      .waddr_i(pred_row),
+      .wdata_i({LineLanes{pred_wr_i.mv}}),
+      .re_i   (line_read_q && line_bank == BankW'(bank)),
+      .raddr_i(line_row),
+      .rdata_o(line_rdata[bank])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_bank_q <= '0;
+      line_lane_q <= '0;
+    end else if (line_read_q) begin
+      line_bank_q <= line_bank;
+      line_lane_q <= line_address_q[LaneW-1:0];
+    end
+  end
 
   logic pred_matches_last;
   assign pred_matches_last = pred_wr_valid_i && pred_wr_i.session == last_session_q

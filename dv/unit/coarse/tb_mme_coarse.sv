@@ -967,9 +967,9 @@ module tb_mme_coarse;
             ErrNone);
     add_job(10, 128, 128, 1'b1, 1'b1, 64, 32, PlaneFlat, 40'h00_00f0_0000, 0, KillNone, 0, 0,
             ErrNone);
-    add_job(11, 150, 70, 1'b0, 1'b1, 3, 3, PlaneTwoLevel, 40'h00_0100_0000, 0, KillNone, 0, 0,
+    add_job(19, 150, 70, 1'b0, 1'b1, 3, 3, PlaneTwoLevel, 40'h00_0100_0000, 0, KillNone, 0, 0,
             ErrNone);
-    add_job(12, 128, 100, 1'b1, 1'b1, 24, 12, PlaneTwoLevel, 40'h00_0110_0fc0, 0, KillNone, 0, 0,
+    add_job(29, 128, 100, 1'b1, 1'b1, 24, 12, PlaneTwoLevel, 40'h00_0110_0fc0, 0, KillNone, 0, 0,
             ErrNone);
     build_sequence();
     $display("jobs %0d, tokens %0d", jobs.size(), tokens.size());
