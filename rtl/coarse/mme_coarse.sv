@@ -18,6 +18,7 @@ module mme_coarse
   input  logic        out_tok_ready_i,
   output sb_token_t   out_tok_o,
   output cand_list_t  out_cands_o,
+  output quad_list_t  out_quads_o,
   input  logic        kill_valid_i,
   input  kill_t       kill_i,
 
@@ -41,7 +42,13 @@ module mme_coarse
   localparam int unsigned WinRows  = 32;
   localparam int unsigned NumTags  = 1 << AxiTagW;
   localparam int unsigned OpenW    = 7;
-  localparam int unsigned LineCols = 1 << SbColW;
+  localparam int unsigned LineCols  = 1 << SbColW;
+  localparam int unsigned LineLanes = 4;
+  localparam int unsigned LineBanks = 4;
+  localparam int unsigned LineRows  = NumSessions * LineCols / (LineLanes * LineBanks);
+  localparam int unsigned LaneW     = $clog2(LineLanes);
+  localparam int unsigned BankW     = $clog2(LineBanks);
+  localparam int unsigned LineRowW  = $clog2(LineRows);
 
   typedef enum logic [2:0] {
     FetchIdle,
@@ -293,10 +300,12 @@ module mme_coarse
   logic [2:0]        win_write_enable;
   logic [47:0][SampleW-1:0] win_write_data;
   logic [1:0]        buffer_bd10_q;
+  logic              burst_done;
 
   assign rsp_entry   = tag_table_q[rsp_q.tag];
   assign rsp_beat    = tag_beat_q[rsp_q.tag];
   assign rsp_bd10    = buffer_bd10_q[rsp_entry.buffer];
+  assign burst_done  = rsp_valid_q && rsp_q.last;
   assign rsp_granule = rsp_bd10 ? 4'(rsp_entry.granule) + 4'(rsp_beat)
                                 : 4'(rsp_entry.granule) + 4'({rsp_beat, 1'b0});
 
@@ -325,26 +334,54 @@ module mme_coarse
     if (!rsp_valid_q) win_write_enable = '0;
   end
 
+  // Window write register. The tag lookup and granule compare leave no time
+  // for the RAM's setup, so a beat is written one cycle after it is decoded.
+  // The end of its burst reaches buffer_open_q one cycle later as well, so a
+  // scan never starts before the last row has landed.
+  logic [2:0]               win_we_q;
+  logic [5:0]               win_address_q;
+  logic [47:0][SampleW-1:0] win_data_q;
+  logic                     burst_done_q;
+  logic                     burst_buffer_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_we_q       <= '0;
+      win_address_q  <= '0;
+      win_data_q     <= '0;
+      burst_done_q   <= 1'b0;
+      burst_buffer_q <= 1'b0;
+    end else begin
+      win_we_q     <= win_write_enable;
+      burst_done_q <= burst_done;
+      if (rsp_valid_q) begin
+        win_address_q  <= {rsp_entry.buffer, rsp_entry.row};
+        win_data_q     <= win_write_data;
+        burst_buffer_q <= rsp_entry.buffer;
+      end
+    end
+  end
+
   logic       scan_win_rd;
   logic [5:0] scan_win_address;
   logic [47:0][SampleW-1:0] scan_win_data;
 
-  mme_ram_1r1w_be #(
-    .Depth  (2 * WinRows),
-    .Width  (48 * SampleW),
-    .Granule(16 * SampleW)
-  ) u_window (
-    .clk_i  (clk_i),
-    .we_i   (win_write_enable),
-    .waddr_i({rsp_entry.buffer, rsp_entry.row}),
-    .wdata_i(win_write_data),
-    .re_i   (scan_win_rd),
-    .raddr_i(scan_win_address),
-    .rdata_o(scan_win_data)
-  );
-
-  logic burst_done;
-  assign burst_done = rsp_valid_q && rsp_q.last;
+  // One RAM per 16-sample granule, so each write enable drives the enables
+  // of three macros. A masked RAM would drive 160 mask pins from each one.
+  for (genvar granule = 0; granule < 3; granule++) begin : g_window
+    mme_ram_1r1w #(
+      .Depth(2 * WinRows),
+      .Width(16 * SampleW)
+    ) u_window (
+      .clk_i  (clk_i),
+      .we_i   (win_we_q[granule]),
+      .waddr_i(win_address_q),
+      .wdata_i(win_data_q[16*granule+:16]),
+      .re_i   (scan_win_rd),
+      .raddr_i(scan_win_address),
+      .rdata_o(scan_win_data[16*granule+:16])
+    );
+  end
 
   logic [4:0] issue_window_row;
   assign issue_window_row = 5'(fetch_row_q - (DimW'({fetch_token.sb_y, 4'd0}) - DimW'(8)));
@@ -373,7 +410,7 @@ module mme_coarse
       for (int buffer = 0; buffer < 2; buffer++) begin
         buffer_open_q[buffer] <= buffer_open_q[buffer]
                                  + OpenW'(issue && fetch_ptr_q == 1'(buffer))
-                                 - OpenW'(burst_done && rsp_entry.buffer == 1'(buffer));
+                                 - OpenW'(burst_done_q && burst_buffer_q == 1'(buffer));
       end
       if (fetch_state_q == FetchSetup) begin
         buffer_bd10_q[fetch_ptr_q] <= fetch_token.job.bd10;
@@ -393,6 +430,7 @@ module mme_coarse
   logic       scan_done;
   int_mv_t    scan_best0;
   int_mv_t    scan_best1;
+  quad_list_t scan_quads;
   logic [4:0] reach_x;
   logic [3:0] reach_y;
 
@@ -422,6 +460,7 @@ module mme_coarse
     .done_o            (scan_done),
     .best0_o           (scan_best0),
     .best1_o           (scan_best1),
+    .quads_o           (scan_quads),
     .avg_rd_valid_o    (avg_rd_valid_o),
     .avg_rd_o          (avg_rd_o),
     .avg_rd_data_i     (avg_rd_data_i),
@@ -450,20 +489,60 @@ module mme_coarse
   int_mv_t             above_q;
   int_mv_t             best0_q;
   int_mv_t             best1_q;
+  quad_list_t          quads_q;
   logic [1:0]          line_step_q;
 
-  mme_ram_1r1w #(
-    .Depth(NumSessions * LineCols),
-    .Width($bits(int_mv_t))
-  ) u_line (
-    .clk_i  (clk_i),
-    .we_i   (pred_wr_valid_i),
-    .waddr_i({pred_wr_i.session, pred_wr_i.sb_x}),
-    .wdata_i(pred_wr_i.mv),
-    .re_i   (line_read_q),
-    .raddr_i(line_address_q),
-    .rdata_o(line_data)
-  );
+  // The line is four RAMs of eight sessions, each row holding four SB
+  // columns with a write enable per column. The RAM wrapper would otherwise
+  // pack the narrow words itself, and one lane decode would drive the mask
+  // pins of every bank.
+  logic [BankW-1:0]    pred_bank;
+  logic [LaneW-1:0]    pred_lane;
+  logic [LineRowW-1:0] pred_row;
+  logic [BankW-1:0]    line_bank;
+  logic [LineRowW-1:0] line_row;
+  logic [BankW-1:0]    line_bank_q;
+  logic [LaneW-1:0]    line_lane_q;
+  int_mv_t [LineBanks-1:0][LineLanes-1:0] line_rdata;
+
+  assign pred_bank = pred_wr_i.session[SessionW-1-:BankW];
+  assign pred_lane = pred_wr_i.sb_x[LaneW-1:0];
+  assign pred_row  = {pred_wr_i.session[SessionW-BankW-1:0], pred_wr_i.sb_x[SbColW-1:LaneW]};
+  assign line_bank = line_address_q[SessionW+SbColW-1-:BankW];
+  assign line_row  = {line_address_q[SessionW+SbColW-BankW-1:SbColW], line_address_q[SbColW-1:LaneW]};
+  assign line_data = line_rdata[line_bank_q][line_lane_q];
+
+  for (genvar bank = 0; bank < LineBanks; bank++) begin : g_line
+    logic [LineLanes-1:0] write;
+
+    for (genvar lane = 0; lane < LineLanes; lane++) begin : g_lane
+      assign write[lane] = pred_wr_valid_i && pred_bank == BankW'(bank) && pred_lane == LaneW'(lane);
+    end
+
+    mme_ram_1r1w_be #(
+      .Depth  (LineRows),
+      .Width  (LineLanes * $bits(int_mv_t)),
+      .Granule($bits(int_mv_t))
+    ) u_line (
+      .clk_i  (clk_i),
+      .we_i   (write),
+      .waddr_i(pred_row),
+      .wdata_i({LineLanes{pred_wr_i.mv}}),
+      .re_i   (line_read_q && line_bank == BankW'(bank)),
+      .raddr_i(line_row),
+      .rdata_o(line_rdata[bank])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_bank_q <= '0;
+      line_lane_q <= '0;
+    end else if (line_read_q) begin
+      line_bank_q <= line_bank;
+      line_lane_q <= line_address_q[LaneW-1:0];
+    end
+  end
 
   logic pred_matches_last;
   assign pred_matches_last = pred_wr_valid_i && pred_wr_i.session == last_session_q
@@ -487,6 +566,7 @@ module mme_coarse
   assign out_tok_valid_o = pass || (out_state_q == OutSend);
   assign out_tok_o       = out_token;
   assign out_cands_o     = '{default: '0, 0: best0_q, 1: best1_q, 2: left_q, 3: above_q};
+  assign out_quads_o     = quads_q;
   assign send            = out_tok_valid_o && out_tok_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -499,6 +579,7 @@ module mme_coarse
       above_q        <= '0;
       best0_q        <= '0;
       best1_q        <= '0;
+      quads_q        <= '0;
       last_valid_q   <= 1'b0;
       last_session_q <= '0;
       last_job_seq_q <= '0;
@@ -521,6 +602,7 @@ module mme_coarse
           if (scan_done) begin
             best0_q     <= scan_best0;
             best1_q     <= scan_best1;
+            quads_q     <= scan_quads;
             out_state_q <= OutWaitPred;
           end
         end
@@ -622,6 +704,9 @@ module mme_coarse
   `MME_ASSERT(a_rsp_tag_busy, rsp_valid_q |-> tag_busy_q[rsp_q.tag], clk_i, rst_ni)
   `MME_ASSERT(a_burst_len, rd_req_valid_o |-> rd_req_o.len < AxiLenW'(4), clk_i, rst_ni)
   `MME_ASSERT(a_scan_single, scan_start |-> !scan_busy, clk_i, rst_ni)
+  `MME_ASSERT(a_window_write_open, |win_we_q |-> buffer_open_q[win_address_q[5]] != '0, clk_i, rst_ni)
+  `MME_ASSERT(a_window_read_write, !(scan_win_rd && |win_we_q && scan_win_address[5] == win_address_q[5]),
+              clk_i, rst_ni)
 
   logic unused;
   assign unused = ^{rsp_q.err, fetch_row_first_q, span_col_first, span_row_first, span_col_last[1:0]};
