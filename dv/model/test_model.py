@@ -341,6 +341,274 @@ def test_exhaustive_vs_brute(rng):
 
 
 # =============================================================================
+# Refinement centers
+# =============================================================================
+
+def quadrant_sads(job, avg_src, avg_ref, sb_x, sb_y):
+    """QSAD of every quadrant and offset, as (qsad, dy, dx) lists per quadrant."""
+    avg_h, avg_w = avg_src.shape
+    reach_x, reach_y = job.range_x >> 2, job.range_y >> 2
+    scores = [[] for _ in range(4)]
+    for quad in range(4):
+        cols = 16 * sb_x + 8 * (quad & 1) + np.arange(8)
+        rows = 16 * sb_y + 8 * (quad >> 1) + np.arange(8)
+        cols, rows = cols[cols < avg_w], rows[rows < avg_h]
+        source = avg_src[rows][:, cols].astype(np.int64)
+        for dy in range(-reach_y, reach_y + 1):
+            for dx in range(-reach_x, reach_x + 1):
+                ref_rows = np.clip(rows + dy, 0, avg_h - 1)
+                ref_cols = np.clip(cols + dx, 0, avg_w - 1)
+                total = int(np.abs(source - avg_ref[ref_rows][:, ref_cols]).sum())
+                scores[quad].append((total, dy, dx))
+    return scores
+
+
+def quadrant_minima(job, avg_src, avg_ref, sb_x, sb_y):
+    return [(4 * dx, 4 * dy) for _, dy, dx in
+            (min(scores) for scores in quadrant_sads(job, avg_src, avg_ref, sb_x, sb_y))]
+
+
+def planted_quadrants(avg_ref, shifts):
+    """Averaged source whose quadrant q of every SB is avg_ref moved by shifts[q]."""
+    avg_h, avg_w = avg_ref.shape
+    avg_src = np.zeros_like(avg_ref)
+    for ay in range(avg_h):
+        for ax in range(avg_w):
+            dx, dy = shifts[(ay % 16) // 8 * 2 + (ax % 16) // 8]
+            avg_src[ay, ax] = avg_ref[min(max(ay + dy, 0), avg_h - 1),
+                                      min(max(ax + dx, 0), avg_w - 1)]
+    return avg_src
+
+
+def test_quadrant_minima(rng):
+    # random planes, partial SBs and quadrants with no sample in the frame
+    for width, height, range_x, range_y in ((100, 70, 64, 32), (72, 40, 18, 9), (136, 72, 26, 13),
+                                            (40, 24, 4, 3), (20, 16, 3, 7)):
+        job = model.Job(width=width, height=height, range_x=range_x, range_y=range_y)
+        avg_src = model.average_plane(rng.integers(0, 1024, size=(height, width)))
+        avg_ref = model.average_plane(rng.integers(0, 1024, size=(height, width)))
+        for sb_y in range(job.sb_rows):
+            for sb_x in range(job.sb_cols):
+                fast = [tuple(c) for c in model.coarse_candidates(job, avg_src, avg_ref, sb_x, sb_y)]
+                expected = quadrant_minima(job, avg_src, avg_ref, sb_x, sb_y)
+                check("quad minima %dx%d r%d,%d sb (%d,%d)" % (width, height, range_x, range_y,
+                                                              sb_x, sb_y),
+                      fast[2:] == expected, "%s vs %s" % (fast[2:], expected))
+                for vx, vy in fast:
+                    check("coarse in range", abs(vx) <= range_x and abs(vy) <= range_y)
+
+    # a quadrant outside the averaged frame scores 0 everywhere and takes the first offset
+    job = model.Job(width=72, height=40, range_x=12, range_y=8)
+    plane = rng.integers(0, 256, size=(40, 72))
+    avg = model.average_plane(plane)
+    fast = model.coarse_candidates(job, avg, model.average_plane(plane[::-1]), 1, 0)
+    check("quad outside frame", fast[3] == (-12, -8) and fast[5] == (-12, -8), str(fast))
+    scores = quadrant_sads(job, avg, avg, 1, 0)
+    check("quad outside frame sums", all(s[0] == 0 for s in scores[1] + scores[3]))
+
+    # planted quadrant motion, reach limits included, gives a unique zero per quadrant
+    job = model.Job(width=160, height=128, range_x=24, range_y=16)
+    avg_ref = rng.integers(0, 1024, size=(32, 40))
+    shifts = [(6, -4), (-6, 4), (-2, 3), (5, 1)]
+    avg_src = planted_quadrants(avg_ref, shifts)
+    fast = model.coarse_candidates(job, avg_src, avg_ref, 1, 0)
+    check("quad planted", fast[2:] == [(4 * dx, 4 * dy) for dx, dy in shifts], str(fast))
+    scores = quadrant_sads(job, avg_src, avg_ref, 1, 0)
+    check("quad planted unique", all(sorted(s)[1][0] > 0 for s in scores))
+
+    # periodic content: several offsets tie at zero, lower dy and then lower dx wins
+    job = model.Job(width=160, height=128, range_x=20, range_y=12)
+    table = rng.integers(0, 1024, size=(3, 5))
+    y, x = np.mgrid[0:32, 0:40]
+    avg_ref = table[y % 3, x % 5]
+    avg_src = planted_quadrants(avg_ref, [(1, 1), (2, 0), (-1, 2), (0, -1)])
+    for sb_y in range(2):
+        scores = quadrant_sads(job, avg_src, avg_ref, 1, sb_y)
+        fast = model.coarse_candidates(job, avg_src, avg_ref, 1, sb_y)
+        for quad in range(4):
+            zeros = sorted((dy, dx) for total, dy, dx in scores[quad] if total == 0)
+            check("quad tie count sb %d q%d" % (sb_y, quad), len(zeros) > 1, str(zeros))
+            check("quad tie order sb %d q%d" % (sb_y, quad),
+                  bool(zeros) and fast[2 + quad] == (4 * zeros[0][1], 4 * zeros[0][0]),
+                  "%s vs %s" % (fast[2 + quad], zeros[:2]))
+
+    # flat planes: every offset ties, so every quadrant takes (-CX, -CY)
+    flat = np.full((16, 16), 9, dtype=np.int64)
+    job = model.Job(width=64, height=64, range_x=13, range_y=6)
+    check("quad flat", model.coarse_candidates(job, flat, flat, 0, 0)[2:] == [(-12, -4)] * 4)
+
+
+def integer_sads(job, src, ref, sb_x, sb_y, vectors):
+    """Full-pel SADs of all 85 partitions at each vector, one slice per partition."""
+    height, width = src.shape
+    rows = 64 * sb_y + np.arange(64)
+    cols = 64 * sb_x + np.arange(64)
+    inside = (rows[:, None] < height) & (cols[None, :] < width)
+    source = src[np.minimum(rows, height - 1)][:, np.minimum(cols, width - 1)]
+    out = {}
+    for ix, iy in vectors:
+        pred = ref[np.clip(rows + iy, 0, height - 1)][:, np.clip(cols + ix, 0, width - 1)]
+        diff = np.where(inside, np.abs(source - pred), 0)
+        out[(ix, iy)] = [int(diff[row:row + size, col:col + size].sum())
+                         for size, row, col in model.PARTS]
+    return out
+
+
+def center_rule(brute, sads, cands, quad_cands):
+    """A and Bq of section 6.6 from the candidate SADs."""
+    def key(part, vector):
+        return brute.key(sads[vector][part], 8 * vector[0], 8 * vector[1])
+    center_a = min(set(cands), key=lambda v: key(0, v))
+    centers_b = []
+    for quad in range(4):
+        pool = set(cands + [quad_cands[quad]]) - {center_a}
+        centers_b.append(min(pool, key=lambda v: key(1 + quad, v)) if pool else center_a)
+    return center_a, centers_b
+
+
+def square_points(center, job):
+    cx, cy = center
+    return {(ix, iy) for iy in range(cy - 4, cy + 5) for ix in range(cx - 4, cx + 5)
+            if abs(ix) <= job.range_x and abs(iy) <= job.range_y}
+
+
+def quadrant_frames(rng, job, shifts, noise=2):
+    """Reference and a source whose quadrant q of every SB moves by shifts[q]."""
+    top = (1 << job.bd) - 1
+    ref = smooth_frame(rng, job.height, job.width, job.bd)
+    y, x = np.mgrid[0:job.height, 0:job.width]
+    quad = (y % 64) // 32 * 2 + (x % 64) // 32
+    move = np.array(shifts)[quad]
+    src = ref[np.clip(y + move[..., 1], 0, job.height - 1), np.clip(x + move[..., 0], 0, job.width - 1)]
+    src = src + rng.integers(-noise, noise + 1, size=src.shape)
+    return np.clip(src, 0, top), ref
+
+
+def test_center_choice(rng):
+    job = model.Job(search_en=1, width=72, height=70, range_x=10, range_y=7, lam=90, family=1)
+    job.cost = [int(v) for v in rng.integers(0, 50, size=16)]
+    src, ref = quadrant_frames(rng, job, [(3, -2), (-5, 4), (7, 6), (0, -6)])
+    brute = BruteForce(job, src, ref)
+    space = [(ix, iy) for iy in range(-7, 8) for ix in range(-10, 11)]
+    for sb_y in range(job.sb_rows):
+        for sb_x in range(job.sb_cols):
+            search = model.SuperblockSearch(job, src, ref, sb_x, sb_y)
+            sads = integer_sads(job, src, ref, sb_x, sb_y, space)
+            where = "sb (%d,%d)" % (sb_x, sb_y)
+
+            # every candidate equal to ZERO: Bq = A = ZERO
+            center_a, centers_b = model.refinement_centers(search, [(0, 0)] * 6, (0, 0), (0, 0))
+            check("centers all equal " + where, center_a == (0, 0) and centers_b == [(0, 0)] * 4,
+                  "%s %s" % (center_a, centers_b))
+
+            # every candidate but ABOVE and ZERO is the best 64x64 vector: A is that
+            # vector and every Bq is ZERO, the only other one (or A when A is ZERO)
+            best = min(space, key=lambda v: brute.key(sads[v][0], 8 * v[0], 8 * v[1]))
+            center_a, centers_b = model.refinement_centers(search, [best] * 6, best, (0, 0))
+            check("centers dup A " + where, center_a == best and centers_b == [(0, 0)] * 4,
+                  "%s %s vs %s" % (center_a, centers_b, best))
+
+            # random candidate lists with repeats, against the rule computed from brute SADs
+            for trial in range(40):
+                picks = [space[int(i)] for i in rng.integers(0, len(space), size=8)]
+                if trial % 4 == 0:
+                    picks[1] = picks[0]
+                if trial % 4 == 1:
+                    picks[2], picks[3] = picks[0], picks[0]
+                if trial % 4 == 2:
+                    picks[4:8] = [picks[int(rng.integers(0, 4))] for _ in range(4)]
+                coarse = picks[0:2] + picks[4:8]
+                left, above = picks[2], picks[3]
+                cands = [picks[0], picks[1], left, above, (0, 0)]
+                expected = center_rule(brute, sads, cands, picks[4:8])
+                got = model.refinement_centers(search, coarse, left, above)
+                check("centers rule %s trial %d" % (where, trial), got == expected,
+                      "%s vs %s, candidates %s quads %s" % (got, expected, cands, picks[4:8]))
+                center_a, centers_b = got
+                check("centers differ from A", all(b != center_a for b in centers_b)
+                      or len(set(cands + picks[4:8])) == 1)
+
+    # squares at and past the range limits are clipped to the range
+    job = model.Job(range_x=10, range_y=7)
+    for center in ((10, 7), (-10, -7), (8, -6), (0, 0), (10, 0), (3, 7)):
+        got = set(model.square(center, 4, 10, 7))
+        check("square %s" % (center,), got == square_points(center, job)
+              and all(abs(x) <= 10 and abs(y) <= 7 for x, y in got))
+    check("square corner size", len(model.square((10, 7), 4, 10, 7)) == 25)
+    check("square zero range", model.square((0, 0), 4, 0, 0) == [(0, 0)])
+
+
+def test_integer_sets(rng):
+    saved_fractional = model.SuperblockSearch.fractional
+    cases = [
+        dict(width=100, height=72, family=0, bd10=0, range_x=12, range_y=8, lam=40,
+             shifts=[(6, -3), (-7, 5), (2, 7), (-4, -6)]),
+        dict(width=72, height=100, family=1, bd10=1, range_x=9, range_y=6, lam=200,
+             shifts=[(9, 6), (-9, -6), (-8, 5), (8, -5)]),
+        dict(width=40, height=24, family=2, bd10=0, range_x=3, range_y=2, lam=10,
+             shifts=[(2, 1), (-3, 2), (0, 0), (1, -2)]),
+    ]
+    for number, fields in enumerate(cases):
+        shifts = fields.pop("shifts")
+        job = model.Job(search_en=1, **fields)
+        job.cost = [int(v) for v in rng.integers(0, 60, size=16)]
+        src, ref = quadrant_frames(rng, job, shifts)
+        avg_src, avg_ref = model.average_plane(src), model.average_plane(ref)
+        brute = BruteForce(job, src, ref)
+        space = [(ix, iy) for iy in range(-job.range_y, job.range_y + 1)
+                 for ix in range(-job.range_x, job.range_x + 1)]
+        line = {}
+        spread = 0
+        for sb_y in range(job.sb_rows):
+            for sb_x in range(job.sb_cols):
+                left = line.get((sb_x - 1, sb_y), (0, 0))
+                above = line.get((sb_x, sb_y - 1), (0, 0))
+                where = "case %d sb (%d,%d)" % (number, sb_x, sb_y)
+                sads = integer_sads(job, src, ref, sb_x, sb_y, space)
+                coarse = [tuple(c) for c in model.coarse_candidates(job, avg_src, avg_ref, sb_x, sb_y)]
+                center_a, centers_b = center_rule(brute, sads, coarse[:2] + [left, above, (0, 0)],
+                                                  coarse[2:])
+                search = model.SuperblockSearch(job, src, ref, sb_x, sb_y)
+                got = model.refinement_centers(search, coarse, left, above)
+                check("integer centers " + where, got == (center_a, centers_b),
+                      "%s vs %s" % (got, (center_a, centers_b)))
+                spread += len(set(centers_b) - {center_a}) > 1
+
+                # the integer result: fractional steps switched off for this call
+                model.SuperblockSearch.fractional = lambda self, best, best_sad, steps: (best, best_sad)
+                try:
+                    vectors, _, valid, integer_64 = model.search_superblock(
+                        job, src, ref, avg_src, avg_ref, sb_x, sb_y, left, above)
+                finally:
+                    model.SuperblockSearch.fractional = saved_fractional
+                final, _, _, _ = model.search_superblock(job, src, ref, avg_src, avg_ref,
+                                                         sb_x, sb_y, left, above)
+                line[(sb_x, sb_y)] = integer_64
+                for part in np.nonzero(valid)[0]:
+                    quad = int(model.PART_QUAD[part])
+                    points = square_points(center_a, job)
+                    if quad >= 0:
+                        points |= square_points(centers_b[quad], job)
+                    best = min(points, key=lambda v: brute.key(sads[v][part], 8 * v[0], 8 * v[1]))
+                    vector = (int(vectors[part, 0]) >> 3, int(vectors[part, 1]) >> 3)
+                    check("integer in set %s part %d" % (where, part), vector in points
+                          and int(vectors[part, 0]) % 8 == 0 and int(vectors[part, 1]) % 8 == 0,
+                          "%s centers %s %s" % (vector, center_a, centers_b))
+                    check("integer best %s part %d" % (where, part), vector == best,
+                          "%s vs %s" % (vector, best))
+                    reach = [center_a] + ([centers_b[quad]] if quad >= 0 else [])
+                    check("final near a center %s part %d" % (where, part),
+                          any(abs(int(final[part, 0]) - 8 * cx) <= 39
+                              and abs(int(final[part, 1]) - 8 * cy) <= 39 for cx, cy in reach))
+                check("integer 64x64 " + where, integer_64 == vector_of(vectors[0]))
+        check("distinct Bq case %d" % number, number == 2 or spread > 0)
+
+
+def vector_of(eighth):
+    return (int(eighth[0]) >> 3, int(eighth[1]) >> 3)
+
+
+# =============================================================================
 # Descriptors, records and job flow
 # =============================================================================
 
@@ -435,6 +703,9 @@ def main():
     test_coarse(rng)
     test_search_vs_brute(rng)
     test_exhaustive_vs_brute(rng)
+    test_quadrant_minima(rng)
+    test_center_choice(rng)
+    test_integer_sets(rng)
     print("%d passed, %d failed" % (results["passed"], results["failed"]))
     return 1 if results["failed"] else 0
 
