@@ -1542,6 +1542,207 @@ def case_edge_vectors():
     return case
 
 
+# =============================================================================
+# Refinement centers
+# =============================================================================
+
+def moved_block(ref, x0, y0, size, dx, dy):
+    """size x size block of ref at (x0 + dx, y0 + dy), edges replicated."""
+    height, width = ref.shape
+    rows = np.clip(y0 + dy + np.arange(size), 0, height - 1)
+    cols = np.clip(x0 + dx + np.arange(size), 0, width - 1)
+    return ref[rows][:, cols]
+
+
+class CenterWalk:
+    """The model's centers of one job, SB by SB in raster order."""
+
+    def __init__(self, job, src, ref):
+        self.job, self.src, self.ref = job, src, ref
+        self.avg_ref = model.average_plane(ref)
+        self.line = {}
+
+    def centers(self, sb_x, sb_y):
+        left = self.line.get((sb_x - 1, sb_y), (0, 0))
+        above = self.line.get((sb_x, sb_y - 1), (0, 0))
+        avg_src = model.average_plane(self.src)
+        search = model.SuperblockSearch(self.job, self.src, self.ref, sb_x, sb_y)
+        coarse = model.coarse_candidates(self.job, avg_src, self.avg_ref, sb_x, sb_y)
+        return model.refinement_centers(search, coarse, left, above)
+
+    def advance(self, sb_x, sb_y):
+        left = self.line.get((sb_x - 1, sb_y), (0, 0))
+        above = self.line.get((sb_x, sb_y - 1), (0, 0))
+        *_, integer_64 = model.search_superblock(
+            self.job, self.src, self.ref, model.average_plane(self.src), self.avg_ref,
+            sb_x, sb_y, left, above)
+        self.line[(sb_x, sb_y)] = integer_64
+
+    def walk(self):
+        out = {}
+        for sb_y in range(self.job.sb_rows):
+            for sb_x in range(self.job.sb_cols):
+                out[(sb_x, sb_y)] = self.centers(sb_x, sb_y)
+                self.advance(sb_x, sb_y)
+        return out
+
+
+def quadrant_source(rng, case, session, ref, bd, reach, **fields):
+    """A job whose every 32x32 quadrant moves by its own vector of up to reach pel.
+
+    The vectors of each SB are drawn again until the model's four Bq differ from
+    A and from each other.
+    """
+    height, width = ref.shape
+    src = np.zeros_like(ref)
+    job = model.Job(search_en=1, width=width, height=height, bd10=int(bd == 10), **fields)
+    job.cost = case.sessions[session].cost
+    walk = CenterWalk(job, src, ref)
+    for sb_y in range(job.sb_rows):
+        for sb_x in range(job.sb_cols):
+            for _ in range(200):
+                shifts = [tuple(int(v) for v in rng.integers(-reach, reach + 1, size=2))
+                          for _ in range(4)]
+                if min(max(abs(a[0] - b[0]), abs(a[1] - b[1]))
+                       for n, a in enumerate(shifts) for b in shifts[n + 1:]) < 9:
+                    continue
+                for quad, (dx, dy) in enumerate(shifts):
+                    x0, y0 = 64 * sb_x + 32 * (quad & 1), 64 * sb_y + 32 * (quad >> 1)
+                    block = moved_block(ref, x0, y0, 32, dx, dy)
+                    block = block + rng.integers(-2, 3, size=block.shape)
+                    src[y0:y0 + 32, x0:x0 + 32] = np.clip(block, 0, (1 << bd) - 1)
+                center_a, centers_b = walk.centers(sb_x, sb_y)
+                if center_a not in centers_b and len(set(centers_b)) == 4:
+                    break
+            else:
+                raise RuntimeError("no quadrant motion with four distinct Bq at SB (%d,%d)"
+                                   % (sb_x, sb_y))
+            walk.advance(sb_x, sb_y)
+    return case.make_job(session, src, ref, bd10=int(bd == 10), **fields)
+
+
+def case_quad_motion():
+    """Each 32x32 quadrant of every SB moves by its own vector of up to 20 pel."""
+    case = Case("quad_motion", 40)
+    rng = case.rng
+    case.add_session(0)
+    ref = smooth(rng, 128, 192, 8, cell=4)
+    case.put_job(0, quadrant_source(rng, case, 0, ref, 8, 20, family=0, range_x=32,
+                                    range_y=24, lam=24))
+    ref10 = smooth(rng, 128, 128, 10, cell=4)
+    case.put_job(0, quadrant_source(rng, case, 0, ref10, 10, 20, family=1, range_x=24,
+                                    range_y=20, lam=24))
+    case.enable()
+    case.ring(0)
+    case.wait_completions(0, case.tails[0])
+    case.expect_jobs(0, 0, case.tails[0])
+    return case
+
+
+def center_stats(case, session, job, src, ref):
+    """SBs whose Bq all equal A, and SBs whose four Bq are one vector."""
+    job.cost = case.sessions[session].cost
+    centers = CenterWalk(job, src, ref).walk().values()
+    same_as_a = sum(all(b == a for b in bs) for a, bs in centers)
+    shared = sum(len(set(bs)) == 1 for _, bs in centers)
+    return same_as_a, shared
+
+
+def case_uniform_motion():
+    """The whole frame moves by one vector, so the candidates repeat."""
+    case = Case("uniform_motion", 41)
+    rng = case.rng
+    case.add_session(0)
+    same_as_a = shared = 0
+    ref = smooth(rng, 128, 192, 8)
+    for (dx, dy), family, range_x, range_y in (((13, -7), 3, 32, 16), ((0, 0), 3, 16, 8),
+                                                ((2, 1), 0, 3, 3)):
+        src = shifted(rng, ref, dx, dy, 8)
+        job = case.make_job(0, src, ref, family=family, range_x=range_x, range_y=range_y,
+                            lam=32)
+        case.put_job(0, job)
+        stats = center_stats(case, 0, job, src, ref)
+        same_as_a, shared = same_as_a + stats[0], shared + stats[1]
+    ref10 = smooth(rng, 128, 128, 10)
+    src10 = shifted(rng, ref10, -9, 5, 10)
+    job = case.make_job(0, src10, ref10, bd10=1, family=2, range_x=24, range_y=12, lam=32)
+    case.put_job(0, job)
+    stats = center_stats(case, 0, job, src10, ref10)
+    same_as_a, shared = same_as_a + stats[0], shared + stats[1]
+    if not same_as_a or shared <= same_as_a:
+        raise RuntimeError("uniform motion: %d SBs with Bq = A, %d with one shared Bq"
+                           % (same_as_a, shared))
+    case.enable()
+    case.ring(0)
+    case.wait_completions(0, case.tails[0])
+    case.expect_jobs(0, 0, case.tails[0])
+    return case
+
+
+def edge_source(rng, ref, bd, shifts):
+    """Quadrant q of every SB moved by shifts[q], edges replicated."""
+    height, width = ref.shape
+    src = np.zeros_like(ref)
+    for y0 in range(0, height, 32):
+        for x0 in range(0, width, 32):
+            dx, dy = shifts[(y0 % 64) // 32 * 2 + (x0 % 64) // 32]
+            block = moved_block(ref, x0, y0, 32, dx, dy)[:height - y0, :width - x0]
+            src[y0:y0 + 32, x0:x0 + 32] = block
+    noise = rng.integers(-2, 3, size=src.shape)
+    return np.clip(src + noise, 0, (1 << bd) - 1)
+
+
+def case_range_limit_edges():
+    """Quadrant centers at the range limits, partial SBs at the right and bottom edges."""
+    case = Case("range_limit_edges", 42)
+    rng = case.rng
+    case.add_session(0)
+    near = 0
+    plan = [(8, 200, 136, 1, 26, 14, [(25, 13), (-26, -14), (-23, 12), (30, -17)]),
+            (10, 150, 90, 0, 20, 9, [(-20, 9), (19, -8), (22, 0), (-18, -11)]),
+            (8, 100, 70, 2, 6, 5, [(6, 5), (-6, -5), (7, 0), (0, -6)])]
+    for bd, width, height, family, range_x, range_y, shifts in plan:
+        ref = smooth(rng, height, width, bd, cell=4)
+        src = edge_source(rng, ref, bd, shifts)
+        job = case.make_job(0, src, ref, bd10=int(bd == 10), family=family, range_x=range_x,
+                            range_y=range_y, lam=16)
+        case.put_job(0, job)
+        job.cost = case.sessions[0].cost
+        for center_a, centers_b in CenterWalk(job, src, ref).walk().values():
+            near += sum(abs(x) > range_x - 4 or abs(y) > range_y - 4
+                        for x, y in [center_a] + centers_b)
+    if near < 8:
+        raise RuntimeError("range limits: only %d centers within 4 of the limit" % near)
+    case.enable()
+    case.ring(0)
+    case.wait_completions(0, case.tails[0])
+    case.expect_jobs(0, 0, case.tails[0])
+    return case
+
+
+def case_small_range_quarter_stop():
+    """Ranges below 4 pel, where coarse search has a single offset, and quarter stop."""
+    case = Case("small_range_quarter_stop", 43)
+    rng = case.rng
+    case.add_session(0)
+    ref = smooth(rng, 96, 128, 8, cell=4)
+    ref10 = smooth(rng, 80, 136, 10, cell=4)
+    plan = [(ref, 8, 3, 2, 3, [(2, 1), (-3, -2), (1, -2), (-1, 2)]),
+            (ref, 8, 3, 0, 0, [(1, 1), (0, 0), (-1, 0), (0, 1)]),
+            (ref10, 10, 2, 12, 3, [(9, 2), (-11, -3), (4, 1), (-2, 3)]),
+            (ref10, 10, 3, 3, 14, [(3, -10), (-2, 13), (1, 6), (-3, 0)])]
+    for frame, bd, family, range_x, range_y, shifts in plan:
+        src = edge_source(rng, frame, bd, shifts)
+        case.put_job(0, case.make_job(0, src, frame, bd10=int(bd == 10), family=family,
+                                      range_x=range_x, range_y=range_y, lam=16,
+                                      quarter_stop=1))
+    case.enable()
+    case.ring(0)
+    case.wait_completions(0, case.tails[0])
+    case.expect_jobs(0, 0, case.tails[0])
+    return case
+
+
 CASES = {"smoke": case_smoke, "perf_single_session": case_perf_single_session,
          "corners": case_corners, "fault": case_fault, "isolation": case_isolation,
          "fair_share_full_range": case_fair_share_full_range,
@@ -1569,7 +1770,11 @@ CASES = {"smoke": case_smoke, "perf_single_session": case_perf_single_session,
          "avg_then_search": case_avg_then_search,
          "narrow_frame_w48": case_narrow_frame_w48,
          "narrow_frame_w64": case_narrow_frame_w64,
-         "edge_vectors": case_edge_vectors}
+         "edge_vectors": case_edge_vectors,
+         "quad_motion": case_quad_motion,
+         "uniform_motion": case_uniform_motion,
+         "range_limit_edges": case_range_limit_edges,
+         "small_range_quarter_stop": case_small_range_quarter_stop}
 
 
 def main():
