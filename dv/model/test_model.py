@@ -600,8 +600,55 @@ def test_integer_sets(rng):
                     check("final near a center %s part %d" % (where, part),
                           any(abs(int(final[part, 0]) - 8 * cx) <= 39
                               and abs(int(final[part, 1]) - 8 * cy) <= 39 for cx, cy in reach))
+                    check("region %s part %d" % (where, part),
+                          region_holds(part, vector, final[part], center_a, centers_b))
                 check("integer 64x64 " + where, integer_64 == vector_of(vectors[0]))
         check("distinct Bq case %d" % number, number == 2 or spread > 0)
+
+
+def region_holds(part, integer, final, center_a, centers_b):
+    """The 8-tap window of the final vector lies in the region its integer vector names.
+
+    Region A is 80x80 at A - 8 from the SB corner, region Bq 48x48 at the quadrant
+    corner + Bq - 8. The integer vector names A when it lies within 4 of A.
+    """
+    size, row, col = model.PARTS[part]
+    quad = int(model.PART_QUAD[part])
+    near_a = abs(integer[0] - center_a[0]) <= 4 and abs(integer[1] - center_a[1]) <= 4
+    if near_a or quad < 0:
+        if not near_a:
+            return False
+        origin, extent = (center_a[0] - 8, center_a[1] - 8), 80
+    else:
+        bx, by = centers_b[quad]
+        origin, extent = (32 * (quad & 1) + bx - 8, 32 * (quad >> 1) + by - 8), 48
+    for axis, start in ((0, col), (1, row)):
+        first = start + (int(final[axis]) >> 3) - 3
+        last = start + size - 1 + (int(final[axis]) >> 3) + 4
+        if first < origin[axis] or last > origin[axis] + extent - 1:
+            return False
+    return True
+
+
+def test_region_extent():
+    # Vectors within 4 pel of a center, moved by up to 7/8 pel, on the partitions that
+    # read the center's region: their 8-tap windows fill the region exactly.
+    center = (5, -3)
+    low = [8 * (c - 4) - 7 for c in center]
+    high = [8 * (c + 4) + 7 for c in center]
+    for quad in range(-1, 4):
+        parts = [0] if quad < 0 else list(model.QUAD_PARTS[quad])
+        corner = (0, 0) if quad < 0 else (32 * (quad & 1), 32 * (quad >> 1))
+        extent = 80 if quad < 0 else 48
+        for axis in (0, 1):
+            starts = [model.PARTS[p][2 - axis] for p in parts]
+            sizes = [model.PARTS[p][0] for p in parts]
+            first = min(start + (low[axis] >> 3) - 3 for start in starts)
+            last = max(start + size - 1 + (high[axis] >> 3) + 4 for start, size in zip(starts, sizes))
+            origin = corner[axis] + center[axis] - 8
+            check("region extent q%d axis %d" % (quad, axis),
+                  first == origin and last == origin + extent - 1,
+                  "%d..%d, region %d..%d" % (first, last, origin, origin + extent - 1))
 
 
 def vector_of(eighth):
@@ -706,6 +753,7 @@ def main():
     test_quadrant_minima(rng)
     test_center_choice(rng)
     test_integer_sets(rng)
+    test_region_extent()
     print("%d passed, %d failed" % (results["passed"], results["failed"]))
     return 1 if results["failed"] else 0
 
