@@ -1743,6 +1743,29 @@ def case_small_range_quarter_stop():
     return case
 
 
+def case_quad_ties():
+    """Periodic and flat quadrants, where many offsets tie on QSAD and on J."""
+    case = Case("quad_ties", 44)
+    rng = case.rng
+    case.add_session(0)
+    for bd, height, width, family in ((8, 96, 192, 0), (10, 192, 96, 1)):
+        top = (1 << bd) - 1
+        y, x = np.mgrid[0:height, 0:width]
+        kind = (x // 64 + y // 64) % 3
+        periodic = rng.integers(0, top + 1, size=(2, 3))[(y // 4) % 2, (x // 4) % 3]
+        ref = np.where(kind == 0, periodic,
+                       np.where(kind == 1, top // 3, smooth(rng, height, width, bd)))
+        src = shifted(rng, ref, 8, -4, bd, noise=0)
+        for lam in (0, 64):
+            case.put_job(0, case.make_job(0, src, ref, bd10=int(bd == 10), family=family,
+                                          range_x=20, range_y=12, lam=lam))
+    case.enable()
+    case.ring(0)
+    case.wait_completions(0, case.tails[0])
+    case.expect_jobs(0, 0, case.tails[0])
+    return case
+
+
 CASES = {"smoke": case_smoke, "perf_single_session": case_perf_single_session,
          "corners": case_corners, "fault": case_fault, "isolation": case_isolation,
          "fair_share_full_range": case_fair_share_full_range,
@@ -1774,7 +1797,8 @@ CASES = {"smoke": case_smoke, "perf_single_session": case_perf_single_session,
          "quad_motion": case_quad_motion,
          "uniform_motion": case_uniform_motion,
          "range_limit_edges": case_range_limit_edges,
-         "small_range_quarter_stop": case_small_range_quarter_stop}
+         "small_range_quarter_stop": case_small_range_quarter_stop,
+         "quad_ties": case_quad_ties}
 
 
 def main():
