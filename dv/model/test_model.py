@@ -394,6 +394,7 @@ def test_quadrant_minima(rng):
                 check("quad minima %dx%d r%d,%d sb (%d,%d)" % (width, height, range_x, range_y,
                                                               sb_x, sb_y),
                       fast[2:] == expected, "%s vs %s" % (fast[2:], expected))
+                # no candidate can lie outside the range, so section 6.6 has no rule for one
                 for vx, vy in fast:
                     check("coarse in range", abs(vx) <= range_x and abs(vy) <= range_y)
 
@@ -525,8 +526,9 @@ def test_center_choice(rng):
                 check("centers rule %s trial %d" % (where, trial), got == expected,
                       "%s vs %s, candidates %s quads %s" % (got, expected, cands, picks[4:8]))
                 center_a, centers_b = got
-                check("centers differ from A", all(b != center_a for b in centers_b)
-                      or len(set(cands + picks[4:8])) == 1)
+                for quad, center_b in enumerate(centers_b):
+                    check("centers differ from A", center_b != center_a
+                          or set(cands + [picks[4 + quad]]) == {center_a})
 
     # squares at and past the range limits are clipped to the range
     job = model.Job(range_x=10, range_y=7)
