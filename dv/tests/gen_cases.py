@@ -1639,6 +1639,28 @@ def case_quad_motion():
     return case
 
 
+def case_quad_motion_interleaved():
+    """Two sessions with quadrant motion, interleaved SB by SB."""
+    case = Case("quad_motion_interleaved", 45)
+    rng = case.rng
+    case.add_session(0, sched=1 << 8)
+    case.add_session(1, sched=1 << 8)
+    ref = smooth(rng, 128, 192, 8, cell=4)
+    case.put_job(0, quadrant_source(rng, case, 0, ref, 8, 20, family=2, range_x=28,
+                                    range_y=20, lam=16))
+    ref10 = smooth(rng, 128, 192, 10, cell=4)
+    case.put_job(1, quadrant_source(rng, case, 1, ref10, 10, 16, family=3, range_x=20,
+                                    range_y=16, lam=16, quarter_stop=1))
+    case.enable()
+    case.ring(0)
+    case.ring(1)
+    case.wait_completions(0, 1)
+    case.wait_completions(1, 1)
+    case.expect_jobs(0, 0, 1)
+    case.expect_jobs(1, 0, 1)
+    return case
+
+
 def center_stats(case, session, job, src, ref):
     """SBs whose Bq all equal A, and SBs whose four Bq are one vector."""
     job.cost = case.sessions[session].cost
@@ -1798,7 +1820,8 @@ CASES = {"smoke": case_smoke, "perf_single_session": case_perf_single_session,
          "uniform_motion": case_uniform_motion,
          "range_limit_edges": case_range_limit_edges,
          "small_range_quarter_stop": case_small_range_quarter_stop,
-         "quad_ties": case_quad_ties}
+         "quad_ties": case_quad_ties,
+         "quad_motion_interleaved": case_quad_motion_interleaved}
 
 
 def main():
