@@ -130,6 +130,7 @@ module mme_frac
   logic [PartIdxW-1:0] walk2_part_q;
   logic [StepW-1:0] walk2_step_q;
   part_state_t walk2_state_q;
+  int_mv_t walk2_center_b_q;
   part_work_t work_d;
   logic work_push;
   logic work_valid;
@@ -472,11 +473,12 @@ module mme_frac
   end
 
   always_ff @(posedge clk_i) begin
-    walk1_part_q  <= walk_part_q;
-    walk1_step_q  <= walk_step_q;
-    walk2_part_q  <= walk1_part_q;
-    walk2_step_q  <= walk1_step_q;
+    walk1_part_q <= walk_part_q;
+    walk1_step_q <= walk_step_q;
+    walk2_part_q <= walk1_part_q;
+    walk2_step_q <= walk1_step_q;
     walk2_state_q <= ram_rdata[run_ptr_q];
+    walk2_center_b_q <= run_tok.center_b[part_quadrant(walk1_part_q)];
   end
 
   // window placement of the partition's neighbours, per axis
@@ -498,7 +500,7 @@ module mme_frac
 
   always_comb begin
     int_mv_t center;
-    center        = walk2_state_q.region ? run_tok.center_b : run_tok.center_a;
+    center        = walk2_state_q.region ? walk2_center_b_q : run_tok.center_a;
     work_d.part   = walk2_part_q;
     work_d.step   = walk2_step_q;
     work_d.region = walk2_state_q.region;

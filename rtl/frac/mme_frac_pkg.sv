@@ -146,4 +146,24 @@ package mme_frac_pkg;
     return 2'd3;
   endfunction
 
+  // quadrant of partition p as {row, column}, 0 for the 64x64
+  function automatic logic [1:0] part_quadrant(logic [PartIdxW-1:0] part);
+    logic [1:0] level;
+    logic [5:0] index;
+    level = part_level(part);
+    index = '0;
+    case (level)
+      2'd1: index = 6'(part - PartIdxW'(1));
+      2'd2: index = 6'(part - PartIdxW'(5));
+      2'd3: index = 6'(part - PartIdxW'(21));
+      default: ;
+    endcase
+    case (level)
+      2'd1:    return index[1:0];
+      2'd2:    return {index[3], index[1]};
+      2'd3:    return {index[5], index[2]};
+      default: return 2'd0;
+    endcase
+  endfunction
+
 endpackage

@@ -53,6 +53,7 @@ module mme_frac_window
   localparam int unsigned CoarseW = WinSize + BlockSize;
   localparam int unsigned LastGroup = RegionGroups - 1;
   localparam int unsigned WinLimit = RegionSize - WinSize;
+  localparam int unsigned QuadWinLimit = QuadRegionSize - WinSize;
 
   typedef struct packed {
     logic                  region;
@@ -84,6 +85,7 @@ module mme_frac_window
   logic                                                      load_block;
   logic signed    [WinOriginW+1:0]                           origin_col;
   logic signed    [WinOriginW+1:0]                           origin_row;
+  logic signed    [WinOriginW+1:0]                           origin_limit;
   logic                                                      lane_toggle_q;
 
   // read requests and load pipeline
@@ -127,6 +129,8 @@ module mme_frac_window
     logic signed [DimW+1:0] remain_y;
     logic                   delta_x;
     logic                   delta_y;
+    logic        [     2:0] local_x;
+    logic        [     2:0] local_y;
 
     level = part_level(work_i.part);
     index = '0;
@@ -159,15 +163,21 @@ module mme_frac_window
       end
     endcase
 
+    // A quadrant region starts at its own quadrant, so a block is placed by
+    // its position inside the quadrant there.
+    local_x = work_i.region ? {1'b0, block_x[1:0]} : block_x;
+    local_y = work_i.region ? {1'b0, block_y[1:0]} : block_y;
+
     // window origin in region coordinates, clamped to the last 16 columns
-    origin_col = (WinOriginW + 2)'({block_x, 3'b000}) + (WinOriginW + 2)'(work_i.geom_x.base);
-    origin_row = (WinOriginW + 2)'({block_y, 3'b000}) + (WinOriginW + 2)'(work_i.geom_y.base);
-    delta_x = (origin_col > (WinOriginW + 2)'(WinLimit));
-    delta_y = (origin_row > (WinOriginW + 2)'(WinLimit));
+    origin_limit = work_i.region ? (WinOriginW + 2)'(QuadWinLimit) : (WinOriginW + 2)'(WinLimit);
+    origin_col = (WinOriginW + 2)'({local_x, 3'b000}) + (WinOriginW + 2)'(work_i.geom_x.base);
+    origin_row = (WinOriginW + 2)'({local_y, 3'b000}) + (WinOriginW + 2)'(work_i.geom_y.base);
+    delta_x = (origin_col > origin_limit);
+    delta_y = (origin_row > origin_limit);
 
     block_d.region = work_i.region;
-    block_d.col = delta_x ? RegionRowW'(WinLimit) : RegionRowW'(origin_col);
-    block_d.row = delta_y ? RegionRowW'(WinLimit) : RegionRowW'(origin_row);
+    block_d.col = delta_x ? RegionRowW'(origin_limit) : RegionRowW'(origin_col);
+    block_d.row = delta_y ? RegionRowW'(origin_limit) : RegionRowW'(origin_row);
     block_d.block_x = block_x;
     block_d.block_y = block_y;
     block_d.lane = lane_toggle_q;
@@ -235,6 +245,18 @@ module mme_frac_window
   // Read requests
   // ==========================================================================
 
+  // region B of the quadrant that holds a block
+  function automatic region_sel_e quad_region(logic [2:0] block_x, logic [2:0] block_y);
+    logic [1:0] quad;
+    quad = {block_y[2], block_x[2]};
+    case (quad)
+      2'd0:    return RegionB0;
+      2'd1:    return RegionB1;
+      2'd2:    return RegionB2;
+      default: return RegionB3;
+    endcase
+  endfunction
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reg_rd_valid_q <= 1'b0;
@@ -247,7 +269,8 @@ module mme_frac_window
 
   always_ff @(posedge clk_i) begin
     reg_rd_q.slot   <= region_slot_i;
-    reg_rd_q.region <= block_q.region;
+    reg_rd_q.region <= block_q.region ? quad_region(block_q.block_x, block_q.block_y) : RegionA;
+    reg_rd_q.pair   <= 1'b0;
     reg_rd_q.row    <= block_q.row + RegionRowW'({group_q, 2'b00});
     src_rd_q.slot   <= src_slot_i;
     src_rd_q.row    <= {block_q.block_y, 3'b000} + 6'({group_q, 2'b00});
@@ -430,11 +453,9 @@ module mme_frac_window
   // ==========================================================================
 
   // a partition vector within four pels of its centre keeps the window inside
-  `MME_ASSERT(a_origin_x,
-              load_block |-> (origin_col >= 0) && (origin_col <= (WinOriginW + 2)'(WinLimit + 1)),
+  `MME_ASSERT(a_origin_x, load_block |-> (origin_col >= 0) && (origin_col <= origin_limit + 1),
               clk_i, rst_ni)
-  `MME_ASSERT(a_origin_y,
-              load_block |-> (origin_row >= 0) && (origin_row <= (WinOriginW + 2)'(WinLimit + 1)),
+  `MME_ASSERT(a_origin_y, load_block |-> (origin_row >= 0) && (origin_row <= origin_limit + 1),
               clk_i, rst_ni)
   `MME_ASSERT(a_work_known, work_valid_i |-> !$isunknown(work_i.part), clk_i, rst_ni)
 

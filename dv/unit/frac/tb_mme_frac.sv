@@ -226,7 +226,10 @@ module tb_mme_frac;
   // Region and source slots
   // ==========================================================================
 
-  int unsigned region_mem [2][2][80][80];
+  // region A, then B0 to B3 in their first 48 rows and columns
+  localparam int unsigned NumRegions = 1 + NumQuads;
+
+  int unsigned region_mem [2][NumRegions][80][80];
   int unsigned source_mem [4][64][64];
   bit          region_busy [2];
   bit          source_busy [4];
@@ -241,13 +244,18 @@ module tb_mme_frac;
     reg_rd_q       <= reg_rd;
     src_rd_valid_q <= src_rd_valid;
     src_rd_q       <= src_rd;
+    // Samples past the 48 columns of a quadrant region carry no meaning, so
+    // they are driven with noise.
     if (reg_rd_valid_q) begin
       for (int r = 0; r < 4; r++) begin
         for (int c = 0; c < 80; c++) begin
           int row;
-          row = int'(reg_rd_q.row) + r;
-          reg_rd_data[r][c] <= (row < 80) ? SampleW'(region_mem[reg_rd_q.slot][reg_rd_q.region][row][c])
-                                         : 'x;
+          int size;
+          size = (reg_rd_q.region == RegionA) ? 80 : 48;
+          row  = int'(reg_rd_q.row) + r;
+          reg_rd_data[r][c] <= (row < size && c < size)
+                             ? SampleW'(region_mem[reg_rd_q.slot][int'(reg_rd_q.region)][row][c])
+                             : SampleW'($urandom);
         end
       end
     end else begin
@@ -272,20 +280,28 @@ module tb_mme_frac;
     if (rst_n && src_rd_valid && !source_busy[src_rd.slot]) begin
       $fatal(1, "FAIL source read of released slot %0d", src_rd.slot);
     end
-    if (rst_n && reg_rd_valid && (int'(reg_rd.row) > 76)) begin
-      $fatal(1, "FAIL region read past the region at row %0d", reg_rd.row);
+    if (rst_n && reg_rd_valid && (int'(reg_rd.region) >= NumRegions || reg_rd.pair)) begin
+      $fatal(1, "FAIL region read of region %0d pair %0d", reg_rd.region, reg_rd.pair);
+    end
+    if (rst_n && reg_rd_valid
+        && (int'(reg_rd.row) > ((reg_rd.region == RegionA) ? 76 : 44))) begin
+      $fatal(1, "FAIL region read past region %0d at row %0d", reg_rd.region, reg_rd.row);
     end
   end
 
-  function automatic void fill_region(int slot, int sx, int sy, int_mv_t ca, int_mv_t cb);
-    for (int k = 0; k < 2; k++) begin
+  // Region A starts at SB + A - 8, region Bq at SB + 32 (q & 1, q >> 1) + Bq - 8.
+  function automatic void fill_region(int slot, int sx, int sy, int_mv_t ca, quad_list_t cb);
+    for (int k = 0; k < NumRegions; k++) begin
       int_mv_t center;
-      center = (k == 0) ? ca : cb;
-      for (int r = 0; r < 80; r++) begin
-        for (int c = 0; c < 80; c++) begin
-          region_mem[slot][k][r][c] = ref_at(64 * sx + int'(center.x) - 8 + c,
-                                             64 * sy + int'(center.y) - 8 + r);
-        end
+      int      left;
+      int      top;
+      int      size;
+      center = (k == 0) ? ca : cb[k-1];
+      left   = 64 * sx + int'(center.x) - 8 + ((k == 0) ? 0 : 32 * ((k - 1) % 2));
+      top    = 64 * sy + int'(center.y) - 8 + ((k == 0) ? 0 : 32 * ((k - 1) / 2));
+      size   = (k == 0) ? 80 : 48;
+      for (int r = 0; r < size; r++) begin
+        for (int c = 0; c < size; c++) region_mem[slot][k][r][c] = ref_at(left + c, top + r);
       end
     end
   endfunction
@@ -604,6 +620,15 @@ module tb_mme_frac;
   logic [JobSeqW-1:0] session_seq [NumSessions];
   job_params_t        job;
 
+  // quadrant centers of send_sb and how often partitions start near them
+  bit                 fixed_centers;
+  int_mv_t            fixed_a;
+  quad_list_t         fixed_b;
+  int unsigned        quad_percent;
+  int unsigned        corner_percent;
+  int unsigned        quad_parts [NumQuads];
+  int unsigned        quad_corners [NumQuads];
+
   function automatic int pick(int low, int high);
     return low + int'($urandom_range(high - low));
   endfunction
@@ -684,11 +709,46 @@ module tb_mme_frac;
     return center;
   endfunction
 
+  function automatic int clamp_range(int value, int range);
+    return (value > range) ? range : (value < -range) ? -range : value;
+  endfunction
+
+  // a quadrant center other than A and the quadrants before it, sometimes
+  // close enough to A that the two squares overlap
+  function automatic int_mv_t pick_quad_center(int_mv_t a, quad_list_t taken, int q);
+    int_mv_t center;
+    for (int attempt = 0; attempt < 16; attempt++) begin
+      bit fresh;
+      if ($urandom_range(3) == 0) begin
+        int x;
+        int y;
+        x = int'(a.x) + (($urandom_range(1) == 0) ? -pick(5, 8) : pick(5, 8));
+        y = int'(a.y) + pick(-8, 8);
+        if ($urandom_range(1) == 0) begin
+          int swap;
+          swap = x - int'(a.x);
+          x    = int'(a.x) + (y - int'(a.y));
+          y    = int'(a.y) + swap;
+        end
+        center.x = IntMvW'(clamp_range(x, int'(job.range_x)));
+        center.y = IntMvW'(clamp_range(y, int'(job.range_y)));
+      end else begin
+        center = pick_center();
+      end
+      fresh = (center != a);
+      for (int k = 0; k < q; k++) if (center == taken[k]) fresh = 1'b0;
+      if (fresh) return center;
+    end
+    return center;
+  endfunction
+
+  // a square corner with corner_percent, else an edge or any point of it
   function automatic int pick_int(int center, int range);
     int low;
     int high;
-    low  = (center - 4 < -range) ? -range : center - 4;
-    high = (center + 4 > range) ? range : center + 4;
+    low  = clamp_range(center - 4, range);
+    high = clamp_range(center + 4, range);
+    if ($urandom_range(99) < corner_percent) return ($urandom_range(1) == 0) ? low : high;
     case ($urandom_range(3))
       0: return low;
       1: return high;
@@ -763,8 +823,12 @@ module tb_mme_frac;
     tok.sb_y        = SbRowW'(sy);
     tok.sb_index    = SbIdxW'(sy * int'(job.sb_cols) + sx);
     tok.partition   = PartitionW'($urandom);
-    tok.center_a    = pick_center();
-    tok.center_b    = ($urandom_range(3) == 0) ? tok.center_a : pick_center();
+    tok.center_a    = fixed_centers ? fixed_a : pick_center();
+    for (int q = 0; q < NumQuads; q++) begin
+      if (fixed_centers) tok.center_b[q] = fixed_b[q];
+      else if ($urandom_range(5) == 0) tok.center_b[q] = tok.center_a;
+      else tok.center_b[q] = pick_quad_center(tok.center_a, tok.center_b, q);
+    end
     tok.region_slot = 1'($urandom);
     beats           = job.search_en && !killed;
 
@@ -802,13 +866,26 @@ module tb_mme_frac;
       part_geometry(p, px, py, size);
       if (64 * sx + px < frame_w && 64 * sy + py < frame_h) begin
         int_mv_t center;
+        int      q;
         int      ix;
         int      iy;
-        given[p].valid  = 1'b1;
-        given[p].region = 1'($urandom);
-        center          = given[p].region ? tok.center_b : tok.center_a;
-        ix              = pick_int(int'(center.x), int'(job.range_x));
-        iy              = pick_int(int'(center.y), int'(job.range_y));
+        q              = px / 32 + 2 * (py / 32);
+        center         = ((p != 0) && ($urandom_range(99) < quad_percent)) ? tok.center_b[q]
+                                                                           : tok.center_a;
+        ix             = pick_int(int'(center.x), int'(job.range_x));
+        iy             = pick_int(int'(center.y), int'(job.range_y));
+        given[p].valid = 1'b1;
+
+        // region bit as refinement sets it: 0 within +-4 of A
+        given[p].region = (ix > int'(tok.center_a.x) + 4) || (ix < int'(tok.center_a.x) - 4)
+                       || (iy > int'(tok.center_a.y) + 4) || (iy < int'(tok.center_a.y) - 4);
+        if (given[p].region && beats) begin
+          quad_parts[q]++;
+          if ((ix - int'(center.x)) * (ix - int'(center.x)) == 16
+              && (iy - int'(center.y)) * (iy - int'(center.y)) == 16) begin
+            quad_corners[q]++;
+          end
+        end
         given[p].mv.x   = MvW'(8 * ix);
         given[p].mv.y   = MvW'(8 * iy);
         given[p].sad    = SadW'(part_sad(sx, sy, p, 8 * ix, 8 * iy, job));
@@ -933,6 +1010,43 @@ module tb_mme_frac;
     drain();
   endtask
 
+  // Every partition but the 64x64 starts in the square of its quadrant's
+  // center. The centers differ per quadrant and point past the frame edges
+  // or overlap the square of A.
+  task automatic quadrant_regions();
+    int_mv_t    a [4];
+    quad_list_t b [4];
+    int         sb_x [4];
+    int         sb_y [4];
+    new_frames(200, 150, 1'b1, 0);
+    new_job(5, 1'b1, 1'b0, 1, 1'b1, 200, 150, 64, 32, 200, 1);
+    ready_percent  = 100;
+    gap_percent    = 0;
+    quad_percent   = 100;
+    corner_percent = 60;
+    fixed_centers  = 1'b1;
+    sb_x = '{0, 2, 3, 0};
+    sb_y = '{0, 1, 1, 2};
+    a[0] = '{x: 0, y: 0};
+    b[0] = '{'{x: 64, y: 32}, '{x: -64, y: 32}, '{x: 64, y: -32}, '{x: -64, y: -32}};
+    a[1] = '{x: 10, y: -6};
+    b[1] = '{'{x: 18, y: 2}, '{x: 2, y: -14}, '{x: 10, y: -1}, '{x: 15, y: -6}};
+    a[2] = '{x: -20, y: 10};
+    b[2] = '{'{x: 7, y: 25}, '{x: -9, y: 3}, '{x: -30, y: -5}, '{x: 13, y: -17}};
+    a[3] = '{x: 3, y: -2};
+    b[3] = '{'{x: -40, y: 20}, '{x: 40, y: 28}, '{x: 21, y: -30}, '{x: -50, y: -19}};
+    for (int i = 0; i < 4; i++) begin
+      fixed_a = a[i];
+      fixed_b = b[i];
+      send_sb(sb_x[i], sb_y[i], 1'b0);
+    end
+    send_job_end();
+    drain();
+    fixed_centers  = 1'b0;
+    quad_percent   = 50;
+    corner_percent = 20;
+  endtask
+
   real full_per_sb;
   real quarter_per_sb;
 
@@ -950,6 +1064,13 @@ module tb_mme_frac;
     gap_percent   = 0;
     measuring     = 1'b0;
     item_count    = 0;
+    fixed_centers  = 1'b0;
+    fixed_a        = '0;
+    fixed_b        = '0;
+    quad_percent   = 50;
+    corner_percent = 20;
+    quad_parts     = '{default: 0};
+    quad_corners   = '{default: 0};
     for (int s = 0; s < 2; s++) region_alloc[s] = 0;
     for (int s = 0; s < 4; s++) source_alloc[s] = 0;
     for (int s = 0; s < NumSessions; s++) session_seq[s] = JobSeqW'($urandom);
@@ -966,6 +1087,7 @@ module tb_mme_frac;
              quarter_per_sb, QuarterTarget);
 
     kill_in_search();
+    quadrant_regions();
     for (int j = 0; j < 40; j++) random_job(j);
     drain();
     wait_cycles(7000);
@@ -984,6 +1106,13 @@ module tb_mme_frac;
     $display("%0d tokens, %0d killed, %0d searches aborted, %0d partition beats checked in %0d cycles",
              tokens_out, killed_out, aborts, beats_out, cycle);
     if (aborts == 0) $fatal(1, "FAIL no kill broadcast reached a running search");
+    for (int q = 0; q < NumQuads; q++) begin
+      $display("quadrant %0d: %0d partitions from region B%0d, %0d of them at a square corner",
+               q, quad_parts[q], q, quad_corners[q]);
+      if (quad_parts[q] == 0 || quad_corners[q] == 0) begin
+        $fatal(1, "FAIL quadrant %0d region never read at a square corner", q);
+      end
+    end
     $display("PASS");
     $finish;
   end
