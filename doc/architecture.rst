@@ -67,8 +67,8 @@ The block is built from eleven units and a top level. Each unit lives in
      - Averaged-plane scan, candidate list, predictor line
    * - intref
      - ``mme_intref``
-     - Candidate checks, ±4 refinement around two centers, SAD tree for 85
-       partitions, vector cost
+     - Candidate checks, ±4 refinement around one SB center and one center
+       per quadrant, SAD tree for 85 partitions, vector cost
    * - interp
      - ``mme_interp``
      - Two separable 8×8 interpolation lanes, four families, 8 and 10 bit
@@ -99,7 +99,7 @@ Every link is a valid/ready stream of ``sb_token_t``. A token carries the
 session, the job sequence number, the job parameters (frame size, bit depth,
 family, range, LAMBDA, cost table as copied at admission, quarter stop, plane
 addresses, tag), the SB position and index, the source slot, the partition,
-the region slot, the two centers and a kill flag.
+the region slot, center A, the four quadrant centers and a kill flag.
 
 The reference cache sits first because it owns the window partitions. It
 assigns a partition to the session when the session's token enters the
@@ -170,7 +170,8 @@ budgets with SB n in integer refinement, for a job at full range.
    * - Integer refinement
      - n
      - 5 candidates × 64 rows and 4 quadrant candidates × 32 rows = 448
-       cycles, then ±4 scans of 2 × 81 × 16 = 2,592 cycles (section 11)
+       cycles, the region copy of 272 rows, then ±4 scans of
+       2 × 81 × 16 = 2,592 cycles (section 11)
      - Window partition for the candidates, then own region slot and
        source slot
    * - Fractional search
@@ -183,9 +184,10 @@ budgets with SB n in integer refinement, for a job at full range.
      - 24 beats
      - None
 
-The pipeline is bound by fractional search at about 3,100 cycles per SB, with
-integer refinement close behind at 3,040. The target average is 4,387 cycles
-per SB-reference with 100 to 400 cycles of read latency, so about 1,300
+The pipeline is bound by integer refinement at about 3,340 cycles per SB,
+with the region copy of section 11 between its checks and its scans, and
+fractional search close behind at about 3,100. The target average is 4,387 cycles
+per SB-reference with 100 to 400 cycles of read latency, so about 1,000
 cycles remain for handoff bubbles, row starts and memory stalls. Every fetch
 for an SB is issued at least one SB period before its data is needed.
 
@@ -277,7 +279,8 @@ strips take the first strips of the next band, so row starts are prefetched.
 A strip is valid only for the job sequence number in its tag, so a new job
 never reads an earlier job's reference.
 
-Integer refinement checks its five candidates with 64-sample row reads
+Integer refinement checks its five SB candidates and four quadrant
+candidates with 64-sample row reads
 straight from the partition. It then copies the five regions of the SB
 (section 11) into its region slot and releases the partition for fills. From then on
 refinement and fractional search read only their own region slot, which
@@ -694,10 +697,12 @@ cycle, 272 cycles in all, because the partition read port returns one row a
 cycle, and it reads only the 48 columns of a quadrant region so that no
 strip outside the window is read while a spare strip fills.
 
-Integer refinement then takes 448 + 2,592 = 3,040 cycles per SB, plus 112
-more row cycles of copy where the copy is not hidden, which stays below the
-4,387 cycles per SB-reference with about 1,200 cycles of margin. The
-pipeline stays bound by fractional search at 3,072 cycles.
+Integer refinement then takes 448 + 272 + 2,592 = 3,312 cycles per SB. The
+copy is not hidden, because it starts only when the checks have chosen the
+centers. ``make test-intref`` measures 3,339.1 cycles at full range, and the
+pipeline is now bound by integer refinement rather than by fractional
+search. ``make accept`` measures 3,262.6 cycles per SB-reference against the
+limit of 4,387.
 
 11.1 Interfaces between the stages
 ----------------------------------

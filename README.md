@@ -25,8 +25,8 @@ master and one interrupt line per session, and runs on one clock with a
                                              v         +-----------+
     +--------------+   +------------+   +------------+   +--------------+
     | mme_refcache |-->| mme_source |-->| mme_coarse |-->| mme_intref   |
-    | 4 partitions |   | 4 slots    |   | averaged   |   | +-4 around   |
-    | 2 region sets|   | averaging  |   | plane scan |   | two centers  |
+    | 4 partitions |   | 4 slots    |   | averaged   |   | +-4 around A |
+    | 2 region sets|   | averaging  |   | plane scan |   | and Bq       |
     +------+-------+   +-----+------+   +------------+   +------+-------+
            | regions         | source rows                       |
            v                 v                                   v
@@ -65,9 +65,11 @@ specification of everything seen at the ports.
   base/limit memory windows, cost table, class, weight, live cap and
   bandwidth settings, and an interrupt line.
 - Hierarchical search: 4×4-averaged coarse scan over ±RANGE_X/4 × ±RANGE_Y/4
-  (up to ±64 × ±32 full pel), left, above and zero predictors, ±4 integer
-  refinement around two centers with all 85 partitions from one SAD tree, and
-  half, quarter and eighth-pel steps with an optional quarter-pel stop.
+  (up to ±64 × ±32 full pel) that also keeps the best offset of each 32×32
+  quadrant, left, above and zero predictors, ±4 integer refinement around
+  one center for the SB and one more for each quadrant, with all 85
+  partitions from one SAD tree, and half, quarter and eighth-pel steps with
+  an optional quarter-pel stop.
 - Interpolation with the regular, sharp, smooth and bilinear families, all
   eight phases, 8-bit and 10-bit samples, each pass rounded by 7 bits and
   clamped. Each line of 15 samples computes its multiples once and shares
