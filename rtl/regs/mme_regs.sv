@@ -495,7 +495,6 @@ module mme_regs
   // The RAM is not reset. A word reads as 0 until its first write after
   // reset, which the valid bits track.
   logic [CtxWords-1:0]        ctx_rd_valid_q;
-  logic [CtxWords-1:0]        ram_we;
   logic [CtxWords-1:0][31:0]  ram_wdata;
   logic                       ram_re;
   logic                       engine_re;
@@ -516,8 +515,36 @@ module mme_regs
     end
   end
 
-  assign ram_we    = (ses_write && ctx_word) ? CtxWords'(1) << ctx_index : '0;
-  assign ram_wdata = {CtxWords{ctx_wword}};
+  // write port
+  // The write is decoded in the last ApbSelect cycle and registered, so the
+  // RAM pins are driven by flops and the word is still written at the end of
+  // ApbEval. The idle check reads STATE in the cycle that snap_state_q samples.
+  logic                      ctx_idle_only;
+  logic                      ctx_write;
+  logic [CtxWords-1:0]       ram_we_q;
+  logic [SessionW-1:0]       ram_waddr_q;
+  logic [31:0]               ram_wword_q;
+
+  assign ctx_idle_only = (offset < OffCostFirst);
+  assign ctx_write     = (apb_q == ApbSelect) && !apb_ctx_wait && write_q && ctx_word && strb_full_q
+                         && (!ctx_idle_only || state_i[sel] == SessIdle);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ram_we_q <= '0;
+    end else begin
+      ram_we_q <= ctx_write ? CtxWords'(1) << ctx_index : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ctx_write) begin
+      ram_waddr_q <= sel;
+      ram_wword_q <= ctx_wword;
+    end
+  end
+
+  assign ram_wdata = {CtxWords{ram_wword_q}};
 
   // read port order: descriptor engine, APB, result writer
   assign cpl_base_rd_ready_o = !ctx_rd_valid_i && !apb_ctx_read;
@@ -533,8 +560,8 @@ module mme_regs
     .Granule(32)
   ) u_ctx_ram (
     .clk_i  (clk_i),
-    .we_i   (ram_we),
-    .waddr_i(sel),
+    .we_i   (ram_we_q),
+    .waddr_i(ram_waddr_q),
     .wdata_i(ram_wdata),
     .re_i   (ram_re),
     .raddr_i(ram_raddr),
@@ -548,8 +575,8 @@ module mme_regs
       end
       ctx_rd_valid_q <= '0;
     end else begin
-      if (ses_write && ctx_word) begin
-        ctx_valid_q[sel][ctx_index] <= 1'b1;
+      if (ram_we_q != '0) begin
+        ctx_valid_q[ram_waddr_q] <= ctx_valid_q[ram_waddr_q] | ram_we_q;
       end
       if (engine_re) begin
         ctx_rd_valid_q <= ctx_valid_q[ram_raddr];
@@ -596,6 +623,7 @@ module mme_regs
   `MME_ASSERT(a_apb_stable, apb_q != ApbIdle |-> apb_psel_i && apb_penable_i, clk_i, rst_ni)
   `MME_ASSERT_KNOWN(a_pready_known, apb_pready_o, clk_i, rst_ni)
   `MME_ASSERT_KNOWN(a_irq_known, irq_o, clk_i, rst_ni)
+  `MME_ASSERT(a_ctx_write_in_eval, (|ram_we_q) == (ses_write && ctx_word), clk_i, rst_ni)
   `MME_ASSERT(a_ctx_read_spacing, ctx_rd_valid_i |=> !ctx_rd_valid_i, clk_i, rst_ni)
   `MME_ASSERT_HANDSHAKE(a_cpl_base_rd, cpl_base_rd_valid_i, cpl_base_rd_ready_o,
                         cpl_base_rd_session_i, clk_i, rst_ni)
