@@ -524,6 +524,8 @@ module mme_regs
   logic [CtxWords-1:0]       ram_we_q;
   logic [SessionW-1:0]       ram_waddr_q;
   logic [31:0]               ram_wword_q;
+  logic                      ctx_write_q;
+  logic [CtxWordSelW-1:0]    ctx_index_q;
 
   assign ctx_idle_only = (offset < OffCostFirst);
   assign ctx_write     = (apb_q == ApbSelect) && !apb_ctx_wait && write_q && ctx_word && strb_full_q
@@ -531,9 +533,11 @@ module mme_regs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ram_we_q <= '0;
+      ram_we_q    <= '0;
+      ctx_write_q <= 1'b0;
     end else begin
-      ram_we_q <= ctx_write ? CtxWords'(1) << ctx_index : '0;
+      ram_we_q    <= ctx_write ? CtxWords'(1) << ctx_index : '0;
+      ctx_write_q <= ctx_write;
     end
   end
 
@@ -541,6 +545,7 @@ module mme_regs
     if (ctx_write) begin
       ram_waddr_q <= sel;
       ram_wword_q <= ctx_wword;
+      ctx_index_q <= ctx_index;
     end
   end
 
@@ -575,8 +580,10 @@ module mme_regs
       end
       ctx_rd_valid_q <= '0;
     end else begin
-      if (ram_we_q != '0) begin
-        ctx_valid_q[ram_waddr_q] <= ctx_valid_q[ram_waddr_q] | ram_we_q;
+      // The valid bits take their own copy of the write, so the RAM's
+      // enable flops load only the RAM's mask and enable pins.
+      if (ctx_write_q) begin
+        ctx_valid_q[ram_waddr_q][ctx_index_q] <= 1'b1;
       end
       if (engine_re) begin
         ctx_rd_valid_q <= ctx_valid_q[ram_raddr];
@@ -624,6 +631,7 @@ module mme_regs
   `MME_ASSERT_KNOWN(a_pready_known, apb_pready_o, clk_i, rst_ni)
   `MME_ASSERT_KNOWN(a_irq_known, irq_o, clk_i, rst_ni)
   `MME_ASSERT(a_ctx_write_in_eval, (|ram_we_q) == (ses_write && ctx_word), clk_i, rst_ni)
+  `MME_ASSERT(a_ctx_write_copy, ctx_write_q == (|ram_we_q), clk_i, rst_ni)
   `MME_ASSERT(a_ctx_read_spacing, ctx_rd_valid_i |=> !ctx_rd_valid_i, clk_i, rst_ni)
   `MME_ASSERT_HANDSHAKE(a_cpl_base_rd, cpl_base_rd_valid_i, cpl_base_rd_ready_o,
                         cpl_base_rd_session_i, clk_i, rst_ni)
