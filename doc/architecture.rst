@@ -290,10 +290,15 @@ four consecutive rows are read in one cycle. Each bank holds its rows of all
 four slots, 64 words of 640 bits. Integer refinement reads one copy in every
 cycle of its search. Fractional search reads the other copy at most two cycles
 in four, and the averaging of a newly fetched SB reads it in the cycles left
-free. A bank maps to ten 64 × 64 register-file macros with every row in use,
-80 macros for both copies. Storage of one slot per bank set would need 160
-such macros, each a quarter full, because refinement's four-row read fixes
-the width of every slot's banks.
+free. A bank holds one RAM for each 160-bit segment of its rows, so that a
+beat writes whole words and needs no write mask, and it registers its own
+copy of every write and read next to its macros. A write lands in the cycle
+after the beat is registered, which is always before the averaging reads the
+slot. A segment maps to three 64 × 64 register-file macros with 32 bits of
+every row unused, so a bank takes 12 macros and both copies 96. Storage of
+one slot per bank set would need four times as many macros, each a quarter
+full, because refinement's four-row read fixes the width of every slot's
+banks.
 
 6 Scheduling and residency
 ==========================

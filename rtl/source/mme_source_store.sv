@@ -35,7 +35,8 @@ module mme_source_store
   localparam int unsigned BankAddrW   = SourceSlotW + GroupW;
   localparam int unsigned BankDepth   = NumSourceSlots * SbSize / Banks;
   localparam int unsigned RowBits     = SbSize * SampleW;
-  localparam int unsigned SegmentBits = RowBits / 4;
+  localparam int unsigned Segments    = 4;
+  localparam int unsigned SegmentBits = RowBits / Segments;
 
   // Every slot sits in both copies, so a bank is as deep as four slots.
   // Copy 0 serves port 0 (integer refinement), which reads every cycle of its
@@ -73,7 +74,7 @@ module mme_source_store
 
   // Rows are spread over the banks by their two low bits, so any four
   // consecutive rows come from four different banks.
-  logic [Banks-1:0][3:0]           write_enable;
+  logic [Banks-1:0][Segments-1:0]  write_enable;
   logic [Banks-1:0][BankAddrW-1:0] write_address;
   logic [Banks-1:0][RowBits-1:0]   write_data;
 
@@ -99,7 +100,8 @@ module mme_source_store
   logic [NumCopies-1:0][Banks-1:0][RowBits-1:0] bank_data;
 
   for (genvar copy = 0; copy < NumCopies; copy++) begin : g_copy
-    // reader of this copy
+    // Reader of this copy, taken from the request itself. Each bank registers
+    // its own read address, which the RAM uses in the next cycle.
     logic       read_enable;
     logic [5:0] read_row;
     logic [SourceSlotW-1:0] read_slot;
@@ -109,10 +111,10 @@ module mme_source_store
       read_row    = '0;
       read_slot   = '0;
       for (int port = 0; port < NumPorts; port++) begin
-        if (req_valid_q[port] && PortCopy[port] == 1'(copy)) begin
+        if (rd_valid_i[port] && PortCopy[port] == 1'(copy)) begin
           read_enable = 1'b1;
-          read_row    = req_q[port].row;
-          read_slot   = req_q[port].slot;
+          read_row    = rd_req_i[port].row;
+          read_slot   = rd_req_i[port].slot;
         end
       end
     end
@@ -123,18 +125,19 @@ module mme_source_store
       // row of the four that this bank supplies
       assign bank_row = read_row + {4'd0, 2'(bank) - read_row[1:0]};
 
-      mme_ram_1r1w_be #(
-        .Depth  (BankDepth),
-        .Width  (RowBits),
-        .Granule(SegmentBits)
+      mme_source_bank #(
+        .Depth   (BankDepth),
+        .Segments(Segments),
+        .SegmentW(SegmentBits)
       ) u_bank (
-        .clk_i  (clk_i),
-        .we_i   (write_enable[bank]),
-        .waddr_i(write_address[bank]),
-        .wdata_i(write_data[bank]),
-        .re_i   (read_enable),
-        .raddr_i({read_slot, bank_row[5:2]}),
-        .rdata_o(bank_data[copy][bank])
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .write_enable_i (write_enable[bank]),
+        .write_address_i(write_address[bank]),
+        .write_data_i   (write_data[bank]),
+        .read_enable_i  (read_enable),
+        .read_address_i ({read_slot, bank_row[5:2]}),
+        .read_data_o    (bank_data[copy][bank])
       );
     end
   end
