@@ -1845,9 +1845,15 @@ cap token.
 * The shares of section 12 hold for the fair-sharing load.
 
 The scheduler unit testbench checks the first four bounds with 32 sessions.
-``make formal`` proves the first three on the scheduler alone with four
-sessions by k-induction. Its proof of the VoD bound, for WEIGHT up to 3, is
-not yet decided. The proofs rest on the assumptions in the following table.
+``make formal`` proves the first four on the scheduler alone with four
+sessions by k-induction, the VoD bound for WEIGHT up to 3 and any bandwidth
+setting. The VoD bound for larger weights is checked only by the unit
+testbench. The induction of the VoD bound holds because the deficit of every
+VoD session stays at most 2 × WEIGHT, and because a waiting session is never
+passed over once a grant has gone to another session during its wait. The
+grants still due to the sessions between the pointer and the waiting session
+therefore never exceed the bound less the grants already counted. The proofs
+rest on the assumptions in the following table.
 
 .. list-table::
    :header-rows: 1

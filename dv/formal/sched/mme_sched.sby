@@ -5,7 +5,7 @@ wait
 [options]
 mode prove
 safety: depth 12
-wait: depth 12
+wait: depth 8
 
 [engines]
 smtbmc yices

@@ -89,7 +89,7 @@ module mme_sched_formal
     for (int s = 0; s < NumSess; s++) begin
       assume (sess_avail_i[s] <= QuantumW'(QuantumMax));
 `ifdef WAIT_BOUND
-      // weights up to three keep the wait counters short
+      // the bound is proved for weights up to three
       assume (sess_cfg_i[s].weight <= 8'(WeightMax));
 `endif
     end
@@ -365,6 +365,12 @@ module mme_sched_formal
             && (u_dut.granted_kind_q == 2'd1)) begin
           assert ((pointer == u_dut.granted_session_q) && u_dut.visit_open_q);
         end
+        // the session of a running quantum has not waited since its grant
+        if ((u_dut.outstanding_q || u_dut.end_valid_q) && (u_dut.granted_session_q == 2'(x)))
+          assert (vod_wait_q[x] == '0);
+        // the session holding the pointer has waited at most one grant since
+        // its own, the offer that was already made when it became eligible
+        if ((pointer == 2'(x)) && u_dut.visit_open_q) assert (vod_wait_q[x] <= WaitW'(1));
         // deficits stay within two weights
         if (settled_q) assert (u_dut.deficit_q[x] <= 9'(2) * 9'(u_dut.weight_q[x]));
         // an offer never passes over a fresh waiting on-demand session and
