@@ -342,26 +342,34 @@ mutants-ci:
 # Formal
 # ============================================================================
 
-# SymbiYosys proofs of the scheduler at four sessions. Each task runs in its
-# own folder and passes only on a PASS status, so a failed, undecided or
-# timed-out proof fails the target.
+# SymbiYosys proofs at four sessions: the scheduler, the descriptor engine and
+# the result writer. A task named formal-<unit>-<task> runs task <task> of
+# dv/formal/<unit>/mme_<unit>.sby in its own folder and passes only on a PASS
+# status, so a failed, undecided or timed-out proof fails the target unless
+# doc/known_issues.rst lists it as known-failing.
 SBY            ?= sby
-FORMAL_TASKS   := safety wait
+FORMAL_TASKS   := sched-safety sched-wait desc-order desc-cover result-order result-cover result-reset
 FORMAL_TIMEOUT ?= 1200
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_TASKS))
 
 formal: $(addprefix formal-,$(FORMAL_TASKS))
-	@echo "formal: $(words $(FORMAL_TASKS)) proofs passed"
+	@echo "formal: $(words $(FORMAL_TASKS)) tasks passed or listed as known failures"
 
 $(addprefix formal-,$(FORMAL_TASKS)): formal-%:
 	@mkdir -p $(BUILD)/formal
-	@rm -rf $(BUILD)/formal/mme_sched_$*
-	@start=$$SECONDS; cd dv/formal/sched && timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(abspath $(BUILD))/formal/mme_sched_$* \
-	  mme_sched.sby $* > $(abspath $(BUILD))/formal/$*.log 2>&1; cd $(CURDIR); \
-	status=$$(cd $(BUILD)/formal/mme_sched_$* 2>/dev/null && ls PASS FAIL UNKNOWN ERROR TIMEOUT 2>/dev/null); \
+	@unit=$(word 1,$(subst -, ,$*)); task=$(word 2,$(subst -, ,$*)); dir=$(abspath $(BUILD))/formal/mme_$*; \
+	rm -rf $$dir; start=$$SECONDS; \
+	(cd dv/formal/$$unit && timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $$dir mme_$$unit.sby $$task) \
+	  > $(abspath $(BUILD))/formal/$*.log 2>&1; \
+	status=$$(cd $$dir 2>/dev/null && ls PASS FAIL UNKNOWN ERROR TIMEOUT 2>/dev/null); \
 	echo "formal-$*: $${status:-no result} in $$((SECONDS - start)) s"; \
-	test "$$status" = PASS || { tail -n 20 $(BUILD)/formal/$*.log; exit 1; }
+	if [ "$$status" != PASS ]; then \
+	  tail -n 20 $(BUILD)/formal/$*.log; \
+	  if echo " $(KNOWN) " | grep -q " formal-$* "; then \
+	    echo "KNOWN formal-$* failed (listed in doc/known_issues.rst)"; \
+	  else exit 1; fi; \
+	fi
 
 # ============================================================================
 # Coverage

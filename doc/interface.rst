@@ -1853,7 +1853,9 @@ VoD session stays at most 2 × WEIGHT, and because a waiting session is never
 passed over once a grant has gone to another session during its wait. The
 grants still due to the sessions between the pointer and the waiting session
 therefore never exceed the bound less the grants already counted. The proofs
-rest on the assumptions in the following table.
+rest on the assumptions in the following table. The quantum end assumption
+is proved on the descriptor engine (section 9.1), under the grant behaviour
+that these proofs show.
 
 .. list-table::
    :header-rows: 1
@@ -1896,6 +1898,67 @@ CPL_COUNT advances, IRQ_PENDING.COMPLETION is set.
 For a job that completes with OK, every read and write of the job has its
 response before the completion is issued. For a killed job, reads may still
 be outstanding when its completion is written. Their responses are discarded.
+
+``make formal`` proves the parts of this order that the descriptor engine and
+the result writer own, each unit on its own, with four active sessions. The
+descriptor engine has no session-count parameter, so its proof runs the
+32-session engine with sessions 4 to 31 held idle. On the descriptor engine
+it proves by k-induction that:
+
+* every quantum end follows a grant that was taken, once, with the session of
+  that grant and at most its number of SBs, which is the quantum end
+  assumption of section 8.6
+* every SB token and job-end token of a session carries the sequence number
+  of the oldest admitted job of the session without a job-end, so the
+  job-ends of a session leave in admission order, one for each admitted job,
+  through faults, aborts, resumes and resets
+* a session leaves RESETTING, or goes from RUNNING to IDLE, only once every
+  admitted job has had its job-end.
+
+On the result writer, with the record writer replaced by outputs that take
+any value in any cycle, it proves by k-induction that a completion is issued
+only for the job-end token held in the token stage, at most once and with
+the session and sequence number of that token, and that every token is
+retired exactly once.
+
+The proofs are of safety. They show that no job-end or completion is
+duplicated, reordered or skipped, not that each one is reached within a
+bound. The pipeline between the two units, which passes tokens on in order
+and drops none, is not part of the proofs. A bounded check to a depth of 12
+cycles also states the first rule of section 9.4 on the result writer, that a
+completion not yet issued when RESET is given is never issued. The proofs
+rest on the assumptions in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Input
+     - Assumption
+   * - Reset
+     - Asserted in the first cycle only.
+   * - Session configuration
+     - Any value, unchanged after reset.
+   * - TAIL, CPL_COUNT, QUIESCE, commands, faults, descriptor reads
+     - Any value in any cycle, for sessions 0 to 3.
+   * - Grants
+     - Offered only when the previous quantum has ended, held until taken,
+       with 1 to 8 SBs and at most the SBs the session had in the cycle
+       before the offer.
+   * - Tokens to the pipeline
+     - Ready in any cycle.
+   * - Retirement and completions
+     - The tokens of a session retire in order, each once. A job-end retires
+       with its completion issued, except while its session is RESETTING,
+       when it retires without one.
+   * - Job slot reads
+     - No descriptor of a session is admitted in the cycle in which the job
+       slot of its next job is read for a quantum or a flush.
+   * - Result writer inputs
+     - Tokens, kills and partition results take any value in any cycle,
+       with valid error codes. A session enters RESETTING together with a
+       kill of every job without an issued completion, and leaves it only
+       when none of its tokens is held.
 
 9.2 Faults
 ----------

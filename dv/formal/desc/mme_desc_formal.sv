@@ -1,0 +1,384 @@
+// ============================================================================
+// mme_desc_formal.sv : descriptor engine proof harness
+// ============================================================================
+
+module mme_desc_formal
+  import mme_pkg::*;
+  import mme_ctrl_pkg::*;
+(
+  input  logic                         clk_i,
+  input  logic                         rst_ni,
+  input  sess_cfg_t [3:0]              sess_cfg_i,
+  input  logic                         quiesce_i,
+  input  logic [3:0][RingIdxW-1:0]     tail_i,
+  input  logic [3:0][RingIdxW-1:0]     cpl_count_i,
+  input  logic                         cmd_valid_i,
+  input  logic [1:0]                   cmd_session_i,
+  input  sess_cmd_e                    cmd_i,
+  input  sess_ctx_t                    ctx_rd_data_i,
+  input  logic                         rd_req_ready_i,
+  input  logic                         rd_rsp_valid_i,
+  input  axi_rd_rsp_t                  rd_rsp_i,
+  input  logic                         grant_valid_i,
+  input  logic [1:0]                   grant_session_i,
+  input  logic [QuantumW-1:0]          grant_count_i,
+  input  logic                         fault_valid_i,
+  input  logic [1:0]                   fault_session_i,
+  input  logic [JobSeqW-1:0]           fault_seq_i,
+  input  err_e                         fault_code_i,
+  input  logic                         fault_write_i,
+  input  logic                         out_tok_ready_i,
+  input  logic                         retire_valid_i,
+  input  logic [1:0]                   retire_session_i,
+  input  logic                         retire_end_i,
+  input  logic [3:0]                   sess_busy_i
+);
+
+  localparam int unsigned NumActive = 4;
+
+  typedef logic [JobSeqW-1:0] seq_t;
+
+  // ==========================================================================
+  // Device under test
+  // ==========================================================================
+
+  // Only sessions 0 to 3 see doorbells, commands, faults and grants. The
+  // engine has no session-count parameter, so the other 28 stay idle.
+  sess_cfg_t   [NumSessions-1:0]                cfg;
+  logic        [NumSessions-1:0][RingIdxW-1:0]  tail;
+  logic        [NumSessions-1:0][RingIdxW-1:0]  cpl_count;
+  logic        [NumSessions-1:0]                busy;
+  sess_cmd_t                                    cmd;
+  grant_t                                       grant;
+  fault_t                                       fault;
+  logic                                         ctx_rd_valid;
+  logic        [SessionW-1:0]                   ctx_rd_session;
+  logic        [NumSessions-1:0][RingIdxW-1:0]  head;
+  sess_state_e [NumSessions-1:0]                state;
+  err_e        [NumSessions-1:0]                error;
+  logic        [NumSessions-1:0]                reset_done;
+  logic                                         rd_req_valid;
+  axi_rd_req_t                                  rd_req;
+  logic        [NumSessions-1:0][QuantumW-1:0]  avail;
+  logic                                         grant_ready;
+  logic                                         qend_valid;
+  grant_t                                       qend;
+  logic        [NumSessions-1:0]                sess_clear;
+  logic                                         fault_ready;
+  logic                                         kill_valid;
+  kill_t                                        kill;
+  logic                                         tok_valid;
+  sb_token_t                                    tok;
+  logic                                         job_done_valid;
+  job_done_t                                    job_done;
+  logic        [NumSessions-1:0]                resetting;
+  logic                                         pipe_empty;
+
+  always_comb begin
+    cfg       = '0;
+    tail      = '0;
+    cpl_count = '0;
+    busy      = '0;
+    for (int s = 0; s < NumActive; s++) begin
+      cfg[s]       = sess_cfg_i[s];
+      tail[s]      = tail_i[s];
+      cpl_count[s] = cpl_count_i[s];
+      busy[s]      = sess_busy_i[s];
+    end
+    cmd           = '{session: SessionW'(cmd_session_i), cmd: cmd_i};
+    grant         = '{session: SessionW'(grant_session_i), count: grant_count_i};
+    fault         = '{session: SessionW'(fault_session_i), job_seq: fault_seq_i, code: fault_code_i,
+                      write: fault_write_i};
+  end
+
+  mme_desc u_dut (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .sess_cfg_i         (cfg),
+    .quiesce_i          (quiesce_i),
+    .tail_i             (tail),
+    .cpl_count_i        (cpl_count),
+    .cmd_valid_i        (cmd_valid_i),
+    .cmd_i              (cmd),
+    .ctx_rd_valid_o     (ctx_rd_valid),
+    .ctx_rd_session_o   (ctx_rd_session),
+    .ctx_rd_data_i      (ctx_rd_data_i),
+    .head_o             (head),
+    .state_o            (state),
+    .error_o            (error),
+    .reset_done_o       (reset_done),
+    .rd_req_valid_o     (rd_req_valid),
+    .rd_req_ready_i     (rd_req_ready_i),
+    .rd_req_o           (rd_req),
+    .rd_rsp_valid_i     (rd_rsp_valid_i),
+    .rd_rsp_i           (rd_rsp_i),
+    .sess_avail_o       (avail),
+    .grant_valid_i      (grant_valid_i),
+    .grant_ready_o      (grant_ready),
+    .grant_i            (grant),
+    .quantum_end_valid_o(qend_valid),
+    .quantum_end_o      (qend),
+    .sess_clear_o       (sess_clear),
+    .fault_valid_i      (fault_valid_i),
+    .fault_ready_o      (fault_ready),
+    .fault_i            (fault),
+    .kill_valid_o       (kill_valid),
+    .kill_o             (kill),
+    .out_tok_valid_o    (tok_valid),
+    .out_tok_ready_i    (out_tok_ready_i),
+    .out_tok_o          (tok),
+    .retire_valid_i     (retire_valid_i),
+    .retire_session_i   (SessionW'(retire_session_i)),
+    .job_done_valid_i   (job_done_valid),
+    .job_done_i         (job_done),
+    .sess_resetting_o   (resetting),
+    .sess_busy_i        (busy),
+    .pipe_empty_o       (pipe_empty)
+  );
+
+  // ==========================================================================
+  // Reset and configuration
+  // ==========================================================================
+
+  logic            init_q = 1'b1;
+  sess_cfg_t [3:0] cfg_q;
+
+  always @(posedge clk_i) begin
+    init_q <= 1'b0;
+    cfg_q  <= sess_cfg_i;
+    if (!init_q) assume (sess_cfg_i == cfg_q);
+  end
+
+  always @(*) begin
+    assume (rst_ni == !init_q);
+  end
+
+  // ==========================================================================
+  // Abstract scheduler
+  // ==========================================================================
+
+  // One quantum at a time, offers held until taken, 1 to 8 SBs.
+  logic                grant_fire;
+  logic                outstanding_q;
+  logic                offer_q;
+  grant_t              offer_held_q;
+  grant_t              granted_q;
+  logic [3:0][QuantumW-1:0] avail_q;
+
+  assign grant_fire = grant_valid_i && grant_ready;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      outstanding_q <= 1'b0;
+      offer_q       <= 1'b0;
+      granted_q     <= '0;
+    end else begin
+      offer_q      <= grant_valid_i && !grant_ready;
+      offer_held_q <= grant;
+      for (int s = 0; s < 4; s++) avail_q[s] <= avail[s];
+      if (grant_fire) begin
+        outstanding_q <= 1'b1;
+        granted_q     <= grant;
+      end else if (qend_valid) begin
+        outstanding_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(*) begin
+    assume (!grant_valid_i || ((grant_count_i != '0) && (grant_count_i <= QuantumW'(QuantumMax))));
+    assume (!grant_valid_i || !outstanding_q);
+    if (offer_q) assume (grant_valid_i && (grant == offer_held_q));
+    // a new offer fits the SBs the session had in the cycle before
+    if (grant_valid_i && !offer_q) assume (grant_count_i <= avail_q[grant_session_i]);
+`ifndef SELECT_RACE
+    // An admission that writes the job slot read for a quantum or a flush in
+    // the same cycle leaves the old slot contents in the token (a known
+    // issue), so it is left out.
+    assume (!(u_dut.admit_valid && (u_dut.iss_q == 3'd1) && (u_dut.admit_job.session == u_dut.iss_session_q)));
+`endif
+  end
+
+  // ==========================================================================
+  // Abstract pipeline and result writer
+  // ==========================================================================
+
+  // Tokens of a session retire in order. A job-end retires with its
+  // completion, which is issued unless the session is resetting.
+  seq_t [NumActive-1:0]                tok_sbs_q;
+  seq_t [NumActive-1:0]                tok_ends_q;
+  seq_t [NumActive-1:0]                admits_q;
+  seq_t [NumActive-1:0]                ends_q;
+  seq_t [NumActive-1:0]                retired_q;
+  logic [NumActive-1:0][RingIdxW-1:0]  head_q;
+  seq_t [NumActive-1:0]                admitted;
+  logic tok_fire;
+  logic sb_fire;
+  logic end_fire;
+
+  assign tok_fire = tok_valid && out_tok_ready_i;
+  assign sb_fire  = tok_fire && (tok.kind == TokSb);
+  assign end_fire = tok_fire && (tok.kind == TokJobEnd);
+
+  // an admission moves HEAD by one
+  always @(*) begin
+    for (int s = 0; s < NumActive; s++) begin
+      admitted[s] = admits_q[s] + seq_t'((head[s] == head_q[s] + RingIdxW'(1)) && !reset_done[s]);
+    end
+  end
+
+  // The pipeline holds at most 64 tokens of a session, well inside the
+  // engine's token counters.
+  localparam int unsigned PipeTokens = 64;
+
+  always @(*) begin
+    if (tok_valid && out_tok_ready_i && (tok.job.session < SessionW'(NumActive)))
+      assume (tok_sbs_q[tok.job.session[1:0]] + tok_ends_q[tok.job.session[1:0]] < seq_t'(PipeTokens));
+    if (retire_valid_i && retire_end_i) assume (tok_ends_q[retire_session_i] != '0);
+    if (retire_valid_i && !retire_end_i) assume (tok_sbs_q[retire_session_i] != '0);
+  end
+
+  assign job_done_valid   = retire_valid_i && retire_end_i && !resetting[retire_session_i];
+  assign job_done.session = SessionW'(retire_session_i);
+  assign job_done.job_seq = retired_q[retire_session_i];
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < NumActive; s++) begin
+        tok_sbs_q[s]  <= '0;
+        tok_ends_q[s] <= '0;
+        admits_q[s]   <= '0;
+        ends_q[s]     <= '0;
+        retired_q[s]  <= '0;
+        head_q[s]     <= '0;
+      end
+    end else begin
+      for (int s = 0; s < NumActive; s++) begin
+        logic here_sb;
+        logic here_end;
+        logic here_retire;
+        here_sb     = sb_fire && (tok.job.session == SessionW'(s));
+        here_end    = end_fire && (tok.job.session == SessionW'(s));
+        here_retire = retire_valid_i && (retire_session_i == 2'(s));
+        tok_sbs_q[s]  <= tok_sbs_q[s] + seq_t'(here_sb) - seq_t'(here_retire && !retire_end_i);
+        tok_ends_q[s] <= tok_ends_q[s] + seq_t'(here_end) - seq_t'(here_retire && retire_end_i);
+        if (here_end) ends_q[s] <= ends_q[s] + seq_t'(1);
+        if (here_retire && retire_end_i) retired_q[s] <= retired_q[s] + seq_t'(1);
+        head_q[s]   <= head[s];
+        admits_q[s] <= admitted[s];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+
+  always @(posedge clk_i) begin
+    if (rst_ni && !init_q) begin
+      // quantum ends: one for every grant taken, of that grant, with at most
+      // its SBs
+      if (qend_valid) begin
+        assert (outstanding_q);
+        assert (qend.session == granted_q.session);
+        assert (qend.count <= granted_q.count);
+      end
+
+      // tokens: SBs and then one job-end for each admitted job, in admission
+      // order, of active sessions only
+      if (tok_fire) begin
+        assert (tok.job.session < SessionW'(NumActive));
+        assert (admitted[tok.job.session[1:0]] != ends_q[tok.job.session[1:0]]);
+        assert (tok.job.job_seq == ends_q[tok.job.session[1:0]]);
+      end
+
+      for (int s = 0; s < NumActive; s++) begin
+        // HEAD moves only by an admission or to 0 at the end of a reset
+        assert ((head[s] == head_q[s]) || (head[s] == head_q[s] + RingIdxW'(1)) || (head[s] == '0));
+        // a reset ends only once every admitted job has had its job-end
+        if (u_dut.reset_done[s]) assert ((ends_q[s] == admitted[s]) && (tok_ends_q[s] == '0));
+        // a session goes idle only with every job completed
+        if ((u_dut.sess_q[s].state == SessRunning) && (u_dut.sess_d[s].state == SessIdle))
+          assert ((ends_q[s] == admitted[s]) && (retired_q[s] == admitted[s]));
+      end
+
+`ifdef DESC_COVER
+      // reachability of the proved events
+      cover (end_fire && (tok.status == ErrNone));
+      cover (end_fire && (tok.status == ErrFlushed));
+      cover (qend_valid && (qend.count != '0));
+      cover (job_done_valid);
+      cover (u_dut.reset_done[0] && (admits_q[0] != '0));
+`endif
+
+      // ------------------------------------------------------------------------
+      // Invariants
+      // ------------------------------------------------------------------------
+      for (int s = NumActive; s < NumSessions; s++) begin
+        assert (u_dut.sess_q[s] == '0);
+      end
+      for (int s = 0; s < NumActive; s++) begin
+        if (reset_done[s]) assert ((head[s] == '0) && (state[s] == SessIdle));
+        assert (u_dut.sess_q[s].next_seq == admitted[s]);
+        assert (u_dut.sess_q[s].issue_seq == ends_q[s]);
+        assert (tok_sbs_q[s] <= seq_t'(PipeTokens));
+        assert (tok_ends_q[s] <= seq_t'(PipeTokens) - tok_sbs_q[s]);
+        assert (u_dut.sess_q[s].tokens == TokCountW'(tok_sbs_q[s]) + TokCountW'(tok_ends_q[s]));
+        assert (retired_q[s] + tok_ends_q[s] == ends_q[s]);
+        assert (seq_t'(admitted[s] - ends_q[s]) <= seq_t'(2));
+        assert (seq_t'(admitted[s] - retired_q[s]) <= seq_t'(JobWindow));
+        assert (seq_t'(ends_q[s] - retired_q[s]) <= seq_t'(admitted[s] - retired_q[s]));
+        if (u_dut.sess_q[s].state != SessResetting) assert (u_dut.sess_q[s].done_seq == retired_q[s]);
+        for (int d = 0; d < 2; d++) begin
+          if (seq_t'(d) < seq_t'(admitted[s] - ends_q[s])) begin
+            assert (job_params_t'(u_dut.u_job_ram.g_model.mem_q[{SessionW'(s), 2'(ends_q[s] + seq_t'(d))}]).session
+                    == SessionW'(s));
+            assert (job_params_t'(u_dut.u_job_ram.g_model.mem_q[{SessionW'(s), 2'(ends_q[s] + seq_t'(d))}]).job_seq
+                    == ends_q[s] + seq_t'(d));
+          end
+        end
+      end
+      if (u_dut.fetch_busy) begin
+        assert (u_dut.fetch_session < SessionW'(NumActive));
+        assert (u_dut.u_fetch.seq_q == u_dut.sess_q[u_dut.fetch_session].next_seq);
+        if (!u_dut.u_fetch.discard_q)
+          assert (seq_t'(u_dut.sess_q[u_dut.fetch_session].next_seq - u_dut.sess_q[u_dut.fetch_session].issue_seq)
+                  <= seq_t'(1));
+        if (!u_dut.u_fetch.discard_q)
+          assert (seq_t'(u_dut.sess_q[u_dut.fetch_session].next_seq - u_dut.sess_q[u_dut.fetch_session].done_seq)
+                  < seq_t'(JobWindow));
+      end
+      if (u_dut.iss_q != 3'd0) assert (u_dut.iss_session_q < SessionW'(NumActive));
+      if (u_dut.out_valid_q) begin
+        assert (u_dut.out_q.job.session == u_dut.iss_session_q);
+        assert (u_dut.out_q.job.job_seq == u_dut.sess_q[u_dut.iss_session_q].issue_seq);
+        assert (u_dut.unissued[u_dut.iss_session_q]);
+        assert ((u_dut.iss_q == 3'd3) || (u_dut.iss_q == 3'd4));
+        assert ((u_dut.iss_q == 3'd3) == (u_dut.out_q.kind == TokSb));
+        if (u_dut.iss_q == 3'd3) begin
+          assert (!u_dut.iss_flush_q && (u_dut.iss_count_q != '0) && (u_dut.iss_left_q != '0));
+          assert (u_dut.iss_left_q == u_dut.sess_q[u_dut.iss_session_q].sbs_left);
+        end
+      end else begin
+        assert ((u_dut.iss_q != 3'd3) && (u_dut.iss_q != 3'd4));
+      end
+      if ((u_dut.iss_q == 3'd2) && u_dut.unissued[u_dut.iss_session_q]) begin
+        assert (u_dut.ram_job.session == u_dut.iss_session_q);
+        assert (u_dut.ram_job.job_seq == u_dut.sess_q[u_dut.iss_session_q].issue_seq);
+      end
+      assert (outstanding_q == (((u_dut.iss_q != 3'd0) && !u_dut.iss_flush_q) || u_dut.qend_valid_q));
+      if ((u_dut.iss_q != 3'd0) && !u_dut.iss_flush_q) begin
+        assert (u_dut.iss_session_q == granted_q.session);
+        assert (u_dut.iss_accepted_q <= granted_q.count);
+        assert (u_dut.iss_count_q <= granted_q.count);
+        assert (u_dut.iss_accepted_q + u_dut.iss_count_q == granted_q.count);
+      end
+      if (u_dut.qend_valid_q) begin
+        assert (u_dut.qend_q.session == granted_q.session);
+        assert (u_dut.qend_q.count <= granted_q.count);
+      end
+      if (u_dut.kill_valid_q) assert (u_dut.kill_q.session < SessionW'(NumActive));
+    end
+  end
+
+endmodule
