@@ -348,7 +348,7 @@ mutants-ci:
 # status, so a failed, undecided or timed-out proof fails the target unless
 # doc/known_issues.rst lists it as known-failing.
 SBY            ?= sby
-FORMAL_TASKS   := sched-safety sched-wait desc-order desc-cover result-order result-cover result-reset
+FORMAL_TASKS   := sched-safety sched-wait desc-order desc-cover desc-race result-order result-cover result-reset
 FORMAL_TIMEOUT ?= 1200
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_TASKS))

@@ -1924,10 +1924,13 @@ retired exactly once.
 The proofs are of safety. They show that no job-end or completion is
 duplicated, reordered or skipped, not that each one is reached within a
 bound. The pipeline between the two units, which passes tokens on in order
-and drops none, is not part of the proofs. A bounded check to a depth of 12
-cycles also states the first rule of section 9.4 on the result writer, that a
-completion not yet issued when RESET is given is never issued. The proofs
-rest on the assumptions in the following table.
+and drops none, is not part of the proofs. Two bounded checks go with them.
+One checks the token order of the descriptor engine to a depth of 21 cycles
+without the job slot assumption of the table below. The other checks on the
+result writer, to a depth of 12 cycles, the first rule of section 9.4: a
+completion that is not yet issued when RESET is given is never issued, and
+SESSION_RESET is never written. The proofs rest on the assumptions in the
+following table.
 
 .. list-table::
    :header-rows: 1

@@ -1,12 +1,15 @@
 [tasks]
 order
 cover
+race
 
 [options]
 order: mode prove
 order: depth 4
 cover: mode cover
 cover: depth 22
+race: mode bmc
+race: depth 21
 
 [engines]
 smtbmc yices
@@ -14,6 +17,7 @@ smtbmc yices
 [script]
 order: read_slang -D FORMAL -D MME_NO_SVA mme_pkg.sv mme_ctrl_pkg.sv mme_ram_1r1w.sv mme_ram_1r1w_be.sv mme_desc_fetch.sv mme_desc.sv mme_desc_formal.sv --top mme_desc_formal
 cover: read_slang -D FORMAL -D MME_NO_SVA -D DESC_COVER mme_pkg.sv mme_ctrl_pkg.sv mme_ram_1r1w.sv mme_ram_1r1w_be.sv mme_desc_fetch.sv mme_desc.sv mme_desc_formal.sv --top mme_desc_formal
+race: read_slang -D FORMAL -D MME_NO_SVA -D SELECT_RACE mme_pkg.sv mme_ctrl_pkg.sv mme_ram_1r1w.sv mme_ram_1r1w_be.sv mme_desc_fetch.sv mme_desc.sv mme_desc_formal.sv --top mme_desc_formal
 prep -top mme_desc_formal
 
 [files]

@@ -314,6 +314,7 @@ module mme_desc_formal
       // ------------------------------------------------------------------------
       // Invariants
       // ------------------------------------------------------------------------
+`ifndef SELECT_RACE
       for (int s = NumActive; s < NumSessions; s++) begin
         assert (u_dut.sess_q[s] == '0);
       end
@@ -378,6 +379,7 @@ module mme_desc_formal
         assert (u_dut.qend_q.count <= granted_q.count);
       end
       if (u_dut.kill_valid_q) assert (u_dut.kill_q.session < SessionW'(NumActive));
+`endif
     end
   end
 
