@@ -1846,7 +1846,7 @@ cap token.
 
 The scheduler unit testbench checks the first four bounds with 32 sessions.
 ``make formal`` proves the first four on the scheduler alone with four
-sessions by k-induction, the VoD bound for WEIGHT up to 3 and any bandwidth
+sessions by k-induction, the VoD bound for WEIGHT up to 8 and any bandwidth
 setting. The VoD bound for larger weights is checked only by the unit
 testbench. The induction of the VoD bound holds because the deficit of every
 VoD session stays at most 2 × WEIGHT, and because a waiting session is never
@@ -1867,7 +1867,7 @@ that these proofs show.
      - Asserted in the first cycle only.
    * - Session configuration
      - Any value, unchanged after reset. The VoD bound proof takes WEIGHT
-       from 0 to 3.
+       from 0 to 8.
    * - ENABLE, QUIESCE, session resets
      - Any value in any cycle.
    * - SBs left and partition residency

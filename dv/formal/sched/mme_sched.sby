@@ -5,10 +5,11 @@ wait
 [options]
 mode prove
 safety: depth 12
-wait: depth 8
+wait: depth 5
 
 [engines]
-smtbmc yices
+safety: smtbmc yices
+wait: smtbmc bitwuzla
 
 [script]
 safety: read_slang -D FORMAL -D MME_NO_SVA -I. mme_pkg.sv mme_sched_pick.sv mme_sched.sv mme_sched_formal.sv --top mme_sched_formal

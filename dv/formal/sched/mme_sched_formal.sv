@@ -19,9 +19,9 @@ module mme_sched_formal
 );
 
   localparam int unsigned NumSess   = 4;
-  localparam int unsigned WaitW     = 6;
+  localparam int unsigned WaitW     = 7;
   localparam int unsigned LiveBound = 1;
-  localparam int unsigned WeightMax = 3;
+  localparam int unsigned WeightMax = 8;
 
   // ==========================================================================
   // Device under test
@@ -89,7 +89,7 @@ module mme_sched_formal
     for (int s = 0; s < NumSess; s++) begin
       assume (sess_avail_i[s] <= QuantumW'(QuantumMax));
 `ifdef WAIT_BOUND
-      // the bound is proved for weights up to three
+      // the bound is proved for weights up to eight
       assume (sess_cfg_i[s].weight <= 8'(WeightMax));
 `endif
     end
@@ -345,6 +345,10 @@ module mme_sched_formal
       if (u_dut.offer_q || u_dut.outstanding_q || u_dut.end_valid_q)
         assert ((u_dut.granted_kind_q == 2'd1) == !u_dut.live_q[u_dut.granted_session_q]);
       if (!u_dut.outstanding_q && !u_dut.offer_q) assert (gap_q >= 5'd4 - 5'(u_dut.settle_q));
+      // no pick is in flight while a quantum is offered, runs or has just ended
+      if (u_dut.outstanding_q || u_dut.offer_q || u_dut.end_valid_q)
+        assert (!u_dut.u_pick.group_probe_q && !u_dut.u_pick.pick_valid_q && !u_dut.load_valid_q
+                && !u_dut.size_valid_q && !u_dut.count_valid_q);
       if (u_dut.u_pick.group_probe_q) assert (gap_q >= 5'd5);
       if (u_dut.u_pick.pick_valid_q) assert (gap_q >= 5'd6);
       if (u_dut.load_valid_q) assert (gap_q >= 5'd7);
@@ -378,6 +382,26 @@ module mme_sched_formal
         if (grant_valid && vod_waits[x] && fresh[x] && (grant.session != SessionW'(x))) begin
           assert (u_dut.granted_kind_q == 2'd1);
           assert (2'(grant.session[1:0] - pointer) < 2'(2'(x) - pointer));
+        end
+        // the same holds for every pick in flight
+        if (vod_waits[x] && fresh[x]) begin
+          if (u_dut.u_pick.pick_valid_q) assert (u_dut.u_pick.pick_found_q);
+          if (u_dut.u_pick.pick_valid_q && (u_dut.u_pick.pick_session_q != 2'(x))) begin
+            assert (u_dut.u_pick.pick_kind_q == 2'd1);
+            assert (2'(u_dut.u_pick.pick_session_q - pointer) < 2'(2'(x) - pointer));
+          end
+          if (u_dut.load_valid_q && (u_dut.load_session_q != 2'(x))) begin
+            assert (u_dut.load_kind_q == 2'd1);
+            assert (2'(u_dut.load_session_q - pointer) < 2'(2'(x) - pointer));
+          end
+          if (u_dut.size_valid_q && (u_dut.size_session_q != 2'(x))) begin
+            assert (u_dut.size_kind_q == 2'd1);
+            assert (2'(u_dut.size_session_q - pointer) < 2'(2'(x) - pointer));
+          end
+          if (u_dut.count_valid_q && (u_dut.count_session_q != 2'(x))) begin
+            assert (u_dut.count_kind_q == 2'd1);
+            assert (2'(u_dut.count_session_q - pointer) < 2'(2'(x) - pointer));
+          end
         end
         // grants before a waiting session fit in the budget, so the wait is
         // bounded
