@@ -296,6 +296,17 @@ module tb_mme_sched;
     a_vod_first : assert property (@(posedge clk) disable iff (!rst_n)
                                    offer_rise && vod_waits[x] && (vod_age[x] >= 8) |-> u_dut.granted_kind_q != 2'd2)
       else fail($sformatf("live session without a token served ahead of waiting session %0d", x));
+    // invariants of the formal proof of the on-demand bound
+    a_deficit_bound : assert property (@(posedge clk) disable iff (!rst_n)
+                                       u_dut.deficit_q[x] <= 9'(2) * 9'(u_dut.weight_q[x]))
+      else fail($sformatf("deficit of session %0d above two weights", x));
+    a_vod_running : assert property (@(posedge clk) disable iff (!rst_n)
+                                     (u_dut.outstanding_q || u_dut.end_valid_q)
+                                     && (u_dut.granted_session_q == 5'(x)) |-> vod_wait[x] == 0)
+      else fail($sformatf("session %0d counted a wait during its own quantum", x));
+    a_vod_holder : assert property (@(posedge clk) disable iff (!rst_n)
+                                    u_dut.visit_open_q && (pointer == 5'(x)) |-> vod_wait[x] <= 1)
+      else fail($sformatf("session %0d holds the pointer after more than one other grant", x));
   end
 
   // ==========================================================================
