@@ -1949,19 +1949,23 @@ following table.
        with 1 to 8 SBs and at most the SBs the session had in the cycle
        before the offer.
    * - Tokens to the pipeline
-     - Ready in any cycle.
+     - Ready in any cycle while the pipeline holds fewer than 64 tokens of
+       the session.
    * - Retirement and completions
      - The tokens of a session retire in order, each once. A job-end retires
-       with its completion issued, except while its session is RESETTING,
-       when it retires without one.
+       with its completion issued, or, while its session is RESETTING, with
+       or without one.
    * - Job slot reads
-     - No descriptor of a session is admitted in the cycle in which the job
-       slot of its next job is read for a quantum or a flush.
+     - No descriptor of a session is admitted in the cycle in which the
+       engine reads the job slot of the session for a quantum or a flush.
    * - Result writer inputs
-     - Tokens, kills and partition results take any value in any cycle,
-       with valid error codes. A session enters RESETTING together with a
-       kill of every job without an issued completion, and leaves it only
-       when none of its tokens is held.
+     - Tokens, kills, partition results and session states take any value
+       in any cycle.
+   * - Result writer inputs, RESET check
+     - Error codes are valid and record writes fail only with WINDOW_FAULT
+       or WRITE_ERROR. A session enters RESETTING together with a kill of
+       every job without an issued completion, and leaves it only when none
+       of its tokens is held.
 
 9.2 Faults
 ----------

@@ -31,7 +31,8 @@ module mme_desc_formal
   input  logic                         retire_valid_i,
   input  logic [1:0]                   retire_session_i,
   input  logic                         retire_end_i,
-  input  logic [3:0]                   sess_busy_i
+  input  logic [3:0]                   sess_busy_i,
+  input  logic                         done_in_reset_i
 );
 
   localparam int unsigned NumActive = 4;
@@ -204,7 +205,8 @@ module mme_desc_formal
   // ==========================================================================
 
   // Tokens of a session retire in order. A job-end retires with its
-  // completion, which is issued unless the session is resetting.
+  // completion issued, or, while its session is resetting, with or without
+  // one.
   seq_t [NumActive-1:0]                tok_sbs_q;
   seq_t [NumActive-1:0]                tok_ends_q;
   seq_t [NumActive-1:0]                admits_q;
@@ -238,7 +240,10 @@ module mme_desc_formal
     if (retire_valid_i && !retire_end_i) assume (tok_sbs_q[retire_session_i] != '0);
   end
 
-  assign job_done_valid   = retire_valid_i && retire_end_i && !resetting[retire_session_i];
+  // A completion may also be issued while its session is resetting, which
+  // the result writer does when RESET meets a completion it has not yet
+  // handed to the record writer.
+  assign job_done_valid   = retire_valid_i && retire_end_i && (!resetting[retire_session_i] || done_in_reset_i);
   assign job_done.session = SessionW'(retire_session_i);
   assign job_done.job_seq = retired_q[retire_session_i];
 
