@@ -1918,8 +1918,8 @@ it proves by k-induction that:
 On the result writer, with the record writer replaced by outputs that take
 any value in any cycle, it proves by k-induction that a completion is issued
 only for the job-end token held in the token stage, at most once and with
-the session and sequence number of that token, and that every token is
-retired exactly once.
+the session and sequence number of that token, and that a token is retired
+once, with its own session, when it leaves the token stage.
 
 The proofs are of safety. They show that no job-end or completion is
 duplicated, reordered or skipped, not that each one is reached within a
