@@ -102,7 +102,6 @@ module mme_result_formal
   logic [SessionW-1:0] held_session_q;
   logic [JobSeqW-1:0]  held_seq_q;
   logic                issued_q;
-  logic                retire_pending_q;
 
   assign tok_fire = in_tok_valid_i && in_tok_ready;
 
@@ -113,7 +112,6 @@ module mme_result_formal
       held_session_q   <= '0;
       held_seq_q       <= '0;
       issued_q         <= 1'b0;
-      retire_pending_q <= 1'b0;
     end else begin
       if (retire_valid) held_q <= 1'b0;
       if (job_done_valid) issued_q <= 1'b1;
