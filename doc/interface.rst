@@ -1888,9 +1888,17 @@ cap token.
 * The shares of section 12 hold for the fair-sharing load.
 
 The scheduler unit testbench checks the first four bounds with 32 sessions.
-``make formal`` proves the first three on the scheduler alone with four
-sessions by k-induction. Its proof of the VoD bound, for WEIGHT up to 3, is
-not yet decided. The proofs rest on the assumptions in the following table.
+``make formal`` proves the first four on the scheduler alone with four
+sessions by k-induction, the VoD bound for WEIGHT up to 8 and any bandwidth
+setting. The VoD bound for larger weights is checked only by the unit
+testbench. The induction of the VoD bound holds because the deficit of every
+VoD session stays at most 2 × WEIGHT, and because a waiting session is never
+passed over once a grant has gone to another session during its wait. The
+grants still due to the sessions between the pointer and the waiting session
+therefore never exceed the bound less the grants already counted. The proofs
+rest on the assumptions in the following table. The quantum end assumption
+is proved on the descriptor engine (section 9.1), under the grant behaviour
+that these proofs show.
 
 .. list-table::
    :header-rows: 1
@@ -1902,7 +1910,7 @@ not yet decided. The proofs rest on the assumptions in the following table.
      - Asserted in the first cycle only.
    * - Session configuration
      - Any value, unchanged after reset. The VoD bound proof takes WEIGHT
-       from 0 to 3.
+       from 0 to 8.
    * - ENABLE, QUIESCE, session resets
      - Any value in any cycle.
    * - SBs left and partition residency
@@ -1933,6 +1941,74 @@ CPL_COUNT advances, IRQ_PENDING.COMPLETION is set.
 For a job that completes with OK, every read and write of the job has its
 response before the completion is issued. For a killed job, reads may still
 be outstanding when its completion is written. Their responses are discarded.
+
+``make formal`` proves the parts of this order that the descriptor engine and
+the result writer own, each unit on its own, with four active sessions. The
+descriptor engine has no session-count parameter, so its proof runs the
+32-session engine with sessions 4 to 31 held idle. On the descriptor engine
+it proves by k-induction that:
+
+* every quantum end follows a grant that was taken, once, with the session of
+  that grant and at most its number of SBs, which is the quantum end
+  assumption of section 8.6
+* every SB token and job-end token of a session carries the sequence number
+  of the oldest admitted job of the session without a job-end, so the
+  job-ends of a session leave in admission order, one for each admitted job,
+  through faults, aborts, resumes and resets
+* a session leaves RESETTING, or goes from RUNNING to IDLE, only once every
+  admitted job has had its job-end.
+
+On the result writer, with the record writer replaced by outputs that take
+any value in any cycle, it proves by k-induction that a completion is issued
+only for the job-end token held in the token stage, at most once and with
+the session and sequence number of that token, and that a token is retired
+once, with its own session, when it leaves the token stage.
+
+The proofs are of safety. They show that no job-end or completion is
+duplicated, reordered or skipped, not that each one is reached within a
+bound. The pipeline between the two units, which passes tokens on in order
+and drops none, is not part of the proofs. Two bounded checks go with them.
+One checks the token order of the descriptor engine to a depth of 21 cycles
+without the job slot assumption of the table below. The other checks on the
+result writer, to a depth of 12 cycles, the first rule of section 9.4: a
+completion that is not yet issued when RESET is given is never issued, and
+SESSION_RESET is never written. The proofs rest on the assumptions in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Input
+     - Assumption
+   * - Reset
+     - Asserted in the first cycle only.
+   * - Session configuration
+     - Any value, unchanged after reset.
+   * - TAIL, CPL_COUNT, QUIESCE, commands, faults, descriptor reads
+     - Any value in any cycle, for sessions 0 to 3.
+   * - Grants
+     - Offered only when the previous quantum has ended, held until taken,
+       with 1 to 8 SBs and at most the SBs the session had in the cycle
+       before the offer.
+   * - Tokens to the pipeline
+     - Ready in any cycle while the pipeline holds fewer than 64 tokens of
+       the session.
+   * - Retirement and completions
+     - The tokens of a session retire in order, each once. A job-end retires
+       with its completion issued, or, while its session is RESETTING, with
+       or without one.
+   * - Job slot reads
+     - No descriptor of a session is admitted in the cycle in which the
+       engine reads the job slot of the session for a quantum or a flush.
+   * - Result writer inputs
+     - Tokens, kills, partition results and session states take any value
+       in any cycle.
+   * - Result writer inputs, RESET check
+     - Error codes are valid and record writes fail only with WINDOW_FAULT
+       or WRITE_ERROR. A session enters RESETTING together with a kill of
+       every job without an issued completion, and leaves it only when none
+       of its tokens is held.
 
 9.2 Faults
 ----------
