@@ -1,2 +1,3 @@
 rtl/desc/mme_desc_fetch.sv
+rtl/desc/mme_desc_issue.sv
 rtl/desc/mme_desc.sv

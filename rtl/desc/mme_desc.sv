@@ -1,5 +1,5 @@
 // ============================================================================
-// mme_desc.sv : session rings, job admission and token issue
+// mme_desc.sv : session rings, job admission and kills
 // ============================================================================
 
 `include "mme_assert.svh"
@@ -70,14 +70,6 @@ module mme_desc
   localparam int unsigned JobParamsW  = $bits(job_params_t);
   localparam int unsigned TotalTokW   = TokCountW + SessionW;
 
-  typedef enum logic [2:0] {
-    IssIdle,
-    IssSelect,
-    IssLoad,
-    IssSb,
-    IssJobEnd
-  } issue_state_e;
-
   desc_sess_t sess_q [NumSessions];
   desc_sess_t sess_d [NumSessions];
 
@@ -91,19 +83,6 @@ module mme_desc
     return seq_in_range(seq, sess.kill_first, sess.kill_last) && sess.kill_valid;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic err_e jobend_status(desc_sess_t sess, logic [JobSeqW-1:0] seq);
-    if (sess.state == SessResetting) begin
-      return ErrSessionReset;
-    end
-    if (job_killed(sess, seq)) begin
-      return (seq == sess.kill_first) ? sess.kill_code : ErrFlushed;
-    end
-    if (sess.bad && seq == sess.next_seq - JobSeqW'(1)) begin
-      return ErrBadDescriptor;
-    end
-    return ErrNone;
-  endfunction
 
   logic [NumSessions-1:0] unissued;
   logic [NumSessions-1:0] issue_blocked;
@@ -350,188 +329,50 @@ module mme_desc
   // Token issue
   // ==========================================================================
 
-  issue_state_e        iss_q;
-  logic                iss_flush_q;
-  logic [SessionW-1:0] iss_session_q;
-  logic [QuantumW-1:0] iss_count_q;
-  logic [QuantumW-1:0] iss_accepted_q;
-  logic [SbIdxW-1:0]   iss_left_q;
-  logic [NumSessions-1:0] flush_q;
-  logic [SessionW-1:0] flush_pick;
-  logic                out_valid_q;
-  sb_token_t           out_q;
-  logic                qend_valid_q;
-  grant_t              qend_q;
+  logic                out_valid;
+  sb_token_t           out_tok;
+  logic [SessionW-1:0] iss_session;
   desc_sess_t          iss_sess;
+  logic                iss_idle;
   logic                tok_fire;
   logic                sb_fire;
   logic                jobend_fire;
   logic [SbColW-1:0]   next_x;
   logic [SbRowW-1:0]   next_y;
-  logic                iss_stop;
 
-  assign iss_sess = sess_q[iss_session_q];
+  assign iss_sess  = sess_q[iss_session];
+  assign ram_raddr = {iss_session, iss_sess.issue_seq[JobWindowW-1:0]};
 
-  always_comb begin
-    flush_pick = '0;
-    for (int s = NumSessions - 1; s >= 0; s--) begin
-      if (flush_q[s]) begin
-        flush_pick = SessionW'(s);
-      end
-    end
-  end
+  mme_desc_issue u_issue (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .grant_valid_i      (grant_valid_i),
+    .grant_ready_o      (grant_ready_o),
+    .grant_i            (grant_i),
+    .quantum_end_valid_o(quantum_end_valid_o),
+    .quantum_end_o      (quantum_end_o),
+    .flush_i            (flush_cond),
+    .runnable_i         (runnable),
+    .session_o          (iss_session),
+    .sess_i             (iss_sess),
+    .job_read_o         (ram_re),
+    .job_i              (ram_job),
+    .kill_valid_i       (kill_valid_q),
+    .kill_i             (kill_q),
+    .out_tok_valid_o    (out_valid),
+    .out_tok_ready_i    (out_tok_ready_i),
+    .out_tok_o          (out_tok),
+    .next_x_o           (next_x),
+    .next_y_o           (next_y),
+    .idle_o             (iss_idle)
+  );
 
-  assign grant_ready_o = (iss_q == IssIdle) && (flush_q == '0);
-  assign ram_re        = (iss_q == IssSelect);
-  assign ram_raddr     = {iss_session_q, iss_sess.issue_seq[JobWindowW-1:0]};
+  assign tok_fire    = out_valid && out_tok_ready_i;
+  assign sb_fire     = tok_fire && out_tok.kind == TokSb;
+  assign jobend_fire = tok_fire && out_tok.kind == TokJobEnd;
 
-  assign tok_fire    = out_valid_q && out_tok_ready_i;
-  assign sb_fire     = tok_fire && out_q.kind == TokSb;
-  assign jobend_fire = tok_fire && out_q.kind == TokJobEnd;
-
-  assign next_x   = (SbColW + 1)'(out_q.sb_x) + 1'b1 == out_q.job.sb_cols ? '0 :
-                    out_q.sb_x + SbColW'(1);
-  assign next_y   = (SbColW + 1)'(out_q.sb_x) + 1'b1 == out_q.job.sb_cols ?
-                    out_q.sb_y + SbRowW'(1) : out_q.sb_y;
-  assign iss_stop = iss_sess.state != SessRunning || job_killed(iss_sess, out_q.job.job_seq);
-
-  function automatic sb_token_t sb_token(job_params_t job, logic [SbColW-1:0] x,
-                                         logic [SbRowW-1:0] y, logic [SbIdxW-1:0] index,
-                                         logic [SbIdxW-1:0] left);
-    sb_token_t token;
-    token              = '0;
-    token.kind         = TokSb;
-    token.status       = ErrNone;
-    token.job          = job;
-    token.sb_x         = x;
-    token.sb_y         = y;
-    token.sb_index     = index;
-    token.first_in_job = (index == '0);
-    token.last_in_job  = (left == SbIdxW'(1));
-    return token;
-  endfunction
-
-  function automatic sb_token_t jobend_token(job_params_t job, err_e status);
-    sb_token_t token;
-    token        = '0;
-    token.kind   = TokJobEnd;
-    token.status = status;
-    token.kill   = (status != ErrNone && status != ErrBadDescriptor);
-    token.job    = job;
-    return token;
-  endfunction
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      iss_q          <= IssIdle;
-      iss_flush_q    <= 1'b0;
-      iss_session_q  <= '0;
-      iss_count_q    <= '0;
-      iss_accepted_q <= '0;
-      iss_left_q     <= '0;
-      flush_q        <= '0;
-      out_valid_q    <= 1'b0;
-      out_q          <= '0;
-      qend_valid_q   <= 1'b0;
-      qend_q         <= '0;
-    end else begin
-      flush_q      <= flush_cond;
-      qend_valid_q <= 1'b0;
-
-      // held token takes every kill
-      if (out_valid_q) begin
-        out_q <= apply_kill(out_q, kill_valid_q, kill_q);
-      end
-
-      unique case (iss_q)
-        IssIdle: begin
-          if (flush_q != '0) begin
-            iss_flush_q   <= 1'b1;
-            iss_session_q <= flush_pick;
-            iss_q         <= IssSelect;
-          end else if (grant_valid_i) begin
-            iss_flush_q    <= 1'b0;
-            iss_session_q  <= grant_i.session;
-            iss_count_q    <= grant_i.count;
-            iss_accepted_q <= '0;
-            iss_q          <= IssSelect;
-          end
-        end
-
-        IssSelect: begin
-          iss_q <= IssLoad;
-        end
-
-        IssLoad: begin
-          if (iss_flush_q) begin
-            if (flush_cond[iss_session_q]) begin
-              out_valid_q <= 1'b1;
-              out_q       <= apply_kill(jobend_token(ram_job,
-                                                     jobend_status(iss_sess, iss_sess.issue_seq)),
-                                        kill_valid_q, kill_q);
-              iss_q       <= IssJobEnd;
-            end else begin
-              iss_q <= IssIdle;
-            end
-          end else if (runnable[iss_session_q] && iss_count_q != '0) begin
-            out_valid_q <= 1'b1;
-            out_q       <= apply_kill(sb_token(ram_job, iss_sess.pos_x, iss_sess.pos_y,
-                                               iss_sess.pos_index, iss_sess.sbs_left),
-                                      kill_valid_q, kill_q);
-            iss_left_q  <= iss_sess.sbs_left;
-            iss_q       <= IssSb;
-          end else begin
-            qend_valid_q <= 1'b1;
-            qend_q       <= '{session: iss_session_q, count: '0};
-            iss_q        <= IssIdle;
-          end
-        end
-
-        IssSb: begin
-          if (tok_fire) begin
-            iss_accepted_q <= iss_accepted_q + QuantumW'(1);
-            iss_count_q    <= iss_count_q - QuantumW'(1);
-            iss_left_q     <= iss_left_q - SbIdxW'(1);
-            if (iss_left_q == SbIdxW'(1)) begin
-              out_q <= apply_kill(jobend_token(out_q.job,
-                                               jobend_status(iss_sess, out_q.job.job_seq)),
-                                  kill_valid_q, kill_q);
-              iss_q <= IssJobEnd;
-            end else if (iss_count_q == QuantumW'(1) || iss_stop) begin
-              out_valid_q  <= 1'b0;
-              qend_valid_q <= 1'b1;
-              qend_q       <= '{session: iss_session_q, count: iss_accepted_q + QuantumW'(1)};
-              iss_q        <= IssIdle;
-            end else begin
-              out_q <= apply_kill(sb_token(out_q.job, next_x, next_y,
-                                           out_q.sb_index + SbIdxW'(1), iss_left_q - SbIdxW'(1)),
-                                  kill_valid_q, kill_q);
-            end
-          end
-        end
-
-        IssJobEnd: begin
-          if (tok_fire) begin
-            out_valid_q <= 1'b0;
-            if (!iss_flush_q) begin
-              qend_valid_q <= 1'b1;
-              qend_q       <= '{session: iss_session_q, count: iss_accepted_q};
-            end
-            iss_q <= IssIdle;
-          end
-        end
-
-        default: begin
-          iss_q <= IssIdle;
-        end
-      endcase
-    end
-  end
-
-  assign out_tok_valid_o     = out_valid_q;
-  assign out_tok_o           = out_q;
-  assign quantum_end_valid_o = qend_valid_q;
-  assign quantum_end_o       = qend_q;
+  assign out_tok_valid_o = out_valid;
+  assign out_tok_o       = out_tok;
 
   // ==========================================================================
   // Session state
@@ -552,7 +393,7 @@ module mme_desc
       here_cmd     = cmd_valid_i && cmd_i.session == SessionW'(s);
       here_fault   = fault_fire && fault_i.session == SessionW'(s);
       here_admit   = admit_valid && admit_job.session == SessionW'(s);
-      here_token   = out_valid_q && out_q.job.session == SessionW'(s);
+      here_token   = out_valid && out_tok.job.session == SessionW'(s);
       here_fetch   = fetch_busy && fetch_session == SessionW'(s);
       pending_next = (JobSeqW'(sess_q[s].next_seq - sess_q[s].issue_seq) == JobSeqW'(2));
 
@@ -574,7 +415,7 @@ module mme_desc
       if (sb_fire && here_token) begin
         sess_d[s].pos_x     = next_x;
         sess_d[s].pos_y     = next_y;
-        sess_d[s].pos_index = out_q.sb_index + SbIdxW'(1);
+        sess_d[s].pos_index = out_tok.sb_index + SbIdxW'(1);
         sess_d[s].sbs_left  = sess_q[s].sbs_left - SbIdxW'(1);
       end
 
@@ -585,10 +426,10 @@ module mme_desc
         sess_d[s].pos_y     = '0;
         sess_d[s].pos_index = '0;
         sess_d[s].sbs_left  = pending_next ? sess_q[s].pend_total : '0;
-        if (sess_q[s].kill_valid && out_q.job.job_seq == sess_q[s].kill_last) begin
+        if (sess_q[s].kill_valid && out_tok.job.job_seq == sess_q[s].kill_last) begin
           sess_d[s].kill_valid = 1'b0;
         end
-        if (out_q.status == ErrBadDescriptor && sess_q[s].state == SessRunning) begin
+        if (out_tok.status == ErrBadDescriptor && sess_q[s].state == SessRunning) begin
           sess_d[s].state = SessHalted;
           sess_d[s].error = ErrBadDescriptor;
         end
@@ -720,8 +561,8 @@ module mme_desc
       reset_done_q <= reset_done;
       clear_q      <= reset_start;
       total_q      <= total_q + TotalTokW'(tok_fire) - TotalTokW'(retire_valid_i);
-      empty_q      <= (total_q == '0) && !fetch_busy && !pick_valid_q && !out_valid_q &&
-                      (iss_q == IssIdle);
+      empty_q      <= (total_q == '0) && !fetch_busy && !pick_valid_q && !out_valid &&
+                      iss_idle;
     end
   end
 
@@ -743,20 +584,15 @@ module mme_desc
   // Checks
   // ==========================================================================
 
-  `MME_ASSERT_HANDSHAKE(a_out_tok, out_tok_valid_o, out_tok_ready_i, out_tok_o.job, clk_i, rst_ni)
   `MME_ASSERT(a_retire_counted, retire_valid_i |-> sess_q[retire_session_i].tokens != '0,
               clk_i, rst_ni)
   `MME_ASSERT(a_total_counted, retire_valid_i |-> total_q != '0, clk_i, rst_ni)
   `MME_ASSERT(a_done_in_order,
               job_done_valid_i && sess_q[job_done_i.session].state != SessResetting |->
               job_done_i.job_seq == sess_q[job_done_i.session].done_seq, clk_i, rst_ni)
-  `MME_ASSERT(a_grant_size, grant_valid_i |-> grant_i.count <= QuantumW'(QuantumMax),
-              clk_i, rst_ni)
   `MME_ASSERT(a_window, admit_valid |->
               JobSeqW'(sess_q[admit_job.session].next_seq - sess_q[admit_job.session].done_seq)
               < JobSeqW'(JobWindow), clk_i, rst_ni)
-  `MME_ASSERT_KNOWN(a_out_valid_known, out_tok_valid_o, clk_i, rst_ni)
   `MME_ASSERT_KNOWN(a_kill_known, kill_valid_o, clk_i, rst_ni)
-  `MME_ASSERT_KNOWN(a_qend_known, quantum_end_valid_o, clk_i, rst_ni)
 
 endmodule
