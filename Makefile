@@ -65,7 +65,7 @@ ci:
 	done; test $$status -eq 0
 
 help:
-	@echo "targets: lint test elab ci, lint-<unit>, elab-<unit>, test-<unit>, model-test"
+	@echo "targets: lint test elab ci format format-check, lint-<unit>, elab-<unit>, test-<unit>, model-test"
 	@echo "units: $(LINT_UNITS)"
 	@echo "unit tests: $(UNIT_TESTS)"
 
@@ -80,6 +80,26 @@ $(addprefix lint-,$(LINT_UNITS)): lint-%:
 	@mkdir -p $(BUILD)/lint
 	$(VERILATOR_LINT) $(call unit_files,$*) --top-module mme_$*
 	$(SLANG) --quiet -Werror -I rtl/common --top mme_$* $(call flat_files,$*)
+
+# ============================================================================
+# Formatting
+# ============================================================================
+
+# verible-verilog-format with these options leaves the formatted units as they
+# are. format-check fails on any of their files that would change.
+VERIBLE_FORMAT ?= verible-verilog-format
+FORMAT_FLAGS   := --column_limit=100 --indentation_spaces=2 --wrap_spaces=4
+FORMAT_UNITS   := coarse common desc interp intref refcache result top
+FORMAT_FILES   := $(wildcard $(foreach u,$(FORMAT_UNITS),rtl/$(u)/*.sv rtl/$(u)/*.svh))
+
+.PHONY: format format-check
+
+format:
+	$(VERIBLE_FORMAT) $(FORMAT_FLAGS) --inplace $(FORMAT_FILES)
+
+format-check:
+	$(VERIBLE_FORMAT) $(FORMAT_FLAGS) --verify --inplace $(FORMAT_FILES)
+	@echo "format-check: $(words $(FORMAT_FILES)) files formatted"
 
 # ============================================================================
 # Elaboration

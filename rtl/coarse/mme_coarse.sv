@@ -7,48 +7,48 @@
 module mme_coarse
   import mme_pkg::*;
 (
-  input  logic        clk_i,
-  input  logic        rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // token chain
-  input  logic        in_tok_valid_i,
-  output logic        in_tok_ready_o,
-  input  sb_token_t   in_tok_i,
-  output logic        out_tok_valid_o,
-  input  logic        out_tok_ready_i,
-  output sb_token_t   out_tok_o,
-  output cand_list_t  out_cands_o,
-  output quad_list_t  out_quads_o,
-  input  logic        kill_valid_i,
-  input  kill_t       kill_i,
+    // token chain
+    input  logic       in_tok_valid_i,
+    output logic       in_tok_ready_o,
+    input  sb_token_t  in_tok_i,
+    output logic       out_tok_valid_o,
+    input  logic       out_tok_ready_i,
+    output sb_token_t  out_tok_o,
+    output cand_list_t out_cands_o,
+    output quad_list_t out_quads_o,
+    input  logic       kill_valid_i,
+    input  kill_t      kill_i,
 
-  // averaged reference window client
-  output logic        rd_req_valid_o,
-  input  logic        rd_req_ready_i,
-  output axi_rd_req_t rd_req_o,
-  input  logic        rd_rsp_valid_i,
-  input  axi_rd_rsp_t rd_rsp_i,
+    // averaged reference window client
+    output logic        rd_req_valid_o,
+    input  logic        rd_req_ready_i,
+    output axi_rd_req_t rd_req_o,
+    input  logic        rd_rsp_valid_i,
+    input  axi_rd_rsp_t rd_rsp_i,
 
-  // averaged source SB
-  output logic        avg_rd_valid_o,
-  output avg_rd_req_t avg_rd_o,
-  input  avg_row_t    avg_rd_data_i,
+    // averaged source SB
+    output logic        avg_rd_valid_o,
+    output avg_rd_req_t avg_rd_o,
+    input  avg_row_t    avg_rd_data_i,
 
-  // predictor line writes from integer refinement
-  input  logic        pred_wr_valid_i,
-  input  pred_wr_t    pred_wr_i
+    // predictor line writes from integer refinement
+    input logic     pred_wr_valid_i,
+    input pred_wr_t pred_wr_i
 );
 
-  localparam int unsigned WinRows  = 32;
-  localparam int unsigned NumTags  = 1 << AxiTagW;
-  localparam int unsigned OpenW    = 7;
-  localparam int unsigned LineCols  = 1 << SbColW;
+  localparam int unsigned WinRows = 32;
+  localparam int unsigned NumTags = 1 << AxiTagW;
+  localparam int unsigned OpenW = 7;
+  localparam int unsigned LineCols = 1 << SbColW;
   localparam int unsigned LineLanes = 4;
   localparam int unsigned LineBanks = 4;
-  localparam int unsigned LineRows  = NumSessions * LineCols / (LineLanes * LineBanks);
-  localparam int unsigned LaneW     = $clog2(LineLanes);
-  localparam int unsigned BankW     = $clog2(LineBanks);
-  localparam int unsigned LineRowW  = $clog2(LineRows);
+  localparam int unsigned LineRows = NumSessions * LineCols / (LineLanes * LineBanks);
+  localparam int unsigned LaneW = $clog2(LineLanes);
+  localparam int unsigned BankW = $clog2(LineBanks);
+  localparam int unsigned LineRowW = $clog2(LineRows);
 
   typedef enum logic [2:0] {
     FetchIdle,
@@ -94,30 +94,33 @@ module mme_coarse
   // Window fetch
   // ==========================================================================
 
-  fetch_state_e        fetch_state_q;
-  sb_token_t           fetch_token;
-  logic                fetch_killed;
-  logic [DimW-1:0]     avg_width;
-  logic [DimW-1:0]     avg_height;
-  logic [DimW-1:0]     fetch_row_first_q;
-  logic [DimW-1:0]     fetch_row_last_q;
-  logic [DimW-1:0]     fetch_row_q;
-  logic [DimW-1:0]     fetch_beat_first_q;
-  logic [DimW-1:0]     fetch_beat_last_q;
-  logic [AxiAddrW-1:0] fetch_row_address_q;
-  logic [SbRowW+StrideW+4:0] fetch_offset_q;
-  logic                fetch_second_q;
+  fetch_state_e                                 fetch_state_q;
+  sb_token_t                                    fetch_token;
+  logic                                         fetch_killed;
+  logic         [          DimW-1:0]            avg_width;
+  logic         [          DimW-1:0]            avg_height;
+  logic         [          DimW-1:0]            fetch_row_first_q;
+  logic         [          DimW-1:0]            fetch_row_last_q;
+  logic         [          DimW-1:0]            fetch_row_q;
+  logic         [          DimW-1:0]            fetch_beat_first_q;
+  logic         [          DimW-1:0]            fetch_beat_last_q;
+  logic         [      AxiAddrW-1:0]            fetch_row_address_q;
+  logic         [SbRowW+StrideW+4:0]            fetch_offset_q;
+  logic                                         fetch_second_q;
 
-  logic [NumTags-1:0]  tag_busy_q;
-  tag_entry_t          tag_table_q [NumTags];
-  logic [1:0]          tag_beat_q [NumTags];
-  logic [1:0][OpenW-1:0] buffer_open_q;
-  logic [AxiTagW-1:0]  free_tag;
-  logic                tag_available;
+  logic         [       NumTags-1:0]            tag_busy_q;
+  tag_entry_t                                   tag_table_q         [NumTags];
+  logic         [               1:0]            tag_beat_q          [NumTags];
+  logic         [               1:0][OpenW-1:0] buffer_open_q;
+  logic         [       AxiTagW-1:0]            free_tag;
+  logic                                         tag_available;
 
   assign fetch_token  = token_q[fetch_ptr_q];
-  assign fetch_killed = fetch_token.kill || (kill_valid_i && kill_i.session == fetch_token.job.session
-                        && seq_in_range(fetch_token.job.job_seq, kill_i.seq_first, kill_i.seq_last));
+  // verilog_format: off
+  assign fetch_killed = fetch_token.kill ||
+                        (kill_valid_i && kill_i.session == fetch_token.job.session &&
+                         seq_in_range(fetch_token.job.job_seq, kill_i.seq_first, kill_i.seq_last));
+  // verilog_format: on
   assign avg_width    = (fetch_token.job.width + DimW'(3)) >> 2;
   assign avg_height   = (fetch_token.job.height + DimW'(3)) >> 2;
 
@@ -149,27 +152,31 @@ module mme_coarse
   logic [DimW-1:0] clip_row_last;
 
   assign clip_col_first = (span_col_first < 0) ? '0 : DimW'(span_col_first);
+  // verilog_format: off
   assign clip_col_last  = (span_col_last > $signed({2'b00, avg_width}) - 1) ? avg_width - DimW'(1)
                                                                             : DimW'(span_col_last);
+  // verilog_format: on
   assign clip_row_first = (span_row_first < 0) ? '0 : DimW'(span_row_first);
+  // verilog_format: off
   assign clip_row_last  = (span_row_last > $signed({2'b00, avg_height}) - 1) ? avg_height - DimW'(1)
                                                                              : DimW'(span_row_last);
+  // verilog_format: on
 
   // bursts of the current row, split at a 4 KiB boundary
-  logic [DimW-1:0]     row_beats;
-  logic [7:0]          beats_to_page;
-  logic [DimW-1:0]     first_beats;
+  logic [    DimW-1:0] row_beats;
+  logic [         7:0] beats_to_page;
+  logic [    DimW-1:0] first_beats;
   logic                row_split;
-  logic [DimW-1:0]     burst_first_beat;
-  logic [DimW-1:0]     burst_beats;
+  logic [    DimW-1:0] burst_first_beat;
+  logic [    DimW-1:0] burst_beats;
   logic [AxiAddrW-1:0] burst_address;
 
-  assign row_beats        = fetch_beat_last_q - fetch_beat_first_q + DimW'(1);
-  assign beats_to_page    = 8'((13'h1000 - {1'b0, fetch_row_address_q[11:0]}) >> 5);
-  assign first_beats      = (DimW'(beats_to_page) < row_beats) ? DimW'(beats_to_page) : row_beats;
-  assign row_split        = (first_beats != row_beats);
+  assign row_beats = fetch_beat_last_q - fetch_beat_first_q + DimW'(1);
+  assign beats_to_page = 8'((13'h1000 - {1'b0, fetch_row_address_q[11:0]}) >> 5);
+  assign first_beats = (DimW'(beats_to_page) < row_beats) ? DimW'(beats_to_page) : row_beats;
+  assign row_split = (first_beats != row_beats);
   assign burst_first_beat = fetch_second_q ? fetch_beat_first_q + first_beats : fetch_beat_first_q;
-  assign burst_beats      = fetch_second_q ? row_beats - first_beats : first_beats;
+  assign burst_beats = fetch_second_q ? row_beats - first_beats : first_beats;
   assign burst_address    = fetch_second_q ? fetch_row_address_q + AxiAddrW'({first_beats, 5'd0})
                                            : fetch_row_address_q;
 
@@ -185,15 +192,15 @@ module mme_coarse
     end
   end
 
-  logic issue;
-  logic fetch_last_burst;
+  logic        issue;
+  logic        fetch_last_burst;
 
   // request register, so a waiting request never changes
   logic        req_valid_q;
   axi_rd_req_t req_q;
 
   assign rd_req_valid_o = req_valid_q;
-  assign rd_req_o       = req_q;
+  assign rd_req_o = req_q;
   assign issue          = (fetch_state_q == FetchIssue) && !fetch_killed && tag_available
                           && (!req_valid_q || rd_req_ready_i);
 
@@ -218,9 +225,12 @@ module mme_coarse
   logic fetch_finish;
   logic fetch_skip;
 
-  assign fetch_finish = (fetch_state_q == FetchIssue) && (fetch_killed || (issue && fetch_last_burst));
-  assign fetch_skip   = (fetch_state_q == FetchIdle) && token_valid_q[fetch_ptr_q] && !fetched_q[fetch_ptr_q]
-                        && !needs_search(fetch_token);
+  assign fetch_finish = (fetch_state_q == FetchIssue) &&
+                        (fetch_killed || (issue && fetch_last_burst));
+  // verilog_format: off
+  assign fetch_skip   = (fetch_state_q == FetchIdle) && token_valid_q[fetch_ptr_q] &&
+                        !fetched_q[fetch_ptr_q] && !needs_search(fetch_token);
+  // verilog_format: on
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -236,25 +246,28 @@ module mme_coarse
     end else begin
       unique case (fetch_state_q)
         FetchIdle: begin
-          if (token_valid_q[fetch_ptr_q] && !fetched_q[fetch_ptr_q] && needs_search(fetch_token)
-              && buffer_open_q[fetch_ptr_q] == '0) begin
+          // verilog_format: off
+          if (token_valid_q[fetch_ptr_q] && !fetched_q[fetch_ptr_q] &&
+              needs_search(fetch_token) && buffer_open_q[fetch_ptr_q] == '0) begin
+          // verilog_format: on
             fetch_state_q <= FetchSetup;
           end
         end
         FetchSetup: begin
-          fetch_row_first_q  <= clip_row_first;
-          fetch_row_last_q   <= clip_row_last;
-          fetch_row_q        <= clip_row_first;
+          fetch_row_first_q <= clip_row_first;
+          fetch_row_last_q <= clip_row_last;
+          fetch_row_q <= clip_row_first;
           fetch_beat_first_q <= fetch_token.job.bd10 ? clip_col_first >> 4 : clip_col_first >> 5;
-          fetch_beat_last_q  <= fetch_token.job.bd10 ? clip_col_last >> 4 : clip_col_last >> 5;
-          fetch_offset_q     <= (SbRowW+StrideW+5)'(clip_row_first) * (SbRowW+StrideW+5)'(fetch_token.job.avg_stride);
-          fetch_second_q     <= 1'b0;
-          fetch_state_q      <= FetchAddress;
+          fetch_beat_last_q <= fetch_token.job.bd10 ? clip_col_last >> 4 : clip_col_last >> 5;
+          fetch_offset_q     <= (SbRowW+StrideW+5)'(clip_row_first) *
+                                (SbRowW+StrideW+5)'(fetch_token.job.avg_stride);
+          fetch_second_q <= 1'b0;
+          fetch_state_q <= FetchAddress;
         end
         FetchAddress: begin
           fetch_row_address_q <= fetch_token.job.ref_avg_addr + AxiAddrW'(fetch_offset_q)
                                  + AxiAddrW'({fetch_beat_first_q, 5'd0});
-          fetch_state_q       <= FetchIssue;
+          fetch_state_q <= FetchIssue;
         end
         FetchIssue: begin
           if (fetch_finish) begin
@@ -293,19 +306,19 @@ module mme_coarse
     end
   end
 
-  tag_entry_t        rsp_entry;
-  logic [1:0]        rsp_beat;
-  logic              rsp_bd10;
-  logic signed [3:0] rsp_granule;
-  logic [2:0]        win_write_enable;
-  logic [47:0][SampleW-1:0] win_write_data;
-  logic [1:0]        buffer_bd10_q;
-  logic              burst_done;
+  tag_entry_t                      rsp_entry;
+  logic        [ 1:0]              rsp_beat;
+  logic                            rsp_bd10;
+  logic signed [ 3:0]              rsp_granule;
+  logic        [ 2:0]              win_write_enable;
+  logic        [47:0][SampleW-1:0] win_write_data;
+  logic        [ 1:0]              buffer_bd10_q;
+  logic                            burst_done;
 
-  assign rsp_entry   = tag_table_q[rsp_q.tag];
-  assign rsp_beat    = tag_beat_q[rsp_q.tag];
-  assign rsp_bd10    = buffer_bd10_q[rsp_entry.buffer];
-  assign burst_done  = rsp_valid_q && rsp_q.last;
+  assign rsp_entry = tag_table_q[rsp_q.tag];
+  assign rsp_beat = tag_beat_q[rsp_q.tag];
+  assign rsp_bd10 = buffer_bd10_q[rsp_entry.buffer];
+  assign burst_done = rsp_valid_q && rsp_q.last;
   assign rsp_granule = rsp_bd10 ? 4'(rsp_entry.granule) + 4'(rsp_beat)
                                 : 4'(rsp_entry.granule) + 4'({rsp_beat, 1'b0});
 
@@ -314,12 +327,12 @@ module mme_coarse
     win_write_data   = '0;
     for (int granule = 0; granule < 3; granule++) begin
       if (rsp_bd10) begin
-        for (int sample = 0; sample < 16; sample++) begin
+        for (int sample = 0; sample < 16; sample ++) begin
           win_write_data[16*granule+sample] = rsp_q.data[16*sample+:SampleW];
         end
         if (rsp_granule == 4'(granule)) win_write_enable[granule] = 1'b1;
       end else begin
-        for (int sample = 0; sample < 16; sample++) begin
+        for (int sample = 0; sample < 16; sample ++) begin
           if (rsp_granule == 4'(granule)) begin
             win_write_data[16*granule+sample] = SampleW'(rsp_q.data[8*sample+:8]);
           end else begin
@@ -338,8 +351,8 @@ module mme_coarse
   // for the RAM's setup, so a beat is written one cycle after it is decoded.
   // The end of its burst reaches buffer_open_q one cycle later as well, so a
   // scan never starts before the last row has landed.
-  logic [2:0]               win_we_q;
-  logic [5:0]               win_address_q;
+  logic [ 2:0]              win_we_q;
+  logic [ 5:0]              win_address_q;
   logic [47:0][SampleW-1:0] win_data_q;
   logic                     burst_done_q;
   logic                     burst_buffer_q;
@@ -362,24 +375,24 @@ module mme_coarse
     end
   end
 
-  logic       scan_win_rd;
-  logic [5:0] scan_win_address;
+  logic                     scan_win_rd;
+  logic [ 5:0]              scan_win_address;
   logic [47:0][SampleW-1:0] scan_win_data;
 
   // One RAM per 16-sample granule, so each write enable drives the enables
   // of three macros. A masked RAM would drive 160 mask pins from each one.
   for (genvar granule = 0; granule < 3; granule++) begin : g_window
     mme_ram_1r1w #(
-      .Depth(2 * WinRows),
-      .Width(16 * SampleW)
+        .Depth(2 * WinRows),
+        .Width(16 * SampleW)
     ) u_window (
-      .clk_i  (clk_i),
-      .we_i   (win_we_q[granule]),
-      .waddr_i(win_address_q),
-      .wdata_i(win_data_q[16*granule+:16]),
-      .re_i   (scan_win_rd),
-      .raddr_i(scan_win_address),
-      .rdata_o(scan_win_data[16*granule+:16])
+        .clk_i  (clk_i),
+        .we_i   (win_we_q[granule]),
+        .waddr_i(win_address_q),
+        .wdata_i(win_data_q[16*granule+:16]),
+        .re_i   (scan_win_rd),
+        .raddr_i(scan_win_address),
+        .rdata_o(scan_win_data[16*granule+:16])
     );
   end
 
@@ -397,9 +410,13 @@ module mme_coarse
       end
     end else begin
       if (issue) begin
-        tag_busy_q[free_tag]  <= 1'b1;
-        tag_table_q[free_tag] <= '{buffer: fetch_ptr_q, row: issue_window_row, granule: 3'(burst_granule)};
-        tag_beat_q[free_tag]  <= '0;
+        tag_busy_q[free_tag] <= 1'b1;
+        tag_table_q[free_tag] <= '{
+            buffer: fetch_ptr_q,
+            row: issue_window_row,
+            granule: 3'(burst_granule)
+        };
+        tag_beat_q[free_tag] <= '0;
       end
       if (rsp_valid_q) begin
         tag_beat_q[rsp_q.tag] <= rsp_beat + 2'd1;
@@ -422,51 +439,57 @@ module mme_coarse
   // Scan
   // ==========================================================================
 
-  out_state_e out_state_q;
-  sb_token_t  out_token;
-  logic       out_killed;
-  logic       scan_start;
-  logic       scan_busy;
-  logic       scan_done;
-  int_mv_t    scan_best0;
-  int_mv_t    scan_best1;
-  quad_list_t scan_quads;
-  logic [4:0] reach_x;
-  logic [3:0] reach_y;
+  out_state_e       out_state_q;
+  sb_token_t        out_token;
+  logic             out_killed;
+  logic             scan_start;
+  logic             scan_busy;
+  logic             scan_done;
+  int_mv_t          scan_best0;
+  int_mv_t          scan_best1;
+  quad_list_t       scan_quads;
+  logic       [4:0] reach_x;
+  logic       [3:0] reach_y;
 
   assign out_token  = token_q[out_ptr_q];
-  assign out_killed = out_token.kill || (kill_valid_i && kill_i.session == out_token.job.session
-                      && seq_in_range(out_token.job.job_seq, kill_i.seq_first, kill_i.seq_last));
+  // verilog_format: off
+  assign out_killed = out_token.kill ||
+                      (kill_valid_i && kill_i.session == out_token.job.session &&
+                       seq_in_range(out_token.job.job_seq, kill_i.seq_first, kill_i.seq_last));
+  // verilog_format: on
   assign reach_x    = 5'(out_token.job.range_x >> 2);
   assign reach_y    = 4'(out_token.job.range_y >> 2);
 
   // the scan starts once every window read of its buffer has returned
-  assign scan_start = (out_state_q == OutIdle) && token_valid_q[out_ptr_q] && fetched_q[out_ptr_q]
-                      && needs_search(out_token) && !out_killed && buffer_open_q[out_ptr_q] == '0;
+  // verilog_format: off
+  assign scan_start = (out_state_q == OutIdle) && token_valid_q[out_ptr_q] &&
+                      fetched_q[out_ptr_q] && needs_search(out_token) && !out_killed &&
+                      buffer_open_q[out_ptr_q] == '0;
+  // verilog_format: on
 
   mme_coarse_scan u_scan (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .start_i           (scan_start),
-    .start_buffer_i    (out_ptr_q),
-    .start_slot_i      (out_token.src_slot),
-    .start_sb_x_i      (out_token.sb_x),
-    .start_sb_y_i      (out_token.sb_y),
-    .start_avg_width_i ((out_token.job.width + DimW'(3)) >> 2),
-    .start_avg_height_i((out_token.job.height + DimW'(3)) >> 2),
-    .start_reach_x_i   (reach_x),
-    .start_reach_y_i   (reach_y),
-    .busy_o            (scan_busy),
-    .done_o            (scan_done),
-    .best0_o           (scan_best0),
-    .best1_o           (scan_best1),
-    .quads_o           (scan_quads),
-    .avg_rd_valid_o    (avg_rd_valid_o),
-    .avg_rd_o          (avg_rd_o),
-    .avg_rd_data_i     (avg_rd_data_i),
-    .win_rd_o          (scan_win_rd),
-    .win_rd_address_o  (scan_win_address),
-    .win_rd_data_i     (scan_win_data)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .start_i           (scan_start),
+      .start_buffer_i    (out_ptr_q),
+      .start_slot_i      (out_token.src_slot),
+      .start_sb_x_i      (out_token.sb_x),
+      .start_sb_y_i      (out_token.sb_y),
+      .start_avg_width_i ((out_token.job.width + DimW'(3)) >> 2),
+      .start_avg_height_i((out_token.job.height + DimW'(3)) >> 2),
+      .start_reach_x_i   (reach_x),
+      .start_reach_y_i   (reach_y),
+      .busy_o            (scan_busy),
+      .done_o            (scan_done),
+      .best0_o           (scan_best0),
+      .best1_o           (scan_best1),
+      .quads_o           (scan_quads),
+      .avg_rd_valid_o    (avg_rd_valid_o),
+      .avg_rd_o          (avg_rd_o),
+      .avg_rd_data_i     (avg_rd_data_i),
+      .win_rd_o          (scan_win_rd),
+      .win_rd_address_o  (scan_win_address),
+      .win_rd_data_i     (scan_win_data)
   );
 
   // ==========================================================================
@@ -475,62 +498,65 @@ module mme_coarse
 
   // Last SB sent to integer refinement; the next SB of the same job waits
   // for its predictor write, because it is the left or above neighbour.
-  logic                last_valid_q;
-  logic [SessionW-1:0] last_session_q;
-  logic [JobSeqW-1:0]  last_job_seq_q;
-  logic [SbColW-1:0]   last_sb_x_q;
-  logic [SbRowW-1:0]   last_sb_y_q;
-  logic                last_pending_q;
+  logic                                            last_valid_q;
+  logic       [       SessionW-1:0]                last_session_q;
+  logic       [        JobSeqW-1:0]                last_job_seq_q;
+  logic       [         SbColW-1:0]                last_sb_x_q;
+  logic       [         SbRowW-1:0]                last_sb_y_q;
+  logic                                            last_pending_q;
 
-  logic                line_read_q;
-  logic [SessionW+SbColW-1:0] line_address_q;
-  logic [$bits(int_mv_t)-1:0] line_data;
-  int_mv_t             left_q;
-  int_mv_t             above_q;
-  int_mv_t             best0_q;
-  int_mv_t             best1_q;
-  quad_list_t          quads_q;
-  logic [1:0]          line_step_q;
+  logic                                            line_read_q;
+  logic       [SessionW+SbColW-1:0]                line_address_q;
+  logic       [$bits(int_mv_t)-1:0]                line_data;
+  int_mv_t                                         left_q;
+  int_mv_t                                         above_q;
+  int_mv_t                                         best0_q;
+  int_mv_t                                         best1_q;
+  quad_list_t                                      quads_q;
+  logic       [                1:0]                line_step_q;
 
   // The line is four RAMs of eight sessions, each row holding four SB
   // columns with a write enable per column. The RAM wrapper would otherwise
   // pack the narrow words itself, and one lane decode would drive the mask
   // pins of every bank.
-  logic [BankW-1:0]    pred_bank;
-  logic [LaneW-1:0]    pred_lane;
-  logic [LineRowW-1:0] pred_row;
-  logic [BankW-1:0]    line_bank;
-  logic [LineRowW-1:0] line_row;
-  logic [BankW-1:0]    line_bank_q;
-  logic [LaneW-1:0]    line_lane_q;
-  int_mv_t [LineBanks-1:0][LineLanes-1:0] line_rdata;
+  logic       [          BankW-1:0]                pred_bank;
+  logic       [          LaneW-1:0]                pred_lane;
+  logic       [       LineRowW-1:0]                pred_row;
+  logic       [          BankW-1:0]                line_bank;
+  logic       [       LineRowW-1:0]                line_row;
+  logic       [          BankW-1:0]                line_bank_q;
+  logic       [          LaneW-1:0]                line_lane_q;
+  int_mv_t    [      LineBanks-1:0][LineLanes-1:0] line_rdata;
 
   assign pred_bank = pred_wr_i.session[SessionW-1-:BankW];
   assign pred_lane = pred_wr_i.sb_x[LaneW-1:0];
-  assign pred_row  = {pred_wr_i.session[SessionW-BankW-1:0], pred_wr_i.sb_x[SbColW-1:LaneW]};
+  assign pred_row = {pred_wr_i.session[SessionW-BankW-1:0], pred_wr_i.sb_x[SbColW-1:LaneW]};
   assign line_bank = line_address_q[SessionW+SbColW-1-:BankW];
-  assign line_row  = {line_address_q[SessionW+SbColW-BankW-1:SbColW], line_address_q[SbColW-1:LaneW]};
+  assign line_row = {
+    line_address_q[SessionW+SbColW-BankW-1:SbColW], line_address_q[SbColW-1:LaneW]
+  };
   assign line_data = line_rdata[line_bank_q][line_lane_q];
 
   for (genvar bank = 0; bank < LineBanks; bank++) begin : g_line
     logic [LineLanes-1:0] write;
 
     for (genvar lane = 0; lane < LineLanes; lane++) begin : g_lane
-      assign write[lane] = pred_wr_valid_i && pred_bank == BankW'(bank) && pred_lane == LaneW'(lane);
+      assign write[lane] = pred_wr_valid_i && pred_bank == BankW'(bank) &&
+                           pred_lane == LaneW'(lane);
     end
 
     mme_ram_1r1w_be #(
-      .Depth  (LineRows),
-      .Width  (LineLanes * $bits(int_mv_t)),
-      .Granule($bits(int_mv_t))
+        .Depth  (LineRows),
+        .Width  (LineLanes * $bits(int_mv_t)),
+        .Granule($bits(int_mv_t))
     ) u_line (
-      .clk_i  (clk_i),
-      .we_i   (write),
-      .waddr_i(pred_row),
-      .wdata_i({LineLanes{pred_wr_i.mv}}),
-      .re_i   (line_read_q && line_bank == BankW'(bank)),
-      .raddr_i(line_row),
-      .rdata_o(line_rdata[bank])
+        .clk_i  (clk_i),
+        .we_i   (write),
+        .waddr_i(pred_row),
+        .wdata_i({LineLanes{pred_wr_i.mv}}),
+        .re_i   (line_read_q && line_bank == BankW'(bank)),
+        .raddr_i(line_row),
+        .rdata_o(line_rdata[bank])
     );
   end
 
@@ -560,8 +586,10 @@ module mme_coarse
   logic send;
   logic pass;
 
-  assign pass = (out_state_q == OutIdle) && token_valid_q[out_ptr_q] && fetched_q[out_ptr_q]
-                && (!needs_search(out_token) || out_killed) && buffer_open_q[out_ptr_q] == '0;
+  // verilog_format: off
+  assign pass = (out_state_q == OutIdle) && token_valid_q[out_ptr_q] && fetched_q[out_ptr_q] &&
+                (!needs_search(out_token) || out_killed) && buffer_open_q[out_ptr_q] == '0;
+  // verilog_format: on
 
   assign out_tok_valid_o = pass || (out_state_q == OutSend);
   assign out_tok_o       = out_token;
@@ -668,12 +696,14 @@ module mme_coarse
     end else begin
       if (kill_valid_i) begin
         for (int entry = 0; entry < 2; entry++) begin
-          if (token_q[entry].job.session == kill_i.session
-              && seq_in_range(token_q[entry].job.job_seq, kill_i.seq_first, kill_i.seq_last)) begin
+          // verilog_format: off
+          if (token_q[entry].job.session == kill_i.session &&
+              seq_in_range(token_q[entry].job.job_seq, kill_i.seq_first, kill_i.seq_last)) begin
+          // verilog_format: on
             token_q[entry].kill <= 1'b1;
             if (token_q[entry].kind == TokJobEnd && token_q[entry].status == ErrNone) begin
-              token_q[entry].status <= killed_status(token_q[entry].status, token_q[entry].job.job_seq,
-                                                     kill_i);
+              token_q[entry].status <=
+                  killed_status(token_q[entry].status, token_q[entry].job.job_seq, kill_i);
             end
           end
         end
@@ -699,16 +729,19 @@ module mme_coarse
   // Assertions
   // ==========================================================================
 
-  `MME_ASSERT_HANDSHAKE(a_out_tok, out_tok_valid_o, out_tok_ready_i, out_tok_o.sb_index, clk_i, rst_ni)
+  `MME_ASSERT_HANDSHAKE(a_out_tok, out_tok_valid_o, out_tok_ready_i, out_tok_o.sb_index, clk_i,
+                        rst_ni)
   `MME_ASSERT_HANDSHAKE(a_rd_req, rd_req_valid_o, rd_req_ready_i, rd_req_o, clk_i, rst_ni)
   `MME_ASSERT(a_rsp_tag_busy, rsp_valid_q |-> tag_busy_q[rsp_q.tag], clk_i, rst_ni)
   `MME_ASSERT(a_burst_len, rd_req_valid_o |-> rd_req_o.len < AxiLenW'(4), clk_i, rst_ni)
   `MME_ASSERT(a_scan_single, scan_start |-> !scan_busy, clk_i, rst_ni)
-  `MME_ASSERT(a_window_write_open, |win_we_q |-> buffer_open_q[win_address_q[5]] != '0, clk_i, rst_ni)
-  `MME_ASSERT(a_window_read_write, !(scan_win_rd && |win_we_q && scan_win_address[5] == win_address_q[5]),
-              clk_i, rst_ni)
+  `MME_ASSERT(a_window_write_open, |win_we_q |-> buffer_open_q[win_address_q[5]] != '0, clk_i,
+              rst_ni)
+  `MME_ASSERT(a_window_read_write,
+              !(scan_win_rd && |win_we_q && scan_win_address[5] == win_address_q[5]), clk_i, rst_ni)
 
   logic unused;
-  assign unused = ^{rsp_q.err, fetch_row_first_q, span_col_first, span_row_first, span_col_last[1:0]};
+  assign unused = ^{rsp_q.err, fetch_row_first_q, span_col_first, span_row_first,
+                    span_col_last[1:0]};
 
 endmodule

@@ -7,44 +7,44 @@
 module mme_coarse_scan
   import mme_pkg::*;
 (
-  input  logic                   clk_i,
-  input  logic                   rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // one SB at a time
-  input  logic                   start_i,
-  input  logic                   start_buffer_i,
-  input  logic [SourceSlotW-1:0] start_slot_i,
-  input  logic [SbColW-1:0]      start_sb_x_i,
-  input  logic [SbRowW-1:0]      start_sb_y_i,
-  input  logic [DimW-1:0]        start_avg_width_i,
-  input  logic [DimW-1:0]        start_avg_height_i,
-  input  logic [4:0]             start_reach_x_i,
-  input  logic [3:0]             start_reach_y_i,
-  output logic                   busy_o,
-  output logic                   done_o,
-  output int_mv_t                best0_o,
-  output int_mv_t                best1_o,
-  output quad_list_t             quads_o,
+    // one SB at a time
+    input  logic                         start_i,
+    input  logic                         start_buffer_i,
+    input  logic       [SourceSlotW-1:0] start_slot_i,
+    input  logic       [     SbColW-1:0] start_sb_x_i,
+    input  logic       [     SbRowW-1:0] start_sb_y_i,
+    input  logic       [       DimW-1:0] start_avg_width_i,
+    input  logic       [       DimW-1:0] start_avg_height_i,
+    input  logic       [            4:0] start_reach_x_i,
+    input  logic       [            3:0] start_reach_y_i,
+    output logic                         busy_o,
+    output logic                         done_o,
+    output int_mv_t                      best0_o,
+    output int_mv_t                      best1_o,
+    output quad_list_t                   quads_o,
 
-  // averaged source SB
-  output logic                   avg_rd_valid_o,
-  output avg_rd_req_t            avg_rd_o,
-  input  avg_row_t               avg_rd_data_i,
+    // averaged source SB
+    output logic        avg_rd_valid_o,
+    output avg_rd_req_t avg_rd_o,
+    input  avg_row_t    avg_rd_data_i,
 
-  // window rows
-  output logic                   win_rd_o,
-  output logic [5:0]             win_rd_address_o,
-  input  logic [47:0][SampleW-1:0] win_rd_data_i
+    // window rows
+    output logic                     win_rd_o,
+    output logic [ 5:0]              win_rd_address_o,
+    input  logic [47:0][SampleW-1:0] win_rd_data_i
 );
 
-  localparam int unsigned WinCols  = 48;
-  localparam int unsigned WinRows  = 32;
-  localparam int unsigned Block    = 16;
-  localparam int unsigned LaneSumW  = SampleW + 2;
-  localparam int unsigned PairSumW  = SampleW + 4;
-  localparam int unsigned QuadSumW  = SampleW + 6;
-  localparam int unsigned CsadW     = SampleW + 8;
-  localparam int unsigned Pairs     = Block / 2;
+  localparam int unsigned WinCols = 48;
+  localparam int unsigned WinRows = 32;
+  localparam int unsigned Block = 16;
+  localparam int unsigned LaneSumW = SampleW + 2;
+  localparam int unsigned PairSumW = SampleW + 4;
+  localparam int unsigned QuadSumW = SampleW + 6;
+  localparam int unsigned CsadW = SampleW + 8;
+  localparam int unsigned Pairs = Block / 2;
   localparam int unsigned TreeDepth = 4;
 
   typedef enum logic [2:0] {
@@ -61,30 +61,30 @@ module mme_coarse_scan
   // Job geometry
   // ==========================================================================
 
-  scan_state_e            state_q;
-  logic                   buffer_q;
-  logic [SourceSlotW-1:0] slot_q;
-  logic [SbColW-1:0]      sb_x_q;
-  logic [SbRowW-1:0]      sb_y_q;
-  logic [DimW-1:0]        avg_width_q;
-  logic [DimW-1:0]        avg_height_q;
-  logic [4:0]             reach_x_q;
-  logic [3:0]             reach_y_q;
+  scan_state_e                   state_q;
+  logic                          buffer_q;
+  logic        [SourceSlotW-1:0] slot_q;
+  logic        [     SbColW-1:0] sb_x_q;
+  logic        [     SbRowW-1:0] sb_y_q;
+  logic        [       DimW-1:0] avg_width_q;
+  logic        [       DimW-1:0] avg_height_q;
+  logic        [            4:0] reach_x_q;
+  logic        [            3:0] reach_y_q;
 
   // in-plane window span, window column c is plane column 16 sx - 16 + c
-  logic [5:0] col_low;
-  logic [5:0] col_high;
-  logic [4:0] row_low;
-  logic [4:0] row_high;
-  logic [DimW-1:0] col_high_plane;
-  logic [DimW-1:0] row_high_plane;
+  logic        [            5:0] col_low;
+  logic        [            5:0] col_high;
+  logic        [            4:0] row_low;
+  logic        [            4:0] row_high;
+  logic        [       DimW-1:0] col_high_plane;
+  logic        [       DimW-1:0] row_high_plane;
 
-  assign col_low        = (sb_x_q == '0) ? 6'd16 : 6'd0;
+  assign col_low = (sb_x_q == '0) ? 6'd16 : 6'd0;
   assign col_high_plane = avg_width_q + DimW'(15) - DimW'({sb_x_q, 4'd0});
-  assign col_high       = (col_high_plane > DimW'(WinCols - 1)) ? 6'(WinCols - 1) : 6'(col_high_plane);
-  assign row_low        = (sb_y_q == '0) ? 5'd8 : 5'd0;
+  assign col_high = (col_high_plane > DimW'(WinCols - 1)) ? 6'(WinCols - 1) : 6'(col_high_plane);
+  assign row_low = (sb_y_q == '0) ? 5'd8 : 5'd0;
   assign row_high_plane = avg_height_q + DimW'(7) - DimW'({sb_y_q, 4'd0});
-  assign row_high       = (row_high_plane > DimW'(WinRows - 1)) ? 5'(WinRows - 1) : 5'(row_high_plane);
+  assign row_high = (row_high_plane > DimW'(WinRows - 1)) ? 5'(WinRows - 1) : 5'(row_high_plane);
 
   // ==========================================================================
   // Averaged source SB
@@ -92,8 +92,8 @@ module mme_coarse_scan
 
   logic [4:0] source_row_q;
   logic [2:0] source_pipe_q;
-  logic [3:0] source_row_pipe_q [3];
-  avg_row_t   source_q [Block];
+  logic [3:0] source_row_pipe_q[3];
+  avg_row_t source_q[Block];
   logic [Block-1:0] source_col_valid;
   logic [Block-1:0] source_row_valid;
 
@@ -138,7 +138,7 @@ module mme_coarse_scan
   logic       load_active_q;
   logic       load_band_q;
   logic [1:0] band_ready_q;
-  logic [4:0] band_dy_q [2];
+  logic [4:0] band_dy_q        [2];
   logic       compute_band_q;
   logic       compute_active_q;
   logic [5:0] compute_dx_q;
@@ -178,12 +178,12 @@ module mme_coarse_scan
   // Row clamp and alignment
   // ==========================================================================
 
-  logic [2:0] load_pipe_q;
-  logic [3:0] load_row_pipe_q [3];
-  logic       load_band_pipe_q [3];
-  win_row_t   clamped_q;
-  win_row_t   aligned;
-  logic [4:0] align_shift;
+  logic     [2:0] load_pipe_q;
+  logic     [3:0] load_row_pipe_q [3];
+  logic           load_band_pipe_q[3];
+  win_row_t       clamped_q;
+  win_row_t       aligned;
+  logic     [4:0] align_shift;
 
   assign align_shift = 5'(16 - 32'(reach_x_q));
 
@@ -230,7 +230,7 @@ module mme_coarse_scan
   // Bands
   // ==========================================================================
 
-  win_row_t band_q [2][Block];
+  win_row_t band_q[2][Block];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -242,7 +242,8 @@ module mme_coarse_scan
     end else begin
       for (int band = 0; band < 2; band++) begin
         for (int row = 0; row < Block; row++) begin
-          if (load_pipe_q[1] && load_band_pipe_q[1] == 1'(band) && load_row_pipe_q[1] == 4'(row)) begin
+          if (load_pipe_q[1] && load_band_pipe_q[1] == 1'(band) &&
+              load_row_pipe_q[1] == 4'(row)) begin
             band_q[band][row] <= aligned;
           end else if (compute_active_q && compute_band_q == 1'(band)) begin
             band_q[band][row] <= {SampleW'(0), band_q[band][row][WinCols-1:1]};
@@ -314,17 +315,17 @@ module mme_coarse_scan
 
   // Stage 1 sums four lanes of a row, stage 2 a 2 x 8 half of a row pair,
   // stage 3 the 8 x 8 quadrant and stage 4 the whole SB.
-  logic [LaneSumW-1:0]  lanes_q [Block][4];
-  logic [PairSumW-1:0]  pair_q [Pairs][2];
-  logic [QuadSumW-1:0]  qsad_q [NumQuads];
-  logic [CsadW-1:0]     csad_q;
-  logic [TreeDepth-1:0] tree_valid_q;
-  logic signed [5:0]    tree_dx_q [TreeDepth];
-  logic signed [4:0]    tree_dy_q [TreeDepth];
+  logic        [ LaneSumW-1:0] lanes_q      [    Block] [4];
+  logic        [ PairSumW-1:0] pair_q       [    Pairs] [2];
+  logic        [ QuadSumW-1:0] qsad_q       [ NumQuads];
+  logic        [    CsadW-1:0] csad_q;
+  logic        [TreeDepth-1:0] tree_valid_q;
+  logic signed [          5:0] tree_dx_q    [TreeDepth];
+  logic signed [          4:0] tree_dy_q    [TreeDepth];
 
   // absolute differences, four to a sum
-  win_row_t            compute_rows [Block];
-  logic [LaneSumW-1:0] lanes_sum [Block][4];
+  win_row_t                    compute_rows [    Block];
+  logic        [ LaneSumW-1:0] lanes_sum    [    Block] [4];
 
   // Select the band once, so that synthesis builds one band-wide multiplexer
   // rather than one per sample read.
@@ -383,15 +384,17 @@ module mme_coarse_scan
 
       for (int pair = 0; pair < Pairs; pair++) begin
         for (int half = 0; half < 2; half++) begin
-          pair_q[pair][half] <= PairSumW'(lanes_q[2*pair][2*half]) + PairSumW'(lanes_q[2*pair][2*half+1])
-                                + PairSumW'(lanes_q[2*pair+1][2*half])
-                                + PairSumW'(lanes_q[2*pair+1][2*half+1]);
+          pair_q[pair][half] <= PairSumW'(lanes_q[2*pair][2*half]) +
+                                PairSumW'(lanes_q[2*pair][2*half+1]) +
+                                PairSumW'(lanes_q[2*pair+1][2*half]) +
+                                PairSumW'(lanes_q[2*pair+1][2*half+1]);
         end
       end
       for (int quad = 0; quad < NumQuads; quad++) begin
-        qsad_q[quad] <= QuadSumW'(pair_q[4*(quad>>1)][quad&1]) + QuadSumW'(pair_q[4*(quad>>1)+1][quad&1])
-                        + QuadSumW'(pair_q[4*(quad>>1)+2][quad&1])
-                        + QuadSumW'(pair_q[4*(quad>>1)+3][quad&1]);
+        qsad_q[quad] <= QuadSumW'(pair_q[4*(quad>>1)][quad&1]) +
+                        QuadSumW'(pair_q[4*(quad>>1)+1][quad&1]) +
+                        QuadSumW'(pair_q[4*(quad>>1)+2][quad&1]) +
+                        QuadSumW'(pair_q[4*(quad>>1)+3][quad&1]);
       end
       csad_q <= CsadW'(qsad_q[0]) + CsadW'(qsad_q[1]) + CsadW'(qsad_q[2]) + CsadW'(qsad_q[3]);
     end
@@ -401,14 +404,14 @@ module mme_coarse_scan
   // Two best offsets in raster order
   // ==========================================================================
 
-  logic [CsadW-1:0] best0_sad_q;
-  logic [CsadW-1:0] best1_sad_q;
-  int_mv_t          best0_q;
-  int_mv_t          best1_q;
-  logic             best0_valid_q;
-  logic             best1_valid_q;
-  logic             score_valid;
-  int_mv_t          score_vector;
+  logic    [CsadW-1:0] best0_sad_q;
+  logic    [CsadW-1:0] best1_sad_q;
+  int_mv_t             best0_q;
+  int_mv_t             best1_q;
+  logic                best0_valid_q;
+  logic                best1_valid_q;
+  logic                score_valid;
+  int_mv_t             score_vector;
 
   assign score_valid    = tree_valid_q[TreeDepth-1];
   assign score_vector.x = IntMvW'(tree_dx_q[TreeDepth-1]) <<< 2;
@@ -451,11 +454,11 @@ module mme_coarse_scan
   // Quadrant sums leave the tree one stage before the SB sum, with the offset
   // of that stage. The scan runs in raster order, so a strict compare keeps
   // the lower dy, then the lower dx, on a tie.
-  logic [QuadSumW-1:0] quad_sad_q [NumQuads];
-  quad_list_t          quad_best_q;
-  logic                quad_valid_q;
-  logic                quad_score_valid;
-  int_mv_t             quad_vector;
+  logic       [QuadSumW-1:0] quad_sad_q       [NumQuads];
+  quad_list_t                quad_best_q;
+  logic                      quad_valid_q;
+  logic                      quad_score_valid;
+  int_mv_t                   quad_vector;
 
   assign quad_score_valid = tree_valid_q[TreeDepth-2];
   assign quad_vector.x    = IntMvW'(tree_dx_q[TreeDepth-2]) <<< 2;
@@ -554,7 +557,8 @@ module mme_coarse_scan
   `MME_ASSERT(a_start_idle, start_i |-> state_q == ScanIdle, clk_i, rst_ni)
   `MME_ASSERT(a_reach_x, start_i |-> start_reach_x_i <= 5'd16, clk_i, rst_ni)
   `MME_ASSERT(a_reach_y, start_i |-> start_reach_y_i <= 4'd8, clk_i, rst_ni)
-  `MME_ASSERT(a_band_single_use, !(load_pipe_q[1] && compute_active_q && load_band_pipe_q[1] == compute_band_q),
+  `MME_ASSERT(a_band_single_use,
+              !(load_pipe_q[1] && compute_active_q && load_band_pipe_q[1] == compute_band_q),
               clk_i, rst_ni)
 
   logic unused;

@@ -12,9 +12,9 @@ package mme_ctrl_pkg;
   // Sizes
   // ==========================================================================
 
-  localparam int unsigned JobWindow  = 4;
+  localparam int unsigned JobWindow = 4;
   localparam int unsigned JobWindowW = $clog2(JobWindow);
-  localparam int unsigned TokCountW  = 8;
+  localparam int unsigned TokCountW = 8;
   localparam int unsigned RingMaxLog2 = 10;
 
   // ==========================================================================
@@ -35,10 +35,10 @@ package mme_ctrl_pkg;
   // Result writer
   // ==========================================================================
 
-  localparam int unsigned RecordBeats   = 24;
-  localparam int unsigned PartBeatLast  = 22;
-  localparam int unsigned NumRecSlots   = 2;
-  localparam int unsigned RecCountW     = SbIdxW + 1;
+  localparam int unsigned RecordBeats = 24;
+  localparam int unsigned PartBeatLast = 22;
+  localparam int unsigned NumRecSlots = 2;
+  localparam int unsigned RecCountW = SbIdxW + 1;
 
   typedef struct packed {
     logic [SbColW-1:0] sb_x;
@@ -90,12 +90,12 @@ package mme_ctrl_pkg;
 
   // ring index mod 2^N, with N outside 1..10 taken as 1
   function automatic logic [RingIdxW-1:0] ring_slot(logic [RingIdxW-1:0] index,
-                                                   logic [RingLog2W-1:0] ring_log2);
+                                                    logic [RingLog2W-1:0] ring_log2);
     logic [RingLog2W-1:0] log2_eff;
-    logic [RingIdxW-1:0]  mask;
+    logic [ RingIdxW-1:0] mask;
     log2_eff = (ring_log2 >= RingLog2W'(1) && ring_log2 <= RingLog2W'(RingMaxLog2)) ?
                ring_log2 : RingLog2W'(1);
-    mask     = ~(RingIdxW'('1) << log2_eff);
+    mask = ~(RingIdxW'('1) << log2_eff);
     return index & mask;
   endfunction
 

@@ -10,88 +10,88 @@ package mme_pkg;
   // Sizes
   // ==========================================================================
 
-  localparam int unsigned NumSessions    = 32;
-  localparam int unsigned SessionW       = $clog2(NumSessions);
-  localparam int unsigned JobSeqW        = 8;
-  localparam int unsigned NumPartitions  = 4;
-  localparam int unsigned PartitionW     = $clog2(NumPartitions);
+  localparam int unsigned NumSessions = 32;
+  localparam int unsigned SessionW = $clog2(NumSessions);
+  localparam int unsigned JobSeqW = 8;
+  localparam int unsigned NumPartitions = 4;
+  localparam int unsigned PartitionW = $clog2(NumPartitions);
   localparam int unsigned NumSourceSlots = 4;
-  localparam int unsigned SourceSlotW    = $clog2(NumSourceSlots);
+  localparam int unsigned SourceSlotW = $clog2(NumSourceSlots);
   localparam int unsigned NumRegionSlots = 2;
-  localparam int unsigned RingIdxW       = 16;
-  localparam int unsigned RingLog2W      = 4;
+  localparam int unsigned RingIdxW = 16;
+  localparam int unsigned RingLog2W = 4;
 
   // frame and search limits
-  localparam int unsigned SampleW     = 10;
-  localparam int unsigned DimW        = 13;
-  localparam int unsigned FrameWMax   = 4096;
-  localparam int unsigned FrameHMax   = 2304;
-  localparam int unsigned FrameMin    = 16;
-  localparam int unsigned SbSize      = 64;
-  localparam int unsigned SbColW      = 6;
-  localparam int unsigned SbRowW      = 6;
-  localparam int unsigned SbIdxW      = 12;
-  localparam int unsigned RangeXMax   = 64;
-  localparam int unsigned RangeYMax   = 32;
-  localparam int unsigned RangeXW     = 7;
-  localparam int unsigned RangeYW     = 6;
-  localparam int unsigned IntMvW      = 8;
-  localparam int unsigned MvW         = 11;
-  localparam int unsigned SadW        = 22;
-  localparam int unsigned CostW       = 23;
-  localparam int unsigned LambdaW     = 16;
+  localparam int unsigned SampleW = 10;
+  localparam int unsigned DimW = 13;
+  localparam int unsigned FrameWMax = 4096;
+  localparam int unsigned FrameHMax = 2304;
+  localparam int unsigned FrameMin = 16;
+  localparam int unsigned SbSize = 64;
+  localparam int unsigned SbColW = 6;
+  localparam int unsigned SbRowW = 6;
+  localparam int unsigned SbIdxW = 12;
+  localparam int unsigned RangeXMax = 64;
+  localparam int unsigned RangeYMax = 32;
+  localparam int unsigned RangeXW = 7;
+  localparam int unsigned RangeYW = 6;
+  localparam int unsigned IntMvW = 8;
+  localparam int unsigned MvW = 11;
+  localparam int unsigned SadW = 22;
+  localparam int unsigned CostW = 23;
+  localparam int unsigned LambdaW = 16;
   localparam int unsigned CostEntries = 16;
-  localparam int unsigned CostEntryW  = 8;
-  localparam int unsigned StrideW     = 16;
-  localparam int unsigned NumParts    = 85;
-  localparam int unsigned PartIdxW    = 7;
-  localparam int unsigned NumCands    = 5;
-  localparam int unsigned NumQuads    = 4;
+  localparam int unsigned CostEntryW = 8;
+  localparam int unsigned StrideW = 16;
+  localparam int unsigned NumParts = 85;
+  localparam int unsigned PartIdxW = 7;
+  localparam int unsigned NumCands = 5;
+  localparam int unsigned NumQuads = 4;
 
   // interpolator
-  localparam int unsigned InterpWin   = 15;
-  localparam int unsigned BlockSize   = 8;
-  localparam int unsigned InterpTagW  = 16;
+  localparam int unsigned InterpWin = 15;
+  localparam int unsigned BlockSize = 8;
+  localparam int unsigned InterpTagW = 16;
   localparam int unsigned InterpPipeLatency = 7;
 
   // AXI
-  localparam int unsigned AxiAddrW    = 40;
-  localparam int unsigned AxiDataW    = 256;
-  localparam int unsigned AxiStrbW    = AxiDataW / 8;
-  localparam int unsigned AxiIdW      = 8;
-  localparam int unsigned AxiClientW  = 3;
-  localparam int unsigned AxiTagW     = AxiIdW - AxiClientW;
-  localparam int unsigned AxiLenW     = 8;
+  localparam int unsigned AxiAddrW = 40;
+  localparam int unsigned AxiDataW = 256;
+  localparam int unsigned AxiStrbW = AxiDataW / 8;
+  localparam int unsigned AxiIdW = 8;
+  localparam int unsigned AxiClientW = 3;
+  localparam int unsigned AxiTagW = AxiIdW - AxiClientW;
+  localparam int unsigned AxiLenW = 8;
   localparam int unsigned AxiMaxBeats = 16;
   localparam int unsigned AxiBeatBytes = AxiDataW / 8;
   localparam int unsigned NumRdClients = 4;
   localparam int unsigned NumWrClients = 2;
-  localparam int unsigned OutLimitW   = 7;
+  localparam int unsigned OutLimitW = 7;
 
   // APB
-  localparam int unsigned ApbAddrW    = 16;
-  localparam int unsigned ApbDataW    = 32;
+  localparam int unsigned ApbAddrW = 16;
+  localparam int unsigned ApbDataW = 32;
 
   // scheduler
-  localparam int unsigned QuantumMax  = 8;
-  localparam int unsigned QuantumW    = 4;
-  localparam int unsigned WeightW     = 8;
-  localparam int unsigned PriorityW   = 4;
-  localparam int unsigned CapW        = 8;
-  localparam int unsigned BwRateW     = 16;
-  localparam int unsigned BwDepthW    = 20;
+  localparam int unsigned QuantumMax = 8;
+  localparam int unsigned QuantumW = 4;
+  localparam int unsigned WeightW = 8;
+  localparam int unsigned PriorityW = 4;
+  localparam int unsigned CapW = 8;
+  localparam int unsigned BwRateW = 16;
+  localparam int unsigned BwDepthW = 20;
 
   // worst-case beats charged per SB at grant (10-bit job)
-  localparam int unsigned BeatsPerSb     = 256 + 576 + 96 + 16 + 24;
-  localparam int unsigned BeatsRefill    = 2016;
+  localparam int unsigned BeatsPerSb = 256 + 576 + 96 + 16 + 24;
+  localparam int unsigned BeatsRefill = 2016;
 
   // ==========================================================================
   // Identification
   // ==========================================================================
 
-  localparam logic [31:0] BlockId      = 32'h4D4D_4531;
+  localparam logic [31:0] BlockId = 32'h4D4D_4531;
   localparam logic [31:0] BlockVersion = 32'h0001_0000;
-  localparam logic [7:0]  DescMagic    = 8'h4D;
+  localparam logic [7:0] DescMagic = 8'h4D;
 
   // ==========================================================================
   // Enums
@@ -139,12 +139,12 @@ package mme_pkg;
     CmdResume = 2'd3
   } sess_cmd_e;
 
-  localparam int unsigned RdClientDesc    = 0;
-  localparam int unsigned RdClientSource  = 1;
+  localparam int unsigned RdClientDesc = 0;
+  localparam int unsigned RdClientSource = 1;
   localparam int unsigned RdClientRefFill = 2;
-  localparam int unsigned RdClientCoarse  = 3;
-  localparam int unsigned WrClientAvg     = 0;
-  localparam int unsigned WrClientResult  = 1;
+  localparam int unsigned RdClientCoarse = 3;
+  localparam int unsigned WrClientAvg = 0;
+  localparam int unsigned WrClientResult = 1;
 
   typedef enum logic [AxiClientW-1:0] {
     ClientDesc     = 3'd0,
@@ -201,48 +201,48 @@ package mme_pkg;
   typedef int_mv_t [NumQuads-1:0] quad_list_t;
 
   typedef struct packed {
-    logic [SessionW-1:0]  session;
-    logic [JobSeqW-1:0]   job_seq;
-    logic [RingIdxW-1:0]  desc_index;
-    logic [31:0]          tag;
-    logic                 search_en;
-    logic                 avg_writeback;
-    logic                 quarter_stop;
-    family_e              family;
-    logic                 bd10;
-    logic [DimW-1:0]      width;
-    logic [DimW-1:0]      height;
-    logic [SbColW:0]      sb_cols;
-    logic [SbRowW:0]      sb_rows;
-    logic [RangeXW-1:0]   range_x;
-    logic [RangeYW-1:0]   range_y;
-    logic [LambdaW-1:0]   lambda;
-    logic [StrideW-1:0]   src_stride;
-    logic [StrideW-1:0]   ref_stride;
-    logic [StrideW-1:0]   avg_stride;
-    logic [AxiAddrW-1:0]  src_addr;
-    logic [AxiAddrW-1:0]  ref_addr;
-    logic [AxiAddrW-1:0]  src_avg_addr;
-    logic [AxiAddrW-1:0]  ref_avg_addr;
-    logic [AxiAddrW-1:0]  record_addr;
-    cost_table_t          cost;
+    logic [SessionW-1:0] session;
+    logic [JobSeqW-1:0]  job_seq;
+    logic [RingIdxW-1:0] desc_index;
+    logic [31:0]         tag;
+    logic                search_en;
+    logic                avg_writeback;
+    logic                quarter_stop;
+    family_e             family;
+    logic                bd10;
+    logic [DimW-1:0]     width;
+    logic [DimW-1:0]     height;
+    logic [SbColW:0]     sb_cols;
+    logic [SbRowW:0]     sb_rows;
+    logic [RangeXW-1:0]  range_x;
+    logic [RangeYW-1:0]  range_y;
+    logic [LambdaW-1:0]  lambda;
+    logic [StrideW-1:0]  src_stride;
+    logic [StrideW-1:0]  ref_stride;
+    logic [StrideW-1:0]  avg_stride;
+    logic [AxiAddrW-1:0] src_addr;
+    logic [AxiAddrW-1:0] ref_addr;
+    logic [AxiAddrW-1:0] src_avg_addr;
+    logic [AxiAddrW-1:0] ref_avg_addr;
+    logic [AxiAddrW-1:0] record_addr;
+    cost_table_t         cost;
   } job_params_t;
 
   typedef struct packed {
-    tok_kind_e                kind;
-    logic                     kill;
-    err_e                     status;
-    job_params_t              job;
-    logic [SbColW-1:0]        sb_x;
-    logic [SbRowW-1:0]        sb_y;
-    logic [SbIdxW-1:0]        sb_index;
-    logic                     first_in_job;
-    logic                     last_in_job;
-    logic [SourceSlotW-1:0]   src_slot;
-    logic [PartitionW-1:0]    partition;
-    logic                     region_slot;
-    int_mv_t                  center_a;
-    quad_list_t               center_b;
+    tok_kind_e              kind;
+    logic                   kill;
+    err_e                   status;
+    job_params_t            job;
+    logic [SbColW-1:0]      sb_x;
+    logic [SbRowW-1:0]      sb_y;
+    logic [SbIdxW-1:0]      sb_index;
+    logic                   first_in_job;
+    logic                   last_in_job;
+    logic [SourceSlotW-1:0] src_slot;
+    logic [PartitionW-1:0]  partition;
+    logic                   region_slot;
+    int_mv_t                center_a;
+    quad_list_t             center_b;
   } sb_token_t;
 
   typedef struct packed {
@@ -288,18 +288,18 @@ package mme_pkg;
   // the center B of each quadrant. A pair read returns columns 4 to 43 of two
   // quadrant regions side by side, which is what a +-4 scan of two 32x32
   // quadrants reads.
-  localparam int unsigned RegionSize     = 80;
+  localparam int unsigned RegionSize = 80;
   localparam int unsigned QuadRegionSize = 48;
-  localparam int unsigned PairColFirst   = 4;
-  localparam int unsigned PairCols       = 40;
-  localparam int unsigned RegionRowW     = 7;
-  localparam int unsigned PortRows    = 4;
+  localparam int unsigned PairColFirst = 4;
+  localparam int unsigned PairCols = 40;
+  localparam int unsigned RegionRowW = 7;
+  localparam int unsigned PortRows = 4;
   localparam int unsigned FrameCoordW = 14;
 
-  typedef logic [SbSize-1:0][SampleW-1:0]                    sample_row64_t;
-  typedef logic [PortRows-1:0][SbSize-1:0][SampleW-1:0]      source_rows_t;
-  typedef logic [PortRows-1:0][RegionSize-1:0][SampleW-1:0]  region_rows_t;
-  typedef logic [15:0][SampleW-1:0]                          avg_row_t;
+  typedef logic [SbSize-1:0][SampleW-1:0] sample_row64_t;
+  typedef logic [PortRows-1:0][SbSize-1:0][SampleW-1:0] source_rows_t;
+  typedef logic [PortRows-1:0][RegionSize-1:0][SampleW-1:0] region_rows_t;
+  typedef logic [15:0][SampleW-1:0] avg_row_t;
 
   typedef struct packed {
     logic [PartitionW-1:0] partition;
@@ -380,11 +380,11 @@ package mme_pkg;
   typedef logic [BlockSize-1:0][BlockSize-1:0][SampleW-1:0] block8_t;
 
   typedef struct packed {
-    interp_window_t       window;
-    logic [2:0]           phase_x;
-    logic [2:0]           phase_y;
-    family_e              family;
-    logic                 bd10;
+    interp_window_t        window;
+    logic [2:0]            phase_x;
+    logic [2:0]            phase_y;
+    family_e               family;
+    logic                  bd10;
     logic [InterpTagW-1:0] tag;
   } interp_req_t;
 
@@ -457,7 +457,7 @@ package mme_pkg;
     logic [MvW-1:0] magnitude;
     logic [MvW-1:0] z;
     logic [MvW-1:0] z_high;
-    logic [3:0]     mv_class;
+    logic [    3:0] mv_class;
     magnitude = component[MvW-1] ? MvW'(-component) : MvW'(component);
     z         = magnitude - MvW'(1);
     z_high    = z >> 3;

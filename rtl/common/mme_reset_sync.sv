@@ -3,11 +3,11 @@
 // ============================================================================
 
 module mme_reset_sync #(
-  parameter int unsigned Stages = 3
+    parameter int unsigned Stages = 3
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
-  output logic rst_no
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
 );
 
   logic [Stages-1:0] sync_q;

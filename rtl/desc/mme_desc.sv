@@ -8,70 +8,70 @@ module mme_desc
   import mme_pkg::*;
   import mme_ctrl_pkg::*;
 (
-  input  logic                                   clk_i,
-  input  logic                                   rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // registers
-  input  sess_cfg_t   [NumSessions-1:0]          sess_cfg_i,
-  input  logic                                   quiesce_i,
-  input  logic        [NumSessions-1:0][RingIdxW-1:0] tail_i,
-  input  logic        [NumSessions-1:0][RingIdxW-1:0] cpl_count_i,
-  input  logic                                   cmd_valid_i,
-  input  sess_cmd_t                              cmd_i,
-  output logic                                   ctx_rd_valid_o,
-  output logic        [SessionW-1:0]             ctx_rd_session_o,
-  input  sess_ctx_t                              ctx_rd_data_i,
-  output logic        [NumSessions-1:0][RingIdxW-1:0] head_o,
-  output sess_state_e [NumSessions-1:0]          state_o,
-  output err_e        [NumSessions-1:0]          error_o,
-  output logic        [NumSessions-1:0]          reset_done_o,
+    // registers
+    input  sess_cfg_t   [NumSessions-1:0]               sess_cfg_i,
+    input  logic                                        quiesce_i,
+    input  logic        [NumSessions-1:0][RingIdxW-1:0] tail_i,
+    input  logic        [NumSessions-1:0][RingIdxW-1:0] cpl_count_i,
+    input  logic                                        cmd_valid_i,
+    input  sess_cmd_t                                   cmd_i,
+    output logic                                        ctx_rd_valid_o,
+    output logic        [   SessionW-1:0]               ctx_rd_session_o,
+    input  sess_ctx_t                                   ctx_rd_data_i,
+    output logic        [NumSessions-1:0][RingIdxW-1:0] head_o,
+    output sess_state_e [NumSessions-1:0]               state_o,
+    output err_e        [NumSessions-1:0]               error_o,
+    output logic        [NumSessions-1:0]               reset_done_o,
 
-  // descriptor fetch
-  output logic                                   rd_req_valid_o,
-  input  logic                                   rd_req_ready_i,
-  output axi_rd_req_t                            rd_req_o,
-  input  logic                                   rd_rsp_valid_i,
-  input  axi_rd_rsp_t                            rd_rsp_i,
+    // descriptor fetch
+    output logic        rd_req_valid_o,
+    input  logic        rd_req_ready_i,
+    output axi_rd_req_t rd_req_o,
+    input  logic        rd_rsp_valid_i,
+    input  axi_rd_rsp_t rd_rsp_i,
 
-  // scheduler
-  output logic        [NumSessions-1:0][QuantumW-1:0] sess_avail_o,
-  input  logic                                   grant_valid_i,
-  output logic                                   grant_ready_o,
-  input  grant_t                                 grant_i,
-  output logic                                   quantum_end_valid_o,
-  output grant_t                                 quantum_end_o,
-  output logic        [NumSessions-1:0]          sess_clear_o,
+    // scheduler
+    output logic   [NumSessions-1:0][QuantumW-1:0] sess_avail_o,
+    input  logic                                   grant_valid_i,
+    output logic                                   grant_ready_o,
+    input  grant_t                                 grant_i,
+    output logic                                   quantum_end_valid_o,
+    output grant_t                                 quantum_end_o,
+    output logic   [NumSessions-1:0]               sess_clear_o,
 
-  // faults and kills
-  input  logic                                   fault_valid_i,
-  output logic                                   fault_ready_o,
-  input  fault_t                                 fault_i,
-  output logic                                   kill_valid_o,
-  output kill_t                                  kill_o,
+    // faults and kills
+    input  logic   fault_valid_i,
+    output logic   fault_ready_o,
+    input  fault_t fault_i,
+    output logic   kill_valid_o,
+    output kill_t  kill_o,
 
-  // tokens to the reference cache
-  output logic                                   out_tok_valid_o,
-  input  logic                                   out_tok_ready_i,
-  output sb_token_t                              out_tok_o,
+    // tokens to the reference cache
+    output logic      out_tok_valid_o,
+    input  logic      out_tok_ready_i,
+    output sb_token_t out_tok_o,
 
-  // result writer
-  input  logic                                   retire_valid_i,
-  input  logic        [SessionW-1:0]             retire_session_i,
-  input  logic                                   job_done_valid_i,
-  input  job_done_t                              job_done_i,
-  output logic        [NumSessions-1:0]          sess_resetting_o,
+    // result writer
+    input  logic                        retire_valid_i,
+    input  logic      [   SessionW-1:0] retire_session_i,
+    input  logic                        job_done_valid_i,
+    input  job_done_t                   job_done_i,
+    output logic      [NumSessions-1:0] sess_resetting_o,
 
-  input  logic        [NumSessions-1:0]          sess_busy_i,
-  output logic                                   pipe_empty_o
+    input  logic [NumSessions-1:0] sess_busy_i,
+    output logic                   pipe_empty_o
 );
 
   localparam int unsigned JobRamDepth = NumSessions * JobWindow;
   localparam int unsigned JobRamAddrW = $clog2(JobRamDepth);
-  localparam int unsigned JobParamsW  = $bits(job_params_t);
-  localparam int unsigned TotalTokW   = TokCountW + SessionW;
+  localparam int unsigned JobParamsW = $bits(job_params_t);
+  localparam int unsigned TotalTokW = TokCountW + SessionW;
 
-  desc_sess_t sess_q [NumSessions];
-  desc_sess_t sess_d [NumSessions];
+  desc_sess_t sess_q[NumSessions];
+  desc_sess_t sess_d[NumSessions];
 
   // ==========================================================================
   // Session status
@@ -92,10 +92,10 @@ module mme_desc
 
   always_comb begin
     for (int s = 0; s < NumSessions; s++) begin
-      unissued[s]      = (sess_q[s].issue_seq != sess_q[s].next_seq);
+      unissued[s] = (sess_q[s].issue_seq != sess_q[s].next_seq);
       issue_blocked[s] = job_killed(sess_q[s], sess_q[s].issue_seq) ||
-                         (sess_q[s].bad && sess_q[s].issue_seq == sess_q[s].next_seq - JobSeqW'(1));
-      flush_cond[s]    = unissued[s] && (sess_q[s].state == SessResetting || issue_blocked[s]);
+          (sess_q[s].bad && sess_q[s].issue_seq == sess_q[s].next_seq - JobSeqW'(1));
+      flush_cond[s] = unissued[s] && (sess_q[s].state == SessResetting || issue_blocked[s]);
       runnable[s]      = (sess_q[s].state == SessRunning) && unissued[s] && !issue_blocked[s] &&
                          (sess_q[s].sbs_left != '0);
       need_fetch[s]    = (sess_q[s].state == SessRunning) && !quiesce_i && !sess_q[s].bad &&
@@ -109,26 +109,26 @@ module mme_desc
   // Job parameter storage
   // ==========================================================================
 
-  logic                   admit_valid;
-  job_params_t            admit_job;
-  logic                   admit_bad;
-  logic [SbIdxW-1:0]      admit_total;
-  logic                   ram_re;
-  logic [JobRamAddrW-1:0] ram_raddr;
-  logic [JobParamsW-1:0]  ram_rdata;
-  job_params_t            ram_job;
+  logic                          admit_valid;
+  job_params_t                   admit_job;
+  logic                          admit_bad;
+  logic        [     SbIdxW-1:0] admit_total;
+  logic                          ram_re;
+  logic        [JobRamAddrW-1:0] ram_raddr;
+  logic        [ JobParamsW-1:0] ram_rdata;
+  job_params_t                   ram_job;
 
   mme_ram_1r1w #(
-    .Depth(JobRamDepth),
-    .Width(JobParamsW)
+      .Depth(JobRamDepth),
+      .Width(JobParamsW)
   ) u_job_ram (
-    .clk_i  (clk_i),
-    .we_i   (admit_valid),
-    .waddr_i({admit_job.session, admit_job.job_seq[JobWindowW-1:0]}),
-    .wdata_i(admit_job),
-    .re_i   (ram_re),
-    .raddr_i(ram_raddr),
-    .rdata_o(ram_rdata)
+      .clk_i  (clk_i),
+      .we_i   (admit_valid),
+      .waddr_i({admit_job.session, admit_job.job_seq[JobWindowW-1:0]}),
+      .wdata_i(admit_job),
+      .re_i   (ram_re),
+      .raddr_i(ram_raddr),
+      .rdata_o(ram_rdata)
   );
 
   assign ram_job = job_params_t'(ram_rdata);
@@ -138,17 +138,17 @@ module mme_desc
   // ==========================================================================
 
   logic [NumSessions-1:0] need_q;
-  logic [SessionW-1:0]    rr_q;
+  logic [   SessionW-1:0] rr_q;
   logic                   pick_valid_q;
-  logic [SessionW-1:0]    pick_q;
-  logic [SessionW-1:0]    rr_pick;
+  logic [   SessionW-1:0] pick_q;
+  logic [   SessionW-1:0] rr_pick;
   logic                   fetch_start;
   logic                   fetch_ready;
   logic                   fetch_busy;
-  logic [SessionW-1:0]    fetch_session;
+  logic [   SessionW-1:0] fetch_session;
   logic                   fetch_discard;
   logic                   fail_valid;
-  logic [SessionW-1:0]    fail_session;
+  logic [   SessionW-1:0] fail_session;
   err_e                   fail_code;
   logic                   fault_fire;
 
@@ -203,52 +203,52 @@ module mme_desc
                                          fault_i.job_seq != sess_q[fetch_session].next_seq));
 
   mme_desc_fetch u_fetch (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .start_valid_i    (fetch_start),
-    .start_ready_o    (fetch_ready),
-    .start_session_i  (pick_q),
-    .start_head_i     (sess_q[pick_q].head),
-    .start_seq_i      (sess_q[pick_q].next_seq),
-    .start_ring_log2_i(sess_cfg_i[pick_q].ring_log2),
-    .discard_i        (fetch_discard),
-    .busy_o           (fetch_busy),
-    .session_o        (fetch_session),
-    .rd_req_valid_o   (rd_req_valid_o),
-    .rd_req_ready_i   (rd_req_ready_i),
-    .rd_req_o         (rd_req_o),
-    .rd_rsp_valid_i   (rd_rsp_valid_i),
-    .rd_rsp_i         (rd_rsp_i),
-    .ctx_rd_valid_o   (ctx_rd_valid_o),
-    .ctx_rd_session_o (ctx_rd_session_o),
-    .ctx_rd_data_i    (ctx_rd_data_i),
-    .admit_valid_o    (admit_valid),
-    .admit_job_o      (admit_job),
-    .admit_bad_o      (admit_bad),
-    .admit_total_o    (admit_total),
-    .fail_valid_o     (fail_valid),
-    .fail_session_o   (fail_session),
-    .fail_code_o      (fail_code)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .start_valid_i    (fetch_start),
+      .start_ready_o    (fetch_ready),
+      .start_session_i  (pick_q),
+      .start_head_i     (sess_q[pick_q].head),
+      .start_seq_i      (sess_q[pick_q].next_seq),
+      .start_ring_log2_i(sess_cfg_i[pick_q].ring_log2),
+      .discard_i        (fetch_discard),
+      .busy_o           (fetch_busy),
+      .session_o        (fetch_session),
+      .rd_req_valid_o   (rd_req_valid_o),
+      .rd_req_ready_i   (rd_req_ready_i),
+      .rd_req_o         (rd_req_o),
+      .rd_rsp_valid_i   (rd_rsp_valid_i),
+      .rd_rsp_i         (rd_rsp_i),
+      .ctx_rd_valid_o   (ctx_rd_valid_o),
+      .ctx_rd_session_o (ctx_rd_session_o),
+      .ctx_rd_data_i    (ctx_rd_data_i),
+      .admit_valid_o    (admit_valid),
+      .admit_job_o      (admit_job),
+      .admit_bad_o      (admit_bad),
+      .admit_total_o    (admit_total),
+      .fail_valid_o     (fail_valid),
+      .fail_session_o   (fail_session),
+      .fail_code_o      (fail_code)
   );
 
   // ==========================================================================
   // Commands and faults
   // ==========================================================================
 
-  desc_sess_t        cmd_sess;
-  desc_sess_t        fault_sess;
-  logic [JobSeqW-1:0] cmd_done;
-  logic [JobSeqW-1:0] fault_done;
-  logic              cmd_abort;
-  logic              cmd_reset;
-  logic              cmd_resume;
-  logic              fault_ignore;
-  logic              fault_live;
-  logic              fault_late;
-  logic              kill_valid_d;
-  kill_t             kill_d;
-  logic              kill_valid_q;
-  kill_t             kill_q;
+  desc_sess_t               cmd_sess;
+  desc_sess_t               fault_sess;
+  logic       [JobSeqW-1:0] cmd_done;
+  logic       [JobSeqW-1:0] fault_done;
+  logic                     cmd_abort;
+  logic                     cmd_reset;
+  logic                     cmd_resume;
+  logic                     fault_ignore;
+  logic                     fault_live;
+  logic                     fault_late;
+  logic                     kill_valid_d;
+  kill_t                    kill_d;
+  logic                     kill_valid_q;
+  kill_t                    kill_q;
 
   assign fault_ready_o = !cmd_valid_i;
   assign fault_fire    = fault_valid_i && fault_ready_o;
@@ -268,12 +268,14 @@ module mme_desc
 
   // The fetch of the next descriptor carries next_seq, and its fault is taken
   // from the read response instead, so the queued report is dropped here.
+  // verilog_format: off
   assign fault_ignore = fault_sess.state == SessIdle || fault_sess.state == SessResetting ||
                         job_killed(fault_sess, fault_i.job_seq) ||
                         fault_i.job_seq == fault_sess.next_seq;
   assign fault_live   = fault_fire && !fault_ignore && fault_done != fault_sess.next_seq &&
                         seq_in_range(fault_i.job_seq, fault_done,
                                      fault_sess.next_seq - JobSeqW'(1));
+  // verilog_format: on
   // Only a completion write can fault after its job's completion is issued.
   // A read fault there belongs to a killed job whose kill record RESUME may
   // already have cleared, so it is dropped.
@@ -283,9 +285,11 @@ module mme_desc
   // range in parallel, ahead of the choice between them, for timing.
   logic fault_first_killed;
 
+  // verilog_format: off
   assign fault_first_killed = fault_live ?
       seq_in_range(fault_i.job_seq, fault_sess.kill_first, fault_sess.kill_last) :
       seq_in_range(fault_done, fault_sess.kill_first, fault_sess.kill_last);
+  // verilog_format: on
 
   always_comb begin
     kill_valid_d = 1'b0;
@@ -329,47 +333,47 @@ module mme_desc
   // Token issue
   // ==========================================================================
 
-  logic                out_valid;
-  sb_token_t           out_tok;
-  logic [SessionW-1:0] iss_session;
-  desc_sess_t          iss_sess;
-  logic                iss_idle;
-  logic                tok_fire;
-  logic                sb_fire;
-  logic                jobend_fire;
-  logic [SbColW-1:0]   next_x;
-  logic [SbRowW-1:0]   next_y;
+  logic                      out_valid;
+  sb_token_t                 out_tok;
+  logic       [SessionW-1:0] iss_session;
+  desc_sess_t                iss_sess;
+  logic                      iss_idle;
+  logic                      tok_fire;
+  logic                      sb_fire;
+  logic                      jobend_fire;
+  logic       [  SbColW-1:0] next_x;
+  logic       [  SbRowW-1:0] next_y;
 
   assign iss_sess  = sess_q[iss_session];
   assign ram_raddr = {iss_session, iss_sess.issue_seq[JobWindowW-1:0]};
 
   mme_desc_issue u_issue (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
-    .grant_valid_i      (grant_valid_i),
-    .grant_ready_o      (grant_ready_o),
-    .grant_i            (grant_i),
-    .quantum_end_valid_o(quantum_end_valid_o),
-    .quantum_end_o      (quantum_end_o),
-    .flush_i            (flush_cond),
-    .runnable_i         (runnable),
-    .session_o          (iss_session),
-    .sess_i             (iss_sess),
-    .job_read_o         (ram_re),
-    .job_i              (ram_job),
-    .kill_valid_i       (kill_valid_q),
-    .kill_i             (kill_q),
-    .out_tok_valid_o    (out_valid),
-    .out_tok_ready_i    (out_tok_ready_i),
-    .out_tok_o          (out_tok),
-    .next_x_o           (next_x),
-    .next_y_o           (next_y),
-    .idle_o             (iss_idle)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .grant_valid_i      (grant_valid_i),
+      .grant_ready_o      (grant_ready_o),
+      .grant_i            (grant_i),
+      .quantum_end_valid_o(quantum_end_valid_o),
+      .quantum_end_o      (quantum_end_o),
+      .flush_i            (flush_cond),
+      .runnable_i         (runnable),
+      .session_o          (iss_session),
+      .sess_i             (iss_sess),
+      .job_read_o         (ram_re),
+      .job_i              (ram_job),
+      .kill_valid_i       (kill_valid_q),
+      .kill_i             (kill_q),
+      .out_tok_valid_o    (out_valid),
+      .out_tok_ready_i    (out_tok_ready_i),
+      .out_tok_o          (out_tok),
+      .next_x_o           (next_x),
+      .next_y_o           (next_y),
+      .idle_o             (iss_idle)
   );
 
-  assign tok_fire    = out_valid && out_tok_ready_i;
-  assign sb_fire     = tok_fire && out_tok.kind == TokSb;
-  assign jobend_fire = tok_fire && out_tok.kind == TokJobEnd;
+  assign tok_fire        = out_valid && out_tok_ready_i;
+  assign sb_fire         = tok_fire && out_tok.kind == TokSb;
+  assign jobend_fire     = tok_fire && out_tok.kind == TokJobEnd;
 
   assign out_tok_valid_o = out_valid;
   assign out_tok_o       = out_tok;
@@ -390,15 +394,15 @@ module mme_desc
       logic here_fetch;
       logic pending_next;
 
-      here_cmd     = cmd_valid_i && cmd_i.session == SessionW'(s);
-      here_fault   = fault_fire && fault_i.session == SessionW'(s);
-      here_admit   = admit_valid && admit_job.session == SessionW'(s);
-      here_token   = out_valid && out_tok.job.session == SessionW'(s);
-      here_fetch   = fetch_busy && fetch_session == SessionW'(s);
+      here_cmd = cmd_valid_i && cmd_i.session == SessionW'(s);
+      here_fault = fault_fire && fault_i.session == SessionW'(s);
+      here_admit = admit_valid && admit_job.session == SessionW'(s);
+      here_token = out_valid && out_tok.job.session == SessionW'(s);
+      here_fetch = fetch_busy && fetch_session == SessionW'(s);
       pending_next = (JobSeqW'(sess_q[s].next_seq - sess_q[s].issue_seq) == JobSeqW'(2));
 
-      sess_d[s]      = sess_q[s];
-      reset_done[s]  = 1'b0;
+      sess_d[s] = sess_q[s];
+      reset_done[s] = 1'b0;
       reset_start[s] = here_cmd && cmd_reset;
 
       // tokens in flight
@@ -532,11 +536,11 @@ module mme_desc
   // Session registers and status outputs
   // ==========================================================================
 
-  logic [NumSessions-1:0]                reset_done_q;
-  logic [NumSessions-1:0]                clear_q;
-  logic [NumSessions-1:0][QuantumW-1:0]  avail_q;
-  logic [TotalTokW-1:0]                  total_q;
-  logic                                  empty_q;
+  logic [NumSessions-1:0]               reset_done_q;
+  logic [NumSessions-1:0]               clear_q;
+  logic [NumSessions-1:0][QuantumW-1:0] avail_q;
+  logic [  TotalTokW-1:0]               total_q;
+  logic                                 empty_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -561,8 +565,7 @@ module mme_desc
       reset_done_q <= reset_done;
       clear_q      <= reset_start;
       total_q      <= total_q + TotalTokW'(tok_fire) - TotalTokW'(retire_valid_i);
-      empty_q      <= (total_q == '0) && !fetch_busy && !pick_valid_q && !out_valid &&
-                      iss_idle;
+      empty_q      <= (total_q == '0) && !fetch_busy && !pick_valid_q && !out_valid && iss_idle;
     end
   end
 
@@ -584,15 +587,17 @@ module mme_desc
   // Checks
   // ==========================================================================
 
-  `MME_ASSERT(a_retire_counted, retire_valid_i |-> sess_q[retire_session_i].tokens != '0,
-              clk_i, rst_ni)
+  `MME_ASSERT(a_retire_counted, retire_valid_i |-> sess_q[retire_session_i].tokens != '0, clk_i,
+              rst_ni)
   `MME_ASSERT(a_total_counted, retire_valid_i |-> total_q != '0, clk_i, rst_ni)
+  // verilog_format: off
   `MME_ASSERT(a_done_in_order,
               job_done_valid_i && sess_q[job_done_i.session].state != SessResetting |->
               job_done_i.job_seq == sess_q[job_done_i.session].done_seq, clk_i, rst_ni)
   `MME_ASSERT(a_window, admit_valid |->
               JobSeqW'(sess_q[admit_job.session].next_seq - sess_q[admit_job.session].done_seq)
               < JobSeqW'(JobWindow), clk_i, rst_ni)
+  // verilog_format: on
   `MME_ASSERT_KNOWN(a_kill_known, kill_valid_o, clk_i, rst_ni)
 
 endmodule

@@ -8,37 +8,37 @@ module mme_desc_fetch
   import mme_pkg::*;
   import mme_ctrl_pkg::*;
 (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic                  start_valid_i,
-  output logic                  start_ready_o,
-  input  logic [SessionW-1:0]   start_session_i,
-  input  logic [RingIdxW-1:0]   start_head_i,
-  input  logic [JobSeqW-1:0]    start_seq_i,
-  input  logic [RingLog2W-1:0]  start_ring_log2_i,
-  input  logic                  discard_i,
+    input  logic                 start_valid_i,
+    output logic                 start_ready_o,
+    input  logic [ SessionW-1:0] start_session_i,
+    input  logic [ RingIdxW-1:0] start_head_i,
+    input  logic [  JobSeqW-1:0] start_seq_i,
+    input  logic [RingLog2W-1:0] start_ring_log2_i,
+    input  logic                 discard_i,
 
-  output logic                  busy_o,
-  output logic [SessionW-1:0]   session_o,
+    output logic                busy_o,
+    output logic [SessionW-1:0] session_o,
 
-  output logic                  rd_req_valid_o,
-  input  logic                  rd_req_ready_i,
-  output axi_rd_req_t           rd_req_o,
-  input  logic                  rd_rsp_valid_i,
-  input  axi_rd_rsp_t           rd_rsp_i,
+    output logic        rd_req_valid_o,
+    input  logic        rd_req_ready_i,
+    output axi_rd_req_t rd_req_o,
+    input  logic        rd_rsp_valid_i,
+    input  axi_rd_rsp_t rd_rsp_i,
 
-  output logic                  ctx_rd_valid_o,
-  output logic [SessionW-1:0]   ctx_rd_session_o,
-  input  sess_ctx_t             ctx_rd_data_i,
+    output logic                     ctx_rd_valid_o,
+    output logic      [SessionW-1:0] ctx_rd_session_o,
+    input  sess_ctx_t                ctx_rd_data_i,
 
-  output logic                  admit_valid_o,
-  output job_params_t           admit_job_o,
-  output logic                  admit_bad_o,
-  output logic [SbIdxW-1:0]     admit_total_o,
-  output logic                  fail_valid_o,
-  output logic [SessionW-1:0]   fail_session_o,
-  output err_e                  fail_code_o
+    output logic                       admit_valid_o,
+    output job_params_t                admit_job_o,
+    output logic                       admit_bad_o,
+    output logic        [  SbIdxW-1:0] admit_total_o,
+    output logic                       fail_valid_o,
+    output logic        [SessionW-1:0] fail_session_o,
+    output err_e                       fail_code_o
 );
 
   localparam int unsigned DescWords = 16;
@@ -54,24 +54,24 @@ module mme_desc_fetch
     FetchAdmit
   } fetch_state_e;
 
-  fetch_state_e state_q;
+  fetch_state_e                       state_q;
 
-  logic [SessionW-1:0]  session_q;
-  logic [RingIdxW-1:0]  head_q;
-  logic [JobSeqW-1:0]   seq_q;
-  logic [RingLog2W-1:0] ring_log2_q;
-  logic [AxiAddrW-1:0]  addr_q;
-  logic                 discard_q;
-  logic                 beat_q;
-  err_e                 err_q;
-  logic [DescWords-1:0][31:0] words_q;
-  logic                 bad_q;
-  logic [SbColW:0]      sb_cols_q;
-  logic [SbRowW:0]      sb_rows_q;
+  logic         [ SessionW-1:0]       session_q;
+  logic         [ RingIdxW-1:0]       head_q;
+  logic         [  JobSeqW-1:0]       seq_q;
+  logic         [RingLog2W-1:0]       ring_log2_q;
+  logic         [ AxiAddrW-1:0]       addr_q;
+  logic                               discard_q;
+  logic                               beat_q;
+  err_e                               err_q;
+  logic         [DescWords-1:0][31:0] words_q;
+  logic                               bad_q;
+  logic         [     SbColW:0]       sb_cols_q;
+  logic         [     SbRowW:0]       sb_rows_q;
 
-  assign start_ready_o     = (state_q == FetchIdle);
-  assign busy_o            = (state_q != FetchIdle);
-  assign session_o         = session_q;
+  assign start_ready_o    = (state_q == FetchIdle);
+  assign busy_o           = (state_q != FetchIdle);
+  assign session_o        = session_q;
 
   // The context RAM returns a read one cycle later and holds it only until
   // the next read, so the descriptor base is used in FetchAddr and the cost
@@ -109,7 +109,10 @@ module mme_desc_fetch
           end
         end
         FetchAddr: begin
-          addr_q  <= {ctx_rd_data_i.desc_base, 6'b0} + (AxiAddrW'(ring_slot(head_q, ring_log2_q)) << 6);
+          // verilog_format: off
+          addr_q <= {ctx_rd_data_i.desc_base, 6'b0} +
+                    (AxiAddrW'(ring_slot(head_q, ring_log2_q)) << 6);
+          // verilog_format: on
           state_q <= FetchReq;
         end
         FetchReq: begin
@@ -160,7 +163,7 @@ module mme_desc_fetch
   // Read request
   // ==========================================================================
 
-  assign rd_req_valid_o   = (state_q == FetchReq);
+  assign rd_req_valid_o = (state_q == FetchReq);
   always_comb begin
     rd_req_o         = '0;
     rd_req_o.addr    = addr_q;
@@ -176,8 +179,8 @@ module mme_desc_fetch
 
   logic [15:0] width_field;
   logic [15:0] height_field;
-  logic [7:0]  range_x_field;
-  logic [7:0]  range_y_field;
+  logic [ 7:0] range_x_field;
+  logic [ 7:0] range_y_field;
   logic [15:0] src_stride;
   logic [15:0] ref_stride;
   logic [15:0] avg_stride;
@@ -190,19 +193,19 @@ module mme_desc_fetch
   logic        low_bits_clear;
   logic        valid_fields;
 
-  assign width_field   = words_q[1][15:0];
-  assign height_field  = words_q[1][31:16];
+  assign width_field = words_q[1][15:0];
+  assign height_field = words_q[1][31:16];
   assign range_x_field = words_q[2][7:0];
   assign range_y_field = words_q[2][15:8];
-  assign src_stride    = words_q[3][15:0];
-  assign ref_stride    = words_q[3][31:16];
-  assign avg_stride    = words_q[4][15:0];
-  assign search_en     = words_q[0][0];
+  assign src_stride = words_q[3][15:0];
+  assign ref_stride = words_q[3][31:16];
+  assign avg_stride = words_q[4][15:0];
+  assign search_en = words_q[0][0];
   assign avg_writeback = words_q[0][1];
-  assign bd10          = words_q[0][5];
+  assign bd10 = words_q[0][5];
 
   // widths are at most 4096 once in range, so the doubled value fits 16 bits
-  assign row_bytes     = bd10 ? {width_field[14:0], 1'b0} : width_field;
+  assign row_bytes = bd10 ? {width_field[14:0], 1'b0} : width_field;
   assign avg_row_bytes = bd10 ? {1'b0, (width_field[15:2] + 14'(|width_field[1:0])), 1'b0} :
                                 {2'b0, (width_field[15:2] + 14'(|width_field[1:0]))};
 

@@ -8,37 +8,37 @@ module mme_desc_issue
   import mme_pkg::*;
   import mme_ctrl_pkg::*;
 (
-  input  logic                   clk_i,
-  input  logic                   rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // scheduler
-  input  logic                   grant_valid_i,
-  output logic                   grant_ready_o,
-  input  grant_t                 grant_i,
-  output logic                   quantum_end_valid_o,
-  output grant_t                 quantum_end_o,
+    // scheduler
+    input  logic   grant_valid_i,
+    output logic   grant_ready_o,
+    input  grant_t grant_i,
+    output logic   quantum_end_valid_o,
+    output grant_t quantum_end_o,
 
-  // session status
-  input  logic [NumSessions-1:0] flush_i,
-  input  logic [NumSessions-1:0] runnable_i,
-  output logic [SessionW-1:0]    session_o,
-  input  desc_sess_t             sess_i,
+    // session status
+    input  logic       [NumSessions-1:0] flush_i,
+    input  logic       [NumSessions-1:0] runnable_i,
+    output logic       [   SessionW-1:0] session_o,
+    input  desc_sess_t                   sess_i,
 
-  // job parameter read
-  output logic                   job_read_o,
-  input  job_params_t            job_i,
+    // job parameter read
+    output logic        job_read_o,
+    input  job_params_t job_i,
 
-  // kills
-  input  logic                   kill_valid_i,
-  input  kill_t                  kill_i,
+    // kills
+    input logic  kill_valid_i,
+    input kill_t kill_i,
 
-  // tokens to the reference cache
-  output logic                   out_tok_valid_o,
-  input  logic                   out_tok_ready_i,
-  output sb_token_t              out_tok_o,
-  output logic [SbColW-1:0]      next_x_o,
-  output logic [SbRowW-1:0]      next_y_o,
-  output logic                   idle_o
+    // tokens to the reference cache
+    output logic                   out_tok_valid_o,
+    input  logic                   out_tok_ready_i,
+    output sb_token_t              out_tok_o,
+    output logic      [SbColW-1:0] next_x_o,
+    output logic      [SbRowW-1:0] next_y_o,
+    output logic                   idle_o
 );
 
   typedef enum logic [2:0] {
@@ -103,23 +103,23 @@ module mme_desc_issue
   // Issue state machine
   // ==========================================================================
 
-  issue_state_e        iss_q;
-  logic                iss_flush_q;
-  logic [SessionW-1:0] iss_session_q;
-  logic [QuantumW-1:0] iss_count_q;
-  logic [QuantumW-1:0] iss_accepted_q;
-  logic [SbIdxW-1:0]   iss_left_q;
-  logic [NumSessions-1:0] flush_q;
-  logic [SessionW-1:0] flush_pick;
-  logic                out_valid_q;
-  sb_token_t           out_q;
-  logic                qend_valid_q;
-  grant_t              qend_q;
-  desc_sess_t          iss_sess;
-  logic                tok_fire;
-  logic [SbColW-1:0]   next_x;
-  logic [SbRowW-1:0]   next_y;
-  logic                iss_stop;
+  issue_state_e                   iss_q;
+  logic                           iss_flush_q;
+  logic         [   SessionW-1:0] iss_session_q;
+  logic         [   QuantumW-1:0] iss_count_q;
+  logic         [   QuantumW-1:0] iss_accepted_q;
+  logic         [     SbIdxW-1:0] iss_left_q;
+  logic         [NumSessions-1:0] flush_q;
+  logic         [   SessionW-1:0] flush_pick;
+  logic                           out_valid_q;
+  sb_token_t                      out_q;
+  logic                           qend_valid_q;
+  grant_t                         qend_q;
+  desc_sess_t                     iss_sess;
+  logic                           tok_fire;
+  logic         [     SbColW-1:0] next_x;
+  logic         [     SbRowW-1:0] next_y;
+  logic                           iss_stop;
 
   assign session_o = iss_session_q;
   assign iss_sess  = sess_i;
@@ -134,7 +134,7 @@ module mme_desc_issue
   end
 
   assign grant_ready_o = (iss_q == IssIdle) && (flush_q == '0);
-  assign job_read_o    = (iss_q == IssSelect);
+  assign job_read_o = (iss_q == IssSelect);
 
   assign tok_fire = out_valid_q && out_tok_ready_i;
 
@@ -189,20 +189,28 @@ module mme_desc_issue
           if (iss_flush_q) begin
             if (flush_i[iss_session_q]) begin
               out_valid_q <= 1'b1;
-              out_q       <= apply_kill(jobend_token(job_i,
-                                                     jobend_status(iss_sess, iss_sess.issue_seq)),
-                                        kill_valid_i, kill_i);
-              iss_q       <= IssJobEnd;
+              out_q <= apply_kill(
+                  jobend_token(
+                      job_i, jobend_status(iss_sess, iss_sess.issue_seq)
+                  ),
+                  kill_valid_i,
+                  kill_i
+              );
+              iss_q <= IssJobEnd;
             end else begin
               iss_q <= IssIdle;
             end
           end else if (runnable_i[iss_session_q] && iss_count_q != '0) begin
             out_valid_q <= 1'b1;
-            out_q       <= apply_kill(sb_token(job_i, iss_sess.pos_x, iss_sess.pos_y,
-                                               iss_sess.pos_index, iss_sess.sbs_left),
-                                      kill_valid_i, kill_i);
-            iss_left_q  <= iss_sess.sbs_left;
-            iss_q       <= IssSb;
+            out_q <= apply_kill(
+                sb_token(
+                    job_i, iss_sess.pos_x, iss_sess.pos_y, iss_sess.pos_index, iss_sess.sbs_left
+                ),
+                kill_valid_i,
+                kill_i
+            );
+            iss_left_q <= iss_sess.sbs_left;
+            iss_q <= IssSb;
           end else begin
             qend_valid_q <= 1'b1;
             qend_q       <= '{session: iss_session_q, count: '0};
@@ -216,9 +224,13 @@ module mme_desc_issue
             iss_count_q    <= iss_count_q - QuantumW'(1);
             iss_left_q     <= iss_left_q - SbIdxW'(1);
             if (iss_left_q == SbIdxW'(1)) begin
-              out_q <= apply_kill(jobend_token(out_q.job,
-                                               jobend_status(iss_sess, out_q.job.job_seq)),
-                                  kill_valid_i, kill_i);
+              out_q <= apply_kill(
+                  jobend_token(
+                      out_q.job, jobend_status(iss_sess, out_q.job.job_seq)
+                  ),
+                  kill_valid_i,
+                  kill_i
+              );
               iss_q <= IssJobEnd;
             end else if (iss_count_q == QuantumW'(1) || iss_stop) begin
               out_valid_q  <= 1'b0;
@@ -226,9 +238,17 @@ module mme_desc_issue
               qend_q       <= '{session: iss_session_q, count: iss_accepted_q + QuantumW'(1)};
               iss_q        <= IssIdle;
             end else begin
-              out_q <= apply_kill(sb_token(out_q.job, next_x, next_y,
-                                           out_q.sb_index + SbIdxW'(1), iss_left_q - SbIdxW'(1)),
-                                  kill_valid_i, kill_i);
+              out_q <= apply_kill(
+                  sb_token(
+                      out_q.job,
+                      next_x,
+                      next_y,
+                      out_q.sb_index + SbIdxW'(1),
+                      iss_left_q - SbIdxW'(1)
+                  ),
+                  kill_valid_i,
+                  kill_i
+              );
             end
           end
         end
@@ -264,8 +284,7 @@ module mme_desc_issue
   // ==========================================================================
 
   `MME_ASSERT_HANDSHAKE(a_out_tok, out_tok_valid_o, out_tok_ready_i, out_tok_o.job, clk_i, rst_ni)
-  `MME_ASSERT(a_grant_size, grant_valid_i |-> grant_i.count <= QuantumW'(QuantumMax),
-              clk_i, rst_ni)
+  `MME_ASSERT(a_grant_size, grant_valid_i |-> grant_i.count <= QuantumW'(QuantumMax), clk_i, rst_ni)
   `MME_ASSERT_KNOWN(a_out_valid_known, out_tok_valid_o, clk_i, rst_ni)
   `MME_ASSERT_KNOWN(a_qend_known, quantum_end_valid_o, clk_i, rst_ni)
 

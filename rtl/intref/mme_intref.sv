@@ -8,55 +8,55 @@ module mme_intref
   import mme_pkg::*;
   import mme_intref_pkg::*;
 (
-  input  logic           clk_i,
-  input  logic           rst_ni,
-  input  logic           kill_valid_i,
-  input  kill_t          kill_i,
+    input logic  clk_i,
+    input logic  rst_ni,
+    input logic  kill_valid_i,
+    input kill_t kill_i,
 
-  // tokens from coarse search
-  input  logic           in_tok_valid_i,
-  output logic           in_tok_ready_o,
-  input  sb_token_t      in_tok_i,
-  input  cand_list_t     in_cands_i,
-  input  quad_list_t     in_quads_i,
+    // tokens from coarse search
+    input  logic       in_tok_valid_i,
+    output logic       in_tok_ready_o,
+    input  sb_token_t  in_tok_i,
+    input  cand_list_t in_cands_i,
+    input  quad_list_t in_quads_i,
 
-  // tokens and results to fractional search
-  output logic           out_tok_valid_o,
-  input  logic           out_tok_ready_i,
-  output sb_token_t      out_tok_o,
-  output logic           out_part_valid_o,
-  input  logic           out_part_ready_i,
-  output part_result_t   out_part_o,
+    // tokens and results to fractional search
+    output logic         out_tok_valid_o,
+    input  logic         out_tok_ready_i,
+    output sb_token_t    out_tok_o,
+    output logic         out_part_valid_o,
+    input  logic         out_part_ready_i,
+    output part_result_t out_part_o,
 
-  // reference cache
-  output logic           win_req_valid_o,
-  output win_req_t       win_req_o,
-  input  logic           win_ready_i,
-  output logic           cand_rd_valid_o,
-  output cand_rd_req_t   cand_rd_o,
-  input  sample_row64_t  cand_rd_data_i,
-  output logic           copy_req_valid_o,
-  input  logic           copy_req_ready_i,
-  output copy_req_t      copy_req_o,
-  input  logic           copy_done_i,
-  output logic           part_done_valid_o,
-  output logic [PartitionW-1:0] part_done_o,
-  output logic           reg_rd_valid_o,
-  output region_rd_req_t reg_rd_o,
-  input  region_rows_t   reg_rd_data_i,
+    // reference cache
+    output logic                            win_req_valid_o,
+    output win_req_t                        win_req_o,
+    input  logic                            win_ready_i,
+    output logic                            cand_rd_valid_o,
+    output cand_rd_req_t                    cand_rd_o,
+    input  sample_row64_t                   cand_rd_data_i,
+    output logic                            copy_req_valid_o,
+    input  logic                            copy_req_ready_i,
+    output copy_req_t                       copy_req_o,
+    input  logic                            copy_done_i,
+    output logic                            part_done_valid_o,
+    output logic           [PartitionW-1:0] part_done_o,
+    output logic                            reg_rd_valid_o,
+    output region_rd_req_t                  reg_rd_o,
+    input  region_rows_t                    reg_rd_data_i,
 
-  // source unit
-  output logic           src_rd_valid_o,
-  output src_rd_req_t    src_rd_o,
-  input  source_rows_t   src_rd_data_i,
+    // source unit
+    output logic         src_rd_valid_o,
+    output src_rd_req_t  src_rd_o,
+    input  source_rows_t src_rd_data_i,
 
-  // region slot release from fractional search
-  input  logic           region_free_valid_i,
-  input  logic           region_free_i,
+    // region slot release from fractional search
+    input logic region_free_valid_i,
+    input logic region_free_i,
 
-  // predictor write to coarse search
-  output logic           pred_wr_valid_o,
-  output pred_wr_t       pred_wr_o
+    // predictor write to coarse search
+    output logic     pred_wr_valid_o,
+    output pred_wr_t pred_wr_o
 );
 
   typedef enum logic [3:0] {
@@ -80,8 +80,7 @@ module mme_intref
     return CountW'(left);
   endfunction
 
-  function automatic logic all_in_range(int_mv_t [NumChecks-1:0] vecs,
-                                        logic [RangeXW-1:0] range_x,
+  function automatic logic all_in_range(int_mv_t [NumChecks-1:0] vecs, logic [RangeXW-1:0] range_x,
                                         logic [RangeYW-1:0] range_y);
     logic result;
     result = 1'b1;
@@ -98,24 +97,24 @@ module mme_intref
   // Held token
   // ==========================================================================
 
-  state_e            state_q;
-  state_e            state_d;
-  sb_token_t         tok_q;
-  sb_token_t         tok_now;
-  cand_list_t        cands_q;
-  quad_list_t        quads_q;
-  logic [CountW-1:0] cols_in_q;
-  logic [CountW-1:0] rows_in_q;
-  logic              killed;
-  logic              pass_token;
-  logic              in_fire;
-  sb_token_t         in_tok_killed;
+  state_e                  state_q;
+  state_e                  state_d;
+  sb_token_t               tok_q;
+  sb_token_t               tok_now;
+  cand_list_t              cands_q;
+  quad_list_t              quads_q;
+  logic       [CountW-1:0] cols_in_q;
+  logic       [CountW-1:0] rows_in_q;
+  logic                    killed;
+  logic                    pass_token;
+  logic                    in_fire;
+  sb_token_t               in_tok_killed;
 
-  assign tok_now        = apply_kill(tok_q, kill_valid_i, kill_i);
-  assign killed         = tok_now.kill;
+  assign tok_now = apply_kill(tok_q, kill_valid_i, kill_i);
+  assign killed = tok_now.kill;
   assign in_tok_ready_o = (state_q == StIdle);
-  assign in_fire        = in_tok_valid_i && in_tok_ready_o;
-  assign in_tok_killed  = apply_kill(in_tok_i, kill_valid_i, kill_i);
+  assign in_fire = in_tok_valid_i && in_tok_ready_o;
+  assign in_tok_killed = apply_kill(in_tok_i, kill_valid_i, kill_i);
   assign pass_token     = in_tok_killed.kind == TokJobEnd || in_tok_killed.kill ||
                           !in_tok_killed.job.search_en;
 
@@ -141,41 +140,41 @@ module mme_intref
   // Check and search counters
   // ==========================================================================
 
-  logic [CheckIdxW-1:0] cand_q;
-  logic [CheckRowW-1:0] check_row_q;
-  logic                 pass_q;
-  logic                 quad_row_q;
-  int_mv_t              position_q;
-  logic [RowGroupW-1:0] group_q;
-  logic                 first_q;
-  int_mv_t              center_a_q;
-  quad_list_t           center_b_q;
-  bound_t [2:0]         low_x;
-  bound_t [2:0]         high_x;
-  bound_t [2:0]         low_y;
-  bound_t [2:0]         high_y;
-  logic [1:0]           quad_row_live;
-  logic [1:0]           window;
-  logic                 next_quad_row;
-  logic                 cand_end;
-  logic                 check_last;
-  logic                 group_last;
-  logic                 row_last;
-  logic                 column_last;
-  logic                 scan_last;
+  logic       [CheckIdxW-1:0] cand_q;
+  logic       [CheckRowW-1:0] check_row_q;
+  logic                       pass_q;
+  logic                       quad_row_q;
+  int_mv_t                    position_q;
+  logic       [RowGroupW-1:0] group_q;
+  logic                       first_q;
+  int_mv_t                    center_a_q;
+  quad_list_t                 center_b_q;
+  bound_t     [          2:0] low_x;
+  bound_t     [          2:0] high_x;
+  bound_t     [          2:0] low_y;
+  bound_t     [          2:0] high_y;
+  logic       [          1:0] quad_row_live;
+  logic       [          1:0] window;
+  logic                       next_quad_row;
+  logic                       cand_end;
+  logic                       check_last;
+  logic                       group_last;
+  logic                       row_last;
+  logic                       column_last;
+  logic                       scan_last;
 
   // A check of a quadrant candidate reads the 32 rows of its quadrant only.
   assign cand_end      = (cand_q < CheckIdxW'(NumCands)) ?
                          (check_row_q == CheckRowW'(SbSize - 1)) :
                          (check_row_q[CheckRowW-2:0] == '1);
-  assign check_last    = cand_end && (cand_q == CheckIdxW'(NumChecks - 1));
+  assign check_last = cand_end && (cand_q == CheckIdxW'(NumChecks - 1));
 
   // window 0 is the square of A, windows 1 and 2 the quadrant rows
-  assign window        = pass_q ? {quad_row_q, !quad_row_q} : 2'b00;
+  assign window = pass_q ? {quad_row_q, !quad_row_q} : 2'b00;
   assign group_last    = pass_q ? (group_q[RowGroupW-2:0] == '1) :
                                   (group_q == RowGroupW'(RowGroups - 1));
-  assign column_last   = (bound_t'(position_q.x) == high_x[window]);
-  assign row_last      = (bound_t'(position_q.y) == high_y[window]);
+  assign column_last = (bound_t'(position_q.x) == high_x[window]);
+  assign row_last = (bound_t'(position_q.y) == high_y[window]);
   assign next_quad_row = pass_q || !quad_row_live[0];
   assign scan_last     = group_last && column_last && row_last &&
                          (pass_q ? (quad_row_q || !quad_row_live[1]) : (quad_row_live == 2'b00));
@@ -184,18 +183,18 @@ module mme_intref
   // Region slots
   // ==========================================================================
 
-  logic [1:0] slot_busy_q;
-  logic       next_slot_q;
-  logic       slot_q;
-  logic       copied_q;
-  logic       part_released_q;
-  logic       copy_fire;
-  logic       handoff_want;
-  logic       handoff_fire;
-  logic       emit_ready;
-  logic       emit_release_valid;
-  logic       emit_release_slot;
-  sb_token_t  handoff_tok;
+  logic      [1:0] slot_busy_q;
+  logic            next_slot_q;
+  logic            slot_q;
+  logic            copied_q;
+  logic            part_released_q;
+  logic            copy_fire;
+  logic            handoff_want;
+  logic            handoff_fire;
+  logic            emit_ready;
+  logic            emit_release_valid;
+  logic            emit_release_slot;
+  sb_token_t       handoff_tok;
 
   assign copy_fire    = copy_req_valid_o && copy_req_ready_i;
   assign handoff_want = (state_q == StHandoff) || (state_q == StDrain && !pipe_busy);
@@ -405,168 +404,168 @@ module mme_intref
   assign issue_search = (state_q == StSearch) && !killed;
 
   mme_intref_scan u_scan (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .partition_i    (tok_q.partition),
-    .src_slot_i     (tok_q.src_slot),
-    .region_slot_i  (slot_q),
-    .sb_x_i         (tok_q.sb_x),
-    .sb_y_i         (tok_q.sb_y),
-    .range_x_i      (tok_q.job.range_x),
-    .range_y_i      (tok_q.job.range_y),
-    .cands_i        (cands_q),
-    .quads_i        (quads_q),
-    .center_a_i     (center_a_q),
-    .center_b_i     (center_b_q),
-    .issue_check_i  (issue_check),
-    .issue_search_i (issue_search),
-    .cand_i         (cand_q),
-    .check_row_i    (check_row_q),
-    .pass_i         (pass_q),
-    .quad_row_i     (quad_row_q),
-    .position_i     (position_q),
-    .group_i        (group_q),
-    .first_i        (first_q),
-    .low_x_o        (low_x),
-    .high_x_o       (high_x),
-    .low_y_o        (low_y),
-    .high_y_o       (high_y),
-    .quad_row_live_o(quad_row_live),
-    .issue_valid_o  (issue_valid_q),
-    .issue_meta_o   (issue_meta_q),
-    .cand_rd_valid_o(cand_rd_valid_o),
-    .cand_rd_o      (cand_rd_o),
-    .reg_rd_valid_o (reg_rd_valid_o),
-    .reg_rd_o       (reg_rd_o),
-    .src_rd_valid_o (src_rd_valid_o),
-    .src_rd_o       (src_rd_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .partition_i    (tok_q.partition),
+      .src_slot_i     (tok_q.src_slot),
+      .region_slot_i  (slot_q),
+      .sb_x_i         (tok_q.sb_x),
+      .sb_y_i         (tok_q.sb_y),
+      .range_x_i      (tok_q.job.range_x),
+      .range_y_i      (tok_q.job.range_y),
+      .cands_i        (cands_q),
+      .quads_i        (quads_q),
+      .center_a_i     (center_a_q),
+      .center_b_i     (center_b_q),
+      .issue_check_i  (issue_check),
+      .issue_search_i (issue_search),
+      .cand_i         (cand_q),
+      .check_row_i    (check_row_q),
+      .pass_i         (pass_q),
+      .quad_row_i     (quad_row_q),
+      .position_i     (position_q),
+      .group_i        (group_q),
+      .first_i        (first_q),
+      .low_x_o        (low_x),
+      .high_x_o       (high_x),
+      .low_y_o        (low_y),
+      .high_y_o       (high_y),
+      .quad_row_live_o(quad_row_live),
+      .issue_valid_o  (issue_valid_q),
+      .issue_meta_o   (issue_meta_q),
+      .cand_rd_valid_o(cand_rd_valid_o),
+      .cand_rd_o      (cand_rd_o),
+      .reg_rd_valid_o (reg_rd_valid_o),
+      .reg_rd_o       (reg_rd_o),
+      .src_rd_valid_o (src_rd_valid_o),
+      .src_rd_o       (src_rd_o)
   );
 
   // ==========================================================================
   // Datapath
   // ==========================================================================
 
-  logic [1:0][CostSumW-1:0]  cost_sum;
+  logic [1:0][ CostSumW-1:0] cost_sum;
   logic [1:0][CostTermW-1:0] cost_term;
 
   for (genvar h = 0; h < 2; h++) begin : g_cost
     mme_intref_cost u_cost (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .valid_i    (issue_valid_q),
-      .vec_i      (issue_meta_q.vec[h]),
-      .table_i    (tok_q.job.cost),
-      .lambda_i   (tok_q.job.lambda),
-      .cost_sum_o (cost_sum[h]),
-      .cost_term_o(cost_term[h])
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .valid_i    (issue_valid_q),
+        .vec_i      (issue_meta_q.vec[h]),
+        .table_i    (tok_q.job.cost),
+        .lambda_i   (tok_q.job.lambda),
+        .cost_sum_o (cost_sum[h]),
+        .cost_term_o(cost_term[h])
     );
   end
 
-  logic                                      sum4_valid;
-  meta_t                                     sum4_meta;
-  logic [PortRows-1:0][SbSize/4-1:0][SampleW+1:0] sum4;
+  logic                                            sum4_valid;
+  meta_t                                           sum4_meta;
+  logic  [PortRows-1:0][SbSize/4-1:0][SampleW+1:0] sum4;
 
   mme_intref_sad_array u_sad_array (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .valid_i    (issue_valid_q),
-    .meta_i     (issue_meta_q),
-    .cost_sum_i (cost_sum),
-    .cost_term_i(cost_term),
-    .cand_row_i (cand_rd_data_i),
-    .ref_rows_i (reg_rd_data_i),
-    .src_rows_i (src_rd_data_i),
-    .cols_in_i  (cols_in_q),
-    .rows_in_i  (rows_in_q),
-    .valid_o    (sum4_valid),
-    .meta_o     (sum4_meta),
-    .sum4_o     (sum4),
-    .busy_o     (array_busy)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (issue_valid_q),
+      .meta_i     (issue_meta_q),
+      .cost_sum_i (cost_sum),
+      .cost_term_i(cost_term),
+      .cand_row_i (cand_rd_data_i),
+      .ref_rows_i (reg_rd_data_i),
+      .src_rows_i (src_rd_data_i),
+      .cols_in_i  (cols_in_q),
+      .rows_in_i  (rows_in_q),
+      .valid_o    (sum4_valid),
+      .meta_o     (sum4_meta),
+      .sum4_o     (sum4),
+      .busy_o     (array_busy)
   );
 
-  logic                            sad8_valid;
-  logic [2:0]                      sad8_row;
-  meta_t                           sad8_meta;
-  logic [BlockCols-1:0][Sad8W-1:0] sad8;
-  logic                            sad16_valid;
-  logic [1:0]                      sad16_row;
-  meta_t                           sad16_meta;
-  logic [3:0][Sad16W-1:0]          sad16;
-  logic                            sad32_valid;
-  logic                            sad32_row;
-  meta_t                           sad32_meta;
-  logic [1:0][Sad32W-1:0]          sad32;
-  logic                            sad64_valid;
-  meta_t                           sad64_meta;
-  logic [Sad64W-1:0]               sad64;
-  logic                            check_valid;
-  meta_t                           check_meta;
-  logic [Sad64W-1:0]               check_sad;
-  logic [NumQuads-1:0][Sad32W-1:0] check_quad;
+  logic                              sad8_valid;
+  logic  [          2:0]             sad8_row;
+  meta_t                             sad8_meta;
+  logic  [BlockCols-1:0][ Sad8W-1:0] sad8;
+  logic                              sad16_valid;
+  logic  [          1:0]             sad16_row;
+  meta_t                             sad16_meta;
+  logic  [          3:0][Sad16W-1:0] sad16;
+  logic                              sad32_valid;
+  logic                              sad32_row;
+  meta_t                             sad32_meta;
+  logic  [          1:0][Sad32W-1:0] sad32;
+  logic                              sad64_valid;
+  meta_t                             sad64_meta;
+  logic  [   Sad64W-1:0]             sad64;
+  logic                              check_valid;
+  meta_t                             check_meta;
+  logic  [   Sad64W-1:0]             check_sad;
+  logic  [ NumQuads-1:0][Sad32W-1:0] check_quad;
 
   mme_intref_sad_tree u_sad_tree (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .valid_i      (sum4_valid),
-    .meta_i       (sum4_meta),
-    .sum4_i       (sum4),
-    .sad8_valid_o (sad8_valid),
-    .sad8_row_o   (sad8_row),
-    .sad8_meta_o  (sad8_meta),
-    .sad8_o       (sad8),
-    .sad16_valid_o(sad16_valid),
-    .sad16_row_o  (sad16_row),
-    .sad16_meta_o (sad16_meta),
-    .sad16_o      (sad16),
-    .sad32_valid_o(sad32_valid),
-    .sad32_row_o  (sad32_row),
-    .sad32_meta_o (sad32_meta),
-    .sad32_o      (sad32),
-    .sad64_valid_o(sad64_valid),
-    .sad64_meta_o (sad64_meta),
-    .sad64_o      (sad64),
-    .check_valid_o(check_valid),
-    .check_meta_o (check_meta),
-    .check_sad_o  (check_sad),
-    .check_quad_o (check_quad),
-    .busy_o       (tree_busy)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (sum4_valid),
+      .meta_i       (sum4_meta),
+      .sum4_i       (sum4),
+      .sad8_valid_o (sad8_valid),
+      .sad8_row_o   (sad8_row),
+      .sad8_meta_o  (sad8_meta),
+      .sad8_o       (sad8),
+      .sad16_valid_o(sad16_valid),
+      .sad16_row_o  (sad16_row),
+      .sad16_meta_o (sad16_meta),
+      .sad16_o      (sad16),
+      .sad32_valid_o(sad32_valid),
+      .sad32_row_o  (sad32_row),
+      .sad32_meta_o (sad32_meta),
+      .sad32_o      (sad32),
+      .sad64_valid_o(sad64_valid),
+      .sad64_meta_o (sad64_meta),
+      .sad64_o      (sad64),
+      .check_valid_o(check_valid),
+      .check_meta_o (check_meta),
+      .check_sad_o  (check_sad),
+      .check_quad_o (check_quad),
+      .busy_o       (tree_busy)
   );
 
   mme_intref_select u_select (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .sad8_valid_i (sad8_valid),
-    .sad8_row_i   (sad8_row),
-    .sad8_meta_i  (sad8_meta),
-    .sad8_i       (sad8),
-    .sad16_valid_i(sad16_valid),
-    .sad16_row_i  (sad16_row),
-    .sad16_meta_i (sad16_meta),
-    .sad16_i      (sad16),
-    .sad32_valid_i(sad32_valid),
-    .sad32_row_i  (sad32_row),
-    .sad32_meta_i (sad32_meta),
-    .sad32_i      (sad32),
-    .sad64_valid_i(sad64_valid),
-    .sad64_meta_i (sad64_meta),
-    .sad64_i      (sad64),
-    .cols_in_i    (cols_in_q),
-    .rows_in_i    (rows_in_q),
-    .results_o    (results),
-    .best64_o     (best64),
-    .busy_o       (select_busy)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .sad8_valid_i (sad8_valid),
+      .sad8_row_i   (sad8_row),
+      .sad8_meta_i  (sad8_meta),
+      .sad8_i       (sad8),
+      .sad16_valid_i(sad16_valid),
+      .sad16_row_i  (sad16_row),
+      .sad16_meta_i (sad16_meta),
+      .sad16_i      (sad16),
+      .sad32_valid_i(sad32_valid),
+      .sad32_row_i  (sad32_row),
+      .sad32_meta_i (sad32_meta),
+      .sad32_i      (sad32),
+      .sad64_valid_i(sad64_valid),
+      .sad64_meta_i (sad64_meta),
+      .sad64_i      (sad64),
+      .cols_in_i    (cols_in_q),
+      .rows_in_i    (rows_in_q),
+      .results_o    (results),
+      .best64_o     (best64),
+      .busy_o       (select_busy)
   );
 
   mme_intref_rank u_rank (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .check_valid_i(check_valid),
-    .check_meta_i (check_meta),
-    .check_sad_i  (check_sad),
-    .check_quad_i (check_quad),
-    .center_a_o   (ranked_a),
-    .center_b_o   (ranked_b),
-    .busy_o       (rank_busy)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .check_valid_i(check_valid),
+      .check_meta_i (check_meta),
+      .check_sad_i  (check_sad),
+      .check_quad_i (check_quad),
+      .center_a_o   (ranked_a),
+      .center_b_o   (ranked_b),
+      .busy_o       (rank_busy)
   );
 
   // ==========================================================================
@@ -599,7 +598,7 @@ module mme_intref
     end else begin
       part_done_valid_o <= (state_q == StCopy && copy_done_i) ||
                            (handoff_fire && tok_q.kind == TokSb && !part_released_q);
-      pred_wr_valid_o   <= (state_q == StDrain) && !pipe_busy && copied_q && !killed;
+      pred_wr_valid_o <= (state_q == StDrain) && !pipe_busy && copied_q && !killed;
     end
   end
 
@@ -626,22 +625,22 @@ module mme_intref
   end
 
   mme_intref_emit u_emit (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .kill_valid_i    (kill_valid_i),
-    .kill_i          (kill_i),
-    .load_valid_i    (handoff_want),
-    .load_ready_o    (emit_ready),
-    .load_tok_i      (handoff_tok),
-    .load_results_i  (results),
-    .out_tok_valid_o (out_tok_valid_o),
-    .out_tok_ready_i (out_tok_ready_i),
-    .out_tok_o       (out_tok_o),
-    .out_part_valid_o(out_part_valid_o),
-    .out_part_ready_i(out_part_ready_i),
-    .out_part_o      (out_part_o),
-    .release_valid_o (emit_release_valid),
-    .release_slot_o  (emit_release_slot)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .kill_valid_i    (kill_valid_i),
+      .kill_i          (kill_i),
+      .load_valid_i    (handoff_want),
+      .load_ready_o    (emit_ready),
+      .load_tok_i      (handoff_tok),
+      .load_results_i  (results),
+      .out_tok_valid_o (out_tok_valid_o),
+      .out_tok_ready_i (out_tok_ready_i),
+      .out_tok_o       (out_tok_o),
+      .out_part_valid_o(out_part_valid_o),
+      .out_part_ready_i(out_part_ready_i),
+      .out_part_o      (out_part_o),
+      .release_valid_o (emit_release_valid),
+      .release_slot_o  (emit_release_slot)
   );
 
   // ==========================================================================
@@ -652,10 +651,12 @@ module mme_intref
   `MME_ASSERT(a_copy_done_expected, !copy_done_i || state_q == StCopy, clk_i, rst_ni)
   `MME_ASSERT(a_copy_slot_free, !copy_req_valid_o || !slot_busy_q[slot_q], clk_i, rst_ni)
   `MME_ASSERT(a_free_busy_slot, !region_free_valid_i || slot_busy_q[region_free_i], clk_i, rst_ni)
+  // verilog_format: off
   `MME_ASSERT(a_win_stable, win_req_valid_o && !win_ready_i |=>
               !win_req_valid_o || $stable(win_req_o), clk_i, rst_ni)
   `MME_ASSERT(a_checks_in_range, !(in_fire && !pass_token) ||
               all_in_range({in_quads_i, in_cands_i}, in_tok_i.job.range_x, in_tok_i.job.range_y),
               clk_i, rst_ni)
+  // verilog_format: on
 
 endmodule

@@ -8,25 +8,25 @@ module mme_intref_emit
   import mme_pkg::*;
   import mme_intref_pkg::*;
 (
-  input  logic                        clk_i,
-  input  logic                        rst_ni,
-  input  logic                        kill_valid_i,
-  input  kill_t                       kill_i,
+    input logic  clk_i,
+    input logic  rst_ni,
+    input logic  kill_valid_i,
+    input kill_t kill_i,
 
-  input  logic                        load_valid_i,
-  output logic                        load_ready_o,
-  input  sb_token_t                   load_tok_i,
-  input  part_result_t [NumParts-1:0] load_results_i,
+    input  logic                        load_valid_i,
+    output logic                        load_ready_o,
+    input  sb_token_t                   load_tok_i,
+    input  part_result_t [NumParts-1:0] load_results_i,
 
-  output logic                        out_tok_valid_o,
-  input  logic                        out_tok_ready_i,
-  output sb_token_t                   out_tok_o,
-  output logic                        out_part_valid_o,
-  input  logic                        out_part_ready_i,
-  output part_result_t                out_part_o,
+    output logic         out_tok_valid_o,
+    input  logic         out_tok_ready_i,
+    output sb_token_t    out_tok_o,
+    output logic         out_part_valid_o,
+    input  logic         out_part_ready_i,
+    output part_result_t out_part_o,
 
-  output logic                        release_valid_o,
-  output logic                        release_slot_o
+    output logic release_valid_o,
+    output logic release_slot_o
 );
 
   typedef enum logic [1:0] {
@@ -49,7 +49,7 @@ module mme_intref_emit
   sb_token_t                   tok_q;
   sb_token_t                   tok_killed;
   part_result_t [NumParts-1:0] bank_q;
-  logic [PartIdxW-1:0]         beats_left_q;
+  logic         [PartIdxW-1:0] beats_left_q;
   logic                        release_valid_q;
   logic                        release_slot_q;
   logic                        tok_fire;
@@ -64,8 +64,10 @@ module mme_intref_emit
   assign tok_killed   = apply_kill(tok_q, kill_valid_i, kill_i);
 
   // a kill that lands before the token leaves takes its beats and region slot
+  // verilog_format: off
   assign lost_beats   = (state_q == EmitToken) && !tok_fire && has_beats(tok_q) &&
                         !has_beats(tok_killed);
+  // verilog_format: on
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

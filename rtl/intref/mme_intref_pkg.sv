@@ -10,37 +10,37 @@ package mme_intref_pkg;
   // Sizes
   // ==========================================================================
 
-  localparam int unsigned RowGroups     = SbSize / PortRows;
-  localparam int unsigned RowGroupW     = $clog2(RowGroups);
-  localparam int unsigned CheckRowW     = $clog2(SbSize);
-  localparam int unsigned CandIdxW      = $clog2(NumCands);
-  localparam int unsigned QuadIdxW      = $clog2(NumQuads);
-  localparam int unsigned NumChecks     = NumCands + NumQuads;
-  localparam int unsigned CheckIdxW     = $clog2(NumChecks);
-  localparam int unsigned BlockCols     = SbSize / BlockSize;
-  localparam int unsigned SearchRadius  = 4;
-  localparam int unsigned RegionMargin  = 8;
-  localparam int unsigned ShiftSteps    = 2 * SearchRadius + 1;
-  localparam int unsigned ShiftW        = $clog2(ShiftSteps);
-  localparam int unsigned CountW        = $clog2(SbSize + 1);
-  localparam int unsigned CostSumW      = CostEntryW + 1;
-  localparam int unsigned CostShift     = 8;
-  localparam int unsigned CostTermW     = LambdaW + CostSumW - CostShift;
-  localparam int unsigned BoundW        = IntMvW + 1;
+  localparam int unsigned RowGroups = SbSize / PortRows;
+  localparam int unsigned RowGroupW = $clog2(RowGroups);
+  localparam int unsigned CheckRowW = $clog2(SbSize);
+  localparam int unsigned CandIdxW = $clog2(NumCands);
+  localparam int unsigned QuadIdxW = $clog2(NumQuads);
+  localparam int unsigned NumChecks = NumCands + NumQuads;
+  localparam int unsigned CheckIdxW = $clog2(NumChecks);
+  localparam int unsigned BlockCols = SbSize / BlockSize;
+  localparam int unsigned SearchRadius = 4;
+  localparam int unsigned RegionMargin = 8;
+  localparam int unsigned ShiftSteps = 2 * SearchRadius + 1;
+  localparam int unsigned ShiftW = $clog2(ShiftSteps);
+  localparam int unsigned CountW = $clog2(SbSize + 1);
+  localparam int unsigned CostSumW = CostEntryW + 1;
+  localparam int unsigned CostShift = 8;
+  localparam int unsigned CostTermW = LambdaW + CostSumW - CostShift;
+  localparam int unsigned BoundW = IntMvW + 1;
 
   // signed bounds wide enough for a center plus or minus the radius
   typedef logic signed [BoundW-1:0] bound_t;
 
   // SAD widths per partition size (10-bit samples)
-  localparam int unsigned Sad8W         = 16;
-  localparam int unsigned Sad16W        = 18;
-  localparam int unsigned Sad32W        = 20;
-  localparam int unsigned Sad64W        = SadW;
+  localparam int unsigned Sad8W = 16;
+  localparam int unsigned Sad16W = 18;
+  localparam int unsigned Sad32W = 20;
+  localparam int unsigned Sad64W = SadW;
 
   // first partition index of each size
-  localparam int unsigned Part32Base    = 1;
-  localparam int unsigned Part16Base    = 5;
-  localparam int unsigned Part8Base     = 21;
+  localparam int unsigned Part32Base = 1;
+  localparam int unsigned Part16Base = 5;
+  localparam int unsigned Part8Base = 21;
 
   // ==========================================================================
   // Pipeline tag
@@ -51,18 +51,18 @@ package mme_intref_pkg;
   // which differ only in a quadrant pass. The cost fields are filled from
   // the third stage on.
   typedef struct packed {
-    logic                            check;
-    logic                            first;
-    logic                            last;
-    logic                            quad;
-    logic [CheckRowW-1:0]            row;
-    logic [CheckIdxW-1:0]            cand;
-    logic [1:0]                      live;
-    logic [1:0]                      near_a;
-    int_mv_t [1:0]                   vec;
-    logic [ShiftW-1:0]               shift;
-    logic [1:0][CostSumW-1:0]        cost_sum;
-    logic [1:0][CostTermW-1:0]       cost_term;
+    logic                      check;
+    logic                      first;
+    logic                      last;
+    logic                      quad;
+    logic [CheckRowW-1:0]      row;
+    logic [CheckIdxW-1:0]      cand;
+    logic [1:0]                live;
+    logic [1:0]                near_a;
+    int_mv_t [1:0]             vec;
+    logic [ShiftW-1:0]         shift;
+    logic [1:0][CostSumW-1:0]  cost_sum;
+    logic [1:0][CostTermW-1:0] cost_term;
   } meta_t;
 
   // ==========================================================================

@@ -8,17 +8,17 @@ module mme_intref_rank
   import mme_pkg::*;
   import mme_intref_pkg::*;
 (
-  input  logic                            clk_i,
-  input  logic                            rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic                            check_valid_i,
-  input  meta_t                           check_meta_i,
-  input  logic [Sad64W-1:0]               check_sad_i,
-  input  logic [NumQuads-1:0][Sad32W-1:0] check_quad_i,
+    input logic                             check_valid_i,
+    input meta_t                            check_meta_i,
+    input logic  [  Sad64W-1:0]             check_sad_i,
+    input logic  [NumQuads-1:0][Sad32W-1:0] check_quad_i,
 
-  output int_mv_t                         center_a_o,
-  output quad_list_t                      center_b_o,
-  output logic                            busy_o
+    output int_mv_t    center_a_o,
+    output quad_list_t center_b_o,
+    output logic       busy_o
 );
 
   // ==========================================================================
@@ -29,8 +29,8 @@ module mme_intref_rank
   /* verilator lint_off UNUSEDSIGNAL */
   logic                            jc_valid_q;
   meta_t                           jc_meta_q;
-  logic [CostW-1:0]                jc_q;
-  logic [NumQuads-1:0][CostW-1:0]  jq_q;
+  logic  [   CostW-1:0]            jc_q;
+  logic  [NumQuads-1:0][CostW-1:0] jq_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -8,24 +8,24 @@ module mme_intref_sad_array
   import mme_pkg::*;
   import mme_intref_pkg::*;
 #(
-  localparam int unsigned Groups = SbSize / 4,
-  localparam int unsigned Sum4W  = SampleW + 2
+    localparam int unsigned Groups = SbSize / 4,
+    localparam int unsigned Sum4W  = SampleW + 2
 ) (
-  input  logic                                      clk_i,
-  input  logic                                      rst_ni,
-  input  logic                                      valid_i,
-  input  meta_t                                     meta_i,
-  input  logic [1:0][CostSumW-1:0]                  cost_sum_i,
-  input  logic [1:0][CostTermW-1:0]                 cost_term_i,
-  input  sample_row64_t                             cand_row_i,
-  input  region_rows_t                              ref_rows_i,
-  input  source_rows_t                              src_rows_i,
-  input  logic [CountW-1:0]                         cols_in_i,
-  input  logic [CountW-1:0]                         rows_in_i,
-  output logic                                      valid_o,
-  output meta_t                                     meta_o,
-  output logic [PortRows-1:0][Groups-1:0][Sum4W-1:0] sum4_o,
-  output logic                                      busy_o
+    input  logic                                                   clk_i,
+    input  logic                                                   rst_ni,
+    input  logic                                                   valid_i,
+    input  meta_t                                                  meta_i,
+    input  logic          [         1:0][ CostSumW-1:0]            cost_sum_i,
+    input  logic          [         1:0][CostTermW-1:0]            cost_term_i,
+    input  sample_row64_t                                          cand_row_i,
+    input  region_rows_t                                           ref_rows_i,
+    input  source_rows_t                                           src_rows_i,
+    input  logic          [  CountW-1:0]                           cols_in_i,
+    input  logic          [  CountW-1:0]                           rows_in_i,
+    output logic                                                   valid_o,
+    output meta_t                                                  meta_o,
+    output logic          [PortRows-1:0][   Groups-1:0][Sum4W-1:0] sum4_o,
+    output logic                                                   busy_o
 );
 
   // ==========================================================================
@@ -66,13 +66,13 @@ module mme_intref_sad_array
 
     assign row_index = meta_2_q.check ? CountW'(meta_2_q.row) :
                                         CountW'({meta_2_q.row[RowGroupW-1:0], 2'(j)});
-    assign row_live  = (row_index < rows_in_i) && (!meta_2_q.check || j == 0);
+    assign row_live = (row_index < rows_in_i) && (!meta_2_q.check || j == 0);
 
     for (genvar c = 0; c < SbSize; c++) begin : g_col
       // A pair read holds columns 4 to 43 of two quadrant regions, so the
       // left half starts 4 samples earlier than in region A and the right
       // half 4 samples later.
-      localparam int unsigned BaseA    = RegionMargin - SearchRadius;
+      localparam int unsigned BaseA = RegionMargin - SearchRadius;
       localparam int unsigned BasePair = (c < SbSize / 2) ? BaseA - PairColFirst :
                                                             BaseA + PairColFirst;
       logic [SampleW-1:0] source;
@@ -83,24 +83,23 @@ module mme_intref_sad_array
         shifted = '0;
         for (int step = 0; step < ShiftSteps; step++) begin
           if (meta_2_q.shift == ShiftW'(step)) begin
-            shifted = meta_2_q.quad ? ref_rows_i[j][BasePair+step+c] :
-                                      ref_rows_i[j][BaseA+step+c];
+            shifted = meta_2_q.quad ? ref_rows_i[j][BasePair+step+c] : ref_rows_i[j][BaseA+step+c];
           end
         end
       end
 
       assign ref_samples[j][c] = meta_2_q.check ? cand_row_i[c] : shifted;
-      assign source            = src_rows_i[j][c];
-      assign in_frame[j][c]    = row_live && (CountW'(c) < cols_in_i);
+      assign source = src_rows_i[j][c];
+      assign in_frame[j][c] = row_live && (CountW'(c) < cols_in_i);
       assign diff_d[j][c]      = !in_frame[j][c]         ? '0 :
                                  (source > ref_samples[j][c]) ? source - ref_samples[j][c] :
                                                                 ref_samples[j][c] - source;
     end
   end
 
-  logic                                         valid_3_q;
-  meta_t                                        meta_3_q;
-  logic [PortRows-1:0][SbSize-1:0][SampleW-1:0] diff_q;
+  logic                                          valid_3_q;
+  meta_t                                         meta_3_q;
+  logic  [PortRows-1:0][SbSize-1:0][SampleW-1:0] diff_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -121,9 +120,9 @@ module mme_intref_sad_array
   // Sums of four columns
   // ==========================================================================
 
-  logic                                      valid_4_q;
-  meta_t                                     meta_4_q;
-  logic [PortRows-1:0][Groups-1:0][Sum4W-1:0] sum4_q;
+  logic                                        valid_4_q;
+  meta_t                                       meta_4_q;
+  logic  [PortRows-1:0][Groups-1:0][Sum4W-1:0] sum4_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -154,7 +153,7 @@ module mme_intref_sad_array
 
   `MME_ASSERT(a_shift_range, !valid_2_q || meta_2_q.check || meta_2_q.shift < ShiftW'(ShiftSteps),
               clk_i, rst_ni)
-  `MME_ASSERT(a_cols_range, !valid_2_q || (cols_in_i != '0 && cols_in_i <= CountW'(SbSize)),
-              clk_i, rst_ni)
+  `MME_ASSERT(a_cols_range, !valid_2_q || (cols_in_i != '0 && cols_in_i <= CountW'(SbSize)), clk_i,
+              rst_ni)
 
 endmodule

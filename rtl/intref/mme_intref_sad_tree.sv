@@ -8,53 +8,53 @@ module mme_intref_sad_tree
   import mme_pkg::*;
   import mme_intref_pkg::*;
 #(
-  localparam int unsigned Groups = SbSize / 4,
-  localparam int unsigned Sum4W  = SampleW + 2
+    localparam int unsigned Groups = SbSize / 4,
+    localparam int unsigned Sum4W  = SampleW + 2
 ) (
-  input  logic                                      clk_i,
-  input  logic                                      rst_ni,
-  input  logic                                      valid_i,
-  input  meta_t                                     meta_i,
-  input  logic [PortRows-1:0][Groups-1:0][Sum4W-1:0] sum4_i,
+    input logic                                        clk_i,
+    input logic                                        rst_ni,
+    input logic                                        valid_i,
+    input meta_t                                       meta_i,
+    input logic  [PortRows-1:0][Groups-1:0][Sum4W-1:0] sum4_i,
 
-  output logic                                      sad8_valid_o,
-  output logic [2:0]                                sad8_row_o,
-  output meta_t                                     sad8_meta_o,
-  output logic [BlockCols-1:0][Sad8W-1:0]           sad8_o,
+    output logic                             sad8_valid_o,
+    output logic  [          2:0]            sad8_row_o,
+    output meta_t                            sad8_meta_o,
+    output logic  [BlockCols-1:0][Sad8W-1:0] sad8_o,
 
-  output logic                                      sad16_valid_o,
-  output logic [1:0]                                sad16_row_o,
-  output meta_t                                     sad16_meta_o,
-  output logic [3:0][Sad16W-1:0]                    sad16_o,
+    output logic                    sad16_valid_o,
+    output logic  [1:0]             sad16_row_o,
+    output meta_t                   sad16_meta_o,
+    output logic  [3:0][Sad16W-1:0] sad16_o,
 
-  output logic                                      sad32_valid_o,
-  output logic                                      sad32_row_o,
-  output meta_t                                     sad32_meta_o,
-  output logic [1:0][Sad32W-1:0]                    sad32_o,
+    output logic                    sad32_valid_o,
+    output logic                    sad32_row_o,
+    output meta_t                   sad32_meta_o,
+    output logic  [1:0][Sad32W-1:0] sad32_o,
 
-  output logic                                      sad64_valid_o,
-  output meta_t                                     sad64_meta_o,
-  output logic [Sad64W-1:0]                         sad64_o,
+    output logic               sad64_valid_o,
+    output meta_t              sad64_meta_o,
+    output logic  [Sad64W-1:0] sad64_o,
 
-  output logic                                      check_valid_o,
-  output meta_t                                     check_meta_o,
-  output logic [Sad64W-1:0]                         check_sad_o,
-  output logic [NumQuads-1:0][Sad32W-1:0]           check_quad_o,
+    output logic                             check_valid_o,
+    output meta_t                            check_meta_o,
+    output logic  [  Sad64W-1:0]             check_sad_o,
+    output logic  [NumQuads-1:0][Sad32W-1:0] check_quad_o,
 
-  output logic                                      busy_o
+    output logic busy_o
 );
 
-  localparam int unsigned Sum16W  = Sum4W + 2;
-  localparam int unsigned Sum32W  = Sum16W + 1;
+  localparam int unsigned Sum16W = Sum4W + 2;
+  localparam int unsigned Sum32W = Sum16W + 1;
   localparam int unsigned RowSumW = Sum16W + 2;
 
   // ==========================================================================
   // Stage 5: 4 rows by 8 columns in two halves
   // ==========================================================================
 
-  logic                                    valid_5_q;
-  meta_t                                   meta_5_q;
-  logic [BlockCols-1:0][1:0][Sum16W-1:0]   sum16_q;
+  logic                                   valid_5_q;
+  meta_t                                  meta_5_q;
+  logic  [BlockCols-1:0][1:0][Sum16W-1:0] sum16_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -79,14 +79,14 @@ module mme_intref_sad_tree
   // ==========================================================================
 
   // A row group with even index holds the top half of a block row.
-  logic                              group_odd_5;
-  logic                              sad8_valid_q;
-  logic [2:0]                        sad8_row_q;
-  meta_t                             meta_6_q;
-  logic                              check_6_q;
-  logic [BlockCols-1:0][Sum32W-1:0]  half8_q;
-  logic [BlockCols-1:0][Sad8W-1:0]   sad8_q;
-  logic [1:0][RowSumW-1:0]           row_sum_q;
+  logic                               group_odd_5;
+  logic                               sad8_valid_q;
+  logic  [          2:0]              sad8_row_q;
+  meta_t                              meta_6_q;
+  logic                               check_6_q;
+  logic  [BlockCols-1:0][ Sum32W-1:0] half8_q;
+  logic  [BlockCols-1:0][  Sad8W-1:0] sad8_q;
+  logic  [          1:0][RowSumW-1:0] row_sum_q;
 
   assign group_odd_5 = meta_5_q.row[0];
 
@@ -121,15 +121,15 @@ module mme_intref_sad_tree
   // Stage 7: 16x16 blocks and check accumulator
   // ==========================================================================
 
-  logic                            sad16_valid_q;
-  logic [1:0]                      sad16_row_q;
-  meta_t                           meta_7_q;
-  logic [3:0][Sad16W-1:0]          half16_q;
-  logic [3:0][Sad16W-1:0]          sad16_q;
-  logic                            check_valid_q;
-  logic [Sad64W-1:0]               check_sum_q;
-  logic [NumQuads-1:0][Sad32W-1:0] quad_sum_q;
-  logic                            lower_6;
+  logic                             sad16_valid_q;
+  logic  [         1:0]             sad16_row_q;
+  meta_t                            meta_7_q;
+  logic  [         3:0][Sad16W-1:0] half16_q;
+  logic  [         3:0][Sad16W-1:0] sad16_q;
+  logic                             check_valid_q;
+  logic  [  Sad64W-1:0]             check_sum_q;
+  logic  [NumQuads-1:0][Sad32W-1:0] quad_sum_q;
+  logic                             lower_6;
 
   assign lower_6 = meta_6_q.row[CheckRowW-1];
 
@@ -173,11 +173,11 @@ module mme_intref_sad_tree
   // Stage 8: 32x32 blocks
   // ==========================================================================
 
-  logic                   sad32_valid_q;
-  logic                   sad32_row_q;
-  meta_t                  meta_8_q;
-  logic [1:0][Sad32W-1:0] half32_q;
-  logic [1:0][Sad32W-1:0] sad32_q;
+  logic                    sad32_valid_q;
+  logic                    sad32_row_q;
+  meta_t                   meta_8_q;
+  logic  [1:0][Sad32W-1:0] half32_q;
+  logic  [1:0][Sad32W-1:0] sad32_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -202,10 +202,10 @@ module mme_intref_sad_tree
   // Stage 9: 64x64 block
   // ==========================================================================
 
-  logic              sad64_valid_q;
-  meta_t             meta_9_q;
-  logic [Sad64W-1:0] half64_q;
-  logic [Sad64W-1:0] sad64_q;
+  logic               sad64_valid_q;
+  meta_t              meta_9_q;
+  logic  [Sad64W-1:0] half64_q;
+  logic  [Sad64W-1:0] sad64_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -227,29 +227,29 @@ module mme_intref_sad_tree
   // Outputs
   // ==========================================================================
 
-  assign sad8_valid_o  = sad8_valid_q;
-  assign sad8_row_o    = sad8_row_q;
-  assign sad8_meta_o   = meta_6_q;
-  assign sad8_o        = sad8_q;
+  assign sad8_valid_o = sad8_valid_q;
+  assign sad8_row_o = sad8_row_q;
+  assign sad8_meta_o = meta_6_q;
+  assign sad8_o = sad8_q;
 
   assign sad16_valid_o = sad16_valid_q;
-  assign sad16_row_o   = sad16_row_q;
-  assign sad16_meta_o  = meta_7_q;
-  assign sad16_o       = sad16_q;
+  assign sad16_row_o = sad16_row_q;
+  assign sad16_meta_o = meta_7_q;
+  assign sad16_o = sad16_q;
 
   assign sad32_valid_o = sad32_valid_q;
-  assign sad32_row_o   = sad32_row_q;
-  assign sad32_meta_o  = meta_8_q;
-  assign sad32_o       = sad32_q;
+  assign sad32_row_o = sad32_row_q;
+  assign sad32_meta_o = meta_8_q;
+  assign sad32_o = sad32_q;
 
   assign sad64_valid_o = sad64_valid_q;
-  assign sad64_meta_o  = meta_9_q;
-  assign sad64_o       = sad64_q;
+  assign sad64_meta_o = meta_9_q;
+  assign sad64_o = sad64_q;
 
   assign check_valid_o = check_valid_q;
-  assign check_meta_o  = meta_7_q;
-  assign check_sad_o   = check_sum_q;
-  assign check_quad_o  = quad_sum_q;
+  assign check_meta_o = meta_7_q;
+  assign check_sad_o = check_sum_q;
+  assign check_quad_o = quad_sum_q;
 
   assign busy_o = valid_5_q || check_6_q || sad8_valid_q || sad16_valid_q || sad32_valid_q ||
                   sad64_valid_q || check_valid_q;
@@ -269,7 +269,7 @@ module mme_intref_sad_tree
     end
   end
 
-  `MME_ASSERT(a_group_order, !(valid_5_q && !meta_5_q.check && group_odd_5) || top_half_q,
-              clk_i, rst_ni)
+  `MME_ASSERT(a_group_order, !(valid_5_q && !meta_5_q.check && group_odd_5) || top_half_q, clk_i,
+              rst_ni)
 
 endmodule

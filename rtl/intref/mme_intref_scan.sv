@@ -8,49 +8,49 @@ module mme_intref_scan
   import mme_pkg::*;
   import mme_intref_pkg::*;
 (
-  input  logic                            clk_i,
-  input  logic                            rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // held token
-  input  logic [PartitionW-1:0]           partition_i,
-  input  logic [SourceSlotW-1:0]          src_slot_i,
-  input  logic                            region_slot_i,
-  input  logic [SbColW-1:0]               sb_x_i,
-  input  logic [SbRowW-1:0]               sb_y_i,
-  input  logic [RangeXW-1:0]              range_x_i,
-  input  logic [RangeYW-1:0]              range_y_i,
-  input  cand_list_t                      cands_i,
-  input  quad_list_t                      quads_i,
-  input  int_mv_t                         center_a_i,
-  input  quad_list_t                      center_b_i,
+    // held token
+    input logic       [ PartitionW-1:0] partition_i,
+    input logic       [SourceSlotW-1:0] src_slot_i,
+    input logic                         region_slot_i,
+    input logic       [     SbColW-1:0] sb_x_i,
+    input logic       [     SbRowW-1:0] sb_y_i,
+    input logic       [    RangeXW-1:0] range_x_i,
+    input logic       [    RangeYW-1:0] range_y_i,
+    input cand_list_t                   cands_i,
+    input quad_list_t                   quads_i,
+    input int_mv_t                      center_a_i,
+    input quad_list_t                   center_b_i,
 
-  // scan counters
-  input  logic                            issue_check_i,
-  input  logic                            issue_search_i,
-  input  logic [CheckIdxW-1:0]            cand_i,
-  input  logic [CheckRowW-1:0]            check_row_i,
-  input  logic                            pass_i,
-  input  logic                            quad_row_i,
-  input  int_mv_t                         position_i,
-  input  logic [RowGroupW-1:0]            group_i,
-  input  logic                            first_i,
+    // scan counters
+    input logic                    issue_check_i,
+    input logic                    issue_search_i,
+    input logic    [CheckIdxW-1:0] cand_i,
+    input logic    [CheckRowW-1:0] check_row_i,
+    input logic                    pass_i,
+    input logic                    quad_row_i,
+    input int_mv_t                 position_i,
+    input logic    [RowGroupW-1:0] group_i,
+    input logic                    first_i,
 
-  // windows: 0 around A in vectors, 1 and 2 per quadrant row in offsets
-  output bound_t [2:0]                    low_x_o,
-  output bound_t [2:0]                    high_x_o,
-  output bound_t [2:0]                    low_y_o,
-  output bound_t [2:0]                    high_y_o,
-  output logic [1:0]                      quad_row_live_o,
+    // windows: 0 around A in vectors, 1 and 2 per quadrant row in offsets
+    output bound_t [2:0] low_x_o,
+    output bound_t [2:0] high_x_o,
+    output bound_t [2:0] low_y_o,
+    output bound_t [2:0] high_y_o,
+    output logic   [1:0] quad_row_live_o,
 
-  // reads
-  output logic                            issue_valid_o,
-  output meta_t                           issue_meta_o,
-  output logic                            cand_rd_valid_o,
-  output cand_rd_req_t                    cand_rd_o,
-  output logic                            reg_rd_valid_o,
-  output region_rd_req_t                  reg_rd_o,
-  output logic                            src_rd_valid_o,
-  output src_rd_req_t                     src_rd_o
+    // reads
+    output logic           issue_valid_o,
+    output meta_t          issue_meta_o,
+    output logic           cand_rd_valid_o,
+    output cand_rd_req_t   cand_rd_o,
+    output logic           reg_rd_valid_o,
+    output region_rd_req_t reg_rd_o,
+    output logic           src_rd_valid_o,
+    output src_rd_req_t    src_rd_o
 );
 
   localparam bound_t Radius = bound_t'(SearchRadius);
@@ -115,7 +115,7 @@ module mme_intref_scan
   // union of the two quadrants of a row
   always_ff @(posedge clk_i) begin
     for (int r = 0; r < 2; r++) begin
-      automatic int unsigned left  = 2 * r;
+      automatic int unsigned left = 2 * r;
       automatic int unsigned right = 2 * r + 1;
       if (!quad_active_q[left]) begin
         low_x_o[1+r]  <= quad_low_x_q[right];
@@ -145,15 +145,15 @@ module mme_intref_scan
   // Position decode
   // ==========================================================================
 
-  int_mv_t              cand_vec;
-  logic                 check_first;
-  logic                 check_last;
-  bound_t               offset_x;
-  bound_t               offset_y;
-  int_mv_t [1:0]        half_vec;
-  logic [1:0]           half_live;
-  logic [1:0]           half_near_a;
-  logic [RegionRowW-1:0] region_row;
+  int_mv_t                  cand_vec;
+  logic                     check_first;
+  logic                     check_last;
+  bound_t                   offset_x;
+  bound_t                   offset_y;
+  int_mv_t [           1:0] half_vec;
+  logic    [           1:0] half_live;
+  logic    [           1:0] half_near_a;
+  logic    [RegionRowW-1:0] region_row;
 
   always_comb begin
     if (cand_i < CheckIdxW'(NumCands)) begin
@@ -179,9 +179,9 @@ module mme_intref_scan
   end
 
   for (genvar h = 0; h < 2; h++) begin : g_half
-    logic [QuadIdxW-1:0] quad;
-    bound_t              step_x;
-    bound_t              step_y;
+    logic   [QuadIdxW-1:0] quad;
+    bound_t                step_x;
+    bound_t                step_y;
 
     assign quad   = {quad_row_i, 1'(h)};
     assign step_x = bound_t'(position_i.x);
@@ -189,13 +189,13 @@ module mme_intref_scan
 
     always_comb begin
       if (pass_i) begin
-        half_vec[h].x  = center_b_i[quad].x + position_i.x;
-        half_vec[h].y  = center_b_i[quad].y + position_i.y;
+        half_vec[h].x = center_b_i[quad].x + position_i.x;
+        half_vec[h].y = center_b_i[quad].y + position_i.y;
         half_live[h]   = quad_active_q[quad] &&
                          step_x >= quad_low_x_q[quad] && step_x <= quad_high_x_q[quad] &&
                          step_y >= quad_low_y_q[quad] && step_y <= quad_high_y_q[quad];
         half_near_a[h] = within_radius(from_a_x_q[quad] + step_x) &&
-                         within_radius(from_a_y_q[quad] + step_y);
+            within_radius(from_a_y_q[quad] + step_y);
       end else begin
         half_vec[h]    = position_i;
         half_live[h]   = 1'b1;
@@ -251,26 +251,28 @@ module mme_intref_scan
 
   always_ff @(posedge clk_i) begin
     cand_rd_o.partition <= partition_i;
-    cand_rd_o.x         <= FrameCoordW'({sb_x_i, 6'b0}) + FrameCoordW'(cand_vec.x);
+    cand_rd_o.x <= FrameCoordW'({sb_x_i, 6'b0}) + FrameCoordW'(cand_vec.x);
     cand_rd_o.y         <= FrameCoordW'({sb_y_i, 6'b0}) + FrameCoordW'(cand_vec.y) +
                            FrameCoordW'(check_row_i);
-    reg_rd_o.slot       <= region_slot_i;
-    reg_rd_o.region     <= !pass_i ? RegionA : (quad_row_i ? RegionB2 : RegionB0);
-    reg_rd_o.pair       <= pass_i;
-    reg_rd_o.row        <= region_row;
-    src_rd_o.slot       <= src_slot_i;
-    src_rd_o.row        <= issue_check_i ? check_row_i : {group_i, 2'b00};
+    reg_rd_o.slot <= region_slot_i;
+    reg_rd_o.region <= !pass_i ? RegionA : (quad_row_i ? RegionB2 : RegionB0);
+    reg_rd_o.pair <= pass_i;
+    reg_rd_o.row <= region_row;
+    src_rd_o.slot <= src_slot_i;
+    src_rd_o.row <= issue_check_i ? check_row_i : {group_i, 2'b00};
   end
 
   // ==========================================================================
   // Checks
   // ==========================================================================
 
-  `MME_ASSERT(a_search_window, !issue_search_i || (offset_x >= 0 && offset_x <= 8 &&
-              offset_y >= 4 && offset_y <= 12), clk_i, rst_ni)
-  `MME_ASSERT(a_quad_group, !(issue_search_i && pass_i) ||
-              group_i[RowGroupW-1] == quad_row_i, clk_i, rst_ni)
-  `MME_ASSERT(a_quad_row_live, !(issue_search_i && pass_i) || quad_row_live_o[quad_row_i],
+  `MME_ASSERT(
+      a_search_window,
+      !issue_search_i || (offset_x >= 0 && offset_x <= 8 && offset_y >= 4 && offset_y <= 12),
+      clk_i, rst_ni)
+  `MME_ASSERT(a_quad_group, !(issue_search_i && pass_i) || group_i[RowGroupW-1] == quad_row_i,
               clk_i, rst_ni)
+  `MME_ASSERT(a_quad_row_live, !(issue_search_i && pass_i) || quad_row_live_o[quad_row_i], clk_i,
+              rst_ni)
 
 endmodule

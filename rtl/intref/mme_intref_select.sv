@@ -8,34 +8,34 @@ module mme_intref_select
   import mme_pkg::*;
   import mme_intref_pkg::*;
 (
-  input  logic                            clk_i,
-  input  logic                            rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic                            sad8_valid_i,
-  input  logic [2:0]                      sad8_row_i,
-  input  meta_t                           sad8_meta_i,
-  input  logic [BlockCols-1:0][Sad8W-1:0] sad8_i,
+    input logic                             sad8_valid_i,
+    input logic  [          2:0]            sad8_row_i,
+    input meta_t                            sad8_meta_i,
+    input logic  [BlockCols-1:0][Sad8W-1:0] sad8_i,
 
-  input  logic                            sad16_valid_i,
-  input  logic [1:0]                      sad16_row_i,
-  input  meta_t                           sad16_meta_i,
-  input  logic [3:0][Sad16W-1:0]          sad16_i,
+    input logic                    sad16_valid_i,
+    input logic  [1:0]             sad16_row_i,
+    input meta_t                   sad16_meta_i,
+    input logic  [3:0][Sad16W-1:0] sad16_i,
 
-  input  logic                            sad32_valid_i,
-  input  logic                            sad32_row_i,
-  input  meta_t                           sad32_meta_i,
-  input  logic [1:0][Sad32W-1:0]          sad32_i,
+    input logic                    sad32_valid_i,
+    input logic                    sad32_row_i,
+    input meta_t                   sad32_meta_i,
+    input logic  [1:0][Sad32W-1:0] sad32_i,
 
-  input  logic                            sad64_valid_i,
-  input  meta_t                           sad64_meta_i,
-  input  logic [Sad64W-1:0]               sad64_i,
+    input logic               sad64_valid_i,
+    input meta_t              sad64_meta_i,
+    input logic  [Sad64W-1:0] sad64_i,
 
-  input  logic [CountW-1:0]               cols_in_i,
-  input  logic [CountW-1:0]               rows_in_i,
+    input logic [CountW-1:0] cols_in_i,
+    input logic [CountW-1:0] rows_in_i,
 
-  output part_result_t [NumParts-1:0]     results_o,
-  output int_mv_t                         best64_o,
-  output logic                            busy_o
+    output part_result_t [NumParts-1:0] results_o,
+    output int_mv_t                     best64_o,
+    output logic                        busy_o
 );
 
   // ==========================================================================
@@ -44,28 +44,28 @@ module mme_intref_select
 
   // Each level reads only the tag fields it needs.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                            j8_valid_q;
-  logic [2:0]                      j8_row_q;
-  meta_t                           j8_meta_q;
-  logic [BlockCols-1:0][CostW-1:0] j8_q;
-  logic [BlockCols-1:0][Sad8W-1:0] j8_sad_q;
+  logic                              j8_valid_q;
+  logic  [          2:0]             j8_row_q;
+  meta_t                             j8_meta_q;
+  logic  [BlockCols-1:0][ CostW-1:0] j8_q;
+  logic  [BlockCols-1:0][ Sad8W-1:0] j8_sad_q;
 
-  logic                            j16_valid_q;
-  logic [1:0]                      j16_row_q;
-  meta_t                           j16_meta_q;
-  logic [3:0][CostW-1:0]           j16_q;
-  logic [3:0][Sad16W-1:0]          j16_sad_q;
+  logic                              j16_valid_q;
+  logic  [          1:0]             j16_row_q;
+  meta_t                             j16_meta_q;
+  logic  [          3:0][ CostW-1:0] j16_q;
+  logic  [          3:0][Sad16W-1:0] j16_sad_q;
 
-  logic                            j32_valid_q;
-  logic                            j32_row_q;
-  meta_t                           j32_meta_q;
-  logic [1:0][CostW-1:0]           j32_q;
-  logic [1:0][Sad32W-1:0]          j32_sad_q;
+  logic                              j32_valid_q;
+  logic                              j32_row_q;
+  meta_t                             j32_meta_q;
+  logic  [          1:0][ CostW-1:0] j32_q;
+  logic  [          1:0][Sad32W-1:0] j32_sad_q;
 
-  logic                            j64_valid_q;
-  meta_t                           j64_meta_q;
-  logic [CostW-1:0]                j64_q;
-  logic [Sad64W-1:0]               j64_sad_q;
+  logic                              j64_valid_q;
+  meta_t                             j64_meta_q;
+  logic  [    CostW-1:0]             j64_q;
+  logic  [   Sad64W-1:0]             j64_sad_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -83,9 +83,9 @@ module mme_intref_select
   end
 
   always_ff @(posedge clk_i) begin
-    j8_row_q   <= sad8_row_i;
-    j8_meta_q  <= sad8_meta_i;
-    j8_sad_q   <= sad8_i;
+    j8_row_q  <= sad8_row_i;
+    j8_meta_q <= sad8_meta_i;
+    j8_sad_q  <= sad8_i;
     for (int b = 0; b < BlockCols; b++) begin
       j8_q[b] <= CostW'(sad8_i[b]) + CostW'(sad8_meta_i.cost_term[b/(BlockCols/2)]);
     end
@@ -117,12 +117,12 @@ module mme_intref_select
   // Each half of the array takes the vector, cost and range check of its own
   // quadrant, and the 64x64 partition sees the pass around A only.
 
-  key_t [NumParts-1:0]             best_key;
-  logic [NumParts-1:0]             best_region;
-  logic [NumParts-1:0][SadW-1:0]   best_sad;
+  key_t [ NumParts-1:0]           best_key;
+  logic [ NumParts-1:0]           best_region;
+  logic [ NumParts-1:0][SadW-1:0] best_sad;
 
   // 8x8
-  key_t [BlockCols-1:0] key8;
+  key_t [BlockCols-1:0]           key8;
 
   for (genvar b = 0; b < BlockCols; b++) begin : g_key8
     localparam int unsigned Half = b / (BlockCols / 2);
@@ -287,8 +287,8 @@ module mme_intref_select
   // Checks
   // ==========================================================================
 
-  `MME_ASSERT(a_first_whole, !(j8_valid_q && j8_meta_q.first) || j8_meta_q.live == 2'b11,
-              clk_i, rst_ni)
+  `MME_ASSERT(a_first_whole, !(j8_valid_q && j8_meta_q.first) || j8_meta_q.live == 2'b11, clk_i,
+              rst_ni)
   `MME_ASSERT(a_quad_no_first, !(j8_valid_q && j8_meta_q.quad) || !j8_meta_q.first, clk_i, rst_ni)
 
 endmodule

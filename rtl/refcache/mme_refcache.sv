@@ -441,9 +441,10 @@ module mme_refcache
   end
 
   // a held token may only change by a kill
-  `MME_ASSERT(a_out_tok_hold,
-              out_tok_valid_o && !out_tok_ready_i && !kill_valid_i |=> out_tok_valid_o && $stable
-              (out_tok_o), clk_i, rst_ni)
+  // verilog_format: off
+  `MME_ASSERT(a_out_tok_hold, out_tok_valid_o && !out_tok_ready_i && !kill_valid_i |=>
+              out_tok_valid_o && $stable(out_tok_o), clk_i, rst_ni)
+  // verilog_format: on
   `MME_ASSERT(a_part_done_balanced, !part_done_valid_i || !in_use_empty[part_done_i], clk_i, rst_ni)
   `MME_ASSERT(a_cand_in_window, !cand_rd_valid_i || ((rd_mask & ~cand_ctx.window_mask) == '0),
               clk_i, rst_ni)

@@ -59,9 +59,9 @@ module mme_refcache_copy
   logic                         region_last_row;
   logic                         last_read;
 
-  assign sb_col    = coord_t'({copy_req_i.sb_x, 6'b0}) - coord_t'(RegionMargin);
-  assign sb_row    = coord_t'({copy_req_i.sb_y, 6'b0}) - coord_t'(RegionMargin);
-  assign read_go   = reading_q && rd_grant_i;
+  assign sb_col = coord_t'({copy_req_i.sb_x, 6'b0}) - coord_t'(RegionMargin);
+  assign sb_row = coord_t'({copy_req_i.sb_y, 6'b0}) - coord_t'(RegionMargin);
+  assign read_go = reading_q && rd_grant_i;
   assign last_read = read_go && (region_q == RegionB3) && region_last_row;
 
   assign region_last_row = (region_q == RegionA) ? (row_q == RegionRowW'(RegionSize - 1)) :

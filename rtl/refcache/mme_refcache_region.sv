@@ -119,12 +119,12 @@ module mme_refcache_region
       assign reader_region = read_a ? a_i.region : b_i.region;
       assign reader_row = read_a ? a_i.row : b_i.row;
       // bank k holds row r + ((k - r) mod 4) of the rows r .. r+3
-      assign read_group = GroupW'(({1'b0, reader_row} + (RegionRowW + 1)'(PortRows - 1 - bank)) >> 2);
-      assign addr = write ? half_addr(
-          wr_region_i, {1'b0, wr_row_i[RegionRowW-1:2]}
-      ) : half_addr(
-          reader_region, read_group
-      );
+      assign read_group =
+          GroupW'(({1'b0, reader_row} + (RegionRowW + 1)'(PortRows - 1 - bank)) >> 2);
+      // verilog_format: off
+      assign addr = write ? half_addr(wr_region_i, {1'b0, wr_row_i[RegionRowW-1:2]}) :
+                            half_addr(reader_region, read_group);
+      // verilog_format: on
 
       mme_ram_sp #(
           .Depth(HalfDepth),

@@ -8,46 +8,46 @@ module mme_result
   import mme_pkg::*;
   import mme_ctrl_pkg::*;
 (
-  input  logic                          clk_i,
-  input  logic                          rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic                          kill_valid_i,
-  input  kill_t                         kill_i,
+    input logic  kill_valid_i,
+    input kill_t kill_i,
 
-  // tokens and partition results from fractional search
-  input  logic                          in_tok_valid_i,
-  output logic                          in_tok_ready_o,
-  input  sb_token_t                     in_tok_i,
-  input  logic                          in_part_valid_i,
-  output logic                          in_part_ready_o,
-  input  part_result_t                  in_part_i,
+    // tokens and partition results from fractional search
+    input  logic         in_tok_valid_i,
+    output logic         in_tok_ready_o,
+    input  sb_token_t    in_tok_i,
+    input  logic         in_part_valid_i,
+    output logic         in_part_ready_o,
+    input  part_result_t in_part_i,
 
-  // AXI port write client
-  output logic                          wr_req_valid_o,
-  input  logic                          wr_req_ready_i,
-  output axi_wr_req_t                   wr_req_o,
-  output logic                          wr_dat_valid_o,
-  input  logic                          wr_dat_ready_i,
-  output axi_wr_dat_t                   wr_dat_o,
-  input  logic                          wr_rsp_valid_i,
-  input  axi_wr_rsp_t                   wr_rsp_i,
+    // AXI port write client
+    output logic        wr_req_valid_o,
+    input  logic        wr_req_ready_i,
+    output axi_wr_req_t wr_req_o,
+    output logic        wr_dat_valid_o,
+    input  logic        wr_dat_ready_i,
+    output axi_wr_dat_t wr_dat_o,
+    input  logic        wr_rsp_valid_i,
+    input  axi_wr_rsp_t wr_rsp_i,
 
-  // session view
-  input  sess_cfg_t [NumSessions-1:0]   sess_cfg_i,
-  output logic                          cpl_base_rd_valid_o,
-  input  logic                          cpl_base_rd_ready_i,
-  output logic      [SessionW-1:0]      cpl_base_rd_session_o,
-  input  logic      [AxiAddrW-6:0]      cpl_base_rd_data_i,
-  input  logic      [NumSessions-1:0]   sess_resetting_i,
+    // session view
+    input  sess_cfg_t [NumSessions-1:0] sess_cfg_i,
+    output logic                        cpl_base_rd_valid_o,
+    input  logic                        cpl_base_rd_ready_i,
+    output logic      [   SessionW-1:0] cpl_base_rd_session_o,
+    input  logic      [   AxiAddrW-6:0] cpl_base_rd_data_i,
+    input  logic      [NumSessions-1:0] sess_resetting_i,
 
-  // events
-  output logic                          cpl_valid_o,
-  output cpl_event_t                    cpl_o,
-  output logic                          retire_valid_o,
-  output logic      [SessionW-1:0]      retire_session_o,
-  output logic                          job_done_valid_o,
-  output job_done_t                     job_done_o,
-  output logic                          perf_sb_o
+    // events
+    output logic                      cpl_valid_o,
+    output cpl_event_t                cpl_o,
+    output logic                      retire_valid_o,
+    output logic       [SessionW-1:0] retire_session_o,
+    output logic                      job_done_valid_o,
+    output job_done_t                 job_done_o,
+    output logic                      perf_sb_o
 );
 
   localparam int unsigned EndWaitCycles = 3;
@@ -64,59 +64,59 @@ module mme_result
   // Token stage
   // ==========================================================================
 
-  tok_state_e          tok_state_q;
-  sb_token_t           tok_q;
-  sb_token_t           tok_killed;
-  logic                tok_fire;
-  logic                parts_expected;
-  logic [SbIdxW+9:0]   rec_offset_q;
-  logic [PartIdxW-1:0] part_idx_q;
-  logic [2:0][63:0]    lanes_q;
-  logic [1:0]          end_wait_q;
-  logic [AxiAddrW-6:0] cpl_base_q;
-  logic                cpl_rd_pend_q;
-  logic                cpl_rd_data_q;
-  logic                cpl_base_ok_q;
-  logic [RingLog2W-1:0] ring_log2_q;
-  logic [AxiAddrW-1:0] cpl_addr_q;
-  logic                retire_q;
-  logic [SessionW-1:0] retire_session_q;
-  logic                perf_q;
+  tok_state_e                       tok_state_q;
+  sb_token_t                        tok_q;
+  sb_token_t                        tok_killed;
+  logic                             tok_fire;
+  logic                             parts_expected;
+  logic       [   SbIdxW+9:0]       rec_offset_q;
+  logic       [ PartIdxW-1:0]       part_idx_q;
+  logic       [          2:0][63:0] lanes_q;
+  logic       [          1:0]       end_wait_q;
+  logic       [ AxiAddrW-6:0]       cpl_base_q;
+  logic                             cpl_rd_pend_q;
+  logic                             cpl_rd_data_q;
+  logic                             cpl_base_ok_q;
+  logic       [RingLog2W-1:0]       ring_log2_q;
+  logic       [ AxiAddrW-1:0]       cpl_addr_q;
+  logic                             retire_q;
+  logic       [ SessionW-1:0]       retire_session_q;
+  logic                             perf_q;
 
-  logic                fill_free;
-  logic                claim;
-  logic                part_fire;
-  logic                part_last;
-  logic                part_we;
-  logic [AxiDataW-1:0] part_data;
-  logic [63:0]         part_entry;
-  logic                fill_done;
-  logic                fill_keep;
-  logic                pending;
-  logic                cpl_req_valid;
-  logic                cpl_req_ready;
-  cpl_req_t            cpl_req;
-  logic                cpl_handoff;
-  logic                kill_now;
+  logic                             fill_free;
+  logic                             claim;
+  logic                             part_fire;
+  logic                             part_last;
+  logic                             part_we;
+  logic       [ AxiDataW-1:0]       part_data;
+  logic       [         63:0]       part_entry;
+  logic                             fill_done;
+  logic                             fill_keep;
+  logic                             pending;
+  logic                             cpl_req_valid;
+  logic                             cpl_req_ready;
+  cpl_req_t                         cpl_req;
+  logic                             cpl_handoff;
+  logic                             kill_now;
 
-  logic                rec_err;
-  logic [SessionW-1:0] rec_err_session;
-  err_e                rec_err_code;
-  logic                rec_done;
-  logic                cpl_done;
-  logic [SessionW-1:0] cpl_session;
-  err_e                cpl_status;
-  logic [RingIdxW-1:0] cpl_desc_index;
+  logic                             rec_err;
+  logic       [ SessionW-1:0]       rec_err_session;
+  err_e                             rec_err_code;
+  logic                             rec_done;
+  logic                             cpl_done;
+  logic       [ SessionW-1:0]       cpl_session;
+  err_e                             cpl_status;
+  logic       [ RingIdxW-1:0]       cpl_desc_index;
 
-  err_e                     werr_q  [NumSessions];
-  logic [RecCountW-1:0]     count_q [NumSessions];
-  logic [SessionW-1:0]      session;
-  err_e                     end_status;
-  logic                     end_silent;
+  err_e                             werr_q           [NumSessions];
+  logic       [RecCountW-1:0]       count_q          [NumSessions];
+  logic       [ SessionW-1:0]       session;
+  err_e                             end_status;
+  logic                             end_silent;
 
-  assign session    = tok_q.job.session;
-  assign tok_killed = apply_kill(tok_q, kill_valid_i, kill_i);
-  assign kill_now  = tok_killed.kill != tok_q.kill || tok_killed.status != tok_q.status;
+  assign session               = tok_q.job.session;
+  assign tok_killed            = apply_kill(tok_q, kill_valid_i, kill_i);
+  assign kill_now              = tok_killed.kill != tok_q.kill || tok_killed.status != tok_q.status;
 
   // The completion base is read from the register file when a job-end
   // arrives. The read may wait for the port, so the completion is issued
@@ -124,20 +124,20 @@ module mme_result
   assign cpl_base_rd_valid_o   = cpl_rd_pend_q;
   assign cpl_base_rd_session_o = session;
 
-  assign in_tok_ready_o = (tok_state_q == TokIdle);
-  assign tok_fire       = in_tok_valid_i && in_tok_ready_o;
+  assign in_tok_ready_o        = (tok_state_q == TokIdle);
+  assign tok_fire              = in_tok_valid_i && in_tok_ready_o;
 
   // The part count follows the token as it was passed on. A kill in the same
   // cycle marks the token but frac still sends the 85 results.
-  assign parts_expected = in_tok_i.kind == TokSb && in_tok_i.job.search_en && !in_tok_i.kill;
+  assign parts_expected        = in_tok_i.kind == TokSb && in_tok_i.job.search_en && !in_tok_i.kill;
 
-  assign claim           = (tok_state_q == TokSlot) && fill_free;
-  assign in_part_ready_o = (tok_state_q == TokParts);
-  assign part_fire       = in_part_valid_i && in_part_ready_o;
-  assign part_last       = part_idx_q == PartIdxW'(NumParts - 1);
-  assign part_we         = part_fire && (part_idx_q[1:0] == 2'd3 || part_last);
-  assign fill_done       = part_fire && part_last;
-  assign fill_keep       = !tok_killed.kill;
+  assign claim                 = (tok_state_q == TokSlot) && fill_free;
+  assign in_part_ready_o       = (tok_state_q == TokParts);
+  assign part_fire             = in_part_valid_i && in_part_ready_o;
+  assign part_last             = part_idx_q == PartIdxW'(NumParts - 1);
+  assign part_we               = part_fire && (part_idx_q[1:0] == 2'd3 || part_last);
+  assign fill_done             = part_fire && part_last;
+  assign fill_keep             = !tok_killed.kill;
 
   // partition entry
   always_comb begin
@@ -222,13 +222,15 @@ module mme_result
         cpl_base_ok_q <= 1'b1;
       end
       ring_log2_q  <= sess_cfg_i[session].ring_log2;
-      cpl_addr_q   <= {cpl_base_q, 5'b0} +
-                      (AxiAddrW'(ring_slot(tok_q.job.desc_index, ring_log2_q)) << 5);
+      // verilog_format: off
+      cpl_addr_q <= {cpl_base_q, 5'b0} +
+                    (AxiAddrW'(ring_slot(tok_q.job.desc_index, ring_log2_q)) << 5);
+      // verilog_format: on
 
       unique case (tok_state_q)
         TokIdle: begin
           if (tok_fire) begin
-            tok_q        <= apply_kill(in_tok_i, kill_valid_i, kill_i);
+            tok_q <= apply_kill(in_tok_i, kill_valid_i, kill_i);
             rec_offset_q <= ((SbIdxW + 10)'(in_tok_i.sb_index) << 9) +
                             ((SbIdxW + 10)'(in_tok_i.sb_index) << 8);
             if (in_tok_i.kind == TokJobEnd) begin
@@ -312,45 +314,45 @@ module mme_result
   // Writer
   // ==========================================================================
 
-  record_header_t      header;
+  record_header_t header;
 
   assign header = '{sb_x: tok_q.sb_x, sb_y: tok_q.sb_y, tag: tok_q.job.tag};
 
   mme_result_writer u_writer (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .fill_free_o      (fill_free),
-    .claim_i          (claim),
-    .claim_session_i  (session),
-    .claim_job_seq_i  (tok_q.job.job_seq),
-    .claim_addr_i     (tok_q.job.record_addr + AxiAddrW'(rec_offset_q)),
-    .claim_header_i   (header),
-    .part_we_i        (part_we),
-    .part_beat_i      (5'(part_idx_q[PartIdxW-1:2]) + 5'd1),
-    .part_data_i      (part_data),
-    .fill_done_i      (fill_done),
-    .fill_keep_i      (fill_keep),
-    .cpl_req_valid_i  (cpl_req_valid),
-    .cpl_req_ready_o  (cpl_req_ready),
-    .cpl_req_i        (cpl_req),
-    .pending_session_i(session),
-    .pending_o        (pending),
-    .wr_req_valid_o   (wr_req_valid_o),
-    .wr_req_ready_i   (wr_req_ready_i),
-    .wr_req_o         (wr_req_o),
-    .wr_dat_valid_o   (wr_dat_valid_o),
-    .wr_dat_ready_i   (wr_dat_ready_i),
-    .wr_dat_o         (wr_dat_o),
-    .wr_rsp_valid_i   (wr_rsp_valid_i),
-    .wr_rsp_i         (wr_rsp_i),
-    .cpl_done_o       (cpl_done),
-    .cpl_session_o    (cpl_session),
-    .cpl_status_o     (cpl_status),
-    .cpl_desc_index_o (cpl_desc_index),
-    .rec_err_o        (rec_err),
-    .rec_err_session_o(rec_err_session),
-    .rec_err_code_o   (rec_err_code),
-    .rec_done_o       (rec_done)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .fill_free_o      (fill_free),
+      .claim_i          (claim),
+      .claim_session_i  (session),
+      .claim_job_seq_i  (tok_q.job.job_seq),
+      .claim_addr_i     (tok_q.job.record_addr + AxiAddrW'(rec_offset_q)),
+      .claim_header_i   (header),
+      .part_we_i        (part_we),
+      .part_beat_i      (5'(part_idx_q[PartIdxW-1:2]) + 5'd1),
+      .part_data_i      (part_data),
+      .fill_done_i      (fill_done),
+      .fill_keep_i      (fill_keep),
+      .cpl_req_valid_i  (cpl_req_valid),
+      .cpl_req_ready_o  (cpl_req_ready),
+      .cpl_req_i        (cpl_req),
+      .pending_session_i(session),
+      .pending_o        (pending),
+      .wr_req_valid_o   (wr_req_valid_o),
+      .wr_req_ready_i   (wr_req_ready_i),
+      .wr_req_o         (wr_req_o),
+      .wr_dat_valid_o   (wr_dat_valid_o),
+      .wr_dat_ready_i   (wr_dat_ready_i),
+      .wr_dat_o         (wr_dat_o),
+      .wr_rsp_valid_i   (wr_rsp_valid_i),
+      .wr_rsp_i         (wr_rsp_i),
+      .cpl_done_o       (cpl_done),
+      .cpl_session_o    (cpl_session),
+      .cpl_status_o     (cpl_status),
+      .cpl_desc_index_o (cpl_desc_index),
+      .rec_err_o        (rec_err),
+      .rec_err_session_o(rec_err_session),
+      .rec_err_code_o   (rec_err_code),
+      .rec_done_o       (rec_done)
   );
 
   // ==========================================================================
@@ -371,8 +373,8 @@ module mme_result
   // Checks
   // ==========================================================================
 
-  `MME_ASSERT(a_cpl_hold, cpl_req_valid && !cpl_req_ready |=> tok_state_q == TokEndIssue,
-              clk_i, rst_ni)
+  `MME_ASSERT(a_cpl_hold, cpl_req_valid && !cpl_req_ready |=> tok_state_q == TokEndIssue, clk_i,
+              rst_ni)
   `MME_ASSERT_KNOWN(a_retire_known, retire_valid_o, clk_i, rst_ni)
   `MME_ASSERT_HANDSHAKE(a_cpl_base_rd, cpl_base_rd_valid_o, cpl_base_rd_ready_i,
                         cpl_base_rd_session_o, clk_i, rst_ni)

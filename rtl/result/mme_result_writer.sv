@@ -8,62 +8,62 @@ module mme_result_writer
   import mme_pkg::*;
   import mme_ctrl_pkg::*;
 (
-  input  logic                     clk_i,
-  input  logic                     rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // record fill from the token stage
-  output logic                     fill_free_o,
-  input  logic                     claim_i,
-  input  logic [SessionW-1:0]      claim_session_i,
-  input  logic [JobSeqW-1:0]       claim_job_seq_i,
-  input  logic [AxiAddrW-1:0]      claim_addr_i,
-  input  record_header_t           claim_header_i,
-  input  logic                     part_we_i,
-  input  logic [4:0]               part_beat_i,
-  input  logic [AxiDataW-1:0]      part_data_i,
-  input  logic                     fill_done_i,
-  input  logic                     fill_keep_i,
+    // record fill from the token stage
+    output logic                          fill_free_o,
+    input  logic                          claim_i,
+    input  logic           [SessionW-1:0] claim_session_i,
+    input  logic           [ JobSeqW-1:0] claim_job_seq_i,
+    input  logic           [AxiAddrW-1:0] claim_addr_i,
+    input  record_header_t                claim_header_i,
+    input  logic                          part_we_i,
+    input  logic           [         4:0] part_beat_i,
+    input  logic           [AxiDataW-1:0] part_data_i,
+    input  logic                          fill_done_i,
+    input  logic                          fill_keep_i,
 
-  // completions
-  input  logic                     cpl_req_valid_i,
-  output logic                     cpl_req_ready_o,
-  input  cpl_req_t                 cpl_req_i,
+    // completions
+    input  logic     cpl_req_valid_i,
+    output logic     cpl_req_ready_o,
+    input  cpl_req_t cpl_req_i,
 
-  // writes still open for one session
-  input  logic [SessionW-1:0]      pending_session_i,
-  output logic                     pending_o,
+    // writes still open for one session
+    input  logic [SessionW-1:0] pending_session_i,
+    output logic                pending_o,
 
-  // AXI port write client
-  output logic                     wr_req_valid_o,
-  input  logic                     wr_req_ready_i,
-  output axi_wr_req_t              wr_req_o,
-  output logic                     wr_dat_valid_o,
-  input  logic                     wr_dat_ready_i,
-  output axi_wr_dat_t              wr_dat_o,
-  input  logic                     wr_rsp_valid_i,
-  input  axi_wr_rsp_t              wr_rsp_i,
+    // AXI port write client
+    output logic        wr_req_valid_o,
+    input  logic        wr_req_ready_i,
+    output axi_wr_req_t wr_req_o,
+    output logic        wr_dat_valid_o,
+    input  logic        wr_dat_ready_i,
+    output axi_wr_dat_t wr_dat_o,
+    input  logic        wr_rsp_valid_i,
+    input  axi_wr_rsp_t wr_rsp_i,
 
-  // response events
-  output logic                     cpl_done_o,
-  output logic [SessionW-1:0]      cpl_session_o,
-  output err_e                     cpl_status_o,
-  output logic [RingIdxW-1:0]      cpl_desc_index_o,
-  output logic                     rec_err_o,
-  output logic [SessionW-1:0]      rec_err_session_o,
-  output err_e                     rec_err_code_o,
-  output logic                     rec_done_o
+    // response events
+    output logic                cpl_done_o,
+    output logic [SessionW-1:0] cpl_session_o,
+    output err_e                cpl_status_o,
+    output logic [RingIdxW-1:0] cpl_desc_index_o,
+    output logic                rec_err_o,
+    output logic [SessionW-1:0] rec_err_session_o,
+    output err_e                rec_err_code_o,
+    output logic                rec_done_o
 );
 
-  localparam int unsigned NumTags     = 16;
-  localparam int unsigned TagIdxW     = $clog2(NumTags);
+  localparam int unsigned NumTags = 16;
+  localparam int unsigned TagIdxW = $clog2(NumTags);
   localparam int unsigned NumTrackers = 8;
-  localparam int unsigned TrackerW    = $clog2(NumTrackers);
-  localparam int unsigned BufDepth    = NumRecSlots * 32;
-  localparam int unsigned BufAddrW    = $clog2(BufDepth);
-  localparam int unsigned BurstDepth  = 4;
-  localparam int unsigned OutDepth    = 4;
-  localparam int unsigned PageBeats   = 4096 / AxiBeatBytes;
-  localparam int unsigned PageBeatW   = $clog2(PageBeats) + 1;
+  localparam int unsigned TrackerW = $clog2(NumTrackers);
+  localparam int unsigned BufDepth = NumRecSlots * 32;
+  localparam int unsigned BufAddrW = $clog2(BufDepth);
+  localparam int unsigned BurstDepth = 4;
+  localparam int unsigned OutDepth = 4;
+  localparam int unsigned PageBeats = 4096 / AxiBeatBytes;
+  localparam int unsigned PageBeatW = $clog2(PageBeats) + 1;
 
   typedef enum logic [1:0] {
     SlotFree,
@@ -86,20 +86,20 @@ module mme_result_writer
   } beat_kind_e;
 
   typedef struct packed {
-    logic                   is_cpl;
-    logic                   slot;
-    logic [4:0]             first_beat;
-    logic [4:0]             count;
-    cpl_payload_t           payload;
+    logic         is_cpl;
+    logic         slot;
+    logic [4:0]   first_beat;
+    logic [4:0]   count;
+    cpl_payload_t payload;
   } burst_t;
 
   typedef struct packed {
-    logic                   valid;
-    logic                   is_cpl;
-    logic [SessionW-1:0]    session;
-    logic [TrackerW-1:0]    tracker;
-    err_e                   status;
-    logic [RingIdxW-1:0]    desc_index;
+    logic                valid;
+    logic                is_cpl;
+    logic [SessionW-1:0] session;
+    logic [TrackerW-1:0] tracker;
+    err_e                status;
+    logic [RingIdxW-1:0] desc_index;
   } tag_entry_t;
 
   typedef struct packed {
@@ -112,16 +112,16 @@ module mme_result_writer
   // Record slots
   // ==========================================================================
 
-  slot_state_e         slot_state_q [NumRecSlots];
-  logic [SessionW-1:0] slot_session_q [NumRecSlots];
-  logic [JobSeqW-1:0]  slot_job_seq_q [NumRecSlots];
-  logic [AxiAddrW-1:0] slot_addr_q [NumRecSlots];
-  record_header_t      slot_header_q [NumRecSlots];
-  logic                fill_ptr_q;
-  logic                gen_ptr_q;
-  logic                slot_release;
-  logic                slot_release_idx;
-  logic                gen_take_record;
+  slot_state_e                   slot_state_q     [NumRecSlots];
+  logic           [SessionW-1:0] slot_session_q   [NumRecSlots];
+  logic           [ JobSeqW-1:0] slot_job_seq_q   [NumRecSlots];
+  logic           [AxiAddrW-1:0] slot_addr_q      [NumRecSlots];
+  record_header_t                slot_header_q    [NumRecSlots];
+  logic                          fill_ptr_q;
+  logic                          gen_ptr_q;
+  logic                          slot_release;
+  logic                          slot_release_idx;
+  logic                          gen_take_record;
 
   assign fill_free_o = (slot_state_q[fill_ptr_q] == SlotFree);
 
@@ -167,28 +167,28 @@ module mme_result_writer
   logic [AxiDataW-1:0] ram_rdata;
 
   mme_ram_1r1w #(
-    .Depth(BufDepth),
-    .Width(AxiDataW)
+      .Depth(BufDepth),
+      .Width(AxiDataW)
   ) u_buffer (
-    .clk_i  (clk_i),
-    .we_i   (part_we_i),
-    .waddr_i({fill_ptr_q, part_beat_i}),
-    .wdata_i(part_data_i),
-    .re_i   (ram_re),
-    .raddr_i(ram_raddr),
-    .rdata_o(ram_rdata)
+      .clk_i  (clk_i),
+      .we_i   (part_we_i),
+      .waddr_i({fill_ptr_q, part_beat_i}),
+      .wdata_i(part_data_i),
+      .re_i   (ram_re),
+      .raddr_i(ram_raddr),
+      .rdata_o(ram_rdata)
   );
 
   // ==========================================================================
   // Write tags and record trackers
   // ==========================================================================
 
-  tag_entry_t         tags_q [NumTags];
-  tracker_t           trackers_q [NumTrackers];
-  logic               tag_free_any;
-  logic [TagIdxW-1:0] tag_free_idx;
-  logic               tracker_free_any;
-  logic [TrackerW-1:0] tracker_free_idx;
+  tag_entry_t                tags_q           [    NumTags];
+  tracker_t                  trackers_q       [NumTrackers];
+  logic                      tag_free_any;
+  logic       [ TagIdxW-1:0] tag_free_idx;
+  logic                      tracker_free_any;
+  logic       [TrackerW-1:0] tracker_free_idx;
 
   always_comb begin
     tag_free_any = 1'b0;
@@ -213,24 +213,24 @@ module mme_result_writer
   // Burst generator
   // ==========================================================================
 
-  gen_state_e          gen_q;
-  logic                gen_is_cpl_q;
-  logic                gen_slot_q;
-  logic [AxiAddrW-1:0] gen_addr_q;
-  logic [4:0]          gen_left_q;
-  logic [4:0]          gen_base_q;
-  logic [4:0]          gen_len_q;
-  logic [SessionW-1:0] gen_session_q;
-  logic [JobSeqW-1:0]  gen_job_seq_q;
-  cpl_payload_t        gen_payload_q;
-  logic [TagIdxW-1:0]  gen_tag_q;
-  logic [TrackerW-1:0] gen_tracker_q;
-  logic [PageBeatW-1:0] page_left;
-  logic [4:0]          calc_len;
-  logic                burst_push;
-  logic                burst_room;
-  burst_t              burst_in;
-  logic                req_fire;
+  gen_state_e                   gen_q;
+  logic                         gen_is_cpl_q;
+  logic                         gen_slot_q;
+  logic         [ AxiAddrW-1:0] gen_addr_q;
+  logic         [          4:0] gen_left_q;
+  logic         [          4:0] gen_base_q;
+  logic         [          4:0] gen_len_q;
+  logic         [ SessionW-1:0] gen_session_q;
+  logic         [  JobSeqW-1:0] gen_job_seq_q;
+  cpl_payload_t                 gen_payload_q;
+  logic         [  TagIdxW-1:0] gen_tag_q;
+  logic         [ TrackerW-1:0] gen_tracker_q;
+  logic         [PageBeatW-1:0] page_left;
+  logic         [          4:0] calc_len;
+  logic                         burst_push;
+  logic                         burst_room;
+  burst_t                       burst_in;
+  logic                         req_fire;
 
   assign gen_take_record = (gen_q == GenIdle) && slot_state_q[gen_ptr_q] == SlotQueued &&
                            tracker_free_any;
@@ -356,9 +356,14 @@ module mme_result_writer
         tags_q[wr_rsp_i.tag[TagIdxW-1:0]].valid <= 1'b0;
       end
       if (req_fire) begin
-        tags_q[gen_tag_q] <= '{valid: 1'b1, is_cpl: gen_is_cpl_q, session: gen_session_q,
-                               tracker: gen_tracker_q, status: gen_payload_q.status,
-                               desc_index: gen_payload_q.desc_index};
+        tags_q[gen_tag_q] <= '{
+            valid: 1'b1,
+            is_cpl: gen_is_cpl_q,
+            session: gen_session_q,
+            tracker: gen_tracker_q,
+            status: gen_payload_q.status,
+            desc_index: gen_payload_q.desc_index
+        };
       end
 
       for (int i = 0; i < NumTrackers; i++) begin
@@ -405,13 +410,13 @@ module mme_result_writer
       rec_err_code_q    <= ErrNone;
       rec_done_q        <= 1'b0;
     end else begin
-      cpl_done_q        <= wr_rsp_valid_i && rsp_entry.is_cpl;
-      cpl_session_q     <= rsp_entry.session;
-      cpl_status_q      <= rsp_entry.status;
-      cpl_index_q       <= rsp_entry.desc_index;
-      rec_err_q         <= rsp_record && wr_rsp_i.err != ErrNone;
+      cpl_done_q <= wr_rsp_valid_i && rsp_entry.is_cpl;
+      cpl_session_q <= rsp_entry.session;
+      cpl_status_q <= rsp_entry.status;
+      cpl_index_q <= rsp_entry.desc_index;
+      rec_err_q <= rsp_record && wr_rsp_i.err != ErrNone;
       rec_err_session_q <= rsp_entry.session;
-      rec_err_code_q    <= wr_rsp_i.err;
+      rec_err_code_q <= wr_rsp_i.err;
       rec_done_q        <= rsp_record && trackers_q[rsp_entry.tracker].issued &&
                            trackers_q[rsp_entry.tracker].open == 2'd1;
     end
@@ -454,46 +459,45 @@ module mme_result_writer
   // Data beats
   // ==========================================================================
 
-  logic                  burst_valid;
-  logic                  burst_pop;
-  burst_t                burst_head;
-  logic [$clog2(BurstDepth+1)-1:0] burst_count;
-  logic [4:0]            beat_off_q;
-  logic [4:0]            beat;
-  logic                  beat_issue;
-  logic                  st_valid_q;
-  beat_kind_e            st_kind_q;
-  logic                  st_last_q;
-  record_header_t        st_header_q;
-  cpl_payload_t          st_payload_q;
-  axi_wr_dat_t           out_in;
-  logic                  out_ready;
-  logic [$clog2(OutDepth+1)-1:0] out_count;
+  logic                                      burst_valid;
+  logic                                      burst_pop;
+  burst_t                                    burst_head;
+  logic           [$clog2(BurstDepth+1)-1:0] burst_count;
+  logic           [                     4:0] beat_off_q;
+  logic           [                     4:0] beat;
+  logic                                      beat_issue;
+  logic                                      st_valid_q;
+  beat_kind_e                                st_kind_q;
+  logic                                      st_last_q;
+  record_header_t                            st_header_q;
+  cpl_payload_t                              st_payload_q;
+  axi_wr_dat_t                               out_in;
+  logic                                      out_ready;
+  logic           [  $clog2(OutDepth+1)-1:0] out_count;
 
   mme_fifo #(
-    .data_t(burst_t),
-    .Depth (BurstDepth)
+      .data_t(burst_t),
+      .Depth (BurstDepth)
   ) u_bursts (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
-    .in_valid_i (burst_push),
-    .in_ready_o (burst_room),
-    .in_data_i  (burst_in),
-    .out_valid_o(burst_valid),
-    .out_ready_i(burst_pop),
-    .out_data_o (burst_head),
-    .count_o    (burst_count)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (burst_push),
+      .in_ready_o (burst_room),
+      .in_data_i  (burst_in),
+      .out_valid_o(burst_valid),
+      .out_ready_i(burst_pop),
+      .out_data_o (burst_head),
+      .count_o    (burst_count)
   );
 
-  assign beat       = burst_head.first_beat + beat_off_q;
+  assign beat = burst_head.first_beat + beat_off_q;
   assign beat_issue = burst_valid && (32'(out_count) + 32'(st_valid_q) < OutDepth);
-  assign burst_pop  = beat_issue && (beat_off_q + 5'd1 == burst_head.count);
-  assign ram_re     = beat_issue && !burst_head.is_cpl && beat >= 5'd1 &&
-                      beat <= 5'(PartBeatLast);
-  assign ram_raddr  = {burst_head.slot, beat};
+  assign burst_pop = beat_issue && (beat_off_q + 5'd1 == burst_head.count);
+  assign ram_re = beat_issue && !burst_head.is_cpl && beat >= 5'd1 && beat <= 5'(PartBeatLast);
+  assign ram_raddr = {burst_head.slot, beat};
 
-  assign slot_release     = beat_issue && !burst_head.is_cpl && beat == 5'(RecordBeats - 1);
+  assign slot_release = beat_issue && !burst_head.is_cpl && beat == 5'(RecordBeats - 1);
   assign slot_release_idx = burst_head.slot;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -530,29 +534,36 @@ module mme_result_writer
     out_in.last = st_last_q;
     unique case (st_kind_q)
       BeatBuffer: out_in.data = ram_rdata;
-      BeatHeader: out_in.data = AxiDataW'({st_header_q.tag, 10'd0, st_header_q.sb_y,
-                                           10'd0, st_header_q.sb_x});
-      BeatCpl:    out_in.data = AxiDataW'({st_payload_q.desc_index, st_payload_q.tag,
-                                           (32 - RecCountW)'(0), st_payload_q.records,
-                                           24'd0, 4'd0, st_payload_q.status});
-      default:    out_in.data = '0;
+      BeatHeader:
+      out_in.data = AxiDataW'({st_header_q.tag, 10'd0, st_header_q.sb_y, 10'd0, st_header_q.sb_x});
+      BeatCpl:
+      out_in.data = AxiDataW'({
+        st_payload_q.desc_index,
+        st_payload_q.tag,
+        (32 - RecCountW)'(0),
+        st_payload_q.records,
+        24'd0,
+        4'd0,
+        st_payload_q.status
+      });
+      default: out_in.data = '0;
     endcase
   end
 
   mme_fifo #(
-    .data_t(axi_wr_dat_t),
-    .Depth (OutDepth)
+      .data_t(axi_wr_dat_t),
+      .Depth (OutDepth)
   ) u_out (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
-    .in_valid_i (st_valid_q),
-    .in_ready_o (out_ready),
-    .in_data_i  (out_in),
-    .out_valid_o(wr_dat_valid_o),
-    .out_ready_i(wr_dat_ready_i),
-    .out_data_o (wr_dat_o),
-    .count_o    (out_count)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (st_valid_q),
+      .in_ready_o (out_ready),
+      .in_data_i  (out_in),
+      .out_valid_o(wr_dat_valid_o),
+      .out_ready_i(wr_dat_ready_i),
+      .out_data_o (wr_dat_o),
+      .count_o    (out_count)
   );
 
   // ==========================================================================
@@ -564,9 +575,11 @@ module mme_result_writer
   `MME_ASSERT(a_out_room, st_valid_q |-> out_ready, clk_i, rst_ni)
   `MME_ASSERT(a_tag_free, req_fire |-> !tags_q[gen_tag_q].valid, clk_i, rst_ni)
   `MME_ASSERT(a_claim_free, claim_i |-> slot_state_q[fill_ptr_q] == SlotFree, clk_i, rst_ni)
+  // verilog_format: off
   `MME_ASSERT(a_burst_bounds, req_fire |-> gen_len_q != '0 && gen_len_q <= 5'(AxiMaxBeats) &&
               (AxiAddrW'(gen_addr_q[11:0]) + (AxiAddrW'(gen_len_q) << 5)) <= AxiAddrW'(4096),
               clk_i, rst_ni)
+  // verilog_format: on
   `MME_ASSERT(a_burst_count, burst_count <= ($bits(burst_count))'(BurstDepth), clk_i, rst_ni)
   `MME_ASSERT_KNOWN(a_req_known, wr_req_valid_o, clk_i, rst_ni)
   `MME_ASSERT_KNOWN(a_dat_known, wr_dat_valid_o, clk_i, rst_ni)
