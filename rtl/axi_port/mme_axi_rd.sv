@@ -45,6 +45,9 @@ module mme_axi_rd
   localparam int unsigned NumRdIds    = 1 << RdIdW;
   localparam int unsigned CountW      = OutLimitW + 1;
   localparam int unsigned BeatW       = $clog2(AxiMaxBeats);
+  localparam int unsigned WindowDepth = 3;  // stages of mme_axi_window
+  localparam int unsigned ErrorDepth  = WindowDepth + 1;
+  localparam int unsigned ClaimW      = $clog2(ErrorDepth + 1);
 
   typedef struct packed {
     logic [SessionW-1:0] session;
@@ -58,7 +61,6 @@ module mme_axi_rd
   } ar_beat_t;
 
   typedef struct packed {
-    logic [RdClientW-1:0] client;
     logic [AxiTagW-1:0]   tag;
     logic [BeatW-1:0]     last_beat;
     logic [SessionW-1:0]  session;
@@ -91,8 +93,9 @@ module mme_axi_rd
   logic [SessionW-1:0]  issue_session;
   logic                 rsp_dec;
   logic [SessionW-1:0]  rsp_session;
-  logic                 error_dec;
-  logic [SessionW-1:0]  error_session;
+  logic                 error_done    [NumRdClients];
+  logic [SessionW-1:0]  error_session [NumRdClients];
+  logic [CountW-1:0]    error_dec     [NumSessions];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -116,7 +119,17 @@ module mme_axi_rd
         count_q[s] <= count_q[s]
                       + CountW'(issue_inc && (issue_session == SessionW'(s)))
                       - CountW'(rsp_dec && (rsp_session == SessionW'(s)))
-                      - CountW'(error_dec && (error_session == SessionW'(s)));
+                      - error_dec[s];
+      end
+    end
+  end
+
+  // Each client ends at most one window-failed burst a cycle.
+  always_comb begin
+    for (int s = 0; s < NumSessions; s++) begin
+      error_dec[s] = '0;
+      for (int c = 0; c < NumRdClients; c++) begin
+        error_dec[s] += CountW'(error_done[c] && (error_session[c] == SessionW'(s)));
       end
     end
   end
@@ -143,6 +156,8 @@ module mme_axi_rd
   logic                    park_take    [NumRdClients];
   logic                    head_go      [NumRdClients];
   axi_rd_req_t             candidate    [NumRdClients];
+  logic [ClaimW-1:0]       claim_q      [NumRdClients];
+  logic                    claim_room   [NumRdClients];
 
   // A request whose session is at its limit moves to its client's park slot,
   // so the client's next request, for another session, can pass it. The
@@ -153,7 +168,7 @@ module mme_axi_rd
       head_go[c]   = run_q && rd_req_valid_i[c] && !at_limit[rd_req_i[c].session];
       park_take[c] = run_q && rd_req_valid_i[c] && at_limit[rd_req_i[c].session]
                      && !park_valid_q[c];
-      eligible[c]  = park_go[c] || head_go[c];
+      eligible[c]  = (park_go[c] || head_go[c]) && claim_room[c];
       candidate[c] = park_go[c] ? park_q[c] : rd_req_i[c];
     end
   end
@@ -208,6 +223,39 @@ module mme_axi_rd
   assign issue_session = picked_req.session;
 
   // ==========================================================================
+  // Error queue claims
+  // ==========================================================================
+
+  // A client is granted only while its own error queue can take every request
+  // it has in the window check, so a failed burst is always accepted at
+  // dispatch and never holds the pipeline for other clients. A passing burst
+  // returns its claim at dispatch, a failed one after its last error beat.
+  // With one entry more than the window stages, a client with only passing
+  // bursts is never held back by its claims.
+  logic ar_done [NumRdClients];
+
+  always_comb begin
+    for (int c = 0; c < NumRdClients; c++) begin
+      claim_room[c] = (claim_q[c] < ClaimW'(ErrorDepth));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < NumRdClients; c++) begin
+        claim_q[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < NumRdClients; c++) begin
+        claim_q[c] <= claim_q[c]
+                      + ClaimW'(grant[c] && window_ready)
+                      - ClaimW'(ar_done[c])
+                      - ClaimW'(error_done[c]);
+      end
+    end
+  end
+
+  // ==========================================================================
   // Window check
   // ==========================================================================
 
@@ -239,26 +287,30 @@ module mme_axi_rd
   // ==========================================================================
 
   logic             ar_push_ready;
-  logic             error_push_ready;
   logic             ar_push;
   logic             error_push;
   ar_beat_t         ar_push_data;
   error_burst_t     error_push_data;
   logic [RdIdW-1:0] issue_id;
 
-  assign checked_ready = checked_pass ? ar_push_ready : error_push_ready;
+  assign checked_ready = !checked_pass || ar_push_ready;
   assign ar_push       = checked_valid && checked_pass && ar_push_ready;
-  assign error_push    = checked_valid && !checked_pass && error_push_ready;
+  assign error_push    = checked_valid && !checked_pass;
   assign issue_id      = {checked_client[RdClientW-1:0], checked_req.tag};
 
   assign ar_push_data.id   = {checked_client, checked_req.tag};
   assign ar_push_data.addr = checked_req.addr;
   assign ar_push_data.len  = checked_req.len;
 
-  assign error_push_data.client    = checked_client[RdClientW-1:0];
   assign error_push_data.tag       = checked_req.tag;
   assign error_push_data.last_beat = checked_req.len[BeatW-1:0];
   assign error_push_data.session   = checked_req.session;
+
+  always_comb begin
+    for (int c = 0; c < NumRdClients; c++) begin
+      ar_done[c] = ar_push && (checked_client == AxiClientW'(c));
+    end
+  end
 
   assign win_fault_valid_o   = error_push;
   assign win_fault_o.session = checked_req.session;
@@ -373,43 +425,51 @@ module mme_axi_rd
   // Window fault beats
   // ==========================================================================
 
-  logic             error_valid;
-  error_burst_t     error_head;
-  logic [BeatW-1:0] error_beat_q;
-  logic             error_send;
-  logic             error_last;
+  logic                 error_valid  [NumRdClients];
+  logic                 error_ready  [NumRdClients];
+  error_burst_t         error_head   [NumRdClients];
+  logic [BeatW-1:0]     error_beat_q [NumRdClients];
+  logic                 error_send   [NumRdClients];
+  logic                 error_last   [NumRdClients];
   logic [RdClientW-1:0] beat_client;
 
   assign beat_client = beat_id_q[RdIdW-1:AxiTagW];
 
-  mme_fifo #(
-    .data_t(error_burst_t),
-    .Depth (2)
-  ) u_error_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
-    .in_valid_i (error_push),
-    .in_ready_o (error_push_ready),
-    .in_data_i  (error_push_data),
-    .out_valid_o(error_valid),
-    .out_ready_i(error_send && error_last),
-    .out_data_o (error_head),
-    .count_o    ()
-  );
+  for (genvar c = 0; c < NumRdClients; c++) begin : g_error
+    mme_fifo #(
+      .data_t(error_burst_t),
+      .Depth (ErrorDepth)
+    ) u_error_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (error_push && (checked_client == AxiClientW'(c))),
+      .in_ready_o (error_ready[c]),
+      .in_data_i  (error_push_data),
+      .out_valid_o(error_valid[c]),
+      .out_ready_i(error_done[c]),
+      .out_data_o (error_head[c]),
+      .count_o    ()
+    );
 
-  // R data has the client output first; fault beats fill the other cycles.
-  assign error_send    = error_valid && !(beat_valid_q && (beat_client == error_head.client));
-  assign error_last    = (error_beat_q == error_head.last_beat);
-  assign error_dec     = error_send && error_last;
-  assign error_session = error_head.session;
+    // R data has the client output first; fault beats fill its other cycles.
+    assign error_send[c]    = error_valid[c] && !(beat_valid_q && (beat_client == RdClientW'(c)));
+    assign error_last[c]    = (error_beat_q[c] == error_head[c].last_beat);
+    assign error_done[c]    = error_send[c] && error_last[c];
+    assign error_session[c] = error_head[c].session;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      error_beat_q <= '0;
-    end else if (error_send) begin
-      error_beat_q <= error_last ? '0 : error_beat_q + BeatW'(1);
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        error_beat_q[c] <= '0;
+      end else if (error_send[c]) begin
+        error_beat_q[c] <= error_last[c] ? '0 : error_beat_q[c] + BeatW'(1);
+      end
     end
+
+    `MME_ASSERT(a_error_room, !(error_push && (checked_client == AxiClientW'(c))) || error_ready[c],
+                clk_i, rst_ni)
+    `MME_ASSERT(a_claim_bound, claim_q[c] <= ClaimW'(ErrorDepth), clk_i, rst_ni)
+    `MME_ASSERT(a_count_error, !error_done[c] || (count_q[error_session[c]] != '0), clk_i, rst_ni)
   end
 
   // ==========================================================================
@@ -425,10 +485,10 @@ module mme_axi_rd
         rd_rsp_o[c].last   = beat_last_q;
         rd_rsp_o[c].err    = beat_error_q ? ErrReadError : ErrNone;
       end else begin
-        rd_rsp_valid_o[c]  = error_send && (error_head.client == RdClientW'(c));
-        rd_rsp_o[c].tag    = error_head.tag;
+        rd_rsp_valid_o[c]  = error_send[c];
+        rd_rsp_o[c].tag    = error_head[c].tag;
         rd_rsp_o[c].data   = '0;
-        rd_rsp_o[c].last   = error_last;
+        rd_rsp_o[c].last   = error_last[c];
         rd_rsp_o[c].err    = ErrWindowFault;
       end
     end
@@ -445,6 +505,5 @@ module mme_axi_rd
   `MME_ASSERT(a_issue_below_limit, !issue_inc || !at_limit[issue_session], clk_i, rst_ni)
   `MME_ASSERT(a_count_issue, !issue_inc || (count_q[issue_session] != '1), clk_i, rst_ni)
   `MME_ASSERT(a_count_rsp, !rsp_dec || (count_q[rsp_session] != '0), clk_i, rst_ni)
-  `MME_ASSERT(a_count_error, !error_dec || (count_q[error_session] != '0), clk_i, rst_ni)
 
 endmodule

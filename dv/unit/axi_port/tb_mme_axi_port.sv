@@ -17,7 +17,8 @@ module tb_mme_axi_port;
 
   localparam int unsigned PhaseCycles   = 25000;
   localparam int unsigned DrainCycles   = 20000;
-  localparam int unsigned Watchdog      = 3 * PhaseCycles + 4 * DrainCycles + 5000;
+  localparam int unsigned RateCycles    = 4000;
+  localparam int unsigned Watchdog      = 3 * PhaseCycles + 4 * DrainCycles + 3 * RateCycles + 5000;
   localparam int unsigned TagsPerClient = 8;
   localparam int unsigned OutMin        = 1;
   localparam int unsigned NumIds        = 256;
@@ -30,6 +31,12 @@ module tb_mme_axi_port;
   logic clean_addresses;
   int unsigned active_sessions;
   int          held_session;
+  int          stream_client;
+  int          stream_session;
+  int          flood_client;
+  int          flood_session;
+  int unsigned stream_accepts;
+  int unsigned flood_accepts;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -428,16 +435,39 @@ module tb_mme_axi_port;
             stat_read_faults = stat_read_faults + 1;
           end
           stat_reads = stat_reads + 1;
+          if (c == stream_client) stream_accepts = stream_accepts + 1;
+          if (c == flood_client) flood_accepts = flood_accepts + 1;
           rd_req_valid[c] <= 1'b0;
         end else if (rd_req_valid[c]) begin
           if (ar_out[rd_req[c].session] >= limit_of(int'(rd_req[c].session)))
             stat_limit_waits = stat_limit_waits + 1;
         end
 
-        // next request, directed ones first
+        // next request, directed ones first, then a stream or a flood
         if (!(rd_req_valid[c] && !rd_req_ready[c]) && directed[c].size() != 0) begin
           rd_req_valid[c] <= 1'b1;
           rd_req[c]       <= directed[c].pop_front();
+        end else if (!(rd_req_valid[c] && !rd_req_ready[c])
+                     && (c == stream_client || c == flood_client)) begin
+          int          tag;
+          int unsigned session;
+          tag = -1;
+          for (int t = 0; t < 32; t++) begin
+            if (tag < 0 && !bursts[c * 32 + ((t + int'(cycle)) % 32)].active) tag = (t + int'(cycle)) % 32;
+          end
+          rd_req_valid[c] <= (tag >= 0);
+          if (c == stream_client) begin
+            session = stream_session;
+            rd_req[c].len  <= '0;
+            rd_req[c].addr <= pick_addr(session, 0, 1'b0);
+          end else begin
+            session = flood_session;
+            rd_req[c].len  <= AxiLenW'(AxiMaxBeats - 1);
+            rd_req[c].addr <= 40'hF0_0000_0000 | AxiAddrW'({$urandom % 4096, 12'h000});
+          end
+          rd_req[c].tag     <= AxiTagW'(tag);
+          rd_req[c].session <= SessionW'(session);
+          rd_req[c].job_seq <= pick_seq(session);
         end else if (!(rd_req_valid[c] && !rd_req_ready[c]) && traffic_on && ($urandom % 4 == 0)) begin
           int unsigned tag;
           int unsigned len;
@@ -852,8 +882,50 @@ module tb_mme_axi_port;
     drain_and_check("park");
   endtask
 
+  // One client streams single-beat reads of one session while another client
+  // sends window-failed reads of 16 beats for another session. The stream
+  // must keep the request rate it has with the other client idle.
+  task automatic rate_check();
+    int unsigned start;
+    int unsigned alone;
+    int unsigned beside;
+    int unsigned failed;
+    clean_addresses = 1'b1;
+    stream_session  = 5;
+    flood_session   = 4;
+    stream_client   = RdClientRefFill;
+    repeat (200) @(posedge clk);
+    start = stream_accepts;
+    repeat (RateCycles) @(posedge clk);
+    alone = stream_accepts - start;
+    flood_client = RdClientSource;
+    repeat (200) @(posedge clk);
+    start  = stream_accepts;
+    failed = flood_accepts;
+    repeat (RateCycles) @(posedge clk);
+    beside = stream_accepts - start;
+    failed = flood_accepts - failed;
+    stream_client   = -1;
+    flood_client    = -1;
+    clean_addresses = 1'b0;
+    $display("stream_alone=%0d stream_beside_flood=%0d flood_reads=%0d in %0d cycles",
+             alone, beside, failed, RateCycles);
+    if (alone < RateCycles / 4) fail($sformatf("rate: stream alone made only %0d requests", alone));
+    if (failed < RateCycles / 32) fail($sformatf("rate: flood made only %0d requests", failed));
+    if (10 * beside < 9 * alone)
+      fail($sformatf("rate: window-failed reads of one client cut another client's requests from %0d to %0d",
+                     alone, beside));
+    drain_and_check("rate");
+  endtask
+
   initial begin
     traffic_on         = 1'b0;
+    stream_client      = -1;
+    flood_client       = -1;
+    stream_session     = 0;
+    flood_session      = 0;
+    stream_accepts     = 0;
+    flood_accepts      = 0;
     fault_hold         = 1'b0;
     clean_addresses    = 1'b0;
     active_sessions    = 8;
@@ -891,6 +963,7 @@ module tb_mme_axi_port;
     drain_and_check("after reset");
 
     park_check();
+    rate_check();
 
     // fault flood from every session with the fault output blocked
     active_sessions = NumSessions;
