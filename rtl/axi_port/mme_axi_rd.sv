@@ -48,6 +48,7 @@ module mme_axi_rd
   localparam int unsigned WindowDepth = 3;  // stages of mme_axi_window
   localparam int unsigned ErrorDepth  = WindowDepth + 1;
   localparam int unsigned ClaimW      = $clog2(ErrorDepth + 1);
+  localparam int unsigned OwedW       = $clog2(NumRdClients * ErrorDepth + 1);
 
   typedef struct packed {
     logic [SessionW-1:0] session;
@@ -93,9 +94,12 @@ module mme_axi_rd
   logic [SessionW-1:0]  issue_session;
   logic                 rsp_dec;
   logic [SessionW-1:0]  rsp_session;
+  logic                 refuse;
+  logic [SessionW-1:0]  refuse_session;
   logic                 error_done    [NumRdClients];
   logic [SessionW-1:0]  error_session [NumRdClients];
-  logic [CountW-1:0]    error_dec     [NumSessions];
+  logic [OwedW-1:0]     error_dec     [NumSessions];
+  logic [OwedW-1:0]     owed_q        [NumSessions];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -109,6 +113,8 @@ module mme_axi_rd
     end
   end
 
+  // A burst counts from its grant, before its window check, and a refused
+  // burst leaves the count at dispatch. Its error beats are then owed.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int s = 0; s < NumSessions; s++) begin
@@ -119,7 +125,7 @@ module mme_axi_rd
         count_q[s] <= count_q[s]
                       + CountW'(issue_inc && (issue_session == SessionW'(s)))
                       - CountW'(rsp_dec && (rsp_session == SessionW'(s)))
-                      - error_dec[s];
+                      - CountW'(refuse && (refuse_session == SessionW'(s)));
       end
     end
   end
@@ -129,7 +135,21 @@ module mme_axi_rd
     for (int s = 0; s < NumSessions; s++) begin
       error_dec[s] = '0;
       for (int c = 0; c < NumRdClients; c++) begin
-        error_dec[s] += CountW'(error_done[c] && (error_session[c] == SessionW'(s)));
+        error_dec[s] += OwedW'(error_done[c] && (error_session[c] == SessionW'(s)));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < NumSessions; s++) begin
+        owed_q[s] <= '0;
+      end
+    end else begin
+      for (int s = 0; s < NumSessions; s++) begin
+        owed_q[s] <= owed_q[s]
+                     + OwedW'(refuse && (refuse_session == SessionW'(s)))
+                     - error_dec[s];
       end
     end
   end
@@ -137,7 +157,7 @@ module mme_axi_rd
   always_comb begin
     for (int s = 0; s < NumSessions; s++) begin
       at_limit[s] = (count_q[s] >= CountW'(limit_q[s]));
-      busy_o[s]   = (count_q[s] != '0);
+      busy_o[s]   = (count_q[s] != '0) || (owed_q[s] != '0);
     end
   end
 
@@ -312,6 +332,9 @@ module mme_axi_rd
     end
   end
 
+  assign refuse         = error_push;
+  assign refuse_session = checked_req.session;
+
   assign win_fault_valid_o   = error_push;
   assign win_fault_o.session = checked_req.session;
   assign win_fault_o.job_seq = checked_req.job_seq;
@@ -469,7 +492,7 @@ module mme_axi_rd
     `MME_ASSERT(a_error_room, !(error_push && (checked_client == AxiClientW'(c))) || error_ready[c],
                 clk_i, rst_ni)
     `MME_ASSERT(a_claim_bound, claim_q[c] <= ClaimW'(ErrorDepth), clk_i, rst_ni)
-    `MME_ASSERT(a_count_error, !error_done[c] || (count_q[error_session[c]] != '0), clk_i, rst_ni)
+    `MME_ASSERT(a_owed_error, !error_done[c] || (owed_q[error_session[c]] != '0), clk_i, rst_ni)
   end
 
   // ==========================================================================
@@ -505,5 +528,6 @@ module mme_axi_rd
   `MME_ASSERT(a_issue_below_limit, !issue_inc || !at_limit[issue_session], clk_i, rst_ni)
   `MME_ASSERT(a_count_issue, !issue_inc || (count_q[issue_session] != '1), clk_i, rst_ni)
   `MME_ASSERT(a_count_rsp, !rsp_dec || (count_q[rsp_session] != '0), clk_i, rst_ni)
+  `MME_ASSERT(a_count_refuse, !refuse || (count_q[refuse_session] != '0), clk_i, rst_ni)
 
 endmodule

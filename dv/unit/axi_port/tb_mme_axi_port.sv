@@ -882,6 +882,49 @@ module tb_mme_axi_port;
     drain_and_check("park");
   endtask
 
+  // Session 0 has a limit of two and the slave holds its data. With one read
+  // of it outstanding, window-failed reads of the session from one client
+  // leave the second place free once they are refused, so a read of the
+  // session from another client is issued within a few cycles.
+  task automatic refuse_check();
+    axi_rd_req_t request;
+    int unsigned waited;
+    held_session    = 0;
+    clean_addresses = 1'b1;
+    for (int id = 0; id < NumIds; id++) issued[id] = 1'b0;
+    for (int k = 0; k < 7; k++) begin
+      request         = '0;
+      request.tag     = AxiTagW'(k);
+      request.len     = (k == 0) ? AxiLenW'(0) : AxiLenW'(AxiMaxBeats - 1);
+      request.session = '0;
+      request.job_seq = JobSeqW'(9);
+      request.addr    = (k == 0) ? pick_addr(0, 0, 1'b0) : 40'hF0_0000_0000 | AxiAddrW'({k, 12'h000});
+      directed[RdClientSource].push_back(request);
+    end
+    waited = 0;
+    while (!bursts[32 * RdClientSource + 1].active && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited == 200) fail("refuse: window-failed read never taken");
+    request         = '0;
+    request.session = '0;
+    request.job_seq = JobSeqW'(9);
+    request.addr    = pick_addr(0, 0, 1'b0);
+    directed[RdClientRefFill].push_back(request);
+    waited = 0;
+    while (!issued[32 * RdClientRefFill] && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    $display("refuse: second read of the session issued after %0d cycles", waited);
+    if (waited > 16)
+      fail($sformatf("refuse: window-failed reads held the session's read limit for %0d cycles", waited));
+    held_session    = -1;
+    clean_addresses = 1'b0;
+    drain_and_check("refuse");
+  endtask
+
   // One client streams single-beat reads of one session while another client
   // sends window-failed reads of 16 beats for another session. The stream
   // must keep the request rate it has with the other client idle.
@@ -963,6 +1006,7 @@ module tb_mme_axi_port;
     drain_and_check("after reset");
 
     park_check();
+    refuse_check();
     rate_check();
 
     // fault flood from every session with the fault output blocked
