@@ -348,6 +348,11 @@ descriptor engine as a fault. Per-session counters hold the outstanding reads
 against the session's limit and export ``sess_busy[s]`` for the session reset
 and STATUS.IDLE.
 
+Each read client has its own four-entry queue of window-failed bursts and is
+granted only while that queue can take every request it has in the window
+check. A failed read therefore holds back only its own client, and its error
+beats are returned in that client's cycles without read data.
+
 A client issues a read only when it has reserved space for every beat, so
 ``m_axi_rready`` and ``m_axi_bready`` stay high. A client that serves several
 sessions or partitions keeps one request slot for each, so a session at its
