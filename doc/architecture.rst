@@ -354,9 +354,10 @@ check. A failed read therefore holds back only its own client, and its error
 beats are returned in that client's cycles without read data.
 
 A client issues a read only when it has reserved space for every beat, so
-``m_axi_rready`` and ``m_axi_bready`` stay high. A client that serves several
-sessions or partitions keeps one request slot for each, so a session at its
-outstanding limit never blocks another. Every response is counted, whether
+``m_axi_rready`` and ``m_axi_bready`` stay high. The port parks a read whose
+session is at its outstanding limit in a slot of its client, so the client's
+next request, for another session, passes it. A second request of the parked
+session still holds its client until the first is issued. Every response is counted, whether
 its data is used or discarded, so slots and counters are always released.
 
 The traffic of one 10-bit SB is given below. The first five rows make up the
