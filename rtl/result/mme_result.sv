@@ -181,7 +181,9 @@ module mme_result
     cpl_req.payload.desc_index = tok_q.job.desc_index;
   end
 
-  assign cpl_req_valid = (tok_state_q == TokEndIssue) && !kill_now;
+  // A session reset withdraws a completion that the record writer has not
+  // taken yet, so the request is held off while the session resets.
+  assign cpl_req_valid = (tok_state_q == TokEndIssue) && !kill_now && !end_silent;
   assign cpl_handoff   = cpl_req_valid && cpl_req_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -281,7 +283,7 @@ module mme_result
           end
         end
         TokEndIssue: begin
-          if (cpl_handoff) begin
+          if (cpl_handoff || end_silent) begin
             werr_q[session]  <= ErrNone;
             count_q[session] <= '0;
             retire_q         <= 1'b1;

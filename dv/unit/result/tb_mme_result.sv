@@ -108,6 +108,7 @@ module tb_mme_result;
   logic [AxiAddrW-1:0] err_lo;
   logic [AxiAddrW-1:0] err_hi;
   int                  b_min;
+  logic                aw_hold;
   int                  b_max;
   int                  cycle;
   int                  bursts;
@@ -159,7 +160,7 @@ module tb_mme_result;
         aw_queue.push_back(entry);
         bursts++;
       end
-      wr_req_ready <= ($urandom_range(0, 2) != 0);
+      wr_req_ready <= !aw_hold && ($urandom_range(0, 2) != 0);
 
       if (wr_dat_valid && wr_dat_ready) begin
         logic [AxiAddrW-1:0] base;
@@ -250,6 +251,7 @@ module tb_mme_result;
   int       cpl_events;
   int       done_events;
   int       done_seq [NumSessions];
+  int       reset_waits;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -257,6 +259,9 @@ module tb_mme_result;
       if (perf_sb) perf_count++;
       if (cpl_valid) cpl_events++;
       if (done_valid) begin
+        if (resetting[done.session])
+          $fatal(1, "job done session %0d seq %0d while the session resets", done.session,
+                 done.job_seq);
         if (int'(done.job_seq) != done_seq[done.session])
           $fatal(1, "job done session %0d seq %0d, expected %0d", done.session, done.job_seq,
                  done_seq[done.session]);
@@ -367,6 +372,17 @@ module tb_mme_result;
     kill_valid = 1'b0;
   endtask
 
+  // RESET of a session: the kill of its unissued jobs comes with RESETTING
+  task automatic reset_session(int s, int first, int last);
+    @(negedge clk);
+    resetting[s] = 1'b1;
+    kill_valid   = 1'b1;
+    kill         = '{session: SessionW'(s), seq_first: JobSeqW'(first), seq_last: JobSeqW'(last),
+                     code: ErrSessionReset};
+    @(negedge clk);
+    kill_valid = 1'b0;
+  endtask
+
   function automatic logic [AxiAddrW-1:0] cpl_addr(int s, int index);
     return CplRegion + 40'(s) * 40'h1000 + 40'(32 * (index % 4));
   endfunction
@@ -413,6 +429,8 @@ module tb_mme_result;
     err_hi     = '0;
     b_min      = 1;
     b_max      = 40;
+    aw_hold    = 1'b0;
+    reset_waits = 0;
     cycle      = 0;
     for (int s = 0; s < NumSessions; s++) begin
       cfg[s].ring_log2 = RingLog2W'(2);
@@ -484,6 +502,44 @@ module tb_mme_result;
     send_end(job_a, ErrSessionReset, 0, ErrNone, 1'b0);
     wait_drained();
     if (mem.exists(cpl_addr(4, 0)) || mem.exists(cpl_addr(4, 1))) $fatal(1, "reset job completed");
+
+    // RESET while a job-end waits for the record writer, which is held on
+    // another session's record, or while it is about to ask for it
+    for (int delay = 0; delay < 16; delay++) begin
+      int   s;
+      int   seq;
+      int   sent;
+      err_e status;
+      s      = 9 + delay % 4;
+      seq    = 3 + delay;
+      status = (delay % 2 == 0) ? ErrNone : ErrAborted;
+      job_a  = job_of(13 + delay, 0, 1, 64, 64, 1'b1, 40'h00_8000_0000 + 40'(delay) * 40'h1000,
+                      'h80 + delay);
+      job_b  = job_of(s, seq, seq, 64, 64, 1'b1, 40'h00_9000_0000, 'h90 + delay);
+      @(negedge clk);
+      aw_hold = 1'b1;
+      send_sb(job_a, 0, 1'b1);
+      wait (tok_queue.size() == 0 && part_queue.size() == 0 && retired == tokens_sent);
+      sent = tokens_sent;
+      send_end(job_b, status, 0, ErrNone, 1'b0);
+      wait (retired == sent && tok_valid && tok_ready);
+      tick(delay);
+      if (u_dut.cpl_req_valid && !u_dut.cpl_req_ready) reset_waits++;
+      reset_session(s, seq, seq);
+      for (int n = 0; n < 100 && retired != tokens_sent; n++) tick(1);
+      tick(20);
+      aw_hold = 1'b0;
+      send_end(job_a, ErrNone, 1, ErrNone, 1'b1);
+      wait_drained();
+      resetting[s] = 1'b0;
+      if (mem.exists(cpl_addr(s, seq)))
+        $fatal(1, "completion of session %0d written after RESET, status %0d (delay %0d)", s,
+               mem[cpl_addr(s, seq)], delay);
+      check_memory();
+    end
+    if (reset_waits < 4)
+      $fatal(1, "RESET met a waiting completion request only %0d times", reset_waits);
+    $display("reset: %0d of 16 resets met a waiting completion request", reset_waits);
 
     // a record write error reaches the completion
     job_a = job_of(5, 0, 2, 128, 64, 1'b1, 40'h00_7000_0000, 'hF0);
