@@ -93,6 +93,7 @@ module mme_result
   logic                             fill_done;
   logic                             fill_keep;
   logic                             pending;
+  logic                             cpl_req_open;
   logic                             cpl_req_valid;
   logic                             cpl_req_ready;
   cpl_req_t                         cpl_req;
@@ -183,7 +184,10 @@ module mme_result
 
   // A session reset withdraws a completion that the record writer has not
   // taken yet, so the request is held off while the session resets.
-  assign cpl_req_valid = (tok_state_q == TokEndIssue) && !kill_now && !end_silent;
+  // The kill arrives late in the cycle, so it is the last term before the
+  // handshake.
+  assign cpl_req_open  = (tok_state_q == TokEndIssue) && !end_silent;
+  assign cpl_req_valid = cpl_req_open && !kill_now;
   assign cpl_handoff   = cpl_req_valid && cpl_req_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
