@@ -93,6 +93,7 @@ module mme_result
   logic                             fill_done;
   logic                             fill_keep;
   logic                             pending;
+  logic                             cpl_req_open;
   logic                             cpl_req_valid;
   logic                             cpl_req_ready;
   cpl_req_t                         cpl_req;
@@ -181,7 +182,12 @@ module mme_result
     cpl_req.payload.desc_index = tok_q.job.desc_index;
   end
 
-  assign cpl_req_valid = (tok_state_q == TokEndIssue) && !kill_now;
+  // A session reset withdraws a completion that the record writer has not
+  // taken yet, so the request is held off while the session resets.
+  // The kill arrives late in the cycle, so it is the last term before the
+  // handshake.
+  assign cpl_req_open  = (tok_state_q == TokEndIssue) && !end_silent;
+  assign cpl_req_valid = cpl_req_open && !kill_now;
   assign cpl_handoff   = cpl_req_valid && cpl_req_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -281,7 +287,7 @@ module mme_result
           end
         end
         TokEndIssue: begin
-          if (cpl_handoff) begin
+          if (cpl_handoff || end_silent) begin
             werr_q[session]  <= ErrNone;
             count_q[session] <= '0;
             retire_q         <= 1'b1;
