@@ -381,10 +381,13 @@ module tb_mme_interp;
     end
 
     // drain
+    // The last requests are driven at this negedge, so the lanes go idle only
+    // after the next edge has taken them.
+    step();
     for (int l = 0; l < NumLanes; l++) begin
       idle(l);
     end
-    repeat (InterpLatency + 2) step();
+    repeat (InterpLatency + 1) step();
     for (int l = 0; l < NumLanes; l++) begin
       if (queue[l].size() != 0) begin
         $display("FAIL lane %0d has %0d responses outstanding", l, queue[l].size());
