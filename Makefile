@@ -408,9 +408,9 @@ $(addprefix cov-unit-,$(UNIT_TESTS)): cov-unit-%:
 
 cov-top-build: $(COV_TOP_SIM)
 
-$(COV_TOP_SIM): $(TOP_SOURCE) dv/tb/tb_mme_cover.sv
+$(COV_TOP_SIM): $(TOP_SOURCE) dv/tb/cover.f
 	@mkdir -p $(COV_BUILD)/top
-	$(VERILATOR_SIM) $(COV_FLAGS) $(TOP_OPT) -j $(COV_JOBS) $(TOP_RTL) -f dv/tb/tb.f dv/tb/tb_mme_cover.sv \
+	$(VERILATOR_SIM) $(COV_FLAGS) $(TOP_OPT) -j $(COV_JOBS) $(TOP_RTL) -f dv/tb/tb.f -f dv/tb/cover.f \
 	  --top-module tb_mme_top -Mdir $(COV_BUILD)/top/obj > $(COV_BUILD)/top/build.log 2>&1 \
 	  || { tail -n 40 $(COV_BUILD)/top/build.log; exit 1; }
 

@@ -20,6 +20,7 @@ COLUMNS = ("source", "line", "branch", "toggle")
 PLAN_GROUPS = (
     "cg_apb", "cg_command", "cg_state", "cg_global", "cg_irq", "cg_read", "cg_write",
     "cg_stall", "cg_job", "cg_rule", "cg_frame", "cg_sb", "cg_entry", "cg_completion",
+    "cg_quantum", "cg_grant", "cg_partition", "cg_cache_wait", "cg_abort", "cg_tie",
 )
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 
