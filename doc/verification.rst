@@ -32,8 +32,9 @@ section 4 hit. Toggle coverage is reported as well, without a goal.
 
 ``make coverage`` measures it. It builds every unit testbench and the
 top-level simulator again with ``--coverage-line --coverage-toggle
---coverage-user`` in ``build/cov``, runs the same unit tests and the same
-short top-level cases as ``make test``, two at a time, and has each run
+--coverage-user`` in ``build/cov``, the top with the cover files of
+``dv/tb/cover.f``, runs the same unit tests and the same short top-level
+cases as ``make test``, ``COV_JOBS`` (default 2) at a time, and has each run
 write its own data file. ``verilator_coverage`` merges them into
 ``merged.dat`` and ``merged.info`` and annotates the sources in
 ``build/cov/annotate``. ``dv/tb/cov_report.py`` then prints the figures.
@@ -160,50 +161,75 @@ table.
 The testbench drives PSTRB as 0xF in every access, so the refused partial
 write of section 3.1 is not stimulated and has no point.
 
-4.1 Points the testbench cannot see
------------------------------------
+4.1 Points bound to unit ports
+------------------------------
 
-Three items of the specification leave no trace at the ports or in memory,
-so the testbench cannot sample them. Each needs a cover property in the RTL,
-which ``make coverage`` reads from the data file as an RTL cover point.
+Some items of the specification leave no trace at the ports of the block or
+in memory. Their cover groups are bound to the ports of the unit that sees
+them, so no RTL body is edited and nothing is added to the shipped build.
+The files are listed in ``dv/tb/cover.f`` and compiled only into the
+coverage build of the top. The scheduler's ``granted_kind_q`` is the one
+internal signal that is read. The groups are listed in the following table.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 78
+   :widths: 16 18 66
 
-   * - Item
-     - Cover point the RTL must add
-   * - Quantum end causes
-     - In the scheduler, one ``cover property`` for each cause that ends a
-       quantum (section 8.1): every granted SB accepted, session halted by
-       a fault, ABORT, session reset, and the job out of SBs before the
-       grant is used up. Also a grant under each rule of section 8.2.
-   * - Partition eviction
-     - In the reference cache, a grant that finds the session resident, a
-       grant that takes a free partition and a grant that evicts the least
-       recently used partition of another session.
-   * - Ties
-     - In coarse search, two offsets with equal CSAD. In the integer and
-       fractional refinement, two vectors with equal J decided by C, by vy
-       and by vx (section 6.5).
+   * - Group
+     - Bound to
+     - Points
+   * - ``cg_quantum``
+     - ``mme_desc``
+     - The cause that ended each quantum (section 8.1), decided from the
+       grant, the end report and what the session met in between: every
+       granted SB accepted, a session reset, an abort, a halt on a fault,
+       or otherwise the job out of SBs. Each early cause also with no SB
+       accepted. The granted count (1, 2 to 7, 8).
+   * - ``cg_grant``
+     - ``mme_sched``
+     - Every grant by the rule of section 8.2 that made it (live with a
+       cap token, VoD, live in rotation), crossed with the granted count
+   * - ``cg_partition``
+     - ``mme_refcache``
+     - Every SB token leaving the reference cache, by the window partition
+       that it carries: the session's own, one not held since reset, or one
+       taken from another session (eviction), crossed with the partition.
+       An eviction that took the least recently used partition. A partition
+       whose session was reset counts as not held.
+   * - ``cg_cache_wait``
+     - ``mme_refcache``
+     - A token held at the cache entry for 1 to 15 cycles and for more
+   * - ``cg_abort``
+     - ``mme_frac``
+     - Every kill (ABORT, session reset or a fault) crossed with the state
+       of the interpolator: idle, busy with the killed session, or busy with
+       another session. The interpolator is busy while fractional search
+       has requests without responses, and it is busy with the session of
+       the oldest SB token that fractional search holds.
+   * - ``cg_tie``
+     - ``mme_result``
+     - Ties that the order of section 6.5 has to break: two offsets with
+       equal CSAD for the first and for the second coarse candidate
+       (decided by dy or dx), two of the five candidates with equal J, and
+       a partition whose best vector of the evaluated set has the same J
+       as the next (decided by C, vy or vx), with the partition size
+
+``cg_tie`` takes each searched SB as it enters the result writer and
+computes its coarse ranking, its candidate ranking and every partition's
+integer choice again from the planes in the testbench memory, by sections
+6.1 to 6.6. LEFT and ABOVE come from this computation for the earlier SBs of
+the job. Ties in the fractional steps are not sampled, because the monitor
+does not interpolate.
 
 5 Results
 =========
 
-The figures below were measured with the targets of ``make coverage`` over
-the unit tests and the 23 short top-level cases of ``make test``, on the
-design as it stood before the shared-multiple interpolator, the two-copy
-source slots, the per-session fault slots of the AXI port, the register
-block's context RAM and the scheduler's visit rule were merged. They have
-not been measured again since. Its unit
-and case targets were started one or two at a time by hand, and its merge
-and report steps were then run on their data. The whole target was run end
-to end on one unit and one case only. The interpolator's unit
-test stops with a missing response in the coverage build (section 5.3), so
-its data file is missing and the interpolator is measured through the
-top-level cases alone.
-
-The following table gives the figures over ``rtl/``.
+The figures below were measured by one cold run of ``make coverage`` with
+``COV_JOBS=2``, on the design before the change of the shared package for
+the search centers and of the four units built on it (coarse search,
+integer refinement, reference cache and fractional search). All 12 unit runs and all 23 short top-level cases
+passed and wrote their data files. The following table gives the figures
+over ``rtl/``.
 
 .. list-table::
    :header-rows: 1
@@ -215,49 +241,97 @@ The following table gives the figures over ``rtl/``.
      - Figure
    * - Source lines
      - 90%
-     - 3,874 of 3,929
-     - 98.6%
+     - 3,926 of 4,018
+     - 97.7%
    * - Branches
      - 90%
-     - 1,198 of 1,218
-     - 98.4%
+     - 1,257 of 1,286
+     - 97.7%
    * - Line blocks
      - none
-     - 788 of 808
-     - 97.5%
+     - 804 of 831
+     - 96.8%
    * - Toggles
      - none
-     - 134,607 of 144,432
-     - 93.2%
+     - 115,563 of 125,946
+     - 91.8%
    * - Cover group bins
      - every bin
-     - 266 of 463
-     - 57.5%
-   * - RTL cover points
-     - every point
-     - none in the data
-     -
+     - 336 of 542
+     - 62.0%
 
 Both goals for lines and branches are met. The cover point goal is not met.
-On this machine, under the load of other builds, the coverage build of the
-top took 11 minutes, the twelve unit runs 25 minutes one at a time and the
-23 cases 43 minutes two at a time, so a cold ``make coverage`` takes about
-an hour.
+Of the 542 bins, 79 are in the groups bound to unit ports (section 4.1), and
+66 of those were hit.
+
+The run took 82 minutes of wall time on an 8-core machine shared with other
+builds (load average 8 to 13): 7 minutes for the coverage build of the top,
+8 for the twelve unit runs and 67 for the 23 cases, two at a time. No
+process took more than 3.8 GB. A case runs at about 500 simulated
+nanoseconds per second in the coverage build. ``make coverage`` therefore
+stays out of CI. The 8-core CI budget of 20 minutes leaves 5 minutes beside
+``make ci``, and the 2-core budget of 60 minutes leaves 34, against 82
+minutes measured here. It is run by hand before the figures of a landing are
+written.
+
+In every case, ``cg_tie``'s own integer choice for the 64×64 partition lies
+within 7/8 pel of the vector that the block wrote for it, as it must (444
+of 446 SBs). The two others are in ``write_fault``, which injects errors on
+record writes, and they were not examined further.
 
 5.1 Code holes
 --------------
 
-Every unit meets the goal for lines and branches on its own, except the ones
-named below. The line numbers of every missed block and branch arm are
-printed by ``make coverage`` and annotated in ``build/cov/annotate`` for the
-unit designers. A verifier does not read the RTL, so their reasons are not
-given here. Toggle coverage has no goal. The top's own file holds only
-connections, so it has toggle points and no line point.
+Every unit meets both goals on its own except the interpolator, whose
+missed points (40 source lines and 10 branch arms) all lie in
+``mme_interp_pkg.sv``. The line numbers of every missed block and branch
+arm are printed by ``make coverage`` and annotated in
+``build/cov/annotate`` for the unit designers. A verifier does not read the
+RTL, so their reasons are not given here. Toggle coverage has no goal. The
+top's own file holds only connections, so it has toggle points and no line
+point.
 
-The branch figure of the scheduler is exactly 90.0% (81 of 90 arms), and
-the integer refinement has the lowest line figure (94.7%). The descriptor
-engine (76.5%), the reference cache (79.3%), the registers (78.7%) and the
-top's connections (79.6%) have the lowest toggle figures.
+The following table gives the units below 99% in lines or branches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 18 42
+
+   * - Unit
+     - Lines
+     - Branches
+     - Missed lines
+   * - Interpolator
+     - 52.4%
+     - 68.8%
+     - ``mme_interp_pkg.sv`` 66, 67, 70, 171, 182, 186, 189, 196, 199,
+       210, 212, 213
+   * - Scheduler
+     - 98.7%
+     - 92.4%
+     - ``mme_sched.sv`` 94, 95, 100, 452, 469, 523, 550,
+       ``mme_sched_pick.sv`` 93
+   * - Descriptor engine
+     - 97.8%
+     - 95.1%
+     - ``mme_desc.sv`` 96, 99, 102, 524, 617, 622, 648,
+       ``mme_desc_fetch.sv`` 137
+   * - Integer refinement
+     - 94.7%
+     - 98.8%
+     - ``mme_intref.sv`` 81, 82, 259, 266, ``mme_intref_emit.sv`` 103,
+       ``mme_intref_select.sv`` 297, 301, 304, 307
+   * - Result writer
+     - 98.7%
+     - 96.6%
+     - ``mme_result.sv`` 249, 282, 290, ``mme_result_writer.sv`` 294, 308
+   * - Coarse search
+     - 98.6%
+     - 99.4%
+     - ``mme_coarse.sv`` 265, 557, 592, ``mme_coarse_scan.sv`` 492
+
+The descriptor engine (77.7%), the top's connections (79.3%), the reference
+cache (79.4%) and the registers (83.5%) have the lowest toggle figures.
 
 5.2 Cover point holes
 ---------------------
@@ -270,9 +344,9 @@ The cover points that were not hit fall into the groups below.
 
    * - Holes
      - Reason and the test that closes them
-   * - Session × class (7 of 64 bins hit), interrupt raised (5 of 32
-       sessions)
-     - The short cases use few sessions and three live ones. Closed by the
+   * - Session × class (56 of 64 bins missing), job in sessions 6 to 31,
+       interrupt raised in sessions 6 to 31
+     - The short cases use sessions 0 to 5 and few live ones. Closed by the
        fair-sharing and isolation cases, which are not in the short list,
        or by a short case that rings every session once in each class.
    * - QUARTER_STOP in ``cg_job`` and ``cg_entry``, FAMILY × BD10 ×
@@ -288,7 +362,7 @@ The cover points that were not hit fall into the groups below.
        alignment rule and not the stride rule. A stride that is aligned but
        too small closes each.
    * - DECERR on reads and writes, EXOKAY on reads, SLVERR on the coarse
-       and window reads (12 bins)
+       and window reads (15 bins)
      - The memory model injects only SLVERR, on the address that a case
        names, and never returns EXOKAY. Closed by DECERR injections and an
        EXOKAY response option in the memory model.
@@ -300,14 +374,18 @@ The cover points that were not hit fall into the groups below.
        crossed with no known state. CMD with several bits or none set and a
        refused command are not stimulated. Closed by a register case that
        gives every command in every state and reads STATE first.
-   * - APB reads of an empty session offset, writes of an unmapped address,
-       refused RW-idle write
+   * - Reads of an empty offset in the global and the session blocks,
+       a write of an unmapped address, a refused RW-idle write
      - Not stimulated. A register access case closes them.
+   * - Reads and writes of an unmapped address without PSLVERR (2 bins)
+     - Unreachable, because section 3.1 answers every access of an address
+       without a register with PSLVERR. These bins must be removed from
+       the group.
    * - ENABLE and QUIESCE both 0
      - No case writes CTRL = 0.
    * - Range zero, coarse search with a single offset
      - No short case uses RANGE_X = RANGE_Y = 0 or ranges below 4.
-   * - SB rows and columns in the middle of the frame (3 bins)
+   * - SB rows in the middle of the frame (3 bins)
      - Middle SB rows occur only in frames one SB wide. A frame of three by
        three SBs closes them.
    * - READ_ERROR and FLUSHED with RECORDS above 0
@@ -318,13 +396,53 @@ The cover points that were not hit fall into the groups below.
      - Unreachable by the specification (RECORDS is 0 for an invalid
        descriptor, and the 64×64 partition always holds the first sample
        of its SB). These bins must be removed from the groups.
+   * - Quantum ended by ABORT or by a session reset, also with no SB
+       accepted (4 bins)
+     - No quantum of the short cases was cut short by an ABORT or a session
+       reset. Closed by a VoD session with WEIGHT 4 and a job of 16 SBs
+       that is aborted, and in a second run reset, a few hundred cycles
+       after the first source read of one of its quanta.
+   * - Quantum ended by the job running out of SBs (2 bins)
+     - Section 8.2 bounds a grant by the SBs left in the job, so a job can
+       only lose SBs within a quantum through a kill, which is classed as
+       an abort, a reset or a fault. No test is known that reaches it. The
+       bins are kept because section 8.1 names the cause.
+   * - Grant under a live cap token of 8 SBs
+     - No grant of 8 SBs went to a live session with a cap token in the
+       short cases. It needs a cap bucket of 8 whole SBs (DEPTH 8) and a
+       job with 8 SBs left, which a short live case with these settings
+       closes.
+   * - Eviction of partitions 0 and 1
+     - Evictions in the short cases took partitions 2 and 3 only. Closed by
+       a case with six sessions that search in turn, so that every
+       partition is taken from another session.
+   * - ABORT while the interpolator is busy with the aborted session
+     - At every ABORT of the short cases the interpolator was idle or busy
+       with another session. Closed by an ABORT written in the middle of a
+       long job of a session that searches alone, so that fractional
+       search is busy with its SBs for most of the job.
+   * - Session reset while the interpolator is idle or busy with another
+       session
+     - Every session reset of the short cases met the interpolator busy
+       with that session. Closed by a reset of one session while another
+       session searches, and by a reset while the engine is quiesced with
+       a job of the session admitted.
+   * - Two of the five candidates with equal J and equal C, decided by vy
+     - Candidate ties of the short cases were decided by C or by vx only.
+       Closed by a frame pair on which two candidates of the same cost
+       class that differ in vy have the same SAD.
 
 5.3 Interpolator unit test in the coverage build
 ------------------------------------------------
 
-The interpolator's unit testbench passes in its normal build (13,983 blocks
-checked in 7,921 cycles) but, built with the coverage options and run with
-the same seed, it stops with ``FAIL lane 0 tag 1b51 missing at cycle
-7919``. Coverage options must not change a
-result, so either the testbench has a race that the instrumentation
-exposes or the Verilator build differs. This is not yet explained.
+The interpolator's unit testbench used to stop in the coverage build with a
+missing response in the last cycles of its drain. The cause was in the
+testbench. Its drain set both lanes idle at the same falling edge at which
+the last loop had driven a request, so that request never reached a rising
+edge, but it stayed in the expected queue. The test failed whenever the
+random stream issued a request in that last cycle. The same seed gives a
+different stream in the normal and in the coverage build, so with seed 1
+only the coverage build failed. The normal build failed in the same way with seeds 2
+and 3. The drain now waits one clock before it sets the lanes idle. The
+test passes with seeds 1 to 4 in the normal build and with seed 1 in the
+coverage build.
