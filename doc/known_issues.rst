@@ -17,7 +17,9 @@ not finished, and weaknesses found by review, with a reason for each.
 
 The test runner reads lines of the form ``known-failing: test-<name>`` in
 this file and reports such a test as a known failure instead of failing the
-run. No such line is present: every test in ``make test`` passes.
+run, and ``make formal`` reads ``known-failing: formal-<task>`` the same
+way. No such line is present: every test in ``make test`` and every task of
+``make formal`` passes. ``make quality`` fails, as section 3.1 gives.
 
 2 Checks and measured figures
 =============================
@@ -34,7 +36,7 @@ The following table lists what ``make ci`` runs.
      - Verilator ``-Wall`` and slang ``-Werror`` on every unit and on the top,
        with the waivers of ``lint/waivers.vlt``
    * - ``make test``
-     - Every unit testbench, the reference model self-test, and the 24 short
+     - Every unit testbench, the reference model self-test, and the 30 short
        top-level cases, side by side, with the top-level simulator built
        beside the unit tests
    * - ``make elab``
@@ -61,33 +63,33 @@ the requirements.
        640×360 8-bit and 10-bit sequences, one and three references, every
        family, read latency 100 to 400 cycles, random backpressure)
      - at most 4,387
-     - 3,074.8, every record equal to the model's
+     - @@ACCEPT@@, every record equal to the model's
      - ``make accept``
    * - Read beats per SB, same run
      - none given
-     - 713.9
+     - @@BEATS@@
      - ``make accept``
    * - Search quality, use case 4, on the RTL's records of the same run
      - within 4% of the exhaustive search
-     - 4 of 8 jobs miss (section 3.1)
+     - 3 of 8 jobs miss (section 3.1)
      - ``make quality``
    * - VoD shares and live share, use case 2 (2,000 SB searches, three
        load cases)
      - each VoD share within 3%, live up to its cap
-     - every VoD share equal to its weighted share, live 500 (cap 508)
+     - @@FAIRSHARE@@
      - ``make fairness``
    * - Live start after a doorbell, under the condition of the bound
      - at most 40,000 cycles
-     - 33,402 cycles, and 31,784 behind the slowest allowed neighbour
+     - @@LIVESTART@@
      - ``make fairness``
    * - Other sessions beside the rogue, use case 3
      - records identical, throughput within 5%
-     - byte-identical, 1.10% slower, rogue halted with the right code after
-       each of 8 faults, no beat outside its windows
+     - @@ISOLATION@@
      - ``make isolation``
    * - Integer refinement cycles per SB, full range
-     - about 3,072
-     - 3,100
+     - about 3,072 in the plan, 3,312 with the quadrant centers
+       (``doc/architecture.rst`` section 11)
+     - 3,339.1
      - ``make test-intref``
    * - Fractional search cycles per SB, full and quarter stop
      - 3,226 and 2,150 (3,072 and 2,048 plus 5%)
@@ -95,16 +97,20 @@ the requirements.
      - ``make test-frac``
    * - Worst setup slack after synthesis, slow corner, per unit
      - 0 or more at 1,876 ps
-     - 7 units meet, 3 miss (section 3.1), table in the README
+     - every unit meets, table in the README
      - ``make synth UNIT=<unit>``
    * - Line and branch coverage of ``rtl/``
      - 90% each
-     - 98.6% and 98.4%, on the design before this landing's unit changes
+     - @@COVERAGE@@
      - ``make coverage``
    * - Mutants killed
      - all but at most two waived and the proved equivalent
-     - 26 of 29 killed, 2 waived, 1 equivalent
+     - @@MUTANTS@@
      - ``make mutants-ci``
+   * - Scheduler, descriptor engine and result writer proofs
+     - proved
+     - every task passes (section 3.2)
+     - ``make formal``
 
 3 Open items
 ============
@@ -120,40 +126,36 @@ the requirements.
      - Best figure
      - Reason
    * - Search quality: mean SAD of the chosen vectors within 4% of the
-       exhaustive ±64 × ±32 search with eighth-pel refinement (use case 4)
+       exhaustive ±64 × ±32 search with eighth-pel refinement (use case 4).
+       ``make quality`` fails.
      - ``make quality`` on the RTL's records of the acceptance run: testsrc2
-       jobs 6.36% (8 bit), 6.72%, 17.50% and 25.27% (10 bit) miss;
-       mandelbrot jobs 0.33%, 1.24%, 1.31% and 0.61% pass
-     - Both refinement centers are chosen on the 64×64 partition, so small
-       partitions of synthetic content with several motions miss vectors
-       that a full search finds. In the reference model, a second center
-       chosen per 32×32 quadrant from the coarse scan's quadrant minima
-       brings the four testsrc2 jobs to 6.04%, 6.35%, 3.71% and 8.43%,
-       still missing on three. Most of the remaining excess is in 16×16 and
-       8×8 partitions whose best vector lies more than 12 pel from any
-       center. Neither rule is in the RTL or the specification yet.
-   * - Setup slack of 0 or more at 1,876 ps after synthesis, slow corner
-     - ``mme_source`` −11,974.3 ps, ``mme_coarse`` −2,603.6 ps,
-       ``mme_regs`` −619.1 ps (``make synth UNIT=<unit>``)
-     - Each worst path ends at the write enable of a register-file macro:
-       from the read response register through the window or slot write
-       decode in ``mme_coarse`` and ``mme_source``, and from the APB address
-       through the context RAM write decode in ``mme_regs``. The write
-       enable of ``mme_source`` drives its 80 slot macros unbuffered before
-       placement. No pipelining has been tried yet. The figures are taken
-       without the flow's buffering, which the timing script no longer runs
-       because it did not finish on units with wide ports.
-   * - Integer refinement at about 3,072 cycles per SB
-     - 3,100 cycles (0.9% over)
-     - Pipeline drains and handshakes between the candidate checks, the
-       region copy and the search. The block-level target of 4,387 cycles
-       per SB-reference is met.
+       jobs 6.04% (8 bit, frame 3 from 2), 6.35% (10 bit, 3 from 2) and
+       8.43% (10 bit, 3 from 0) miss; testsrc2 3.71% and the four
+       mandelbrot jobs 0.28%, 0.69%, 0.93% and 0.54% pass
+     - Two rules were built and measured. Two whole-SB centers (the first
+       design and three variants of it, ``doc/architecture.rst`` section 11)
+       left the testsrc2 jobs at 6.3% to 25.3%. The second center chosen per
+       32×32 quadrant, now in the specification and the RTL, brings them to
+       the figures given here. About half of the remaining excess comes from
+       16×16 and 8×8 partitions whose exhaustive best lies more than 12
+       samples from every center, most likely the noise checkerboard of
+       testsrc2, whose samples change every frame. No choice among the
+       candidates reaches them; that would take centers per 16×16 block,
+       which the cycle budget of integer refinement does not hold.
+   * - Integer refinement at about 3,072 cycles per SB in the plan
+     - 3,339.1 cycles (``make test-intref``)
+     - The 272-row region copy of the five regions cannot start before the
+       checks choose the centers, so it is not hidden, and the four
+       quadrant checks add 128 cycles. The pipeline is now bound by integer
+       refinement. The block-level target of 4,387 cycles per
+       SB-reference is met.
    * - Cover points of the verification plan
-     - 266 of 463 testbench bins
+     - @@BINS@@
      - The short cases do not reach every mode. ``doc/verification.rst``
-       section 5.2 lists each hole with the test that closes it. The RTL has
-       no cover points for quantum end causes, partition eviction, ties, or
-       an abort that meets a busy interpolator.
+       section 5.2 lists each hole with its reason or the test that would
+       close it. Among them are an ABORT that meets the interpolator busy
+       with the aborted session, quanta cut short by an ABORT or a session
+       reset, and candidate ties decided by the vertical component.
 
 3.2 Checks not finished
 -----------------------
@@ -165,23 +167,37 @@ the requirements.
    * - Check
      - State
    * - Formal proofs (``make formal``)
-     - The scheduler's safety properties (one quantum at a time, exactly one
-       end per grant, grants only to eligible sessions, the live bound of
-       one grant) are proved by k-induction at depth 12 with four sessions.
-       The video-on-demand wait bound, for weights up to 3 and any bandwidth
-       setting, is undecided at depths 12 and 18, so ``make formal`` fails.
-       Exactly-once completion through the descriptor engine and the result
-       writer is not proved on either side of their interfaces. Not in CI.
+     - Proved by k-induction with four sessions: the scheduler's safety
+       properties and its live bound (depth 12); the VoD wait bound for
+       WEIGHT up to 8 at any bandwidth setting (depth 5); quantum ends and
+       per-session token order on the descriptor engine (the 32-session
+       engine with sessions 4 to 31 idle); completion issue on the result
+       writer with the record writer cut out. Two bounded checks go with
+       them: the descriptor engine's token order without the job slot
+       assumption (depth 21) and the reset rule of section 9.4 on the
+       result writer (depth 12). The proofs are of safety: no job-end or
+       completion is duplicated, reordered or skipped, but that each is
+       reached is not proved. The pipeline between the two units and the
+       record writer are not in any proof. Weights above 8 are not proved;
+       a run with every weight did not finish in 25 minutes. About 9
+       minutes on one core and 5 with ``-j4``, over what the CI budget on
+       eight cores leaves, so it runs by hand.
    * - Coverage (``make coverage``)
-     - Measured on the design before this landing's interpolator, source,
-       AXI port, register and scheduler changes, and not since. The whole
-       target was run end to end on one unit and one case only, and a cold
-       run takes about an hour on a loaded machine, over the half-hour CI
-       aim. Not in CI.
-   * - Interpolator unit test in the coverage build
-     - It stops with ``FAIL lane 0 tag 1b51 missing at cycle 7919`` in the
-       coverage build and passes in the normal build with the same seed.
-       Seen on the interpolator before its rewrite, and not explained.
+     - @@COVSTATE@@
+   * - Interpolator code coverage
+     - 52.4% of lines and 68.8% of branches, every miss in
+       ``mme_interp_pkg.sv``, the only unit below 90% on its own. Not yet
+       examined.
+   * - Cover group for ties
+     - ``cg_tie`` recomputes the coarse ranking, the candidate ranking and
+       each partition's integer choice from the testbench memory. Its
+       partition choice still follows the two-center rule of the first
+       design, so its partition tie bins are sampled on that rule. Ties in
+       the fractional steps are not sampled. Bins that the specification
+       makes unreachable (BAD_DESCRIPTOR with RECORDS above 0, an invalid
+       64×64 partition, an unmapped APB access without PSLVERR) are still
+       in the groups. The bound groups connect to unit ports, so a port
+       rename breaks the coverage build, not ``make test``.
    * - Use case 2, fair sharing (``make fairness``)
      - The four cases pass, with the figures in the README. In the two runs
        above the cap, the live session rings a job per period faster than
@@ -191,20 +207,21 @@ the requirements.
        row 10 is an estimate from window-fill beats fetched again, because
        neither a register nor the specification defines a refill.
    * - Synthesis (``make synth``)
-     - ``mme_interp`` is timed only on a netlist assembled from one line
-       synthesis and the lane with the line as a black box (+492.1 ps,
-       720,400 cells), because hierarchical synthesis of a lane ran past an
-       hour, so it has no ``make synth`` figure. Synthesis of the whole
-       ``mme_top`` has not run. The timing step times the slow corner only,
-       and reads renamed copies of the macro libraries for the fast corner
-       of a layout.
+     - Every unit is timed before placement and without the flow's
+       buffering, which the timing script does not run because it did not
+       finish on units with wide ports. ``mme_interp`` takes about 47
+       minutes of single-threaded synthesis, because each of its 368 filter
+       instances is mapped on its own. Synthesis of the whole ``mme_top``
+       has not run (an estimated two hours or more). The timing step times
+       the slow corner only.
    * - Layout (``make pnr``)
-     - No routed run has finished, so there is no DRC, setup or hold figure.
+     - @@PNR@@
    * - Gate-level simulation of a synthesized netlist
      - Not run.
    * - Fractional search unit test against the real interpolator
      - Passes when built by hand with ``dv/unit/frac/tb_rtl_interp.f``
-       (3,111.0 cycles per SB at full search); not part of ``make test``.
+       (3,111.0 cycles per SB at full search, 2,087.0 with quarter stop);
+       not part of ``make test``.
    * - Elaboration of the whole flattened design
      - Lowering the whole flattened design for the check passed 5 GB, so
        each unit is checked flattened on its own, and loops that cross a
@@ -215,9 +232,16 @@ the requirements.
    * - Mutant draw
      - Row 5 left the table when its line went with the interpolator
        rewrite, and no row has been drawn in its place. The coarse search
-       has no row. Row 10's equivalence proof was not repeated.
-   * - Verible formatting
-     - Applied to ``rtl/interp`` only.
+       has no row, so ``make mutants MUTANTS=coarse`` selects none. Row
+       10's equivalence proof was not repeated.
+   * - Verible formatting (``make format-check``)
+     - Applied to coarse, common, desc, interp, intref, refcache, result and
+       top, not yet to axi_port, frac, regs, sched and source, and not in
+       ``make ci``. 22 statements sit between ``verilog_format: off`` and
+       ``on`` comments, because the formatter splits call arguments apart.
+       ``verible-verilog-lint`` reports 11 blocking assignments to
+       block-local temporaries inside ``always_ff`` in refcache and the
+       result writer, which were left as they are.
 
 3.3 Weaknesses found by review
 ------------------------------
@@ -235,16 +259,20 @@ the requirements.
        client. Removing this needs one request slot per session or partition
        in the source unit, the reference cache fill and the coarse search.
        Beside a session at its lowest bandwidth rate and outstanding limit,
-       the other sessions run 2.71% slower (``make test-top-slow_neighbour``).
-   * - A window-failed read
-     - It waits for room in the two-entry error-beat queue of the read side,
-       whose beats reach the client only in cycles without read data for
-       that client. Meanwhile the read request pipeline stalls for every
-       client.
+       the other sessions run 2.87% slower (``make test-top-slow_neighbour``).
+   * - Window faults on a shared read client
+     - Window-failed reads wait in their client's own four-entry queue and
+       return one error beat in each cycle without read data for that
+       client. A flood of them from one session therefore slows that
+       client's other sessions, and never the other clients. Beside a flood
+       of 16-beat window-failed reads, another client's read stream kept
+       1,644 of its 1,665 requests in 4,000 cycles (``make test-axi_port``).
    * - Pending fault merge in the AXI port
      - A session holds one pending fault, the oldest job's. A fault can be
        lost only when an older fault of a killed job is still pending across
        a RESUME, the next descriptor fetch and a new failing request.
+       Closing it needs kill or RESUME information from the descriptor
+       engine in the port.
    * - First live quantum after reset
      - In the fair-share runs the first live quantum after reset came after
        10 VoD SBs and was split 4 + 1 + 3, and in steady state a live
@@ -254,26 +282,48 @@ the requirements.
    * - 8-bit reference fills
      - A steady SB takes four beats a row instead of three, because a
        32-byte beat covers a strip pair that is not aligned to the new strips.
+   * - Region copy
+     - The copy writes one row a cycle, 272 rows, because the partition read
+       port returns one 80-sample row a cycle, although the slot storage
+       could take two quadrant rows a cycle.
    * - Fractional search lane use
      - Neighbours outside the range still occupy lane cycles and are masked
        at the compare, so no cycles are saved for them.
    * - Source slot storage
-     - The slots are held twice, 80 register-file macros for 20 KiB of
-       samples, because refinement's four-row read takes one copy every
-       cycle. Returning half rows to fractional search would cut the second
-       copy to 20 larger macros.
+     - The slots are held twice, because refinement's four-row read takes
+       one copy every cycle. Each bank registers its own write and read
+       ports and each 160-bit segment has its own RAM, both needed to meet
+       timing before placement, so the slots take 96 register-file macros
+       with 32 of every 192 bits unused, and about 5,250 more flops than
+       before.
+   * - Coarse window storage
+     - The window takes 9 register-file macros where 8 would hold it,
+       because each 16-sample granule RAM leaves 32 bits of its third macro
+       unused, so that no write enable drives a wide mask.
    * - Interpolator window registers
      - Each horizontal line's first register repeats part of the lane's
        input window, about 2,250 flops a lane. Removing it changes the
        latency.
    * - Register block
-     - Windows, scheduler settings and RING_LOG2 stay in flops (13,301 flops)
+     - Windows, scheduler settings and RING_LOG2 stay in flops (13,350 flops)
        because the firewall, the scheduler and the ring checks read them
        every cycle. The context RAM uses half the rows of its four 64-row
-       macros. The cells went from 126,674 to 84,195.
-   * - Scheduler proof assumptions
-     - The proofs hold the configuration constant after reset and take the
-       descriptor engine side as abstract, as section 8.6 of the
-       specification lists.
+       macros.
+   * - Result writer kill path
+     - The worst path of ``mme_result`` runs combinationally from the kill
+       input to ``job_done_valid_o`` (+627.7 ps). Withdrawing a completion
+       request when its session is reset cost about 23 ps on it.
+   * - Unit test reach
+     - The coarse unit test sees only 5 quadrant minima tied where a
+       column-first order would choose differently. The reference cache
+       test copies two SBs back to back only 5 times a run. The fractional
+       search test never issues a pair read; pair reads are checked by the
+       refinement and reference cache tests. The refinement test's region
+       model is its own, so the cache's real pair read meets refinement
+       only in the top-level cases. In the model self-test, the region check
+       on real searches never reached a region's edge column, which only
+       the geometry check covers.
    * - Module length
-     - ``mme_desc.sv`` and ``mme_frac.sv`` are past the 600-line guide.
+     - ``mme_frac.sv``, ``mme_coarse.sv`` (601 lines of logic) and
+       ``mme_top.sv`` (610, mostly instances) are past the 600-line guide.
+       ``mme_intref.sv`` is at 554 lines of logic.

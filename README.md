@@ -52,7 +52,7 @@ specification of everything seen at the ports.
 | dv/tb/ | top-level testbench, APB tasks, AXI memory model, cover groups and coverage report |
 | dv/model/ | Python and NumPy transaction-level reference model |
 | dv/tests/ | test case generator (inputs are generated at test time) |
-| dv/formal/ | SymbiYosys proofs of the scheduler |
+| dv/formal/ | SymbiYosys proofs of the scheduler, the descriptor engine and the result writer |
 | dv/mutants/ | the table of deliberate test bugs and the script that runs them |
 | doc/ | specification, architecture, design review, verification plan, known issues |
 | sw/include/ | C register header |
@@ -96,7 +96,7 @@ make ci
 ```
 
 `make ci` runs `make lint` (Verilator -Wall and slang on every unit and on the
-top), `make test` (every unit testbench, the model self-test and the 24 short
+top), `make test` (every unit testbench, the model self-test and the 30 short
 top-level cases, fixed seeds, random initial state, assertions on),
 `make elab` (Yosys elaboration of each unit flattened, failing on a latch, a
 logic loop, or an undriven or multiply driven net, and the whole design read
@@ -115,8 +115,9 @@ Single runs:
 | `make fairness` | use case 2: eight weighted VoD sessions and one live session, four cases | by hand, about 16 minutes per case |
 | `make isolation` | use case 3: a rogue session beside healthy ones, and an abort swept over two SB periods | by hand, about 5 minutes |
 | `make quality` | use case 4: mean SAD of the acceptance run's records against the exhaustive search, one line per job | by hand, after `make accept` |
-| `make coverage` | line, branch and toggle coverage of `make test` and the cover groups of doc/verification.rst | by hand, about an hour |
-| `make formal` | SymbiYosys proofs of the scheduler at four sessions | by hand, fails while a proof is undecided |
+| `make coverage` | line, branch and toggle coverage of `make test`, the testbench cover groups and the cover groups bound to unit ports (doc/verification.rst) | by hand, about 80 minutes cold |
+| `make formal` | SymbiYosys proofs at four sessions: scheduler bounds, quantum ends and token order on the descriptor engine, completion issue on the result writer, and two bounded checks | by hand, about 9 minutes on one core, 5 with `-j4`; fails on an undecided proof |
+| `make format`, `make format-check` | verible-verilog-format over the units listed in doc/known_issues.rst, in place or as a check | by hand |
 | `make synth UNIT=<unit>`, `make pnr` | ASAP7 synthesis and timing, and layout, through the OpenROAD flow | by hand |
 
 ## Measured results
@@ -127,22 +128,23 @@ measured, with the checks that are not finished.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Cycles per SB-reference, use case 1 | at most 4,387 | 3,074.8 | `make accept` |
+| Cycles per SB-reference, use case 1 | at most 4,387 | @@ACCEPT@@ | `make accept` |
 | Records equal to the reference model, use case 1 | all | all 480 SB records | `make accept` |
-| Read beats per SB, use case 1 | none | 713.9 | `make accept` |
-| Search quality, use case 4, testsrc2 jobs | within 4% | 6.36%, 6.72%, 17.50%, 25.27% (all miss) | `make quality` |
-| Search quality, use case 4, mandelbrot jobs | within 4% | 0.33%, 1.24%, 1.31%, 0.61% | `make quality` |
-| Fair sharing: VoD shares, weights 1, 1, 2, 2, 4, 4, 8, 8, three load cases | within 3% of the weighted share | every share equal to its weighted share | `make fairness` |
-| Fair sharing: live session above its cap, full range and short jobs | up to its cap | 500 of 2,000 SB searches (cap 508) | `make fairness` |
-| Fair sharing: live session below its cap | all of its demand | 320 of 320 | `make fairness` |
-| Live start after a doorbell, under the condition of the bound | at most 40,000 cycles | 33,402 cycles | `make fairness` |
-| Partition refills, full range (estimate from re-fetched window beats) | none | 803, 306.7 fill beats per SB | `make fairness` |
-| Isolation: other sessions' records, throughput | identical, within 5% | byte-identical, 1.10% slower | `make isolation` |
-| Live start behind the slowest allowed neighbour | at most 40,000 cycles | 31,784 cycles | `make fairness` |
-| Line and branch coverage of rtl/ (design before this landing's unit changes) | 90% | 98.6%, 98.4% | `make coverage` |
-| Testbench cover group bins (same design) | all | 266 of 463 | `make coverage` |
-| Mutants | all killed but two waived and the equivalent | 26 of 29 killed, rows 4 and 12 waived, row 10 equivalent | `make mutants-ci` |
-| `.ci/run` wall time | 20 min on 8 cores, 60 min on 2 | 15 min 17 s on 8 cores; 26 min 15 s with `taskset -c 0,1` | `.ci/run` |
+| Read beats per SB, use case 1 | none | @@BEATS@@ | `make accept` |
+| Search quality, use case 4, testsrc2 jobs | within 4% | 6.04%, 6.35%, 3.71%, 8.43% (three miss) | `make quality` |
+| Search quality, use case 4, mandelbrot jobs | within 4% | 0.28%, 0.69%, 0.93%, 0.54% | `make quality` |
+| Fair sharing: VoD shares, weights 1, 1, 2, 2, 4, 4, 8, 8, three load cases | within 3% of the weighted share | @@VODSHARE@@ | `make fairness` |
+| Fair sharing: live session above its cap, full range and short jobs | up to its cap | @@LIVECAP@@ | `make fairness` |
+| Fair sharing: live session below its cap | all of its demand | @@LIVEBELOW@@ | `make fairness` |
+| Live start after a doorbell, under the condition of the bound | at most 40,000 cycles | @@LIVESTART@@ | `make fairness` |
+| Partition refills, full range (estimate from re-fetched window beats) | none | @@REFILL@@ | `make fairness` |
+| Isolation: other sessions' records, throughput | identical, within 5% | @@ISO@@ | `make isolation` |
+| Live start behind the slowest allowed neighbour | at most 40,000 cycles | @@SLOWN@@ | `make fairness` |
+| Line and branch coverage of rtl/ | 90% | @@COV@@ | `make coverage` |
+| Cover group bins, testbench and bound | all | @@BINS@@ | `make coverage` |
+| Mutants | all killed but two waived and the equivalent | @@MUT@@ | `make mutants-ci` |
+| Proofs at four sessions | all proved | every task passes | `make formal` |
+| `.ci/run` wall time | 20 min on 8 cores, 60 min on 2 | @@CITIME@@ | `.ci/run` |
 
 The following table gives the synthesis of each unit at the slow corner of
 ASAP7, against the 1,876 ps period of 533 MHz, before placement.
@@ -150,18 +152,18 @@ ASAP7, against the 1,876 ps period of 533 MHz, before placement.
 | Unit | Worst setup slack, WC | Cells | Flops | Macros | Make target |
 |---|---|---|---|---|---|
 | mme_sched | +634.7 ps | 49,469 | 5,087 | 0 | `make synth UNIT=sched` |
-| mme_desc | +276.0 ps | 51,255 | 5,473 | 8 | `make synth UNIT=desc` |
-| mme_axi_port | +344.9 ps | 80,305 | 6,413 | 0 | `make synth UNIT=axi_port` |
-| mme_result | +647.8 ps | 19,358 | 3,407 | 4 | `make synth UNIT=result` |
-| mme_regs | −619.1 ps (miss) | 84,195 | 13,301 | 4 | `make synth UNIT=regs` |
-| mme_refcache | +294.7 ps | 230,058 | 15,353 | 96 | `make synth UNIT=refcache` |
-| mme_intref | +631.8 ps | 151,181 | 16,104 | 0 | `make synth UNIT=intref` |
-| mme_coarse | −2,603.6 ps (miss) | 171,189 | 21,830 | 12 | `make synth UNIT=coarse` |
-| mme_frac | +457.0 ps | 156,600 | 29,284 | 4 | `make synth UNIT=frac` |
-| mme_source | −11,974.3 ps (miss) | 138,429 | 11,496 | 83 | `make synth UNIT=source` |
-| mme_interp | +492.1 ps, assembled netlist | 720,400 | not counted | 0 | none (section 3.2 of doc/known_issues.rst) |
+| mme_desc | @@DESC@@ | `make synth UNIT=desc` |
+| mme_axi_port | +410.1 ps | 83,542 | 6,813 | 0 | `make synth UNIT=axi_port` |
+| mme_result | +627.7 ps | 19,257 | 3,407 | 4 | `make synth UNIT=result` |
+| mme_regs | +218.9 ps | 84,877 | 13,350 | 4 | `make synth UNIT=regs` |
+| mme_refcache | +367.9 ps | 262,120 | 15,543 | 96 | `make synth UNIT=refcache` |
+| mme_intref | +622.5 ps | 161,869 | 17,602 | 0 | `make synth UNIT=intref` |
+| mme_coarse | +367.6 ps | 174,185 | 22,526 | 13 | `make synth UNIT=coarse` |
+| mme_frac | +421.0 ps | 155,610 | 29,399 | 4 | `make synth UNIT=frac` |
+| mme_source | +491.1 ps | 145,460 | 16,747 | 99 | `make synth UNIT=source` |
+| mme_interp | +488.3 ps | 719,922 | 31,576 | 0 | `make synth UNIT=interp` |
 
-The three misses end at the write enable of a register-file macro, which the
-netlist drives unbuffered before placement. mme_refcache and mme_intref were
-timed earlier in this landing on the same unit RTL. The whole mme_top has not been
-synthesized.
+Every unit meets the clock before placement. The figures are taken without
+the flow's buffering, so every write enable, address and data of a
+register-file macro comes straight from a register of the unit. The whole
+mme_top has not been synthesized.
