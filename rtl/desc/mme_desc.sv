@@ -115,6 +115,8 @@ module mme_desc
   logic        [     SbIdxW-1:0] admit_total;
   logic                          ram_re;
   logic        [JobRamAddrW-1:0] ram_raddr;
+  logic        [JobRamAddrW-1:0] ram_waddr;
+  logic                          ram_written;
   logic        [ JobParamsW-1:0] ram_rdata;
   job_params_t                   ram_job;
 
@@ -124,14 +126,16 @@ module mme_desc
   ) u_job_ram (
       .clk_i  (clk_i),
       .we_i   (admit_valid),
-      .waddr_i({admit_job.session, admit_job.job_seq[JobWindowW-1:0]}),
+      .waddr_i(ram_waddr),
       .wdata_i(admit_job),
       .re_i   (ram_re),
       .raddr_i(ram_raddr),
       .rdata_o(ram_rdata)
   );
 
-  assign ram_job = job_params_t'(ram_rdata);
+  assign ram_waddr   = {admit_job.session, admit_job.job_seq[JobWindowW-1:0]};
+  assign ram_written = admit_valid && ram_waddr == ram_raddr;
+  assign ram_job     = job_params_t'(ram_rdata);
 
   // ==========================================================================
   // Descriptor fetch
@@ -360,6 +364,7 @@ module mme_desc
       .session_o          (iss_session),
       .sess_i             (iss_sess),
       .job_read_o         (ram_re),
+      .job_written_i      (ram_written),
       .job_i              (ram_job),
       .kill_valid_i       (kill_valid_q),
       .kill_i             (kill_q),

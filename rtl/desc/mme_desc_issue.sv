@@ -26,6 +26,7 @@ module mme_desc_issue
 
     // job parameter read
     output logic        job_read_o,
+    input  logic        job_written_i,
     input  job_params_t job_i,
 
     // kills
@@ -182,7 +183,11 @@ module mme_desc_issue
         end
 
         IssSelect: begin
-          iss_q <= IssLoad;
+          // An admission into the slot being read returns the old contents,
+          // so the read is repeated in the next cycle.
+          if (!job_written_i) begin
+            iss_q <= IssLoad;
+          end
         end
 
         IssLoad: begin

@@ -15,9 +15,9 @@ race: depth 21
 smtbmc yices
 
 [script]
-order: read_slang -D FORMAL -D MME_NO_SVA mme_pkg.sv mme_ctrl_pkg.sv mme_ram_1r1w.sv mme_ram_1r1w_be.sv mme_desc_fetch.sv mme_desc.sv mme_desc_formal.sv --top mme_desc_formal
-cover: read_slang -D FORMAL -D MME_NO_SVA -D DESC_COVER mme_pkg.sv mme_ctrl_pkg.sv mme_ram_1r1w.sv mme_ram_1r1w_be.sv mme_desc_fetch.sv mme_desc.sv mme_desc_formal.sv --top mme_desc_formal
-race: read_slang -D FORMAL -D MME_NO_SVA -D SELECT_RACE mme_pkg.sv mme_ctrl_pkg.sv mme_ram_1r1w.sv mme_ram_1r1w_be.sv mme_desc_fetch.sv mme_desc.sv mme_desc_formal.sv --top mme_desc_formal
+order: read_slang -D FORMAL -D MME_NO_SVA mme_pkg.sv mme_ctrl_pkg.sv mme_ram_1r1w.sv mme_ram_1r1w_be.sv mme_desc_fetch.sv mme_desc_issue.sv mme_desc.sv mme_desc_formal.sv --top mme_desc_formal
+cover: read_slang -D FORMAL -D MME_NO_SVA -D DESC_COVER mme_pkg.sv mme_ctrl_pkg.sv mme_ram_1r1w.sv mme_ram_1r1w_be.sv mme_desc_fetch.sv mme_desc_issue.sv mme_desc.sv mme_desc_formal.sv --top mme_desc_formal
+race: read_slang -D FORMAL -D MME_NO_SVA -D SELECT_RACE mme_pkg.sv mme_ctrl_pkg.sv mme_ram_1r1w.sv mme_ram_1r1w_be.sv mme_desc_fetch.sv mme_desc_issue.sv mme_desc.sv mme_desc_formal.sv --top mme_desc_formal
 prep -top mme_desc_formal
 
 [files]
@@ -27,5 +27,6 @@ prep -top mme_desc_formal
 ../../../rtl/common/mme_ram_1r1w.sv
 ../../../rtl/common/mme_ram_1r1w_be.sv
 ../../../rtl/desc/mme_desc_fetch.sv
+../../../rtl/desc/mme_desc_issue.sv
 ../../../rtl/desc/mme_desc.sv
 mme_desc_formal.sv

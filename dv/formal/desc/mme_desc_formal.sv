@@ -196,7 +196,7 @@ module mme_desc_formal
     // An admission that writes the job slot read for a quantum or a flush in
     // the same cycle leaves the old slot contents in the token (a known
     // issue), so it is left out.
-    assume (!(u_dut.admit_valid && (u_dut.iss_q == 3'd1) && (u_dut.admit_job.session == u_dut.iss_session_q)));
+    assume (!(u_dut.admit_valid && (u_dut.u_issue.iss_q == 3'd1) && (u_dut.admit_job.session == u_dut.u_issue.iss_session_q)));
 `endif
   end
 
@@ -354,34 +354,34 @@ module mme_desc_formal
           assert (seq_t'(u_dut.sess_q[u_dut.fetch_session].next_seq - u_dut.sess_q[u_dut.fetch_session].done_seq)
                   < seq_t'(JobWindow));
       end
-      if (u_dut.iss_q != 3'd0) assert (u_dut.iss_session_q < SessionW'(NumActive));
-      if (u_dut.out_valid_q) begin
-        assert (u_dut.out_q.job.session == u_dut.iss_session_q);
-        assert (u_dut.out_q.job.job_seq == u_dut.sess_q[u_dut.iss_session_q].issue_seq);
-        assert (u_dut.unissued[u_dut.iss_session_q]);
-        assert ((u_dut.iss_q == 3'd3) || (u_dut.iss_q == 3'd4));
-        assert ((u_dut.iss_q == 3'd3) == (u_dut.out_q.kind == TokSb));
-        if (u_dut.iss_q == 3'd3) begin
-          assert (!u_dut.iss_flush_q && (u_dut.iss_count_q != '0) && (u_dut.iss_left_q != '0));
-          assert (u_dut.iss_left_q == u_dut.sess_q[u_dut.iss_session_q].sbs_left);
+      if (u_dut.u_issue.iss_q != 3'd0) assert (u_dut.u_issue.iss_session_q < SessionW'(NumActive));
+      if (u_dut.u_issue.out_valid_q) begin
+        assert (u_dut.u_issue.out_q.job.session == u_dut.u_issue.iss_session_q);
+        assert (u_dut.u_issue.out_q.job.job_seq == u_dut.sess_q[u_dut.u_issue.iss_session_q].issue_seq);
+        assert (u_dut.unissued[u_dut.u_issue.iss_session_q]);
+        assert ((u_dut.u_issue.iss_q == 3'd3) || (u_dut.u_issue.iss_q == 3'd4));
+        assert ((u_dut.u_issue.iss_q == 3'd3) == (u_dut.u_issue.out_q.kind == TokSb));
+        if (u_dut.u_issue.iss_q == 3'd3) begin
+          assert (!u_dut.u_issue.iss_flush_q && (u_dut.u_issue.iss_count_q != '0) && (u_dut.u_issue.iss_left_q != '0));
+          assert (u_dut.u_issue.iss_left_q == u_dut.sess_q[u_dut.u_issue.iss_session_q].sbs_left);
         end
       end else begin
-        assert ((u_dut.iss_q != 3'd3) && (u_dut.iss_q != 3'd4));
+        assert ((u_dut.u_issue.iss_q != 3'd3) && (u_dut.u_issue.iss_q != 3'd4));
       end
-      if ((u_dut.iss_q == 3'd2) && u_dut.unissued[u_dut.iss_session_q]) begin
-        assert (u_dut.ram_job.session == u_dut.iss_session_q);
-        assert (u_dut.ram_job.job_seq == u_dut.sess_q[u_dut.iss_session_q].issue_seq);
+      if ((u_dut.u_issue.iss_q == 3'd2) && u_dut.unissued[u_dut.u_issue.iss_session_q]) begin
+        assert (u_dut.ram_job.session == u_dut.u_issue.iss_session_q);
+        assert (u_dut.ram_job.job_seq == u_dut.sess_q[u_dut.u_issue.iss_session_q].issue_seq);
       end
-      assert (outstanding_q == (((u_dut.iss_q != 3'd0) && !u_dut.iss_flush_q) || u_dut.qend_valid_q));
-      if ((u_dut.iss_q != 3'd0) && !u_dut.iss_flush_q) begin
-        assert (u_dut.iss_session_q == granted_q.session);
-        assert (u_dut.iss_accepted_q <= granted_q.count);
-        assert (u_dut.iss_count_q <= granted_q.count);
-        assert (u_dut.iss_accepted_q + u_dut.iss_count_q == granted_q.count);
+      assert (outstanding_q == (((u_dut.u_issue.iss_q != 3'd0) && !u_dut.u_issue.iss_flush_q) || u_dut.u_issue.qend_valid_q));
+      if ((u_dut.u_issue.iss_q != 3'd0) && !u_dut.u_issue.iss_flush_q) begin
+        assert (u_dut.u_issue.iss_session_q == granted_q.session);
+        assert (u_dut.u_issue.iss_accepted_q <= granted_q.count);
+        assert (u_dut.u_issue.iss_count_q <= granted_q.count);
+        assert (u_dut.u_issue.iss_accepted_q + u_dut.u_issue.iss_count_q == granted_q.count);
       end
-      if (u_dut.qend_valid_q) begin
-        assert (u_dut.qend_q.session == granted_q.session);
-        assert (u_dut.qend_q.count <= granted_q.count);
+      if (u_dut.u_issue.qend_valid_q) begin
+        assert (u_dut.u_issue.qend_q.session == granted_q.session);
+        assert (u_dut.u_issue.qend_q.count <= granted_q.count);
       end
       if (u_dut.kill_valid_q) assert (u_dut.kill_q.session < SessionW'(NumActive));
 `endif

@@ -167,6 +167,8 @@ module tb_mme_desc;
   int          cycle;
   int          rd_beat;
   int          fetches [NumSessions];
+  logic        rd_hold_last;
+  logic        rd_push;
   logic [AxiAddrW-1:0] last_fetch_addr [NumSessions];
 
   always @(posedge clk) begin
@@ -194,7 +196,8 @@ module tb_mme_desc;
       rd_req_ready <= ($urandom_range(0, 3) != 0);
 
       rd_rsp_valid <= 1'b0;
-      if (rd_queue.size() != 0 && rd_queue[0].due <= cycle && $urandom_range(0, 3) != 0) begin
+      if (rd_queue.size() != 0 && rd_queue[0].due <= cycle && !(rd_hold_last && rd_beat == 1) &&
+          (rd_push || $urandom_range(0, 3) != 0)) begin
         logic [AxiAddrW-6:0] line;
         line = rd_queue[0].req.addr[AxiAddrW-1:5] + (AxiAddrW-5)'(rd_beat);
         rd_rsp_valid <= 1'b1;
@@ -283,6 +286,8 @@ module tb_mme_desc;
   int       sb_tokens [NumSessions];
   int       cpl_delay [$];
   logic     tok_ready_random;
+  logic     tok_stop;
+  logic     tok_push;
 
   function automatic sb_token_t model_kill(sb_token_t token, kill_t k);
     logic [JobSeqW-1:0] offset;
@@ -371,7 +376,9 @@ module tb_mme_desc;
           quantum_seen++;
         end
       end
-      tok_ready <= tok_ready_random ? ($urandom_range(0, 3) != 0) : 1'b1;
+      if (tok_stop) tok_ready <= 1'b0;
+      else if (tok_push) tok_ready <= 1'b1;
+      else tok_ready <= tok_ready_random ? ($urandom_range(0, 3) != 0) : 1'b1;
 
       if (flight.size() != 0 && flight[0].due <= cycle && !hold[flight[0].token.job.session]) begin
         sb_token_t t;
@@ -490,6 +497,10 @@ module tb_mme_desc;
     hold        = '0;
     cycle       = 0;
     tok_ready_random = 1'b1;
+    tok_stop    = 1'b0;
+    tok_push    = 1'b0;
+    rd_hold_last = 1'b0;
+    rd_push     = 1'b0;
     cfg         = '0;
     for (int s = 0; s < NumSessions; s++) begin
       cfg[s].ring_log2 = RingLog2W'(RingLog2);
@@ -723,6 +734,69 @@ module tb_mme_desc;
     expect_cpl(5, 0, ErrNone);
     if (last_fetch_addr[5] != ring_base(5)) $fatal(1, "fetch after reset");
     $display("reset: done");
+
+    // ------------------------------------------------------------------------
+    // a bad job admitted into the slot read for a late flush round
+    // ------------------------------------------------------------------------
+    // Jobs 0 to 3 fill every slot of session 6 first, so a stale read shows up
+    // as the tag and index of job 1. Job 4 is aborted with its job-end held,
+    // and RESUME starts the fetch of job 5, which fails validation. Its last
+    // beat and the job-end of job 4 are released in the same cycle, so job 5
+    // is admitted two cycles later, as the extra flush round reads its slot.
+    for (int i = 0; i < 4; i++) put_desc(6, i, make_desc(64, 64, 0, 'h800 + i));
+    ring(6, 4);
+    wait_state(6, SessRunning, 10);
+    wait_state(6, SessIdle, 5000);
+    for (int i = 0; i < 4; i++) expect_cpl(6, i, ErrNone);
+    begin
+      desc_words_t w;
+      w = make_desc(64, 64, 0, 'h805);
+      w[0][31:24] = 8'h4C;
+      put_desc(6, 4, make_desc(64, 64, 0, 'h804));
+      put_desc(6, 5, w);
+    end
+    sched_mask[6] = 1'b1;
+    ring(6, 5);
+    wait (head[6] == 16'd5);
+    tick(10);
+    tok_stop = 1'b1;
+    send_cmd(6, CmdAbort);
+    tick(4);
+    expect_kill(6, 4, 4, ErrAborted);
+    wait (tok_valid && tok.kind == TokJobEnd && tok.job.session == 5'd6);
+    rd_hold_last = 1'b1;
+    ring(6, 6);
+    send_cmd(6, CmdResume);
+    wait (fetches[6] == 6 && rd_beat == 1);
+    @(negedge clk);
+    rd_hold_last = 1'b0;
+    rd_push      = 1'b1;
+    tok_stop     = 1'b0;
+    tok_push     = 1'b1;
+    @(posedge clk);
+    @(negedge clk);
+    rd_push  = 1'b0;
+    tok_push = 1'b0;
+    if (!(tok_valid && tok_ready && rd_rsp_valid && rd_rsp.last))
+      $fatal(1, "job-end and last descriptor beat not in the same cycle");
+    begin
+      sb_token_t t;
+      do @(negedge clk); while (!(tok_valid && tok_ready && tok.job.session == 5'd6));
+      t = tok;
+      if (t.kind != TokJobEnd || t.status != ErrBadDescriptor || t.job.job_seq != JobSeqW'(5) ||
+          int'(t.job.desc_index) != 5 || t.job.tag != 32'h805)
+        $fatal(1, "job-end after the late flush round: kind %0d status %0d seq %0d index %0d tag %h",
+               t.kind, t.status, t.job.job_seq, t.job.desc_index, t.job.tag);
+    end
+    sched_mask[6] = 1'b0;
+    wait_state(6, SessHalted, 200);
+    tick(100);
+    if (error[6] != ErrBadDescriptor || head[6] != 16'd6) $fatal(1, "state after the bad job");
+    expect_cpl(6, 4, ErrAborted);
+    expect_cpl(6, 5, ErrBadDescriptor);
+    send_cmd(6, CmdResume);
+    wait_state(6, SessIdle, 1000);
+    $display("admission during a slot read: done");
 
     tick(50);
     if (!pipe_empty) $fatal(1, "pipe not empty at the end");
