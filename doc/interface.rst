@@ -1968,8 +1968,8 @@ The proofs are of safety. They show that no job-end or completion is
 duplicated, reordered or skipped, not that each one is reached within a
 bound. The pipeline between the two units, which passes tokens on in order
 and drops none, is not part of the proofs. Two bounded checks go with them.
-One checks the token order of the descriptor engine to a depth of 21 cycles
-without the job slot assumption of the table below. The other checks on the
+One checks the token order of the descriptor engine from reset to a depth of
+21 cycles, without the invariants of its induction. The other checks on the
 result writer, to a depth of 12 cycles, the first rule of section 9.4: a
 completion that is not yet issued when RESET is given is never issued, and
 SESSION_RESET is never written. The proofs rest on the assumptions in the
@@ -1998,9 +1998,6 @@ following table.
      - The tokens of a session retire in order, each once. A job-end retires
        with its completion issued, or, while its session is RESETTING, with
        or without one.
-   * - Job slot reads
-     - No descriptor of a session is admitted in the cycle in which the
-       engine reads the job slot of the session for a quantum or a flush.
    * - Result writer inputs
      - Tokens, kills, partition results and session states take any value
        in any cycle.

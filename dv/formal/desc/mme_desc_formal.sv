@@ -192,12 +192,6 @@ module mme_desc_formal
     if (offer_q) assume (grant_valid_i && (grant == offer_held_q));
     // a new offer fits the SBs the session had in the cycle before
     if (grant_valid_i && !offer_q) assume (grant_count_i <= avail_q[grant_session_i]);
-`ifndef SELECT_RACE
-    // An admission that writes the job slot read for a quantum or a flush in
-    // the same cycle leaves the old slot contents in the token (a known
-    // issue), so it is left out.
-    assume (!(u_dut.admit_valid && (u_dut.u_issue.iss_q == 3'd1) && (u_dut.admit_job.session == u_dut.u_issue.iss_session_q)));
-`endif
   end
 
   // ==========================================================================
