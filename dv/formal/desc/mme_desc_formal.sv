@@ -308,6 +308,9 @@ module mme_desc_formal
       cover (qend_valid && (qend.count != '0));
       cover (job_done_valid);
       cover (u_dut.reset_done[0] && (admits_q[0] != '0));
+      // job slot read held by an admission, on a flush and on a grant
+      cover (u_dut.ram_written && (u_dut.u_issue.iss_q == 3'd1) && u_dut.u_issue.iss_flush_q);
+      cover (u_dut.ram_written && (u_dut.u_issue.iss_q == 3'd1) && !u_dut.u_issue.iss_flush_q);
 `endif
 
       // ------------------------------------------------------------------------
