@@ -175,7 +175,12 @@ the requirements.
        writer with the record writer cut out. Two bounded checks go with
        them: the descriptor engine's token order without the job slot
        assumption (depth 21) and the reset rule of section 9.4 on the
-       result writer (depth 12). The proofs are of safety: no job-end or
+       result writer (depth 12). The descriptor engine repeats a job slot
+       read that meets an admission into that slot, which both checks
+       found. The depth of 21 does not reach the same clash on the grant
+       path, first reached at about step 20 with its wrong token at about
+       step 23; a depth of 25, run once outside ``make formal`` in about 13
+       minutes, passes. The proofs are of safety: no job-end or
        completion is duplicated, reordered or skipped, but that each is
        reached is not proved. The pipeline between the two units and the
        record writer are not in any proof. Weights above 8 are not proved;

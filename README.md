@@ -152,7 +152,7 @@ ASAP7, against the 1,876 ps period of 533 MHz, before placement.
 | Unit | Worst setup slack, WC | Cells | Flops | Macros | Make target |
 |---|---|---|---|---|---|
 | mme_sched | +634.7 ps | 49,469 | 5,087 | 0 | `make synth UNIT=sched` |
-| mme_desc | @@DESC@@ | `make synth UNIT=desc` |
+| mme_desc | +194.3 ps | 53,081 | 5,473 | 8 | `make synth UNIT=desc` |
 | mme_axi_port | +410.1 ps | 83,542 | 6,813 | 0 | `make synth UNIT=axi_port` |
 | mme_result | +627.7 ps | 19,257 | 3,407 | 4 | `make synth UNIT=result` |
 | mme_regs | +218.9 ps | 84,877 | 13,350 | 4 | `make synth UNIT=regs` |
