@@ -172,12 +172,14 @@ the requirements.
        WEIGHT up to 8 at any bandwidth setting (depth 5); quantum ends and
        per-session token order on the descriptor engine (the 32-session
        engine with sessions 4 to 31 idle); completion issue on the result
-       writer with the record writer cut out. Two bounded checks go with
-       them: the descriptor engine's token order without the job slot
-       assumption (depth 21) and the reset rule of section 9.4 on the
-       result writer (depth 12). The descriptor engine repeats a job slot
-       read that meets an admission into that slot, which both checks
-       found. The depth of 21 does not reach the same clash on the grant
+       writer with the record writer cut out. Two bounded checks from reset
+       go with them: the descriptor engine's token order without the
+       invariants of its induction (depth 21) and the reset rule of
+       section 9.4 on the result writer (depth 12). They found two faults,
+       both fixed with a unit test each: a job slot read that met an
+       admission into the same slot returned the old job, and a RESET that
+       met a completion still waiting for the record writer let it be
+       written. The descriptor engine now repeats such a read. The depth of 21 does not reach the same clash on the grant
        path, first reached at about step 20 with its wrong token at about
        step 23; a depth of 25, run once outside ``make formal`` in about 13
        minutes, passes. The proofs are of safety: no job-end or
