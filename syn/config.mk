@@ -65,6 +65,13 @@ export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(MME_BC_LIBS)
 # Floorplan and placement
 # ============================================================================
 
-export CORE_UTILIZATION     ?= 40
+# The scheduler takes the settings of every session as ports (11,481 pins),
+# so its core is sized for the pin ring, not for its cells. Pins sit on
+# adjacent tracks, because at the default spacing of two tracks the die
+# would need four times the area.
+MME_UTILIZATION := $(if $(filter sched,$(UNIT)),25,40)
+
+export CORE_UTILIZATION     ?= $(MME_UTILIZATION)
 export PLACE_DENSITY        ?= 0.60
+export PLACE_PINS_ARGS      ?= -min_distance 1 -min_distance_in_tracks
 export MACRO_PLACE_HALO     = 2 2
