@@ -24,11 +24,18 @@ if {$stage eq "synth"} {
   set checks  {max}
 } else {
   load_design 6_final.odb 6_final.sdc
-  if {[file exists $::env(RESULTS_DIR)/6_final.spef]} {
-    read_spef $::env(RESULTS_DIR)/6_final.spef
-  } else {
-    estimate_parasitics -global_routing
+  # The flow writes its constraints with an ideal clock and sets the built
+  # tree propagated in each step after clock tree synthesis, so this run
+  # does the same.
+  set_propagated_clock [all_clocks]
+  # A routed run without extracted parasitics is not timed, because a
+  # global-route estimate would stand in for the routed wires.
+  set spef $::env(RESULTS_DIR)/6_final.spef
+  if {![file exists $spef]} {
+    puts "FAIL: no extracted parasitics in $spef"
+    exit 1
   }
+  read_spef $spef
   set corners {WC BC}
   set checks  {max min}
 }
@@ -61,13 +68,47 @@ if {$latches > 0} {
 }
 
 # ============================================================================
+# Area
+# ============================================================================
+
+# Filler cells are left out of the cell area, so utilization is that of the
+# placed logic, tap cells and macros in the core.
+if {$stage ne "synth"} {
+  set block      [ord::get_db_block]
+  set dbu        [$block getDbUnitsPerMicron]
+  set cell_area  0.0
+  set macro_area 0.0
+  foreach inst [$block getInsts] {
+    set master [$inst getMaster]
+    set area   [expr {double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+    if {[$master isBlock]} {
+      set macro_area [expr {$macro_area + $area}]
+    } elseif {[$master getType] ne "CORE_SPACER"} {
+      set cell_area [expr {$cell_area + $area}]
+    }
+  }
+  set die       [$block getDieArea]
+  set core      [$block getCoreArea]
+  set die_area  [expr {double([$die dx]) * [$die dy] / $dbu / $dbu}]
+  set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
+  puts $out [format "%-24s %.1f x %.1f um" "die size" \
+    [expr {double([$die dx]) / $dbu}] [expr {double([$die dy]) / $dbu}]]
+  puts $out [format "%-24s %.1f um2" "die area" $die_area]
+  puts $out [format "%-24s %.1f um2" "core area" $core_area]
+  puts $out [format "%-24s %.1f um2" "cell area" $cell_area]
+  puts $out [format "%-24s %.1f um2" "macro area" $macro_area]
+  puts $out [format "%-24s %.1f %%" "utilization" \
+    [expr {100.0 * ($cell_area + $macro_area) / $core_area}]]
+}
+
+# ============================================================================
 # Router violations
 # ============================================================================
 
 if {$stage ne "synth"} {
   set drc_report $::env(REPORTS_DIR)/5_route_drc.rpt
   if {[file exists $drc_report]} {
-    set violations [regexp -all -line {^violation type} [exec cat $drc_report]]
+    set violations [regexp -all -line {^\s*violation type:} [exec cat $drc_report]]
   } else {
     set violations "no report"
     incr failures
