@@ -285,6 +285,18 @@ SYN_ROW      = awk -v unit=$(1) '$$1 == "WC" && $$3 == "slack" { slack = sprintf
                    unit, slack, n["cells"], n["flops"], n["macros"], unit }' \
                  $(call ORFS_SUMMARY,$(1),synth)
 
+# One layout row: setup and hold per corner after routing, router
+# violations, cell area and utilization. A missing line fails.
+PNR_ROW      = awk -v unit=$(1) '$$2 ~ /^(max|min)$$/ && $$3 == "slack" { t[$$1 " " $$2] = sprintf("%+.1f ps", $$4) } \
+                 $$1 == "router" { drc = $$3 } $$1 == "cell" && $$2 == "area" { area = $$3 } \
+                 $$1 == "utilization" { util = $$2 } \
+                 END { if (!("WC max" in t) || !("BC max" in t) || !("WC min" in t) || !("BC min" in t) || \
+                         drc == "" || area == "" || util == "") { \
+                   print "FAIL pnr-" unit ": timing summary incomplete or missing"; exit 1 } \
+                   printf "| %s | %s | %s | %s | %s | %s | %s um2 | %s%% | `make pnr UNIT=%s` |\n", \
+                   unit, t["WC max"], t["BC max"], t["WC min"], t["BC min"], drc, area, util, unit }' \
+                 $(call ORFS_SUMMARY,$(1),final)
+
 .PHONY: synth synth-table pnr flow-home $(addprefix synth-,$(LINT_UNITS)) $(addprefix pnr-,$(LINT_UNITS))
 
 synth: $(addprefix synth-,$(SYN_UNITS))
@@ -315,8 +327,10 @@ $(addprefix synth-,$(LINT_UNITS)): synth-%: flow-home
 $(addprefix pnr-,$(LINT_UNITS)): pnr-%: flow-home
 	@mkdir -p $(BUILD)/syn && rm -f $(call ORFS_SUMMARY,$*,final)
 	$(call ORFS,$*) finish > $(BUILD)/syn/$*-pnr.log 2>&1 || { tail -n 30 $(BUILD)/syn/$*-pnr.log; exit 1; }
-	MME_STAGE=final $(call ORFS,$*) RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=mme_timing run >> $(BUILD)/syn/$*-pnr.log 2>&1
+	MME_STAGE=final timeout $(SYN_TIMEOUT) $(call ORFS,$*) RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=mme_timing run \
+	  >> $(BUILD)/syn/$*-pnr.log 2>&1 || { tail -n 30 $(BUILD)/syn/$*-pnr.log; echo "FAIL pnr-$*: timing run"; exit 1; }
 	@cat $(call ORFS_SUMMARY,$*,final)
+	@$(call PNR_ROW,$*)
 	@grep -q '^result *PASS' $(call ORFS_SUMMARY,$*,final)
 
 # ============================================================================
