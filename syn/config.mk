@@ -65,13 +65,14 @@ export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(MME_BC_LIBS)
 # Floorplan and placement
 # ============================================================================
 
-# The scheduler takes the settings of every session as ports (11,481 pins),
-# so its core is sized for the pin ring, not for its cells. Pins sit on
-# adjacent tracks, because at the default spacing of two tracks the die
-# would need four times the area.
-MME_UTILIZATION := $(if $(filter sched,$(UNIT)),25,40)
+# The scheduler and the result writer take the settings of every session as
+# ports (11,481 and 12,461 pins), so their cores are sized for the pin ring,
+# not for their cells. Pins sit on adjacent tracks, because at the default
+# spacing of two tracks the die would need four times the area.
+MME_UTILIZATION_sched  := 25
+MME_UTILIZATION_result := 12
 
-export CORE_UTILIZATION     ?= $(MME_UTILIZATION)
+export CORE_UTILIZATION     ?= $(or $(MME_UTILIZATION_$(UNIT)),40)
 export PLACE_DENSITY        ?= 0.60
 export PLACE_PINS_ARGS      ?= -min_distance 1 -min_distance_in_tracks
 export MACRO_PLACE_HALO     = 2 2
