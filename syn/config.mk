@@ -75,4 +75,8 @@ MME_UTILIZATION_result := 12
 export CORE_UTILIZATION     ?= $(or $(MME_UTILIZATION_$(UNIT)),40)
 export PLACE_DENSITY        ?= 0.60
 export PLACE_PINS_ARGS      ?= -min_distance 1 -min_distance_in_tracks
+
+# The flow's metric report after each step takes minutes on a unit with ten
+# thousand ports, and the layout figures come from timing.tcl, so it is off.
+export SKIP_REPORT_METRICS  ?= 1
 export MACRO_PLACE_HALO     = 2 2
