@@ -35,8 +35,12 @@ if {$stage eq "synth"} {
     puts "FAIL: no extracted parasitics in $spef"
     exit 1
   }
-  read_spef $spef
   set corners {WC BC}
+  # Read without a corner, the parasitics do not fully annotate the fast
+  # corner, so they are read once per corner.
+  foreach corner $corners {
+    read_spef -corner $corner $spef
+  }
   set checks  {max min}
 }
 
