@@ -222,7 +222,20 @@ the requirements.
        has not run (an estimated two hours or more). The timing step times
        the slow corner only.
    * - Layout (``make pnr``)
-     - @@PNR@@
+     - No routed run has finished, so there is no DRC, setup or hold
+       figure. ``make pnr-sched`` placed ``mme_sched`` in a 163.8 × 163.8 µm
+       die at 25% utilization, with 11,481 pins on adjacent tracks and
+       7,130 µm² of cells. The run stopped in clock tree synthesis: the
+       tree's insertion delay (223 to 417 ps at the slow corner) makes every
+       input-to-flop path fail hold against the 37.5 ps minimum input delay
+       of the constraints (worst −379.5 ps at 5,354 endpoints), and hold
+       repair reached the flow's buffer limit after 12,117 buffers with
+       −326.0 ps left. Flop-to-flop hold was +49.5 ps, and setup after
+       repair +7.2 ps on the placement estimate. The run took 50 min 46 s
+       at two threads, with timing-driven and routability-driven placement
+       off. The port delays need the clock's insertion delay, for example
+       through a virtual clock with that latency. ``mme_result`` has not
+       been laid out.
    * - Gate-level simulation of a synthesized netlist
      - Not run.
    * - Fractional search unit test against the real interpolator

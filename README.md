@@ -167,3 +167,7 @@ Every unit meets the clock before placement. The figures are taken without
 the flow's buffering, so every write enable, address and data of a
 register-file macro comes straight from a register of the unit. The whole
 mme_top has not been synthesized.
+
+No layout has finished. `make pnr-sched` stops in clock tree synthesis,
+because the port constraints leave out the clock tree's insertion delay
+(doc/known_issues.rst).
