@@ -63,11 +63,11 @@ the requirements.
        640×360 8-bit and 10-bit sequences, one and three references, every
        family, read latency 100 to 400 cycles, random backpressure)
      - at most 4,387
-     - @@ACCEPT@@, every record equal to the model's
+     - 3,262.6, every record equal to the model's
      - ``make accept``
    * - Read beats per SB, same run
      - none given
-     - @@BEATS@@
+     - 713.9
      - ``make accept``
    * - Search quality, use case 4, on the RTL's records of the same run
      - within 4% of the exhaustive search
@@ -76,15 +76,16 @@ the requirements.
    * - VoD shares and live share, use case 2 (2,000 SB searches, three
        load cases)
      - each VoD share within 3%, live up to its cap
-     - @@FAIRSHARE@@
+     - every VoD share equal to its weighted share in the two runs above the live cap and within 1.5% of it below the cap, live 500 (cap 508)
      - ``make fairness``
    * - Live start after a doorbell, under the condition of the bound
      - at most 40,000 cycles
-     - @@LIVESTART@@
+     - 34,509 cycles, and 31,602 behind the slowest allowed neighbour
      - ``make fairness``
    * - Other sessions beside the rogue, use case 3
      - records identical, throughput within 5%
-     - @@ISOLATION@@
+     - byte-identical, 1.00% slower, rogue halted with the right code after
+       each of 8 faults, no beat outside its windows
      - ``make isolation``
    * - Integer refinement cycles per SB, full range
      - about 3,072 in the plan, 3,312 with the quadrant centers
@@ -101,11 +102,11 @@ the requirements.
      - ``make synth UNIT=<unit>``
    * - Line and branch coverage of ``rtl/``
      - 90% each
-     - @@COVERAGE@@
+     - 97.6% and 97.9%, on the design before the descriptor engine's slot-read fix
      - ``make coverage``
    * - Mutants killed
      - all but at most two waived and the proved equivalent
-     - @@MUTANTS@@
+     - 26 of 29 killed, 2 waived, 1 equivalent
      - ``make mutants-ci``
    * - Scheduler, descriptor engine and result writer proofs
      - proved
@@ -150,7 +151,7 @@ the requirements.
        refinement. The block-level target of 4,387 cycles per
        SB-reference is met.
    * - Cover points of the verification plan
-     - @@BINS@@
+     - 355 of 542 testbench and bound bins
      - The short cases do not reach every mode. ``doc/verification.rst``
        section 5.2 lists each hole with its reason or the test that would
        close it. Among them are an ABORT that meets the interpolator busy
@@ -190,7 +191,11 @@ the requirements.
        minutes on one core and 5 with ``-j4``, over what the CI budget on
        eight cores leaves, so it runs by hand.
    * - Coverage (``make coverage``)
-     - @@COVSTATE@@
+     - Lines 97.6%, branches 97.9%, toggles 91.8% and cover bins 355 of 542,
+       measured on this landing's design before the descriptor engine's
+       slot-read fix. A cold run took 50 minutes with ``COV_JOBS=3`` on a
+       shared 8-core machine, more than the CI budget on eight cores leaves,
+       so it runs by hand and not in CI.
    * - Interpolator code coverage
      - 52.4% of lines and 68.8% of branches, every miss in
        ``mme_interp_pkg.sv``, the only unit below 90% on its own. Not yet

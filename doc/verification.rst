@@ -225,10 +225,10 @@ does not interpolate.
 =========
 
 The figures below were measured by one cold run of ``make coverage`` with
-``COV_JOBS=2``, on the design before the change of the shared package for
-the search centers and of the four units built on it (coarse search,
-integer refinement, reference cache and fractional search). All 12 unit runs and all 23 short top-level cases
-passed and wrote their data files. The following table gives the figures
+``COV_JOBS=3``, on the design with the per-quadrant refinement centers,
+before the descriptor engine's fix for a job slot read that meets an
+admission. All 12 unit runs and all 30 short top-level cases passed and
+wrote their data files. The following table gives the figures
 over ``rtl/``.
 
 .. list-table::
@@ -241,43 +241,42 @@ over ``rtl/``.
      - Figure
    * - Source lines
      - 90%
-     - 3,926 of 4,018
-     - 97.7%
+     - 4,230 of 4,332
+     - 97.6%
    * - Branches
      - 90%
-     - 1,257 of 1,286
-     - 97.7%
+     - 1,321 of 1,350
+     - 97.9%
    * - Line blocks
      - none
-     - 804 of 831
-     - 96.8%
+     - 878 of 911
+     - 96.4%
    * - Toggles
      - none
-     - 115,563 of 125,946
+     - 125,834 of 137,052
      - 91.8%
    * - Cover group bins
      - every bin
-     - 336 of 542
-     - 62.0%
+     - 355 of 542
+     - 65.5%
 
 Both goals for lines and branches are met. The cover point goal is not met.
 Of the 542 bins, 79 are in the groups bound to unit ports (section 4.1), and
-66 of those were hit.
+65 of those were hit.
 
-The run took 82 minutes of wall time on an 8-core machine shared with other
-builds (load average 8 to 13): 7 minutes for the coverage build of the top,
-8 for the twelve unit runs and 67 for the 23 cases, two at a time. No
-process took more than 3.8 GB. A case runs at about 500 simulated
-nanoseconds per second in the coverage build. ``make coverage`` therefore
-stays out of CI. The 8-core CI budget of 20 minutes leaves 5 minutes beside
-``make ci``, and the 2-core budget of 60 minutes leaves 34, against 82
-minutes measured here. It is run by hand before the figures of a landing are
-written.
+The run took 50 minutes of wall time on an 8-core machine shared with other
+builds, three runs at a time, and an earlier run with two at a time took
+82 minutes. ``make coverage`` therefore stays out of CI, whose budget of 20
+minutes on eight cores leaves about 5 minutes beside ``make ci``. It is run
+by hand before the figures of a landing are written.
 
-In every case, ``cg_tie``'s own integer choice for the 64×64 partition lies
-within 7/8 pel of the vector that the block wrote for it, as it must (444
-of 446 SBs). The two others are in ``write_fault``, which injects errors on
-record writes, and they were not examined further.
+On the design before the per-quadrant centers, ``cg_tie``'s own integer
+choice for the 64×64 partition lay within 7/8 pel of the vector that the
+block wrote for it in 444 of 446 SBs; the two others are in
+``write_fault``, which injects errors on record writes. Its partition
+choice still follows the two whole-SB centers of that design, so its
+partition tie bins are sampled on that rule until it is brought to
+section 6.6 of the specification.
 
 5.1 Code holes
 --------------
@@ -312,26 +311,31 @@ The following table gives the units below 99% in lines or branches.
      - ``mme_sched.sv`` 94, 95, 100, 452, 469, 523, 550,
        ``mme_sched_pick.sv`` 93
    * - Descriptor engine
-     - 97.8%
+     - 97.9%
      - 95.1%
-     - ``mme_desc.sv`` 96, 99, 102, 524, 617, 622, 648,
-       ``mme_desc_fetch.sv`` 137
+     - ``mme_desc.sv`` 462, 467, 493, ``mme_desc_fetch.sv`` 140,
+       ``mme_desc_issue.sv`` 64, 67, 70, 267
    * - Integer refinement
-     - 94.7%
-     - 98.8%
-     - ``mme_intref.sv`` 81, 82, 259, 266, ``mme_intref_emit.sv`` 103,
-       ``mme_intref_select.sv`` 297, 301, 304, 307
+     - 95.7%
+     - 99.0%
+     - ``mme_intref.sv`` 78, 79, 250, 257, ``mme_intref_emit.sv`` 105,
+       ``mme_intref_select.sv`` 242, 246, 249, 252
    * - Result writer
-     - 98.7%
-     - 96.6%
-     - ``mme_result.sv`` 249, 282, 290, ``mme_result_writer.sv`` 294, 308
+     - 98.8%
+     - 97.7%
+     - ``mme_result.sv`` 257, 298, ``mme_result_writer.sv`` 294, 308
    * - Coarse search
-     - 98.6%
+     - 98.7%
      - 99.4%
-     - ``mme_coarse.sv`` 265, 557, 592, ``mme_coarse_scan.sv`` 492
+     - ``mme_coarse.sv`` 285, 667, 704, ``mme_coarse_scan.sv`` 545
+   * - Reference cache
+     - 98.9%
+     - 99.3%
+     - ``mme_refcache_fill.sv`` 359, ``mme_refcache_region.sv`` 62, 64, 66
 
-The descriptor engine (77.7%), the top's connections (79.3%), the reference
-cache (79.4%) and the registers (83.5%) have the lowest toggle figures.
+The descriptor engine (77.9%), the top's connections (80.1%), the reference
+cache (80.2%) and the registers (83.7%) have the lowest toggle figures.
+The line numbers are those of the measured design.
 
 5.2 Cover point holes
 ---------------------
@@ -349,14 +353,12 @@ The cover points that were not hit fall into the groups below.
      - The short cases use sessions 0 to 5 and few live ones. Closed by the
        fair-sharing and isolation cases, which are not in the short list,
        or by a short case that rings every session once in each class.
-   * - QUARTER_STOP in ``cg_job`` and ``cg_entry``, FAMILY × BD10 ×
-       QUARTER_STOP (9 of 16 bins missing)
-     - No short case sets QUARTER_STOP, and few cover every family at both
-       depths. The acceptance case sets it but is a long case. A short case
-       with one small job for each of the 16 modes closes them.
-   * - Bilinear phases 1 to 7 in x and in y (14 bins)
-     - The bilinear jobs of the short cases report phase 0 only. Closed by a
-       bilinear job on a frame moved by a fractional offset.
+   * - One FAMILY × BD10 × QUARTER_STOP bin of the bilinear family
+     - The short cases do not run that mode. A short case with one small
+       job for each of the 16 modes closes it.
+   * - Bilinear phases 3 and 4 in x, 3 and 5 in y (4 bins)
+     - The bilinear jobs of the short cases do not report these phases.
+       Closed by a bilinear job on a frame moved by a fractional offset.
    * - Validation rules for SRC_STRIDE, REF_STRIDE and AVG_STRIDE
      - ``bad_desc_after_valid`` adds 16 to SRC_STRIDE, which breaks the
        alignment rule and not the stride rule. A stride that is aligned but
@@ -383,8 +385,6 @@ The cover points that were not hit fall into the groups below.
        the group.
    * - ENABLE and QUIESCE both 0
      - No case writes CTRL = 0.
-   * - Range zero, coarse search with a single offset
-     - No short case uses RANGE_X = RANGE_Y = 0 or ranges below 4.
    * - SB rows in the middle of the frame (3 bins)
      - Middle SB rows occur only in frames one SB wide. A frame of three by
        three SBs closes them.
@@ -422,7 +422,7 @@ The cover points that were not hit fall into the groups below.
        long job of a session that searches alone, so that fractional
        search is busy with its SBs for most of the job.
    * - Session reset while the interpolator is idle or busy with another
-       session
+       session, fault while it is busy with another session
      - Every session reset of the short cases met the interpolator busy
        with that session. Closed by a reset of one session while another
        session searches, and by a reset while the engine is quiesced with

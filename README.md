@@ -115,7 +115,7 @@ Single runs:
 | `make fairness` | use case 2: eight weighted VoD sessions and one live session, four cases | by hand, about 16 minutes per case |
 | `make isolation` | use case 3: a rogue session beside healthy ones, and an abort swept over two SB periods | by hand, about 5 minutes |
 | `make quality` | use case 4: mean SAD of the acceptance run's records against the exhaustive search, one line per job | by hand, after `make accept` |
-| `make coverage` | line, branch and toggle coverage of `make test`, the testbench cover groups and the cover groups bound to unit ports (doc/verification.rst) | by hand, about 80 minutes cold |
+| `make coverage` | line, branch and toggle coverage of `make test`, the testbench cover groups and the cover groups bound to unit ports (doc/verification.rst) | by hand, about 50 minutes cold with `COV_JOBS=3` |
 | `make formal` | SymbiYosys proofs at four sessions: scheduler bounds, quantum ends and token order on the descriptor engine, completion issue on the result writer, and two bounded checks | by hand, about 9 minutes on one core, 5 with `-j4`; fails on an undecided proof |
 | `make format`, `make format-check` | verible-verilog-format over the units listed in doc/known_issues.rst, in place or as a check | by hand |
 | `make synth UNIT=<unit>`, `make pnr` | ASAP7 synthesis and timing, and layout, through the OpenROAD flow | by hand |
@@ -128,23 +128,23 @@ measured, with the checks that are not finished.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Cycles per SB-reference, use case 1 | at most 4,387 | @@ACCEPT@@ | `make accept` |
+| Cycles per SB-reference, use case 1 | at most 4,387 | 3,262.6 | `make accept` |
 | Records equal to the reference model, use case 1 | all | all 480 SB records | `make accept` |
-| Read beats per SB, use case 1 | none | @@BEATS@@ | `make accept` |
+| Read beats per SB, use case 1 | none | 713.9 | `make accept` |
 | Search quality, use case 4, testsrc2 jobs | within 4% | 6.04%, 6.35%, 3.71%, 8.43% (three miss) | `make quality` |
 | Search quality, use case 4, mandelbrot jobs | within 4% | 0.28%, 0.69%, 0.93%, 0.54% | `make quality` |
-| Fair sharing: VoD shares, weights 1, 1, 2, 2, 4, 4, 8, 8, three load cases | within 3% of the weighted share | @@VODSHARE@@ | `make fairness` |
-| Fair sharing: live session above its cap, full range and short jobs | up to its cap | @@LIVECAP@@ | `make fairness` |
-| Fair sharing: live session below its cap | all of its demand | @@LIVEBELOW@@ | `make fairness` |
-| Live start after a doorbell, under the condition of the bound | at most 40,000 cycles | @@LIVESTART@@ | `make fairness` |
-| Partition refills, full range (estimate from re-fetched window beats) | none | @@REFILL@@ | `make fairness` |
-| Isolation: other sessions' records, throughput | identical, within 5% | @@ISO@@ | `make isolation` |
-| Live start behind the slowest allowed neighbour | at most 40,000 cycles | @@SLOWN@@ | `make fairness` |
-| Line and branch coverage of rtl/ | 90% | @@COV@@ | `make coverage` |
-| Cover group bins, testbench and bound | all | @@BINS@@ | `make coverage` |
-| Mutants | all killed but two waived and the equivalent | @@MUT@@ | `make mutants-ci` |
+| Fair sharing: VoD shares, weights 1, 1, 2, 2, 4, 4, 8, 8, three load cases | within 3% of the weighted share | equal to the weighted share above the live cap, within 1.5% of it below | `make fairness` |
+| Fair sharing: live session above its cap, full range and short jobs | up to its cap | 500 of 2,000 SB searches (cap 508) | `make fairness` |
+| Fair sharing: live session below its cap | all of its demand | 344 of 344 | `make fairness` |
+| Live start after a doorbell, under the condition of the bound | at most 40,000 cycles | 34,509 cycles, and 31,602 behind the slowest allowed neighbour | `make fairness` |
+| Partition refills, full range (estimate from re-fetched window beats) | none | 803, 306.7 fill beats per SB | `make fairness` |
+| Isolation: other sessions' records, throughput | identical, within 5% | byte-identical, 1.00% slower | `make isolation` |
+| Live start behind the slowest allowed neighbour | at most 40,000 cycles | 31,602 cycles | `make fairness` |
+| Line and branch coverage of rtl/ | 90% | 97.6%, 97.9% | `make coverage` |
+| Cover group bins, testbench and bound | all | 355 of 542 | `make coverage` |
+| Mutants | all killed but two waived and the equivalent | 26 of 29 killed, rows 4 and 12 waived, row 10 equivalent | `make mutants-ci` |
 | Proofs at four sessions | all proved | every task passes | `make formal` |
-| `.ci/run` wall time | 20 min on 8 cores, 60 min on 2 | @@CITIME@@ | `.ci/run` |
+| `.ci/run` wall time | 20 min on 8 cores, 60 min on 2 | 11 min 4 s on 8 cores; 25 min 10 s with `taskset -c 0,1` | `.ci/run` |
 
 The following table gives the synthesis of each unit at the slow corner of
 ASAP7, against the 1,876 ps period of 533 MHz, before placement.
