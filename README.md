@@ -136,12 +136,12 @@ measured, with the checks that are not finished.
 | Fair sharing: VoD shares, weights 1, 1, 2, 2, 4, 4, 8, 8, three load cases | within 3% of the weighted share | equal to the weighted share above the live cap, within 1.5% of it below | `make fairness` |
 | Fair sharing: live session above its cap, full range and short jobs | up to its cap | 500 of 2,000 SB searches (cap 508) | `make fairness` |
 | Fair sharing: live session below its cap | all of its demand | 344 of 344 | `make fairness` |
-| Live start after a doorbell, under the condition of the bound | at most 40,000 cycles | 34,509 cycles, and 31,602 behind the slowest allowed neighbour | `make fairness` |
+| Live start after a doorbell, under the condition of the bound | at most 40,000 cycles | 34,509 cycles | `make fairness` |
 | Partition refills, full range (estimate from re-fetched window beats) | none | 803, 306.7 fill beats per SB | `make fairness` |
 | Isolation: other sessions' records, throughput | identical, within 5% | byte-identical, 1.00% slower | `make isolation` |
 | Live start behind the slowest allowed neighbour | at most 40,000 cycles | 31,602 cycles | `make fairness` |
-| Line and branch coverage of rtl/ | 90% | 97.6%, 97.9% | `make coverage` |
-| Cover group bins, testbench and bound | all | 355 of 542 | `make coverage` |
+| Line and branch coverage of rtl/ (design before the descriptor engine's slot-read fix) | 90% | 97.6%, 97.9% | `make coverage` |
+| Cover group bins, testbench and bound (same design) | all | 355 of 542 | `make coverage` |
 | Mutants | all killed but two waived and the equivalent | 26 of 29 killed, rows 4 and 12 waived, row 10 equivalent | `make mutants-ci` |
 | Proofs at four sessions | all proved | every task passes | `make formal` |
 | `.ci/run` wall time | 20 min on 8 cores, 60 min on 2 | 11 min 4 s on 8 cores; 25 min 10 s with `taskset -c 0,1` | `.ci/run` |
