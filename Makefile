@@ -56,7 +56,7 @@ all: ci
 
 # Further CI targets join through CI_EXTRA and run after the three below.
 # Every target runs even if one before it failed.
-CI_EXTRA ?= mutants-ci
+CI_EXTRA ?= mutants-ci formal-ci
 
 ci:
 	@status=0; for target in lint test elab $(CI_EXTRA); do \
@@ -387,10 +387,14 @@ SBY            ?= sby
 FORMAL_TASKS   := sched-safety sched-wait desc-order desc-cover desc-race result-order result-cover result-reset
 FORMAL_TIMEOUT ?= 1200
 
-.PHONY: formal $(addprefix formal-,$(FORMAL_TASKS))
+.PHONY: formal formal-ci $(addprefix formal-,$(FORMAL_TASKS))
 
 formal: $(addprefix formal-,$(FORMAL_TASKS))
 	@echo "formal: $(words $(FORMAL_TASKS)) tasks passed or listed as known failures"
+
+# CI runs the tasks side by side, one per core
+formal-ci:
+	@$(MAKE) --no-print-directory -j $(NPROC) formal
 
 $(addprefix formal-,$(FORMAL_TASKS)): formal-%:
 	@mkdir -p $(BUILD)/formal
