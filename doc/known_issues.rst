@@ -47,6 +47,8 @@ The following table lists what ``make ci`` runs.
    * - ``make mutants-ci``
      - Every row of ``dv/mutants/table.md`` applied to a copy and run
        against its unit test, with the kill rule of the table
+   * - ``make formal-ci``
+     - Every task of ``make formal`` (section 3.2), one per core
 
 The following table gives the figures measured so far. Targets are those of
 the requirements.
@@ -187,9 +189,8 @@ the requirements.
        completion is duplicated, reordered or skipped, but that each is
        reached is not proved. The pipeline between the two units and the
        record writer are not in any proof. Weights above 8 are not proved;
-       a run with every weight did not finish in 25 minutes. About 9
-       minutes on one core and 5 with ``-j4``, over what the CI budget on
-       eight cores leaves, so it runs by hand.
+       a run with every weight did not finish in 25 minutes. The tasks
+       run in ``make ci``.
    * - Coverage (``make coverage``)
      - Lines 97.6%, branches 97.9%, toggles 91.8% and cover bins 355 of 542,
        measured on this landing's design before the descriptor engine's

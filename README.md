@@ -100,8 +100,8 @@ top), `make test` (every unit testbench, the model self-test and the 30 short
 top-level cases, fixed seeds, random initial state, assertions on),
 `make elab` (Yosys elaboration of each unit flattened, failing on a latch, a
 logic loop, or an undriven or multiply driven net, and the whole design read
-for latches) and `make mutants-ci` (every row of the mutant table against its
-unit test). It prints the time of each stage. Job counts come from `nproc`
+for latches), `make mutants-ci` (every row of the mutant table against its
+unit test) and `make formal-ci` (the proofs of `make formal`, side by side). It prints the time of each stage. Job counts come from `nproc`
 and the memory size, so the same command serves two or eight cores.
 
 Single runs:
@@ -116,7 +116,7 @@ Single runs:
 | `make isolation` | use case 3: a rogue session beside healthy ones, and an abort swept over two SB periods | by hand, about 5 minutes |
 | `make quality` | use case 4: mean SAD of the acceptance run's records against the exhaustive search, one line per job | by hand, after `make accept` |
 | `make coverage` | line, branch and toggle coverage of `make test`, the testbench cover groups and the cover groups bound to unit ports (doc/verification.rst) | by hand, about 50 minutes cold with `COV_JOBS=3` |
-| `make formal` | SymbiYosys proofs at four sessions: scheduler bounds, quantum ends and token order on the descriptor engine, completion issue on the result writer, and two bounded checks | by hand, about 9 minutes on one core, 5 with `-j4`; fails on an undecided proof |
+| `make formal` | SymbiYosys proofs at four sessions: scheduler bounds, quantum ends and token order on the descriptor engine, completion issue on the result writer, and two bounded checks | part of `make ci` as `make formal-ci`; fails on an undecided proof |
 | `make format`, `make format-check` | verible-verilog-format over the units listed in doc/known_issues.rst, in place or as a check | by hand |
 | `make synth UNIT=<unit>`, `make pnr` | ASAP7 synthesis and timing, and layout, through the OpenROAD flow | by hand |
 
