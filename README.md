@@ -144,7 +144,7 @@ measured, with the checks that are not finished.
 | Cover group bins, testbench and bound (same design) | all | 355 of 542 | `make coverage` |
 | Mutants | all killed but two waived and the equivalent | 26 of 29 killed, rows 4 and 12 waived, row 10 equivalent | `make mutants-ci` |
 | Proofs at four sessions | all proved | every task passes | `make formal` |
-| `.ci/run` wall time | 20 min on 8 cores, 60 min on 2 | 11 min 4 s on 8 cores; 25 min 10 s with `taskset -c 0,1` | `.ci/run` |
+| `.ci/run` wall time | 20 min on 8 cores, 60 min on 2 | 13 min 54 s on 8 cores; 25 min 10 s with `taskset -c 0,1` before the proofs joined `make ci`, which take 3 min 42 s more on the same two cores (`make -j2 formal`) | `.ci/run` |
 
 The following table gives the synthesis of each unit at the slow corner of
 ASAP7, against the 1,876 ps period of 533 MHz, before placement.
