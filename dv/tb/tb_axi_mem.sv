@@ -120,6 +120,14 @@ module tb_axi_mem #(
   logic [1:0] read_fault  [longint];
   logic [1:0] write_fault [longint];
 
+  // Reads that start in the hold range wait until a read of the trigger range
+  // is accepted, and then return together with it, or after hold_bound cycles.
+  longint hold_low     = 0;
+  longint hold_high    = -1;
+  longint trigger_low  = 0;
+  longint trigger_high = -1;
+  longint hold_bound   = 0;
+
   // ==========================================================================
   // Storage
   // ==========================================================================
@@ -342,6 +350,14 @@ module tb_axi_mem #(
         txn.beat = 0;
         txn.due  = cycle + longint'($urandom_range(latency_max, latency_min));
         txn.resp = read_response(txn.addr, txn.len);
+        if (txn.addr >= hold_low && txn.addr <= hold_high) txn.due = cycle + hold_bound;
+        if (txn.addr >= trigger_low && txn.addr <= trigger_high) begin
+          foreach (reads[i]) begin
+            if (reads[i].addr >= hold_low && reads[i].addr <= hold_high) reads[i].due = txn.due;
+          end
+          hold_high    = -1;
+          trigger_high = -1;
+        end
         reads.push_back(txn);
       end
       arready_o <= $urandom_range(99, 0) >= stall_pct;

@@ -910,6 +910,14 @@ module tb_mme_top;
           fields(command, 1, v);
           memory.hold_w = v[0] != 0;
         end
+        "holdr": begin
+          fields(command, 5, v);
+          memory.hold_low     = v[0];
+          memory.hold_high    = v[1];
+          memory.trigger_low  = v[2];
+          memory.trigger_high = v[3];
+          memory.hold_bound   = v[4];
+        end
         "watch": begin
           fields(command, 2, v);
           memory.watch_low   = v[0];

@@ -1788,6 +1788,79 @@ def case_quad_ties():
     return case
 
 
+# =============================================================================
+# Faults across a RESUME
+# =============================================================================
+
+def trailing_fault_job(case, session, rng):
+    """One SB of averaged writeback whose every source row takes SLVERR. Rows 1 to 63 are
+    held by the slave until the trigger. Returns the job and the held range."""
+    frame = smooth(rng, 64, 64, 8)
+    job = case.make_job(session, frame, frame, search_en=0, avg_writeback=1)
+    for row in range(job.height):
+        case.emit("inject", job.src_addr + row * job.src_stride, SLVERR)
+    return job, (job.src_addr + job.src_stride, job.src_addr + job.height * job.src_stride - 1)
+
+
+def plane_range(addr, stride, height):
+    return addr, addr + stride * height - 1
+
+
+def case_fault_after_resume():
+    """Job k takes SLVERR on its first source row while the slave holds its other rows.
+    The session is resumed at once, and job k + 1 is rung, fetched and granted. The held
+    rows of job k return, all with SLVERR, together with job k + 1's first read of the
+    plane that fails for it: its source plane outside the windows, SLVERR on its first
+    source row, its reference plane outside the windows, or no failure at all."""
+    case = Case("fault_after_resume", 46)
+    rng = case.rng
+    session = 0
+    case.add_session(session, ring_log2=4)
+    case.apbw(reg(session, "OUT_LIMIT"), 0x7F)
+    case.enable()
+    ref = smooth(rng, 64, 128, 8)
+    rounds = [("source_window", model.WINDOW_FAULT), ("source_slverr", model.READ_ERROR),
+              ("reference_window", model.WINDOW_FAULT), ("healthy", model.OK)]
+    for number, (kind, code) in enumerate(rounds):
+        lead, held = trailing_fault_job(case, session, rng)
+        lead_index = case.put_job(session, lead)
+        follower = case.make_job(session, shifted(rng, ref, number - 2, 1, 8), ref, range_x=16,
+                                 range_y=8, lam=16)
+        source = plane_range(follower.src_addr, follower.src_stride, follower.height)
+        if kind == "source_window":
+            follower.src_addr = UNMAPPED
+            trigger = plane_range(follower.ref_addr, follower.ref_stride, follower.height)
+        elif kind == "source_slverr":
+            case.emit("inject", follower.src_addr, SLVERR)
+            trigger = (follower.src_addr, follower.src_addr + 63)
+        else:
+            if kind == "reference_window":
+                follower.ref_addr = UNMAPPED
+            trigger = source
+
+        # job k halts on its first row, with the others held
+        case.emit("holdr", held[0], held[1], trigger[0], trigger[1], 40000)
+        case.ring(session)
+        case.wait_state(session, HALTED, timeout=0x40000)
+
+        # resume at once and ring job k + 1
+        follower_index = case.put_job(session, follower)
+        case.ring(session)
+        case.apbw(reg(session, "CMD"), CMD_RESUME)
+        case.wait_completions(session, follower_index + 1, timeout=0x40000)
+        case.expect_code(session, lead_index, lead, model.READ_ERROR)
+        if code == model.OK:
+            case.wait_state(session, IDLE, timeout=0x40000)
+            case.check_status(session, IDLE, model.READ_ERROR)
+            case.expect_jobs(session, follower_index, follower_index + 1)
+        else:
+            case.check_status(session, HALTED, code)
+            case.apbr(reg(session, "IRQ_PENDING"), 2, 2)
+            case.expect_killed(session, follower_index, follower, code)
+            case.apbw(reg(session, "CMD"), CMD_RESUME)
+            case.wait_state(session, IDLE, timeout=0x40000)
+    return case
+
 CASES = {"smoke": case_smoke, "perf_single_session": case_perf_single_session,
          "corners": case_corners, "fault": case_fault, "isolation": case_isolation,
          "fair_share_full_range": case_fair_share_full_range,
@@ -1821,7 +1894,8 @@ CASES = {"smoke": case_smoke, "perf_single_session": case_perf_single_session,
          "range_limit_edges": case_range_limit_edges,
          "small_range_quarter_stop": case_small_range_quarter_stop,
          "quad_ties": case_quad_ties,
-         "quad_motion_interleaved": case_quad_motion_interleaved}
+         "quad_motion_interleaved": case_quad_motion_interleaved,
+         "fault_after_resume": case_fault_after_resume}
 
 
 def main():
