@@ -76,10 +76,11 @@ module tb_axi_mem #(
   longint write_beats = 0;
   longint record_beats [NumSessions];
 
-  // write addresses counted in a watched range
+  // write or read addresses counted in a watched range
   longint watch_low   = 0;
   longint watch_high  = -1;
   int     watch_count = 0;
+  bit     watch_reads = 1'b0;
 
   // ranges that no burst may touch any more
   longint fence_low  [$];
@@ -344,6 +345,9 @@ module tb_axi_mem #(
           sb_start(longint'(araddr_i));
         end
         if (arid_i[IdW-1-:3] == 3'd2) window_fill(longint'(araddr_i), int'(arlen_i));
+        if (watch_reads && longint'(araddr_i) >= watch_low && longint'(araddr_i) <= watch_high) begin
+          watch_count++;
+        end
         txn.id   = arid_i;
         txn.addr = longint'(araddr_i);
         txn.len  = int'(arlen_i);
@@ -447,7 +451,7 @@ module tb_axi_mem #(
         writes.push_back(txn);
         session = owner(txn.addr, 1'b1, window);
         if (session >= 0 && window == 2) record_beats[session] += longint'(txn.len) + 1;
-        if (txn.addr >= watch_low && txn.addr <= watch_high) watch_count++;
+        if (!watch_reads && txn.addr >= watch_low && txn.addr <= watch_high) watch_count++;
         check_completion(txn.addr);
       end
       if (wvalid_i && wready_o) begin

@@ -918,11 +918,12 @@ module tb_mme_top;
           memory.trigger_high = v[3];
           memory.hold_bound   = v[4];
         end
-        "watch": begin
+        "watch", "watchr": begin
           fields(command, 2, v);
           memory.watch_low   = v[0];
           memory.watch_high  = v[1];
           memory.watch_count = 0;
+          memory.watch_reads = command == "watchr";
         end
         "waitwatch": begin
           longint start;
@@ -930,8 +931,9 @@ module tb_mme_top;
           start = cycles;
           while (memory.watch_count < int'(v[0]) && cycles - start <= v[1]) @(posedge clk_i);
           if (memory.watch_count < int'(v[0])) begin
-            $display("FAIL %0d write bursts to %h..%h seen in %0d cycles, waiting for %0d",
-                     memory.watch_count, memory.watch_low, memory.watch_high, v[1], v[0]);
+            $display("FAIL %0d %0s bursts to %h..%h seen in %0d cycles, waiting for %0d",
+                     memory.watch_count, memory.watch_reads ? "read" : "write", memory.watch_low,
+                     memory.watch_high, v[1], v[0]);
             $fatal(1);
           end
         end

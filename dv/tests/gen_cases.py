@@ -1861,6 +1861,153 @@ def case_fault_after_resume():
             case.wait_state(session, IDLE, timeout=0x40000)
     return case
 
+# =============================================================================
+# Kills that meet a busy interpolator or an open quantum
+# =============================================================================
+
+def case_abort_own_sb_in_interp():
+    """A session searching alone is aborted in the middle of each of three jobs of 8 SBs, at
+    three offsets after its first source read, so that fractional search holds its own SBs
+    and a quantum of 8 is cut short with some SBs accepted."""
+    case = Case("abort_own_sb_in_interp", 47)
+    rng = case.rng
+    session = 1
+    case.add_session(session, sched=8 << 8)
+    ref = smooth(rng, 64, 512, 8)
+    case.enable()
+    for number, delay in enumerate((6000, 8500, 11000)):
+        job = case.make_job(session, shifted(rng, ref, 4 - 3 * number, 2, 8), ref, lam=16,
+                            family=number)
+        index = case.put_job(session, job)
+        case.emit("watchr", *plane_range(job.src_addr, job.src_stride, job.height))
+        case.ring(session)
+        case.emit("waitwatch", 1, 0x20000)
+        case.emit("wait", delay)
+        case.apbw(reg(session, "CMD"), CMD_ABORT)
+        case.wait_state(session, HALTED, timeout=0x20000)
+        case.wait_completions(session, index + 1, timeout=0x40000)
+        case.check_status(session, HALTED, model.ABORTED)
+        case.expect_killed(session, index, job, model.ABORTED)
+        case.apbw(reg(session, "CMD"), CMD_RESUME)
+        case.wait_state(session, IDLE, timeout=0x20000)
+    return case
+
+
+def case_kill_behind_other_session():
+    """Session 3 is aborted, reset and faulted while session 2's SBs fill the pipeline, its
+    abort and reset coming right after its first window fill, before the source unit has
+    room for its SBs. Session 4 is reset with its job admitted and the engine idle.
+    Session 2's records stay exact."""
+    case = Case("kill_behind_other_session", 48)
+    rng = case.rng
+    busy, killed, idle = 2, 3, 4
+    case.add_session(busy, sched=8 << 8)
+    case.add_session(killed, sched=8 << 8)
+    case.add_session(idle)
+    ref = smooth(rng, 64, 512, 8)
+    small = smooth(rng, 64, 256, 8)
+    case.enable()
+
+    def start_busy(number):
+        job = case.make_job(busy, shifted(rng, ref, number - 3, 2, 8), ref, lam=16,
+                            family=number)
+        case.put_job(busy, job)
+        case.emit("watchr", *plane_range(job.src_addr, job.src_stride, job.height))
+        case.ring(busy)
+        case.emit("waitwatch", 1, 0x20000)
+
+    def ring_killed(job):
+        index = case.put_job(killed, job)
+        case.emit("watchr", *plane_range(job.ref_addr, job.ref_stride, job.height))
+        case.ring(killed)
+        case.emit("waitwatch", 1, 0x40000)
+        return index
+
+    # abort at the first window fill of session 3's quantum
+    start_busy(0)
+    aborted = case.make_job(killed, shifted(rng, small, 2, -1, 8), small, lam=16)
+    index = ring_killed(aborted)
+    case.apbw(reg(killed, "CMD"), CMD_ABORT)
+    case.wait_state(killed, HALTED, timeout=0x20000)
+    case.wait_completions(killed, index + 1, timeout=0x40000)
+    case.check_status(killed, HALTED, model.ABORTED)
+    case.expect_killed(killed, index, aborted, model.ABORTED)
+    case.apbw(reg(killed, "CMD"), CMD_RESUME)
+    case.wait_state(killed, IDLE, timeout=0x40000)
+
+    # session reset at the same point, then a fresh ring
+    start_busy(1)
+    old_ring = case.sessions[killed]
+    reset_job = case.make_job(killed, shifted(rng, small, -1, 1, 8), small, lam=16)
+    index = ring_killed(reset_job)
+    case.apbw(reg(killed, "CMD"), CMD_RESET)
+    case.wait_state(killed, IDLE, timeout=0x40000)
+    case.apbr(reg(killed, "HEAD"), 0)
+    case.apbr(reg(killed, "CPL_COUNT"), 0)
+    case.emit("fence", old_ring.cpl_base + 32 * index, old_ring.cpl_base + 32 * index + 31)
+    case.expect_untouched(old_ring.cpl_base + 32 * index, 32)
+    case.second_ring(killed)
+
+    # SLVERR on session 3's first source row while session 2 searches
+    start_busy(2)
+    failing = case.make_job(killed, shifted(rng, small, 1, 2, 8), small, lam=16)
+    case.emit("inject", failing.src_addr, SLVERR)
+    index = case.put_job(killed, failing)
+    case.ring(killed)
+    case.wait_state(killed, HALTED, timeout=0x40000)
+    case.wait_completions(killed, index + 1, timeout=0x40000)
+    case.check_status(killed, HALTED, model.READ_ERROR)
+    case.expect_killed(killed, index, failing, model.READ_ERROR)
+    case.wait_completions(busy, 3, timeout=0x80000)
+    case.expect_jobs(busy, 0, 3)
+
+    # session reset with a job admitted and nothing in the pipeline
+    case.apbw(CTRL, 0)
+    case.emit("poll", STATUS, 1, 1, 0x40000)
+    admitted = case.make_job(idle, small, small, range_x=8, range_y=8)
+    index = case.put_job(idle, admitted)
+    case.ring(idle)
+    case.emit("pollge", reg(idle, "HEAD"), 1, 0x20000)
+    case.apbw(reg(idle, "CMD"), CMD_RESET)
+    case.wait_state(idle, IDLE, timeout=0x20000)
+    case.apbr(reg(idle, "HEAD"), 0)
+    case.expect_untouched(case.cpl_addr(idle, index), 32)
+    case.expect_untouched(admitted.record_addr, model.RECORD_BYTES * 4)
+    case.enable()
+    return case
+
+
+# =============================================================================
+# Ties decided by the vertical component
+# =============================================================================
+
+def case_candidate_ties_vy():
+    """Frames on which candidates and neighbours differing only in vy have the same J and
+    the same cost: flat planes, and planes that repeat every 8 rows, searched with a cost
+    table of one value and again with a rising one."""
+    case = Case("candidate_ties_vy", 49)
+    rng = case.rng
+    flat_cost = [12] * 16
+    case.add_session(0, cost=flat_cost)
+    case.add_session(1)
+    flat = np.full((64, 128), 90, dtype=np.int64)
+    rows = rng.integers(0, 256, size=8)
+    columns = rng.integers(-20, 21, size=128)
+    periodic = np.clip(rows[np.arange(128) % 8][:, None] + columns[None, :], 0, 255)
+    moved = shifted(rng, periodic, 3, 0, 8, noise=0)
+    for session in (0, 1):
+        case.put_job(session, case.make_job(session, flat, flat, range_x=16, range_y=12,
+                                            lam=32))
+        case.put_job(session, case.make_job(session, moved, periodic, range_x=12,
+                                            range_y=16, lam=16, family=session + 1))
+    case.enable()
+    for session in (0, 1):
+        case.ring(session)
+    for session in (0, 1):
+        case.wait_completions(session, 2)
+        case.expect_jobs(session, 0, 2)
+    return case
+
 CASES = {"smoke": case_smoke, "perf_single_session": case_perf_single_session,
          "corners": case_corners, "fault": case_fault, "isolation": case_isolation,
          "fair_share_full_range": case_fair_share_full_range,
@@ -1895,7 +2042,10 @@ CASES = {"smoke": case_smoke, "perf_single_session": case_perf_single_session,
          "small_range_quarter_stop": case_small_range_quarter_stop,
          "quad_ties": case_quad_ties,
          "quad_motion_interleaved": case_quad_motion_interleaved,
-         "fault_after_resume": case_fault_after_resume}
+         "fault_after_resume": case_fault_after_resume,
+         "abort_own_sb_in_interp": case_abort_own_sb_in_interp,
+         "kill_behind_other_session": case_kill_behind_other_session,
+         "candidate_ties_vy": case_candidate_ties_vy}
 
 
 def main():
