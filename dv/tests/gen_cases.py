@@ -1890,6 +1890,30 @@ def case_abort_own_sb_in_interp():
         case.expect_killed(session, index, job, model.ABORTED)
         case.apbw(reg(session, "CMD"), CMD_RESUME)
         case.wait_state(session, IDLE, timeout=0x20000)
+
+    # Quanta of one SB with the source rows held, so that the open quantum has
+    # no SB accepted when the abort or the reset comes.
+    case.apbw(reg(session, "SCHED"), 1 << 8)
+    wide = smooth(rng, 256, 640, 8)
+    for command in (CMD_ABORT, CMD_RESET):
+        job = case.make_job(session, shifted(rng, wide, 2, -2, 8), wide, range_x=16, range_y=8)
+        index = case.put_job(session, job)
+        source = plane_range(job.src_addr, job.src_stride, job.height)
+        case.emit("holdr", source[0], source[1], 0, 0, 12000)
+        case.emit("watchr", *source)
+        case.ring(session)
+        case.emit("waitwatch", 1, 0x20000)
+        case.emit("wait", 4000)
+        case.apbw(reg(session, "CMD"), command)
+        if command == CMD_ABORT:
+            case.wait_state(session, HALTED, timeout=0x20000)
+            case.wait_completions(session, index + 1, timeout=0x40000)
+            case.check_status(session, HALTED, model.ABORTED)
+            case.expect_killed(session, index, job, model.ABORTED)
+            case.apbw(reg(session, "CMD"), CMD_RESUME)
+        case.wait_state(session, IDLE, timeout=0x40000)
+    case.apbr(reg(session, "HEAD"), 0)
+    case.expect_untouched(case.cpl_addr(session, index), 32)
     return case
 
 
@@ -1948,8 +1972,10 @@ def case_kill_behind_other_session():
     case.expect_untouched(old_ring.cpl_base + 32 * index, 32)
     case.second_ring(killed)
 
-    # SLVERR on session 3's first source row while session 2 searches
+    # SLVERR on session 3's first source row while session 2's SBs are in
+    # fractional search
     start_busy(2)
+    case.emit("wait", 8000)
     failing = case.make_job(killed, shifted(rng, small, 1, 2, 8), small, lam=16)
     case.emit("inject", failing.src_addr, SLVERR)
     index = case.put_job(killed, failing)
