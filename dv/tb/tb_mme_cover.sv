@@ -109,6 +109,9 @@ module tb_mme_cover (
     CmdMany
   } cmd_e;
 
+  // Every global offset holds a register and a read is never refused, and an
+  // address without a register is always refused, so those three pairs of
+  // access and response have no bin.
   covergroup cg_apb with function sample(bit write, access_e area, bit slverr, bit doorbell,
                                           bit idle_reg);
     cp_write    : coverpoint write;
@@ -126,7 +129,17 @@ module tb_mme_cover (
       bins accepted = {2'b10};
       bins refused  = {2'b11};
     }
-    x_access    : cross cp_write, cp_area, cp_slverr;
+    x_access    : coverpoint {write, 2'(area), slverr} {
+      bins read_global_okay     = {{1'b0, 2'(AccessGlobal), 1'b0}};
+      bins write_global_okay    = {{1'b1, 2'(AccessGlobal), 1'b0}};
+      bins write_global_error   = {{1'b1, 2'(AccessGlobal), 1'b1}};
+      bins read_session_okay    = {{1'b0, 2'(AccessSession), 1'b0}};
+      bins read_session_error   = {{1'b0, 2'(AccessSession), 1'b1}};
+      bins write_session_okay   = {{1'b1, 2'(AccessSession), 1'b0}};
+      bins write_session_error  = {{1'b1, 2'(AccessSession), 1'b1}};
+      bins read_unmapped_error  = {{1'b0, 2'(AccessUnmapped), 1'b1}};
+      bins write_unmapped_error = {{1'b1, 2'(AccessUnmapped), 1'b1}};
+    }
   endgroup
 
   // Commands are crossed with the state software last read, which is the
@@ -268,6 +281,9 @@ module tb_mme_cover (
   // AXI traffic
   // ==========================================================================
 
+  // A descriptor is fetched as one burst of 2 beats, and a source row holds
+  // at most 128 bytes from a 32-byte boundary, so descriptor bursts of 1 or 16
+  // beats and source bursts of 16 beats have no bin.
   covergroup cg_read with function sample(client_e client, logic [1:0] resp, int len,
                                           bit interleaved);
     cp_client      : coverpoint client {
@@ -289,7 +305,17 @@ module tb_mme_cover (
     }
     cp_interleaved : coverpoint interleaved;
     x_error        : cross cp_client, cp_resp;
-    x_len          : cross cp_client, cp_len;
+    x_len          : coverpoint {client, 2'(len == 1 ? 0 : len == 16 ? 2 : 1)} {
+      bins desc_middle   = {{ClientDesc, 2'd1}};
+      bins source_single = {{ClientSource, 2'd0}};
+      bins source_middle = {{ClientSource, 2'd1}};
+      bins window_single = {{ClientWindow, 2'd0}};
+      bins window_middle = {{ClientWindow, 2'd1}};
+      bins window_full   = {{ClientWindow, 2'd2}};
+      bins coarse_single = {{ClientCoarse, 2'd0}};
+      bins coarse_middle = {{ClientCoarse, 2'd1}};
+      bins coarse_full   = {{ClientCoarse, 2'd2}};
+    }
   endgroup
 
   covergroup cg_write with function sample(client_e client, logic [1:0] resp);
@@ -520,6 +546,8 @@ module tb_mme_cover (
     x_place   : cross cp_column, cp_row;
   endgroup
 
+  // The 64x64 partition always holds the first sample of its SB, so it is
+  // never invalid.
   covergroup cg_entry with function sample(int family, bit quarter_stop, int size, bit valid,
                                            int phase_x, int phase_y, bit limit_x, bit limit_y,
                                            edge_e edge_kind);
@@ -553,9 +581,19 @@ module tb_mme_cover (
     }
     x_phase_x  : cross cp_family, cp_phase_x;
     x_phase_y  : cross cp_family, cp_phase_y;
-    x_size     : cross cp_size, cp_valid;
+    x_size     : coverpoint {2'(size), valid} {
+      bins b64_valid   = {3'b00_1};
+      bins b32_valid   = {3'b01_1};
+      bins b32_invalid = {3'b01_0};
+      bins b16_valid   = {3'b10_1};
+      bins b16_invalid = {3'b10_0};
+      bins b8_valid    = {3'b11_1};
+      bins b8_invalid  = {3'b11_0};
+    }
   endgroup
 
+  // A job of an invalid descriptor has no SB, so BAD_DESCRIPTOR has no bin
+  // with records.
   covergroup cg_completion with function sample(int status, bit is_live, int records);
     cp_status  : coverpoint status {
       bins ok             = {0};
@@ -574,7 +612,21 @@ module tb_mme_cover (
       bins none = {0};
       bins some = {[1:$]};
     }
-    x_status   : cross cp_status, cp_records;
+    x_status   : coverpoint {3'(status), records != 0} {
+      bins ok_none             = {4'b000_0};
+      bins ok_some             = {4'b000_1};
+      bins bad_descriptor_none = {4'b001_0};
+      bins window_fault_none   = {4'b010_0};
+      bins window_fault_some   = {4'b010_1};
+      bins read_error_none     = {4'b011_0};
+      bins read_error_some     = {4'b011_1};
+      bins write_error_none    = {4'b100_0};
+      bins write_error_some    = {4'b100_1};
+      bins aborted_none        = {4'b101_0};
+      bins aborted_some        = {4'b101_1};
+      bins flushed_none        = {4'b110_0};
+      bins flushed_some        = {4'b110_1};
+    }
   endgroup
 
   cg_sb         sb_cover         = new();

@@ -3,8 +3,10 @@
 // ============================================================================
 
 // A quantum's end is classed by what its session met between the grant and
-// the end report: every granted SB accepted, a session reset, an abort, a
-// halt on a fault, or else the job running out of SBs.
+// the end report: every granted SB accepted, a session reset, an abort or a
+// halt on a fault. A grant never exceeds the SBs left in its job, which lose
+// SBs only when accepted or killed, so an early end with none of these has
+// no bin and is printed.
 module tb_mme_cover_quantum
   import mme_pkg::*;
   import mme_ctrl_pkg::*;
@@ -40,7 +42,6 @@ module tb_mme_cover_quantum
       bins fault    = {EndFault};
       bins abort    = {EndAbort};
       bins reset    = {EndReset};
-      bins job_out  = {EndJobOut};
     }
     cp_granted : coverpoint granted {
       bins one   = {1};
@@ -51,7 +52,6 @@ module tb_mme_cover_quantum
       bins fault   = {EndFault};
       bins abort   = {EndAbort};
       bins reset   = {EndReset};
-      bins job_out = {EndJobOut};
     }
   endgroup
 
@@ -106,6 +106,10 @@ module tb_mme_cover_quantum
         else if (abort_seen_q || (halt_seen_q && halt_code_q == ErrAborted)) cause = EndAbort;
         else if (halt_seen_q || fault_seen_q) cause = EndFault;
         else cause = EndJobOut;
+        if (cause == EndJobOut) begin
+          $display("cover quantum: session %0d quantum ended after %0d of %0d SBs with no kill",
+                   session_q, quantum_end_i.count, granted_q);
+        end
         quantum_cover.sample(cause, granted_q, int'(quantum_end_i.count));
         open_q <= 1'b0;
       end

@@ -1,12 +1,12 @@
 // ============================================================================
-// tb_mme_cover_ties.sv : ties in the coarse and integer search
+// tb_mme_cover_ties.sv : ties in the coarse, integer and fractional search
 // ============================================================================
 
 // For every searched SB that reaches the result writer, the coarse ranking,
-// the candidate ranking and each partition's integer choice are computed
-// again from the planes in the testbench memory, and every tie that the order
-// of the specification has to break is sampled with the key that breaks it.
-// The fractional steps are not recomputed.
+// the choice of center A and of the quadrant centers, each partition's integer
+// choice and its fractional steps are computed again from the planes in the
+// testbench memory, and every tie that the order of the specification has to
+// break is sampled with the key that breaks it.
 /* verilator lint_off BLKSEQ */
 module tb_mme_cover_ties
   import mme_pkg::*;
@@ -18,19 +18,23 @@ module tb_mme_cover_ties
   input sb_token_t tok_i
 );
 
-  localparam int WinLeft   = 64;
-  localparam int WinTop    = 32;
-  localparam int WinWidth  = 192;
-  localparam int WinHeight = 128;
+  // reference margins: range, one pel of fraction, then the filter reach
+  localparam int WinLeft   = 72;
+  localparam int WinTop    = 40;
+  localparam int WinWidth  = 208;
+  localparam int WinHeight = 144;
   localparam int AvgLeft   = 16;
   localparam int AvgTop    = 8;
-  localparam int MaxSet    = 2 * 81;
+  localparam int MaxSet    = 5 * 81;
 
   typedef enum int {
     StageCoarseFirst,
     StageCoarseSecond,
+    StageCoarseQuadrant,
     StageCandidate,
-    StagePartition
+    StageQuadrantCenter,
+    StagePartition,
+    StageFraction
   } stage_e;
 
   typedef enum int {
@@ -39,45 +43,69 @@ module tb_mme_cover_ties
     DecideX
   } decide_e;
 
-  covergroup cg_tie with function sample(stage_e stage, decide_e decide, int size);
-    cp_coarse_first  : coverpoint decide iff (stage == StageCoarseFirst) {
+  covergroup cg_tie with function sample(stage_e stage, decide_e decide, int size, int step);
+    cp_coarse_first    : coverpoint decide iff (stage == StageCoarseFirst) {
       bins by_dy = {DecideY};
       bins by_dx = {DecideX};
     }
-    cp_coarse_second : coverpoint decide iff (stage == StageCoarseSecond) {
+    cp_coarse_second   : coverpoint decide iff (stage == StageCoarseSecond) {
       bins by_dy = {DecideY};
       bins by_dx = {DecideX};
     }
-    cp_candidate     : coverpoint decide iff (stage == StageCandidate) {
+    cp_coarse_quadrant : coverpoint decide iff (stage == StageCoarseQuadrant) {
+      bins by_dy = {DecideY};
+      bins by_dx = {DecideX};
+    }
+    cp_candidate       : coverpoint decide iff (stage == StageCandidate) {
       bins by_cost = {DecideCost};
       bins by_vy   = {DecideY};
       bins by_vx   = {DecideX};
     }
-    cp_partition     : coverpoint decide iff (stage == StagePartition) {
+    cp_quadrant_center : coverpoint decide iff (stage == StageQuadrantCenter) {
       bins by_cost = {DecideCost};
       bins by_vy   = {DecideY};
       bins by_vx   = {DecideX};
     }
-    cp_size          : coverpoint size iff (stage == StagePartition) {
+    cp_partition       : coverpoint decide iff (stage == StagePartition) {
+      bins by_cost = {DecideCost};
+      bins by_vy   = {DecideY};
+      bins by_vx   = {DecideX};
+    }
+    cp_size            : coverpoint size iff (stage == StagePartition) {
       bins b64 = {0};
       bins b32 = {1};
       bins b16 = {2};
       bins b8  = {3};
     }
+    cp_fraction        : coverpoint decide iff (stage == StageFraction) {
+      bins by_cost = {DecideCost};
+      bins by_vy   = {DecideY};
+      bins by_vx   = {DecideX};
+    }
+    cp_fraction_step   : coverpoint step iff (stage == StageFraction) {
+      bins half    = {4};
+      bins quarter = {2};
+      bins eighth  = {1};
+    }
   endgroup
 
   cg_tie tie_cover = new();
+
+  // The monitor's planes and tables are large, and toggle coverage of them
+  // would compare every element in every cycle, so the rest of the module is
+  // left out of code coverage.
+  /* verilator coverage_off */
 
   // ==========================================================================
   // Planes
   // ==========================================================================
 
-  int  source  [64][64];
-  bit  in_frame  [64][64];
-  int  window  [WinHeight][WinWidth];
-  int  average [16][16];
-  bit  avg_in  [16][16];
-  int  ref_avg [2*AvgTop+16][2*AvgLeft+16];
+  int source   [64][64];
+  bit in_frame [64][64];
+  int window   [WinHeight][WinWidth];
+  int average  [16][16];
+  bit avg_in   [16][16];
+  int ref_avg  [2*AvgTop+16][2*AvgLeft+16];
 
   function automatic int clamp(int value, int low, int high);
     return value < low ? low : value > high ? high : value;
@@ -139,7 +167,7 @@ module tb_mme_cover_ties
   endtask
 
   // ==========================================================================
-  // Cost and order
+  // Cost and order, vectors in eighth pel
   // ==========================================================================
 
   function automatic int cost_index(int component);
@@ -155,17 +183,17 @@ module tb_mme_cover_ties
     return 1 + log2;
   endfunction
 
-  function automatic int cost_of(job_params_t job, int ix, int iy);
-    return int'(job.cost[cost_index(8 * ix)]) + int'(job.cost[cost_index(8 * iy)]);
+  function automatic int cost_of(job_params_t job, int vx, int vy);
+    return int'(job.cost[cost_index(vx)]) + int'(job.cost[cost_index(vy)]);
   endfunction
 
-  function automatic longint j_of(job_params_t job, int sad, int ix, int iy);
-    return longint'(sad) + ((longint'(job.lambda) * longint'(cost_of(job, ix, iy))) >>> 8);
+  function automatic longint j_of(job_params_t job, longint sad, int vx, int vy);
+    return sad + ((longint'(job.lambda) * longint'(cost_of(job, vx, vy))) >>> 8);
   endfunction
 
-  // 1 when (ax, ay) comes precedes (bx, by) by J, C, vy, vx
-  function automatic bit precedes(job_params_t job, longint ja, int ax, int ay, longint jb, int bx,
-                                int by);
+  // 1 when (ax, ay) precedes (bx, by) by J, C, vy, vx
+  function automatic bit precedes(job_params_t job, longint ja, int ax, int ay, longint jb,
+                                  int bx, int by);
     int ca;
     int cb;
     if (ja != jb) return ja < jb;
@@ -188,19 +216,26 @@ module tb_mme_cover_ties
 
   int     coarse_x [2];
   int     coarse_y [2];
+  int     quad_x   [4];
+  int     quad_y   [4];
   longint csad     [2*AvgTop+1][2*AvgLeft+1];
+  longint qsad     [4][2*AvgTop+1][2*AvgLeft+1];
 
-  // first offset after (skip_x, skip_y) and (other_x, other_y) in the order
-  // of CSAD, dy and dx, with its CSAD in best
-  task automatic coarse_pick(int reach_x, int reach_y, int skip_x, int skip_y, int other_x,
-                             int other_y, output longint best, output int best_x,
+  // first offset in the order of the sum, dy and dx, skipping two offsets;
+  // quad -1 ranks by CSAD, 0 to 3 by that quadrant's QSAD
+  task automatic coarse_pick(int quad, int reach_x, int reach_y, int skip_x, int skip_y,
+                             int other_x, int other_y, output longint best, output int best_x,
                              output int best_y);
-    best = -1;
+    best   = -1;
+    best_x = 0;
+    best_y = 0;
     for (int dy = -reach_y; dy <= reach_y; dy++) begin
       for (int dx = -reach_x; dx <= reach_x; dx++) begin
+        longint sum;
         if (dx == skip_x && dy == skip_y || dx == other_x && dy == other_y) continue;
-        if (best < 0 || csad[dy+AvgTop][dx+AvgLeft] < best) begin
-          best   = csad[dy+AvgTop][dx+AvgLeft];
+        sum = quad < 0 ? csad[dy+AvgTop][dx+AvgLeft] : qsad[quad][dy+AvgTop][dx+AvgLeft];
+        if (best < 0 || sum < best) begin
+          best   = sum;
           best_x = dx;
           best_y = dy;
         end
@@ -224,47 +259,67 @@ module tb_mme_cover_ties
     reach_y = int'(job.range_y) >> 2;
     for (int dy = -reach_y; dy <= reach_y; dy++) begin
       for (int dx = -reach_x; dx <= reach_x; dx++) begin
-        longint sad;
-        sad = 0;
+        for (int q = 0; q < 4; q++) qsad[q][dy+AvgTop][dx+AvgLeft] = 0;
         for (int j = 0; j < 16; j++) begin
           for (int i = 0; i < 16; i++) begin
             int diff;
             if (!avg_in[j][i]) continue;
             diff = average[j][i] - ref_avg[j+dy+AvgTop][i+dx+AvgLeft];
-            if (diff < 0) diff = -diff;
-            sad += longint'(diff);
+            qsad[2*(j/8)+i/8][dy+AvgTop][dx+AvgLeft] += longint'(diff < 0 ? -diff : diff);
           end
         end
-        csad[dy+AvgTop][dx+AvgLeft] = sad;
+        csad[dy+AvgTop][dx+AvgLeft] = qsad[0][dy+AvgTop][dx+AvgLeft] +
+            qsad[1][dy+AvgTop][dx+AvgLeft] + qsad[2][dy+AvgTop][dx+AvgLeft] +
+            qsad[3][dy+AvgTop][dx+AvgLeft];
       end
     end
 
-    // ranks one to three; ties are sampled for the first two places
-    coarse_pick(reach_x, reach_y, 99, 99, 99, 99, first, first_x, first_y);
-    coarse_pick(reach_x, reach_y, first_x, first_y, 99, 99, second, second_x, second_y);
-    coarse_pick(reach_x, reach_y, first_x, first_y, second_x, second_y, third, third_x, third_y);
+    // SB ranks one to three, ties sampled for the first two places
+    coarse_pick(-1, reach_x, reach_y, 99, 99, 99, 99, first, first_x, first_y);
+    coarse_pick(-1, reach_x, reach_y, first_x, first_y, 99, 99, second, second_x, second_y);
+    coarse_pick(-1, reach_x, reach_y, first_x, first_y, second_x, second_y, third, third_x,
+                third_y);
     if (second >= 0 && second == first) begin
-      tie_cover.sample(StageCoarseFirst, second_y != first_y ? DecideY : DecideX, 0);
+      tie_cover.sample(StageCoarseFirst, second_y != first_y ? DecideY : DecideX, 0, 0);
     end
     if (third >= 0 && third == second) begin
-      tie_cover.sample(StageCoarseSecond, third_y != second_y ? DecideY : DecideX, 0);
+      tie_cover.sample(StageCoarseSecond, third_y != second_y ? DecideY : DecideX, 0, 0);
     end
     coarse_x[0] = 4 * first_x;
     coarse_y[0] = 4 * first_y;
     coarse_x[1] = second < 0 ? coarse_x[0] : 4 * second_x;
     coarse_y[1] = second < 0 ? coarse_y[0] : 4 * second_y;
+
+    // quadrant minima
+    for (int q = 0; q < 4; q++) begin
+      coarse_pick(q, reach_x, reach_y, 99, 99, 99, 99, first, first_x, first_y);
+      coarse_pick(q, reach_x, reach_y, first_x, first_y, 99, 99, second, second_x, second_y);
+      if (second >= 0 && second == first) begin
+        tie_cover.sample(StageCoarseQuadrant, second_y != first_y ? DecideY : DecideX, 0, 0);
+      end
+      quad_x[q] = 4 * first_x;
+      quad_y[q] = 4 * first_y;
+    end
   endtask
 
   // ==========================================================================
   // Integer refinement
   // ==========================================================================
 
-  int     set_x   [MaxSet];
-  int     set_y   [MaxSet];
-  longint set_sad [MaxSet][NumParts];
-  int     block   [8][8];
+  int     set_x    [MaxSet];
+  int     set_y    [MaxSet];
+  bit     set_in_a [MaxSet];
+  bit     set_in_b [MaxSet][4];
+  longint set_sad  [MaxSet][NumParts];
+  int     block    [8][8];
 
-  // SADs of every partition of vector (ix, iy), 8×8 blocks summed upward
+  // integer result of every partition, then its fractional result, in eighth pel
+  int     best_x   [NumParts];
+  int     best_y   [NumParts];
+  longint best_sad [NumParts];
+  bit     valid    [NumParts];
+
+  // SADs of every partition of vector (ix, iy), 8x8 blocks summed upward
   task automatic partition_sads(int index, int ix, int iy);
     for (int by = 0; by < 8; by++) begin
       for (int bx = 0; bx < 8; bx++) begin
@@ -284,10 +339,10 @@ module tb_mme_cover_ties
     for (int p = 0; p < int'(NumParts); p++) set_sad[index][p] = 0;
     for (int by = 0; by < 8; by++) begin
       for (int bx = 0; bx < 8; bx++) begin
-        set_sad[index][0]                          += longint'(block[by][bx]);
-        set_sad[index][1 + 2 * (by / 4) + bx / 4]  += longint'(block[by][bx]);
-        set_sad[index][5 + 4 * (by / 2) + bx / 2]  += longint'(block[by][bx]);
-        set_sad[index][21 + 8 * by + bx]           += longint'(block[by][bx]);
+        set_sad[index][0]                         += longint'(block[by][bx]);
+        set_sad[index][1 + 2 * (by / 4) + bx / 4] += longint'(block[by][bx]);
+        set_sad[index][5 + 4 * (by / 2) + bx / 2] += longint'(block[by][bx]);
+        set_sad[index][21 + 8 * by + bx]          += longint'(block[by][bx]);
       end
     end
   endtask
@@ -296,131 +351,324 @@ module tb_mme_cover_ties
     return p == 0 ? 0 : p < 5 ? 1 : p < 21 ? 2 : 3;
   endfunction
 
+  function automatic int part_first(int p);
+    int size;
+    size = part_size(p);
+    return size == 0 ? 0 : size == 1 ? 1 : size == 2 ? 5 : 21;
+  endfunction
+
   // top-left sample of partition p within the SB
   function automatic int part_left(int p);
-    int size;
-    int first;
-    size  = part_size(p);
-    first = size == 0 ? 0 : size == 1 ? 1 : size == 2 ? 5 : 21;
-    return (64 >> size) * ((p - first) % (1 << size));
+    return (64 >> part_size(p)) * ((p - part_first(p)) % (1 << part_size(p)));
   endfunction
 
   function automatic int part_top(int p);
-    int size;
-    int first;
-    size  = part_size(p);
-    first = size == 0 ? 0 : size == 1 ? 1 : size == 2 ? 5 : 21;
-    return (64 >> size) * ((p - first) / (1 << size));
+    return (64 >> part_size(p)) * ((p - part_first(p)) / (1 << part_size(p)));
   endfunction
 
-  // ranks the five candidates, then chooses for every valid partition, and
-  // returns the choice of the 64×64 partition
-  task automatic integer_search(job_params_t job, int cand_x[5], int cand_y[5],
-                                output int final_x, output int final_y);
-    longint cand_j [5];
-    int     order  [5];
-    int     count;
-    int     a_x;
-    int     a_y;
-    int     b_x;
-    int     b_y;
-    int     range_x;
-    int     range_y;
+  // quadrant of a partition, -1 for the 64x64 partition
+  function automatic int part_quad(int p);
+    if (p == 0) return -1;
+    return 2 * (part_top(p) / 32) + part_left(p) / 32;
+  endfunction
 
-    // candidate order, distinct vectors only
-    count = 0;
-    for (int k = 0; k < 5; k++) begin
+  // index of vector (ix, iy) in the set, added when new
+  function automatic int set_index(int ix, int iy, ref int count);
+    for (int v = 0; v < count; v++) begin
+      if (set_x[v] == ix && set_y[v] == iy) return v;
+    end
+    set_x[count]    = ix;
+    set_y[count]    = iy;
+    set_in_a[count] = 1'b0;
+    for (int q = 0; q < 4; q++) set_in_b[count][q] = 1'b0;
+    count++;
+    return count - 1;
+  endfunction
+
+  // Sorts distinct candidates by J, C, vy, vx on partition p and samples the
+  // ties between neighbours in the order. Candidates equal to (skip_x,
+  // skip_y) are left out. Returns the first, or -1 when none is left.
+  function automatic int rank(job_params_t job, int count, int cand_x[6], int cand_y[6],
+                              longint cand_sad[6], bit skip, int skip_x, int skip_y,
+                              stage_e stage);
+    int     order [6];
+    longint cand_j [6];
+    int     kept;
+    kept = 0;
+    for (int k = 0; k < count; k++) begin
       bit seen;
-      seen = 1'b0;
+      seen = skip && cand_x[k] == skip_x && cand_y[k] == skip_y;
       for (int m = 0; m < k; m++) begin
         if (cand_x[m] == cand_x[k] && cand_y[m] == cand_y[k]) seen = 1'b1;
       end
       if (seen) continue;
-      partition_sads(0, cand_x[k], cand_y[k]);
-      cand_j[k] = j_of(job, int'(set_sad[0][0]), cand_x[k], cand_y[k]);
-      order[count] = k;
-      count++;
+      cand_j[k] = j_of(job, cand_sad[k], 8 * cand_x[k], 8 * cand_y[k]);
+      order[kept] = k;
+      kept++;
     end
-    for (int n = 1; n < count; n++) begin
+    for (int n = 1; n < kept; n++) begin
       for (int m = n; m > 0; m--) begin
         int a;
         int b;
         a = order[m-1];
         b = order[m];
-        if (precedes(job, cand_j[b], cand_x[b], cand_y[b], cand_j[a], cand_x[a], cand_y[a])) begin
+        if (precedes(job, cand_j[b], 8 * cand_x[b], 8 * cand_y[b], cand_j[a], 8 * cand_x[a],
+                     8 * cand_y[a])) begin
           order[m-1] = b;
           order[m]   = a;
         end
       end
     end
-    for (int n = 1; n < count; n++) begin
+    for (int n = 1; n < kept; n++) begin
       int a;
       int b;
       a = order[n-1];
       b = order[n];
       if (cand_j[a] == cand_j[b]) begin
-        tie_cover.sample(StageCandidate, decider(job, cand_x[a], cand_y[a], cand_x[b],
-                                                 cand_y[b]), 0);
+        tie_cover.sample(stage, decider(job, 8 * cand_x[a], 8 * cand_y[a], 8 * cand_x[b],
+                                        8 * cand_y[b]), 0, 0);
       end
     end
-    a_x = cand_x[order[0]];
-    a_y = cand_y[order[0]];
-    b_x = count > 1 ? cand_x[order[1]] : a_x;
-    b_y = count > 1 ? cand_y[order[1]] : a_y;
+    return kept == 0 ? -1 : order[0];
+  endfunction
 
-    // evaluated set
+  // Chooses center A and the quadrant centers, then every valid partition's
+  // best vector of its evaluated set, and returns the 64x64 choice in full pel.
+  task automatic integer_search(job_params_t job, int cand_x[5], int cand_y[5],
+                                output int final_x, output int final_y);
+    int     pool_x   [6];
+    int     pool_y   [6];
+    longint pool_sad [6];
+    int     a_x;
+    int     a_y;
+    int     b_x      [4];
+    int     b_y      [4];
+    int     first;
+    int     count;
+    int     range_x;
+    int     range_y;
+
+    // center A by 64x64 J, then B of each quadrant by its 32x32 J
+    for (int k = 0; k < 5; k++) begin
+      partition_sads(k, cand_x[k], cand_y[k]);
+      pool_x[k] = cand_x[k];
+      pool_y[k] = cand_y[k];
+      pool_sad[k] = set_sad[k][0];
+    end
+    first = rank(job, 5, pool_x, pool_y, pool_sad, 1'b0, 0, 0, StageCandidate);
+    a_x = cand_x[first];
+    a_y = cand_y[first];
+    for (int q = 0; q < 4; q++) begin
+      for (int k = 0; k < 5; k++) pool_sad[k] = set_sad[k][1+q];
+      pool_x[5] = quad_x[q];
+      pool_y[5] = quad_y[q];
+      partition_sads(5, quad_x[q], quad_y[q]);
+      pool_sad[5] = set_sad[5][1+q];
+      first = rank(job, 6, pool_x, pool_y, pool_sad, 1'b1, a_x, a_y, StageQuadrantCenter);
+      b_x[q] = first < 0 ? a_x : pool_x[first];
+      b_y[q] = first < 0 ? a_y : pool_y[first];
+    end
+
+    // squares of A and of every B, within the range
     range_x = int'(job.range_x);
     range_y = int'(job.range_y);
     count   = 0;
-    for (int iy = -range_y; iy <= range_y; iy++) begin
-      for (int ix = -range_x; ix <= range_x; ix++) begin
-        bit near_a;
-        bit near_b;
-        near_a = (ix - a_x) <= 4 && (a_x - ix) <= 4 && (iy - a_y) <= 4 && (a_y - iy) <= 4;
-        near_b = (ix - b_x) <= 4 && (b_x - ix) <= 4 && (iy - b_y) <= 4 && (b_y - iy) <= 4;
-        if (!near_a && !near_b) continue;
-        set_x[count] = ix;
-        set_y[count] = iy;
-        partition_sads(count, ix, iy);
-        count++;
+    for (int center = 0; center < 5; center++) begin
+      int c_x;
+      int c_y;
+      c_x = center == 0 ? a_x : b_x[center-1];
+      c_y = center == 0 ? a_y : b_y[center-1];
+      for (int iy = c_y - 4; iy <= c_y + 4; iy++) begin
+        for (int ix = c_x - 4; ix <= c_x + 4; ix++) begin
+          int v;
+          if (ix < -range_x || ix > range_x || iy < -range_y || iy > range_y) continue;
+          v = set_index(ix, iy, count);
+          if (center == 0) set_in_a[v] = 1'b1;
+          else set_in_b[v][center-1] = 1'b1;
+        end
       end
     end
+    for (int v = 0; v < count; v++) partition_sads(v, set_x[v], set_y[v]);
 
-    // every valid partition: best and runner-up in the order
+    // every valid partition: best and runner-up of its evaluated set
     for (int p = 0; p < int'(NumParts); p++) begin
+      int     q;
       int     best;
       int     next;
       longint best_j;
       longint next_j;
-      if (!in_frame[part_top(p)][part_left(p)]) continue;
-      best = 0;
-      best_j = j_of(job, int'(set_sad[0][p]), set_x[0], set_y[0]);
-      for (int v = 1; v < count; v++) begin
-        longint jv;
-        jv = j_of(job, int'(set_sad[v][p]), set_x[v], set_y[v]);
-        if (precedes(job, jv, set_x[v], set_y[v], best_j, set_x[best], set_y[best])) begin
-          best   = v;
-          best_j = jv;
-        end
-      end
+      valid[p] = in_frame[part_top(p)][part_left(p)];
+      best_x[p]   = 0;
+      best_y[p]   = 0;
+      best_sad[p] = 0;
+      if (!valid[p]) continue;
+      q      = part_quad(p);
+      best   = -1;
       next   = -1;
+      best_j = 0;
       next_j = 0;
       for (int v = 0; v < count; v++) begin
         longint jv;
-        if (v == best) continue;
-        jv = j_of(job, int'(set_sad[v][p]), set_x[v], set_y[v]);
-        if (next < 0 || precedes(job, jv, set_x[v], set_y[v], next_j, set_x[next], set_y[next])) begin
+        if (!set_in_a[v] && (q < 0 || !set_in_b[v][q])) continue;
+        jv = j_of(job, set_sad[v][p], 8 * set_x[v], 8 * set_y[v]);
+        if (best < 0 || precedes(job, jv, 8 * set_x[v], 8 * set_y[v], best_j, 8 * set_x[best],
+                                 8 * set_y[best])) begin
+          next   = best;
+          next_j = best_j;
+          best   = v;
+          best_j = jv;
+        end else if (next < 0 || precedes(job, jv, 8 * set_x[v], 8 * set_y[v], next_j,
+                                          8 * set_x[next], 8 * set_y[next])) begin
           next   = v;
           next_j = jv;
         end
       end
       if (next >= 0 && next_j == best_j) begin
-        tie_cover.sample(StagePartition, decider(job, set_x[best], set_y[best], set_x[next],
-                                                 set_y[next]), part_size(p));
+        tie_cover.sample(StagePartition, decider(job, 8 * set_x[best], 8 * set_y[best],
+                                                 8 * set_x[next], 8 * set_y[next]),
+                         part_size(p), 0);
       end
-      if (p == 0) begin
-        final_x = set_x[best];
-        final_y = set_y[best];
+      best_x[p]   = 8 * set_x[best];
+      best_y[p]   = 8 * set_y[best];
+      best_sad[p] = set_sad[best][p];
+    end
+    final_x = best_x[0] / 8;
+    final_y = best_y[0] / 8;
+  endtask
+
+  // ==========================================================================
+  // Fractional refinement
+  // ==========================================================================
+
+  // phases 1 to 4 of each family, section 6.9; 5 to 7 mirror 3 to 1
+  localparam int Taps [4][4][8] = '{
+    '{'{-1, 3, -10, 122, 18, -6, 2, 0}, '{-1, 4, -16, 112, 37, -11, 4, -1},
+      '{-1, 5, -19, 97, 58, -16, 5, -1}, '{-1, 6, -19, 78, 78, -19, 6, -1}},
+    '{'{-2, 5, -13, 125, 17, -6, 3, -1}, '{-4, 9, -20, 115, 37, -13, 6, -2},
+      '{-4, 10, -24, 100, 59, -19, 9, -3}, '{-4, 11, -23, 80, 80, -23, 11, -4}},
+    '{'{-2, -2, 29, 63, 41, 2, -3, 0}, '{-2, -3, 24, 62, 46, 5, -4, 0},
+      '{-1, -4, 18, 59, 51, 9, -4, 0}, '{-1, -4, 14, 55, 55, 14, -4, -1}},
+    '{'{0, 0, 0, 112, 16, 0, 0, 0}, '{0, 0, 0, 96, 32, 0, 0, 0},
+      '{0, 0, 0, 80, 48, 0, 0, 0}, '{0, 0, 0, 64, 64, 0, 0, 0}}
+  };
+
+  function automatic int tap(int family, int phase, int k);
+    if (phase == 0) return k == 3 ? 128 : 0;
+    if (phase <= 4) return Taps[family][phase-1][k];
+    return Taps[family][8-phase-1][7-k];
+  endfunction
+
+  // SAD of partition p at eighth-pel vector (vx, vy), block by block
+  function automatic longint fraction_sad(job_params_t job, int p, int vx, int vy);
+    int     top;
+    int     left;
+    int     span;
+    int     ix;
+    int     iy;
+    int     fx;
+    int     fy;
+    int     limit;
+    int     family;
+    longint sad;
+    int     hpass [15][8];
+    top    = part_top(p);
+    left   = part_left(p);
+    span   = 64 >> part_size(p);
+    ix     = vx >>> 3;
+    iy     = vy >>> 3;
+    fx     = vx & 7;
+    fy     = vy & 7;
+    limit  = job.bd10 ? 1023 : 255;
+    family = int'(job.family);
+    sad    = 0;
+    for (int by = top; by < top + span; by += 8) begin
+      for (int bx = left; bx < left + span; bx += 8) begin
+        for (int r = 0; r < 15; r++) begin
+          for (int c = 0; c < 8; c++) begin
+            int acc;
+            acc = 64;
+            for (int k = 0; k < 8; k++) begin
+              acc += tap(family, fx, k) *
+                     window[by+iy+r-3+WinTop][bx+ix+c-3+k+WinLeft];
+            end
+            hpass[r][c] = clamp(acc >>> 7, 0, limit);
+          end
+        end
+        for (int r = 0; r < 8; r++) begin
+          for (int c = 0; c < 8; c++) begin
+            int acc;
+            int diff;
+            if (!in_frame[by+r][bx+c]) continue;
+            acc = 64;
+            for (int k = 0; k < 8; k++) acc += tap(family, fy, k) * hpass[r+k][c];
+            diff = source[by+r][bx+c] - clamp(acc >>> 7, 0, limit);
+            sad += longint'(diff < 0 ? -diff : diff);
+          end
+        end
+      end
+    end
+    return sad;
+  endfunction
+
+  // steps 4, 2 and 1, or 4 and 2 with quarter stop, for every valid partition
+  task automatic fractional(job_params_t job);
+    int last_step;
+    last_step = job.quarter_stop ? 2 : 1;
+    for (int p = 0; p < int'(NumParts); p++) begin
+      if (!valid[p]) continue;
+      for (int step = 4; step >= last_step; step /= 2) begin
+        int     cand_x   [9];
+        int     cand_y   [9];
+        longint cand_sad [9];
+        int     count;
+        int     best;
+        int     next;
+        longint best_j;
+        longint next_j;
+        cand_x[0]   = best_x[p];
+        cand_y[0]   = best_y[p];
+        cand_sad[0] = best_sad[p];
+        count       = 1;
+        for (int dy = -1; dy <= 1; dy++) begin
+          for (int dx = -1; dx <= 1; dx++) begin
+            int nx;
+            int ny;
+            nx = best_x[p] + step * dx;
+            ny = best_y[p] + step * dy;
+            if (dx == 0 && dy == 0) continue;
+            if (nx > 8 * int'(job.range_x) || -nx > 8 * int'(job.range_x) ||
+                ny > 8 * int'(job.range_y) || -ny > 8 * int'(job.range_y)) continue;
+            cand_x[count]   = nx;
+            cand_y[count]   = ny;
+            cand_sad[count] = fraction_sad(job, p, nx, ny);
+            count++;
+          end
+        end
+        best   = 0;
+        next   = -1;
+        best_j = j_of(job, cand_sad[0], cand_x[0], cand_y[0]);
+        next_j = 0;
+        for (int n = 1; n < count; n++) begin
+          longint jn;
+          jn = j_of(job, cand_sad[n], cand_x[n], cand_y[n]);
+          if (precedes(job, jn, cand_x[n], cand_y[n], best_j, cand_x[best], cand_y[best])) begin
+            next   = best;
+            next_j = best_j;
+            best   = n;
+            best_j = jn;
+          end else if (next < 0 || precedes(job, jn, cand_x[n], cand_y[n], next_j,
+                                            cand_x[next], cand_y[next])) begin
+            next   = n;
+            next_j = jn;
+          end
+        end
+        if (next >= 0 && next_j == best_j) begin
+          tie_cover.sample(StageFraction, decider(job, cand_x[best], cand_y[best], cand_x[next],
+                                                  cand_y[next]), part_size(p), step);
+        end
+        best_x[p]   = cand_x[best];
+        best_y[p]   = cand_y[best];
+        best_sad[p] = cand_sad[best];
       end
     end
   endtask
@@ -429,15 +677,14 @@ module tb_mme_cover_ties
   // SB tokens
   // ==========================================================================
 
-  // final 64×64 integer vectors of earlier SBs, by job and SB index
+  // final 64x64 integer vectors of earlier SBs, by job and SB index
   int final_x [longint];
   int final_y [longint];
 
-  // The 64×64 entry of each record must lie within 7/8 pel of the integer
-  // choice computed here. The count is printed as a check of this monitor.
-  longint record_entry [$];
-  int     record_x     [$];
-  int     record_y     [$];
+  // Every recomputed SB is compared with its record at the end of the run, as
+  // a check of this monitor. The count is printed.
+  longint      record_addr  [$];
+  logic [63:0] record_entry [$][NumParts];
 
   function automatic longint sb_key(sb_token_t token, int index);
     return (longint'({token.job.session, token.job.job_seq}) << SbIdxW) + longint'(index);
@@ -449,15 +696,16 @@ module tb_mme_cover_ties
       final_y.delete();
     end else if (tok_valid_i && tok_ready_i && tok_i.kind == TokSb && !tok_i.kill &&
                  tok_i.job.search_en) begin
-      int     sb_x;
-      int     sb_y;
-      int     index;
-      int     cand_x [5];
-      int     cand_y [5];
-      longint left;
-      longint above;
-      int     chosen_x;
-      int     chosen_y;
+      int          sb_x;
+      int          sb_y;
+      int          index;
+      int          cand_x [5];
+      int          cand_y [5];
+      longint      left;
+      longint      above;
+      int          chosen_x;
+      int          chosen_y;
+      logic [63:0] entries [NumParts];
       sb_x  = int'(tok_i.sb_x);
       sb_y  = int'(tok_i.sb_y);
       index = int'(tok_i.sb_index);
@@ -481,28 +729,45 @@ module tb_mme_cover_ties
         integer_search(tok_i.job, cand_x, cand_y, chosen_x, chosen_y);
         final_x[sb_key(tok_i, index)] = chosen_x;
         final_y[sb_key(tok_i, index)] = chosen_y;
-        record_entry.push_back(longint'(tok_i.job.record_addr) + 768 * longint'(index) + 32);
-        record_x.push_back(chosen_x);
-        record_y.push_back(chosen_y);
+        fractional(tok_i.job);
+        for (int p = 0; p < int'(NumParts); p++) begin
+          entries[p] = valid[p] ? {1'b1, 9'd0, 22'(best_sad[p]), 16'(best_y[p]), 16'(best_x[p])} :
+                       64'd0;
+        end
+        record_addr.push_back(longint'(tok_i.job.record_addr) + 768 * longint'(index));
+        record_entry.push_back(entries);
       end
     end
   end
 
   final begin
-    int near;
-    near = 0;
-    foreach (record_entry[i]) begin
-      logic [255:0] word;
-      int           mv_x;
-      int           mv_y;
-      word = $root.tb_mme_top.memory.peek(record_entry[i]);
-      mv_x = int'($signed(word[15:0])) - 8 * record_x[i];
-      mv_y = int'($signed(word[31:16])) - 8 * record_y[i];
-      if (mv_x >= -7 && mv_x <= 7 && mv_y >= -7 && mv_y <= 7) near++;
+    int same;
+    int missing;
+    same    = 0;
+    missing = 0;
+    foreach (record_addr[i]) begin
+      bit equal;
+      bit written;
+      equal   = 1'b1;
+      written = 1'b0;
+      for (int p = 0; p < int'(NumParts); p++) begin
+        longint       addr;
+        logic [255:0] word;
+        logic [63:0]  entry;
+        addr  = record_addr[i] + 32 + 8 * longint'(p);
+        word  = $root.tb_mme_top.memory.peek(addr & ~longint'(31));
+        entry = word[64*int'((addr%32)/8)+:64];
+        if (entry != {8{8'hEE}}) written = 1'b1;
+        if (entry != record_entry[i][p]) equal = 1'b0;
+      end
+      if (!written) missing++;
+      else if (equal) same++;
     end
-    $display("cover ties: %0d of %0d recomputed SBs within 7/8 pel of their 64x64 record entry",
-             near, record_entry.size());
+    $display("cover ties: %0d of %0d recomputed SBs equal their record, %0d records not written",
+             same, record_addr.size(), missing);
   end
+
+  /* verilator coverage_on */
 
 endmodule
 /* verilator lint_on BLKSEQ */
