@@ -1891,37 +1891,15 @@ def case_abort_own_sb_in_interp():
         case.apbw(reg(session, "CMD"), CMD_RESUME)
         case.wait_state(session, IDLE, timeout=0x20000)
 
-    # Quanta of one SB with the source rows held, so that the open quantum has
-    # no SB accepted when the abort or the reset comes.
-    case.apbw(reg(session, "SCHED"), 1 << 8)
-    wide = smooth(rng, 256, 640, 8)
-    for command in (CMD_ABORT, CMD_RESET):
-        job = case.make_job(session, shifted(rng, wide, 2, -2, 8), wide, range_x=16, range_y=8)
-        index = case.put_job(session, job)
-        source = plane_range(job.src_addr, job.src_stride, job.height)
-        case.emit("holdr", source[0], source[1], 0, 0, 12000)
-        case.emit("watchr", *source)
-        case.ring(session)
-        case.emit("waitwatch", 1, 0x20000)
-        case.emit("wait", 4000)
-        case.apbw(reg(session, "CMD"), command)
-        if command == CMD_ABORT:
-            case.wait_state(session, HALTED, timeout=0x20000)
-            case.wait_completions(session, index + 1, timeout=0x40000)
-            case.check_status(session, HALTED, model.ABORTED)
-            case.expect_killed(session, index, job, model.ABORTED)
-            case.apbw(reg(session, "CMD"), CMD_RESUME)
-        case.wait_state(session, IDLE, timeout=0x40000)
-    case.apbr(reg(session, "HEAD"), 0)
-    case.expect_untouched(case.cpl_addr(session, index), 32)
     return case
 
 
 def case_kill_behind_other_session():
     """Session 3 is aborted, reset and faulted while session 2's SBs fill the pipeline, its
-    abort and reset coming right after its first window fill, before the source unit has
-    room for its SBs. Session 4 is reset with its job admitted and the engine idle.
-    Session 2's records stay exact."""
+    abort and reset coming right after its first window fill. A fifth session is aborted and
+    reset while four others hold the four window partitions, so that its open quantum has no
+    SB accepted. Session 4 is reset with its job admitted and the engine idle. The records
+    of the other sessions stay exact."""
     case = Case("kill_behind_other_session", 48)
     rng = case.rng
     busy, killed, idle = 2, 3, 4
@@ -1972,20 +1950,55 @@ def case_kill_behind_other_session():
     case.expect_untouched(old_ring.cpl_base + 32 * index, 32)
     case.second_ring(killed)
 
-    # SLVERR on session 3's first source row while session 2's SBs are in
-    # fractional search
+    # SLVERR on session 3's first source row at four points of session 2's job
     start_busy(2)
-    case.emit("wait", 8000)
-    failing = case.make_job(killed, shifted(rng, small, 1, 2, 8), small, lam=16)
-    case.emit("inject", failing.src_addr, SLVERR)
-    index = case.put_job(killed, failing)
-    case.ring(killed)
-    case.wait_state(killed, HALTED, timeout=0x40000)
-    case.wait_completions(killed, index + 1, timeout=0x40000)
-    case.check_status(killed, HALTED, model.READ_ERROR)
-    case.expect_killed(killed, index, failing, model.READ_ERROR)
+    tiny = smooth(rng, 64, 64, 8)
+    for number, delay in enumerate((3000, 4000, 5000, 6000)):
+        case.emit("wait", delay)
+        failing = case.make_job(killed, shifted(rng, tiny, number, 2, 8), tiny, range_x=8,
+                                range_y=8)
+        case.emit("inject", failing.src_addr, SLVERR)
+        index = case.put_job(killed, failing)
+        case.ring(killed)
+        case.wait_state(killed, HALTED, timeout=0x40000)
+        case.wait_completions(killed, index + 1, timeout=0x40000)
+        case.check_status(killed, HALTED, model.READ_ERROR)
+        case.expect_killed(killed, index, failing, model.READ_ERROR)
+        case.apbw(reg(killed, "CMD"), CMD_RESUME)
+        case.wait_state(killed, IDLE, timeout=0x40000)
     case.wait_completions(busy, 3, timeout=0x80000)
     case.expect_jobs(busy, 0, 3)
+
+    # Four sessions hold the four window partitions, so the fifth session's
+    # quantum waits at the reference cache with no SB accepted when it is
+    # aborted, and in a second round reset.
+    holders, waiting = (5, 6, 7, 8), 9
+    for session in holders + (waiting,):
+        case.add_session(session, sched=1 << 8)
+    for command in (CMD_ABORT, CMD_RESET):
+        for session in holders:
+            case.put_job(session, case.make_job(session, shifted(rng, tiny, session - 6, 1, 8),
+                                                tiny, range_x=8, range_y=8))
+        blocked = case.make_job(waiting, shifted(rng, small, 2, 2, 8), small, range_x=8,
+                                range_y=8)
+        index = case.put_job(waiting, blocked)
+        for session in holders + (waiting,):
+            case.ring(session)
+        case.emit("pollge", reg(waiting, "HEAD"), index + 1, 0x20000)
+        case.emit("wait", 1500)
+        case.apbw(reg(waiting, "CMD"), command)
+        if command == CMD_ABORT:
+            case.wait_state(waiting, HALTED, timeout=0x40000)
+            case.wait_completions(waiting, index + 1, timeout=0x40000)
+            case.expect_killed(waiting, index, blocked, model.ABORTED)
+            case.apbw(reg(waiting, "CMD"), CMD_RESUME)
+        else:
+            case.expect_untouched(case.cpl_addr(waiting, index), 32)
+        case.wait_state(waiting, IDLE, timeout=0x40000)
+        for session in holders:
+            case.wait_completions(session, case.tails[session], timeout=0x40000)
+    for session in holders:
+        case.expect_jobs(session, 0, case.tails[session])
 
     # session reset with a job admitted and nothing in the pipeline
     case.apbw(CTRL, 0)
