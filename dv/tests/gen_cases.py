@@ -1950,14 +1950,17 @@ def case_kill_behind_other_session():
     case.expect_untouched(old_ring.cpl_base + 32 * index, 32)
     case.second_ring(killed)
 
-    # SLVERR on session 3's first source row at four points of session 2's job
+    # SLVERR on session 3's first source row. Its read is issued when a source
+    # slot frees, as an SB of session 2 leaves fractional search, so the memory
+    # holds the response back by four lengths into session 2's next SBs.
     start_busy(2)
     tiny = smooth(rng, 64, 64, 8)
-    for number, delay in enumerate((3000, 4000, 5000, 6000)):
-        case.emit("wait", delay)
+    for number, delay in enumerate((600, 1200, 1800, 2400)):
+        case.emit("wait", 3000)
         failing = case.make_job(killed, shifted(rng, tiny, number, 2, 8), tiny, range_x=8,
                                 range_y=8)
         case.emit("inject", failing.src_addr, SLVERR)
+        case.emit("holdr", failing.src_addr, failing.src_addr + 63, 0, 0, delay)
         index = case.put_job(killed, failing)
         case.ring(killed)
         case.wait_state(killed, HALTED, timeout=0x40000)
