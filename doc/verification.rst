@@ -129,7 +129,7 @@ table.
        window past the left, right, top or bottom frame edge
    * - ``cg_completion``
      - Every completion written
-     - STATUS 0 to 6, RECORDS zero or not, their cross, class
+     - STATUS 0 to 6, RECORDS zero or not, their pairs, class
    * - ``cg_state``
      - Every read of a session STATUS
      - STATE (4), ERROR in HALTED for codes 1 to 5
@@ -159,7 +159,10 @@ table.
      - AR, AW and W held by the slave
 
 The testbench drives PSTRB as 0xF in every access, so the refused partial
-write of section 3.1 is not stimulated and has no point.
+write of section 3.1 is not stimulated and has no point. A cross whose bins
+include a pair that the specification rules out is written as a coverpoint
+with one bin for each reachable pair, because this Verilator ignores
+``binsof``. Section 4.2 lists the pairs left out.
 
 4.1 Points bound to unit ports
 ------------------------------
@@ -182,9 +185,10 @@ internal signal that is read. The groups are listed in the following table.
      - ``mme_desc``
      - The cause that ended each quantum (section 8.1), decided from the
        grant, the end report and what the session met in between: every
-       granted SB accepted, a session reset, an abort, a halt on a fault,
-       or otherwise the job out of SBs. Each early cause also with no SB
-       accepted. The granted count (1, 2 to 7, 8).
+       granted SB accepted, a session reset, an abort or a halt on a fault.
+       Each early cause also with no SB accepted. The granted count (1, 2
+       to 7, 8). An early end with none of these causes has no bin and is
+       printed.
    * - ``cg_grant``
      - ``mme_sched``
      - Every grant by the rule of section 8.2 that made it (live with a
@@ -208,18 +212,72 @@ internal signal that is read. The groups are listed in the following table.
        the oldest SB token that fractional search holds.
    * - ``cg_tie``
      - ``mme_result``
-     - Ties that the order of section 6.5 has to break: two offsets with
-       equal CSAD for the first and for the second coarse candidate
-       (decided by dy or dx), two of the five candidates with equal J, and
-       a partition whose best vector of the evaluated set has the same J
-       as the next (decided by C, vy or vx), with the partition size
+     - Ties that the order of section 6.5 has to break. Two offsets with
+       equal CSAD for the first and for the second coarse candidate, and
+       two with equal QSAD for a quadrant candidate (decided by dy or dx).
+       Two of the five candidates with equal 64×64 J for center A, and two
+       of the six with equal 32×32 J for a quadrant center. A partition
+       whose best vector of its evaluated set has the same J as the next,
+       with the partition size. A fractional step whose best vector has
+       the same J as the next, with the step (half, quarter, eighth). The
+       last four are decided by C, vy or vx.
 
 ``cg_tie`` takes each searched SB as it enters the result writer and
-computes its coarse ranking, its candidate ranking and every partition's
-integer choice again from the planes in the testbench memory, by sections
-6.1 to 6.6. LEFT and ABOVE come from this computation for the earlier SBs of
-the job. Ties in the fractional steps are not sampled, because the monitor
-does not interpolate.
+computes again, from the planes in the testbench memory, its coarse
+ranking, its quadrant candidates, center A and the four quadrant centers by
+the per-quadrant rule of section 6.6, every partition's integer choice over
+the square of A, or of A and its quadrant's center, and the fractional steps
+of section 6.7 with the interpolation of section 6.8. LEFT and ABOVE come
+from this computation for the earlier SBs of the job. Ties are sampled
+between the chosen vector and the next in the order, and in the candidate
+rankings between neighbours in the order. At the end of a run the monitor
+prints how many of the SBs it computed equal their record in memory bit for
+bit, as a check of the monitor itself.
+
+4.2 Bins left out
+-----------------
+
+The pairs below are ruled out by the specification, so the cover groups
+have no bin for them. The following table gives the reason for each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Group
+     - Pair left out
+     - Reason
+   * - ``cg_completion``
+     - BAD_DESCRIPTOR with RECORDS above 0
+     - A job of an invalid descriptor has no SB and completes with
+       RECORDS = 0 (``interface.rst`` section 5.3).
+   * - ``cg_entry``
+     - Invalid 64×64 partition
+     - The 64×64 partition holds sample (64 sx, 64 sy), which lies inside
+       the frame for every SB of the frame (section 5.4 and 6.1).
+   * - ``cg_apb``
+     - Read or write of an unmapped address without PSLVERR
+     - Every access to an address that no register occupies is refused
+       (section 3.1).
+   * - ``cg_apb``
+     - Read of a global register with PSLVERR
+     - Every offset of 0x00 to 0x1C holds a register, and no read of a
+       register is refused (sections 3.1 and 3.3).
+   * - ``cg_read``
+     - Descriptor burst of 1 or of 16 beats
+     - A descriptor is fetched as one burst of 2 beats (section 7.3).
+   * - ``cg_read``
+     - Source burst of 16 beats
+     - A source burst holds one row of at most 64 samples from a column
+       that is a multiple of 64, which is at most 128 bytes from a 32-byte
+       boundary, so at most 4 beats (sections 5.2 and 7.3).
+   * - ``cg_quantum``
+     - Quantum ended by its job running out of SBs, also with no SB
+       accepted
+     - A grant is bounded by the SBs left in its job (section 8.2), and a
+       job loses SBs only by acceptance or by a kill, which comes from a
+       fault, an abort or a session reset and is classed as such. The
+       monitor prints such an end if it ever sees one.
 
 5 Results
 =========
@@ -270,13 +328,10 @@ builds, three runs at a time, and an earlier run with two at a time took
 minutes on eight cores leaves about 5 minutes beside ``make ci``. It is run
 by hand before the figures of a landing are written.
 
-On the design before the per-quadrant centers, ``cg_tie``'s own integer
-choice for the 64×64 partition lay within 7/8 pel of the vector that the
-block wrote for it in 444 of 446 SBs; the two others are in
-``write_fault``, which injects errors on record writes. Its partition
-choice still follows the two whole-SB centers of that design, so its
-partition tie bins are sampled on that rule until it is brought to
-section 6.6 of the specification.
+These figures were measured before the bins of section 4.2 were removed
+and before ``cg_tie`` took the per-quadrant centers and the fractional
+steps, so they count the removed bins and not the new tie bins. The next
+run of ``make coverage`` gives the new totals.
 
 5.1 Code holes
 --------------
@@ -368,9 +423,10 @@ The cover points that were not hit fall into the groups below.
      - The memory model injects only SLVERR, on the address that a case
        names, and never returns EXOKAY. Closed by DECERR injections and an
        EXOKAY response option in the memory model.
-   * - Read bursts of 16 beats, descriptor reads of one beat (6 bins)
-     - Not required by the specification, which allows 1 to 16 beats. A
-       descriptor is two beats.
+   * - Window fill and averaged reference bursts of 16 beats (3 bins)
+     - Section 7.3 leaves the shape of these transfers free, and no short
+       case made one of 16 beats. The descriptor and source burst lengths
+       that section 7.3 rules out have no bin (section 4.2).
    * - Commands crossed with state (22 of 31 bins)
      - Software reads STATE before few of its commands, so most commands are
        crossed with no known state. CMD with several bits or none set and a
@@ -379,10 +435,6 @@ The cover points that were not hit fall into the groups below.
    * - Reads of an empty offset in the global and the session blocks,
        a write of an unmapped address, a refused RW-idle write
      - Not stimulated. A register access case closes them.
-   * - Reads and writes of an unmapped address without PSLVERR (2 bins)
-     - Unreachable, because section 3.1 answers every access of an address
-       without a register with PSLVERR. These bins must be removed from
-       the group.
    * - ENABLE and QUIESCE both 0
      - No case writes CTRL = 0.
    * - SB rows in the middle of the frame (3 bins)
@@ -392,21 +444,10 @@ The cover points that were not hit fall into the groups below.
      - In the short cases no read fault came after a record of its job was
        written, and no flushed job had started a record. A read fault late
        in a long job closes them.
-   * - BAD_DESCRIPTOR with RECORDS above 0, invalid 64×64 partition
-     - Unreachable by the specification (RECORDS is 0 for an invalid
-       descriptor, and the 64×64 partition always holds the first sample
-       of its SB). These bins must be removed from the groups.
    * - Quantum ended by ABORT or by a session reset, also with no SB
        accepted (4 bins)
      - No quantum of the short cases was cut short by an ABORT or a session
-       reset. Closed by a VoD session with WEIGHT 4 and a job of 16 SBs
-       that is aborted, and in a second run reset, a few hundred cycles
-       after the first source read of one of its quanta.
-   * - Quantum ended by the job running out of SBs (2 bins)
-     - Section 8.2 bounds a grant by the SBs left in the job, so a job can
-       only lose SBs within a quantum through a kill, which is classed as
-       an abort, a reset or a fault. No test is known that reaches it. The
-       bins are kept because section 8.1 names the cause.
+       reset. ``abort_own_sb_in_interp`` now does both (section 5.4).
    * - Grant under a live cap token of 8 SBs
      - No grant of 8 SBs went to a live session with a cap token in the
        short cases. It needs a cap bucket of 8 whole SBs (DEPTH 8) and a
@@ -418,19 +459,18 @@ The cover points that were not hit fall into the groups below.
        partition is taken from another session.
    * - ABORT while the interpolator is busy with the aborted session
      - At every ABORT of the short cases the interpolator was idle or busy
-       with another session. Closed by an ABORT written in the middle of a
-       long job of a session that searches alone, so that fractional
-       search is busy with its SBs for most of the job.
+       with another session. ``abort_own_sb_in_interp`` now aborts a
+       session that searches alone in the middle of its jobs (section 5.4).
    * - Session reset while the interpolator is idle or busy with another
        session, fault while it is busy with another session
      - Every session reset of the short cases met the interpolator busy
-       with that session. Closed by a reset of one session while another
-       session searches, and by a reset while the engine is quiesced with
-       a job of the session admitted.
+       with that session. ``kill_behind_other_session`` now resets one
+       session while another searches and resets a session whose job is
+       admitted while the engine is idle (section 5.4).
    * - Two of the five candidates with equal J and equal C, decided by vy
      - Candidate ties of the short cases were decided by C or by vx only.
-       Closed by a frame pair on which two candidates of the same cost
-       class that differ in vy have the same SAD.
+       ``candidate_ties_vy`` now searches flat planes and planes that repeat
+       every 8 rows with a cost table of one value (section 5.4).
 
 5.3 Interpolator unit test in the coverage build
 ------------------------------------------------
@@ -446,3 +486,54 @@ only the coverage build failed. The normal build failed in the same way with see
 and 3. The drain now waits one clock before it sets the lanes idle. The
 test passes with seeds 1 to 4 in the normal build and with seed 1 in the
 coverage build.
+
+5.4 Cases for named holes
+-------------------------
+
+Four short cases were added for holes of section 5.2 and for the fault
+rules of sections 7.5 and 9.2. Each is one of the short cases of
+``make test`` and takes under half a minute of wall time when it passes. The bins below were read from the data file of each
+case alone, run on the coverage build of the top (``make cov-top-build``
+and ``make cov-top-<case>``), not from a full ``make coverage`` run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - Case
+     - Stimulus
+     - Bins hit that section 5.2 lists as holes
+   * - ``abort_own_sb_in_interp``
+     - A session that searches alone is aborted 6,000, 8,500 and 11,000
+       cycles after the first source read of each of three jobs of 8 SBs
+     - ``cg_abort`` ABORT × busy with the aborted session (3 of 3 aborts),
+       ``cg_quantum`` quantum ended by an abort (2)
+   * - ``kill_behind_other_session``
+     - One session is aborted and reset at its first window fill and
+       faulted four times while another session's jobs of 8 SBs run. A
+       fifth session is aborted and reset while four others hold the four
+       window partitions. A session is reset with its job admitted and
+       the engine idle.
+     - ``cg_abort`` ABORT, session reset and fault × busy with another
+       session (one each, the fault in 1 of 4 tries), session reset × idle
+       (2), ``cg_quantum`` quantum ended by an abort (1) and by a session
+       reset (1)
+   * - ``candidate_ties_vy``
+     - Flat planes, and planes that repeat every 8 rows and move by 3
+       columns, searched with a cost table of one value and with a rising
+       one
+     - ``cg_tie`` candidates decided by vy (6), and every new tie bin
+       except a fractional tie decided by vy
+   * - ``fault_after_resume``
+     - Killed job k's read faults held by the memory and returned with
+       job k + 1's first failing read after RESUME (section 9.2, R11)
+     - None: the case stops on the design before it writes a data file
+
+The early ends of ``cg_quantum`` with no SB accepted stay open. With the
+fifth session waiting for a window partition, and in an earlier try with
+quanta of one SB whose source rows the memory held, the abort and the reset
+met no open quantum. Why the source unit took every SB of those quanta at
+once was not examined, because the bodies of the units are not read for
+the plan. ``cg_tie``'s own computation
+equalled the record in memory for every SB it computed in these runs (1,
+32 and 12 SBs).

@@ -345,7 +345,8 @@ module tb_axi_mem #(
           sb_start(longint'(araddr_i));
         end
         if (arid_i[IdW-1-:3] == 3'd2) window_fill(longint'(araddr_i), int'(arlen_i));
-        if (watch_reads && longint'(araddr_i) >= watch_low && longint'(araddr_i) <= watch_high) begin
+        if (watch_reads && longint'(araddr_i) >= watch_low &&
+            longint'(araddr_i) <= watch_high) begin
           watch_count++;
         end
         txn.id   = arid_i;
