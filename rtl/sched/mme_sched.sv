@@ -66,10 +66,15 @@ module mme_sched
   bw_level_t            bw_full_q     [NumSess];
   bw_level_t            bw_headroom_q [NumSess];
   bw_level_t            config_full   [NumSess];
+  cap_level_t           config_depth  [NumSess];
 
+  // DEPTH 0 acts as 1 and values above 8 as 8
   always_comb begin
     for (int s = 0; s < NumSess; s++) begin
-      config_full[s] = {sess_cfg_i[s].bw_depth, BwFracW'(0)};
+      config_full[s]  = {sess_cfg_i[s].bw_depth, BwFracW'(0)};
+      config_depth[s] = (sess_cfg_i[s].live_depth == '0) ? OneToken
+                        : (sess_cfg_i[s].live_depth > 4'd8) ? CapLevelW'(8 << CapFracW)
+                        : {sess_cfg_i[s].live_depth, CapFracW'(0)};
     end
   end
 
@@ -91,9 +96,7 @@ module mme_sched
         priority_q[s]    <= sess_cfg_i[s].priority_level;
         weight_q[s]      <= (sess_cfg_i[s].weight == '0) ? WeightW'(1) : sess_cfg_i[s].weight;
         cap_q[s]         <= sess_cfg_i[s].live_cap;
-        cap_depth_q[s]   <= (sess_cfg_i[s].live_depth == '0) ? OneToken
-                            : (sess_cfg_i[s].live_depth > 4'd8) ? CapLevelW'(8 << CapFracW)
-                            : {sess_cfg_i[s].live_depth, CapFracW'(0)};
+        cap_depth_q[s]   <= config_depth[s];
         rate_q[s]        <= sess_cfg_i[s].bw_rate;
         bw_full_q[s]     <= config_full[s];
         bw_headroom_q[s] <= (config_full[s] > BwLevelW'(sess_cfg_i[s].bw_rate))
@@ -423,7 +426,7 @@ module mme_sched
   // Per-session counters
   // ==========================================================================
 
-  logic       bw_fill_q;
+  logic       fill_q;
   bw_level_t  bw_level_d  [NumSess];
   cap_level_t cap_level_d [NumSess];
   deficit_t   deficit_d   [NumSess];
@@ -446,7 +449,7 @@ module mme_sched
 
       // bandwidth bucket
       charged = $signed({1'b0, bw_level_q[s]}) + bw_delta_q;
-      if (sess_clear_i[s] || bw_fill_q) begin
+      if (sess_clear_i[s] || fill_q) begin
         bw_level_d[s] = config_full[s];
       end else if (charge_pending_q && (granted_session_q == SessIdxW'(s))) begin
         bw_level_d[s] = charged[BwLevelW] ? '0 : charged[BwLevelW-1:0];
@@ -458,8 +461,8 @@ module mme_sched
 
       // cap bucket
       filled = cap_level_q[s] + CapLevelW'(end_count_q) * CapLevelW'(cap_q[s]);
-      if (sess_clear_i[s]) begin
-        cap_level_d[s] = OneToken;
+      if (sess_clear_i[s] || fill_q) begin
+        cap_level_d[s] = config_depth[s];
       end else if (granted_here && (granted_kind_q == KindToken)) begin
         // a clear during the offer can leave fewer tokens than the grant
         cap_level_d[s] = (cap_level_q[s] > {granted_count_q, CapFracW'(0)})
@@ -492,9 +495,9 @@ module mme_sched
   // Buckets start full, which needs the configuration seen once after reset.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bw_fill_q <= 1'b1;
+      fill_q <= 1'b1;
     end else begin
-      bw_fill_q <= 1'b0;
+      fill_q <= 1'b0;
     end
   end
 
@@ -502,7 +505,7 @@ module mme_sched
     if (!rst_ni) begin
       for (int s = 0; s < NumSess; s++) begin
         bw_level_q[s]  <= '0;
-        cap_level_q[s] <= OneToken;
+        cap_level_q[s] <= '0;
         deficit_q[s]   <= '0;
       end
     end else begin

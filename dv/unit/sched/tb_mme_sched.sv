@@ -566,6 +566,49 @@ module tb_mme_sched;
     if (accepted_sb[1] < 40 || accepted_sb[2] < 80) fail("short jobs: a backlogged session was starved");
   endtask
 
+
+  // The cap bucket is full after reset and after a session clear, so the
+  // first live job of 8 SBs is granted in one quantum. It arrives after the
+  // first visits of VoD sessions 0 to 4. DEPTH 0 acts as 1 and 12 as 8.
+  task automatic live_first_quantum();
+    int unsigned expected_session [7] = '{0, 1, 2, 3, 4, 8, 8};
+    int unsigned expected_count   [7] = '{1, 1, 2, 2, 4, 8, 2};
+    start_scenario();
+    for (int s = 0; s < 8; s++) begin
+      sess_cfg[s]  = vod_cfg(fair_weights[s]);
+      remaining[s] = 1000000;
+    end
+    sess_cfg[8]  = live_cfg(8, 64, 8);
+    sess_cfg[9]  = live_cfg(1, 64, 0);
+    sess_cfg[10] = live_cfg(1, 64, 12);
+    job_sbs[8]   = 8;
+    job_left[8]  = 8;
+    release_reset();
+    repeat (2) @(posedge clk);
+    if (u_dut.cap_level_q[8] != 12'd2048 || u_dut.cap_level_q[9] != 12'd256
+        || u_dut.cap_level_q[10] != 12'd2048)
+      fail($sformatf("live first quantum: cap buckets %0d, %0d, %0d after reset, expected 2048, 256, 2048",
+                     u_dut.cap_level_q[8], u_dut.cap_level_q[9], u_dut.cap_level_q[10]));
+    while (total_sb < 10) @(posedge clk);
+    remaining[8] = 1000000;
+    while (grant_log_session.size() < 7) @(posedge clk);
+    for (int k = 0; k < 7; k++) begin
+      if (grant_log_session[k] != expected_session[k] || grant_log_count[k] != expected_count[k])
+        fail($sformatf("live first quantum: grant %0d went to session %0d for %0d SBs, expected session %0d for %0d",
+                       k, grant_log_session[k], grant_log_count[k], expected_session[k], expected_count[k]));
+    end
+    // a session clear refills the bucket
+    while (u_dut.cap_level_q[8] >= 12'd256) @(posedge clk);
+    sess_clear[8] = 1'b1;
+    @(posedge clk);
+    sess_clear[8] = 1'b0;
+    #0.1;
+    if (u_dut.cap_level_q[8] != 12'd2048)
+      fail($sformatf("live first quantum: cap bucket %0d after a session clear, expected 2048",
+                     u_dut.cap_level_q[8]));
+    $display("live first quantum: first live grant %0d SBs, bucket full after reset and clear", grant_log_count[5]);
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -583,6 +626,7 @@ module tb_mme_sched;
     halts();
     zero_quantum();
     short_jobs();
+    live_first_quantum();
 
     $display("worst waits: live %0d grants (bound %0d), on-demand %0d grants", live_wait_max, LiveBound,
              vod_wait_max);
