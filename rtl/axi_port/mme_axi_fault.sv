@@ -15,6 +15,10 @@ module mme_axi_fault
   input  logic   source_valid_i [NumSources],
   input  fault_t source_fault_i [NumSources],
 
+  input  logic   kill_valid_i,
+  input  kill_t  kill_i,
+  input  logic   sess_quiet_i   [NumSessions],
+
   output logic   fault_valid_o,
   input  logic   fault_ready_i,
   output fault_t fault_o,
@@ -36,29 +40,105 @@ module mme_axi_fault
   endfunction
 
   // ==========================================================================
+  // Killed jobs
+  // ==========================================================================
+
+  // Each session keeps the range of its last kill, joined with the range
+  // before it when the two touch. A read fault inside it belongs to a killed
+  // job and changes nothing (a write fault there can still be a completion
+  // write). The range is dropped once the session has no transfer in the port,
+  // so sequence numbers that wrap around never meet a stale range.
+  logic [NumSessions-1:0] slot_valid_q;
+  slot_t                  slot_q         [NumSessions];
+  logic [NumSessions-1:0] killed_valid_q;
+  logic [JobSeqW-1:0]     killed_first_q [NumSessions];
+  logic [JobSeqW-1:0]     killed_last_q  [NumSessions];
+  logic [NumSessions-1:0] killed_join;
+  logic [NumSessions-1:0] slot_dead;
+  logic [NumSessions-1:0] out_here;
+
+  function automatic logic read_dead(fault_t fault, logic valid, logic [JobSeqW-1:0] first,
+                                     logic [JobSeqW-1:0] last);
+    return valid && !fault.write && seq_in_range(fault.job_seq, first, last);
+  endfunction
+
+  always_comb begin
+    for (int s = 0; s < NumSessions; s++) begin
+      killed_join[s] = killed_valid_q[s]
+                       && seq_in_range(kill_i.seq_first, killed_first_q[s],
+                                       killed_last_q[s] + JobSeqW'(1));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      killed_valid_q <= '0;
+    end else begin
+      for (int s = 0; s < NumSessions; s++) begin
+        if (kill_valid_i && (kill_i.session == SessionW'(s))) begin
+          killed_valid_q[s] <= 1'b1;
+        end else if (sess_quiet_i[s] && !slot_valid_q[s] && !out_here[s]) begin
+          killed_valid_q[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int s = 0; s < NumSessions; s++) begin
+      if (kill_valid_i && (kill_i.session == SessionW'(s))) begin
+        killed_first_q[s] <= killed_join[s] ? killed_first_q[s] : kill_i.seq_first;
+        killed_last_q[s]  <= kill_i.seq_last;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Merge of new faults
   // ==========================================================================
 
-  // A session keeps one pending fault. Of several, the oldest job's fault is
-  // kept, and a tie keeps the earlier one. The descriptor engine would kill
-  // the younger jobs with the older fault anyway and then drop their faults,
-  // so nothing it acts on is lost.
-  logic [NumSessions-1:0] slot_valid_q;
-  slot_t                  slot_q [NumSessions];
+  // A session keeps one pending fault. A fault of a job that has not been
+  // killed wins over a read fault of a killed job. Among faults of the same
+  // kind the oldest job's is kept, and a tie keeps the earlier one. The
+  // descriptor engine would kill the younger jobs with the older fault anyway
+  // and then drop their faults, so nothing it acts on is lost.
   logic [NumSources-1:0]  source_win;
+  logic [NumSources-1:0]  source_dead;
+
+  // fault a is kept ahead of fault b
+  function automatic logic ahead(logic [JobSeqW-1:0] a_seq, logic a_dead,
+                                 logic [JobSeqW-1:0] b_seq, logic b_dead);
+    return (b_dead && !a_dead) || ((a_dead == b_dead) && seq_older(a_seq, b_seq));
+  endfunction
+
+  always_comb begin
+    for (int s = 0; s < NumSessions; s++) begin
+      slot_dead[s] = killed_valid_q[s] && !slot_q[s].write
+                     && seq_in_range(slot_q[s].job_seq, killed_first_q[s], killed_last_q[s]);
+    end
+    for (int k = 0; k < NumSources; k++) begin
+      source_dead[k] = read_dead(source_fault_i[k], killed_valid_q[source_fault_i[k].session],
+                                 killed_first_q[source_fault_i[k].session],
+                                 killed_last_q[source_fault_i[k].session]);
+    end
+  end
 
   always_comb begin
     for (int k = 0; k < NumSources; k++) begin
       source_win[k] = source_valid_i[k];
       if (slot_valid_q[source_fault_i[k].session]
-          && !seq_older(source_fault_i[k].job_seq, slot_q[source_fault_i[k].session].job_seq)) begin
+          && !ahead(source_fault_i[k].job_seq, source_dead[k],
+                    slot_q[source_fault_i[k].session].job_seq,
+                    slot_dead[source_fault_i[k].session])) begin
         source_win[k] = 1'b0;
       end
       for (int j = 0; j < NumSources; j++) begin
         if (j != k && source_valid_i[j]
             && (source_fault_i[j].session == source_fault_i[k].session)
-            && (seq_older(source_fault_i[j].job_seq, source_fault_i[k].job_seq)
-                || ((source_fault_i[j].job_seq == source_fault_i[k].job_seq) && (j < k)))) begin
+            && (ahead(source_fault_i[j].job_seq, source_dead[j],
+                      source_fault_i[k].job_seq, source_dead[k])
+                || ((source_fault_i[j].job_seq == source_fault_i[k].job_seq)
+                    && (source_dead[j] == source_dead[k]) && (j < k)))) begin
           source_win[k] = 1'b0;
         end
       end
@@ -155,7 +235,8 @@ module mme_axi_fault
 
   always_comb begin
     for (int s = 0; s < NumSessions; s++) begin
-      pending_o[s] = slot_valid_q[s] || (out_valid_q && (out_q.session == SessionW'(s)));
+      out_here[s]  = out_valid_q && (out_q.session == SessionW'(s));
+      pending_o[s] = slot_valid_q[s] || out_here[s];
     end
   end
 
@@ -164,12 +245,17 @@ module mme_axi_fault
   // ==========================================================================
 
   logic [NumSessions-1:0] win_sessions;
+  logic [NumSessions-1:0] live_arrival;
 
   always_comb begin
     win_sessions = '0;
+    live_arrival = '0;
     for (int k = 0; k < NumSources; k++) begin
       if (source_win[k]) begin
         win_sessions[source_fault_i[k].session] = 1'b1;
+      end
+      if (source_valid_i[k] && !source_dead[k]) begin
+        live_arrival[source_fault_i[k].session] = 1'b1;
       end
     end
   end
@@ -178,5 +264,7 @@ module mme_axi_fault
   `MME_ASSERT(a_one_win_per_session, $countones(source_win) == $countones(win_sessions),
               clk_i, rst_ni)
   `MME_ASSERT(a_drain_onehot, $onehot0(drain_grant), clk_i, rst_ni)
+  `MME_ASSERT(a_live_over_killed, (live_arrival & slot_valid_q & slot_dead & ~win_sessions) == '0,
+              clk_i, rst_ni)
 
 endmodule

@@ -31,6 +31,8 @@ module mme_axi_port
   // configuration and status
   input  sess_cfg_t            sess_cfg_i [NumSessions],
   input  logic [OutLimitW-1:0] out_min_i,
+  input  logic                 kill_valid_i,
+  input  kill_t                kill_i,
   output logic                 fault_valid_o,
   input  logic                 fault_ready_i,
   output fault_t               fault_o,
@@ -116,6 +118,7 @@ module mme_axi_port
   logic   read_busy    [NumSessions];
   logic   write_busy   [NumSessions];
   logic   fault_busy   [NumSessions];
+  logic   sess_quiet   [NumSessions];
 
   mme_axi_rd u_rd (
     .clk_i            (clk_i),
@@ -186,6 +189,12 @@ module mme_axi_port
   // Pending faults
   // ==========================================================================
 
+  always_comb begin
+    for (int s = 0; s < NumSessions; s++) begin
+      sess_quiet[s] = !read_busy[s] && !write_busy[s];
+    end
+  end
+
   mme_axi_fault #(
     .NumSources(NumFaultSources)
   ) u_fault (
@@ -193,6 +202,9 @@ module mme_axi_port
     .rst_ni        (rst_ni),
     .source_valid_i(source_valid),
     .source_fault_i(source_fault),
+    .kill_valid_i  (kill_valid_i),
+    .kill_i        (kill_i),
+    .sess_quiet_i  (sess_quiet),
     .fault_valid_o (fault_valid_o),
     .fault_ready_i (fault_ready_i),
     .fault_o       (fault_o),

@@ -662,6 +662,8 @@ module mme_top
       .wr_rsp_o       (port_wr_rsp),
       .sess_cfg_i     (port_cfg),
       .out_min_i      (out_min),
+      .kill_valid_i   (kill_valid),
+      .kill_i         (kill),
       .fault_valid_o  (fault_valid),
       .fault_ready_i  (fault_ready),
       .fault_o        (fault),

@@ -131,6 +131,8 @@ module tb_mme_axi_port;
     .wr_rsp_o       (wr_rsp),
     .sess_cfg_i     (sess_cfg),
     .out_min_i      (OutLimitW'(OutMin)),
+    .kill_valid_i   (1'b0),
+    .kill_i         ('0),
     .fault_valid_o  (fault_valid),
     .fault_ready_i  (fault_ready),
     .fault_o        (fault),
@@ -767,9 +769,15 @@ module tb_mme_axi_port;
   end
 
   // Both sides settle after the edge, so busy is compared on the falling edge.
-  // A session without transfers is busy only while it may hold a fault.
+  // A session without transfers is busy only while it may hold a fault. The
+  // first falling edge at time 0 comes before the first reset.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+  always @(negedge rst_n) reset_seen = 1'b1;
+
   always @(negedge clk) begin
-    if (rst_n) begin
+    if (rst_n && reset_seen) begin
       for (int s = 0; s < NumSessions; s++) begin
         if (!sess_busy[s] && (read_out[s] + write_out[s] != 0))
           fail($sformatf("sess_busy[%0d] low with transfers outstanding", s));
@@ -961,6 +969,157 @@ module tb_mme_axi_port;
     drain_and_check("rate");
   endtask
 
+
+  // ==========================================================================
+  // Pending fault order
+  // ==========================================================================
+
+  // The fault slots alone, driven cycle by cycle. Session 9's fault fills the
+  // output register first, so session 3's slot holds while the output is not
+  // ready and a second fault of session 3 meets the pending one.
+  localparam int unsigned OrderSession  = 3;
+  localparam int unsigned FillerSession = 9;
+
+  logic   order_valid [4];
+  fault_t order_fault [4];
+  logic   order_kill_valid;
+  kill_t  order_kill;
+  logic   order_quiet [NumSessions];
+  logic   order_out_valid;
+  logic   order_ready;
+  fault_t order_out;
+  logic   order_pending [NumSessions];
+  fault_t order_log [$];
+
+  mme_axi_fault #(
+    .NumSources(4)
+  ) u_fault_order (
+    .clk_i         (clk),
+    .rst_ni        (rst_n),
+    .source_valid_i(order_valid),
+    .source_fault_i(order_fault),
+    .kill_valid_i  (order_kill_valid),
+    .kill_i        (order_kill),
+    .sess_quiet_i  (order_quiet),
+    .fault_valid_o (order_out_valid),
+    .fault_ready_i (order_ready),
+    .fault_o       (order_out),
+    .pending_o     (order_pending)
+  );
+
+  always @(posedge clk) begin
+    if (rst_n && order_out_valid && order_ready && order_out.session == SessionW'(OrderSession))
+      order_log.push_back(order_out);
+  end
+
+  function automatic fault_t order_make(int unsigned session, int unsigned job_seq, logic write);
+    fault_t entry;
+    entry.session = SessionW'(session);
+    entry.job_seq = JobSeqW'(job_seq);
+    entry.code    = write ? ErrWriteError : ErrReadError;
+    entry.write   = write;
+    return entry;
+  endfunction
+
+  task automatic order_idle();
+    for (int k = 0; k < 4; k++) begin
+      order_valid[k] = 1'b0;
+      order_fault[k] = '0;
+    end
+    order_kill_valid = 1'b0;
+    order_kill       = '0;
+  endtask
+
+  // Fault first_seq on source first_source, then second_seq on
+  // second_source gap cycles later. Job killed_seq, and then job later_kill,
+  // are killed beforehand unless negative, and the session has no transfer in
+  // the port when quiet is set. The fault of expect_seq must reach the output.
+  task automatic order_case(string name, int unsigned first_seq, int unsigned first_source,
+                            logic first_write, int killed_seq, int unsigned second_seq,
+                            int unsigned second_source, int unsigned gap, logic quiet,
+                            int later_kill, int unsigned expect_seq);
+    logic found;
+    @(negedge clk);
+    order_idle();
+    order_ready = 1'b1;
+    // a quiet session forgets the kills of the case before
+    for (int s = 0; s < NumSessions; s++) order_quiet[s] = 1'b1;
+    repeat (4) @(negedge clk);
+    order_log.delete();
+    order_ready = 1'b0;
+    for (int s = 0; s < NumSessions; s++) order_quiet[s] = 1'b0;
+    order_quiet[OrderSession] = quiet;
+
+    // the descriptor engine's kill of the first job and the jobs after it
+    if (killed_seq >= 0) begin
+      order_kill_valid       = 1'b1;
+      order_kill.session     = SessionW'(OrderSession);
+      order_kill.seq_first   = JobSeqW'(killed_seq);
+      order_kill.seq_last    = JobSeqW'(killed_seq);
+      order_kill.code        = ErrReadError;
+      @(negedge clk);
+      order_kill_valid = 1'b0;
+    end
+    if (later_kill >= 0) begin
+      order_kill_valid     = 1'b1;
+      order_kill.seq_first = JobSeqW'(later_kill);
+      order_kill.seq_last  = JobSeqW'(later_kill);
+      @(negedge clk);
+      order_kill_valid = 1'b0;
+    end
+
+    // fill the output register
+    order_valid[2] = 1'b1;
+    order_fault[2] = order_make(FillerSession, 1, 1'b1);
+    @(negedge clk);
+    order_valid[2] = 1'b0;
+    repeat (2) @(negedge clk);
+
+    order_valid[first_source] = 1'b1;
+    order_fault[first_source] = order_make(OrderSession, first_seq, first_write);
+    if (gap == 0) begin
+      order_valid[second_source] = 1'b1;
+      order_fault[second_source] = order_make(OrderSession, second_seq, 1'b0);
+    end
+    @(negedge clk);
+    order_idle();
+    if (gap != 0) begin
+      repeat (gap - 1) @(negedge clk);
+      order_valid[second_source] = 1'b1;
+      order_fault[second_source] = order_make(OrderSession, second_seq, 1'b0);
+      @(negedge clk);
+      order_idle();
+    end
+    repeat (2) @(negedge clk);
+    if (!order_pending[OrderSession]) fail($sformatf("fault order %s: no fault pending", name));
+    order_ready = 1'b1;
+    repeat (8) @(negedge clk);
+
+    found = 1'b0;
+    foreach (order_log[k]) begin
+      if (order_log[k].job_seq == JobSeqW'(expect_seq)) found = 1'b1;
+    end
+    if (!found)
+      fail($sformatf("fault order %s: fault of job %0d lost, %0d faults reported, first of job %0d",
+                     name, expect_seq, order_log.size(),
+                     (order_log.size() != 0) ? int'(order_log[0].job_seq) : -1));
+    $display("fault order %s: job %0d reported", name, expect_seq);
+  endtask
+
+  task automatic fault_order_check();
+    order_case("killed older pending first", 5, 1, 1'b0, 5, 6, 0, 2, 1'b0, -1, 6);
+    order_case("newer pending first, killed older", 6, 0, 1'b0, 5, 5, 1, 2, 1'b0, -1, 6);
+    order_case("killed older in the same cycle", 5, 1, 1'b0, 5, 6, 0, 0, 1'b0, -1, 6);
+    order_case("killed older, newer one cycle after", 5, 1, 1'b0, 5, 6, 1, 1, 1'b0, -1, 6);
+    order_case("live older pending first", 5, 1, 1'b0, -1, 6, 0, 2, 1'b0, -1, 5);
+    order_case("newer pending first, live older", 6, 0, 1'b0, -1, 5, 1, 2, 1'b0, -1, 5);
+    order_case("killed older write pending first", 5, 3, 1'b1, 5, 6, 0, 2, 1'b0, -1, 5);
+    order_case("killed range dropped when quiet", 5, 1, 1'b0, 5, 6, 0, 2, 1'b1, -1, 5);
+    order_case("killed older across two kills", 4, 1, 1'b0, 4, 6, 0, 2, 1'b0, 5, 6);
+    order_idle();
+    order_ready = 1'b1;
+  endtask
+
   initial begin
     traffic_on         = 1'b0;
     stream_client      = -1;
@@ -987,8 +1146,12 @@ module tb_mme_axi_port;
     clear_scoreboard();
     rst_n = 1'b1;
     #0.2 rst_n = 1'b0;
+    order_idle();
+    order_ready = 1'b1;
+    for (int s = 0; s < NumSessions; s++) order_quiet[s] = 1'b0;
     repeat (5) @(posedge clk);
     #0.5 rst_n = 1'b1;
+    fault_order_check();
     traffic_on = 1'b1;
 
     // traffic, then a reset of port and memory in mid-traffic
