@@ -43,6 +43,7 @@ module mme_sched
 
   localparam logic [CapLevelW-1:0] OneToken    = CapLevelW'(1 << CapFracW);
   localparam logic [QuantumW-1:0]  FullQuantum = QuantumW'(QuantumMax);
+  localparam logic [CapFracW:0]    OneSb       = (CapFracW + 1)'(1 << CapFracW);
 
   typedef logic [BwLevelW-1:0]  bw_level_t;
   typedef logic [CapLevelW-1:0] cap_level_t;
@@ -61,6 +62,7 @@ module mme_sched
   logic [PriorityW-1:0] priority_q    [NumSess];
   logic [WeightW-1:0]   weight_q      [NumSess];
   logic [CapW-1:0]      cap_q         [NumSess];
+  logic [CapFracW:0]    cap_net_q     [NumSess];
   cap_level_t           cap_depth_q   [NumSess];
   logic [BwRateW-1:0]   rate_q        [NumSess];
   bw_level_t            bw_full_q     [NumSess];
@@ -85,6 +87,7 @@ module mme_sched
         priority_q[s]    <= '0;
         weight_q[s]      <= WeightW'(1);
         cap_q[s]         <= '0;
+        cap_net_q[s]     <= OneSb;
         cap_depth_q[s]   <= OneToken;
         rate_q[s]        <= '0;
         bw_full_q[s]     <= '0;
@@ -96,6 +99,7 @@ module mme_sched
         priority_q[s]    <= sess_cfg_i[s].priority_level;
         weight_q[s]      <= (sess_cfg_i[s].weight == '0) ? WeightW'(1) : sess_cfg_i[s].weight;
         cap_q[s]         <= sess_cfg_i[s].live_cap;
+        cap_net_q[s]     <= OneSb - (CapFracW + 1)'(sess_cfg_i[s].live_cap);
         cap_depth_q[s]   <= config_depth[s];
         rate_q[s]        <= sess_cfg_i[s].bw_rate;
         bw_full_q[s]     <= config_full[s];
@@ -443,6 +447,8 @@ module mme_sched
       logic                     granted_here;
       logic                     outstanding_here;
       cap_level_t               filled;
+      cap_level_t               spent;
+      logic                     own_end;
       logic signed [BwLevelW:0] charged;
       granted_here     = grant_fire && (granted_session_q == SessIdxW'(s));
       outstanding_here = (outstanding_q || offer_q) && (granted_session_q == SessIdxW'(s));
@@ -460,13 +466,15 @@ module mme_sched
       end
 
       // cap bucket
-      filled = cap_level_q[s] + CapLevelW'(end_count_q) * CapLevelW'(cap_q[s]);
+      // A token quantum is charged at its end for the SBs it searched, each
+      // taking one token and adding CAP back, so a short end is charged less.
+      filled  = cap_level_q[s] + CapLevelW'(end_count_q) * CapLevelW'(cap_q[s]);
+      spent   = CapLevelW'(end_count_q) * CapLevelW'(cap_net_q[s]);
+      own_end = end_valid_q && (granted_session_q == SessIdxW'(s)) && (granted_kind_q == KindToken);
       if (sess_clear_i[s] || fill_q) begin
         cap_level_d[s] = config_depth[s];
-      end else if (granted_here && (granted_kind_q == KindToken)) begin
-        // a clear during the offer can leave fewer tokens than the grant
-        cap_level_d[s] = (cap_level_q[s] > {granted_count_q, CapFracW'(0)})
-                         ? cap_level_q[s] - {granted_count_q, CapFracW'(0)} : '0;
+      end else if (own_end) begin
+        cap_level_d[s] = (cap_level_q[s] > spent) ? cap_level_q[s] - spent : '0;
       end else if (end_valid_q && live_q[s]) begin
         cap_level_d[s] = (filled > cap_depth_q[s]) ? cap_depth_q[s] : filled;
       end else if (cap_level_q[s] > cap_depth_q[s]) begin

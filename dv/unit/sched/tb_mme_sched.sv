@@ -609,6 +609,26 @@ module tb_mme_sched;
     $display("live first quantum: first live grant %0d SBs, bucket full after reset and clear", grant_log_count[5]);
   endtask
 
+
+  // A token quantum that ends with no SB searched takes nothing from the cap
+  // bucket, so the live session is granted its two tokens again.
+  task automatic live_zero_quantum();
+    start_scenario();
+    sess_cfg[0]  = vod_cfg(1);
+    sess_cfg[8]  = live_cfg(8, 64, 2);
+    remaining[0] = 1000000;
+    remaining[8] = 1000000;
+    zero_end_session = 8;
+    release_reset();
+    while (grant_log_session.size() < 2) @(posedge clk);
+    for (int k = 0; k < 2; k++) begin
+      if (grant_log_session[k] != 8 || grant_log_count[k] != 2)
+        fail($sformatf("live zero quantum: grant %0d went to session %0d for %0d SBs, expected session 8 for 2",
+                       k, grant_log_session[k], grant_log_count[k]));
+    end
+    $display("live zero quantum: granted 2 SBs again after an end with none searched");
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -627,6 +647,7 @@ module tb_mme_sched;
     zero_quantum();
     short_jobs();
     live_first_quantum();
+    live_zero_quantum();
 
     $display("worst waits: live %0d grants (bound %0d), on-demand %0d grants", live_wait_max, LiveBound,
              vod_wait_max);
