@@ -8,47 +8,47 @@
 module mme_axi_rd
   import mme_pkg::*;
 (
-  input  logic                 clk_i,
-  input  logic                 rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic                 rd_req_valid_i [NumRdClients],
-  output logic                 rd_req_ready_o [NumRdClients],
-  input  axi_rd_req_t          rd_req_i       [NumRdClients],
-  output logic                 rd_rsp_valid_o [NumRdClients],
-  output axi_rd_rsp_t          rd_rsp_o       [NumRdClients],
+    input  logic        rd_req_valid_i[NumRdClients],
+    output logic        rd_req_ready_o[NumRdClients],
+    input  axi_rd_req_t rd_req_i      [NumRdClients],
+    output logic        rd_rsp_valid_o[NumRdClients],
+    output axi_rd_rsp_t rd_rsp_o      [NumRdClients],
 
-  input  sess_cfg_t            sess_cfg_i [NumSessions],
-  input  logic [OutLimitW-1:0] out_min_i,
+    input sess_cfg_t                 sess_cfg_i[NumSessions],
+    input logic      [OutLimitW-1:0] out_min_i,
 
-  output logic                 win_fault_valid_o,
-  output fault_t               win_fault_o,
-  output logic                 rsp_fault_valid_o,
-  output fault_t               rsp_fault_o,
+    output logic   win_fault_valid_o,
+    output fault_t win_fault_o,
+    output logic   rsp_fault_valid_o,
+    output fault_t rsp_fault_o,
 
-  output logic                 busy_o [NumSessions],
+    output logic busy_o[NumSessions],
 
-  output logic [AxiIdW-1:0]    m_axi_arid_o,
-  output logic [AxiAddrW-1:0]  m_axi_araddr_o,
-  output logic [AxiLenW-1:0]   m_axi_arlen_o,
-  output logic                 m_axi_arvalid_o,
-  input  logic                 m_axi_arready_i,
-  input  logic [AxiIdW-1:0]    m_axi_rid_i,
-  input  logic [AxiDataW-1:0]  m_axi_rdata_i,
-  input  logic [1:0]           m_axi_rresp_i,
-  input  logic                 m_axi_rlast_i,
-  input  logic                 m_axi_rvalid_i,
-  output logic                 m_axi_rready_o
+    output logic [  AxiIdW-1:0] m_axi_arid_o,
+    output logic [AxiAddrW-1:0] m_axi_araddr_o,
+    output logic [ AxiLenW-1:0] m_axi_arlen_o,
+    output logic                m_axi_arvalid_o,
+    input  logic                m_axi_arready_i,
+    input  logic [  AxiIdW-1:0] m_axi_rid_i,
+    input  logic [AxiDataW-1:0] m_axi_rdata_i,
+    input  logic [         1:0] m_axi_rresp_i,
+    input  logic                m_axi_rlast_i,
+    input  logic                m_axi_rvalid_i,
+    output logic                m_axi_rready_o
 );
 
-  localparam int unsigned RdClientW   = $clog2(NumRdClients);
-  localparam int unsigned RdIdW       = RdClientW + AxiTagW;
-  localparam int unsigned NumRdIds    = 1 << RdIdW;
-  localparam int unsigned CountW      = OutLimitW + 1;
-  localparam int unsigned BeatW       = $clog2(AxiMaxBeats);
+  localparam int unsigned RdClientW = $clog2(NumRdClients);
+  localparam int unsigned RdIdW = RdClientW + AxiTagW;
+  localparam int unsigned NumRdIds = 1 << RdIdW;
+  localparam int unsigned CountW = OutLimitW + 1;
+  localparam int unsigned BeatW = $clog2(AxiMaxBeats);
   localparam int unsigned WindowDepth = 3;  // stages of mme_axi_window
-  localparam int unsigned ErrorDepth  = WindowDepth + 1;
-  localparam int unsigned ClaimW      = $clog2(ErrorDepth + 1);
-  localparam int unsigned OwedW       = $clog2(NumRdClients * ErrorDepth + 1);
+  localparam int unsigned ErrorDepth = WindowDepth + 1;
+  localparam int unsigned ClaimW = $clog2(ErrorDepth + 1);
+  localparam int unsigned OwedW = $clog2(NumRdClients * ErrorDepth + 1);
 
   typedef struct packed {
     logic [SessionW-1:0] session;
@@ -62,9 +62,9 @@ module mme_axi_rd
   } ar_beat_t;
 
   typedef struct packed {
-    logic [AxiTagW-1:0]   tag;
-    logic [BeatW-1:0]     last_beat;
-    logic [SessionW-1:0]  session;
+    logic [AxiTagW-1:0]  tag;
+    logic [BeatW-1:0]    last_beat;
+    logic [SessionW-1:0] session;
   } error_burst_t;
 
   // ==========================================================================
@@ -87,19 +87,19 @@ module mme_axi_rd
   // Outstanding limits
   // ==========================================================================
 
-  logic [CountW-1:0]    count_q   [NumSessions];
-  logic [OutLimitW-1:0] limit_q   [NumSessions];
-  logic                 at_limit  [NumSessions];
+  logic [   CountW-1:0] count_q        [ NumSessions];
+  logic [OutLimitW-1:0] limit_q        [ NumSessions];
+  logic                 at_limit       [ NumSessions];
   logic                 issue_inc;
-  logic [SessionW-1:0]  issue_session;
+  logic [ SessionW-1:0] issue_session;
   logic                 rsp_dec;
-  logic [SessionW-1:0]  rsp_session;
+  logic [ SessionW-1:0] rsp_session;
   logic                 refuse;
-  logic [SessionW-1:0]  refuse_session;
-  logic                 error_done    [NumRdClients];
-  logic [SessionW-1:0]  error_session [NumRdClients];
-  logic [OwedW-1:0]     error_dec     [NumSessions];
-  logic [OwedW-1:0]     owed_q        [NumSessions];
+  logic [ SessionW-1:0] refuse_session;
+  logic                 error_done     [NumRdClients];
+  logic [ SessionW-1:0] error_session  [NumRdClients];
+  logic [    OwedW-1:0] error_dec      [ NumSessions];
+  logic [    OwedW-1:0] owed_q         [ NumSessions];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -147,9 +147,7 @@ module mme_axi_rd
       end
     end else begin
       for (int s = 0; s < NumSessions; s++) begin
-        owed_q[s] <= owed_q[s]
-                     + OwedW'(refuse && (refuse_session == SessionW'(s)))
-                     - error_dec[s];
+        owed_q[s] <= owed_q[s] + OwedW'(refuse && (refuse_session == SessionW'(s))) - error_dec[s];
       end
     end
   end
@@ -165,30 +163,30 @@ module mme_axi_rd
   // Client arbitration
   // ==========================================================================
 
-  logic [NumRdClients-1:0] eligible;
-  logic [NumRdClients-1:0] grant;
-  logic                    window_ready;
-  axi_rd_req_t             picked_req;
-  logic [AxiClientW-1:0]   picked_client;
-  logic                    park_valid_q [NumRdClients];
-  axi_rd_req_t             park_q       [NumRdClients];
-  logic                    park_go      [NumRdClients];
-  logic                    park_take    [NumRdClients];
-  logic                    head_go      [NumRdClients];
-  axi_rd_req_t             candidate    [NumRdClients];
-  logic [ClaimW-1:0]       claim_q      [NumRdClients];
-  logic                    claim_room   [NumRdClients];
+  logic        [NumRdClients-1:0] eligible;
+  logic        [NumRdClients-1:0] grant;
+  logic                           window_ready;
+  axi_rd_req_t                    picked_req;
+  logic        [  AxiClientW-1:0] picked_client;
+  logic                           park_valid_q  [NumRdClients];
+  axi_rd_req_t                    park_q        [NumRdClients];
+  logic                           park_go       [NumRdClients];
+  logic                           park_take     [NumRdClients];
+  logic                           head_go       [NumRdClients];
+  axi_rd_req_t                    candidate     [NumRdClients];
+  logic        [      ClaimW-1:0] claim_q       [NumRdClients];
+  logic                           claim_room    [NumRdClients];
 
   // A request whose session is at its limit moves to its client's park slot,
   // so the client's next request, for another session, can pass it. The
   // parked request goes first once its session is below the limit.
   always_comb begin
     for (int c = 0; c < NumRdClients; c++) begin
-      park_go[c]   = run_q && park_valid_q[c] && !at_limit[park_q[c].session];
-      head_go[c]   = run_q && rd_req_valid_i[c] && !at_limit[rd_req_i[c].session];
+      park_go[c] = run_q && park_valid_q[c] && !at_limit[park_q[c].session];
+      head_go[c] = run_q && rd_req_valid_i[c] && !at_limit[rd_req_i[c].session];
       park_take[c] = run_q && rd_req_valid_i[c] && at_limit[rd_req_i[c].session]
                      && !park_valid_q[c];
-      eligible[c]  = (park_go[c] || head_go[c]) && claim_room[c];
+      eligible[c] = (park_go[c] || head_go[c]) && claim_room[c];
       candidate[c] = park_go[c] ? park_q[c] : rd_req_i[c];
     end
   end
@@ -218,13 +216,13 @@ module mme_axi_rd
   end
 
   mme_axi_rr #(
-    .Width(NumRdClients)
+      .Width(NumRdClients)
   ) u_arb (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .request_i(eligible),
-    .advance_i(window_ready),
-    .grant_o  (grant)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(eligible),
+      .advance_i(window_ready),
+      .grant_o  (grant)
   );
 
   always_comb begin
@@ -252,7 +250,7 @@ module mme_axi_rd
   // returns its claim at dispatch, a failed one after its last error beat.
   // With one entry more than the window stages, a client with only passing
   // bursts is never held back by its claims.
-  logic ar_done [NumRdClients];
+  logic ar_done[NumRdClients];
 
   always_comb begin
     for (int c = 0; c < NumRdClients; c++) begin
@@ -279,48 +277,48 @@ module mme_axi_rd
   // Window check
   // ==========================================================================
 
-  logic                  checked_valid;
-  logic                  checked_ready;
-  axi_rd_req_t           checked_req;
-  logic [AxiClientW-1:0] checked_client;
-  logic                  checked_pass;
+  logic                         checked_valid;
+  logic                         checked_ready;
+  axi_rd_req_t                  checked_req;
+  logic        [AxiClientW-1:0] checked_client;
+  logic                         checked_pass;
 
   mme_axi_window #(
-    .CheckWrite(1'b0)
+      .CheckWrite(1'b0)
   ) u_window (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .in_valid_i  (grant != '0),
-    .in_ready_o  (window_ready),
-    .in_req_i    (picked_req),
-    .in_client_i (picked_client),
-    .sess_cfg_i  (sess_cfg_i),
-    .out_valid_o (checked_valid),
-    .out_ready_i (checked_ready),
-    .out_req_o   (checked_req),
-    .out_client_o(checked_client),
-    .out_pass_o  (checked_pass)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .in_valid_i  (grant != '0),
+      .in_ready_o  (window_ready),
+      .in_req_i    (picked_req),
+      .in_client_i (picked_client),
+      .sess_cfg_i  (sess_cfg_i),
+      .out_valid_o (checked_valid),
+      .out_ready_i (checked_ready),
+      .out_req_o   (checked_req),
+      .out_client_o(checked_client),
+      .out_pass_o  (checked_pass)
   );
 
   // ==========================================================================
   // Dispatch
   // ==========================================================================
 
-  logic             ar_push_ready;
-  logic             ar_push;
-  logic             error_push;
-  ar_beat_t         ar_push_data;
-  error_burst_t     error_push_data;
-  logic [RdIdW-1:0] issue_id;
+  logic                     ar_push_ready;
+  logic                     ar_push;
+  logic                     error_push;
+  ar_beat_t                 ar_push_data;
+  error_burst_t             error_push_data;
+  logic         [RdIdW-1:0] issue_id;
 
-  assign checked_ready = !checked_pass || ar_push_ready;
-  assign ar_push       = checked_valid && checked_pass && ar_push_ready;
-  assign error_push    = checked_valid && !checked_pass;
-  assign issue_id      = {checked_client[RdClientW-1:0], checked_req.tag};
+  assign checked_ready             = !checked_pass || ar_push_ready;
+  assign ar_push                   = checked_valid && checked_pass && ar_push_ready;
+  assign error_push                = checked_valid && !checked_pass;
+  assign issue_id                  = {checked_client[RdClientW-1:0], checked_req.tag};
 
-  assign ar_push_data.id   = {checked_client, checked_req.tag};
-  assign ar_push_data.addr = checked_req.addr;
-  assign ar_push_data.len  = checked_req.len;
+  assign ar_push_data.id           = {checked_client, checked_req.tag};
+  assign ar_push_data.addr         = checked_req.addr;
+  assign ar_push_data.len          = checked_req.len;
 
   assign error_push_data.tag       = checked_req.tag;
   assign error_push_data.last_beat = checked_req.len[BeatW-1:0];
@@ -332,8 +330,8 @@ module mme_axi_rd
     end
   end
 
-  assign refuse         = error_push;
-  assign refuse_session = checked_req.session;
+  assign refuse              = error_push;
+  assign refuse_session      = checked_req.session;
 
   assign win_fault_valid_o   = error_push;
   assign win_fault_o.session = checked_req.session;
@@ -342,19 +340,19 @@ module mme_axi_rd
   assign win_fault_o.write   = 1'b0;
 
   mme_fifo #(
-    .data_t(ar_beat_t),
-    .Depth (2)
+      .data_t(ar_beat_t),
+      .Depth (2)
   ) u_ar_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
-    .in_valid_i (checked_valid && checked_pass),
-    .in_ready_o (ar_push_ready),
-    .in_data_i  (ar_push_data),
-    .out_valid_o(m_axi_arvalid_o),
-    .out_ready_i(m_axi_arready_i),
-    .out_data_o ({m_axi_arid_o, m_axi_araddr_o, m_axi_arlen_o}),
-    .count_o    ()
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (checked_valid && checked_pass),
+      .in_ready_o (ar_push_ready),
+      .in_data_i  (ar_push_data),
+      .out_valid_o(m_axi_arvalid_o),
+      .out_ready_i(m_axi_arready_i),
+      .out_data_o ({m_axi_arid_o, m_axi_araddr_o, m_axi_arlen_o}),
+      .count_o    ()
   );
 
   // ==========================================================================
@@ -370,31 +368,31 @@ module mme_axi_rd
   assign r_accept            = m_axi_rvalid_i && m_axi_rready_o;
 
   mme_ram_1r1w #(
-    .Depth(NumRdIds),
-    .Width($bits(owner_t))
+      .Depth(NumRdIds),
+      .Width($bits(owner_t))
   ) u_owner (
-    .clk_i  (clk_i),
-    .we_i   (ar_push),
-    .waddr_i(issue_id),
-    .wdata_i(issue_owner),
-    .re_i   (r_accept),
-    .raddr_i(m_axi_rid_i[RdIdW-1:0]),
-    .rdata_o(beat_owner)
+      .clk_i  (clk_i),
+      .we_i   (ar_push),
+      .waddr_i(issue_id),
+      .wdata_i(issue_owner),
+      .re_i   (r_accept),
+      .raddr_i(m_axi_rid_i[RdIdW-1:0]),
+      .rdata_o(beat_owner)
   );
 
   // ==========================================================================
   // Read data
   // ==========================================================================
 
-  logic                   beat_valid_q;
-  logic [RdIdW-1:0]       beat_id_q;
-  logic [AxiDataW-1:0]    beat_data_q;
-  logic                   beat_error_q;
-  logic                   beat_last_q;
-  logic [NumRdIds-1:0]    burst_error_q;
-  logic [NumRdIds-1:0]    outstanding_q;
-  logic [RdIdW-1:0]       beat_index;
-  logic                   burst_failed;
+  logic                beat_valid_q;
+  logic [   RdIdW-1:0] beat_id_q;
+  logic [AxiDataW-1:0] beat_data_q;
+  logic                beat_error_q;
+  logic                beat_last_q;
+  logic [NumRdIds-1:0] burst_error_q;
+  logic [NumRdIds-1:0] outstanding_q;
+  logic [   RdIdW-1:0] beat_index;
+  logic                burst_failed;
 
   // Every beat and fault is taken without backpressure.
   assign m_axi_rready_o = run_q;
@@ -448,31 +446,31 @@ module mme_axi_rd
   // Window fault beats
   // ==========================================================================
 
-  logic                 error_valid  [NumRdClients];
-  logic                 error_ready  [NumRdClients];
-  error_burst_t         error_head   [NumRdClients];
-  logic [BeatW-1:0]     error_beat_q [NumRdClients];
-  logic                 error_send   [NumRdClients];
-  logic                 error_last   [NumRdClients];
-  logic [RdClientW-1:0] beat_client;
+  logic                         error_valid [NumRdClients];
+  logic                         error_ready [NumRdClients];
+  error_burst_t                 error_head  [NumRdClients];
+  logic         [    BeatW-1:0] error_beat_q[NumRdClients];
+  logic                         error_send  [NumRdClients];
+  logic                         error_last  [NumRdClients];
+  logic         [RdClientW-1:0] beat_client;
 
   assign beat_client = beat_id_q[RdIdW-1:AxiTagW];
 
   for (genvar c = 0; c < NumRdClients; c++) begin : g_error
     mme_fifo #(
-      .data_t(error_burst_t),
-      .Depth (ErrorDepth)
+        .data_t(error_burst_t),
+        .Depth (ErrorDepth)
     ) u_error_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (error_push && (checked_client == AxiClientW'(c))),
-      .in_ready_o (error_ready[c]),
-      .in_data_i  (error_push_data),
-      .out_valid_o(error_valid[c]),
-      .out_ready_i(error_done[c]),
-      .out_data_o (error_head[c]),
-      .count_o    ()
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .in_valid_i (error_push && (checked_client == AxiClientW'(c))),
+        .in_ready_o (error_ready[c]),
+        .in_data_i  (error_push_data),
+        .out_valid_o(error_valid[c]),
+        .out_ready_i(error_done[c]),
+        .out_data_o (error_head[c]),
+        .count_o    ()
     );
 
     // R data has the client output first; fault beats fill its other cycles.
@@ -502,17 +500,17 @@ module mme_axi_rd
   always_comb begin
     for (int c = 0; c < NumRdClients; c++) begin
       if (beat_valid_q && (beat_client == RdClientW'(c))) begin
-        rd_rsp_valid_o[c]  = 1'b1;
-        rd_rsp_o[c].tag    = beat_id_q[AxiTagW-1:0];
-        rd_rsp_o[c].data   = beat_data_q;
-        rd_rsp_o[c].last   = beat_last_q;
-        rd_rsp_o[c].err    = beat_error_q ? ErrReadError : ErrNone;
+        rd_rsp_valid_o[c] = 1'b1;
+        rd_rsp_o[c].tag   = beat_id_q[AxiTagW-1:0];
+        rd_rsp_o[c].data  = beat_data_q;
+        rd_rsp_o[c].last  = beat_last_q;
+        rd_rsp_o[c].err   = beat_error_q ? ErrReadError : ErrNone;
       end else begin
-        rd_rsp_valid_o[c]  = error_send[c];
-        rd_rsp_o[c].tag    = error_head[c].tag;
-        rd_rsp_o[c].data   = '0;
-        rd_rsp_o[c].last   = error_last[c];
-        rd_rsp_o[c].err    = ErrWindowFault;
+        rd_rsp_valid_o[c] = error_send[c];
+        rd_rsp_o[c].tag   = error_head[c].tag;
+        rd_rsp_o[c].data  = '0;
+        rd_rsp_o[c].last  = error_last[c];
+        rd_rsp_o[c].err   = ErrWindowFault;
       end
     end
   end

@@ -5,13 +5,13 @@
 `include "mme_assert.svh"
 
 module mme_axi_rr #(
-  parameter int unsigned Width = 4
+    parameter int unsigned Width = 4
 ) (
-  input  logic             clk_i,
-  input  logic             rst_ni,
-  input  logic [Width-1:0] request_i,
-  input  logic             advance_i,
-  output logic [Width-1:0] grant_o
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic [Width-1:0] request_i,
+    input  logic             advance_i,
+    output logic [Width-1:0] grant_o
 );
 
   // Requests strictly above the last winner come first.
@@ -44,7 +44,7 @@ module mme_axi_rr #(
       above_q <= ~(grant_o | (grant_o - Width'(1)));
       held_q  <= '0;
     end else begin
-      held_q  <= grant_o;
+      held_q <= grant_o;
     end
   end
 

@@ -7,26 +7,26 @@
 module mme_axi_window
   import mme_pkg::*;
 #(
-  parameter bit CheckWrite = 1'b0
+    parameter bit CheckWrite = 1'b0
 ) (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic                  in_valid_i,
-  output logic                  in_ready_o,
-  input  axi_rd_req_t           in_req_i,
-  input  logic [AxiClientW-1:0] in_client_i,
+    input  logic                         in_valid_i,
+    output logic                         in_ready_o,
+    input  axi_rd_req_t                  in_req_i,
+    input  logic        [AxiClientW-1:0] in_client_i,
 
-  input  sess_cfg_t             sess_cfg_i [NumSessions],
+    input sess_cfg_t sess_cfg_i[NumSessions],
 
-  output logic                  out_valid_o,
-  input  logic                  out_ready_i,
-  output axi_rd_req_t           out_req_o,
-  output logic [AxiClientW-1:0] out_client_o,
-  output logic                  out_pass_o
+    output logic                         out_valid_o,
+    input  logic                         out_ready_i,
+    output axi_rd_req_t                  out_req_o,
+    output logic        [AxiClientW-1:0] out_client_o,
+    output logic                         out_pass_o
 );
 
-  localparam int unsigned BlockW     = AxiAddrW - 6;
+  localparam int unsigned BlockW = AxiAddrW - 6;
   localparam int unsigned NumWindows = 4;
 
   typedef logic [BlockW-1:0] block_t;
@@ -63,8 +63,8 @@ module mme_axi_window
   // Request register
   // ==========================================================================
 
-  axi_rd_req_t           request_q;
-  logic [AxiClientW-1:0] request_client_q;
+  axi_rd_req_t                  request_q;
+  logic        [AxiClientW-1:0] request_client_q;
 
   always_ff @(posedge clk_i) begin
     if (request_ready && in_valid_i) begin
@@ -77,12 +77,12 @@ module mme_axi_window
   // Session windows and burst extent
   // ==========================================================================
 
-  axi_rd_req_t                   config_req_q;
-  logic [AxiClientW-1:0]         config_client_q;
-  window_t [NumWindows-1:0]      windows_q;
-  block_t                        last_block_q;
-  logic [3:0]                    block_span;
-  block_t                        last_block;
+  axi_rd_req_t                  config_req_q;
+  logic        [AxiClientW-1:0] config_client_q;
+  window_t     [NumWindows-1:0] windows_q;
+  block_t                       last_block_q;
+  logic        [           3:0] block_span;
+  block_t                       last_block;
 
   // 64-byte blocks from the first block to the one holding the last beat
   assign block_span = 4'(({1'b0, request_q.len[3:0]} + 5'(request_q.addr[5])) >> 1);
@@ -101,8 +101,8 @@ module mme_axi_window
   // Compare
   // ==========================================================================
 
-  logic [NumWindows-1:0] hit;
-  block_t                first_block;
+  logic   [NumWindows-1:0] hit;
+  block_t                  first_block;
 
   assign first_block = config_req_q.addr[AxiAddrW-1:6];
 
@@ -114,9 +114,9 @@ module mme_axi_window
     end
   end
 
-  axi_rd_req_t           result_req_q;
-  logic [AxiClientW-1:0] result_client_q;
-  logic                  result_pass_q;
+  axi_rd_req_t                  result_req_q;
+  logic        [AxiClientW-1:0] result_client_q;
+  logic                         result_pass_q;
 
   always_ff @(posedge clk_i) begin
     if (result_ready && config_valid_q) begin

@@ -8,49 +8,49 @@
 module mme_axi_wr
   import mme_pkg::*;
 (
-  input  logic                 clk_i,
-  input  logic                 rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic                 wr_req_valid_i [NumWrClients],
-  output logic                 wr_req_ready_o [NumWrClients],
-  input  axi_wr_req_t          wr_req_i       [NumWrClients],
-  input  logic                 wr_dat_valid_i [NumWrClients],
-  output logic                 wr_dat_ready_o [NumWrClients],
-  input  axi_wr_dat_t          wr_dat_i       [NumWrClients],
-  output logic                 wr_rsp_valid_o [NumWrClients],
-  output axi_wr_rsp_t          wr_rsp_o       [NumWrClients],
+    input  logic        wr_req_valid_i[NumWrClients],
+    output logic        wr_req_ready_o[NumWrClients],
+    input  axi_wr_req_t wr_req_i      [NumWrClients],
+    input  logic        wr_dat_valid_i[NumWrClients],
+    output logic        wr_dat_ready_o[NumWrClients],
+    input  axi_wr_dat_t wr_dat_i      [NumWrClients],
+    output logic        wr_rsp_valid_o[NumWrClients],
+    output axi_wr_rsp_t wr_rsp_o      [NumWrClients],
 
-  input  sess_cfg_t            sess_cfg_i [NumSessions],
+    input sess_cfg_t sess_cfg_i[NumSessions],
 
-  output logic                 win_fault_valid_o,
-  output fault_t               win_fault_o,
-  output logic                 rsp_fault_valid_o,
-  output fault_t               rsp_fault_o,
+    output logic   win_fault_valid_o,
+    output fault_t win_fault_o,
+    output logic   rsp_fault_valid_o,
+    output fault_t rsp_fault_o,
 
-  output logic                 busy_o [NumSessions],
+    output logic busy_o[NumSessions],
 
-  output logic [AxiIdW-1:0]    m_axi_awid_o,
-  output logic [AxiAddrW-1:0]  m_axi_awaddr_o,
-  output logic [AxiLenW-1:0]   m_axi_awlen_o,
-  output logic                 m_axi_awvalid_o,
-  input  logic                 m_axi_awready_i,
-  output logic [AxiDataW-1:0]  m_axi_wdata_o,
-  output logic [AxiStrbW-1:0]  m_axi_wstrb_o,
-  output logic                 m_axi_wlast_o,
-  output logic                 m_axi_wvalid_o,
-  input  logic                 m_axi_wready_i,
-  input  logic [AxiIdW-1:0]    m_axi_bid_i,
-  input  logic [1:0]           m_axi_bresp_i,
-  input  logic                 m_axi_bvalid_i,
-  output logic                 m_axi_bready_o
+    output logic [  AxiIdW-1:0] m_axi_awid_o,
+    output logic [AxiAddrW-1:0] m_axi_awaddr_o,
+    output logic [ AxiLenW-1:0] m_axi_awlen_o,
+    output logic                m_axi_awvalid_o,
+    input  logic                m_axi_awready_i,
+    output logic [AxiDataW-1:0] m_axi_wdata_o,
+    output logic [AxiStrbW-1:0] m_axi_wstrb_o,
+    output logic                m_axi_wlast_o,
+    output logic                m_axi_wvalid_o,
+    input  logic                m_axi_wready_i,
+    input  logic [  AxiIdW-1:0] m_axi_bid_i,
+    input  logic [         1:0] m_axi_bresp_i,
+    input  logic                m_axi_bvalid_i,
+    output logic                m_axi_bready_o
 );
 
-  localparam int unsigned WrClientW   = $clog2(NumWrClients);
-  localparam int unsigned WrIdW       = WrClientW + AxiTagW;
-  localparam int unsigned NumWrIds    = 1 << WrIdW;
-  localparam int unsigned CountW      = WrIdW + 1;
-  localparam int unsigned OrderDepth  = 4;
-  localparam int unsigned BeatW       = $clog2(AxiMaxBeats);
+  localparam int unsigned WrClientW = $clog2(NumWrClients);
+  localparam int unsigned WrIdW = WrClientW + AxiTagW;
+  localparam int unsigned NumWrIds = 1 << WrIdW;
+  localparam int unsigned CountW = WrIdW + 1;
+  localparam int unsigned OrderDepth = 4;
+  localparam int unsigned BeatW = $clog2(AxiMaxBeats);
 
   // write clients sit after the read clients in the AXI ID client field
   localparam logic [AxiClientW-1:0] WrClientBase = AxiClientW'(ClientAvgWrite);
@@ -92,7 +92,7 @@ module mme_axi_wr
   // Outstanding writes
   // ==========================================================================
 
-  logic [CountW-1:0]   count_q [NumSessions];
+  logic [  CountW-1:0] count_q       [NumSessions];
   logic                issue_inc;
   logic [SessionW-1:0] issue_session;
   logic                rsp_dec;
@@ -125,11 +125,11 @@ module mme_axi_wr
   // Client arbitration
   // ==========================================================================
 
-  logic [NumWrClients-1:0] eligible;
-  logic [NumWrClients-1:0] grant;
-  logic                    window_ready;
-  axi_wr_req_t             picked_req;
-  logic [AxiClientW-1:0]   picked_client;
+  logic        [NumWrClients-1:0] eligible;
+  logic        [NumWrClients-1:0] grant;
+  logic                           window_ready;
+  axi_wr_req_t                    picked_req;
+  logic        [  AxiClientW-1:0] picked_client;
 
   always_comb begin
     picked_req    = '0;
@@ -145,13 +145,13 @@ module mme_axi_wr
   end
 
   mme_axi_rr #(
-    .Width(NumWrClients)
+      .Width(NumWrClients)
   ) u_arb (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .request_i(eligible),
-    .advance_i(window_ready),
-    .grant_o  (grant)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(eligible),
+      .advance_i(window_ready),
+      .grant_o  (grant)
   );
 
   assign issue_inc     = (grant != '0) && window_ready;
@@ -161,50 +161,50 @@ module mme_axi_wr
   // Window check
   // ==========================================================================
 
-  logic                  checked_valid;
-  logic                  checked_ready;
-  axi_wr_req_t           checked_req;
-  logic [AxiClientW-1:0] checked_client;
-  logic                  checked_pass;
+  logic                         checked_valid;
+  logic                         checked_ready;
+  axi_wr_req_t                  checked_req;
+  logic        [AxiClientW-1:0] checked_client;
+  logic                         checked_pass;
 
   mme_axi_window #(
-    .CheckWrite(1'b1)
+      .CheckWrite(1'b1)
   ) u_window (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .in_valid_i  (grant != '0),
-    .in_ready_o  (window_ready),
-    .in_req_i    (picked_req),
-    .in_client_i (picked_client),
-    .sess_cfg_i  (sess_cfg_i),
-    .out_valid_o (checked_valid),
-    .out_ready_i (checked_ready),
-    .out_req_o   (checked_req),
-    .out_client_o(checked_client),
-    .out_pass_o  (checked_pass)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .in_valid_i  (grant != '0),
+      .in_ready_o  (window_ready),
+      .in_req_i    (picked_req),
+      .in_client_i (picked_client),
+      .sess_cfg_i  (sess_cfg_i),
+      .out_valid_o (checked_valid),
+      .out_ready_i (checked_ready),
+      .out_req_o   (checked_req),
+      .out_client_o(checked_client),
+      .out_pass_o  (checked_pass)
   );
 
   // ==========================================================================
   // Dispatch
   // ==========================================================================
 
-  logic             aw_push_ready;
-  logic             order_push_ready;
-  logic             dispatch;
-  logic             aw_push;
-  aw_beat_t         aw_push_data;
-  order_t           order_push_data;
-  logic [WrIdW-1:0] issue_id;
+  logic                 aw_push_ready;
+  logic                 order_push_ready;
+  logic                 dispatch;
+  logic                 aw_push;
+  aw_beat_t             aw_push_data;
+  order_t               order_push_data;
+  logic     [WrIdW-1:0] issue_id;
 
   // Every burst enters the order queue, so a failed one still drains its beats.
-  assign checked_ready = order_push_ready && (!checked_pass || aw_push_ready);
-  assign dispatch      = checked_valid && checked_ready;
-  assign aw_push       = dispatch && checked_pass;
-  assign issue_id      = {checked_client[WrClientW-1:0], checked_req.tag};
+  assign checked_ready             = order_push_ready && (!checked_pass || aw_push_ready);
+  assign dispatch                  = checked_valid && checked_ready;
+  assign aw_push                   = dispatch && checked_pass;
+  assign issue_id                  = {checked_client[WrClientW-1:0], checked_req.tag};
 
-  assign aw_push_data.id   = {checked_client, checked_req.tag};
-  assign aw_push_data.addr = checked_req.addr;
-  assign aw_push_data.len  = checked_req.len;
+  assign aw_push_data.id           = {checked_client, checked_req.tag};
+  assign aw_push_data.addr         = checked_req.addr;
+  assign aw_push_data.len          = checked_req.len;
 
   assign order_push_data.client    = checked_client[WrClientW-1:0];
   assign order_push_data.tag       = checked_req.tag;
@@ -212,60 +212,60 @@ module mme_axi_wr
   assign order_push_data.drop      = !checked_pass;
   assign order_push_data.session   = checked_req.session;
 
-  assign win_fault_valid_o   = dispatch && !checked_pass;
-  assign win_fault_o.session = checked_req.session;
-  assign win_fault_o.job_seq = checked_req.job_seq;
-  assign win_fault_o.code    = ErrWindowFault;
-  assign win_fault_o.write   = 1'b1;
+  assign win_fault_valid_o         = dispatch && !checked_pass;
+  assign win_fault_o.session       = checked_req.session;
+  assign win_fault_o.job_seq       = checked_req.job_seq;
+  assign win_fault_o.code          = ErrWindowFault;
+  assign win_fault_o.write         = 1'b1;
 
   mme_fifo #(
-    .data_t(aw_beat_t),
-    .Depth (2)
+      .data_t(aw_beat_t),
+      .Depth (2)
   ) u_aw_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
-    .in_valid_i (aw_push),
-    .in_ready_o (aw_push_ready),
-    .in_data_i  (aw_push_data),
-    .out_valid_o(m_axi_awvalid_o),
-    .out_ready_i(m_axi_awready_i),
-    .out_data_o ({m_axi_awid_o, m_axi_awaddr_o, m_axi_awlen_o}),
-    .count_o    ()
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (aw_push),
+      .in_ready_o (aw_push_ready),
+      .in_data_i  (aw_push_data),
+      .out_valid_o(m_axi_awvalid_o),
+      .out_ready_i(m_axi_awready_i),
+      .out_data_o ({m_axi_awid_o, m_axi_awaddr_o, m_axi_awlen_o}),
+      .count_o    ()
   );
 
   // ==========================================================================
   // Write data in AW order
   // ==========================================================================
 
-  logic             order_valid;
-  order_t           order_head;
-  logic             order_pop;
-  logic [BeatW-1:0] beat_q;
-  logic             drop_pending_q;
-  logic             drop_send;
-  logic             w_push_ready;
-  logic             beat_take;
-  logic             beat_last;
-  axi_wr_dat_t      beat_in;
-  axi_wr_dat_t      w_push_data;
-  logic             head_data_valid;
-  logic             b_hit_head;
+  logic                    order_valid;
+  order_t                  order_head;
+  logic                    order_pop;
+  logic        [BeatW-1:0] beat_q;
+  logic                    drop_pending_q;
+  logic                    drop_send;
+  logic                    w_push_ready;
+  logic                    beat_take;
+  logic                    beat_last;
+  axi_wr_dat_t             beat_in;
+  axi_wr_dat_t             w_push_data;
+  logic                    head_data_valid;
+  logic                    b_hit_head;
 
   mme_fifo #(
-    .data_t(order_t),
-    .Depth (OrderDepth)
+      .data_t(order_t),
+      .Depth (OrderDepth)
   ) u_order_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
-    .in_valid_i (dispatch),
-    .in_ready_o (order_push_ready),
-    .in_data_i  (order_push_data),
-    .out_valid_o(order_valid),
-    .out_ready_i(order_pop),
-    .out_data_o (order_head),
-    .count_o    ()
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (dispatch),
+      .in_ready_o (order_push_ready),
+      .in_data_i  (order_push_data),
+      .out_valid_o(order_valid),
+      .out_ready_i(order_pop),
+      .out_data_o (order_head),
+      .count_o    ()
   );
 
   always_comb begin
@@ -287,9 +287,9 @@ module mme_axi_wr
   assign beat_last = (beat_q == order_head.last_beat);
 
   // A dropped burst answers its client only after its last beat is taken.
-  assign drop_send    = drop_pending_q && !b_hit_head;
-  assign order_pop    = (beat_take && beat_last && !order_head.drop) || drop_send;
-  assign drop_dec     = drop_send;
+  assign drop_send = drop_pending_q && !b_hit_head;
+  assign order_pop = (beat_take && beat_last && !order_head.drop) || drop_send;
+  assign drop_dec = drop_send;
   assign drop_session = order_head.session;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -313,19 +313,19 @@ module mme_axi_wr
   assign w_push_data.last = beat_last;
 
   mme_fifo #(
-    .data_t(axi_wr_dat_t),
-    .Depth (2)
+      .data_t(axi_wr_dat_t),
+      .Depth (2)
   ) u_w_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
-    .in_valid_i (beat_take && !order_head.drop),
-    .in_ready_o (w_push_ready),
-    .in_data_i  (w_push_data),
-    .out_valid_o(m_axi_wvalid_o),
-    .out_ready_i(m_axi_wready_i),
-    .out_data_o ({m_axi_wdata_o, m_axi_wstrb_o, m_axi_wlast_o}),
-    .count_o    ()
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (beat_take && !order_head.drop),
+      .in_ready_o (w_push_ready),
+      .in_data_i  (w_push_data),
+      .out_valid_o(m_axi_wvalid_o),
+      .out_ready_i(m_axi_wready_i),
+      .out_data_o ({m_axi_wdata_o, m_axi_wstrb_o, m_axi_wlast_o}),
+      .count_o    ()
   );
 
   // ==========================================================================
@@ -341,27 +341,27 @@ module mme_axi_wr
   assign b_accept            = m_axi_bvalid_i && m_axi_bready_o;
 
   mme_ram_1r1w #(
-    .Depth(NumWrIds),
-    .Width($bits(owner_t))
+      .Depth(NumWrIds),
+      .Width($bits(owner_t))
   ) u_owner (
-    .clk_i  (clk_i),
-    .we_i   (aw_push),
-    .waddr_i(issue_id),
-    .wdata_i(issue_owner),
-    .re_i   (b_accept),
-    .raddr_i(m_axi_bid_i[WrIdW-1:0]),
-    .rdata_o(resp_owner)
+      .clk_i  (clk_i),
+      .we_i   (aw_push),
+      .waddr_i(issue_id),
+      .wdata_i(issue_owner),
+      .re_i   (b_accept),
+      .raddr_i(m_axi_bid_i[WrIdW-1:0]),
+      .rdata_o(resp_owner)
   );
 
   // ==========================================================================
   // Write responses
   // ==========================================================================
 
-  logic                   resp_valid_q;
-  logic [WrIdW-1:0]       resp_id_q;
-  logic                   resp_error_q;
-  logic [WrClientW-1:0]   resp_client;
-  logic [NumWrIds-1:0]    outstanding_q;
+  logic                 resp_valid_q;
+  logic [    WrIdW-1:0] resp_id_q;
+  logic                 resp_error_q;
+  logic [WrClientW-1:0] resp_client;
+  logic [ NumWrIds-1:0] outstanding_q;
 
   // Every response and fault is taken without backpressure.
   assign m_axi_bready_o = run_q;
@@ -423,11 +423,11 @@ module mme_axi_wr
   // Assertions
   // ==========================================================================
 
-  `MME_ASSERT(a_bid_client, !m_axi_bvalid_i
-              || (m_axi_bid_i[AxiIdW-1:WrIdW] == WrClientBase[AxiClientW-1:WrClientW]),
-              clk_i, rst_ni)
-  `MME_ASSERT(a_bid_outstanding, !resp_valid_q || outstanding_q[resp_id_q],
-              clk_i, rst_ni)
+  `MME_ASSERT(
+      a_bid_client,
+      !m_axi_bvalid_i || (m_axi_bid_i[AxiIdW-1:WrIdW] == WrClientBase[AxiClientW-1:WrClientW]),
+      clk_i, rst_ni)
+  `MME_ASSERT(a_bid_outstanding, !resp_valid_q || outstanding_q[resp_id_q], clk_i, rst_ni)
   `MME_ASSERT(a_tag_unique, !aw_push || !outstanding_q[issue_id], clk_i, rst_ni)
   `MME_ASSERT(a_client_wlast, !beat_take || (beat_in.last == beat_last), clk_i, rst_ni)
   `MME_ASSERT(a_bready_high, !run_q || m_axi_bready_o, clk_i, rst_ni)

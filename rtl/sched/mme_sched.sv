@@ -7,50 +7,49 @@
 module mme_sched
   import mme_pkg::*;
 #(
-  parameter int unsigned NumSess  = NumSessions,
-  localparam int unsigned SessIdxW = (NumSess > 1) ? $clog2(NumSess) : 1
+    parameter  int unsigned NumSess  = NumSessions,
+    localparam int unsigned SessIdxW = (NumSess > 1) ? $clog2(NumSess) : 1
 ) (
-  input  logic                clk_i,
-  input  logic                rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  sess_cfg_t           sess_cfg_i   [NumSess],
-  input  logic                enable_i,
-  input  logic                quiesce_i,
-  input  logic [QuantumW-1:0] sess_avail_i [NumSess],
-  input  logic                resident_i   [NumSess],
-  input  logic                sess_clear_i [NumSess],
+    input sess_cfg_t                sess_cfg_i  [NumSess],
+    input logic                     enable_i,
+    input logic                     quiesce_i,
+    input logic      [QuantumW-1:0] sess_avail_i[NumSess],
+    input logic                     resident_i  [NumSess],
+    input logic                     sess_clear_i[NumSess],
 
-  output logic                grant_valid_o,
-  input  logic                grant_ready_i,
-  output grant_t              grant_o,
+    output logic   grant_valid_o,
+    input  logic   grant_ready_i,
+    output grant_t grant_o,
 
-  input  logic                quantum_end_valid_i,
-  input  grant_t              quantum_end_i
+    input logic   quantum_end_valid_i,
+    input grant_t quantum_end_i
 );
 
-  localparam int unsigned DeficitW     = WeightW + 1;
-  localparam int unsigned CapFracW     = 8;
-  localparam int unsigned CapLevelW    = CapFracW + 4;
-  localparam int unsigned BwFracW      = 12;
-  localparam int unsigned BwLevelW     = BwDepthW + BwFracW;
-  localparam int unsigned BeatsW       = 14;
+  localparam int unsigned DeficitW = WeightW + 1;
+  localparam int unsigned CapFracW = 8;
+  localparam int unsigned CapLevelW = CapFracW + 4;
+  localparam int unsigned BwFracW = 12;
+  localparam int unsigned BwLevelW = BwDepthW + BwFracW;
+  localparam int unsigned BeatsW = 14;
   localparam int unsigned SettleCycles = 2;
 
   // grant classes, in order of service
-  localparam logic [1:0] KindToken  = 2'd0;
-  localparam logic [1:0] KindVod    = 2'd1;
+  localparam logic [1:0] KindToken = 2'd0;
+  localparam logic [1:0] KindVod = 2'd1;
   localparam logic [1:0] KindLiveRr = 2'd2;
 
-  localparam logic [CapLevelW-1:0] OneToken    = CapLevelW'(1 << CapFracW);
-  localparam logic [QuantumW-1:0]  FullQuantum = QuantumW'(QuantumMax);
-  localparam logic [CapFracW:0]    OneSb       = (CapFracW + 1)'(1 << CapFracW);
+  localparam logic [CapLevelW-1:0] OneToken = CapLevelW'(1 << CapFracW);
+  localparam logic [QuantumW-1:0] FullQuantum = QuantumW'(QuantumMax);
+  localparam logic [CapFracW:0] OneSb = (CapFracW + 1)'(1 << CapFracW);
 
-  typedef logic [BwLevelW-1:0]  bw_level_t;
+  typedef logic [BwLevelW-1:0] bw_level_t;
   typedef logic [CapLevelW-1:0] cap_level_t;
-  typedef logic [DeficitW-1:0]  deficit_t;
+  typedef logic [DeficitW-1:0] deficit_t;
 
-  function automatic logic [QuantumW-1:0] min_count(logic [QuantumW-1:0] a,
-                                                    logic [QuantumW-1:0] b);
+  function automatic logic [QuantumW-1:0] min_count(logic [QuantumW-1:0] a, logic [QuantumW-1:0] b);
     return (a < b) ? a : b;
   endfunction
 
@@ -58,22 +57,22 @@ module mme_sched
   // Registered configuration
   // ==========================================================================
 
-  logic                 live_q        [NumSess];
-  logic [PriorityW-1:0] priority_q    [NumSess];
-  logic [WeightW-1:0]   weight_q      [NumSess];
-  logic [CapW-1:0]      cap_q         [NumSess];
-  logic [CapFracW:0]    cap_net_q     [NumSess];
-  cap_level_t           cap_depth_q   [NumSess];
-  logic [BwRateW-1:0]   rate_q        [NumSess];
-  bw_level_t            bw_full_q     [NumSess];
-  bw_level_t            bw_headroom_q [NumSess];
-  bw_level_t            config_full   [NumSess];
-  cap_level_t           config_depth  [NumSess];
+  logic                       live_q       [NumSess];
+  logic       [PriorityW-1:0] priority_q   [NumSess];
+  logic       [  WeightW-1:0] weight_q     [NumSess];
+  logic       [     CapW-1:0] cap_q        [NumSess];
+  logic       [   CapFracW:0] cap_net_q    [NumSess];
+  cap_level_t                 cap_depth_q  [NumSess];
+  logic       [  BwRateW-1:0] rate_q       [NumSess];
+  bw_level_t                  bw_full_q    [NumSess];
+  bw_level_t                  bw_headroom_q[NumSess];
+  bw_level_t                  config_full  [NumSess];
+  cap_level_t                 config_depth [NumSess];
 
   // DEPTH 0 acts as 1 and values above 8 as 8
   always_comb begin
     for (int s = 0; s < NumSess; s++) begin
-      config_full[s]  = {sess_cfg_i[s].bw_depth, BwFracW'(0)};
+      config_full[s] = {sess_cfg_i[s].bw_depth, BwFracW'(0)};
       config_depth[s] = (sess_cfg_i[s].live_depth == '0) ? OneToken
                         : (sess_cfg_i[s].live_depth > 4'd8) ? CapLevelW'(8 << CapFracW)
                         : {sess_cfg_i[s].live_depth, CapFracW'(0)};
@@ -95,14 +94,14 @@ module mme_sched
       end
     end else begin
       for (int s = 0; s < NumSess; s++) begin
-        live_q[s]        <= (sess_cfg_i[s].sess_class == ClassLive);
-        priority_q[s]    <= sess_cfg_i[s].priority_level;
-        weight_q[s]      <= (sess_cfg_i[s].weight == '0) ? WeightW'(1) : sess_cfg_i[s].weight;
-        cap_q[s]         <= sess_cfg_i[s].live_cap;
-        cap_net_q[s]     <= OneSb - (CapFracW + 1)'(sess_cfg_i[s].live_cap);
-        cap_depth_q[s]   <= config_depth[s];
-        rate_q[s]        <= sess_cfg_i[s].bw_rate;
-        bw_full_q[s]     <= config_full[s];
+        live_q[s] <= (sess_cfg_i[s].sess_class == ClassLive);
+        priority_q[s] <= sess_cfg_i[s].priority_level;
+        weight_q[s] <= (sess_cfg_i[s].weight == '0) ? WeightW'(1) : sess_cfg_i[s].weight;
+        cap_q[s] <= sess_cfg_i[s].live_cap;
+        cap_net_q[s] <= OneSb - (CapFracW + 1)'(sess_cfg_i[s].live_cap);
+        cap_depth_q[s] <= config_depth[s];
+        rate_q[s] <= sess_cfg_i[s].bw_rate;
+        bw_full_q[s] <= config_full[s];
         bw_headroom_q[s] <= (config_full[s] > BwLevelW'(sess_cfg_i[s].bw_rate))
                             ? config_full[s] - BwLevelW'(sess_cfg_i[s].bw_rate) : '0;
       end
@@ -113,20 +112,20 @@ module mme_sched
   // Quantum sequencing
   // ==========================================================================
 
-  logic                 outstanding_q;
-  logic [1:0]           settle_q;
-  logic                 offer_q;
-  logic                 grant_fire;
-  logic                 probe;
-  logic                 flush;
-  logic [SessIdxW-1:0]  granted_session_q;
-  logic [1:0]           granted_kind_q;
-  logic [QuantumW-1:0]  granted_count_q;
-  logic                 end_valid_q;
-  logic [QuantumW-1:0]  end_count_q;
-  logic                 offer_load;
-  logic                 any_clear;
-  logic                 visit_lost;
+  logic                outstanding_q;
+  logic [         1:0] settle_q;
+  logic                offer_q;
+  logic                grant_fire;
+  logic                probe;
+  logic                flush;
+  logic [SessIdxW-1:0] granted_session_q;
+  logic [         1:0] granted_kind_q;
+  logic [QuantumW-1:0] granted_count_q;
+  logic                end_valid_q;
+  logic [QuantumW-1:0] end_count_q;
+  logic                offer_load;
+  logic                any_clear;
+  logic                visit_lost;
 
   always_comb begin
     any_clear = 1'b0;
@@ -174,14 +173,14 @@ module mme_sched
   // Eligibility
   // ==========================================================================
 
-  logic [NumSess-1:0] live_token_q;
-  logic [NumSess-1:0] vod_q;
-  logic [NumSess-1:0] live_any_q;
-  logic [NumSess-1:0] eligible;
-  bw_level_t          bw_level_q  [NumSess];
-  cap_level_t         cap_level_q [NumSess];
-  deficit_t           deficit_q   [NumSess];
-  logic               running;
+  logic       [NumSess-1:0] live_token_q;
+  logic       [NumSess-1:0] vod_q;
+  logic       [NumSess-1:0] live_any_q;
+  logic       [NumSess-1:0] eligible;
+  bw_level_t                bw_level_q   [NumSess];
+  cap_level_t               cap_level_q  [NumSess];
+  deficit_t                 deficit_q    [NumSess];
+  logic                     running;
 
   assign running = enable_i && !quiesce_i;
 
@@ -218,25 +217,25 @@ module mme_sched
   logic                pick_valid;
   logic                pick_found;
   logic [SessIdxW-1:0] pick_session;
-  logic [1:0]          pick_kind;
+  logic [         1:0] pick_kind;
 
   mme_sched_pick #(
-    .NumSess(NumSess)
+      .NumSess(NumSess)
   ) u_pick (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .probe_i       (probe),
-    .flush_i       (flush),
-    .live_token_i  (live_token_q),
-    .vod_i         (vod_q),
-    .live_i        (live_any_q),
-    .priority_i    (priority_q),
-    .vod_pointer_i (vod_pointer_q),
-    .live_pointer_i(live_pointer_q),
-    .pick_valid_o  (pick_valid),
-    .pick_found_o  (pick_found),
-    .pick_session_o(pick_session),
-    .pick_kind_o   (pick_kind)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .probe_i       (probe),
+      .flush_i       (flush),
+      .live_token_i  (live_token_q),
+      .vod_i         (vod_q),
+      .live_i        (live_any_q),
+      .priority_i    (priority_q),
+      .vod_pointer_i (vod_pointer_q),
+      .live_pointer_i(live_pointer_q),
+      .pick_valid_o  (pick_valid),
+      .pick_found_o  (pick_found),
+      .pick_session_o(pick_session),
+      .pick_kind_o   (pick_kind)
   );
 
   // ==========================================================================
@@ -244,17 +243,17 @@ module mme_sched
   // ==========================================================================
 
   // load: the picked session's counters
-  logic                load_valid_q;
-  logic [SessIdxW-1:0] load_session_q;
-  logic [1:0]          load_kind_q;
-  logic [BwDepthW-1:0] load_level_q;
-  logic                load_regulated_q;
-  logic                load_resident_q;
-  logic [BwRateW-1:0]  load_rate_q;
-  deficit_t            load_deficit_q;
-  logic [WeightW-1:0]  load_weight_q;
-  logic                load_continue_q;
-  logic [3:0]          load_tokens_q;
+  logic                    load_valid_q;
+  logic     [SessIdxW-1:0] load_session_q;
+  logic     [         1:0] load_kind_q;
+  logic     [BwDepthW-1:0] load_level_q;
+  logic                    load_regulated_q;
+  logic                    load_resident_q;
+  logic     [ BwRateW-1:0] load_rate_q;
+  deficit_t                load_deficit_q;
+  logic     [ WeightW-1:0] load_weight_q;
+  logic                    load_continue_q;
+  logic     [         3:0] load_tokens_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -265,31 +264,31 @@ module mme_sched
   end
 
   always_ff @(posedge clk_i) begin
-    load_session_q   <= pick_session;
-    load_kind_q      <= pick_kind;
-    load_level_q     <= bw_level_q[pick_session][BwLevelW-1:BwFracW];
+    load_session_q <= pick_session;
+    load_kind_q <= pick_kind;
+    load_level_q <= bw_level_q[pick_session][BwLevelW-1:BwFracW];
     load_regulated_q <= (rate_q[pick_session] != '0);
-    load_resident_q  <= resident_i[pick_session];
-    load_rate_q      <= rate_q[pick_session];
-    load_deficit_q   <= deficit_q[pick_session];
-    load_weight_q    <= weight_q[pick_session];
+    load_resident_q <= resident_i[pick_session];
+    load_rate_q <= rate_q[pick_session];
+    load_deficit_q <= deficit_q[pick_session];
+    load_weight_q <= weight_q[pick_session];
     load_continue_q  <= visit_open_q && (vod_pointer_q == pick_session)
                         && (deficit_q[pick_session] != '0);
-    load_tokens_q    <= cap_level_q[pick_session][CapLevelW-1:CapFracW];
+    load_tokens_q <= cap_level_q[pick_session][CapLevelW-1:CapFracW];
   end
 
   // size: SBs the bucket covers, the visit deficit and the class limit
-  logic                size_valid_q;
-  logic [SessIdxW-1:0] size_session_q;
-  logic [1:0]          size_kind_q;
-  logic [QuantumW-1:0] size_cover_q;
-  logic [QuantumW-1:0] size_limit_q;
-  logic                size_continue_q;
-  logic                size_regulated_q;
-  logic                size_resident_q;
-  logic [BwRateW-1:0]  size_rate_q;
-  deficit_t            visit_deficit;
-  logic [QuantumW-1:0] covered;
+  logic                    size_valid_q;
+  logic     [SessIdxW-1:0] size_session_q;
+  logic     [         1:0] size_kind_q;
+  logic     [QuantumW-1:0] size_cover_q;
+  logic     [QuantumW-1:0] size_limit_q;
+  logic                    size_continue_q;
+  logic                    size_regulated_q;
+  logic                    size_resident_q;
+  logic     [ BwRateW-1:0] size_rate_q;
+  deficit_t                visit_deficit;
+  logic     [QuantumW-1:0] covered;
 
   always_comb begin
     covered = '0;
@@ -323,21 +322,22 @@ module mme_sched
     size_rate_q      <= load_rate_q;
     case (load_kind_q)
       KindToken: size_limit_q <= min_count(load_tokens_q, FullQuantum);
-      KindVod:   size_limit_q <= (visit_deficit > deficit_t'(QuantumMax)) ? FullQuantum
+      KindVod:
+      size_limit_q <= (visit_deficit > deficit_t'(QuantumMax)) ? FullQuantum
                                  : QuantumW'(visit_deficit);
-      default:   size_limit_q <= FullQuantum;
+      default: size_limit_q <= FullQuantum;
     endcase
   end
 
   // count: the quantum against the SBs the session has now
   logic                count_valid_q;
   logic [SessIdxW-1:0] count_session_q;
-  logic [1:0]          count_kind_q;
+  logic [         1:0] count_kind_q;
   logic [QuantumW-1:0] count_q;
   logic                count_continue_q;
   logic                count_regulated_q;
   logic                count_resident_q;
-  logic [BwRateW-1:0]  count_rate_q;
+  logic [ BwRateW-1:0] count_rate_q;
   logic [QuantumW-1:0] avail_now;
 
   assign avail_now = sess_avail_i[size_session_q];
@@ -364,17 +364,17 @@ module mme_sched
   // Grant
   // ==========================================================================
 
-  logic [BeatsW-1:0]        charge_beats;
-  logic signed [BwLevelW:0] bw_delta_q;
-  logic                     charge_pending_q;
-  logic                     grant_regulated_q;
-  logic                     grant_resident_q;
-  logic [BwRateW-1:0]       grant_rate_q;
-  logic                     grant_continue_q;
-  deficit_t                 granted_deficit;
-  deficit_t                 granted_weight;
-  logic [QuantumW-1:0]      offer_avail;
-  logic [QuantumW-1:0]      offer_count;
+  logic        [  BeatsW-1:0] charge_beats;
+  logic signed [  BwLevelW:0] bw_delta_q;
+  logic                       charge_pending_q;
+  logic                       grant_regulated_q;
+  logic                       grant_resident_q;
+  logic        [ BwRateW-1:0] grant_rate_q;
+  logic                       grant_continue_q;
+  deficit_t                   granted_deficit;
+  deficit_t                   granted_weight;
+  logic        [QuantumW-1:0] offer_avail;
+  logic        [QuantumW-1:0] offer_count;
 
   // The session may have lost SBs since the count stage, so the quantum is
   // trimmed to what it has in the cycle the offer is made.
@@ -410,8 +410,8 @@ module mme_sched
                         + (grant_resident_q ? '0 : BeatsW'(BeatsRefill));
 
   always_ff @(posedge clk_i) begin
-    bw_delta_q <= $signed({1'b0, BwLevelW'(grant_rate_q)})
-                  - $signed({1'b0, BwDepthW'(charge_beats), BwFracW'(0)});
+    bw_delta_q <= $signed({1'b0, BwLevelW'(grant_rate_q)}) -
+        $signed({1'b0, BwDepthW'(charge_beats), BwFracW'(0)});
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -431,9 +431,9 @@ module mme_sched
   // ==========================================================================
 
   logic       fill_q;
-  bw_level_t  bw_level_d  [NumSess];
-  cap_level_t cap_level_d [NumSess];
-  deficit_t   deficit_d   [NumSess];
+  bw_level_t  bw_level_d [NumSess];
+  cap_level_t cap_level_d[NumSess];
+  deficit_t   deficit_d  [NumSess];
 
   // The visit deficit is taken again from the deficit at the grant, because
   // the session may have lost its deficit since the pick read it.
@@ -454,7 +454,7 @@ module mme_sched
       outstanding_here = (outstanding_q || offer_q) && (granted_session_q == SessIdxW'(s));
 
       // bandwidth bucket
-      charged = $signed({1'b0, bw_level_q[s]}) + bw_delta_q;
+      charged          = $signed({1'b0, bw_level_q[s]}) + bw_delta_q;
       if (sess_clear_i[s] || fill_q) begin
         bw_level_d[s] = config_full[s];
       end else if (charge_pending_q && (granted_session_q == SessIdxW'(s))) begin
@@ -468,8 +468,8 @@ module mme_sched
       // cap bucket
       // A token quantum is charged at its end for the SBs it searched, each
       // taking one token and adding CAP back, so a short end is charged less.
-      filled  = cap_level_q[s] + CapLevelW'(end_count_q) * CapLevelW'(cap_q[s]);
-      spent   = CapLevelW'(end_count_q) * CapLevelW'(cap_net_q[s]);
+      filled = cap_level_q[s] + CapLevelW'(end_count_q) * CapLevelW'(cap_q[s]);
+      spent = CapLevelW'(end_count_q) * CapLevelW'(cap_net_q[s]);
       own_end = end_valid_q && (granted_session_q == SessIdxW'(s)) && (granted_kind_q == KindToken);
       if (sess_clear_i[s] || fill_q) begin
         cap_level_d[s] = config_depth[s];
@@ -559,7 +559,7 @@ module mme_sched
         end
       end else if (visit_lost) begin
         vod_pointer_q <= (vod_pointer_q == SessIdxW'(NumSess - 1)) ? '0 : vod_pointer_q + SessIdxW'(1);
-        visit_open_q  <= 1'b0;
+        visit_open_q <= 1'b0;
       end
       if (grant_fire && (granted_kind_q == KindLiveRr)) begin
         live_pointer_q <= next_session;
@@ -573,14 +573,18 @@ module mme_sched
 
   `MME_ASSERT_HANDSHAKE(a_grant, grant_valid_o, grant_ready_i, grant_o, clk_i, rst_ni)
   `MME_ASSERT(a_one_quantum, !(grant_valid_o && outstanding_q), clk_i, rst_ni)
-  `MME_ASSERT(a_grant_count, !grant_valid_o
-              || ((grant_o.count != '0) && (grant_o.count <= FullQuantum)), clk_i, rst_ni)
+  `MME_ASSERT(a_grant_count,
+              !grant_valid_o || ((grant_o.count != '0) && (grant_o.count <= FullQuantum)), clk_i,
+              rst_ni)
   `MME_ASSERT(a_end_expected, !quantum_end_valid_i || outstanding_q, clk_i, rst_ni)
-  `MME_ASSERT(a_end_session, !(quantum_end_valid_i && outstanding_q)
-              || (quantum_end_i.session == SessionW'(granted_session_q)), clk_i, rst_ni)
-  `MME_ASSERT(a_end_count, !(quantum_end_valid_i && outstanding_q)
-              || (quantum_end_i.count <= granted_count_q), clk_i, rst_ni)
-  `MME_ASSERT(a_bw_charge, !charge_pending_q
-              || ($signed({1'b0, bw_level_q[granted_session_q]}) + bw_delta_q >= 0), clk_i, rst_ni)
+  `MME_ASSERT(
+      a_end_session,
+      !(quantum_end_valid_i && outstanding_q) || (quantum_end_i.session == SessionW'(granted_session_q)),
+      clk_i, rst_ni)
+  `MME_ASSERT(a_end_count,
+              !(quantum_end_valid_i && outstanding_q) || (quantum_end_i.count <= granted_count_q),
+              clk_i, rst_ni)
+  `MME_ASSERT(a_bw_charge, !charge_pending_q || ($signed({1'b0, bw_level_q[granted_session_q]})
+              + bw_delta_q >= 0), clk_i, rst_ni)
 
 endmodule

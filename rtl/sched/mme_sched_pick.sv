@@ -7,34 +7,34 @@
 module mme_sched_pick
   import mme_pkg::*;
 #(
-  parameter int unsigned NumSess   = NumSessions,
-  localparam int unsigned SessIdxW  = (NumSess > 1) ? $clog2(NumSess) : 1,
-  localparam int unsigned GroupSize = (NumSess < 8) ? NumSess : 8,
-  localparam int unsigned NumGroups = (NumSess + GroupSize - 1) / GroupSize
+    parameter  int unsigned NumSess   = NumSessions,
+    localparam int unsigned SessIdxW  = (NumSess > 1) ? $clog2(NumSess) : 1,
+    localparam int unsigned GroupSize = (NumSess < 8) ? NumSess : 8,
+    localparam int unsigned NumGroups = (NumSess + GroupSize - 1) / GroupSize
 ) (
-  input  logic                 clk_i,
-  input  logic                 rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic                 probe_i,
-  input  logic                 flush_i,
-  input  logic [NumSess-1:0]   live_token_i,
-  input  logic [NumSess-1:0]   vod_i,
-  input  logic [NumSess-1:0]   live_i,
-  input  logic [PriorityW-1:0] priority_i [NumSess],
-  input  logic [SessIdxW-1:0]  vod_pointer_i,
-  input  logic [SessIdxW-1:0]  live_pointer_i,
+    input logic                 probe_i,
+    input logic                 flush_i,
+    input logic [  NumSess-1:0] live_token_i,
+    input logic [  NumSess-1:0] vod_i,
+    input logic [  NumSess-1:0] live_i,
+    input logic [PriorityW-1:0] priority_i    [NumSess],
+    input logic [ SessIdxW-1:0] vod_pointer_i,
+    input logic [ SessIdxW-1:0] live_pointer_i,
 
-  output logic                 pick_valid_o,
-  output logic                 pick_found_o,
-  output logic [SessIdxW-1:0]  pick_session_o,
-  output logic [1:0]           pick_kind_o
+    output logic                pick_valid_o,
+    output logic                pick_found_o,
+    output logic [SessIdxW-1:0] pick_session_o,
+    output logic [         1:0] pick_kind_o
 );
 
   localparam int unsigned LocalW = (GroupSize > 1) ? $clog2(GroupSize) : 1;
-  localparam int unsigned KeyW   = 1 + PriorityW + SessIdxW;
+  localparam int unsigned KeyW = 1 + PriorityW + SessIdxW;
 
-  localparam logic [1:0] KindToken  = 2'd0;
-  localparam logic [1:0] KindVod    = 2'd1;
+  localparam logic [1:0] KindToken = 2'd0;
+  localparam logic [1:0] KindVod = 2'd1;
   localparam logic [1:0] KindLiveRr = 2'd2;
 
   typedef logic [KeyW-1:0] key_t;
@@ -77,14 +77,14 @@ module mme_sched_pick
   // priority and, between equal priorities, the lower session.
   always_ff @(posedge clk_i) begin
     for (int g = 0; g < NumGroups; g++) begin
-      key_t                 keys          [GroupSize];
+      key_t                 keys         [GroupSize];
       logic [GroupSize-1:0] vod_request;
       logic [GroupSize-1:0] live_request;
       logic [GroupSize-1:0] vod_after;
       logic [GroupSize-1:0] live_after;
       for (int i = 0; i < GroupSize; i++) begin
         int unsigned s;
-        s = g * GroupSize + i;
+        s               = g * GroupSize + i;
         keys[i]         = '0;
         vod_request[i]  = 1'b0;
         live_request[i] = 1'b0;
@@ -163,7 +163,7 @@ module mme_sched_pick
   logic                pick_valid_q;
   logic                pick_found_q;
   logic [SessIdxW-1:0] pick_session_q;
-  logic [1:0]          pick_kind_q;
+  logic [         1:0] pick_kind_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -192,7 +192,7 @@ module mme_sched_pick
   assign pick_session_o = pick_session_q;
   assign pick_kind_o    = pick_kind_q;
 
-  `MME_ASSERT(a_pick_known, !pick_valid_q || !$isunknown({pick_found_q, pick_session_q}),
-              clk_i, rst_ni)
+  `MME_ASSERT(a_pick_known, !pick_valid_q || !$isunknown({pick_found_q, pick_session_q}), clk_i,
+              rst_ni)
 
 endmodule
