@@ -17,7 +17,10 @@ module mme_axi_fault
 
     input logic  kill_valid_i,
     input kill_t kill_i,
-    input logic  sess_quiet_i[NumSessions],
+
+    input logic                check_valid_i,
+    input logic [SessionW-1:0] check_session_i,
+    input logic [ JobSeqW-1:0] check_seq_i,
 
     output logic   fault_valid_o,
     input  logic   fault_ready_i,
@@ -45,28 +48,31 @@ module mme_axi_fault
 
   // Each session keeps the range of its last kill, joined with the range
   // before it when the two touch. A read fault inside it belongs to a killed
-  // job and changes nothing (a write fault there can still be a completion
-  // write). The range is dropped once the session has no transfer in the port,
-  // so that it does not outlive a pause in the session's traffic and meet
-  // the sequence numbers of much later jobs.
+  // job and changes nothing, so it is dropped here. The descriptor engine
+  // forgets its own kill range at RESUME, while reads of the killed jobs can
+  // still be answered. A write fault there is kept, because it can be the
+  // fault of a completion write.
   logic  [NumSessions-1:0] slot_valid_q;
   slot_t                   slot_q         [NumSessions];
   logic  [NumSessions-1:0] killed_valid_q;
   logic  [    JobSeqW-1:0] killed_first_q [NumSessions];
   logic  [    JobSeqW-1:0] killed_last_q  [NumSessions];
   logic  [NumSessions-1:0] killed_join;
+  logic  [NumSessions-1:0] killed_stale;
   logic  [NumSessions-1:0] slot_dead;
-  logic  [NumSessions-1:0] out_here;
+  logic  [NumSessions-1:0] slot_live;
+  logic  [ NumSources-1:0] source_live;
 
-  function automatic logic read_dead(fault_t fault, logic valid, logic [JobSeqW-1:0] first,
-                                     logic [JobSeqW-1:0] last);
-    return valid && !fault.write && seq_in_range(fault.job_seq, first, last);
-  endfunction
-
+  // A read of a job 64 to 191 jobs after the range ends the range, long
+  // before sequence numbers wrap around into it.
   always_comb begin
     for (int s = 0; s < NumSessions; s++) begin
+      logic [JobSeqW-1:0] distance;
+      distance = check_seq_i - killed_last_q[s];
       killed_join[s] = killed_valid_q[s] &&
           seq_in_range(kill_i.seq_first, killed_first_q[s], killed_last_q[s] + JobSeqW'(1));
+      killed_stale[s] = check_valid_i && (check_session_i == SessionW'(s))
+                        && (distance[JobSeqW-1] != distance[JobSeqW-2]);
     end
   end
 
@@ -77,7 +83,7 @@ module mme_axi_fault
       for (int s = 0; s < NumSessions; s++) begin
         if (kill_valid_i && (kill_i.session == SessionW'(s))) begin
           killed_valid_q[s] <= 1'b1;
-        end else if (sess_quiet_i[s] && !slot_valid_q[s] && !out_here[s]) begin
+        end else if (killed_stale[s]) begin
           killed_valid_q[s] <= 1'b0;
         end
       end
@@ -93,57 +99,44 @@ module mme_axi_fault
     end
   end
 
-  // ==========================================================================
-  // Merge of new faults
-  // ==========================================================================
-
-  // A session keeps one pending fault. A fault of a job that has not been
-  // killed wins over a read fault of a killed job. Among faults of the same
-  // kind the oldest job's is kept, and a tie keeps the earlier one. The
-  // descriptor engine would kill the younger jobs with the older fault anyway
-  // and then drop their faults, so nothing it acts on is lost.
-  logic [NumSources-1:0] source_win;
-  logic [NumSources-1:0] source_dead;
-
-  // fault a is kept ahead of fault b
-  function automatic logic ahead(logic [JobSeqW-1:0] a_seq, logic a_dead, logic [JobSeqW-1:0] b_seq,
-                                 logic b_dead);
-    return (b_dead && !a_dead) || ((a_dead == b_dead) && seq_older(a_seq, b_seq));
-  endfunction
-
   always_comb begin
     for (int s = 0; s < NumSessions; s++) begin
       slot_dead[s] = killed_valid_q[s] && !slot_q[s].write &&
           seq_in_range(slot_q[s].job_seq, killed_first_q[s], killed_last_q[s]);
+      slot_live[s] = slot_valid_q[s] && !slot_dead[s];
     end
     for (int k = 0; k < NumSources; k++) begin
-      source_dead[k] = read_dead(
-        source_fault_i[k],
-        killed_valid_q[source_fault_i[k].session],
-        killed_first_q[source_fault_i[k].session],
-        killed_last_q[source_fault_i[k].session]
-      );
+      logic [SessionW-1:0] session;
+      session = source_fault_i[k].session;
+      source_live[k] = source_valid_i[k] && !(killed_valid_q[session] && !source_fault_i[k].write &&
+          seq_in_range(source_fault_i[k].job_seq, killed_first_q[session], killed_last_q[session]));
     end
   end
 
+  // ==========================================================================
+  // Merge of new faults
+  // ==========================================================================
+
+  // A session keeps one pending fault. Of several, the oldest job's fault is
+  // kept, and a tie keeps the earlier one. The descriptor engine would kill
+  // the younger jobs with the older fault anyway and then drop their faults,
+  // so nothing it acts on is lost.
+  logic [NumSources-1:0] source_win;
+
   always_comb begin
     for (int k = 0; k < NumSources; k++) begin
-      source_win[k] = source_valid_i[k];
-      if (slot_valid_q[source_fault_i[k].session] && !ahead(
-              source_fault_i[k].job_seq,
-              source_dead[k],
-              slot_q[source_fault_i[k].session].job_seq,
-              slot_dead[source_fault_i[k].session]
+      logic [SessionW-1:0] session;
+      session = source_fault_i[k].session;
+      source_win[k] = source_live[k];
+      if (slot_live[session] && !seq_older(
+              source_fault_i[k].job_seq, slot_q[session].job_seq
           )) begin
         source_win[k] = 1'b0;
       end
       for (int j = 0; j < NumSources; j++) begin
-        if (j != k && source_valid_i[j]
-            && (source_fault_i[j].session == source_fault_i[k].session)
-            && (ahead(
-                source_fault_i[j].job_seq, source_dead[j], source_fault_i[k].job_seq, source_dead[k]
-            ) || ((source_fault_i[j].job_seq == source_fault_i[k].job_seq) &&
-                  (source_dead[j] == source_dead[k]) && (j < k)))) begin
+        if (j != k && source_live[j] && (source_fault_i[j].session == session) && (seq_older(
+                source_fault_i[j].job_seq, source_fault_i[k].job_seq
+            ) || ((source_fault_i[j].job_seq == source_fault_i[k].job_seq) && (j < k)))) begin
           source_win[k] = 1'b0;
         end
       end
@@ -161,14 +154,14 @@ module mme_axi_fault
   slot_t                    drain_slot;
   logic   [   SessionW-1:0] drain_session;
 
-  assign out_load = (slot_valid_q != '0) && (!out_valid_q || fault_ready_i);
+  assign out_load = (slot_live != '0) && (!out_valid_q || fault_ready_i);
 
   mme_axi_rr #(
       .Width(NumSessions)
   ) u_drain_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .request_i(slot_valid_q),
+      .request_i(slot_live),
       .advance_i(out_load),
       .grant_o  (drain_grant)
   );
@@ -210,13 +203,14 @@ module mme_axi_fault
   // Slots
   // ==========================================================================
 
-  // A winning fault is written in the cycle its slot drains, so it stays.
+  // A winning fault is written in the cycle its slot drains, so it stays. A
+  // slot whose job has been killed since it was written is emptied.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_valid_q <= '0;
     end else begin
       for (int s = 0; s < NumSessions; s++) begin
-        if (out_load && drain_grant[s]) begin
+        if ((out_load && drain_grant[s]) || slot_dead[s]) begin
           slot_valid_q[s] <= 1'b0;
         end
       end
@@ -240,8 +234,7 @@ module mme_axi_fault
 
   always_comb begin
     for (int s = 0; s < NumSessions; s++) begin
-      out_here[s]  = out_valid_q && (out_q.session == SessionW'(s));
-      pending_o[s] = slot_valid_q[s] || out_here[s];
+      pending_o[s] = slot_valid_q[s] || (out_valid_q && (out_q.session == SessionW'(s)));
     end
   end
 
@@ -250,17 +243,17 @@ module mme_axi_fault
   // ==========================================================================
 
   logic [NumSessions-1:0] win_sessions;
-  logic [NumSessions-1:0] live_arrival;
+  logic [NumSessions-1:0] live_sessions;
 
   always_comb begin
-    win_sessions = '0;
-    live_arrival = '0;
+    win_sessions  = '0;
+    live_sessions = '0;
     for (int k = 0; k < NumSources; k++) begin
       if (source_win[k]) begin
         win_sessions[source_fault_i[k].session] = 1'b1;
       end
-      if (source_valid_i[k] && !source_dead[k]) begin
-        live_arrival[source_fault_i[k].session] = 1'b1;
+      if (source_live[k]) begin
+        live_sessions[source_fault_i[k].session] = 1'b1;
       end
     end
   end
@@ -269,7 +262,7 @@ module mme_axi_fault
   `MME_ASSERT(a_one_win_per_session, $countones(source_win) == $countones(win_sessions), clk_i,
               rst_ni)
   `MME_ASSERT(a_drain_onehot, $onehot0(drain_grant), clk_i, rst_ni)
-  `MME_ASSERT(a_live_over_killed, (live_arrival & slot_valid_q & slot_dead & ~win_sessions) == '0,
-              clk_i, rst_ni)
+  `MME_ASSERT(a_drain_live, (drain_grant & ~slot_live) == '0, clk_i, rst_ni)
+  `MME_ASSERT(a_empty_slot_taken, (live_sessions & ~slot_live & ~win_sessions) == '0, clk_i, rst_ni)
 
 endmodule

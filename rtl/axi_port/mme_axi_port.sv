@@ -113,12 +113,14 @@ module mme_axi_port
   // Read side
   // ==========================================================================
 
-  logic   source_valid[NumFaultSources];
-  fault_t source_fault[NumFaultSources];
-  logic   read_busy   [    NumSessions];
-  logic   write_busy  [    NumSessions];
-  logic   fault_busy  [    NumSessions];
-  logic   sess_quiet  [    NumSessions];
+  logic                  source_valid       [NumFaultSources];
+  fault_t                source_fault       [NumFaultSources];
+  logic                  read_busy          [    NumSessions];
+  logic                  write_busy         [    NumSessions];
+  logic                  fault_busy         [    NumSessions];
+  logic                  read_check_valid;
+  logic   [SessionW-1:0] read_check_session;
+  logic   [ JobSeqW-1:0] read_check_seq;
 
   mme_axi_rd u_rd (
       .clk_i            (clk_i),
@@ -134,6 +136,9 @@ module mme_axi_port
       .win_fault_o      (source_fault[0]),
       .rsp_fault_valid_o(source_valid[1]),
       .rsp_fault_o      (source_fault[1]),
+      .check_valid_o    (read_check_valid),
+      .check_session_o  (read_check_session),
+      .check_seq_o      (read_check_seq),
       .busy_o           (read_busy),
       .m_axi_arid_o     (m_axi_arid_o),
       .m_axi_araddr_o   (m_axi_araddr_o),
@@ -189,26 +194,22 @@ module mme_axi_port
   // Pending faults
   // ==========================================================================
 
-  always_comb begin
-    for (int s = 0; s < NumSessions; s++) begin
-      sess_quiet[s] = !read_busy[s] && !write_busy[s];
-    end
-  end
-
   mme_axi_fault #(
       .NumSources(NumFaultSources)
   ) u_fault (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .source_valid_i(source_valid),
-      .source_fault_i(source_fault),
-      .kill_valid_i  (kill_valid_i),
-      .kill_i        (kill_i),
-      .sess_quiet_i  (sess_quiet),
-      .fault_valid_o (fault_valid_o),
-      .fault_ready_i (fault_ready_i),
-      .fault_o       (fault_o),
-      .pending_o     (fault_busy)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .source_valid_i (source_valid),
+      .source_fault_i (source_fault),
+      .kill_valid_i   (kill_valid_i),
+      .kill_i         (kill_i),
+      .check_valid_i  (read_check_valid),
+      .check_session_i(read_check_session),
+      .check_seq_i    (read_check_seq),
+      .fault_valid_o  (fault_valid_o),
+      .fault_ready_i  (fault_ready_i),
+      .fault_o        (fault_o),
+      .pending_o      (fault_busy)
   );
 
   // ==========================================================================

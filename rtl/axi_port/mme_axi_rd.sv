@@ -25,6 +25,10 @@ module mme_axi_rd
     output logic   rsp_fault_valid_o,
     output fault_t rsp_fault_o,
 
+    output logic                check_valid_o,
+    output logic [SessionW-1:0] check_session_o,
+    output logic [ JobSeqW-1:0] check_seq_o,
+
     output logic busy_o[NumSessions],
 
     output logic [  AxiIdW-1:0] m_axi_arid_o,
@@ -338,6 +342,10 @@ module mme_axi_rd
   assign win_fault_o.job_seq = checked_req.job_seq;
   assign win_fault_o.code    = ErrWindowFault;
   assign win_fault_o.write   = 1'b0;
+
+  assign check_valid_o       = checked_valid;
+  assign check_session_o     = checked_req.session;
+  assign check_seq_o         = checked_req.job_seq;
 
   mme_fifo #(
       .data_t(ar_beat_t),

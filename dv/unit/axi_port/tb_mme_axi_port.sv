@@ -984,7 +984,9 @@ module tb_mme_axi_port;
   fault_t order_fault [4];
   logic   order_kill_valid;
   kill_t  order_kill;
-  logic   order_quiet [NumSessions];
+  logic                order_check_valid;
+  logic [SessionW-1:0] order_check_session;
+  logic [ JobSeqW-1:0] order_check_seq;
   logic   order_out_valid;
   logic   order_ready;
   fault_t order_out;
@@ -1000,7 +1002,9 @@ module tb_mme_axi_port;
     .source_fault_i(order_fault),
     .kill_valid_i  (order_kill_valid),
     .kill_i        (order_kill),
-    .sess_quiet_i  (order_quiet),
+    .check_valid_i  (order_check_valid),
+    .check_session_i(order_check_session),
+    .check_seq_i    (order_check_seq),
     .fault_valid_o (order_out_valid),
     .fault_ready_i (order_ready),
     .fault_o       (order_out),
@@ -1026,29 +1030,34 @@ module tb_mme_axi_port;
       order_valid[k] = 1'b0;
       order_fault[k] = '0;
     end
-    order_kill_valid = 1'b0;
-    order_kill       = '0;
+    order_kill_valid    = 1'b0;
+    order_kill          = '0;
+    order_check_valid   = 1'b0;
+    order_check_session = SessionW'(OrderSession);
+    order_check_seq     = '0;
   endtask
 
   // Fault first_seq on source first_source, then second_seq on
   // second_source gap cycles later. Job killed_seq, and then job later_kill,
-  // are killed beforehand unless negative, and the session has no transfer in
-  // the port when quiet is set. The fault of expect_seq must reach the output.
+  // are killed beforehand unless negative. A read of a job 64 jobs later is
+  // checked after the kills when stale is set. The fault of expect_seq must
+  // reach the output, and a read fault of a killed job must not.
   task automatic order_case(string name, int unsigned first_seq, int unsigned first_source,
                             logic first_write, int killed_seq, int unsigned second_seq,
-                            int unsigned second_source, int unsigned gap, logic quiet,
+                            int unsigned second_source, int unsigned gap, logic stale,
                             int later_kill, int unsigned expect_seq);
     logic found;
     @(negedge clk);
     order_idle();
     order_ready = 1'b1;
-    // a quiet session forgets the kills of the case before
-    for (int s = 0; s < NumSessions; s++) order_quiet[s] = 1'b1;
-    repeat (4) @(negedge clk);
+    // a read far past the kills of the case before ends their range
+    order_check_valid = 1'b1;
+    order_check_seq   = JobSeqW'(first_seq + 100);
+    @(negedge clk);
+    order_check_valid = 1'b0;
+    repeat (3) @(negedge clk);
     order_log.delete();
     order_ready = 1'b0;
-    for (int s = 0; s < NumSessions; s++) order_quiet[s] = 1'b0;
-    order_quiet[OrderSession] = quiet;
 
     // the descriptor engine's kill of the first job and the jobs after it
     if (killed_seq >= 0) begin
@@ -1066,6 +1075,13 @@ module tb_mme_axi_port;
       order_kill.seq_last  = JobSeqW'(later_kill);
       @(negedge clk);
       order_kill_valid = 1'b0;
+    end
+
+    if (stale) begin
+      order_check_valid = 1'b1;
+      order_check_seq   = JobSeqW'(first_seq + 64);
+      @(negedge clk);
+      order_check_valid = 1'b0;
     end
 
     // fill the output register
@@ -1098,6 +1114,8 @@ module tb_mme_axi_port;
     found = 1'b0;
     foreach (order_log[k]) begin
       if (order_log[k].job_seq == JobSeqW'(expect_seq)) found = 1'b1;
+      if (killed_seq >= 0 && !stale && !order_log[k].write && order_log[k].job_seq == JobSeqW'(killed_seq))
+        fail($sformatf("fault order %s: read fault of killed job %0d reported", name, killed_seq));
     end
     if (!found)
       fail($sformatf("fault order %s: fault of job %0d lost, %0d faults reported, first of job %0d",
@@ -1114,7 +1132,7 @@ module tb_mme_axi_port;
     order_case("live older pending first", 5, 1, 1'b0, -1, 6, 0, 2, 1'b0, -1, 5);
     order_case("newer pending first, live older", 6, 0, 1'b0, -1, 5, 1, 2, 1'b0, -1, 5);
     order_case("killed older write pending first", 5, 3, 1'b1, 5, 6, 0, 2, 1'b0, -1, 5);
-    order_case("killed range dropped when quiet", 5, 1, 1'b0, 5, 6, 0, 2, 1'b1, -1, 5);
+    order_case("killed range ended by a later read", 5, 1, 1'b0, 5, 6, 0, 2, 1'b1, -1, 5);
     order_case("killed older across two kills", 4, 1, 1'b0, 4, 6, 0, 2, 1'b0, 5, 6);
     order_idle();
     order_ready = 1'b1;
@@ -1148,7 +1166,6 @@ module tb_mme_axi_port;
     #0.2 rst_n = 1'b0;
     order_idle();
     order_ready = 1'b1;
-    for (int s = 0; s < NumSessions; s++) order_quiet[s] = 1'b0;
     repeat (5) @(posedge clk);
     #0.5 rst_n = 1'b1;
     fault_order_check();
