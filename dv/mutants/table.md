@@ -88,7 +88,7 @@ as waived with its reason in section 5.
 | 20 | result | rtl/result/mme_result.sv:138 | control | `assign part_last             = part_idx_q == PartIdxW'(NumParts - 1);` | `assign part_last             = part_idx_q == PartIdxW'(NumParts + 1);` | test-result | killed |
 | 21 | sched | rtl/sched/mme_sched.sv:556 | control | `if ((end_count_q == '0) \|\| (deficit_q[granted_session_q] <= deficit_t'(end_count_q))) begin` | `if ((end_count_q == '1) \|\| (deficit_q[granted_session_q] <= deficit_t'(end_count_q))) begin` | test-sched | killed by a new test |
 | 22 | source | rtl/source/mme_source_avg.sv:138 | datapath | `+ (job_q.bd10 ? AxiAddrW'({sb_x_q, 5'd0}) : AxiAddrW'({sb_x_q, 4'd0}));` | `+ (job_q.bd10 ? AxiAddrW'({sb_x_q, 4'd0}) : AxiAddrW'({sb_x_q, 5'd0}));` | test-source | killed |
-| 23 | axi_port | rtl/axi_port/mme_axi_rd.sv:507 | datapath | `rd_rsp_o[c].err   = beat_error_q ? ErrReadError : ErrNone;` | `rd_rsp_o[c].err   = beat_error_q ? ErrNone : ErrReadError;` | test-axi_port | killed |
+| 23 | axi_port | rtl/axi_port/mme_axi_rd.sv:515 | datapath | `rd_rsp_o[c].err   = beat_error_q ? ErrReadError : ErrNone;` | `rd_rsp_o[c].err   = beat_error_q ? ErrNone : ErrReadError;` | test-axi_port | killed |
 | 24 | common | rtl/common/mme_fifo.sv:39 | control | `assign in_ready_o  = (count_q != CountW'(Depth));` | `assign in_ready_o  = (count_q == CountW'(Depth));` | test-common | killed |
 | 25 | desc | rtl/desc/mme_desc_fetch.sv:208 | datapath | `assign row_bytes = bd10 ? {width_field[14:0], 1'b0} : width_field;` | `assign row_bytes = bd10 ? width_field : {width_field[14:0], 1'b0};` | test-desc | killed |
 | 26 | frac | rtl/frac/mme_frac.sv:404 | control | `end else if (drain_read && (out_ptr_q == 1'(b))) begin` | `end else if (drain_read && (out_ptr_q != 1'(b))) begin` | test-frac | killed |
