@@ -15,8 +15,10 @@ module mme_axi_fault
     input logic   source_valid_i[NumSources],
     input fault_t source_fault_i[NumSources],
 
-    input logic  kill_valid_i,
-    input kill_t kill_i,
+    input logic                    kill_valid_i,
+    input kill_t                   kill_i,
+    input logic                    done_valid_i,
+    input mme_ctrl_pkg::job_done_t done_i,
 
     input logic                check_valid_i,
     input logic [SessionW-1:0] check_session_i,
@@ -47,11 +49,11 @@ module mme_axi_fault
   // ==========================================================================
 
   // Each session keeps the range of its last kill, joined with the range
-  // before it when the two touch. A read fault inside it belongs to a killed
-  // job and changes nothing, so it is dropped here. The descriptor engine
-  // forgets its own kill range at RESUME, while reads of the killed jobs can
-  // still be answered. A write fault there is kept, because it can be the
-  // fault of a completion write.
+  // before it when the two touch. A fault inside it belongs to a killed job
+  // and changes nothing, so it is dropped here. The descriptor engine forgets
+  // its own kill range at RESUME, while transfers of the killed jobs can
+  // still be answered. Only a write fault of a job whose completion has been
+  // issued is kept, because it is the fault of the completion write.
   logic  [NumSessions-1:0] slot_valid_q;
   slot_t                   slot_q         [NumSessions];
   logic  [NumSessions-1:0] killed_valid_q;
@@ -59,6 +61,7 @@ module mme_axi_fault
   logic  [    JobSeqW-1:0] killed_last_q  [NumSessions];
   logic  [NumSessions-1:0] killed_join;
   logic  [NumSessions-1:0] killed_stale;
+  logic  [    JobSeqW-1:0] done_last_q    [NumSessions];
   logic  [NumSessions-1:0] slot_dead;
   logic  [NumSessions-1:0] slot_live;
   logic  [ NumSources-1:0] source_live;
@@ -99,17 +102,47 @@ module mme_axi_fault
     end
   end
 
+  // completions issued, in job order per session
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < NumSessions; s++) begin
+        done_last_q[s] <= '1;
+      end
+    end else if (done_valid_i) begin
+      done_last_q[done_i.session] <= done_i.job_seq;
+    end
+  end
+
+  function automatic logic fault_dead(logic valid, logic [JobSeqW-1:0] first,
+                                      logic [JobSeqW-1:0] last, logic [JobSeqW-1:0] done_last,
+                                      logic [JobSeqW-1:0] job_seq, logic write);
+    return valid && seq_in_range(job_seq, first, last) &&
+        !(write && !seq_older(done_last, job_seq));
+  endfunction
+
   always_comb begin
     for (int s = 0; s < NumSessions; s++) begin
-      slot_dead[s] = killed_valid_q[s] && !slot_q[s].write &&
-          seq_in_range(slot_q[s].job_seq, killed_first_q[s], killed_last_q[s]);
+      slot_dead[s] = fault_dead(
+        killed_valid_q[s],
+        killed_first_q[s],
+        killed_last_q[s],
+        done_last_q[s],
+        slot_q[s].job_seq,
+        slot_q[s].write
+      );
       slot_live[s] = slot_valid_q[s] && !slot_dead[s];
     end
     for (int k = 0; k < NumSources; k++) begin
       logic [SessionW-1:0] session;
       session = source_fault_i[k].session;
-      source_live[k] = source_valid_i[k] && !(killed_valid_q[session] && !source_fault_i[k].write &&
-          seq_in_range(source_fault_i[k].job_seq, killed_first_q[session], killed_last_q[session]));
+      source_live[k] = source_valid_i[k] && !fault_dead(
+        killed_valid_q[session],
+        killed_first_q[session],
+        killed_last_q[session],
+        done_last_q[session],
+        source_fault_i[k].job_seq,
+        source_fault_i[k].write
+      );
     end
   end
 

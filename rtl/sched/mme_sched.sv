@@ -440,6 +440,21 @@ module mme_sched
   assign granted_deficit = deficit_q[granted_session_q];
   assign granted_weight  = deficit_t'(weight_q[granted_session_q]);
 
+  // A session clear from the offer of a token quantum to its charge fills
+  // the bucket, and the charge at the end is then dropped, so the bucket
+  // stays full after the reset.
+  logic cap_void_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cap_void_q <= 1'b0;
+    end else if (offer_load) begin
+      cap_void_q <= 1'b0;
+    end else if (sess_clear_i[granted_session_q]) begin
+      cap_void_q <= 1'b1;
+    end
+  end
+
   // Buckets and deficits change at a grant, one cycle after a quantum end,
   // or on a session clear, which wins.
   always_comb begin
@@ -470,7 +485,8 @@ module mme_sched
       // taking one token and adding CAP back, so a short end is charged less.
       filled = cap_level_q[s] + CapLevelW'(end_count_q) * CapLevelW'(cap_q[s]);
       spent = CapLevelW'(end_count_q) * CapLevelW'(cap_net_q[s]);
-      own_end = end_valid_q && (granted_session_q == SessIdxW'(s)) && (granted_kind_q == KindToken);
+      own_end = end_valid_q && !cap_void_q && (granted_session_q == SessIdxW'(s))
+                && (granted_kind_q == KindToken);
       if (sess_clear_i[s] || fill_q) begin
         cap_level_d[s] = config_depth[s];
       end else if (own_end) begin

@@ -664,6 +664,8 @@ module mme_top
       .out_min_i      (out_min),
       .kill_valid_i   (kill_valid),
       .kill_i         (kill),
+      .done_valid_i   (job_done_valid),
+      .done_i         (job_done),
       .fault_valid_o  (fault_valid),
       .fault_ready_i  (fault_ready),
       .fault_o        (fault),

@@ -133,6 +133,8 @@ module tb_mme_axi_port;
     .out_min_i      (OutLimitW'(OutMin)),
     .kill_valid_i   (1'b0),
     .kill_i         ('0),
+    .done_valid_i   (1'b0),
+    .done_i         ('0),
     .fault_valid_o  (fault_valid),
     .fault_ready_i  (fault_ready),
     .fault_o        (fault),
@@ -985,6 +987,8 @@ module tb_mme_axi_port;
   logic   order_kill_valid;
   kill_t  order_kill;
   logic                order_check_valid;
+  logic                order_done_valid;
+  mme_ctrl_pkg::job_done_t order_done;
   logic [SessionW-1:0] order_check_session;
   logic [ JobSeqW-1:0] order_check_seq;
   logic   order_out_valid;
@@ -1002,6 +1006,8 @@ module tb_mme_axi_port;
     .source_fault_i(order_fault),
     .kill_valid_i  (order_kill_valid),
     .kill_i        (order_kill),
+    .done_valid_i  (order_done_valid),
+    .done_i        (order_done),
     .check_valid_i  (order_check_valid),
     .check_session_i(order_check_session),
     .check_seq_i    (order_check_seq),
@@ -1035,17 +1041,21 @@ module tb_mme_axi_port;
     order_check_valid   = 1'b0;
     order_check_session = SessionW'(OrderSession);
     order_check_seq     = '0;
+    order_done_valid    = 1'b0;
+    order_done          = '0;
   endtask
 
   // Fault first_seq on source first_source, then second_seq on
   // second_source gap cycles later. Job killed_seq, and then job later_kill,
-  // are killed beforehand unless negative. A read of a job 64 jobs later is
-  // checked after the kills when stale is set. The fault of expect_seq must
-  // reach the output, and a read fault of a killed job must not.
+  // are killed beforehand unless negative, and the completion of job
+  // done_seq is issued after the kills unless negative. A read of a job 64
+  // jobs later is checked after the kills when stale is set. The fault of
+  // expect_seq must reach the output, and no fault of a killed job but a
+  // write fault after its completion.
   task automatic order_case(string name, int unsigned first_seq, int unsigned first_source,
                             logic first_write, int killed_seq, int unsigned second_seq,
                             int unsigned second_source, int unsigned gap, logic stale,
-                            int later_kill, int unsigned expect_seq);
+                            int later_kill, int done_seq, int unsigned expect_seq);
     logic found;
     @(negedge clk);
     order_idle();
@@ -1077,6 +1087,13 @@ module tb_mme_axi_port;
       order_kill_valid = 1'b0;
     end
 
+    if (done_seq >= 0) begin
+      order_done_valid   = 1'b1;
+      order_done.session = SessionW'(OrderSession);
+      order_done.job_seq = JobSeqW'(done_seq);
+      @(negedge clk);
+      order_done_valid = 1'b0;
+    end
     if (stale) begin
       order_check_valid = 1'b1;
       order_check_seq   = JobSeqW'(first_seq + 64);
@@ -1114,8 +1131,9 @@ module tb_mme_axi_port;
     found = 1'b0;
     foreach (order_log[k]) begin
       if (order_log[k].job_seq == JobSeqW'(expect_seq)) found = 1'b1;
-      if (killed_seq >= 0 && !stale && !order_log[k].write && order_log[k].job_seq == JobSeqW'(killed_seq))
-        fail($sformatf("fault order %s: read fault of killed job %0d reported", name, killed_seq));
+      if (killed_seq >= 0 && !stale && order_log[k].job_seq == JobSeqW'(killed_seq)
+          && !(order_log[k].write && done_seq == killed_seq))
+        fail($sformatf("fault order %s: fault of killed job %0d reported", name, killed_seq));
     end
     if (!found)
       fail($sformatf("fault order %s: fault of job %0d lost, %0d faults reported, first of job %0d",
@@ -1125,15 +1143,17 @@ module tb_mme_axi_port;
   endtask
 
   task automatic fault_order_check();
-    order_case("killed older pending first", 5, 1, 1'b0, 5, 6, 0, 2, 1'b0, -1, 6);
-    order_case("newer pending first, killed older", 6, 0, 1'b0, 5, 5, 1, 2, 1'b0, -1, 6);
-    order_case("killed older in the same cycle", 5, 1, 1'b0, 5, 6, 0, 0, 1'b0, -1, 6);
-    order_case("killed older, newer one cycle after", 5, 1, 1'b0, 5, 6, 1, 1, 1'b0, -1, 6);
-    order_case("live older pending first", 5, 1, 1'b0, -1, 6, 0, 2, 1'b0, -1, 5);
-    order_case("newer pending first, live older", 6, 0, 1'b0, -1, 5, 1, 2, 1'b0, -1, 5);
-    order_case("killed older write pending first", 5, 3, 1'b1, 5, 6, 0, 2, 1'b0, -1, 5);
-    order_case("killed range ended by a later read", 5, 1, 1'b0, 5, 6, 0, 2, 1'b1, -1, 5);
-    order_case("killed older across two kills", 4, 1, 1'b0, 4, 6, 0, 2, 1'b0, 5, 6);
+    order_case("killed older pending first", 5, 1, 1'b0, 5, 6, 0, 2, 1'b0, -1, -1, 6);
+    order_case("newer pending first, killed older", 6, 0, 1'b0, 5, 5, 1, 2, 1'b0, -1, -1, 6);
+    order_case("killed older in the same cycle", 5, 1, 1'b0, 5, 6, 0, 0, 1'b0, -1, -1, 6);
+    order_case("killed older, newer one cycle after", 5, 1, 1'b0, 5, 6, 1, 1, 1'b0, -1, -1, 6);
+    order_case("live older pending first", 5, 1, 1'b0, -1, 6, 0, 2, 1'b0, -1, -1, 5);
+    order_case("newer pending first, live older", 6, 0, 1'b0, -1, 5, 1, 2, 1'b0, -1, -1, 5);
+    order_case("killed older record write pending first", 5, 3, 1'b1, 5, 6, 0, 2, 1'b0, -1, -1, 6);
+    order_case("killed older record write, same cycle", 5, 3, 1'b1, 5, 6, 1, 0, 1'b0, -1, -1, 6);
+    order_case("killed older completion write pending first", 5, 3, 1'b1, 5, 6, 0, 2, 1'b0, -1, 5, 5);
+    order_case("killed range ended by a later read", 5, 1, 1'b0, 5, 6, 0, 2, 1'b1, -1, -1, 5);
+    order_case("killed older across two kills", 4, 1, 1'b0, 4, 6, 0, 2, 1'b0, 5, -1, 6);
     order_idle();
     order_ready = 1'b1;
   endtask

@@ -629,6 +629,28 @@ module tb_mme_sched;
     $display("live zero quantum: granted 2 SBs again after an end with none searched");
   endtask
 
+
+  // A session clear in the middle of a token quantum leaves the bucket full
+  // after the quantum's end, which comes some cycles after the clear.
+  task automatic live_clear_in_quantum();
+    start_scenario();
+    sess_cfg[0]  = vod_cfg(1);
+    sess_cfg[8]  = live_cfg(8, 64, 8);
+    remaining[0] = 1000000;
+    remaining[8] = 1000000;
+    release_reset();
+    while (!(busy_q && quantum_session == 8 && quantum_accepted >= 3)) @(posedge clk);
+    sess_clear[8] = 1'b1;
+    @(posedge clk);
+    sess_clear[8] = 1'b0;
+    while (!end_valid) @(posedge clk);
+    repeat (2) @(posedge clk);
+    if (u_dut.cap_level_q[8] != 12'd2048)
+      fail($sformatf("live clear in quantum: cap bucket %0d after the end, expected 2048",
+                     u_dut.cap_level_q[8]));
+    $display("live clear in quantum: bucket full after the end of a cleared token quantum");
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -648,6 +670,7 @@ module tb_mme_sched;
     short_jobs();
     live_first_quantum();
     live_zero_quantum();
+    live_clear_in_quantum();
 
     $display("worst waits: live %0d grants (bound %0d), on-demand %0d grants", live_wait_max, LiveBound,
              vod_wait_max);
