@@ -216,7 +216,7 @@ TOP_CYCLES ?= 1500000
 TOP_SOURCE := $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/*/*.f dv/tb/*.sv dv/tb/tb.f)
 TOP_MODEL  := dv/tests/gen_cases.py $(wildcard dv/model/*.py)
 
-.PHONY: top-build top-tests accept fairness isolation quality \
+.PHONY: top-build top-tests accept fairness isolation quality quality-rules \
         $(addprefix test-top-,$(TOP_SHORT) $(TOP_LONG))
 
 top-build: $(TOP_SIM)
@@ -280,6 +280,20 @@ quality: $(TOP_SIM) $(TOP_BUILD)/cases/perf_single_session/script.txt
 	test -f $$dir/actual.hex || { echo "FAIL quality: no memory image from the acceptance run"; exit 1; }; \
 	$(PYTHON) dv/model/mme_model.py quality --mem $$dir/mem.hex --actual $$dir/actual.hex \
 	  --jobs $$dir/jobs.txt
+
+# Model search quality of the specified rule and the trial block rules of
+# architecture section 11, with the exhaustive search kept in $(BUILD)/quality.
+# A rule passes when it prints its figures, whether or not they meet the limit.
+QUALITY_RULES := "--rule spec" "--rule block16 --radius 2" "--rule block16 --radius 3" \
+                 "--rule block16 --radius 1 --centers 2" "--rule block16 --radius 2 --centers 2"
+quality-rules: $(TOP_BUILD)/cases/perf_single_session/script.txt
+	@mkdir -p $(BUILD)/quality; dir=$(TOP_BUILD)/cases/perf_single_session; status=0; \
+	for rule in $(QUALITY_RULES); do \
+	  log=$(BUILD)/quality/$$(echo $$rule | tr -d ' -').log; echo "$$rule"; \
+	  $(PYTHON) dv/model/mme_model.py quality --mem $$dir/mem.hex --jobs $$dir/jobs.txt $$rule \
+	    --floor --cache $(BUILD)/quality --processes 2 > $$log 2>&1; cat $$log; \
+	  tail -n 1 $$log | grep -Eq '^(PASS|FAIL [0-9]+ jobs)$$' || { echo "FAIL $$rule: no figures"; status=1; }; \
+	done; test $$status -eq 0
 
 # ============================================================================
 # Synthesis and layout

@@ -4,6 +4,8 @@
 # =============================================================================
 
 import argparse
+import hashlib
+import multiprocessing
 import os
 import sys
 
@@ -69,6 +71,8 @@ PART_ROW = np.array([p[1] for p in PARTS])
 PART_COL = np.array([p[2] for p in PARTS])
 PART_QUAD = np.where(PART_SIZE == 64, -1, PART_ROW // 32 * 2 + PART_COL // 32)
 QUAD_PARTS = [np.nonzero(PART_QUAD == q)[0] for q in range(4)]
+PART_BLOCK = np.where(PART_SIZE <= 16, PART_ROW // 16 * 4 + PART_COL // 16, -1)
+BLOCK_PARTS = [np.nonzero(PART_BLOCK == b)[0] for b in range(16)]
 
 
 # =============================================================================
@@ -261,6 +265,19 @@ class SuperblockSearch:
         best_sad = np.where(better, cand_sad[flat], best_sad)
         return best, best_sad
 
+    def keep_best(self, best, best_sad, parts, cands):
+        """Keep for each partition the best of its vector and its (parts[i], cands[i]) pairs."""
+        usable = self.in_range(cands) & self.part_valid[parts]
+        parts, cands = parts[usable], cands[usable]
+        sads = self.part_sads(parts, cands)
+        keys = self.keys(sads, cands)
+        order = np.lexsort((keys, parts))
+        first = order[np.r_[True, parts[order][1:] != parts[order][:-1]]] if len(order) else order
+        win = first[keys[first] < self.keys(best_sad[parts[first]], best[parts[first]])]
+        best, best_sad = best.copy(), best_sad.copy()
+        best[parts[win]], best_sad[parts[win]] = cands[win], sads[win]
+        return best, best_sad
+
     def fractional(self, best, best_sad, steps):
         ring = [(dx, dy) for dy in (-1, 0, 1) for dx in (-1, 0, 1) if (dx, dy) != (0, 0)]
         for step in steps:
@@ -273,8 +290,8 @@ class SuperblockSearch:
         return best, best_sad, self.part_valid.copy()
 
 
-def coarse_candidates(job, avg_src, avg_ref, sb_x, sb_y):
-    """c0, c1 and the best offset of each quadrant, in full pel."""
+def coarse_scan(job, avg_src, avg_ref, sb_x, sb_y):
+    """Absolute differences of the averaged SB at every coarse offset, (offsets, 16, 16)."""
     avg_h, avg_w = avg_src.shape
     reach_x, reach_y = job.range_x >> 2, job.range_y >> 2
     ax0, ay0 = 16 * sb_x, 16 * sb_y
@@ -286,12 +303,30 @@ def coarse_candidates(job, avg_src, avg_ref, sb_x, sb_y):
     ref_cols = np.clip(np.arange(ax0 - reach_x, ax0 + 16 + reach_x), 0, avg_ref.shape[1] - 1)
     window = avg_ref[ref_rows][:, ref_cols].astype(np.int64)
     diff = np.abs(sliding_window_view(window, (16, 16)) - block) * mask
-    grid_h, grid_w = diff.shape[:2]
-    quads = diff.reshape(grid_h, grid_w, 2, 8, 2, 8).sum(axis=(3, 5)).reshape(-1, 4)
+    grid_w = 2 * reach_x + 1
+
+    def offsets(picks):
+        return [(4 * (int(p) % grid_w - reach_x), 4 * (int(p) // grid_w - reach_y)) for p in picks]
+    return diff.reshape(-1, 16, 16), offsets
+
+
+def coarse_candidates(job, avg_src, avg_ref, sb_x, sb_y):
+    """c0, c1 and the best offset of each quadrant, in full pel."""
+    diff, offsets = coarse_scan(job, avg_src, avg_ref, sb_x, sb_y)
+    quads = diff.reshape(-1, 2, 8, 2, 8).sum(axis=(2, 4)).reshape(-1, 4)
     order = np.argsort(quads.sum(axis=1), kind="stable")
     picks = [order[0], order[1] if len(order) > 1 else order[0]]
     picks += [np.argmin(quads[:, quad]) for quad in range(4)]
-    return [(4 * (int(p) % grid_w - reach_x), 4 * (int(p) // grid_w - reach_y)) for p in picks]
+    return offsets(picks)
+
+
+def block_candidates(job, avg_src, avg_ref, sb_x, sb_y, count=1):
+    """The count best coarse offsets of each 16x16 block in raster order, in full pel."""
+    diff, offsets = coarse_scan(job, avg_src, avg_ref, sb_x, sb_y)
+    blocks = diff.reshape(-1, 4, 4, 4, 4).sum(axis=(2, 4)).reshape(-1, 16)
+    order = np.argsort(blocks, axis=0, kind="stable")
+    picks = order[np.minimum(np.arange(count), len(order) - 1)]
+    return [offsets(picks[:, block]) for block in range(16)]
 
 
 def tree_sums(diff):
@@ -328,8 +363,14 @@ def refinement_centers(search, coarse, left, above):
     return center_a, centers_b
 
 
-def search_superblock(job, src, ref, avg_src, avg_ref, sb_x, sb_y, left, above):
-    """Engine search of one SB. Returns vectors (85, 2), SADs, valid, 64x64 integer result."""
+def search_superblock(job, src, ref, avg_src, avg_ref, sb_x, sb_y, left, above,
+                      block_rule=None):
+    """Engine search of one SB. Returns vectors (85, 2), SADs, valid, 64x64 integer result.
+
+    block_rule (r, n) adds the trial rule of section 11 of the architecture, a ±r
+    square around each of the n best coarse offsets of every 16x16 block, seen by
+    the block's 16x16 and 8x8 partitions. None is the specified search.
+    """
     search = SuperblockSearch(job, src, ref, sb_x, sb_y)
     coarse = coarse_candidates(job, avg_src, avg_ref, sb_x, sb_y)
     center_a, centers_b = refinement_centers(search, coarse, left, above)
@@ -342,6 +383,15 @@ def search_superblock(job, src, ref, avg_src, avg_ref, sb_x, sb_y, left, above):
         vectors, sads = search.best_of_set(np.array(sorted(points), dtype=np.int64) * 8)
         parts = QUAD_PARTS[quad]
         best[parts], best_sad[parts] = vectors[parts], sads[parts]
+    if block_rule is not None:
+        radius, count = block_rule
+        blocks = block_candidates(job, avg_src, avg_ref, sb_x, sb_y, count)
+        pairs = [(part, point) for block, centers in enumerate(blocks) for center in centers
+                 for point in square(center, radius, job.range_x, job.range_y)
+                 for part in BLOCK_PARTS[block]]
+        parts = np.array([part for part, _ in pairs], dtype=np.int64)
+        cands = np.array([point for _, point in pairs], dtype=np.int64).reshape(-1, 2) * 8
+        best, best_sad = search.keep_best(best, best_sad, parts, cands)
     integer_64 = (int(best[0, 0]) >> 3, int(best[0, 1]) >> 3)
 
     # fractional steps
@@ -352,14 +402,21 @@ def search_superblock(job, src, ref, avg_src, avg_ref, sb_x, sb_y, left, above):
 
 
 def exhaustive_superblock(job, src, ref, sb_x, sb_y):
-    """Every integer vector in range for every partition, then the three fractional steps."""
+    """Every integer vector in range for every partition, then the three fractional steps.
+
+    Also flags the uncorrelated partitions, whose best integer SAD is at least 0.4
+    of their median integer SAD over the range, as on noise that changes every frame.
+    """
     search = SuperblockSearch(job, src, ref, sb_x, sb_y)
     points = np.array(square((0, 0), max(job.range_x, job.range_y), job.range_x, job.range_y),
                       dtype=np.int64) * 8
-    best, best_sad = search.best_of_set(points)
+    all_sads = search.sads85(points)
+    pick = np.argmin(search.keys(all_sads, points), axis=0)
+    best, best_sad = points[pick].copy(), all_sads[pick, np.arange(NUM_PARTS)]
+    uncorrelated = 5 * best_sad >= 2 * np.median(all_sads, axis=0)
     best, best_sad = search.fractional(best, best_sad, (4, 2, 1))
     vectors, sads, valid = search.finish(best, best_sad)
-    return vectors, sads, valid
+    return vectors, sads, valid, uncorrelated & valid
 
 
 # =============================================================================
@@ -625,8 +682,11 @@ def job_window_ok(session, job):
 _search_cache = {}
 
 
-def search_job(memory, job, exhaustive=False):
-    """Search every SB of a job. Returns a list of (sb_x, sb_y, vectors, sads, valid)."""
+def search_job(memory, job, exhaustive=False, block_rule=None):
+    """Search every SB of a job. Returns a list of (sb_x, sb_y, vectors, sads, valid).
+
+    The exhaustive search adds the uncorrelated flags to each entry.
+    """
     src = read_plane(memory, job.src_addr, job.src_stride, job.width, job.height, job.bd10)
     ref = read_plane(memory, job.ref_addr, job.ref_stride, job.width, job.height, job.bd10)
     avg_src = average_plane(src)
@@ -634,7 +694,7 @@ def search_job(memory, job, exhaustive=False):
                          avg_src.shape[0], job.bd10)
     key = (hash(src.tobytes()), hash(ref.tobytes()), hash(avg_ref.tobytes()), job.width,
            job.height, job.bd10, job.family, job.range_x, job.range_y, job.lam,
-           job.quarter_stop, tuple(job.cost), exhaustive)
+           job.quarter_stop, tuple(job.cost), exhaustive, block_rule)
     if key in _search_cache:
         return _search_cache[key]
     results = []
@@ -642,13 +702,13 @@ def search_job(memory, job, exhaustive=False):
     for sb_y in range(job.sb_rows):
         for sb_x in range(job.sb_cols):
             if exhaustive:
-                vectors, sads, valid = exhaustive_superblock(job, src, ref, sb_x, sb_y)
-            else:
-                left = line[(sb_x - 1, sb_y)] if sb_x > 0 else (0, 0)
-                above = line[(sb_x, sb_y - 1)] if sb_y > 0 else (0, 0)
-                vectors, sads, valid, integer_64 = search_superblock(
-                    job, src, ref, avg_src, avg_ref, sb_x, sb_y, left, above)
-                line[(sb_x, sb_y)] = integer_64
+                results.append((sb_x, sb_y) + exhaustive_superblock(job, src, ref, sb_x, sb_y))
+                continue
+            left = line[(sb_x - 1, sb_y)] if sb_x > 0 else (0, 0)
+            above = line[(sb_x, sb_y - 1)] if sb_y > 0 else (0, 0)
+            vectors, sads, valid, integer_64 = search_superblock(
+                job, src, ref, avg_src, avg_ref, sb_x, sb_y, left, above, block_rule)
+            line[(sb_x, sb_y)] = integer_64
             results.append((sb_x, sb_y, vectors, sads, valid))
     _search_cache[key] = results
     return results
@@ -765,38 +825,83 @@ def check_records(memory, actual, jobs):
     return failures
 
 
-def search_quality(memory, actual, jobs, limit=0.04):
+def exhaustive_job(memory, job, cache=None):
+    """Exhaustive search of a job, kept as one file per job in the cache folder if given."""
+    if cache is None:
+        return search_job(memory, job, exhaustive=True)
+    planes = [read_plane(memory, job.src_addr, job.src_stride, job.width, job.height, job.bd10),
+              read_plane(memory, job.ref_addr, job.ref_stride, job.width, job.height, job.bd10)]
+    digest = hashlib.sha1(b"".join(plane.tobytes() for plane in planes))
+    digest.update(repr((job.width, job.height, job.bd10, job.family, job.range_x, job.range_y,
+                        job.lam, tuple(job.cost))).encode())
+    path = os.path.join(cache, "exhaustive_%s.npz" % digest.hexdigest()[:16])
+    if os.path.exists(path):
+        saved = np.load(path)
+        return [(int(x), int(y), v, s, ok, u) for x, y, v, s, ok, u in
+                zip(*(saved[name] for name in ("sb_x", "sb_y", "vectors", "sads", "valid",
+                                               "uncorrelated")))]
+    results = search_job(memory, job, exhaustive=True)
+    os.makedirs(cache, exist_ok=True)
+    columns = zip(*results)
+    np.savez(path + ".tmp.npz", **dict(zip(("sb_x", "sb_y", "vectors", "sads", "valid",
+                                             "uncorrelated"), map(np.array, columns))))
+    os.replace(path + ".tmp.npz", path)
+    return results
+
+
+def grade_job(memory, actual, job, block_rule=None, cache=None):
+    """SAD sums of the graded search and the exhaustive one, and the missing records.
+
+    Returns (found, best, missing, uncorrelated excess).
+    """
+    engine = None if actual is not None else search_job(memory, job, block_rule=block_rule)
+    found = best = missing = floor = 0
+    for number, (sb_x, sb_y, _, sads, valid, uncorrelated) in enumerate(
+            exhaustive_job(memory, job, cache)):
+        if engine is None:
+            raw = actual.read(job.record_addr + RECORD_BYTES * (sb_y * job.sb_cols + sb_x),
+                              RECORD_BYTES)
+            if (raw == POISON).all() or not raw.any():
+                missing += 1
+                continue
+            _, got, got_valid = decode_record(raw)
+        else:
+            _, _, _, got, got_valid = engine[number]
+        found += int(got[got_valid].sum())
+        best += int(sads[valid].sum())
+        floor += int((got - sads)[uncorrelated & got_valid].sum())
+    return found, best, missing, floor
+
+
+def search_quality(memory, actual, jobs, limit=0.04, block_rule=None, floor=False, cache=None,
+                   processes=1):
     """Mean SAD of the reported vectors against the exhaustive search, one line per job.
 
     actual is the memory image of a run, or None to grade the model's own search.
+    With floor, each line adds the excess on uncorrelated partitions.
     """
+    jobs = [job for job in jobs if job.search_en]
+    tasks = [(memory, actual, job, block_rule, cache) for job in jobs]
+    if processes > 1:
+        with multiprocessing.get_context("fork").Pool(processes) as pool:
+            grades = pool.starmap(grade_job, tasks)
+    else:
+        grades = [grade_job(*task) for task in tasks]
     misses = []
-    for job in jobs:
-        if not job.search_en:
-            continue
-        engine = None if actual is not None else search_job(memory, job)
-        found = best = 0
-        missing = 0
-        for number, (sb_x, sb_y, _, sads, valid) in enumerate(search_job(memory, job,
-                                                                        exhaustive=True)):
-            if engine is None:
-                raw = actual.read(job.record_addr + RECORD_BYTES * (sb_y * job.sb_cols + sb_x),
-                                  RECORD_BYTES)
-                if (raw == POISON).all() or not raw.any():
-                    missing += 1
-                    continue
-                _, got, got_valid = decode_record(raw)
-            else:
-                _, _, _, got, got_valid = engine[number]
-            found += int(got[got_valid].sum())
-            best += int(sads[valid].sum())
+    for job, (found, best, missing, excess) in zip(jobs, grades):
         ratio = found / best - 1.0 if best else 0.0
         miss = ratio > limit or missing > 0
+        share = ""
+        if floor:
+            points = 100.0 * excess / best if best else 0.0
+            share = ", uncorrelated %.2f points (%.0f%% of the excess)" \
+                % (points, 100.0 * points / (100.0 * ratio) if ratio > 0 else 0.0)
         print("job tag %08x %dx%d %d-bit family %d%s: mean SAD %.2f%% above exhaustive, "
-              "limit %.2f%%%s %s"
+              "limit %.2f%%%s%s %s"
               % (job.tag, job.width, job.height, job.bd, job.family,
                  " quarter stop" if job.quarter_stop else "", 100.0 * ratio, 100.0 * limit,
-                 ", %d records missing" % missing if missing else "", "MISS" if miss else "ok"))
+                 ", %d records missing" % missing if missing else "", share,
+                 "MISS" if miss else "ok"))
         if miss:
             misses.append(job.tag)
     return misses
@@ -833,12 +938,26 @@ def main(argv=None):
     quality.add_argument("--actual", help="memory image dumped after the run, or none to "
                          "grade the model's own search")
     quality.add_argument("--jobs", required=True, help="jobs list of the case")
+    quality.add_argument("--rule", choices=("spec", "block16"), default="spec",
+                         help="center rule of the model's search: spec, or the trial rule "
+                         "block16 with squares around each 16x16 block's best coarse offsets")
+    quality.add_argument("--radius", type=int, default=2, help="block16 square radius")
+    quality.add_argument("--centers", type=int, default=1, choices=(1, 2),
+                         help="block16 centers per block")
+    quality.add_argument("--floor", action="store_true",
+                         help="report the excess on uncorrelated partitions")
+    quality.add_argument("--cache", help="folder that keeps the exhaustive search per job")
+    quality.add_argument("--processes", type=int, default=1, choices=(1, 2))
     args = parser.parse_args(argv)
 
     memory = Memory.load(args.mem)
     actual = Memory.load(args.actual) if args.actual else None
     if args.command == "quality":
-        misses = search_quality(memory, actual, load_jobs(args.jobs))
+        if args.rule != "spec" and actual is not None:
+            parser.error("--rule grades the model's own search, without --actual")
+        rule = (args.radius, args.centers) if args.rule == "block16" else None
+        misses = search_quality(memory, actual, load_jobs(args.jobs), block_rule=rule,
+                                floor=args.floor, cache=args.cache, processes=args.processes)
         for tag in misses:
             print("FAIL job tag %08x misses the search quality target" % tag)
         print("PASS" if not misses else "FAIL %d jobs" % len(misses))

@@ -202,11 +202,31 @@ class BruteForce:
         picks += [min(quad_scores[quad]) for quad in range(4)]
         return [(4 * dx, 4 * dy) for _, dy, dx in picks]
 
+    def blocks(self, avg_src, avg_ref, sb_x, sb_y, count):
+        avg_h, avg_w = avg_src.shape
+        reach_x, reach_y = self.job.range_x >> 2, self.job.range_y >> 2
+        scores = [[] for _ in range(16)]
+        for dy in range(-reach_y, reach_y + 1):
+            for dx in range(-reach_x, reach_x + 1):
+                totals = [0] * 16
+                for j in range(16):
+                    for i in range(16):
+                        ax, ay = 16 * sb_x + i, 16 * sb_y + j
+                        if ax < avg_w and ay < avg_h:
+                            rx = min(max(ax + dx, 0), avg_w - 1)
+                            ry = min(max(ay + dy, 0), avg_h - 1)
+                            totals[j // 4 * 4 + i // 4] += \
+                                abs(int(avg_src[ay, ax]) - int(avg_ref[ry, rx]))
+                for block in range(16):
+                    scores[block].append((totals[block], dy, dx))
+        picks = [sorted(score)[:count] for score in scores]
+        return [[(4 * dx, 4 * dy) for _, dy, dx in (pick * count)[:count]] for pick in picks]
+
     def part_key(self, part, sb_x, sb_y, vector):
         vx, vy = 8 * vector[0], 8 * vector[1]
         return self.key(self.sad(part, sb_x, sb_y, vx, vy), vx, vy)
 
-    def search(self, avg_ref):
+    def search(self, avg_ref, block_rule=None):
         job = self.job
         avg_src = model.average_plane(self.src)
         out = {}
@@ -218,6 +238,8 @@ class BruteForce:
                 coarse = self.coarse(avg_src, avg_ref, sb_x, sb_y)
                 cands = coarse[:2] + [left, above, (0, 0)]
                 center_a = min(cands, key=lambda c: self.part_key(0, sb_x, sb_y, c))
+                if block_rule is not None:
+                    blocks = self.blocks(avg_src, avg_ref, sb_x, sb_y, block_rule[1])
                 centers_b = []
                 for quad in range(4):
                     pool = [c for c in cands + [coarse[2 + quad]] if c != center_a]
@@ -229,13 +251,16 @@ class BruteForce:
                         result.append((0, 0, 0, False))
                         continue
                     size, row, col = model.PARTS[part]
-                    centers = [center_a]
+                    centers = [(center_a, 4)]
                     if size < 64:
-                        centers.append(centers_b[row // 32 * 2 + col // 32])
+                        centers.append((centers_b[row // 32 * 2 + col // 32], 4))
+                    if size <= 16 and block_rule is not None:
+                        centers += [(center, block_rule[0])
+                                    for center in blocks[row // 16 * 4 + col // 16]]
                     points = set()
-                    for cx, cy in centers:
-                        for iy in range(cy - 4, cy + 5):
-                            for ix in range(cx - 4, cx + 5):
+                    for (cx, cy), reach in centers:
+                        for iy in range(cy - reach, cy + reach + 1):
+                            for ix in range(cx - reach, cx + reach + 1):
                                 if abs(ix) <= job.range_x and abs(iy) <= job.range_y:
                                     points.add((8 * ix, 8 * iy))
                     best = min(points, key=lambda v: self.key(self.sad(part, sb_x, sb_y, *v), *v))
@@ -311,6 +336,41 @@ def test_search_vs_brute(rng):
                                               [expected[p] for p in bad[:3]]))
 
 
+def test_block_rule_vs_brute(rng):
+    cases = [
+        (dict(width=40, height=36, family=0, bd10=0, quarter_stop=0, range_x=9, range_y=6,
+              lam=20), (2, 1)),
+        (dict(width=24, height=70, family=3, bd10=1, quarter_stop=1, range_x=8, range_y=9,
+              lam=0), (1, 2)),
+    ]
+    for number, (fields, rule) in enumerate(cases):
+        job = model.Job(search_en=1, **fields)
+        job.cost = [int(v) for v in rng.integers(0, 60, size=16)]
+        ref = smooth_frame(rng, job.height, job.width, job.bd)
+        src = np.roll(ref, (-3, 5), axis=(0, 1))
+        src[8:24, 16:32] = np.roll(ref, (2, -7), axis=(0, 1))[8:24, 16:32]
+        avg_src, avg_ref = model.average_plane(src), model.average_plane(ref)
+        brute = BruteForce(job, src, ref)
+        expected = brute.search(avg_ref, rule)
+        changed = [sb for sb, parts in brute.search(avg_ref).items() if parts != expected[sb]]
+        check("block rule case %d moves a vector" % number, changed)
+        line = {}
+        for sb_y in range(job.sb_rows):
+            for sb_x in range(job.sb_cols):
+                check("block centers case %d" % number,
+                      model.block_candidates(job, avg_src, avg_ref, sb_x, sb_y, rule[1])
+                      == brute.blocks(avg_src, avg_ref, sb_x, sb_y, rule[1]))
+                left = line.get((sb_x - 1, sb_y), (0, 0))
+                above = line.get((sb_x, sb_y - 1), (0, 0))
+                vectors, sads, valid, line[(sb_x, sb_y)] = model.search_superblock(
+                    job, src, ref, avg_src, avg_ref, sb_x, sb_y, left, above, rule)
+                fast = [(int(v[0]), int(v[1]), int(s), bool(ok))
+                        for v, s, ok in zip(vectors, sads, valid)]
+                bad = [p for p in range(85) if fast[p] != expected[(sb_x, sb_y)][p]]
+                check("block rule case %d sb (%d,%d)" % (number, sb_x, sb_y), not bad,
+                      "parts %s" % bad[:5])
+
+
 def test_coarse(rng):
     for width, height, range_x, range_y in ((100, 70, 64, 32), (40, 24, 13, 6), (16, 16, 3, 2)):
         job = model.Job(width=width, height=height, range_x=range_x, range_y=range_y)
@@ -333,7 +393,7 @@ def test_exhaustive_vs_brute(rng):
     job = model.Job(search_en=1, width=20, height=16, family=0, bd10=0, range_x=3, range_y=2, lam=0)
     ref = smooth_frame(rng, 16, 20, 8)
     src = np.roll(ref, (1, 1), axis=(0, 1))
-    vectors, sads, valid = model.exhaustive_superblock(job, src, ref, 0, 0)
+    vectors, sads, valid, _ = model.exhaustive_superblock(job, src, ref, 0, 0)
     fast = [(int(v[0]), int(v[1]), int(s), bool(ok)) for v, s, ok in zip(vectors, sads, valid)]
     expected = BruteForce(job, src, ref).exhaustive(0, 0)
     bad = [p for p in range(85) if fast[p] != expected[p]]
@@ -756,6 +816,7 @@ def main():
     test_center_choice(rng)
     test_integer_sets(rng)
     test_region_extent()
+    test_block_rule_vs_brute(np.random.default_rng(16))
     print("%d passed, %d failed" % (results["passed"], results["failed"]))
     return 1 if results["failed"] else 0
 
