@@ -279,7 +279,7 @@ quality: $(TOP_SIM) $(TOP_BUILD)/cases/perf_single_session/script.txt
 	  $(MAKE) --no-print-directory test-top-perf_single_session || true; fi; \
 	test -f $$dir/actual.hex || { echo "FAIL quality: no memory image from the acceptance run"; exit 1; }; \
 	$(PYTHON) dv/model/mme_model.py quality --mem $$dir/mem.hex --actual $$dir/actual.hex \
-	  --jobs $$dir/jobs.txt
+	  --jobs $$dir/jobs.txt --cache $(BUILD)/quality --processes 2
 
 # Model search quality of the specified rule and the trial block rules of
 # architecture section 11, with the exhaustive search kept in $(BUILD)/quality.
