@@ -118,27 +118,12 @@ module mme_frac
   logic run_start;
   logic run_done;
   logic abort;
-  logic walk_active_q;
-  logic [StepW-1:0] walk_step_q;
-  logic [PartIdxW-1:0] walk_part_q;
-  logic [NumParts-1:0] pending_q;
   logic walk_read;
-  logic walk1_valid_q;
-  logic [PartIdxW-1:0] walk1_part_q;
-  logic [StepW-1:0] walk1_step_q;
-  logic walk2_valid_q;
-  logic [PartIdxW-1:0] walk2_part_q;
-  logic [StepW-1:0] walk2_step_q;
-  part_state_t walk2_state_q;
-  int_mv_t walk2_center_b_q;
-  part_work_t work_d;
-  logic work_push;
+  logic [PartIdxW-1:0] walk_part;
+  logic walk_busy;
   logic work_valid;
   part_work_t work;
   logic work_pop;
-  logic [$clog2(WorkDepth+1)-1:0] work_count;
-  logic work_space;
-  logic [StepW-1:0] last_step;
 
   // engine
   logic block_start;
@@ -166,14 +151,9 @@ module mme_frac
   logic upd_any_region;
 
   // drain
-  logic [PartIdxW-1:0] drain_rd_q;
-  logic [PartIdxW-1:0] drain_out_q;
   logic drain_read;
-  logic drain1_valid_q;
-  part_result_t drain_beat;
-  logic [$clog2(DrainDepth+1)-1:0] drain_count;
-  logic drain_space;
-  logic drain_ready;
+  logic [PartIdxW-1:0] drain_part;
+  logic drain_last;
 
   // frees
   logic region_free_valid_q;
@@ -217,8 +197,7 @@ module mme_frac
   assign run_start = (bank_state_q[run_ptr_q] == BankReady) && bank_parts_q[run_ptr_q]
                   && !bank_tok_q[run_ptr_q].kill;
   assign abort = (bank_state_q[run_ptr_q] == BankRun) && run_tok.kill;
-  assign run_done  = (bank_state_q[run_ptr_q] == BankRun) && !walk_active_q
-                  && !walk1_valid_q && !walk2_valid_q && !work_valid && !issue_busy
+  assign run_done  = (bank_state_q[run_ptr_q] == BankRun) && !walk_busy && !issue_busy
                   && (in_flight_q == '0);
 
   always_comb begin
@@ -255,8 +234,7 @@ module mme_frac
       bank_state_d[out_ptr_q] = (bank_parts_q[out_ptr_q] && !bank_tok_q[out_ptr_q].kill)
                               ? BankDrain : BankFree;
     end
-    if ((bank_state_q[out_ptr_q] == BankDrain) && drain_ready
-        && (drain_out_q == PartIdxW'(LastPart))) begin
+    if ((bank_state_q[out_ptr_q] == BankDrain) && drain_last) begin
       bank_state_d[out_ptr_q] = BankFree;
     end
   end
@@ -398,12 +376,12 @@ module mme_frac
       end
 
       ram_re[b]    = 1'b0;
-      ram_raddr[b] = walk_part_q;
+      ram_raddr[b] = walk_part;
       if (walk_read && (run_ptr_q == 1'(b))) begin
         ram_re[b] = 1'b1;
       end else if (drain_read && (out_ptr_q == 1'(b))) begin
         ram_re[b]    = 1'b1;
-        ram_raddr[b] = drain_rd_q;
+        ram_raddr[b] = drain_part;
       end
     end
 
@@ -425,106 +403,27 @@ module mme_frac
   // Partition walker
   // ==========================================================================
 
-  assign last_step = run_tok.job.quarter_stop ? StepW'(1) : StepW'(2);
-  assign walk_read = walk_active_q && !abort && !pending_q[walk_part_q]
-                  && ((32'(work_count) + 32'(walk1_valid_q) + 32'(walk2_valid_q)) < WorkDepth);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      walk_active_q <= 1'b0;
-      walk_step_q   <= '0;
-      walk_part_q   <= '0;
-      walk1_valid_q <= 1'b0;
-      walk2_valid_q <= 1'b0;
-      pending_q     <= '0;
-    end else begin
-      walk1_valid_q <= walk_read;
-      walk2_valid_q <= walk1_valid_q && !abort;
-      if (run_start) begin
-        walk_active_q <= 1'b1;
-        walk_step_q   <= '0;
-        walk_part_q   <= '0;
-        pending_q     <= '0;
-      end else begin
-        if (abort) begin
-          walk_active_q <= 1'b0;
-        end else if (walk_read) begin
-          if (walk_part_q == PartIdxW'(LastPart)) begin
-            walk_part_q   <= '0;
-            walk_step_q   <= walk_step_q + 1'b1;
-            walk_active_q <= (walk_step_q != last_step);
-          end else begin
-            walk_part_q <= walk_part_q + 1'b1;
-          end
-        end
-        for (int p = 0; p < NumParts; p++) begin
-          if (walk_read && (walk_part_q == PartIdxW'(p))) begin
-            pending_q[p] <= 1'b1;
-          end
-          if (walk2_valid_q && !walk2_state_q.valid && (walk2_part_q == PartIdxW'(p))) begin
-            pending_q[p] <= 1'b0;
-          end
-          if (upd_any && (upd_any_part == PartIdxW'(p))) begin
-            pending_q[p] <= 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    walk1_part_q <= walk_part_q;
-    walk1_step_q <= walk_step_q;
-    walk2_part_q <= walk1_part_q;
-    walk2_step_q <= walk1_step_q;
-    walk2_state_q <= ram_rdata[run_ptr_q];
-    walk2_center_b_q <= run_tok.center_b[part_quadrant(walk1_part_q)];
-  end
-
-  // window placement of the partition's neighbours, per axis
-  function automatic axis_geom_t axis_geom(
-      logic signed [MvW-1:0] component, logic signed [IntMvW-1:0] center, logic [StepW-1:0] step);
-    axis_geom_t            geom;
-    logic signed [MvW-1:0] low;
-    logic        [    3:0] moved;
-    low       = move(component, -2'sd1, step) >>> 3;
-    geom.base = WinOriginW'(low - MvW'(center) + MvW'(5));
-    for (int d = 0; d < 3; d++) begin
-      // the integer offset is 0 or 1, so its low bit decides
-      moved          = 4'(move(component, 2'(d - 1), step));
-      geom.offset[d] = moved[3] ^ low[0];
-      geom.phase[d]  = moved[2:0];
-    end
-    return geom;
-  endfunction
-
-  always_comb begin
-    int_mv_t center;
-    center        = walk2_state_q.region ? walk2_center_b_q : run_tok.center_a;
-    work_d.part   = walk2_part_q;
-    work_d.step   = walk2_step_q;
-    work_d.region = walk2_state_q.region;
-    work_d.best   = walk2_state_q.best;
-    work_d.geom_x = axis_geom(walk2_state_q.best.mv.x, center.x, walk2_step_q);
-    work_d.geom_y = axis_geom(walk2_state_q.best.mv.y, center.y, walk2_step_q);
-  end
-
-  assign work_push = walk2_valid_q && walk2_state_q.valid && !abort;
-
-  mme_fifo #(
-      .data_t(part_work_t),
-      .Depth (WorkDepth)
-  ) u_work_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (abort),
-      .in_valid_i (work_push),
-      .in_ready_o (work_space),
-      .in_data_i  (work_d),
-      .out_valid_o(work_valid),
-      .out_ready_i(work_pop),
-      .out_data_o (work),
-      .count_o    (work_count)
+  mme_frac_walk #(
+      .WorkDepth(WorkDepth)
+  ) u_walk (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (run_start),
+      .abort_i       (abort),
+      .quarter_stop_i(run_tok.job.quarter_stop),
+      .center_a_i    (run_tok.center_a),
+      .center_b_i    (run_tok.center_b),
+      .done_i        (run_done),
+      .killed_i      (run_tok.kill),
+      .read_o        (walk_read),
+      .read_part_o   (walk_part),
+      .state_i       (ram_rdata[run_ptr_q]),
+      .update_valid_i(upd_any),
+      .update_part_i (upd_any_part),
+      .work_valid_o  (work_valid),
+      .work_ready_i  (work_pop),
+      .work_o        (work),
+      .busy_o        (walk_busy)
   );
 
   // ==========================================================================
@@ -619,56 +518,21 @@ module mme_frac
   // Result drain
   // ==========================================================================
 
-  assign drain_read = (bank_state_q[out_ptr_q] == BankDrain) && (drain_rd_q != PartIdxW'(NumParts))
-                   && ((32'(drain_count) + 32'(drain1_valid_q)) < DrainDepth);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      drain_rd_q     <= '0;
-      drain_out_q    <= '0;
-      drain1_valid_q <= 1'b0;
-    end else begin
-      drain1_valid_q <= drain_read;
-      if (out_accept) begin
-        drain_rd_q  <= '0;
-        drain_out_q <= '0;
-      end else begin
-        if (drain_read) begin
-          drain_rd_q <= drain_rd_q + 1'b1;
-        end
-        if (drain_ready) begin
-          drain_out_q <= drain_out_q + 1'b1;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    part_state_t entry;
-    entry             = ram_rdata[out_ptr_q];
-    drain_beat.valid  = entry.valid;
-    drain_beat.region = entry.region;
-    drain_beat.mv     = entry.best.mv;
-    drain_beat.sad    = entry.best.sad;
-  end
-
-  mme_fifo #(
-      .data_t(part_result_t),
-      .Depth (DrainDepth)
-  ) u_drain_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (drain1_valid_q),
-      .in_ready_o (drain_space),
-      .in_data_i  (drain_beat),
-      .out_valid_o(out_part_valid_o),
-      .out_ready_i(out_part_ready_i),
-      .out_data_o (out_part_o),
-      .count_o    (drain_count)
+  mme_frac_drain #(
+      .DrainDepth(DrainDepth)
+  ) u_drain (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (out_accept),
+      .active_i        (bank_state_q[out_ptr_q] == BankDrain),
+      .last_o          (drain_last),
+      .read_o          (drain_read),
+      .read_part_o     (drain_part),
+      .state_i         (ram_rdata[out_ptr_q]),
+      .out_part_valid_o(out_part_valid_o),
+      .out_part_ready_i(out_part_ready_i),
+      .out_part_o      (out_part_o)
   );
-
-  assign drain_ready = out_part_valid_o && out_part_ready_i;
 
   // ==========================================================================
   // Assertions
@@ -680,17 +544,13 @@ module mme_frac
 
   `MME_ASSERT(a_one_update, !(upd_valid[0] && upd_valid[1]), clk_i, rst_ni)
   `MME_ASSERT(a_flight_bound, in_flight_q < FlightW'(16), clk_i, rst_ni)
-  `MME_ASSERT(a_done_clean, run_done && !run_tok.kill |-> (pending_q == '0), clk_i, rst_ni)
   `MME_ASSERT(a_part_beats_in_order, in_part_valid_i && in_part_ready_o |-> load_busy, clk_i,
               rst_ni)
   `MME_ASSERT(a_drain_idle, out_part_valid_o |-> (bank_state_q[out_ptr_q] == BankDrain), clk_i,
               rst_ni)
-  `MME_ASSERT(a_work_space, work_push |-> work_space, clk_i, rst_ni)
-  `MME_ASSERT(a_drain_space, drain1_valid_q |-> drain_space, clk_i, rst_ni)
   `MME_ASSERT(a_engine_empty, run_done |-> !(|sad_busy) && !(|select_busy), clk_i, rst_ni)
   `MME_ASSERT_KNOWN(a_tok_valid_known, in_tok_valid_i, clk_i, rst_ni)
   `MME_ASSERT_KNOWN(a_part_valid_known, in_part_valid_i, clk_i, rst_ni)
-  `MME_ASSERT_HANDSHAKE(a_out_part, out_part_valid_o, out_part_ready_i, out_part_o, clk_i, rst_ni)
 
   /* verilator lint_on SYNCASYNCNET */
 

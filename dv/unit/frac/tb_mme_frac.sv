@@ -504,8 +504,8 @@ module tb_mme_frac;
     if (cycle - last_progress > StallLimit) begin
       $display("banks %0d %0d in %0d run %0d out %0d flight %0d walk %0d step %0d part %0d load %0d",
                u_dut.bank_state_q[0], u_dut.bank_state_q[1], u_dut.in_ptr_q, u_dut.run_ptr_q,
-               u_dut.out_ptr_q, u_dut.in_flight_q, u_dut.walk_active_q, u_dut.walk_step_q,
-               u_dut.walk_part_q, u_dut.load_count_q);
+               u_dut.out_ptr_q, u_dut.in_flight_q, u_dut.u_walk.walk_active_q,
+               u_dut.u_walk.walk_step_q, u_dut.u_walk.walk_part_q, u_dut.load_count_q);
       $display("in_part valid %0d ready %0d in_tok valid %0d ready %0d", in_part_valid, in_part_ready,
                in_tok_valid, in_tok_ready);
       $fatal(1, "FAIL no progress for %0d cycles, %0d tokens expected", StallLimit, exp_tok_q.size());

@@ -1,0 +1,184 @@
+// ============================================================================
+// mme_frac_walk.sv : partition walker and work queue
+// ============================================================================
+
+`include "mme_assert.svh"
+
+module mme_frac_walk
+  import mme_pkg::*;
+  import mme_frac_pkg::*;
+#(
+    parameter int unsigned WorkDepth = 4
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // SB being searched
+    input logic       start_i,
+    input logic       abort_i,
+    input logic       quarter_stop_i,
+    input int_mv_t    center_a_i,
+    input quad_list_t center_b_i,
+    input logic       done_i,
+    input logic       killed_i,
+
+    // partition state reads
+    output logic                       read_o,
+    output logic        [PartIdxW-1:0] read_part_o,
+    input  part_state_t                state_i,
+
+    // partition state updates
+    input logic                update_valid_i,
+    input logic [PartIdxW-1:0] update_part_i,
+
+    // work to the block issue
+    output logic       work_valid_o,
+    input  logic       work_ready_i,
+    output part_work_t work_o,
+
+    output logic busy_o
+);
+
+  localparam int unsigned LastPart = NumParts - 1;
+
+  logic                                  walk_active_q;
+  logic        [              StepW-1:0] walk_step_q;
+  logic        [           PartIdxW-1:0] walk_part_q;
+  logic        [           NumParts-1:0] pending_q;
+  logic                                  walk_read;
+  logic                                  walk1_valid_q;
+  logic        [           PartIdxW-1:0] walk1_part_q;
+  logic        [              StepW-1:0] walk1_step_q;
+  logic                                  walk2_valid_q;
+  logic        [           PartIdxW-1:0] walk2_part_q;
+  logic        [              StepW-1:0] walk2_step_q;
+  part_state_t                           walk2_state_q;
+  int_mv_t                               walk2_center_b_q;
+  part_work_t                            work_d;
+  logic                                  work_push;
+  logic        [$clog2(WorkDepth+1)-1:0] work_count;
+  logic                                  work_space;
+  logic        [              StepW-1:0] last_step;
+
+  // ==========================================================================
+  // Walk over steps and partitions
+  // ==========================================================================
+
+  assign last_step = quarter_stop_i ? StepW'(1) : StepW'(2);
+  assign walk_read = walk_active_q && !abort_i && !pending_q[walk_part_q]
+                  && ((32'(work_count) + 32'(walk1_valid_q) + 32'(walk2_valid_q)) < WorkDepth);
+
+  assign read_o = walk_read;
+  assign read_part_o = walk_part_q;
+  assign busy_o = walk_active_q || walk1_valid_q || walk2_valid_q || work_valid_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_active_q <= 1'b0;
+      walk_step_q   <= '0;
+      walk_part_q   <= '0;
+      walk1_valid_q <= 1'b0;
+      walk2_valid_q <= 1'b0;
+      pending_q     <= '0;
+    end else begin
+      walk1_valid_q <= walk_read;
+      walk2_valid_q <= walk1_valid_q && !abort_i;
+      if (start_i) begin
+        walk_active_q <= 1'b1;
+        walk_step_q   <= '0;
+        walk_part_q   <= '0;
+        pending_q     <= '0;
+      end else begin
+        if (abort_i) begin
+          walk_active_q <= 1'b0;
+        end else if (walk_read) begin
+          if (walk_part_q == PartIdxW'(LastPart)) begin
+            walk_part_q   <= '0;
+            walk_step_q   <= walk_step_q + 1'b1;
+            walk_active_q <= (walk_step_q != last_step);
+          end else begin
+            walk_part_q <= walk_part_q + 1'b1;
+          end
+        end
+        for (int p = 0; p < NumParts; p++) begin
+          if (walk_read && (walk_part_q == PartIdxW'(p))) begin
+            pending_q[p] <= 1'b1;
+          end
+          if (walk2_valid_q && !walk2_state_q.valid && (walk2_part_q == PartIdxW'(p))) begin
+            pending_q[p] <= 1'b0;
+          end
+          if (update_valid_i && (update_part_i == PartIdxW'(p))) begin
+            pending_q[p] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    walk1_part_q <= walk_part_q;
+    walk1_step_q <= walk_step_q;
+    walk2_part_q <= walk1_part_q;
+    walk2_step_q <= walk1_step_q;
+    walk2_state_q <= state_i;
+    walk2_center_b_q <= center_b_i[part_quadrant(walk1_part_q)];
+  end
+
+  // ==========================================================================
+  // Work entries
+  // ==========================================================================
+
+  // window placement of the partition's neighbours, per axis
+  function automatic axis_geom_t axis_geom(
+      logic signed [MvW-1:0] component, logic signed [IntMvW-1:0] center, logic [StepW-1:0] step);
+    axis_geom_t            geom;
+    logic signed [MvW-1:0] low;
+    logic        [    3:0] moved;
+    low       = move(component, -2'sd1, step) >>> 3;
+    geom.base = WinOriginW'(low - MvW'(center) + MvW'(5));
+    for (int d = 0; d < 3; d++) begin
+      // the integer offset is 0 or 1, so its low bit decides
+      moved          = 4'(move(component, 2'(d - 1), step));
+      geom.offset[d] = moved[3] ^ low[0];
+      geom.phase[d]  = moved[2:0];
+    end
+    return geom;
+  endfunction
+
+  always_comb begin
+    int_mv_t center;
+    center        = walk2_state_q.region ? walk2_center_b_q : center_a_i;
+    work_d.part   = walk2_part_q;
+    work_d.step   = walk2_step_q;
+    work_d.region = walk2_state_q.region;
+    work_d.best   = walk2_state_q.best;
+    work_d.geom_x = axis_geom(walk2_state_q.best.mv.x, center.x, walk2_step_q);
+    work_d.geom_y = axis_geom(walk2_state_q.best.mv.y, center.y, walk2_step_q);
+  end
+
+  assign work_push = walk2_valid_q && walk2_state_q.valid && !abort_i;
+
+  mme_fifo #(
+      .data_t(part_work_t),
+      .Depth (WorkDepth)
+  ) u_work_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (abort_i),
+      .in_valid_i (work_push),
+      .in_ready_o (work_space),
+      .in_data_i  (work_d),
+      .out_valid_o(work_valid_o),
+      .out_ready_i(work_ready_i),
+      .out_data_o (work_o),
+      .count_o    (work_count)
+  );
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `MME_ASSERT(a_done_clean, done_i && !killed_i |-> (pending_q == '0), clk_i, rst_ni)
+  `MME_ASSERT(a_work_space, work_push |-> work_space, clk_i, rst_ni)
+
+endmodule
