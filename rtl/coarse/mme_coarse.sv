@@ -39,23 +39,10 @@ module mme_coarse
     input pred_wr_t pred_wr_i
 );
 
-  localparam int unsigned WinRows = 32;
   localparam int unsigned NumTags = 1 << AxiTagW;
   localparam int unsigned OpenW = 7;
-  localparam int unsigned LineCols = 1 << SbColW;
-  localparam int unsigned LineLanes = 4;
-  localparam int unsigned LineBanks = 4;
-  localparam int unsigned LineRows = NumSessions * LineCols / (LineLanes * LineBanks);
-  localparam int unsigned LaneW = $clog2(LineLanes);
-  localparam int unsigned BankW = $clog2(LineBanks);
-  localparam int unsigned LineRowW = $clog2(LineRows);
-
-  typedef enum logic [2:0] {
-    FetchIdle,
-    FetchSetup,
-    FetchAddress,
-    FetchIssue
-  } fetch_state_e;
+  localparam int unsigned WinRowW = 5;
+  localparam int unsigned GranuleW = 3;
 
   typedef enum logic [2:0] {
     OutIdle,
@@ -65,12 +52,6 @@ module mme_coarse
     OutLineData,
     OutSend
   } out_state_e;
-
-  typedef struct packed {
-    logic              buffer;
-    logic [4:0]        row;
-    logic signed [2:0] granule;
-  } tag_entry_t;
 
   // ==========================================================================
   // Token slots
@@ -94,346 +75,68 @@ module mme_coarse
   // Window fetch
   // ==========================================================================
 
-  fetch_state_e                                 fetch_state_q;
-  sb_token_t                                    fetch_token;
-  logic                                         fetch_killed;
-  logic         [          DimW-1:0]            avg_width;
-  logic         [          DimW-1:0]            avg_height;
-  logic         [          DimW-1:0]            fetch_row_first_q;
-  logic         [          DimW-1:0]            fetch_row_last_q;
-  logic         [          DimW-1:0]            fetch_row_q;
-  logic         [          DimW-1:0]            fetch_beat_first_q;
-  logic         [          DimW-1:0]            fetch_beat_last_q;
-  logic         [      AxiAddrW-1:0]            fetch_row_address_q;
-  logic         [SbRowW+StrideW+4:0]            fetch_offset_q;
-  logic                                         fetch_second_q;
+  sb_token_t                  fetch_token;
+  logic        [ NumTags-1:0] tag_busy;
+  logic                       issue;
+  logic        [ AxiTagW-1:0] issue_tag;
+  logic        [ WinRowW-1:0] issue_row;
+  logic signed [GranuleW-1:0] issue_granule;
+  logic                       fetch_setup;
+  logic                       fetch_done;
+  logic        [         1:0] buffer_idle;
 
-  logic         [       NumTags-1:0]            tag_busy_q;
-  tag_entry_t                                   tag_table_q         [NumTags];
-  logic         [               1:0]            tag_beat_q          [NumTags];
-  logic         [               1:0][OpenW-1:0] buffer_open_q;
-  logic         [       AxiTagW-1:0]            free_tag;
-  logic                                         tag_available;
+  assign fetch_token = token_q[fetch_ptr_q];
 
-  assign fetch_token  = token_q[fetch_ptr_q];
-  // verilog_format: off
-  assign fetch_killed = fetch_token.kill ||
-                        (kill_valid_i && kill_i.session == fetch_token.job.session &&
-                         seq_in_range(fetch_token.job.job_seq, kill_i.seq_first, kill_i.seq_last));
-  // verilog_format: on
-  assign avg_width    = (fetch_token.job.width + DimW'(3)) >> 2;
-  assign avg_height   = (fetch_token.job.height + DimW'(3)) >> 2;
-
-  always_comb begin
-    free_tag      = '0;
-    tag_available = 1'b0;
-    for (int tag = NumTags - 1; tag >= 0; tag--) begin
-      if (!tag_busy_q[tag]) begin
-        free_tag      = AxiTagW'(tag);
-        tag_available = 1'b1;
-      end
-    end
-  end
-
-  // plane span of the 48 x 32 window, clipped to the averaged plane
-  logic signed [DimW+1:0] span_col_first;
-  logic signed [DimW+1:0] span_col_last;
-  logic signed [DimW+1:0] span_row_first;
-  logic signed [DimW+1:0] span_row_last;
-
-  assign span_col_first = $signed({2'b00, DimW'({fetch_token.sb_x, 4'd0})}) - 16;
-  assign span_col_last  = $signed({2'b00, DimW'({fetch_token.sb_x, 4'd0})}) + 31;
-  assign span_row_first = $signed({2'b00, DimW'({fetch_token.sb_y, 4'd0})}) - 8;
-  assign span_row_last  = $signed({2'b00, DimW'({fetch_token.sb_y, 4'd0})}) + 23;
-
-  logic [DimW-1:0] clip_col_first;
-  logic [DimW-1:0] clip_col_last;
-  logic [DimW-1:0] clip_row_first;
-  logic [DimW-1:0] clip_row_last;
-
-  assign clip_col_first = (span_col_first < 0) ? '0 : DimW'(span_col_first);
-  // verilog_format: off
-  assign clip_col_last  = (span_col_last > $signed({2'b00, avg_width}) - 1) ? avg_width - DimW'(1)
-                                                                            : DimW'(span_col_last);
-  // verilog_format: on
-  assign clip_row_first = (span_row_first < 0) ? '0 : DimW'(span_row_first);
-  // verilog_format: off
-  assign clip_row_last  = (span_row_last > $signed({2'b00, avg_height}) - 1) ? avg_height - DimW'(1)
-                                                                             : DimW'(span_row_last);
-  // verilog_format: on
-
-  // bursts of the current row, split at a 4 KiB boundary
-  logic [    DimW-1:0] row_beats;
-  logic [         7:0] beats_to_page;
-  logic [    DimW-1:0] first_beats;
-  logic                row_split;
-  logic [    DimW-1:0] burst_first_beat;
-  logic [    DimW-1:0] burst_beats;
-  logic [AxiAddrW-1:0] burst_address;
-
-  assign row_beats = fetch_beat_last_q - fetch_beat_first_q + DimW'(1);
-  assign beats_to_page = 8'((13'h1000 - {1'b0, fetch_row_address_q[11:0]}) >> 5);
-  assign first_beats = (DimW'(beats_to_page) < row_beats) ? DimW'(beats_to_page) : row_beats;
-  assign row_split = (first_beats != row_beats);
-  assign burst_first_beat = fetch_second_q ? fetch_beat_first_q + first_beats : fetch_beat_first_q;
-  assign burst_beats = fetch_second_q ? row_beats - first_beats : first_beats;
-  assign burst_address    = fetch_second_q ? fetch_row_address_q + AxiAddrW'({first_beats, 5'd0})
-                                           : fetch_row_address_q;
-
-  // window granule (16 window columns) of a beat, window column 0 is plane
-  // column 16 sx - 16
-  logic signed [3:0] burst_granule;
-
-  always_comb begin
-    if (fetch_token.job.bd10) begin
-      burst_granule = 4'(burst_first_beat) - 4'(fetch_token.sb_x) + 4'sd1;
-    end else begin
-      burst_granule = 4'({burst_first_beat, 1'b0}) - 4'(fetch_token.sb_x) + 4'sd1;
-    end
-  end
-
-  logic        issue;
-  logic        fetch_last_burst;
-
-  // request register, so a waiting request never changes
-  logic        req_valid_q;
-  axi_rd_req_t req_q;
-
-  assign rd_req_valid_o = req_valid_q;
-  assign rd_req_o = req_q;
-  assign issue          = (fetch_state_q == FetchIssue) && !fetch_killed && tag_available
-                          && (!req_valid_q || rd_req_ready_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      req_valid_q <= 1'b0;
-      req_q       <= '0;
-    end else if (issue) begin
-      req_valid_q   <= 1'b1;
-      req_q.addr    <= burst_address;
-      req_q.len     <= AxiLenW'(burst_beats - DimW'(1));
-      req_q.session <= fetch_token.job.session;
-      req_q.job_seq <= fetch_token.job.job_seq;
-      req_q.tag     <= free_tag;
-    end else if (rd_req_ready_i) begin
-      req_valid_q <= 1'b0;
-    end
-  end
-
-  assign fetch_last_burst = (fetch_row_q == fetch_row_last_q) && (fetch_second_q || !row_split);
-
-  logic fetch_finish;
-  logic fetch_skip;
-
-  assign fetch_finish = (fetch_state_q == FetchIssue) &&
-                        (fetch_killed || (issue && fetch_last_burst));
-  // verilog_format: off
-  assign fetch_skip   = (fetch_state_q == FetchIdle) && token_valid_q[fetch_ptr_q] &&
-                        !fetched_q[fetch_ptr_q] && !needs_search(fetch_token);
-  // verilog_format: on
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fetch_state_q       <= FetchIdle;
-      fetch_row_first_q   <= '0;
-      fetch_row_last_q    <= '0;
-      fetch_row_q         <= '0;
-      fetch_beat_first_q  <= '0;
-      fetch_beat_last_q   <= '0;
-      fetch_row_address_q <= '0;
-      fetch_offset_q      <= '0;
-      fetch_second_q      <= 1'b0;
-    end else begin
-      unique case (fetch_state_q)
-        FetchIdle: begin
-          // verilog_format: off
-          if (token_valid_q[fetch_ptr_q] && !fetched_q[fetch_ptr_q] &&
-              needs_search(fetch_token) && buffer_open_q[fetch_ptr_q] == '0) begin
-          // verilog_format: on
-            fetch_state_q <= FetchSetup;
-          end
-        end
-        FetchSetup: begin
-          fetch_row_first_q <= clip_row_first;
-          fetch_row_last_q <= clip_row_last;
-          fetch_row_q <= clip_row_first;
-          fetch_beat_first_q <= fetch_token.job.bd10 ? clip_col_first >> 4 : clip_col_first >> 5;
-          fetch_beat_last_q <= fetch_token.job.bd10 ? clip_col_last >> 4 : clip_col_last >> 5;
-          fetch_offset_q     <= (SbRowW+StrideW+5)'(clip_row_first) *
-                                (SbRowW+StrideW+5)'(fetch_token.job.avg_stride);
-          fetch_second_q <= 1'b0;
-          fetch_state_q <= FetchAddress;
-        end
-        FetchAddress: begin
-          fetch_row_address_q <= fetch_token.job.ref_avg_addr + AxiAddrW'(fetch_offset_q)
-                                 + AxiAddrW'({fetch_beat_first_q, 5'd0});
-          fetch_state_q <= FetchIssue;
-        end
-        FetchIssue: begin
-          if (fetch_finish) begin
-            fetch_state_q <= FetchIdle;
-          end else if (issue) begin
-            if (row_split && !fetch_second_q) begin
-              fetch_second_q <= 1'b1;
-            end else begin
-              fetch_second_q      <= 1'b0;
-              fetch_row_q         <= fetch_row_q + DimW'(1);
-              fetch_row_address_q <= fetch_row_address_q + AxiAddrW'(fetch_token.job.avg_stride);
-            end
-          end
-        end
-        default: fetch_state_q <= FetchIdle;
-      endcase
-    end
-  end
+  mme_coarse_fetch u_fetch (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .kill_valid_i   (kill_valid_i),
+      .kill_i         (kill_i),
+      .token_i        (fetch_token),
+      .pending_i      (token_valid_q[fetch_ptr_q] && !fetched_q[fetch_ptr_q]),
+      .search_i       (needs_search(fetch_token)),
+      .buffer_idle_i  (buffer_idle[fetch_ptr_q]),
+      .done_o         (fetch_done),
+      .tag_busy_i     (tag_busy),
+      .issue_o        (issue),
+      .issue_tag_o    (issue_tag),
+      .issue_row_o    (issue_row),
+      .issue_granule_o(issue_granule),
+      .setup_o        (fetch_setup),
+      .rd_req_valid_o (rd_req_valid_o),
+      .rd_req_ready_i (rd_req_ready_i),
+      .rd_req_o       (rd_req_o)
+  );
 
   // ==========================================================================
   // Window data
   // ==========================================================================
 
-  logic        rsp_valid_q;
-  axi_rd_rsp_t rsp_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_valid_q <= 1'b0;
-      rsp_q       <= '0;
-    end else begin
-      rsp_valid_q <= rd_rsp_valid_i;
-      if (rd_rsp_valid_i) begin
-        rsp_q <= rd_rsp_i;
-      end
-    end
-  end
-
-  tag_entry_t                      rsp_entry;
-  logic        [ 1:0]              rsp_beat;
-  logic                            rsp_bd10;
-  logic signed [ 3:0]              rsp_granule;
-  logic        [ 2:0]              win_write_enable;
-  logic        [47:0][SampleW-1:0] win_write_data;
-  logic        [ 1:0]              buffer_bd10_q;
-  logic                            burst_done;
-
-  assign rsp_entry = tag_table_q[rsp_q.tag];
-  assign rsp_beat = tag_beat_q[rsp_q.tag];
-  assign rsp_bd10 = buffer_bd10_q[rsp_entry.buffer];
-  assign burst_done = rsp_valid_q && rsp_q.last;
-  assign rsp_granule = rsp_bd10 ? 4'(rsp_entry.granule) + 4'(rsp_beat)
-                                : 4'(rsp_entry.granule) + 4'({rsp_beat, 1'b0});
-
-  always_comb begin
-    win_write_enable = '0;
-    win_write_data   = '0;
-    for (int granule = 0; granule < 3; granule++) begin
-      if (rsp_bd10) begin
-        for (int sample = 0; sample < 16; sample ++) begin
-          win_write_data[16*granule+sample] = rsp_q.data[16*sample+:SampleW];
-        end
-        if (rsp_granule == 4'(granule)) win_write_enable[granule] = 1'b1;
-      end else begin
-        for (int sample = 0; sample < 16; sample ++) begin
-          if (rsp_granule == 4'(granule)) begin
-            win_write_data[16*granule+sample] = SampleW'(rsp_q.data[8*sample+:8]);
-          end else begin
-            win_write_data[16*granule+sample] = SampleW'(rsp_q.data[8*(16+sample)+:8]);
-          end
-        end
-        if (rsp_granule == 4'(granule) || rsp_granule + 4'sd1 == 4'(granule)) begin
-          win_write_enable[granule] = 1'b1;
-        end
-      end
-    end
-    if (!rsp_valid_q) win_write_enable = '0;
-  end
-
-  // Window write register. The tag lookup and granule compare leave no time
-  // for the RAM's setup, so a beat is written one cycle after it is decoded.
-  // The end of its burst reaches buffer_open_q one cycle later as well, so a
-  // scan never starts before the last row has landed.
-  logic [ 2:0]              win_we_q;
-  logic [ 5:0]              win_address_q;
-  logic [47:0][SampleW-1:0] win_data_q;
-  logic                     burst_done_q;
-  logic                     burst_buffer_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      win_we_q       <= '0;
-      win_address_q  <= '0;
-      win_data_q     <= '0;
-      burst_done_q   <= 1'b0;
-      burst_buffer_q <= 1'b0;
-    end else begin
-      win_we_q     <= win_write_enable;
-      burst_done_q <= burst_done;
-      if (rsp_valid_q) begin
-        win_address_q  <= {rsp_entry.buffer, rsp_entry.row};
-        win_data_q     <= win_write_data;
-        burst_buffer_q <= rsp_entry.buffer;
-      end
-    end
-  end
-
   logic                     scan_win_rd;
   logic [ 5:0]              scan_win_address;
   logic [47:0][SampleW-1:0] scan_win_data;
 
-  // One RAM per 16-sample granule, so each write enable drives the enables
-  // of three macros. A masked RAM would drive 160 mask pins from each one.
-  for (genvar granule = 0; granule < 3; granule++) begin : g_window
-    mme_ram_1r1w #(
-        .Depth(2 * WinRows),
-        .Width(16 * SampleW)
-    ) u_window (
-        .clk_i  (clk_i),
-        .we_i   (win_we_q[granule]),
-        .waddr_i(win_address_q),
-        .wdata_i(win_data_q[16*granule+:16]),
-        .re_i   (scan_win_rd),
-        .raddr_i(scan_win_address),
-        .rdata_o(scan_win_data[16*granule+:16])
-    );
-  end
-
-  logic [4:0] issue_window_row;
-  assign issue_window_row = 5'(fetch_row_q - (DimW'({fetch_token.sb_y, 4'd0}) - DimW'(8)));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tag_busy_q    <= '0;
-      buffer_open_q <= '0;
-      buffer_bd10_q <= '0;
-      for (int tag = 0; tag < NumTags; tag++) begin
-        tag_table_q[tag] <= '0;
-        tag_beat_q[tag]  <= '0;
-      end
-    end else begin
-      if (issue) begin
-        tag_busy_q[free_tag] <= 1'b1;
-        tag_table_q[free_tag] <= '{
-            buffer: fetch_ptr_q,
-            row: issue_window_row,
-            granule: 3'(burst_granule)
-        };
-        tag_beat_q[free_tag] <= '0;
-      end
-      if (rsp_valid_q) begin
-        tag_beat_q[rsp_q.tag] <= rsp_beat + 2'd1;
-      end
-      if (burst_done) begin
-        tag_busy_q[rsp_q.tag] <= 1'b0;
-      end
-      for (int buffer = 0; buffer < 2; buffer++) begin
-        buffer_open_q[buffer] <= buffer_open_q[buffer]
-                                 + OpenW'(issue && fetch_ptr_q == 1'(buffer))
-                                 - OpenW'(burst_done_q && burst_buffer_q == 1'(buffer));
-      end
-      if (fetch_state_q == FetchSetup) begin
-        buffer_bd10_q[fetch_ptr_q] <= fetch_token.job.bd10;
-      end
-    end
-  end
+  mme_coarse_window #(
+      .OpenW(OpenW)
+  ) u_window (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .tag_busy_o     (tag_busy),
+      .issue_i        (issue),
+      .issue_tag_i    (issue_tag),
+      .issue_buffer_i (fetch_ptr_q),
+      .issue_row_i    (issue_row),
+      .issue_granule_i(issue_granule),
+      .setup_i        (fetch_setup),
+      .setup_buffer_i (fetch_ptr_q),
+      .setup_bd10_i   (fetch_token.job.bd10),
+      .buffer_idle_o  (buffer_idle),
+      .rd_rsp_valid_i (rd_rsp_valid_i),
+      .rd_rsp_i       (rd_rsp_i),
+      .rd_i           (scan_win_rd),
+      .rd_address_i   (scan_win_address),
+      .rd_data_o      (scan_win_data)
+  );
 
   // ==========================================================================
   // Scan
@@ -464,7 +167,7 @@ module mme_coarse
   // verilog_format: off
   assign scan_start = (out_state_q == OutIdle) && token_valid_q[out_ptr_q] &&
                       fetched_q[out_ptr_q] && needs_search(out_token) && !out_killed &&
-                      buffer_open_q[out_ptr_q] == '0;
+                      buffer_idle[out_ptr_q];
   // verilog_format: on
 
   mme_coarse_scan u_scan (
@@ -496,99 +199,42 @@ module mme_coarse
   // Predictor line
   // ==========================================================================
 
-  // Last SB sent to integer refinement; the next SB of the same job waits
-  // for its predictor write, because it is the left or above neighbour.
-  logic                                            last_valid_q;
-  logic       [       SessionW-1:0]                last_session_q;
-  logic       [        JobSeqW-1:0]                last_job_seq_q;
-  logic       [         SbColW-1:0]                last_sb_x_q;
-  logic       [         SbRowW-1:0]                last_sb_y_q;
-  logic                                            last_pending_q;
+  logic                             line_read_q;
+  logic       [SessionW+SbColW-1:0] line_address_q;
+  int_mv_t                          line_data;
+  int_mv_t                          left_q;
+  int_mv_t                          above_q;
+  int_mv_t                          best0_q;
+  int_mv_t                          best1_q;
+  quad_list_t                       quads_q;
+  logic       [                1:0] line_step_q;
+  logic                             send;
+  logic                             pred_matches_last;
+  logic                             waits_for_pred;
 
-  logic                                            line_read_q;
-  logic       [SessionW+SbColW-1:0]                line_address_q;
-  logic       [$bits(int_mv_t)-1:0]                line_data;
-  int_mv_t                                         left_q;
-  int_mv_t                                         above_q;
-  int_mv_t                                         best0_q;
-  int_mv_t                                         best1_q;
-  quad_list_t                                      quads_q;
-  logic       [                1:0]                line_step_q;
-
-  // The line is four RAMs of eight sessions, each row holding four SB
-  // columns with a write enable per column. The RAM wrapper would otherwise
-  // pack the narrow words itself, and one lane decode would drive the mask
-  // pins of every bank.
-  logic       [          BankW-1:0]                pred_bank;
-  logic       [          LaneW-1:0]                pred_lane;
-  logic       [       LineRowW-1:0]                pred_row;
-  logic       [          BankW-1:0]                line_bank;
-  logic       [       LineRowW-1:0]                line_row;
-  logic       [          BankW-1:0]                line_bank_q;
-  logic       [          LaneW-1:0]                line_lane_q;
-  int_mv_t    [      LineBanks-1:0][LineLanes-1:0] line_rdata;
-
-  assign pred_bank = pred_wr_i.session[SessionW-1-:BankW];
-  assign pred_lane = pred_wr_i.sb_x[LaneW-1:0];
-  assign pred_row = {pred_wr_i.session[SessionW-BankW-1:0], pred_wr_i.sb_x[SbColW-1:LaneW]};
-  assign line_bank = line_address_q[SessionW+SbColW-1-:BankW];
-  assign line_row = {
-    line_address_q[SessionW+SbColW-BankW-1:SbColW], line_address_q[SbColW-1:LaneW]
-  };
-  assign line_data = line_rdata[line_bank_q][line_lane_q];
-
-  for (genvar bank = 0; bank < LineBanks; bank++) begin : g_line
-    logic [LineLanes-1:0] write;
-
-    for (genvar lane = 0; lane < LineLanes; lane++) begin : g_lane
-      assign write[lane] = pred_wr_valid_i && pred_bank == BankW'(bank) &&
-                           pred_lane == LaneW'(lane);
-    end
-
-    mme_ram_1r1w_be #(
-        .Depth  (LineRows),
-        .Width  (LineLanes * $bits(int_mv_t)),
-        .Granule($bits(int_mv_t))
-    ) u_line (
-        .clk_i  (clk_i),
-        .we_i   (write),
-        .waddr_i(pred_row),
-        .wdata_i({LineLanes{pred_wr_i.mv}}),
-        .re_i   (line_read_q && line_bank == BankW'(bank)),
-        .raddr_i(line_row),
-        .rdata_o(line_rdata[bank])
-    );
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      line_bank_q <= '0;
-      line_lane_q <= '0;
-    end else if (line_read_q) begin
-      line_bank_q <= line_bank;
-      line_lane_q <= line_address_q[LaneW-1:0];
-    end
-  end
-
-  logic pred_matches_last;
-  assign pred_matches_last = pred_wr_valid_i && pred_wr_i.session == last_session_q
-                             && pred_wr_i.job_seq == last_job_seq_q && pred_wr_i.sb_x == last_sb_x_q
-                             && pred_wr_i.sb_y == last_sb_y_q;
-
-  logic waits_for_pred;
-  assign waits_for_pred = last_valid_q && last_pending_q && last_session_q == out_token.job.session
-                          && last_job_seq_q == out_token.job.job_seq;
+  mme_coarse_line u_line (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .pred_wr_valid_i(pred_wr_valid_i),
+      .pred_wr_i      (pred_wr_i),
+      .token_i        (out_token),
+      .sent_i         (send && needs_search(out_token) && !out_token.kill),
+      .wait_o         (waits_for_pred),
+      .pred_done_o    (pred_matches_last),
+      .read_i         (line_read_q),
+      .read_address_i (line_address_q),
+      .read_data_o    (line_data)
+  );
 
   // ==========================================================================
   // Output
   // ==========================================================================
 
-  logic send;
   logic pass;
 
   // verilog_format: off
   assign pass = (out_state_q == OutIdle) && token_valid_q[out_ptr_q] && fetched_q[out_ptr_q] &&
-                (!needs_search(out_token) || out_killed) && buffer_open_q[out_ptr_q] == '0;
+                (!needs_search(out_token) || out_killed) && buffer_idle[out_ptr_q];
   // verilog_format: on
 
   assign out_tok_valid_o = pass || (out_state_q == OutSend);
@@ -608,17 +254,8 @@ module mme_coarse
       best0_q        <= '0;
       best1_q        <= '0;
       quads_q        <= '0;
-      last_valid_q   <= 1'b0;
-      last_session_q <= '0;
-      last_job_seq_q <= '0;
-      last_sb_x_q    <= '0;
-      last_sb_y_q    <= '0;
-      last_pending_q <= 1'b0;
     end else begin
       line_read_q <= 1'b0;
-      if (pred_matches_last) begin
-        last_pending_q <= 1'b0;
-      end
 
       unique case (out_state_q)
         OutIdle: begin
@@ -653,9 +290,9 @@ module mme_coarse
         OutLineData: begin
           line_step_q <= line_step_q + 2'd1;
           if (line_step_q == 2'd0) begin
-            left_q <= (out_token.sb_x == '0) ? '0 : int_mv_t'(line_data);
+            left_q <= (out_token.sb_x == '0) ? '0 : line_data;
           end else begin
-            above_q     <= (out_token.sb_y == '0) ? '0 : int_mv_t'(line_data);
+            above_q     <= (out_token.sb_y == '0) ? '0 : line_data;
             out_state_q <= OutSend;
           end
         end
@@ -666,15 +303,6 @@ module mme_coarse
         end
         default: out_state_q <= OutIdle;
       endcase
-
-      if (send && needs_search(out_token) && !out_token.kill) begin
-        last_valid_q   <= 1'b1;
-        last_session_q <= out_token.job.session;
-        last_job_seq_q <= out_token.job.job_seq;
-        last_sb_x_q    <= out_token.sb_x;
-        last_sb_y_q    <= out_token.sb_y;
-        last_pending_q <= 1'b1;
-      end
     end
   end
 
@@ -714,7 +342,7 @@ module mme_coarse
         fetched_q[in_ptr_q]     <= 1'b0;
         in_ptr_q                <= !in_ptr_q;
       end
-      if (fetch_finish || fetch_skip) begin
+      if (fetch_done) begin
         fetched_q[fetch_ptr_q] <= 1'b1;
         fetch_ptr_q            <= !fetch_ptr_q;
       end
@@ -731,17 +359,6 @@ module mme_coarse
 
   `MME_ASSERT_HANDSHAKE(a_out_tok, out_tok_valid_o, out_tok_ready_i, out_tok_o.sb_index, clk_i,
                         rst_ni)
-  `MME_ASSERT_HANDSHAKE(a_rd_req, rd_req_valid_o, rd_req_ready_i, rd_req_o, clk_i, rst_ni)
-  `MME_ASSERT(a_rsp_tag_busy, rsp_valid_q |-> tag_busy_q[rsp_q.tag], clk_i, rst_ni)
-  `MME_ASSERT(a_burst_len, rd_req_valid_o |-> rd_req_o.len < AxiLenW'(4), clk_i, rst_ni)
   `MME_ASSERT(a_scan_single, scan_start |-> !scan_busy, clk_i, rst_ni)
-  `MME_ASSERT(a_window_write_open, |win_we_q |-> buffer_open_q[win_address_q[5]] != '0, clk_i,
-              rst_ni)
-  `MME_ASSERT(a_window_read_write,
-              !(scan_win_rd && |win_we_q && scan_win_address[5] == win_address_q[5]), clk_i, rst_ni)
-
-  logic unused;
-  assign unused = ^{rsp_q.err, fetch_row_first_q, span_col_first, span_row_first,
-                    span_col_last[1:0]};
 
 endmodule
