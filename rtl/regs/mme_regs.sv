@@ -8,65 +8,65 @@ module mme_regs
   import mme_pkg::*;
   import mme_ctrl_pkg::*;
 (
-  input  logic                                   clk_i,
-  input  logic                                   rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // APB4 slave
-  input  logic                                   apb_psel_i,
-  input  logic                                   apb_penable_i,
-  input  logic                                   apb_pwrite_i,
-  input  logic        [ApbAddrW-1:0]             apb_paddr_i,
-  input  logic        [ApbDataW-1:0]             apb_pwdata_i,
-  input  logic        [3:0]                      apb_pstrb_i,
-  // PPROT carries no meaning for this block
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  logic        [2:0]                      apb_pprot_i,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output logic        [ApbDataW-1:0]             apb_prdata_o,
-  output logic                                   apb_pready_o,
-  output logic                                   apb_pslverr_o,
+    // APB4 slave
+    input  logic                apb_psel_i,
+    input  logic                apb_penable_i,
+    input  logic                apb_pwrite_i,
+    input  logic [ApbAddrW-1:0] apb_paddr_i,
+    input  logic [ApbDataW-1:0] apb_pwdata_i,
+    input  logic [         3:0] apb_pstrb_i,
+    // PPROT carries no meaning for this block
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [         2:0] apb_pprot_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [ApbDataW-1:0] apb_prdata_o,
+    output logic                apb_pready_o,
+    output logic                apb_pslverr_o,
 
-  output logic        [NumSessions-1:0]          irq_o,
+    output logic [NumSessions-1:0] irq_o,
 
-  // configuration
-  output sess_cfg_t   [NumSessions-1:0]          sess_cfg_o,
-  output logic                                   enable_o,
-  output logic                                   quiesce_o,
-  output logic        [OutLimitW-1:0]            out_min_o,
-  input  logic                                   idle_i,
+    // configuration
+    output sess_cfg_t [NumSessions-1:0] sess_cfg_o,
+    output logic                        enable_o,
+    output logic                        quiesce_o,
+    output logic      [  OutLimitW-1:0] out_min_o,
+    input  logic                        idle_i,
 
-  // descriptor engine
-  output logic        [NumSessions-1:0][RingIdxW-1:0] tail_o,
-  output logic        [NumSessions-1:0][RingIdxW-1:0] cpl_count_o,
-  output logic                                   cmd_valid_o,
-  output sess_cmd_t                              cmd_o,
-  input  logic                                   ctx_rd_valid_i,
-  input  logic        [SessionW-1:0]             ctx_rd_session_i,
-  output sess_ctx_t                              ctx_rd_data_o,
-  input  logic        [NumSessions-1:0][RingIdxW-1:0] head_i,
-  input  sess_state_e [NumSessions-1:0]          state_i,
-  input  err_e        [NumSessions-1:0]          error_i,
-  input  logic        [NumSessions-1:0]          reset_done_i,
+    // descriptor engine
+    output logic        [NumSessions-1:0][RingIdxW-1:0] tail_o,
+    output logic        [NumSessions-1:0][RingIdxW-1:0] cpl_count_o,
+    output logic                                        cmd_valid_o,
+    output sess_cmd_t                                   cmd_o,
+    input  logic                                        ctx_rd_valid_i,
+    input  logic        [   SessionW-1:0]               ctx_rd_session_i,
+    output sess_ctx_t                                   ctx_rd_data_o,
+    input  logic        [NumSessions-1:0][RingIdxW-1:0] head_i,
+    input  sess_state_e [NumSessions-1:0]               state_i,
+    input  err_e        [NumSessions-1:0]               error_i,
+    input  logic        [NumSessions-1:0]               reset_done_i,
 
-  // result writer
-  input  logic                                   cpl_base_rd_valid_i,
-  output logic                                   cpl_base_rd_ready_o,
-  input  logic        [SessionW-1:0]             cpl_base_rd_session_i,
-  output logic        [AxiAddrW-6:0]             cpl_base_rd_data_o,
-  input  logic                                   cpl_valid_i,
-  input  cpl_event_t                             cpl_i,
-  input  logic                                   perf_sb_i
+    // result writer
+    input  logic                      cpl_base_rd_valid_i,
+    output logic                      cpl_base_rd_ready_o,
+    input  logic       [SessionW-1:0] cpl_base_rd_session_i,
+    output logic       [AxiAddrW-6:0] cpl_base_rd_data_o,
+    input  logic                      cpl_valid_i,
+    input  cpl_event_t                cpl_i,
+    input  logic                      perf_sb_i
 );
 
   localparam int unsigned WordW = ApbAddrW - 2;
 
   // context RAM words: COST0 to COST3, DESC_LO, DESC_HI, CPL_LO, CPL_HI
-  localparam int unsigned CostWords   = CostEntries * CostEntryW / 32;
-  localparam int unsigned CtxDescLo   = CostWords;
-  localparam int unsigned CtxDescHi   = CostWords + 1;
-  localparam int unsigned CtxCplLo    = CostWords + 2;
-  localparam int unsigned CtxCplHi    = CostWords + 3;
-  localparam int unsigned CtxWords    = CostWords + 4;
+  localparam int unsigned CostWords = CostEntries * CostEntryW / 32;
+  localparam int unsigned CtxDescLo = CostWords;
+  localparam int unsigned CtxDescHi = CostWords + 1;
+  localparam int unsigned CtxCplLo = CostWords + 2;
+  localparam int unsigned CtxCplHi = CostWords + 3;
+  localparam int unsigned CtxWords = CostWords + 4;
   localparam int unsigned CtxWordSelW = $clog2(CtxWords);
 
   typedef enum logic [1:0] {
@@ -77,83 +77,83 @@ module mme_regs
   } apb_state_e;
 
   // session word offsets
-  localparam logic [5:0] OffSched     = 6'd0;
-  localparam logic [5:0] OffLiveCap   = 6'd1;
-  localparam logic [5:0] OffBwRate    = 6'd2;
-  localparam logic [5:0] OffBwDepth   = 6'd3;
-  localparam logic [5:0] OffOutLimit  = 6'd4;
-  localparam logic [5:0] OffDescLo    = 6'd8;
-  localparam logic [5:0] OffDescHi    = 6'd9;
-  localparam logic [5:0] OffCplLo     = 6'd10;
-  localparam logic [5:0] OffCplHi     = 6'd11;
-  localparam logic [5:0] OffRingLog2  = 6'd12;
-  localparam logic [5:0] OffDoorbell  = 6'd13;
-  localparam logic [5:0] OffHead      = 6'd14;
-  localparam logic [5:0] OffCplCount  = 6'd15;
-  localparam logic [5:0] OffWinFirst  = 6'd16;
-  localparam logic [5:0] OffWinLast   = 6'd31;
+  localparam logic [5:0] OffSched = 6'd0;
+  localparam logic [5:0] OffLiveCap = 6'd1;
+  localparam logic [5:0] OffBwRate = 6'd2;
+  localparam logic [5:0] OffBwDepth = 6'd3;
+  localparam logic [5:0] OffOutLimit = 6'd4;
+  localparam logic [5:0] OffDescLo = 6'd8;
+  localparam logic [5:0] OffDescHi = 6'd9;
+  localparam logic [5:0] OffCplLo = 6'd10;
+  localparam logic [5:0] OffCplHi = 6'd11;
+  localparam logic [5:0] OffRingLog2 = 6'd12;
+  localparam logic [5:0] OffDoorbell = 6'd13;
+  localparam logic [5:0] OffHead = 6'd14;
+  localparam logic [5:0] OffCplCount = 6'd15;
+  localparam logic [5:0] OffWinFirst = 6'd16;
+  localparam logic [5:0] OffWinLast = 6'd31;
   localparam logic [5:0] OffCostFirst = 6'd32;
-  localparam logic [5:0] OffCostLast  = 6'd35;
-  localparam logic [5:0] OffCmd       = 6'd48;
-  localparam logic [5:0] OffStatus    = 6'd49;
+  localparam logic [5:0] OffCostLast = 6'd35;
+  localparam logic [5:0] OffCmd = 6'd48;
+  localparam logic [5:0] OffStatus = 6'd49;
   localparam logic [5:0] OffIrqEnable = 6'd50;
-  localparam logic [5:0] OffIrqPend   = 6'd51;
+  localparam logic [5:0] OffIrqPend = 6'd51;
 
   // global word offsets
-  localparam logic [2:0] GlbId        = 3'd0;
-  localparam logic [2:0] GlbVersion   = 3'd1;
-  localparam logic [2:0] GlbCtrl      = 3'd2;
-  localparam logic [2:0] GlbStatus    = 3'd3;
-  localparam logic [2:0] GlbOutMin    = 3'd4;
+  localparam logic [2:0] GlbId = 3'd0;
+  localparam logic [2:0] GlbVersion = 3'd1;
+  localparam logic [2:0] GlbCtrl = 3'd2;
+  localparam logic [2:0] GlbStatus = 3'd3;
+  localparam logic [2:0] GlbOutMin = 3'd4;
   localparam logic [2:0] GlbIrqStatus = 3'd5;
-  localparam logic [2:0] GlbPerfSb    = 3'd6;
-  localparam logic [2:0] GlbPerfCyc   = 3'd7;
+  localparam logic [2:0] GlbPerfSb = 3'd6;
+  localparam logic [2:0] GlbPerfCyc = 3'd7;
 
   // reset values
-  localparam logic [WeightW-1:0]   WeightReset   = 8'd1;
-  localparam logic [CapW-1:0]      CapReset      = 8'h40;
-  localparam logic [3:0]           DepthReset    = 4'd8;
-  localparam logic [BwDepthW-1:0]  BwDepthReset  = 20'hF_FFFF;
+  localparam logic [WeightW-1:0] WeightReset = 8'd1;
+  localparam logic [CapW-1:0] CapReset = 8'h40;
+  localparam logic [3:0] DepthReset = 4'd8;
+  localparam logic [BwDepthW-1:0] BwDepthReset = 20'hF_FFFF;
   localparam logic [OutLimitW-1:0] OutLimitReset = 7'd64;
-  localparam logic [OutLimitW-1:0] OutMinReset   = 7'd32;
-  localparam logic [RingLog2W-1:0] RingReset     = 4'd1;
+  localparam logic [OutLimitW-1:0] OutMinReset = 7'd32;
+  localparam logic [RingLog2W-1:0] RingReset = 4'd1;
 
   // ==========================================================================
   // Storage
   // ==========================================================================
 
-  sess_cfg_t           cfg_q      [NumSessions];
-  logic [CtxWords-1:0] ctx_valid_q [NumSessions];
-  logic [RingIdxW-1:0] tail_q     [NumSessions];
-  logic [RingIdxW-1:0] cpl_count_q [NumSessions];
-  logic [1:0]          irq_en_q   [NumSessions];
-  logic [1:0]          irq_pend_q [NumSessions];
-  logic [NumSessions-1:0] halted_q;
-  logic [NumSessions-1:0] irq_q;
-  logic                enable_q;
-  logic                quiesce_q;
-  logic [OutLimitW-1:0] out_min_q;
-  logic [31:0]         perf_sb_q;
-  logic [31:0]         perf_cycles_q;
+  sess_cfg_t                    cfg_q         [NumSessions];
+  logic       [   CtxWords-1:0] ctx_valid_q   [NumSessions];
+  logic       [   RingIdxW-1:0] tail_q        [NumSessions];
+  logic       [   RingIdxW-1:0] cpl_count_q   [NumSessions];
+  logic       [            1:0] irq_en_q      [NumSessions];
+  logic       [            1:0] irq_pend_q    [NumSessions];
+  logic       [NumSessions-1:0] halted_q;
+  logic       [NumSessions-1:0] irq_q;
+  logic                         enable_q;
+  logic                         quiesce_q;
+  logic       [  OutLimitW-1:0] out_min_q;
+  logic       [           31:0] perf_sb_q;
+  logic       [           31:0] perf_cycles_q;
 
   // ==========================================================================
   // APB sequence
   // ==========================================================================
 
-  apb_state_e          apb_q;
-  logic                ready_q;
-  logic [WordW-1:0]    addr_q;
-  logic                write_q;
-  logic [31:0]         wdata_q;
-  logic                strb_full_q;
-  logic [31:0]         prdata_q;
-  logic                pslverr_q;
+  apb_state_e                   apb_q;
+  logic                         ready_q;
+  logic       [      WordW-1:0] addr_q;
+  logic                         write_q;
+  logic       [           31:0] wdata_q;
+  logic                         strb_full_q;
+  logic       [           31:0] prdata_q;
+  logic                         pslverr_q;
 
   // selected session
-  logic                is_global;
-  logic                is_session;
-  logic [SessionW-1:0] sel;
-  logic [5:0]          offset;
+  logic                         is_global;
+  logic                         is_session;
+  logic       [   SessionW-1:0] sel;
+  logic       [            5:0] offset;
 
   assign is_global  = (addr_q[WordW-1:3] == '0);
   assign is_session = (addr_q[WordW-1:12] == '0) && (addr_q[11] ^ addr_q[10]);
@@ -190,13 +190,13 @@ module mme_regs
   assign apb_ctx_wait = ctx_word && ctx_rd_valid_i;
   assign apb_ctx_read = (apb_q == ApbSelect) && ctx_word && !ctx_rd_valid_i;
 
-  sess_cfg_t           snap_cfg_q;
-  logic [CtxWords-1:0] snap_ctx_valid_q;
-  logic [RingIdxW-1:0] snap_tail_q;
-  logic [1:0]          snap_irq_en_q;
-  logic [1:0]          snap_irq_pend_q;
-  sess_state_e         snap_state_q;
-  err_e                snap_error_q;
+  sess_cfg_t                  snap_cfg_q;
+  logic        [CtxWords-1:0] snap_ctx_valid_q;
+  logic        [RingIdxW-1:0] snap_tail_q;
+  logic        [         1:0] snap_irq_en_q;
+  logic        [         1:0] snap_irq_pend_q;
+  sess_state_e                snap_state_q;
+  err_e                       snap_error_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -223,8 +223,8 @@ module mme_regs
             apb_q <= ApbEval;
           end
         end
-        ApbEval:   apb_q <= ApbResp;
-        default:   apb_q <= ApbIdle;
+        ApbEval: apb_q <= ApbResp;
+        default: apb_q <= ApbIdle;
       endcase
     end
   end
@@ -232,13 +232,13 @@ module mme_regs
   // session snapshot
   always_ff @(posedge clk_i) begin
     if (apb_q == ApbSelect) begin
-      snap_cfg_q      <= cfg_q[sel];
+      snap_cfg_q       <= cfg_q[sel];
       snap_ctx_valid_q <= ctx_valid_q[sel];
-      snap_tail_q     <= tail_q[sel];
-      snap_irq_en_q   <= irq_en_q[sel];
-      snap_irq_pend_q <= irq_pend_q[sel];
-      snap_state_q    <= state_i[sel];
-      snap_error_q    <= error_i[sel];
+      snap_tail_q      <= tail_q[sel];
+      snap_irq_en_q    <= irq_en_q[sel];
+      snap_irq_pend_q  <= irq_pend_q[sel];
+      snap_state_q     <= state_i[sel];
+      snap_error_q     <= error_i[sel];
     end
   end
 
@@ -246,20 +246,20 @@ module mme_regs
   // Decode and checks
   // ==========================================================================
 
-  logic [31:0] rdata;
-  logic        mapped;
-  logic        read_only;
-  logic        idle_only;
-  logic        write_error;
-  logic        doorbell_ok;
-  logic        cmd_ok;
-  logic        do_write;
-  logic [RingIdxW:0] ring_entries;
+  logic [        31:0] rdata;
+  logic                mapped;
+  logic                read_only;
+  logic                idle_only;
+  logic                write_error;
+  logic                doorbell_ok;
+  logic                cmd_ok;
+  logic                do_write;
+  logic [  RingIdxW:0] ring_entries;
   logic [RingIdxW-1:0] head_used;
   logic [RingIdxW-1:0] tail_used;
   logic [RingIdxW-1:0] cpl_now;
-  logic [1:0]  win;
-  logic [31:0] ctx_word_rdata;
+  logic [         1:0] win;
+  logic [        31:0] ctx_word_rdata;
 
   assign win = offset[3:2];
 
@@ -272,9 +272,9 @@ module mme_regs
   end
 
   // the ring check uses HEAD and CPL_COUNT of the write cycle itself
-  assign cpl_now     = cpl_count_q[sel];
-  assign head_used   = head_i[sel] - cpl_now;
-  assign tail_used   = wdata_q[RingIdxW-1:0] - cpl_now;
+  assign cpl_now = cpl_count_q[sel];
+  assign head_used = head_i[sel] - cpl_now;
+  assign tail_used = wdata_q[RingIdxW-1:0] - cpl_now;
   assign doorbell_ok = (head_used <= tail_used) && ((RingIdxW + 1)'(tail_used) <= ring_entries) &&
                        (state_i[sel] != SessResetting);
   assign cmd_ok      = !((wdata_q[0] && wdata_q[1]) || (wdata_q[0] && wdata_q[2]) ||
@@ -288,15 +288,33 @@ module mme_regs
     if (is_global) begin
       mapped = 1'b1;
       unique case (addr_q[2:0])
-        GlbId:        begin rdata = BlockId;                     read_only = 1'b1; end
-        GlbVersion:   begin rdata = BlockVersion;                read_only = 1'b1; end
-        GlbCtrl:      rdata = {30'd0, quiesce_q, enable_q};
-        GlbStatus:    begin rdata = {31'd0, idle_i};             read_only = 1'b1; end
-        GlbOutMin:    rdata = 32'(out_min_q);
-        GlbIrqStatus: begin rdata = irq_q;                       read_only = 1'b1; end
-        GlbPerfSb:    begin rdata = perf_sb_q;                   read_only = 1'b1; end
-        GlbPerfCyc:   begin rdata = perf_cycles_q;               read_only = 1'b1; end
-        default:      rdata = '0;
+        GlbId: begin
+          rdata = BlockId;
+          read_only = 1'b1;
+        end
+        GlbVersion: begin
+          rdata = BlockVersion;
+          read_only = 1'b1;
+        end
+        GlbCtrl:   rdata = {30'd0, quiesce_q, enable_q};
+        GlbStatus: begin
+          rdata = {31'd0, idle_i};
+          read_only = 1'b1;
+        end
+        GlbOutMin: rdata = 32'(out_min_q);
+        GlbIrqStatus: begin
+          rdata = irq_q;
+          read_only = 1'b1;
+        end
+        GlbPerfSb: begin
+          rdata = perf_sb_q;
+          read_only = 1'b1;
+        end
+        GlbPerfCyc: begin
+          rdata = perf_cycles_q;
+          read_only = 1'b1;
+        end
+        default:   rdata = '0;
       endcase
     end else if (is_session) begin
       mapped = 1'b1;
@@ -304,8 +322,13 @@ module mme_regs
         idle_only = 1'b1;
         unique case (offset[1:0])
           2'd0: rdata = {snap_cfg_q.windows[win].base_block[25:0], 6'd0};
-          2'd1: rdata = {22'd0, snap_cfg_q.windows[win].write_en,
-                         snap_cfg_q.windows[win].read_en, snap_cfg_q.windows[win].base_block[33:26]};
+          2'd1:
+          rdata = {
+            22'd0,
+            snap_cfg_q.windows[win].write_en,
+            snap_cfg_q.windows[win].read_en,
+            snap_cfg_q.windows[win].base_block[33:26]
+          };
           2'd2: rdata = {snap_cfg_q.windows[win].limit_block[25:0], 6'd0};
           default: rdata = {24'd0, snap_cfg_q.windows[win].limit_block[33:26]};
         endcase
@@ -313,28 +336,51 @@ module mme_regs
         rdata = ctx_word_rdata;
       end else begin
         unique case (offset)
-          OffSched:     rdata = {16'd0, snap_cfg_q.weight, snap_cfg_q.priority_level, 3'd0,
-                                 snap_cfg_q.sess_class};
-          OffLiveCap:   rdata = {20'd0, snap_cfg_q.live_depth, snap_cfg_q.live_cap};
-          OffBwRate:    rdata = 32'(snap_cfg_q.bw_rate);
-          OffBwDepth:   rdata = 32'(snap_cfg_q.bw_depth);
-          OffOutLimit:  rdata = 32'(snap_cfg_q.out_limit);
-          OffDescLo:    begin rdata = ctx_word_rdata;                       idle_only = 1'b1; end
-          OffDescHi:    begin rdata = ctx_word_rdata;                       idle_only = 1'b1; end
-          OffCplLo:     begin rdata = ctx_word_rdata;                       idle_only = 1'b1; end
-          OffCplHi:     begin rdata = ctx_word_rdata;                       idle_only = 1'b1; end
-          OffRingLog2:  begin rdata = 32'(snap_cfg_q.ring_log2);            idle_only = 1'b1; end
-          OffDoorbell:  rdata = 32'(snap_tail_q);
-          OffHead:      begin rdata = 32'(head_i[sel]);                     read_only = 1'b1; end
-          OffCplCount:  begin rdata = 32'(cpl_now);                         read_only = 1'b1; end
-          OffCmd:       rdata = '0;
-          OffStatus:    begin
+          OffSched:
+          rdata = {
+            16'd0, snap_cfg_q.weight, snap_cfg_q.priority_level, 3'd0, snap_cfg_q.sess_class
+          };
+          OffLiveCap: rdata = {20'd0, snap_cfg_q.live_depth, snap_cfg_q.live_cap};
+          OffBwRate: rdata = 32'(snap_cfg_q.bw_rate);
+          OffBwDepth: rdata = 32'(snap_cfg_q.bw_depth);
+          OffOutLimit: rdata = 32'(snap_cfg_q.out_limit);
+          OffDescLo: begin
+            rdata = ctx_word_rdata;
+            idle_only = 1'b1;
+          end
+          OffDescHi: begin
+            rdata = ctx_word_rdata;
+            idle_only = 1'b1;
+          end
+          OffCplLo: begin
+            rdata = ctx_word_rdata;
+            idle_only = 1'b1;
+          end
+          OffCplHi: begin
+            rdata = ctx_word_rdata;
+            idle_only = 1'b1;
+          end
+          OffRingLog2: begin
+            rdata = 32'(snap_cfg_q.ring_log2);
+            idle_only = 1'b1;
+          end
+          OffDoorbell: rdata = 32'(snap_tail_q);
+          OffHead: begin
+            rdata = 32'(head_i[sel]);
+            read_only = 1'b1;
+          end
+          OffCplCount: begin
+            rdata = 32'(cpl_now);
+            read_only = 1'b1;
+          end
+          OffCmd: rdata = '0;
+          OffStatus: begin
             rdata     = {20'd0, snap_error_q, 6'd0, snap_state_q};
             read_only = 1'b1;
           end
           OffIrqEnable: rdata = 32'(snap_irq_en_q);
-          OffIrqPend:   rdata = 32'(snap_irq_pend_q);
-          default:      mapped = 1'b0;
+          OffIrqPend: rdata = 32'(snap_irq_pend_q);
+          default: mapped = 1'b0;
         endcase
       end
     end
@@ -399,17 +445,17 @@ module mme_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int s = 0; s < NumSessions; s++) begin
-        cfg_q[s]             <= '{sess_class: ClassVod, default: '0};
-        cfg_q[s].weight      <= WeightReset;
-        cfg_q[s].live_cap    <= CapReset;
-        cfg_q[s].live_depth  <= DepthReset;
-        cfg_q[s].bw_depth    <= BwDepthReset;
-        cfg_q[s].out_limit   <= OutLimitReset;
-        cfg_q[s].ring_log2   <= RingReset;
-        tail_q[s]            <= '0;
-        cpl_count_q[s]       <= '0;
-        irq_en_q[s]          <= '0;
-        irq_pend_q[s]        <= '0;
+        cfg_q[s]            <= '{sess_class: ClassVod, default: '0};
+        cfg_q[s].weight     <= WeightReset;
+        cfg_q[s].live_cap   <= CapReset;
+        cfg_q[s].live_depth <= DepthReset;
+        cfg_q[s].bw_depth   <= BwDepthReset;
+        cfg_q[s].out_limit  <= OutLimitReset;
+        cfg_q[s].ring_log2  <= RingReset;
+        tail_q[s]           <= '0;
+        cpl_count_q[s]      <= '0;
+        irq_en_q[s]         <= '0;
+        irq_pend_q[s]       <= '0;
       end
       halted_q <= '0;
       irq_q    <= '0;
@@ -418,9 +464,10 @@ module mme_regs
         logic       here;
         logic [1:0] set;
         logic [1:0] clear;
-        here  = ses_write && sel == SessionW'(s);
-        set   = {state_i[s] == SessHalted && !halted_q[s],
-                 cpl_valid_i && cpl_i.session == SessionW'(s)};
+        here = ses_write && sel == SessionW'(s);
+        set = {
+          state_i[s] == SessHalted && !halted_q[s], cpl_valid_i && cpl_i.session == SessionW'(s)
+        };
         clear = (here && offset == OffIrqPend) ? wdata_q[1:0] : 2'b00;
 
         if (here) begin
@@ -443,13 +490,13 @@ module mme_regs
             default: begin
               if (offset >= OffWinFirst && offset <= OffWinLast) begin
                 unique case (offset[1:0])
-                  2'd0: cfg_q[s].windows[win].base_block[25:0]   <= wdata_q[31:6];
+                  2'd0:    cfg_q[s].windows[win].base_block[25:0] <= wdata_q[31:6];
                   2'd1: begin
                     cfg_q[s].windows[win].base_block[33:26] <= wdata_q[7:0];
                     cfg_q[s].windows[win].read_en           <= wdata_q[8];
                     cfg_q[s].windows[win].write_en          <= wdata_q[9];
                   end
-                  2'd2: cfg_q[s].windows[win].limit_block[25:0]  <= wdata_q[31:6];
+                  2'd2:    cfg_q[s].windows[win].limit_block[25:0] <= wdata_q[31:6];
                   default: cfg_q[s].windows[win].limit_block[33:26] <= wdata_q[7:0];
                 endcase
               end
@@ -482,7 +529,7 @@ module mme_regs
       cmd_valid_q <= 1'b0;
       cmd_q       <= '{cmd: CmdNone, default: '0};
     end else begin
-      cmd_valid_q <= ses_write && offset == OffCmd && wdata_q[2:0] != '0;
+      cmd_valid_q   <= ses_write && offset == OffCmd && wdata_q[2:0] != '0;
       cmd_q.session <= sel;
       cmd_q.cmd     <= wdata_q[0] ? CmdAbort : (wdata_q[1] ? CmdReset : CmdResume);
     end
@@ -494,14 +541,14 @@ module mme_regs
 
   // The RAM is not reset. A word reads as 0 until its first write after
   // reset, which the valid bits track.
-  logic [CtxWords-1:0]        ctx_rd_valid_q;
-  logic [CtxWords-1:0][31:0]  ram_wdata;
-  logic                       ram_re;
-  logic                       engine_re;
-  logic [SessionW-1:0]        ram_raddr;
-  logic [CtxWords-1:0][31:0]  ram_rdata;
-  logic [CtxWords-1:0][31:0]  ctx_words;
-  logic [31:0]                ctx_wword;
+  logic [CtxWords-1:0]       ctx_rd_valid_q;
+  logic [CtxWords-1:0][31:0] ram_wdata;
+  logic                      ram_re;
+  logic                      engine_re;
+  logic [SessionW-1:0]       ram_raddr;
+  logic [CtxWords-1:0][31:0] ram_rdata;
+  logic [CtxWords-1:0][31:0] ctx_words;
+  logic [        31:0]       ctx_wword;
 
   // stored as read back
   always_comb begin
@@ -519,13 +566,13 @@ module mme_regs
   // The write is decoded in the last ApbSelect cycle and registered, so the
   // RAM pins are driven by flops and the word is still written at the end of
   // ApbEval. The idle check reads STATE in the cycle that snap_state_q samples.
-  logic                      ctx_idle_only;
-  logic                      ctx_write;
-  logic [CtxWords-1:0]       ram_we_q;
-  logic [SessionW-1:0]       ram_waddr_q;
-  logic [31:0]               ram_wword_q;
-  logic                      ctx_write_q;
-  logic [CtxWordSelW-1:0]    ctx_index_q;
+  logic                   ctx_idle_only;
+  logic                   ctx_write;
+  logic [   CtxWords-1:0] ram_we_q;
+  logic [   SessionW-1:0] ram_waddr_q;
+  logic [           31:0] ram_wword_q;
+  logic                   ctx_write_q;
+  logic [CtxWordSelW-1:0] ctx_index_q;
 
   assign ctx_idle_only = (offset < OffCostFirst);
   assign ctx_write     = (apb_q == ApbSelect) && !apb_ctx_wait && write_q && ctx_word && strb_full_q
@@ -555,22 +602,21 @@ module mme_regs
   assign cpl_base_rd_ready_o = !ctx_rd_valid_i && !apb_ctx_read;
 
   assign engine_re = ctx_rd_valid_i || (cpl_base_rd_valid_i && cpl_base_rd_ready_o);
-  assign ram_re    = engine_re || apb_ctx_read;
-  assign ram_raddr = ctx_rd_valid_i ? ctx_rd_session_i :
-                     apb_ctx_read   ? sel              : cpl_base_rd_session_i;
+  assign ram_re = engine_re || apb_ctx_read;
+  assign ram_raddr = ctx_rd_valid_i ? ctx_rd_session_i : apb_ctx_read ? sel : cpl_base_rd_session_i;
 
   mme_ram_1r1w_be #(
-    .Depth  (NumSessions),
-    .Width  (CtxWords * 32),
-    .Granule(32)
+      .Depth  (NumSessions),
+      .Width  (CtxWords * 32),
+      .Granule(32)
   ) u_ctx_ram (
-    .clk_i  (clk_i),
-    .we_i   (ram_we_q),
-    .waddr_i(ram_waddr_q),
-    .wdata_i(ram_wdata),
-    .re_i   (ram_re),
-    .raddr_i(ram_raddr),
-    .rdata_o(ram_rdata)
+      .clk_i  (clk_i),
+      .we_i   (ram_we_q),
+      .waddr_i(ram_waddr_q),
+      .wdata_i(ram_wdata),
+      .re_i   (ram_re),
+      .raddr_i(ram_raddr),
+      .rdata_o(ram_rdata)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
