@@ -7,44 +7,44 @@
 module mme_source_avg
   import mme_pkg::*;
 (
-  input  logic                   clk_i,
-  input  logic                   rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // one SB at a time
-  input  logic                   start_i,
-  input  logic [SourceSlotW-1:0] start_slot_i,
-  input  job_params_t            start_job_i,
-  input  logic [SbColW-1:0]      start_sb_x_i,
-  input  logic [SbRowW-1:0]      start_sb_y_i,
-  output logic                   busy_o,
-  output logic                   done_o,
+    // one SB at a time
+    input  logic                          start_i,
+    input  logic        [SourceSlotW-1:0] start_slot_i,
+    input  job_params_t                   start_job_i,
+    input  logic        [     SbColW-1:0] start_sb_x_i,
+    input  logic        [     SbRowW-1:0] start_sb_y_i,
+    output logic                          busy_o,
+    output logic                          done_o,
 
-  // slot read port, shared with fractional search
-  input  logic                   rd_grant_i,
-  output logic                   rd_valid_o,
-  output src_rd_req_t            rd_req_o,
-  input  source_rows_t           rd_data_i,
+    // slot read port, shared with fractional search
+    input  logic         rd_grant_i,
+    output logic         rd_valid_o,
+    output src_rd_req_t  rd_req_o,
+    input  source_rows_t rd_data_i,
 
-  // averaged SB rows
-  output logic                   avg_write_o,
-  output logic [SourceSlotW+3:0] avg_address_o,
-  output avg_row_t               avg_data_o,
+    // averaged SB rows
+    output logic                       avg_write_o,
+    output logic     [SourceSlotW+3:0] avg_address_o,
+    output avg_row_t                   avg_data_o,
 
-  // writeback client
-  output logic                   wr_req_valid_o,
-  input  logic                   wr_req_ready_i,
-  output axi_wr_req_t            wr_req_o,
-  output logic                   wr_dat_valid_o,
-  input  logic                   wr_dat_ready_i,
-  output axi_wr_dat_t            wr_dat_o,
-  input  logic                   wr_rsp_valid_i,
-  input  axi_wr_rsp_t            wr_rsp_i
+    // writeback client
+    output logic        wr_req_valid_o,
+    input  logic        wr_req_ready_i,
+    output axi_wr_req_t wr_req_o,
+    output logic        wr_dat_valid_o,
+    input  logic        wr_dat_ready_i,
+    output axi_wr_dat_t wr_dat_o,
+    input  logic        wr_rsp_valid_i,
+    input  axi_wr_rsp_t wr_rsp_i
 );
 
-  localparam int unsigned AvgRows     = 16;
-  localparam int unsigned QueueDepth  = 4;
-  localparam int unsigned PipeDepth   = 6;
-  localparam int unsigned SumW        = SampleW + 4;
+  localparam int unsigned AvgRows = 16;
+  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned PipeDepth = 6;
+  localparam int unsigned SumW = SampleW + 4;
 
   typedef enum logic [1:0] {
     AvgIdle,
@@ -57,33 +57,33 @@ module mme_source_avg
   // SB geometry
   // ==========================================================================
 
-  avg_state_e             state_q;
-  logic [SourceSlotW-1:0] slot_q;
-  job_params_t            job_q;
-  logic [SbColW-1:0]      sb_x_q;
-  logic [SbRowW-1:0]      sb_y_q;
-  logic [6:0]             valid_cols_q;
-  logic [6:0]             valid_rows_q;
-  logic [4:0]             avg_cols_q;
-  logic [4:0]             avg_rows_q;
-  logic [AxiAddrW-1:0]    row_address_q;
-  logic [4:0]             group_q;
-  logic [4:0]             groups_done_q;
-  logic [4:0]             credits_q;
-  logic [4:0]             writes_open_q;
-  logic [4:0]             writes_issued_q;
+  avg_state_e                       state_q;
+  logic        [   SourceSlotW-1:0] slot_q;
+  job_params_t                      job_q;
+  logic        [        SbColW-1:0] sb_x_q;
+  logic        [        SbRowW-1:0] sb_y_q;
+  logic        [               6:0] valid_cols_q;
+  logic        [               6:0] valid_rows_q;
+  logic        [               4:0] avg_cols_q;
+  logic        [               4:0] avg_rows_q;
+  logic        [      AxiAddrW-1:0] row_address_q;
+  logic        [               4:0] group_q;
+  logic        [               4:0] groups_done_q;
+  logic        [               4:0] credits_q;
+  logic        [               4:0] writes_open_q;
+  logic        [               4:0] writes_issued_q;
 
-  logic [DimW-1:0] cols_left;
-  logic [DimW-1:0] rows_left;
-  logic [DimW-1:0] avg_width;
-  logic [DimW-1:0] avg_height;
-  logic [DimW-1:0] avg_cols_left;
-  logic [DimW-1:0] avg_rows_left;
+  logic        [          DimW-1:0] cols_left;
+  logic        [          DimW-1:0] rows_left;
+  logic        [          DimW-1:0] avg_width;
+  logic        [          DimW-1:0] avg_height;
+  logic        [          DimW-1:0] avg_cols_left;
+  logic        [          DimW-1:0] avg_rows_left;
 
   // first averaged row offset, sy * stride (6 x 16 bits)
-  logic [SbRowW+StrideW-1:0] row_offset;
+  logic        [SbRowW+StrideW-1:0] row_offset;
 
-  assign row_offset    = (SbRowW+StrideW)'(sb_y_q) * (SbRowW+StrideW)'(job_q.avg_stride);
+  assign row_offset    = (SbRowW + StrideW)'(sb_y_q) * (SbRowW + StrideW)'(job_q.avg_stride);
   assign cols_left     = job_q.width - DimW'({sb_x_q, 6'd0});
   assign rows_left     = job_q.height - DimW'({sb_y_q, 6'd0});
   assign avg_width     = (job_q.width + DimW'(3)) >> 2;
@@ -129,15 +129,15 @@ module mme_source_avg
           end
         end
         AvgSetup: begin
-          state_q         <= AvgRun;
-          valid_cols_q    <= (cols_left > DimW'(64)) ? 7'd64 : 7'(cols_left);
-          valid_rows_q    <= (rows_left > DimW'(64)) ? 7'd64 : 7'(rows_left);
-          avg_cols_q      <= (avg_cols_left > DimW'(16)) ? 5'd16 : 5'(avg_cols_left);
-          avg_rows_q      <= (avg_rows_left > DimW'(16)) ? 5'd16 : 5'(avg_rows_left);
+          state_q <= AvgRun;
+          valid_cols_q <= (cols_left > DimW'(64)) ? 7'd64 : 7'(cols_left);
+          valid_rows_q <= (rows_left > DimW'(64)) ? 7'd64 : 7'(rows_left);
+          avg_cols_q <= (avg_cols_left > DimW'(16)) ? 5'd16 : 5'(avg_cols_left);
+          avg_rows_q <= (avg_rows_left > DimW'(16)) ? 5'd16 : 5'(avg_rows_left);
           row_address_q   <= job_q.src_avg_addr + (AxiAddrW'(row_offset) << 4)
                              + (job_q.bd10 ? AxiAddrW'({sb_x_q, 5'd0}) : AxiAddrW'({sb_x_q, 4'd0}));
-          group_q         <= '0;
-          groups_done_q   <= '0;
+          group_q <= '0;
+          groups_done_q <= '0;
           writes_issued_q <= '0;
         end
         AvgRun: begin
@@ -172,15 +172,15 @@ module mme_source_avg
   assign busy_o = (state_q != AvgIdle);
   assign done_o = (state_q == AvgDrain) && (writes_open_q == '0) && (credits_q == 5'(QueueDepth));
 
-  assign rd_valid_o   = issue_group;
-  assign rd_req_o     = '{slot: slot_q, row: {group_q[3:0], 2'd0}};
+  assign rd_valid_o = issue_group;
+  assign rd_req_o = '{slot: slot_q, row: {group_q[3:0], 2'd0}};
 
   // ==========================================================================
   // Row replication and column clamp
   // ==========================================================================
 
   logic [PipeDepth-1:0] pipe_valid_q;
-  logic [3:0]           pipe_group_q [PipeDepth];
+  logic [          3:0] pipe_group_q [PipeDepth];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -198,12 +198,12 @@ module mme_source_avg
   end
 
   // data of the group read two cycles ago
-  logic          data_valid;
-  logic [3:0]    data_group;
-  sample_row64_t last_row_q;
-  sample_row64_t rows_fixed [PortRows];
-  sample_row64_t rows_clamped_q [PortRows];
-  logic [5:0]    last_valid_row;
+  logic                data_valid;
+  logic          [3:0] data_group;
+  sample_row64_t       last_row_q;
+  sample_row64_t       rows_fixed     [PortRows];
+  sample_row64_t       rows_clamped_q [PortRows];
+  logic          [5:0] last_valid_row;
 
   assign data_valid     = pipe_valid_q[1];
   assign data_group     = pipe_group_q[1];
@@ -235,7 +235,7 @@ module mme_source_avg
       end
       for (int row = 0; row < PortRows; row++) begin
         logic [SampleW-1:0] edge_sample;
-        edge_sample = rows_fixed[row][valid_cols_q - 7'd1];
+        edge_sample = rows_fixed[row][valid_cols_q-7'd1];
         for (int column = 0; column < SbSize; column++) begin
           rows_clamped_q[row][column] <= (7'(column) < valid_cols_q) ? rows_fixed[row][column] : edge_sample;
         end
@@ -247,9 +247,9 @@ module mme_source_avg
   // Sum of each 4x4 group
   // ==========================================================================
 
-  logic [SumW-3:0] row_sums_q [16][PortRows];
-  logic [SumW-1:0] group_sums [16];
-  avg_row_t        avg_row_q;
+  logic     [SumW-3:0] row_sums_q[16] [PortRows];
+  logic     [SumW-1:0] group_sums[16];
+  avg_row_t            avg_row_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -307,10 +307,10 @@ module mme_source_avg
 
   always_comb begin
     logic [AxiAddrW-1:0] address;
-    logic [4:0]          offset;
-    address = row_address_q;
-    offset  = address[4:0];
-    beat    = '0;
+    logic [         4:0] offset;
+    address              = row_address_q;
+    offset               = address[4:0];
+    beat                 = '0;
     beat.request.addr    = {address[AxiAddrW-1:5], 5'd0};
     beat.request.len     = '0;
     beat.request.session = job_q.session;
@@ -320,8 +320,8 @@ module mme_source_avg
     for (int column = 0; column < 16; column++) begin
       if (5'(column) < avg_cols_q) begin
         if (job_q.bd10) begin
-          beat.data.data[16*column+:16]  = 16'(avg_row_q[column]);
-          beat.data.strb[2*column+:2]    = 2'b11;
+          beat.data.data[16*column+:16] = 16'(avg_row_q[column]);
+          beat.data.strb[2*column+:2]   = 2'b11;
         end else begin
           beat.data.data[8*(32'(offset)+column)+:8] = avg_row_q[column][7:0];
           beat.data.strb[32'(offset)+column]        = 1'b1;
@@ -335,23 +335,23 @@ module mme_source_avg
 
   // The credit count covers the beats that never enter the queue, so the
   // issue side only has to know the queue depth.
-  assign beat_popped  = beat_valid && beat_ready;
+  assign beat_popped = beat_valid && beat_ready;
   assign beat_skipped = group_out_valid && !beat_push;
 
   mme_fifo #(
-    .data_t(wb_beat_t),
-    .Depth (QueueDepth)
+      .data_t(wb_beat_t),
+      .Depth (QueueDepth)
   ) u_beats (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
-    .in_valid_i (beat_push),
-    .in_ready_o (),
-    .in_data_i  (beat),
-    .out_valid_o(beat_valid),
-    .out_ready_i(beat_ready),
-    .out_data_o (beat_head),
-    .count_o    ()
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (beat_push),
+      .in_ready_o (),
+      .in_data_i  (beat),
+      .out_valid_o(beat_valid),
+      .out_ready_i(beat_ready),
+      .out_data_o (beat_head),
+      .count_o    ()
   );
 
   // request and data leave together

@@ -9,22 +9,22 @@
 // macros.
 (* keep_hierarchy *)
 module mme_source_bank #(
-  parameter int unsigned Depth    = 64,
-  parameter int unsigned Segments = 4,
-  parameter int unsigned SegmentW = 160,
-  localparam int unsigned AddrW   = $clog2(Depth),
-  localparam int unsigned RowW    = Segments * SegmentW
+    parameter int unsigned Depth    = 64,
+    parameter int unsigned Segments = 4,
+    parameter int unsigned SegmentW = 160,
+    localparam int unsigned AddrW   = $clog2(Depth),
+    localparam int unsigned RowW    = Segments * SegmentW
 ) (
-  input  logic                clk_i,
-  input  logic                rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic [Segments-1:0] write_enable_i,
-  input  logic [AddrW-1:0]    write_address_i,
-  input  logic [RowW-1:0]     write_data_i,
+    input logic [Segments-1:0] write_enable_i,
+    input logic [   AddrW-1:0] write_address_i,
+    input logic [    RowW-1:0] write_data_i,
 
-  input  logic                read_enable_i,
-  input  logic [AddrW-1:0]    read_address_i,
-  output logic [RowW-1:0]     read_data_o
+    input  logic             read_enable_i,
+    input  logic [AddrW-1:0] read_address_i,
+    output logic [ RowW-1:0] read_data_o
 );
 
   // ==========================================================================
@@ -35,8 +35,8 @@ module mme_source_bank #(
   // drives the enables of one segment's macros only. A write lands one cycle
   // after it is presented.
   logic [Segments-1:0] write_enable_q;
-  logic [AddrW-1:0]    write_address_q;
-  logic [RowW-1:0]     write_data_q;
+  logic [   AddrW-1:0] write_address_q;
+  logic [    RowW-1:0] write_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -80,16 +80,16 @@ module mme_source_bank #(
   // the enable reaches only the write enable pins.
   for (genvar segment = 0; segment < Segments; segment++) begin : g_segment
     mme_ram_1r1w #(
-      .Depth(Depth),
-      .Width(SegmentW)
+        .Depth(Depth),
+        .Width(SegmentW)
     ) u_ram (
-      .clk_i  (clk_i),
-      .we_i   (write_enable_q[segment]),
-      .waddr_i(write_address_q),
-      .wdata_i(write_data_q[segment*SegmentW+:SegmentW]),
-      .re_i   (read_enable_q),
-      .raddr_i(read_address_q),
-      .rdata_o(read_data_o[segment*SegmentW+:SegmentW])
+        .clk_i  (clk_i),
+        .we_i   (write_enable_q[segment]),
+        .waddr_i(write_address_q),
+        .wdata_i(write_data_q[segment*SegmentW+:SegmentW]),
+        .re_i   (read_enable_q),
+        .raddr_i(read_address_q),
+        .rdata_o(read_data_o[segment*SegmentW+:SegmentW])
     );
   end
 
@@ -98,7 +98,8 @@ module mme_source_bank #(
   // ==========================================================================
 
   // a read never meets the write still in the write stage
-  `MME_ASSERT(a_read_after_write, !(read_enable_q && write_enable_q != '0
-                                     && read_address_q == write_address_q), clk_i, rst_ni)
+  `MME_ASSERT(a_read_after_write,
+              !(read_enable_q && write_enable_q != '0 && read_address_q == write_address_q), clk_i,
+              rst_ni)
 
 endmodule

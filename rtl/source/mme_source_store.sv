@@ -7,35 +7,35 @@
 module mme_source_store
   import mme_pkg::*;
 (
-  input  logic                   clk_i,
-  input  logic                   rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // beat writes
-  input  logic                   wr_valid_i,
-  input  logic [SourceSlotW-1:0] wr_slot_i,
-  input  logic [5:0]             wr_row_i,
-  input  logic [3:0]             wr_segment_en_i,
-  input  sample_row64_t          wr_data_i,
+    // beat writes
+    input logic                            wr_valid_i,
+    input logic          [SourceSlotW-1:0] wr_slot_i,
+    input logic          [            5:0] wr_row_i,
+    input logic          [            3:0] wr_segment_en_i,
+    input sample_row64_t                   wr_data_i,
 
-  // clear writes, never in a cycle with a beat write
-  input  logic                   clear_valid_i,
-  input  logic [SourceSlotW-1:0] clear_slot_i,
-  input  logic [3:0]             clear_address_i,
+    // clear writes, never in a cycle with a beat write
+    input logic                   clear_valid_i,
+    input logic [SourceSlotW-1:0] clear_slot_i,
+    input logic [            3:0] clear_address_i,
 
-  // read ports, data two cycles after the request
-  input  logic [2:0]             rd_valid_i,
-  input  src_rd_req_t [2:0]      rd_req_i,
-  output source_rows_t [2:0]     rd_data_o
+    // read ports, data two cycles after the request
+    input  logic         [2:0] rd_valid_i,
+    input  src_rd_req_t  [2:0] rd_req_i,
+    output source_rows_t [2:0] rd_data_o
 );
 
-  localparam int unsigned NumPorts    = 3;
-  localparam int unsigned NumCopies   = 2;
-  localparam int unsigned Banks       = PortRows;
-  localparam int unsigned GroupW      = $clog2(SbSize / Banks);
-  localparam int unsigned BankAddrW   = SourceSlotW + GroupW;
-  localparam int unsigned BankDepth   = NumSourceSlots * SbSize / Banks;
-  localparam int unsigned RowBits     = SbSize * SampleW;
-  localparam int unsigned Segments    = 4;
+  localparam int unsigned NumPorts = 3;
+  localparam int unsigned NumCopies = 2;
+  localparam int unsigned Banks = PortRows;
+  localparam int unsigned GroupW = $clog2(SbSize / Banks);
+  localparam int unsigned BankAddrW = SourceSlotW + GroupW;
+  localparam int unsigned BankDepth = NumSourceSlots * SbSize / Banks;
+  localparam int unsigned RowBits = SbSize * SampleW;
+  localparam int unsigned Segments = 4;
   localparam int unsigned SegmentBits = RowBits / Segments;
 
   // Every slot sits in both copies, so a bank is as deep as four slots.
@@ -74,9 +74,9 @@ module mme_source_store
 
   // Rows are spread over the banks by their two low bits, so any four
   // consecutive rows come from four different banks.
-  logic [Banks-1:0][Segments-1:0]  write_enable;
+  logic [Banks-1:0][ Segments-1:0] write_enable;
   logic [Banks-1:0][BankAddrW-1:0] write_address;
-  logic [Banks-1:0][RowBits-1:0]   write_data;
+  logic [Banks-1:0][  RowBits-1:0] write_data;
 
   always_comb begin
     for (int bank = 0; bank < Banks; bank++) begin
@@ -102,8 +102,8 @@ module mme_source_store
   for (genvar copy = 0; copy < NumCopies; copy++) begin : g_copy
     // Reader of this copy, taken from the request itself. Each bank registers
     // its own read address, which the RAM uses in the next cycle.
-    logic       read_enable;
-    logic [5:0] read_row;
+    logic                   read_enable;
+    logic [            5:0] read_row;
     logic [SourceSlotW-1:0] read_slot;
 
     always_comb begin
@@ -126,18 +126,18 @@ module mme_source_store
       assign bank_row = read_row + {4'd0, 2'(bank) - read_row[1:0]};
 
       mme_source_bank #(
-        .Depth   (BankDepth),
-        .Segments(Segments),
-        .SegmentW(SegmentBits)
+          .Depth   (BankDepth),
+          .Segments(Segments),
+          .SegmentW(SegmentBits)
       ) u_bank (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .write_enable_i (write_enable[bank]),
-        .write_address_i(write_address[bank]),
-        .write_data_i   (write_data[bank]),
-        .read_enable_i  (read_enable),
-        .read_address_i ({read_slot, bank_row[5:2]}),
-        .read_data_o    (bank_data[copy][bank])
+          .clk_i          (clk_i),
+          .rst_ni         (rst_ni),
+          .write_enable_i (write_enable[bank]),
+          .write_address_i(write_address[bank]),
+          .write_data_i   (write_data[bank]),
+          .read_enable_i  (read_enable),
+          .read_address_i ({read_slot, bank_row[5:2]}),
+          .read_data_o    (bank_data[copy][bank])
       );
     end
   end
@@ -160,10 +160,10 @@ module mme_source_store
   // Assertions
   // ==========================================================================
 
-  `MME_ASSERT(a_one_reader_a_b, !(req_valid_q[0] && req_valid_q[1] && req_q[0].slot == req_q[1].slot),
-              clk_i, rst_ni)
-  `MME_ASSERT(a_one_reader_a_c, !(req_valid_q[0] && req_valid_q[2] && req_q[0].slot == req_q[2].slot),
-              clk_i, rst_ni)
+  `MME_ASSERT(a_one_reader_a_b,
+              !(req_valid_q[0] && req_valid_q[1] && req_q[0].slot == req_q[1].slot), clk_i, rst_ni)
+  `MME_ASSERT(a_one_reader_a_c,
+              !(req_valid_q[0] && req_valid_q[2] && req_q[0].slot == req_q[2].slot), clk_i, rst_ni)
   `MME_ASSERT(a_shared_copy, !(rd_valid_i[1] && rd_valid_i[2]), clk_i, rst_ni)
   `MME_ASSERT(a_clear_apart, !(wr_valid_i && clear_valid_i), clk_i, rst_ni)
 
