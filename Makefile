@@ -73,7 +73,8 @@ help:
 # Lint
 # ============================================================================
 
-lint: $(addprefix lint-,$(LINT_UNITS))
+# An unformatted file fails lint as well.
+lint: format-check $(addprefix lint-,$(LINT_UNITS))
 	@echo "lint: $(words $(LINT_UNITS)) builds clean"
 
 $(addprefix lint-,$(LINT_UNITS)): lint-%:
@@ -89,7 +90,7 @@ $(addprefix lint-,$(LINT_UNITS)): lint-%:
 # are. format-check fails on any of their files that would change.
 VERIBLE_FORMAT ?= verible-verilog-format
 FORMAT_FLAGS   := --column_limit=100 --indentation_spaces=2 --wrap_spaces=4
-FORMAT_UNITS   := coarse common desc interp intref refcache result top
+FORMAT_UNITS   := coarse common desc frac interp intref refcache regs result source top
 FORMAT_FILES   := $(wildcard $(foreach u,$(FORMAT_UNITS),rtl/$(u)/*.sv rtl/$(u)/*.svh))
 
 .PHONY: format format-check
