@@ -995,10 +995,19 @@ counts, and none has been simulated.
 Two rules bring all eight jobs within 4% at an estimated average within
 4,387 cycles. Two centers at ±1 reach 3.84% at worst for about 3,551 cycles,
 and two centers at ±2 reach 3.49% for about 4,063. The rule with two centers
-at ±1 is preferred, because it adds the fewest scan cycles and stays within
-the limit even if its copy cannot be overlapped. Its cost is a region slot of
-37,248 samples instead of 15,616, and a partition held for 1,552 cycles of
-each SB instead of 720 before its strips are freed for fills.
+at ±1 is preferred, because it adds the fewest scan cycles. Its cost is a
+region slot of 37,248 samples instead of 15,616 (74,496 for the two slots),
+and a partition held for 1,552 cycles of each SB instead of 720 before its
+strips are freed for fills.
+
+The overlap of the block copy with the ±4 scans is a requirement of the rule,
+not an option. In series the rule costs 4,382.6 cycles on the measured
+period, and 4,459.1 if integer refinement sets the period, which misses the
+limit. The review of this plan (``doc/design_review.rst`` section 2)
+also found that the later partition release delays a full window refill past
+the period, and that the block copy needs region RAMs of its own, because the
+scans read four rows of the A and Bq regions in every cycle. Both must be
+settled before the rule goes into the specification.
 
 Adopting that rule would change the units as follows.
 

@@ -168,7 +168,85 @@ or run that covers it.
        none of its tokens and none of its reads or writes remain.
      - Top-level test session_reset_backpressure (passes)
 
-2 Status
+2 Review of the block center rule
+=================================
+
+The trial rule of ``architecture.rst`` section 11.2 (two centers per 16×16
+block at ±1) was reviewed against the requirements and that section alone,
+before any change to the specification or the RTL. Nothing below has been
+simulated, because the rule is in the model only. The table below gives each
+failing case, its severity, the fix to make before the rule is adopted and
+the test or run that would cover it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 1
+     - With the block copy in series the rule costs 3,262.6 + 288 + 832 =
+       4,382.6 cycles per SB-reference on the measured period, and 4,459.1
+       on the 3,339.1 cycles of integer refinement, which misses 4,387.
+     - Medium
+     - The overlap of the block copy with the ±4 scans is a requirement of
+       the rule, and the estimate is quoted with the copy overlapped only.
+     - ``make accept`` with 10-bit, three-reference jobs at 400-cycle
+       latency, once the rule is in the RTL
+   * - 2
+     - The block copy writes the region slot one row a cycle from cycle 720
+       to 1,552 while the ±4 scans read four rows of the slot in every cycle.
+       With single-port row banks every copy write meets a scan read, so the
+       copy stalls and runs in series (row 1).
+     - Medium
+     - The 32 block regions get RAMs of their own, banked by row and block
+       column, so the copy never writes a bank that the scans read.
+     - Integer refinement unit test with an assertion that the block scans
+       start by cycle 3,339
+   * - 3
+     - A 10-bit window refill of 2,016 beats at 400-cycle latency can start
+       only at the partition release. Released at cycle 1,552 it ends at
+       3,968, past a period of about 3,551 to 3,627, so each such SB stalls
+       about 400 cycles. Released at 720 today it ends at 3,136.
+     - Medium
+     - The block copy starts when the token arrives, because the block
+       centers are known then, in partition read cycles that the candidate
+       checks leave idle, or strips are freed one at a time once no pending
+       copy reads them.
+     - ``make accept`` and ``make fairness`` refill runs with the rule in
+       the RTL
+   * - 4
+     - A session is aborted at cycle 1,000, after the copy of A and Bq and
+       before the end of the block copy. If the abort cancels the copy while
+       the release waits for the end of the block copy, the partition is
+       never released and the next session given it never gets a fill.
+     - Low
+     - An abort ends either copy phase at a row boundary and the partition
+       is released within a stated bound.
+     - Directed top-level test with an abort inside cycles 720 to 1,552,
+       and an assertion that every partition taken is released
+   * - 5
+     - The region cost is given for one slot. Two slots add 43,264 samples
+       (84.5 KiB), and the block read returns 416 samples a cycle, wider
+       than any read of A or Bq.
+     - Low
+     - The two-slot total and the read width are given in section 11.4 and
+       checked by synthesis.
+     - ``make synth UNIT=refcache``
+   * - 6
+     - The proposed text for coarse search says "with the same tie rule"
+       for block offsets without naming it. With equal block sums at (1, −1)
+       and (−1, 0), raster order gives (4, −4) and a tie by vector cost
+       gives (−4, 0), so a model and an RTL written apart can differ.
+     - Low
+     - The specification text names the rule (lower dy, then lower dx) and
+       gives the averaged planes their own symbols.
+     - Directed test with equal block sums at two offsets
+
+3 Status
 ========
 
 Every test named as passing runs in ``make test`` and passes on the design.
