@@ -2,6 +2,7 @@
 order
 cover
 race
+progress
 
 [options]
 order: mode prove
@@ -10,12 +11,15 @@ cover: mode cover
 cover: depth 22
 race: mode bmc
 race: depth 21
+progress: mode prove
+progress: depth 4
 
 [engines]
 smtbmc yices
 
 [script]
 order: read_slang -D FORMAL -D MME_NO_SVA mme_pkg.sv mme_ctrl_pkg.sv mme_ram_1r1w.sv mme_ram_1r1w_be.sv mme_desc_fetch.sv mme_desc_issue.sv mme_desc.sv mme_desc_formal.sv --top mme_desc_formal
+progress: read_slang -D FORMAL -D MME_NO_SVA -D PROGRESS mme_pkg.sv mme_ctrl_pkg.sv mme_ram_1r1w.sv mme_ram_1r1w_be.sv mme_desc_fetch.sv mme_desc_issue.sv mme_desc.sv mme_desc_formal.sv --top mme_desc_formal
 cover: read_slang -D FORMAL -D MME_NO_SVA -D DESC_COVER mme_pkg.sv mme_ctrl_pkg.sv mme_ram_1r1w.sv mme_ram_1r1w_be.sv mme_desc_fetch.sv mme_desc_issue.sv mme_desc.sv mme_desc_formal.sv --top mme_desc_formal
 race: read_slang -D FORMAL -D MME_NO_SVA -D SELECT_RACE mme_pkg.sv mme_ctrl_pkg.sv mme_ram_1r1w.sv mme_ram_1r1w_be.sv mme_desc_fetch.sv mme_desc_issue.sv mme_desc.sv mme_desc_formal.sv --top mme_desc_formal
 prep -top mme_desc_formal

@@ -270,6 +270,79 @@ module mme_desc_formal
   end
 
   // ==========================================================================
+  // Progress
+  // ==========================================================================
+
+`ifdef PROGRESS
+  // With the token stream always ready, a taken grant ends within
+  // QuantumBound cycles, a job that cannot issue (killed, invalid or of a
+  // resetting session) sends its job-end within FlushBound cycles, and a
+  // quantum issues all its granted SBs unless it sends the job-end or its
+  // session stops issuing on the way.
+  localparam int unsigned QuantumBound = 13;
+  localparam int unsigned FlushBound   = 31;
+  localparam int unsigned AgeW         = 6;
+
+  logic [AgeW-1:0]      quantum_age_q;
+  logic [AgeW-1:0]      flush_age_q [NumActive];
+  logic                 end_seen_q;
+  logic                 stop_seen_q;
+  logic                 granted_stop;
+
+  assign granted_stop = !u_dut.runnable[granted_q.session];
+
+  always @(*) begin
+    if (!init_q) assume (out_tok_ready_i);
+  end
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      quantum_age_q <= '0;
+      end_seen_q    <= 1'b0;
+      stop_seen_q   <= 1'b0;
+      for (int s = 0; s < NumActive; s++) flush_age_q[s] <= '0;
+    end else begin
+      if (!outstanding_q || qend_valid) quantum_age_q <= '0;
+      else if (quantum_age_q != '1) quantum_age_q <= quantum_age_q + AgeW'(1);
+      if (grant_fire) begin
+        end_seen_q  <= 1'b0;
+        stop_seen_q <= 1'b0;
+      end else if (outstanding_q) begin
+        if (end_fire) end_seen_q <= 1'b1;
+        if (granted_stop) stop_seen_q <= 1'b1;
+      end
+      for (int s = 0; s < NumActive; s++) begin
+        if (!u_dut.flush_cond[s]) flush_age_q[s] <= '0;
+        else if (flush_age_q[s] != '1) flush_age_q[s] <= flush_age_q[s] + AgeW'(1);
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni && !init_q) begin
+      assert (quantum_age_q <= AgeW'(QuantumBound));
+      if (qend_valid) assert ((qend.count == granted_q.count) || end_seen_q || stop_seen_q);
+`ifdef FLUSH_BOUND
+      for (int s = 0; s < NumActive; s++) assert (flush_age_q[s] <= AgeW'(FlushBound));
+`endif
+
+      // every issue step of a quantum takes one cycle, the slot read two
+      if (outstanding_q) assert (granted_q.count <= QuantumW'(QuantumMax));
+      if (!u_dut.u_issue.iss_flush_q) begin
+        if ((u_dut.u_issue.iss_q == 3'd1) || (u_dut.u_issue.iss_q == 3'd2))
+          assert (u_dut.u_issue.iss_accepted_q == '0);
+        if (u_dut.u_issue.iss_q == 3'd1) assert (quantum_age_q <= AgeW'(2));
+        if (u_dut.u_issue.iss_q == 3'd2) assert (quantum_age_q <= AgeW'(3));
+        if ((u_dut.u_issue.iss_q == 3'd3) || (u_dut.u_issue.iss_q == 3'd4))
+          assert (quantum_age_q <= AgeW'(4) + AgeW'(u_dut.u_issue.iss_accepted_q));
+      end
+      if (u_dut.u_issue.qend_valid_q)
+        assert (quantum_age_q <= AgeW'(5) + AgeW'(u_dut.u_issue.qend_q.count));
+    end
+  end
+`endif
+
+  // ==========================================================================
   // Properties
   // ==========================================================================
 

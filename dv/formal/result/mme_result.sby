@@ -2,6 +2,7 @@
 order
 cover
 reset
+progress
 
 [options]
 order: mode prove
@@ -10,12 +11,15 @@ cover: mode cover
 cover: depth 12
 reset: mode bmc
 reset: depth 12
+progress: mode prove
+progress: depth 4
 
 [engines]
 smtbmc yices
 
 [script]
 order: read_slang -D FORMAL -D MME_NO_SVA -D RESULT_INVARIANTS --blackboxed-module mme_result_writer mme_pkg.sv mme_ctrl_pkg.sv mme_ram_1r1w.sv mme_ram_1r1w_be.sv mme_fifo.sv mme_result_writer.sv mme_result.sv mme_result_formal.sv --top mme_result_formal
+progress: read_slang -D FORMAL -D MME_NO_SVA -D RESULT_INVARIANTS -D PROGRESS --blackboxed-module mme_result_writer mme_pkg.sv mme_ctrl_pkg.sv mme_ram_1r1w.sv mme_ram_1r1w_be.sv mme_fifo.sv mme_result_writer.sv mme_result.sv mme_result_formal.sv --top mme_result_formal
 cover: read_slang -D FORMAL -D MME_NO_SVA -D RESULT_INVARIANTS -D RESULT_COVER --blackboxed-module mme_result_writer mme_pkg.sv mme_ctrl_pkg.sv mme_ram_1r1w.sv mme_ram_1r1w_be.sv mme_fifo.sv mme_result_writer.sv mme_result.sv mme_result_formal.sv --top mme_result_formal
 reset: read_slang -D FORMAL -D MME_NO_SVA -D RESET_SILENT --blackboxed-module mme_result_writer mme_pkg.sv mme_ctrl_pkg.sv mme_ram_1r1w.sv mme_ram_1r1w_be.sv mme_fifo.sv mme_result_writer.sv mme_result.sv mme_result_formal.sv --top mme_result_formal
 cutpoint -blackbox

@@ -156,6 +156,70 @@ module mme_result_formal
 `endif
 
   // ==========================================================================
+  // Progress
+  // ==========================================================================
+
+`ifdef PROGRESS
+  // While a job-end is held, the completion base port is ready and the
+  // record writer has no write of the job pending and takes a completion at
+  // once. The job-end then leaves within EndBound cycles, with its
+  // completion issued unless its session is being reset.
+  localparam int unsigned EndBound = 8;
+  localparam int unsigned AgeW     = 4;
+
+  logic [AgeW-1:0] end_age_q;
+  logic            silent_seen_q;
+
+  always @(*) begin
+    if (!init_q && held_q && held_end_q) begin
+      assume (cpl_base_rd_ready_i);
+      assume (!u_dut.pending);
+      assume (u_dut.cpl_req_ready);
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      end_age_q     <= '0;
+      silent_seen_q <= 1'b0;
+    end else begin
+      if (tok_fire || !(held_q && held_end_q) || retire_valid) begin
+        end_age_q     <= '0;
+        silent_seen_q <= 1'b0;
+      end else begin
+        if (end_age_q != '1) end_age_q <= end_age_q + AgeW'(1);
+        if (u_dut.end_silent) silent_seen_q <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni && !init_q) begin
+      assert (end_age_q <= AgeW'(EndBound));
+      if (retire_valid && held_end_q) assert (issued_q || silent_seen_q);
+
+      // the wait, the base read and at most two kills keep step with the age
+      if (u_dut.tok_state_q == 3'd3) begin
+        assert (end_age_q <= AgeW'(3));
+        assert (end_age_q == AgeW'(u_dut.end_wait_q));
+      end
+      if ((u_dut.tok_state_q == 3'd3) || (u_dut.tok_state_q == 3'd4)) begin
+        if (end_age_q == '0) assert (u_dut.cpl_rd_pend_q);
+        if (end_age_q != '0) assert (!u_dut.cpl_rd_pend_q);
+        if (end_age_q == AgeW'(1)) assert (u_dut.cpl_rd_data_q);
+        if (end_age_q >= AgeW'(2)) assert (u_dut.cpl_base_ok_q);
+      end
+      if (u_dut.tok_state_q == 3'd4) begin
+        assert ((end_age_q >= AgeW'(4)) && (end_age_q <= AgeW'(6)));
+        if (end_age_q >= AgeW'(5)) assert (u_dut.tok_q.kill);
+        if (end_age_q == AgeW'(6)) assert (u_dut.tok_q.status != ErrNone);
+      end
+      if (held_q && held_end_q && (u_dut.tok_state_q == 3'd0)) assert (end_age_q <= AgeW'(7));
+    end
+  end
+`endif
+
+  // ==========================================================================
   // Properties
   // ==========================================================================
 

@@ -807,6 +807,31 @@ module tb_mme_desc;
     $finish;
   end
 
+  // ==========================================================================
+  // Quantum progress
+  // ==========================================================================
+
+  // The bounds of the progress proof: with the token stream ready a quantum
+  // ends within QuantumBound + 1 cycles of its grant, and it issues every
+  // granted SB unless it sends the job-end or its session stops issuing.
+  localparam int QuantumBound = 13;
+
+  logic grant_fire;
+  logic end_fire;
+
+  assign grant_fire = grant_valid && grant_ready;
+  assign end_fire   = tok_valid && tok_ready && (tok.kind == TokJobEnd);
+
+  a_quantum_progress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   not (grant_fire ##1 (tok_ready && !qend_valid) [* QuantumBound + 1]));
+
+  a_quantum_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   grant_fire ##1 (!qend_valid && !end_fire && u_dut.runnable[quantum_session])
+                   [* 1:QuantumBound] ##1 qend_valid
+                   |-> int'(qend.count) == quantum_count);
+
   initial begin
     repeat (Watchdog) @(posedge clk);
     $fatal(1, "watchdog");

@@ -561,6 +561,31 @@ module tb_mme_result;
     $finish;
   end
 
+  // ==========================================================================
+  // Completion progress
+  // ==========================================================================
+
+  // The bound of the progress proof: a job-end leaves within EndBound + 1
+  // cycles while the base port is ready and the writer has nothing pending
+  // and takes the completion, with its completion issued unless its session
+  // is being reset.
+  localparam int EndBound = 8;
+
+  logic end_fire;
+  logic end_env;
+
+  assign end_fire = tok_valid && tok_ready && (tok.kind == TokJobEnd);
+  assign end_env  = cpl_base_ready && !u_dut.pending && u_dut.cpl_req_ready;
+
+  a_end_progress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   not (end_fire ##1 (end_env && !retire_valid) [* EndBound + 1]));
+
+  a_end_issued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   end_fire ##1 (!u_dut.end_silent && !retire_valid) [* 1:EndBound] ##1 retire_valid
+                   |-> $past(done_valid));
+
   initial begin
     repeat (Watchdog) @(posedge clk);
     $fatal(1, "watchdog");
