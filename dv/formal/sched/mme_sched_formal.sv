@@ -19,7 +19,11 @@ module mme_sched_formal
 );
 
   localparam int unsigned NumSess   = 4;
+`ifdef WAIT_FULL
+  localparam int unsigned WaitW     = 11;
+`else
   localparam int unsigned WaitW     = 7;
+`endif
   localparam int unsigned LiveBound = 1;
   localparam int unsigned WeightMax = 8;
 
@@ -89,8 +93,10 @@ module mme_sched_formal
     for (int s = 0; s < NumSess; s++) begin
       assume (sess_avail_i[s] <= QuantumW'(QuantumMax));
 `ifdef WAIT_BOUND
+`ifndef WAIT_FULL
       // the bound is proved for weights up to eight
       assume (sess_cfg_i[s].weight <= 8'(WeightMax));
+`endif
 `endif
     end
   end
@@ -415,5 +421,112 @@ module mme_sched_formal
       end
     end
   end
+
+  // ==========================================================================
+  // Grant progress
+  // ==========================================================================
+
+`ifdef PROGRESS
+  // The grant is always taken and the engine ends every quantum within
+  // QuantumEnd cycles of its grant, the bound proved on the descriptor
+  // engine with the token stream ready. A waiting session then sees the
+  // next grant, its own or another's, within GrantGap cycles, so its wait in
+  // cycles is at most GrantGap times one more than its bound in grants.
+  localparam int unsigned QuantumEnd = 13;
+  localparam int unsigned GrantGap   = 26;
+  localparam int unsigned AgeW       = 6;
+
+  logic [AgeW-1:0] quantum_age_q;
+  logic [AgeW-1:0] grant_gap_q [NumSess];
+  logic [9:0]      inputs;
+  logic [9:0]      inputs_q;
+  logic            inputs_moved;
+
+  // The gap restarts when the inputs that eligibility reads change (a
+  // session's SBs left going to or from zero, its residency, ENABLE, QUIESCE)
+  // or a session is cleared, because each of these restarts the pick.
+  always @(*) begin
+    inputs[0] = enable_i;
+    inputs[1] = quiesce_i;
+    for (int s = 0; s < NumSess; s++) begin
+      inputs[2 + s] = (sess_avail_i[s] != '0);
+      inputs[6 + s] = resident_i[s];
+    end
+  end
+
+  assign inputs_moved = (inputs != inputs_q) || (sess_clear_i != '0);
+
+  // stage of the oldest pick in flight
+  logic [2:0] oldest;
+
+  always @(*) begin
+    oldest = 3'd0;
+    if (u_dut.u_pick.group_probe_q) oldest = 3'd1;
+    if (u_dut.u_pick.pick_valid_q) oldest = 3'd2;
+    if (u_dut.load_valid_q) oldest = 3'd3;
+    if (u_dut.size_valid_q) oldest = 3'd4;
+    if (u_dut.count_valid_q) oldest = 3'd5;
+  end
+
+  always @(*) begin
+    if (!init_q) begin
+      assume (grant_ready_i);
+      if (outstanding_q && (quantum_age_q >= AgeW'(QuantumEnd))) assume (quantum_end_valid_i);
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      quantum_age_q <= '0;
+      for (int x = 0; x < NumSess; x++) grant_gap_q[x] <= '0;
+    end else begin
+      if (!outstanding_q || quantum_end_valid_i) quantum_age_q <= '0;
+      else if (quantum_age_q != '1) quantum_age_q <= quantum_age_q + AgeW'(1);
+      inputs_q <= inputs;
+      for (int x = 0; x < NumSess; x++) begin
+        if (grant_fire || inputs_moved || !(live_waits[x] || vod_waits[x])) grant_gap_q[x] <= '0;
+        else if (grant_gap_q[x] != '1) grant_gap_q[x] <= grant_gap_q[x] + AgeW'(1);
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni && !init_q) begin
+      for (int x = 0; x < NumSess; x++) assert (grant_gap_q[x] <= AgeW'(GrantGap));
+      if (outstanding_q) assert (quantum_age_q <= AgeW'(QuantumEnd));
+
+      // Each step from a quantum end to the next offer takes one cycle: the
+      // end, three settle cycles, the probe and five pick stages. A visit
+      // that loses its deficit at the end adds a second settle. A pick that
+      // finds no session or no SB is one made before the wait began.
+      for (int x = 0; x < NumSess; x++) begin
+        if (outstanding_q) assert (grant_gap_q[x] <= quantum_age_q);
+        if (u_dut.end_valid_q) assert (grant_gap_q[x] <= AgeW'(QuantumEnd + 1));
+        if (!outstanding_q && !u_dut.offer_q && (u_dut.settle_q != '0))
+          assert (grant_gap_q[x] + AgeW'(u_dut.settle_q) <= AgeW'(QuantumEnd + 7));
+        if (!outstanding_q && !u_dut.offer_q && (u_dut.settle_q == '0))
+          assert (grant_gap_q[x] <= AgeW'(QuantumEnd + 7) + AgeW'(oldest));
+        if (u_dut.offer_q) assert (grant_gap_q[x] <= AgeW'(GrantGap));
+        if (u_dut.visit_lost) assert (grant_gap_q[x] <= AgeW'(QuantumEnd + 3));
+`ifdef PICK_LEMMAS
+        if (u_dut.u_pick.pick_valid_q && !u_dut.u_pick.pick_found_q && !inputs_moved)
+          assert (grant_gap_q[x] <= AgeW'(3));
+        if (u_dut.count_valid_q && !u_dut.offer_load && !u_dut.offer_q && !u_dut.outstanding_q && !inputs_moved)
+          assert (grant_gap_q[x] <= AgeW'(6));
+`endif
+      end
+
+      // configuration registers follow the stable inputs after one cycle
+      if (age_q != '0) begin
+        for (int s = 0; s < NumSess; s++) begin
+          assert (u_dut.live_q[s] == (sess_cfg_i[s].sess_class == ClassLive));
+          assert (u_dut.priority_q[s] == sess_cfg_i[s].priority_level);
+          assert (u_dut.rate_q[s] == sess_cfg_i[s].bw_rate);
+          assert (u_dut.weight_q[s] == ((sess_cfg_i[s].weight == '0) ? 8'd1 : sess_cfg_i[s].weight));
+        end
+      end
+    end
+  end
+`endif
 
 endmodule

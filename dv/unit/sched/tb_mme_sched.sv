@@ -310,6 +310,51 @@ module tb_mme_sched;
   end
 
   // ==========================================================================
+  // Grant progress
+  // ==========================================================================
+
+  // The bound of the progress proof: while no offer waits for the ready, every
+  // quantum ends within QuantumEnd cycles of its grant and no eligibility
+  // input moves, a waiting session sees a grant within GrantGap cycles.
+  localparam int unsigned QuantumEnd = 13;
+  localparam int unsigned GrantGap   = 26;
+
+  int unsigned        quantum_age;
+  logic               inputs_moved;
+  logic [NumSess-1:0] gap_run;
+  logic               enable_q;
+  logic               quiesce_q;
+  logic [NumSess-1:0] avail_q;
+  logic [NumSess-1:0] resident_q;
+
+  always @(posedge clk) begin
+    enable_q  <= enable;
+    quiesce_q <= quiesce;
+    for (int s = 0; s < NumSess; s++) begin
+      avail_q[s]    <= (sess_avail[s] != '0);
+      resident_q[s] <= resident[s];
+    end
+    quantum_age <= (outstanding_q && !end_valid) ? quantum_age + 1 : 0;
+  end
+
+  always_comb begin
+    inputs_moved = (enable != enable_q) || (quiesce != quiesce_q);
+    for (int s = 0; s < NumSess; s++) begin
+      if (((sess_avail[s] != '0) != avail_q[s]) || (resident[s] != resident_q[s]) || sess_clear[s])
+        inputs_moved = 1'b1;
+    end
+    for (int x = 0; x < NumSess; x++) begin
+      gap_run[x] = (live_waits[x] || vod_waits[x]) && !grant_valid && !inputs_moved
+                   && (!outstanding_q || (quantum_age < QuantumEnd) || end_valid);
+    end
+  end
+
+  for (genvar x = 0; x < NumSess; x++) begin : g_gap
+    a_grant_gap : assert property (@(posedge clk) disable iff (!rst_n) not (gap_run[x] [* GrantGap + 1]))
+      else fail($sformatf("session %0d waited %0d cycles without a grant", x, GrantGap + 1));
+  end
+
+  // ==========================================================================
   // Scenario helpers
   // ==========================================================================
 
