@@ -358,21 +358,22 @@ $(addprefix pnr-,$(LINT_UNITS)): pnr-%: flow-home
 # ============================================================================
 
 # Deliberate one-line faults from dv/mutants/table.md, each applied to a copy
-# under $(BUILD)/mutants and run against its unit test. MUTANTS picks rows by
-# id or unit and is empty for every row.
+# under $(BUILD)/mutants and run against its unit test, or proved equivalent
+# by eqy where the table says so. MUTANTS picks rows by id or unit and is
+# empty for every row.
 MUTANTS ?=
 
 # CI takes the rows of every unit whose own test passes. Rows run side by
-# side, one per core, each building its unit test as make test does.
-MUTANT_CI_UNITS := axi_port common desc frac interp intref refcache regs result sched source
+# side, JOBS at a time, each building its unit test as make test does.
+MUTANT_CI_UNITS := axi_port coarse common desc frac interp intref refcache regs result sched source
 
 .PHONY: mutants mutants-ci
 
 mutants:
-	BUILD=$(BUILD) dv/mutants/run.sh $(MUTANTS)
+	BUILD=$(BUILD) MUTANT_JOBS=$(JOBS) dv/mutants/run.sh $(MUTANTS)
 
 mutants-ci:
-	BUILD=$(BUILD) dv/mutants/run.sh $(MUTANT_CI_UNITS)
+	BUILD=$(BUILD) MUTANT_JOBS=$(JOBS) dv/mutants/run.sh $(MUTANT_CI_UNITS)
 
 # ============================================================================
 # Formal

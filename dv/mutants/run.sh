@@ -21,6 +21,17 @@ rows() {
     print $2, $3, $4, $6, $7, $8, $9 }'
 }
 
+# Lines of the row table that do not parse as a row of eight cells with a
+# unit, a location of rtl/<unit>/ and a test named after the unit
+unparsed() {
+  sed -n '/^## 4 /,/^## 5 /p' "$table" | grep '^|' | grep -v -e '^| Id |' -e '^|----|' |
+    sed 's/\\|/\x01/g' | awk -F'|' '
+      NF != 10 || $2 !~ /^ [0-9]+ $/ || $3 !~ /^ [a-z_]+ $/ || $5 !~ /^ (control|datapath) $/ { print; next }
+      { unit = $3; gsub(/ /, "", unit); loc = $4; gsub(/ /, "", loc); test = $8; gsub(/ /, "", test)
+        if (loc !~ "^rtl/" unit "/[A-Za-z_0-9]+\\.sv:[0-9]+$" || test != "test-" unit) print }' |
+    tr '\001' '|'
+}
+
 # the sources a unit test builds from, under one folder
 copy_tree() {
   rm -rf "$1" && mkdir -p "$1/dv" && cp -r rtl lint Makefile "$1/" && cp -r dv/unit "$1/dv/"
@@ -67,14 +78,15 @@ run_row() {
   fi
   copy_tree "$dir/src"
 
-  # The old text is looked up by content, so a row survives lines moving
-  # elsewhere in its file.
+  # The old text must sit at the row's line. A row whose line has moved fails
+  # and names the lines that now hold the text, so the table is mended by hand.
   at=$(OLD=$old awk -v want="$line" '
     { s = $0; sub(/\/\/.*/, "", s); gsub(/^[ \t]+|[ \t]+$/, "", s) }
-    s == ENVIRON["OLD"] { hits++; last = FNR; if (FNR == want) here = FNR }
-    END { print here ? here : (hits == 1 ? last : 0) }' "$file" 2>/dev/null)
-  if [ "${at:-0}" -eq 0 ]; then
-    printf '%s\t%s\tno-build\t0\t0\told text not found at %s\n' "$id" "$unit" "$location" > "$dir/result"
+    s == ENVIRON["OLD"] { seen = seen " " FNR; if (FNR == want) here = FNR }
+    END { print here ? here : "0" seen }' "$file" 2>/dev/null)
+  if [ "${at%% *}" = 0 ]; then
+    printf '%s\t%s\tmisplaced\t0\t0\told text not at %s, found at line(s):%s\n' "$id" "$unit" \
+      "$location" "${at#0}" > "$dir/result"
     return
   fi
   NEW=$new awk -v at="$at" 'FNR == at { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"] }
@@ -83,10 +95,42 @@ run_row() {
     printf '%s\t%s\tno-build\t0\t0\tchange is not one line\n' "$id" "$unit" > "$dir/result"
     return
   fi
-  local moved=""
-  [ "$at" -eq "$line" ] || moved=" (line now $at)"
-  printf '%s\t%s\t%s%s\n' "$id" "$unit" "$(run_test "$dir/src" "${test#test-}")" "$moved" > "$dir/result"
+  if [[ $result =~ ^equivalent ]]; then
+    printf '%s\t%s\t%s\n' "$id" "$unit" "$(run_eqy "$dir" "$file")" > "$dir/result"
+  else
+    printf '%s\t%s\t%s\n' "$id" "$unit" "$(run_test "$dir/src" "${test#test-}")" > "$dir/result"
+  fi
   rm -rf "$dir/src"
+}
+
+# A row listed as equivalent is proved so by eqy on the module of its line,
+# the original against the mutant, with the module's default parameters.
+run_eqy() {
+  local dir=$1 file=$2 module wall user sys rc
+  module=$(sed -n 's/^module \([A-Za-z_0-9]*\).*/\1/p' "$file" | head -n 1)
+  mkdir -p "$dir/eqy"
+  cp rtl/common/mme_pkg.sv rtl/common/mme_ctrl_pkg.sv rtl/common/mme_assert.svh "$dir/eqy/"
+  cp "$file" "$dir/eqy/gold.sv" && cp "$dir/src/$file" "$dir/eqy/gate.sv"
+  for side in gold gate; do
+    printf '[%s]\nread_slang -D MME_NO_SVA -I . mme_pkg.sv mme_ctrl_pkg.sv %s.sv --top %s\nprep -top %s\n\n' \
+      "$side" "$side" "$module" "$module"
+  done > "$dir/eqy/row.eqy"
+  printf '[strategy sby]\nuse sby\ndepth 5\nengine smtbmc yices\n' >> "$dir/eqy/row.eqy"
+  { time {
+    (cd "$dir/eqy" && timeout "$limit" eqy -f row.eqy > eqy.log 2>&1)
+    echo $? > "$dir/eqy/rc"
+  }; } 2> "$dir/eqy/time"
+  rc=$(cat "$dir/eqy/rc")
+  read -r wall user sys < <(tail -n 1 "$dir/eqy/time")
+  local cost
+  cost=$(awk -v w="$wall" -v u="$user" -v s="$sys" 'BEGIN { printf "%.1f\t%.1f", w, u + s }')
+  if [ "$rc" -eq 0 ] && grep -q 'DONE (PASS' "$dir/eqy/row/eqy.log" "$dir/eqy/eqy.log" 2>/dev/null; then
+    echo "equivalent	$cost	eqy proves $module equivalent"
+  elif [ "$rc" -eq 124 ]; then
+    echo "timeout	$cost	eqy past ${limit}s"
+  else
+    echo "survived	$cost	eqy does not prove $module equivalent (exit $rc)"
+  fi
 }
 
 # Unmutated test of one unit. A pass of make test in this build folder that
@@ -137,18 +181,26 @@ elapsed=$((SECONDS - start))
 echo "id    unit      result       wall     cpu  evidence"
 cat "$out/results.txt"
 
-# A survivor listed in the table as equivalent or waived is expected; any
-# other row that is not killed fails the run, and so does a failing base test
-# or a table with more waivers than allowed.
+# A row passes when it is killed, proved equivalent while the table lists it
+# so, or survives while the table waives it. Every other result fails the
+# run, and so does a failing base test, a table line that is not a row, or a
+# table with more waivers than allowed.
 status=0
 while read -r id unit result _; do
   expected=$(rows | awk -F'\t' -v id="$id" '$1 == id { print $7 }')
-  if [ "$id" = base ] && [ "$result" != pass ]; then
-    echo "FAIL mutants: test-$unit fails without a mutant"; status=1
-  elif [ "$id" != base ] && [ "$result" != killed ] && [[ ! $expected =~ ^(equivalent|waived) ]]; then
-    echo "FAIL mutants: row $id $result"; status=1
+  if [ "$id" = base ]; then
+    [ "$result" = pass ] || { echo "FAIL mutants: test-$unit fails without a mutant"; status=1; }
+  elif [ "$result" = killed ] || { [ "$result" = equivalent ] && [[ $expected =~ ^equivalent ]]; } ||
+       { [ "$result" = survived ] && [[ $expected =~ ^waived ]]; }; then
+    :
+  else
+    echo "FAIL mutants: row $id $result, table says $expected"; status=1
   fi
 done < "$out/results.txt"
+bad=$(unparsed)
+if [ -n "$bad" ]; then
+  echo "FAIL mutants: table lines that are not rows:"; echo "$bad"; status=1
+fi
 waived=$(rows | awk -F'\t' '$7 ~ /^waived/' | wc -l)
 if [ "$waived" -gt "$max_waived" ]; then
   echo "FAIL mutants: $waived rows waived, at most $max_waived allowed"; status=1

@@ -61,9 +61,15 @@ twice.
 The table gives each mutant, the test that must catch it and its result.
 `make mutants-ci` runs the rows of every unit whose unit test passes, which
 is now every row.
-`run.sh` reports `killed`, `survived`, `no-build`, `timeout` or `not-run` for
-every row. A survivor is listed here as equivalent once eqy proves it so, and
-as waived with its reason in section 5.
+`run.sh` reports `killed`, `survived`, `equivalent`, `misplaced`,
+`no-build`, `timeout` or `not-run` for every row. The old text must sit at
+the row's line, so a row whose line has moved is reported `misplaced` with
+the lines that now hold its text, and fails the run. A table line that does
+not parse as a row fails the run too. A row whose result names eqy is proved
+again on every run: eqy compares the module of the row's line against its
+mutant. A survivor is listed here as equivalent once eqy proves it so, and
+as waived with its reason in section 5. A row passes only when it is killed,
+proved equivalent while listed so, or survives while waived.
 
 | Id | Unit | Location | Class | Old text | New text | Test | Result |
 |----|------|----------|-------|----------|----------|------|--------|
