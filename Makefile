@@ -385,8 +385,8 @@ mutants-ci:
 # status, so a failed, undecided or timed-out proof fails the target unless
 # doc/known_issues.rst lists it as known-failing.
 SBY            ?= sby
-FORMAL_TASKS   := sched-safety sched-wait desc-order desc-cover desc-race desc-progress result-order result-cover \
-                  result-reset result-progress
+FORMAL_TASKS   := sched-safety sched-wait sched-vod sched-progress desc-order desc-cover desc-race desc-progress \
+                  result-order result-cover result-reset result-progress
 FORMAL_TIMEOUT ?= 1200
 
 .PHONY: formal formal-ci $(addprefix formal-,$(FORMAL_TASKS))

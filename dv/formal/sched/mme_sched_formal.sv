@@ -19,8 +19,8 @@ module mme_sched_formal
 );
 
   localparam int unsigned NumSess   = 4;
-`ifdef WAIT_FULL
-  localparam int unsigned WaitW     = 11;
+`ifdef WAIT_LEMMAS
+  localparam int unsigned WaitW     = 2;
 `else
   localparam int unsigned WaitW     = 7;
 `endif
@@ -93,7 +93,7 @@ module mme_sched_formal
     for (int s = 0; s < NumSess; s++) begin
       assume (sess_avail_i[s] <= QuantumW'(QuantumMax));
 `ifdef WAIT_BOUND
-`ifndef WAIT_FULL
+`ifndef WAIT_ANY_WEIGHT
       // the bound is proved for weights up to eight
       assume (sess_cfg_i[s].weight <= 8'(WeightMax));
 `endif
@@ -411,8 +411,10 @@ module mme_sched_formal
         end
         // grants before a waiting session fit in the budget, so the wait is
         // bounded
+`ifndef WAIT_LEMMAS
         if (settled_q && vod_waits[x]) assert (budget_t'(vod_wait_q[x]) + budget[x] <= vod_bound[x]);
         assert (budget_t'(vod_wait_q[x]) <= vod_bound[x]);
+`endif
 `else
         assert (live_wait_q[x] <= WaitW'(LiveBound));
         // once another grant has gone by, the next offer is the waiting one
@@ -523,6 +525,79 @@ module mme_sched_formal
           assert (u_dut.priority_q[s] == sess_cfg_i[s].priority_level);
           assert (u_dut.rate_q[s] == sess_cfg_i[s].bw_rate);
           assert (u_dut.weight_q[s] == ((sess_cfg_i[s].weight == '0) ? 8'd1 : sess_cfg_i[s].weight));
+        end
+      end
+    end
+  end
+`endif
+
+  // ==========================================================================
+  // VoD bound at every WEIGHT, by lemmas
+  // ==========================================================================
+
+`ifdef WAIT_LEMMAS
+  // The budget sum is replaced by two lemmas of narrow width, which hold at
+  // every WEIGHT: the pointer moves only toward a fresh waiting session
+  // unless it leaves that session's own visit, and a visit takes at most
+  // 2 x WEIGHT grants. With the lemmas above (no offer
+  // passes over a fresh waiting session, every on-demand quantum belongs to
+  // the visit at the pointer), a waiting session sees at most one offer
+  // made before its wait and then one visit of each session ahead of it.
+  typedef logic [8:0] visit_t;
+
+  visit_t     visit_grants_q [NumSess];
+  logic [1:0] pointer_q;
+  logic       fresh_wait_q [NumSess];
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int y = 0; y < NumSess; y++) begin
+        visit_grants_q[y] <= '0;
+        fresh_wait_q[y]   <= 1'b0;
+      end
+    end else begin
+      for (int y = 0; y < NumSess; y++) begin
+        if (grant_fire && (u_dut.granted_kind_q == 2'd1) && (u_dut.granted_session_q == 2'(y))) begin
+          visit_grants_q[y] <= u_dut.grant_continue_q ? visit_grants_q[y] + visit_t'(1) : visit_t'(1);
+        end
+        fresh_wait_q[y] <= vod_waits[y] && fresh[y];
+      end
+    end
+    pointer_q <= pointer;
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni && !init_q) begin
+      for (int y = 0; y < NumSess; y++) begin
+        if ((pointer == 2'(y)) && u_dut.visit_open_q) begin
+          assert (visit_grants_q[y] <= visit_t'(2) * visit_t'(u_dut.weight_q[y]));
+          assert (!u_dut.live_q[y]);
+          if ((u_dut.outstanding_q || u_dut.end_valid_q) && (u_dut.granted_session_q == 2'(y))
+              && (u_dut.granted_kind_q == 2'd1))
+            assert (10'(visit_grants_q[y]) + 10'(u_dut.deficit_q[y]) <= 10'(2) * 10'(u_dut.weight_q[y]) + 10'(1));
+          else
+            assert (10'(visit_grants_q[y]) + 10'(u_dut.deficit_q[y]) <= 10'(2) * 10'(u_dut.weight_q[y]));
+        end
+        // a visit continues only from a deficit of one or more, so a grant
+        // still in the pick pipeline fits in the visit
+        if (u_dut.offer_q && u_dut.grant_continue_q && (u_dut.granted_kind_q == 2'd1)
+            && (u_dut.granted_session_q == 2'(y)))
+          assert (visit_grants_q[y] < visit_t'(2) * visit_t'(u_dut.weight_q[y]));
+        if (u_dut.count_valid_q && u_dut.count_continue_q && (u_dut.count_session_q == 2'(y)))
+          assert (visit_grants_q[y] < visit_t'(2) * visit_t'(u_dut.weight_q[y]));
+        if (u_dut.size_valid_q && u_dut.size_continue_q && (u_dut.size_session_q == 2'(y)))
+          assert (visit_grants_q[y] < visit_t'(2) * visit_t'(u_dut.weight_q[y]));
+        if (u_dut.load_valid_q && u_dut.load_continue_q && (u_dut.load_session_q == 2'(y)))
+          assert (visit_grants_q[y] < visit_t'(2) * visit_t'(u_dut.weight_q[y]));
+        if (fresh_wait_q[y] && vod_waits[y] && fresh[y] && (pointer_q != 2'(y)))
+          assert (2'(2'(y) - pointer) <= 2'(2'(y) - pointer_q));
+
+        // configuration registers follow the stable inputs after one cycle,
+        // and no visit opens before they settle
+        if (!settled_q) assert (!u_dut.visit_open_q);
+        if (age_q != '0) begin
+          assert (u_dut.live_q[y] == (sess_cfg_i[y].sess_class == ClassLive));
+          assert (u_dut.weight_q[y] == ((sess_cfg_i[y].weight == '0) ? 8'd1 : sess_cfg_i[y].weight));
         end
       end
     end

@@ -349,9 +349,25 @@ module tb_mme_sched;
     end
   end
 
+  // a visit takes at most 2 x WEIGHT grants, the lemma of the VoD bound at
+  // every WEIGHT
+  int unsigned visit_grants [NumSess];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < NumSess; s++) visit_grants[s] <= 0;
+    end else if (grant_valid && grant_ready && (u_dut.granted_kind_q == 2'd1)) begin
+      visit_grants[grant.session] <= u_dut.grant_continue_q ? visit_grants[grant.session] + 1 : 1;
+    end
+  end
+
   for (genvar x = 0; x < NumSess; x++) begin : g_gap
     a_grant_gap : assert property (@(posedge clk) disable iff (!rst_n) not (gap_run[x] [* GrantGap + 1]))
       else fail($sformatf("session %0d waited %0d cycles without a grant", x, GrantGap + 1));
+    a_visit_grants : assert property (@(posedge clk) disable iff (!rst_n)
+                                      u_dut.visit_open_q && (pointer == 5'(x))
+                                      |-> visit_grants[x] <= 2 * int'(u_dut.weight_q[x]))
+      else fail($sformatf("visit of session %0d took more than two weights of grants", x));
   end
 
   // ==========================================================================
