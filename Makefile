@@ -73,7 +73,8 @@ help:
 # Lint
 # ============================================================================
 
-lint: $(addprefix lint-,$(LINT_UNITS))
+# An unformatted file fails lint as well.
+lint: format-check $(addprefix lint-,$(LINT_UNITS))
 	@echo "lint: $(words $(LINT_UNITS)) builds clean"
 
 $(addprefix lint-,$(LINT_UNITS)): lint-%:
@@ -89,7 +90,7 @@ $(addprefix lint-,$(LINT_UNITS)): lint-%:
 # are. format-check fails on any of their files that would change.
 VERIBLE_FORMAT ?= verible-verilog-format
 FORMAT_FLAGS   := --column_limit=100 --indentation_spaces=2 --wrap_spaces=4
-FORMAT_UNITS   := coarse common desc interp intref refcache result top
+FORMAT_UNITS   := coarse common desc frac interp intref refcache regs result source top
 FORMAT_FILES   := $(wildcard $(foreach u,$(FORMAT_UNITS),rtl/$(u)/*.sv rtl/$(u)/*.svh))
 
 .PHONY: format format-check
@@ -216,7 +217,7 @@ TOP_CYCLES ?= 1500000
 TOP_SOURCE := $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/*/*.f dv/tb/*.sv dv/tb/tb.f)
 TOP_MODEL  := dv/tests/gen_cases.py $(wildcard dv/model/*.py)
 
-.PHONY: top-build top-tests accept fairness isolation quality \
+.PHONY: top-build top-tests accept fairness isolation quality quality-rules \
         $(addprefix test-top-,$(TOP_SHORT) $(TOP_LONG))
 
 top-build: $(TOP_SIM)
@@ -279,7 +280,21 @@ quality: $(TOP_SIM) $(TOP_BUILD)/cases/perf_single_session/script.txt
 	  $(MAKE) --no-print-directory test-top-perf_single_session || true; fi; \
 	test -f $$dir/actual.hex || { echo "FAIL quality: no memory image from the acceptance run"; exit 1; }; \
 	$(PYTHON) dv/model/mme_model.py quality --mem $$dir/mem.hex --actual $$dir/actual.hex \
-	  --jobs $$dir/jobs.txt
+	  --jobs $$dir/jobs.txt --cache $(BUILD)/quality --processes 2
+
+# Model search quality of the specified rule and the trial block rules of
+# architecture section 11, with the exhaustive search kept in $(BUILD)/quality.
+# A rule passes when it prints its figures, whether or not they meet the limit.
+QUALITY_RULES := "--rule spec" "--rule block16 --radius 2" "--rule block16 --radius 3" \
+                 "--rule block16 --radius 1 --centers 2" "--rule block16 --radius 2 --centers 2"
+quality-rules: $(TOP_BUILD)/cases/perf_single_session/script.txt
+	@mkdir -p $(BUILD)/quality; dir=$(TOP_BUILD)/cases/perf_single_session; status=0; \
+	for rule in $(QUALITY_RULES); do \
+	  log=$(BUILD)/quality/$$(echo $$rule | tr -d ' -').log; echo "$$rule"; \
+	  $(PYTHON) dv/model/mme_model.py quality --mem $$dir/mem.hex --jobs $$dir/jobs.txt $$rule \
+	    --floor --cache $(BUILD)/quality --processes 2 > $$log 2>&1; cat $$log; \
+	  tail -n 1 $$log | grep -Eq '^(PASS|FAIL [0-9]+ jobs)$$' || { echo "FAIL $$rule: no figures"; status=1; }; \
+	done; test $$status -eq 0
 
 # ============================================================================
 # Synthesis and layout
