@@ -627,6 +627,69 @@ module tb_mme_sched;
     if (accepted_sb[1] < 40 || accepted_sb[2] < 80) fail("short jobs: a backlogged session was starved");
   endtask
 
+
+  // The cap bucket is full after reset and after a session clear, so the
+  // first live job of 8 SBs is granted in one quantum. It arrives after the
+  // first visits of VoD sessions 0 to 4. DEPTH 0 acts as 1 and 12 as 8.
+  task automatic live_first_quantum();
+    int unsigned expected_session [7] = '{0, 1, 2, 3, 4, 8, 8};
+    int unsigned expected_count   [7] = '{1, 1, 2, 2, 4, 8, 2};
+    start_scenario();
+    for (int s = 0; s < 8; s++) begin
+      sess_cfg[s]  = vod_cfg(fair_weights[s]);
+      remaining[s] = 1000000;
+    end
+    sess_cfg[8]  = live_cfg(8, 64, 8);
+    sess_cfg[9]  = live_cfg(1, 64, 0);
+    sess_cfg[10] = live_cfg(1, 64, 12);
+    job_sbs[8]   = 8;
+    job_left[8]  = 8;
+    release_reset();
+    repeat (2) @(posedge clk);
+    if (u_dut.cap_level_q[8] != 12'd2048 || u_dut.cap_level_q[9] != 12'd256
+        || u_dut.cap_level_q[10] != 12'd2048)
+      fail($sformatf("live first quantum: cap buckets %0d, %0d, %0d after reset, expected 2048, 256, 2048",
+                     u_dut.cap_level_q[8], u_dut.cap_level_q[9], u_dut.cap_level_q[10]));
+    while (total_sb < 10) @(posedge clk);
+    remaining[8] = 1000000;
+    while (grant_log_session.size() < 7) @(posedge clk);
+    for (int k = 0; k < 7; k++) begin
+      if (grant_log_session[k] != expected_session[k] || grant_log_count[k] != expected_count[k])
+        fail($sformatf("live first quantum: grant %0d went to session %0d for %0d SBs, expected session %0d for %0d",
+                       k, grant_log_session[k], grant_log_count[k], expected_session[k], expected_count[k]));
+    end
+    // a session clear refills the bucket
+    while (u_dut.cap_level_q[8] >= 12'd256) @(posedge clk);
+    sess_clear[8] = 1'b1;
+    @(posedge clk);
+    sess_clear[8] = 1'b0;
+    #0.1;
+    if (u_dut.cap_level_q[8] != 12'd2048)
+      fail($sformatf("live first quantum: cap bucket %0d after a session clear, expected 2048",
+                     u_dut.cap_level_q[8]));
+    $display("live first quantum: first live grant %0d SBs, bucket full after reset and clear", grant_log_count[5]);
+  endtask
+
+
+  // A token quantum that ends with no SB searched takes nothing from the cap
+  // bucket, so the live session is granted its two tokens again.
+  task automatic live_zero_quantum();
+    start_scenario();
+    sess_cfg[0]  = vod_cfg(1);
+    sess_cfg[8]  = live_cfg(8, 64, 2);
+    remaining[0] = 1000000;
+    remaining[8] = 1000000;
+    zero_end_session = 8;
+    release_reset();
+    while (grant_log_session.size() < 2) @(posedge clk);
+    for (int k = 0; k < 2; k++) begin
+      if (grant_log_session[k] != 8 || grant_log_count[k] != 2)
+        fail($sformatf("live zero quantum: grant %0d went to session %0d for %0d SBs, expected session 8 for 2",
+                       k, grant_log_session[k], grant_log_count[k]));
+    end
+    $display("live zero quantum: granted 2 SBs again after an end with none searched");
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -644,6 +707,8 @@ module tb_mme_sched;
     halts();
     zero_quantum();
     short_jobs();
+    live_first_quantum();
+    live_zero_quantum();
 
     $display("worst waits: live %0d grants (bound %0d), on-demand %0d grants", live_wait_max, LiveBound,
              vod_wait_max);
