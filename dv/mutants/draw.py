@@ -320,7 +320,9 @@ def main():
 
     # fault per line
     new_rows = []
-    for number, (unit, text, found, kind, location) in enumerate(picked, len(rows) + 1):
+    # ids continue after the highest one, so a row that left keeps its id unused
+    first_id = max((int(line.split("|")[1]) for line in rows), default=0) + 1
+    for number, (unit, text, found, kind, location) in enumerate(picked, first_id):
         name, start, stop, replacement = random.Random(f"{args.seed}/{location}").choice(found)
         code = text.split("//", 1)[0].rstrip()
         mutant = code[:start] + replacement + code[stop:]
