@@ -1134,6 +1134,7 @@ module tb_mme_axi_port;
     order_case("killed older write pending first", 5, 3, 1'b1, 5, 6, 0, 2, 1'b0, -1, 5);
     order_case("killed range ended by a later read", 5, 1, 1'b0, 5, 6, 0, 2, 1'b1, -1, 5);
     order_case("killed older across two kills", 4, 1, 1'b0, 4, 6, 0, 2, 1'b0, 5, 6);
+    order_case("live older on the later source in the same cycle", 5, 1, 1'b0, -1, 6, 0, 0, 1'b0, -1, 5);
     order_idle();
     order_ready = 1'b1;
   endtask

@@ -105,10 +105,10 @@ proved equivalent while listed so, or survives while waived.
 | 28 | intref | rtl/intref/mme_intref.sv:347 | control | `if (column_last && row_last) begin` | `if (column_last \|\| row_last) begin` | test-intref | killed |
 | 29 | refcache | rtl/refcache/mme_refcache_fill.sv:327 | control | `unit_total_q <= UnitCntW'(unit_last - unit_first + StripW'(1));` | `unit_total_q <= UnitCntW'(unit_last + unit_first + StripW'(1));` | test-refcache | killed |
 | 30 | regs | rtl/regs/mme_regs.sv:496 | control | `cfg_q[s].windows[win].read_en           <= wdata_q[8];` | `cfg_q[s].windows[win].read_en           <= wdata_q[9];` | test-regs | killed by a new test |
-| 31 | axi_port | rtl/axi_port/mme_axi_fault.sv:139 | datapath | `) \|\| ((source_fault_i[j].job_seq == source_fault_i[k].job_seq) && (j < k)))) begin` | `) \|\| ((source_fault_i[j].job_seq == source_fault_i[k].job_seq) \|\| (j < k)))) begin` | test-axi_port | not run |
-| 32 | coarse | rtl/coarse/mme_coarse_scan.sv:273 | control | `band_ready_q     <= '0;` | `band_ready_q     <= '1;` | test-coarse | not run |
-| 33 | common | rtl/common/mme_reset_sync.sv:23 | datapath | `assign rst_no = sync_q[Stages-1];` | `assign rst_no = sync_q[Stages+1];` | test-common | not run |
-| 34 | desc | rtl/desc/mme_desc.sv:311 | control | `kill_d.seq_last  = fault_sess.next_seq - JobSeqW'(1);` | `kill_d.seq_last  = fault_sess.next_seq + JobSeqW'(1);` | test-desc | not run |
+| 31 | axi_port | rtl/axi_port/mme_axi_fault.sv:139 | datapath | `) \|\| ((source_fault_i[j].job_seq == source_fault_i[k].job_seq) && (j < k)))) begin` | `) \|\| ((source_fault_i[j].job_seq == source_fault_i[k].job_seq) \|\| (j < k)))) begin` | test-axi_port | killed by a new test |
+| 32 | coarse | rtl/coarse/mme_coarse_scan.sv:273 | control | `band_ready_q     <= '0;` | `band_ready_q     <= '1;` | test-coarse | killed |
+| 33 | common | rtl/common/mme_reset_sync.sv:23 | datapath | `assign rst_no = sync_q[Stages-1];` | `assign rst_no = sync_q[Stages+1];` | test-common | killed |
+| 34 | desc | rtl/desc/mme_desc.sv:311 | control | `kill_d.seq_last  = fault_sess.next_seq - JobSeqW'(1);` | `kill_d.seq_last  = fault_sess.next_seq + JobSeqW'(1);` | test-desc | killed |
 
 ## 5 Survivors
 
@@ -121,7 +121,16 @@ After the new tests below, a second run of all 30 rows killed 27. Rows 4 and
 12 survive as waived and row 10 as equivalent. Rows 14, 21 and 22 were found
 by their text a few lines from their drawn location. The rows took 1,822 s of
 CPU time in all, with 230 s for the longest (row 4, which runs the whole
-fractional search test). The following table gives the analysis of each
+fractional search test).
+
+A third run came after the coarse search, the fractional search, the
+registers and the source unit were split and formatted, the scheduler was
+changed to charge its cap bucket at the quantum end, and rows 31 to 34 were
+drawn. `make JOBS=2 mutants-ci` ran all 33 rows in 2,247 s wall on two
+cores, 2,670 s of CPU time. It killed 29, rows 4 and 12 survived as waived,
+eqy proved row 10 equivalent again on the reformatted scheduler, and row 31
+survived. After the new test for row 31, the axi_port rows were run again
+and row 31 is killed. The following table gives the analysis of each
 survivor.
 
 | Id | Resolution |
@@ -129,6 +138,7 @@ survivor.
 | 5 | Left the table. The interpolator's filters were rewritten to share sample multiples per line, and the sample reversal of mirrored phases that the row changed no longer exists. No row has been drawn in its place. |
 | 2, 13 | `tb_mme_common` now checks `apply_kill` on 4,000 random tokens against the kill rule of the interface specification (sections 9.2 to 9.4). Both rows are killed. |
 | 30 | `tb_mme_regs` now writes the two enables of a window apart and reads them back. The row is killed. |
+| 31 | The fault slots keep, of faults of one session that arrive in the same cycle, the oldest job's, and a tie the lower source. The mutant lets a lower source hold back a higher one with an older job, so neither is kept. `tb_mme_axi_port` now sends, in one cycle, a fault of job 6 on source 0 and a fault of job 5 on source 1, and expects job 5's fault at the output. The row is killed. |
 | 10 | eqy proves the mutant equivalent. `live_after` is overwritten for every session below `NumSess`, and elsewhere it is only ANDed with a request that is zero. |
 | 12 | Waived. `picked_client` differs only while no client is granted, and the window stage loads it only when a grant is present, so the mutant is equivalent at every register. eqy on `mme_axi_port` did not finish its partition step within 20 minutes, so the proof is not done. |
 | 4 | Waived. The mutant reads `load_q[5]`, one past the last stage. Verilator 5.052 wraps that read to `load_q[1]`, so stage 3 still carries the original `block_x` and no Verilator test can see the fault. A simulator that returns X for the read would select the wrong source columns. |
