@@ -129,8 +129,11 @@ changed to charge its cap bucket at the quantum end, and rows 31 to 34 were
 drawn. `make JOBS=2 mutants-ci` ran all 33 rows in 2,247 s wall on two
 cores, 2,670 s of CPU time. It killed 29, rows 4 and 12 survived as waived,
 eqy proved row 10 equivalent again on the reformatted scheduler, and row 31
-survived. After the new test for row 31, the axi_port rows were run again
-and row 31 is killed. The following table gives the analysis of each
+survived. After the new test for row 31 and a later change of the AXI port's
+fault slots and of the scheduler's reset bucket, the axi_port and sched rows
+were run again (`make JOBS=1 mutants MUTANTS="axi_port sched"`, 338 s wall):
+rows 1, 21, 23 and 31 are killed, row 12 survives as waived and eqy proves
+row 10 equivalent in 43 s. The following table gives the analysis of each
 survivor.
 
 | Id | Resolution |
