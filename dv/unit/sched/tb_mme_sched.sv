@@ -310,6 +310,67 @@ module tb_mme_sched;
   end
 
   // ==========================================================================
+  // Grant progress
+  // ==========================================================================
+
+  // The bound of the progress proof: while no offer waits for the ready, every
+  // quantum ends within QuantumEnd cycles of its grant and no eligibility
+  // input moves, a waiting session sees a grant within GrantGap cycles.
+  localparam int unsigned QuantumEnd = 13;
+  localparam int unsigned GrantGap   = 26;
+
+  int unsigned        quantum_age;
+  logic               inputs_moved;
+  logic [NumSess-1:0] gap_run;
+  logic               enable_q;
+  logic               quiesce_q;
+  logic [NumSess-1:0] avail_q;
+  logic [NumSess-1:0] resident_q;
+
+  always @(posedge clk) begin
+    enable_q  <= enable;
+    quiesce_q <= quiesce;
+    for (int s = 0; s < NumSess; s++) begin
+      avail_q[s]    <= (sess_avail[s] != '0);
+      resident_q[s] <= resident[s];
+    end
+    quantum_age <= (outstanding_q && !end_valid) ? quantum_age + 1 : 0;
+  end
+
+  always_comb begin
+    inputs_moved = (enable != enable_q) || (quiesce != quiesce_q);
+    for (int s = 0; s < NumSess; s++) begin
+      if (((sess_avail[s] != '0) != avail_q[s]) || (resident[s] != resident_q[s]) || sess_clear[s])
+        inputs_moved = 1'b1;
+    end
+    for (int x = 0; x < NumSess; x++) begin
+      gap_run[x] = (live_waits[x] || vod_waits[x]) && !grant_valid && !inputs_moved
+                   && (!outstanding_q || (quantum_age < QuantumEnd) || end_valid);
+    end
+  end
+
+  // a visit takes at most 2 x WEIGHT grants, the lemma of the VoD bound at
+  // every WEIGHT
+  int unsigned visit_grants [NumSess];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < NumSess; s++) visit_grants[s] <= 0;
+    end else if (grant_valid && grant_ready && (u_dut.granted_kind_q == 2'd1)) begin
+      visit_grants[grant.session] <= u_dut.grant_continue_q ? visit_grants[grant.session] + 1 : 1;
+    end
+  end
+
+  for (genvar x = 0; x < NumSess; x++) begin : g_gap
+    a_grant_gap : assert property (@(posedge clk) disable iff (!rst_n) not (gap_run[x] [* GrantGap + 1]))
+      else fail($sformatf("session %0d waited %0d cycles without a grant", x, GrantGap + 1));
+    a_visit_grants : assert property (@(posedge clk) disable iff (!rst_n)
+                                      u_dut.visit_open_q && (pointer == 5'(x))
+                                      |-> visit_grants[x] <= 2 * int'(u_dut.weight_q[x]))
+      else fail($sformatf("visit of session %0d took more than two weights of grants", x));
+  end
+
+  // ==========================================================================
   // Scenario helpers
   // ==========================================================================
 
