@@ -1890,8 +1890,15 @@ cap token.
 The scheduler unit testbench checks the first four bounds with 32 sessions.
 ``make formal`` proves the first four on the scheduler alone with four
 sessions by k-induction, the VoD bound for WEIGHT up to 8 and any bandwidth
-setting. The VoD bound for larger weights is checked only by the unit
-testbench. The induction of the VoD bound holds because the deficit of every
+setting. For every WEIGHT it proves three lemmas of the VoD bound: no offer
+passes over a waiting session once a grant has gone to another session during
+its wait, the pointer moves toward such a session only when it leaves a visit,
+and a visit takes at most 2 × WEIGHT grants. The bound for weights above 8
+follows from these lemmas by counting visits, an argument that no tool checks.
+It also proves grant progress in cycles: when the grant is taken at once and
+every quantum ends within 13 cycles, a waiting session is granted within 26
+cycles of the last grant or of the start of its wait, while no eligibility
+input changes. The induction of the VoD bound holds because the deficit of every
 VoD session stays at most 2 × WEIGHT, and because a waiting session is never
 passed over once a grant has gone to another session during its wait. The
 grants still due to the sessions between the pointer and the waiting session
@@ -1964,9 +1971,15 @@ only for the job-end token held in the token stage, at most once and with
 the session and sequence number of that token, and that a token is retired
 once, with its own session, when it leaves the token stage.
 
-The proofs are of safety. They show that no job-end or completion is
-duplicated, reordered or skipped, not that each one is reached within a
-bound. The pipeline between the two units, which passes tokens on in order
+Two progress properties go with them. On the descriptor engine, with the
+token stream always ready, a quantum whose grant was taken ends within 13
+cycles, and every granted SB is issued unless the job-end is sent or the
+session stops issuing. On the result writer, while a job-end is held with the
+completion base port ready and no record write pending, the job-end leaves
+within 8 cycles with its completion issued, unless its session is being
+reset. The job-end of a job that is killed or reset before its SBs are issued
+leaves through the flush path, which serves the lowest session first, and has
+no proved bound. The pipeline between the two units, which passes tokens on in order
 and drops none, is not part of the proofs. Two bounded checks go with them.
 One checks the token order of the descriptor engine from reset to a depth of
 21 cycles, without the invariants of its induction. The other checks on the
