@@ -73,7 +73,8 @@ help:
 # Lint
 # ============================================================================
 
-lint: $(addprefix lint-,$(LINT_UNITS))
+# An unformatted file fails lint as well.
+lint: format-check $(addprefix lint-,$(LINT_UNITS))
 	@echo "lint: $(words $(LINT_UNITS)) builds clean"
 
 $(addprefix lint-,$(LINT_UNITS)): lint-%:
@@ -89,7 +90,7 @@ $(addprefix lint-,$(LINT_UNITS)): lint-%:
 # are. format-check fails on any of their files that would change.
 VERIBLE_FORMAT ?= verible-verilog-format
 FORMAT_FLAGS   := --column_limit=100 --indentation_spaces=2 --wrap_spaces=4
-FORMAT_UNITS   := coarse common desc interp intref refcache result top
+FORMAT_UNITS   := axi_port coarse common desc frac interp intref refcache regs result sched source top
 FORMAT_FILES   := $(wildcard $(foreach u,$(FORMAT_UNITS),rtl/$(u)/*.sv rtl/$(u)/*.svh))
 
 .PHONY: format format-check
@@ -217,7 +218,7 @@ TOP_CYCLES ?= 1500000
 TOP_SOURCE := $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/*/*.f dv/tb/*.sv dv/tb/tb.f)
 TOP_MODEL  := dv/tests/gen_cases.py $(wildcard dv/model/*.py)
 
-.PHONY: top-build top-tests accept fairness isolation quality \
+.PHONY: top-build top-tests accept fairness isolation quality quality-rules \
         $(addprefix test-top-,$(TOP_SHORT) $(TOP_LONG))
 
 top-build: $(TOP_SIM)
@@ -280,7 +281,21 @@ quality: $(TOP_SIM) $(TOP_BUILD)/cases/perf_single_session/script.txt
 	  $(MAKE) --no-print-directory test-top-perf_single_session || true; fi; \
 	test -f $$dir/actual.hex || { echo "FAIL quality: no memory image from the acceptance run"; exit 1; }; \
 	$(PYTHON) dv/model/mme_model.py quality --mem $$dir/mem.hex --actual $$dir/actual.hex \
-	  --jobs $$dir/jobs.txt
+	  --jobs $$dir/jobs.txt --cache $(BUILD)/quality --processes 2
+
+# Model search quality of the specified rule and the trial block rules of
+# architecture section 11, with the exhaustive search kept in $(BUILD)/quality.
+# A rule passes when it prints its figures, whether or not they meet the limit.
+QUALITY_RULES := "--rule spec" "--rule block16 --radius 2" "--rule block16 --radius 3" \
+                 "--rule block16 --radius 1 --centers 2" "--rule block16 --radius 2 --centers 2"
+quality-rules: $(TOP_BUILD)/cases/perf_single_session/script.txt
+	@mkdir -p $(BUILD)/quality; dir=$(TOP_BUILD)/cases/perf_single_session; status=0; \
+	for rule in $(QUALITY_RULES); do \
+	  log=$(BUILD)/quality/$$(echo $$rule | tr -d ' -').log; echo "$$rule"; \
+	  $(PYTHON) dv/model/mme_model.py quality --mem $$dir/mem.hex --jobs $$dir/jobs.txt $$rule \
+	    --floor --cache $(BUILD)/quality --processes 2 > $$log 2>&1; cat $$log; \
+	  tail -n 1 $$log | grep -Eq '^(PASS|FAIL [0-9]+ jobs)$$' || { echo "FAIL $$rule: no figures"; status=1; }; \
+	done; test $$status -eq 0
 
 # ============================================================================
 # Synthesis and layout
@@ -359,21 +374,22 @@ $(addprefix pnr-,$(LINT_UNITS)): pnr-%: flow-home
 # ============================================================================
 
 # Deliberate one-line faults from dv/mutants/table.md, each applied to a copy
-# under $(BUILD)/mutants and run against its unit test. MUTANTS picks rows by
-# id or unit and is empty for every row.
+# under $(BUILD)/mutants and run against its unit test, or proved equivalent
+# by eqy where the table says so. MUTANTS picks rows by id or unit and is
+# empty for every row.
 MUTANTS ?=
 
 # CI takes the rows of every unit whose own test passes. Rows run side by
-# side, one per core, each building its unit test as make test does.
-MUTANT_CI_UNITS := axi_port common desc frac interp intref refcache regs result sched source
+# side, JOBS at a time, each building its unit test as make test does.
+MUTANT_CI_UNITS := axi_port coarse common desc frac interp intref refcache regs result sched source
 
 .PHONY: mutants mutants-ci
 
 mutants:
-	BUILD=$(BUILD) dv/mutants/run.sh $(MUTANTS)
+	BUILD=$(BUILD) MUTANT_JOBS=$(JOBS) dv/mutants/run.sh $(MUTANTS)
 
 mutants-ci:
-	BUILD=$(BUILD) dv/mutants/run.sh $(MUTANT_CI_UNITS)
+	BUILD=$(BUILD) MUTANT_JOBS=$(JOBS) dv/mutants/run.sh $(MUTANT_CI_UNITS)
 
 # ============================================================================
 # Formal
@@ -385,7 +401,8 @@ mutants-ci:
 # status, so a failed, undecided or timed-out proof fails the target unless
 # doc/known_issues.rst lists it as known-failing.
 SBY            ?= sby
-FORMAL_TASKS   := sched-safety sched-wait desc-order desc-cover desc-race result-order result-cover result-reset
+FORMAL_TASKS   := sched-safety sched-wait sched-vod sched-progress desc-order desc-cover desc-race desc-progress \
+                  result-order result-cover result-reset result-progress
 FORMAL_TIMEOUT ?= 1200
 
 .PHONY: formal formal-ci $(addprefix formal-,$(FORMAL_TASKS))

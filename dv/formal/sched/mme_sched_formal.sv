@@ -19,7 +19,11 @@ module mme_sched_formal
 );
 
   localparam int unsigned NumSess   = 4;
+`ifdef WAIT_LEMMAS
+  localparam int unsigned WaitW     = 2;
+`else
   localparam int unsigned WaitW     = 7;
+`endif
   localparam int unsigned LiveBound = 1;
   localparam int unsigned WeightMax = 8;
 
@@ -89,8 +93,10 @@ module mme_sched_formal
     for (int s = 0; s < NumSess; s++) begin
       assume (sess_avail_i[s] <= QuantumW'(QuantumMax));
 `ifdef WAIT_BOUND
+`ifndef WAIT_ANY_WEIGHT
       // the bound is proved for weights up to eight
       assume (sess_cfg_i[s].weight <= 8'(WeightMax));
+`endif
 `endif
     end
   end
@@ -405,8 +411,10 @@ module mme_sched_formal
         end
         // grants before a waiting session fit in the budget, so the wait is
         // bounded
+`ifndef WAIT_LEMMAS
         if (settled_q && vod_waits[x]) assert (budget_t'(vod_wait_q[x]) + budget[x] <= vod_bound[x]);
         assert (budget_t'(vod_wait_q[x]) <= vod_bound[x]);
+`endif
 `else
         assert (live_wait_q[x] <= WaitW'(LiveBound));
         // once another grant has gone by, the next offer is the waiting one
@@ -415,5 +423,185 @@ module mme_sched_formal
       end
     end
   end
+
+  // ==========================================================================
+  // Grant progress
+  // ==========================================================================
+
+`ifdef PROGRESS
+  // The grant is always taken and the engine ends every quantum within
+  // QuantumEnd cycles of its grant, the bound proved on the descriptor
+  // engine with the token stream ready. A waiting session then sees the
+  // next grant, its own or another's, within GrantGap cycles, so its wait in
+  // cycles is at most GrantGap times one more than its bound in grants.
+  localparam int unsigned QuantumEnd = 13;
+  localparam int unsigned GrantGap   = 26;
+  localparam int unsigned AgeW       = 6;
+
+  logic [AgeW-1:0] quantum_age_q;
+  logic [AgeW-1:0] grant_gap_q [NumSess];
+  logic [9:0]      inputs;
+  logic [9:0]      inputs_q;
+  logic            inputs_moved;
+
+  // The gap restarts when the inputs that eligibility reads change (a
+  // session's SBs left going to or from zero, its residency, ENABLE, QUIESCE)
+  // or a session is cleared, because each of these restarts the pick.
+  always @(*) begin
+    inputs[0] = enable_i;
+    inputs[1] = quiesce_i;
+    for (int s = 0; s < NumSess; s++) begin
+      inputs[2 + s] = (sess_avail_i[s] != '0);
+      inputs[6 + s] = resident_i[s];
+    end
+  end
+
+  assign inputs_moved = (inputs != inputs_q) || (sess_clear_i != '0);
+
+  // stage of the oldest pick in flight
+  logic [2:0] oldest;
+
+  always @(*) begin
+    oldest = 3'd0;
+    if (u_dut.u_pick.group_probe_q) oldest = 3'd1;
+    if (u_dut.u_pick.pick_valid_q) oldest = 3'd2;
+    if (u_dut.load_valid_q) oldest = 3'd3;
+    if (u_dut.size_valid_q) oldest = 3'd4;
+    if (u_dut.count_valid_q) oldest = 3'd5;
+  end
+
+  always @(*) begin
+    if (!init_q) begin
+      assume (grant_ready_i);
+      if (outstanding_q && (quantum_age_q >= AgeW'(QuantumEnd))) assume (quantum_end_valid_i);
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      quantum_age_q <= '0;
+      for (int x = 0; x < NumSess; x++) grant_gap_q[x] <= '0;
+    end else begin
+      if (!outstanding_q || quantum_end_valid_i) quantum_age_q <= '0;
+      else if (quantum_age_q != '1) quantum_age_q <= quantum_age_q + AgeW'(1);
+      inputs_q <= inputs;
+      for (int x = 0; x < NumSess; x++) begin
+        if (grant_fire || inputs_moved || !(live_waits[x] || vod_waits[x])) grant_gap_q[x] <= '0;
+        else if (grant_gap_q[x] != '1) grant_gap_q[x] <= grant_gap_q[x] + AgeW'(1);
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni && !init_q) begin
+      for (int x = 0; x < NumSess; x++) assert (grant_gap_q[x] <= AgeW'(GrantGap));
+      if (outstanding_q) assert (quantum_age_q <= AgeW'(QuantumEnd));
+
+      // Each step from a quantum end to the next offer takes one cycle: the
+      // end, three settle cycles, the probe and five pick stages. A visit
+      // that loses its deficit at the end adds a second settle. A pick that
+      // finds no session or no SB is one made before the wait began.
+      for (int x = 0; x < NumSess; x++) begin
+        if (outstanding_q) assert (grant_gap_q[x] <= quantum_age_q);
+        if (u_dut.end_valid_q) assert (grant_gap_q[x] <= AgeW'(QuantumEnd + 1));
+        if (!outstanding_q && !u_dut.offer_q && (u_dut.settle_q != '0))
+          assert (grant_gap_q[x] + AgeW'(u_dut.settle_q) <= AgeW'(QuantumEnd + 7));
+        if (!outstanding_q && !u_dut.offer_q && (u_dut.settle_q == '0))
+          assert (grant_gap_q[x] <= AgeW'(QuantumEnd + 7) + AgeW'(oldest));
+        if (u_dut.offer_q) assert (grant_gap_q[x] <= AgeW'(GrantGap));
+        if (u_dut.visit_lost) assert (grant_gap_q[x] <= AgeW'(QuantumEnd + 3));
+`ifdef PICK_LEMMAS
+        if (u_dut.u_pick.pick_valid_q && !u_dut.u_pick.pick_found_q && !inputs_moved)
+          assert (grant_gap_q[x] <= AgeW'(3));
+        if (u_dut.count_valid_q && !u_dut.offer_load && !u_dut.offer_q && !u_dut.outstanding_q && !inputs_moved)
+          assert (grant_gap_q[x] <= AgeW'(6));
+`endif
+      end
+
+      // configuration registers follow the stable inputs after one cycle
+      if (age_q != '0) begin
+        for (int s = 0; s < NumSess; s++) begin
+          assert (u_dut.live_q[s] == (sess_cfg_i[s].sess_class == ClassLive));
+          assert (u_dut.priority_q[s] == sess_cfg_i[s].priority_level);
+          assert (u_dut.rate_q[s] == sess_cfg_i[s].bw_rate);
+          assert (u_dut.weight_q[s] == ((sess_cfg_i[s].weight == '0) ? 8'd1 : sess_cfg_i[s].weight));
+        end
+      end
+    end
+  end
+`endif
+
+  // ==========================================================================
+  // VoD bound at every WEIGHT, by lemmas
+  // ==========================================================================
+
+`ifdef WAIT_LEMMAS
+  // The budget sum is replaced by two lemmas of narrow width, which hold at
+  // every WEIGHT: the pointer moves only toward a fresh waiting session
+  // unless it leaves that session's own visit, and a visit takes at most
+  // 2 x WEIGHT grants. With the lemmas above (no offer
+  // passes over a fresh waiting session, every on-demand quantum belongs to
+  // the visit at the pointer), a waiting session sees at most one offer
+  // made before its wait and then one visit of each session ahead of it.
+  typedef logic [8:0] visit_t;
+
+  visit_t     visit_grants_q [NumSess];
+  logic [1:0] pointer_q;
+  logic       fresh_wait_q [NumSess];
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int y = 0; y < NumSess; y++) begin
+        visit_grants_q[y] <= '0;
+        fresh_wait_q[y]   <= 1'b0;
+      end
+    end else begin
+      for (int y = 0; y < NumSess; y++) begin
+        if (grant_fire && (u_dut.granted_kind_q == 2'd1) && (u_dut.granted_session_q == 2'(y))) begin
+          visit_grants_q[y] <= u_dut.grant_continue_q ? visit_grants_q[y] + visit_t'(1) : visit_t'(1);
+        end
+        fresh_wait_q[y] <= vod_waits[y] && fresh[y];
+      end
+    end
+    pointer_q <= pointer;
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni && !init_q) begin
+      for (int y = 0; y < NumSess; y++) begin
+        if ((pointer == 2'(y)) && u_dut.visit_open_q) begin
+          assert (visit_grants_q[y] <= visit_t'(2) * visit_t'(u_dut.weight_q[y]));
+          assert (!u_dut.live_q[y]);
+          if ((u_dut.outstanding_q || u_dut.end_valid_q) && (u_dut.granted_session_q == 2'(y))
+              && (u_dut.granted_kind_q == 2'd1))
+            assert (10'(visit_grants_q[y]) + 10'(u_dut.deficit_q[y]) <= 10'(2) * 10'(u_dut.weight_q[y]) + 10'(1));
+          else
+            assert (10'(visit_grants_q[y]) + 10'(u_dut.deficit_q[y]) <= 10'(2) * 10'(u_dut.weight_q[y]));
+        end
+        // a visit continues only from a deficit of one or more, so a grant
+        // still in the pick pipeline fits in the visit
+        if (u_dut.offer_q && u_dut.grant_continue_q && (u_dut.granted_kind_q == 2'd1)
+            && (u_dut.granted_session_q == 2'(y)))
+          assert (visit_grants_q[y] < visit_t'(2) * visit_t'(u_dut.weight_q[y]));
+        if (u_dut.count_valid_q && u_dut.count_continue_q && (u_dut.count_session_q == 2'(y)))
+          assert (visit_grants_q[y] < visit_t'(2) * visit_t'(u_dut.weight_q[y]));
+        if (u_dut.size_valid_q && u_dut.size_continue_q && (u_dut.size_session_q == 2'(y)))
+          assert (visit_grants_q[y] < visit_t'(2) * visit_t'(u_dut.weight_q[y]));
+        if (u_dut.load_valid_q && u_dut.load_continue_q && (u_dut.load_session_q == 2'(y)))
+          assert (visit_grants_q[y] < visit_t'(2) * visit_t'(u_dut.weight_q[y]));
+        if (fresh_wait_q[y] && vod_waits[y] && fresh[y] && (pointer_q != 2'(y)))
+          assert (2'(2'(y) - pointer) <= 2'(2'(y) - pointer_q));
+
+        // configuration registers follow the stable inputs after one cycle,
+        // and no visit opens before they settle
+        if (!settled_q) assert (!u_dut.visit_open_q);
+        if (age_q != '0) begin
+          assert (u_dut.live_q[y] == (sess_cfg_i[y].sess_class == ClassLive));
+          assert (u_dut.weight_q[y] == ((sess_cfg_i[y].weight == '0) ? 8'd1 : sess_cfg_i[y].weight));
+        end
+      end
+    end
+  end
+`endif
 
 endmodule
