@@ -121,13 +121,17 @@ module tb_axi_mem #(
   logic [1:0] read_fault  [longint];
   logic [1:0] write_fault [longint];
 
-  // Reads that start in the hold range wait until a read of the trigger range
-  // is accepted, and then return together with it, or after hold_bound cycles.
+  // Reads that start in the hold range, and responses of writes that start
+  // there, wait until a read of the trigger range is accepted, and then return
+  // together with it, or after hold_bound cycles.
   longint hold_low     = 0;
   longint hold_high    = -1;
   longint trigger_low  = 0;
   longint trigger_high = -1;
   longint hold_bound   = 0;
+  longint release_low  = 0;
+  longint release_high = -1;
+  longint release_due  = -1;
 
   // ==========================================================================
   // Storage
@@ -360,6 +364,9 @@ module tb_axi_mem #(
           foreach (reads[i]) begin
             if (reads[i].addr >= hold_low && reads[i].addr <= hold_high) reads[i].due = txn.due;
           end
+          release_low  = hold_low;
+          release_high = hold_high;
+          release_due  = txn.due;
           hold_high    = -1;
           trigger_high = -1;
         end
@@ -411,6 +418,7 @@ module tb_axi_mem #(
     logic [IdW-1:0] id;
     logic [1:0]     resp;
     longint         due;
+    longint         addr;
   } write_rsp_t;
 
   write_txn_t  writes [$];
@@ -437,6 +445,16 @@ module tb_axi_mem #(
       bresp_o   <= '0;
       rsp_slot  <= -1;
     end else if (reset_seen) begin
+
+      // held write responses released by the trigger read
+      if (release_due >= 0) begin
+        foreach (rsps[i]) begin
+          if (rsps[i].addr >= release_low && rsps[i].addr <= release_high) begin
+            rsps[i].due = release_due;
+          end
+        end
+        release_due = -1;
+      end
 
       // address and data
       if (awvalid_i && awready_o) begin
@@ -489,6 +507,8 @@ module tb_axi_mem #(
           rsp.id   = writes[0].id;
           rsp.resp = writes[0].resp;
           rsp.due  = cycle + longint'($urandom_range(wlatency_max, wlatency_min));
+          rsp.addr = writes[0].addr;
+          if (rsp.addr >= hold_low && rsp.addr <= hold_high) rsp.due = cycle + hold_bound;
           rsps.push_back(rsp);
           void'(writes.pop_front());
         end else begin

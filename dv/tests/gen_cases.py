@@ -1861,6 +1861,56 @@ def case_fault_after_resume():
             case.wait_state(session, IDLE, timeout=0x40000)
     return case
 
+
+def case_write_fault_after_resume():
+    """Job k's first SB record write is issued and its SLVERR response held by the slave
+    when job k is aborted. The session is resumed, job k + 1 is rung and fetched, and the
+    held response returns with job k + 1's first source read, which fails in the first
+    round and succeeds in the second."""
+    case = Case("write_fault_after_resume", 50)
+    rng = case.rng
+    session = 0
+    case.add_session(session, ring_log2=4)
+    case.enable()
+    ref = smooth(rng, 64, 128, 8)
+    for number, code in enumerate((model.READ_ERROR, model.OK)):
+        lead = case.make_job(session, shifted(rng, ref, 2 - number, 1, 8), ref, range_x=16,
+                             range_y=8, lam=16)
+        lead_index = case.put_job(session, lead)
+        records = case.record_area(lead)
+        case.emit("injectw", lead.record_addr, SLVERR)
+        follower = case.make_job(session, shifted(rng, ref, number - 3, 2, 8), ref,
+                                 range_x=16, range_y=8, lam=16)
+        source = plane_range(follower.src_addr, follower.src_stride, follower.height)
+        if code != model.OK:
+            case.emit("inject", follower.src_addr, SLVERR)
+
+        # job k aborted with its first record write issued and its response held
+        case.emit("holdr", records[0], records[1], source[0], source[0] + 63, 60000)
+        case.emit("watch", *records)
+        case.ring(session)
+        case.emit("waitwatch", 1, 0x20000)
+        case.apbw(reg(session, "CMD"), CMD_ABORT)
+        case.wait_state(session, HALTED, timeout=0x20000)
+
+        # resume at once and ring job k + 1
+        follower_index = case.put_job(session, follower)
+        case.ring(session)
+        case.apbw(reg(session, "CMD"), CMD_RESUME)
+        case.wait_completions(session, follower_index + 1, timeout=0x40000)
+        case.expect_code(session, lead_index, lead, model.ABORTED)
+        if code == model.OK:
+            case.wait_state(session, IDLE, timeout=0x40000)
+            case.check_status(session, IDLE, model.ABORTED)
+            case.expect_jobs(session, follower_index, follower_index + 1)
+        else:
+            case.check_status(session, HALTED, code)
+            case.expect_killed(session, follower_index, follower, code)
+            case.apbw(reg(session, "CMD"), CMD_RESUME)
+            case.wait_state(session, IDLE, timeout=0x40000)
+    return case
+
+
 # =============================================================================
 # Kills that meet a busy interpolator or an open quantum
 # =============================================================================
@@ -2087,7 +2137,8 @@ CASES = {"smoke": case_smoke, "perf_single_session": case_perf_single_session,
          "fault_after_resume": case_fault_after_resume,
          "abort_own_sb_in_interp": case_abort_own_sb_in_interp,
          "kill_behind_other_session": case_kill_behind_other_session,
-         "candidate_ties_vy": case_candidate_ties_vy}
+         "candidate_ties_vy": case_candidate_ties_vy,
+         "write_fault_after_resume": case_write_fault_after_resume}
 
 
 def main():
