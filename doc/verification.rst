@@ -490,7 +490,7 @@ coverage build.
 5.4 Cases for named holes
 -------------------------
 
-Four short cases were added for holes of section 5.2 and for the fault
+Five short cases were added for holes of section 5.2 and for the fault
 rules of sections 7.5 and 9.2. Each is one of the short cases of
 ``make test`` and takes under half a minute of wall time when it passes. The bins below were read from the data file of each
 case alone, run on the coverage build of the top (``make cov-top-build``
@@ -527,7 +527,13 @@ and ``make cov-top-<case>``), not from a full ``make coverage`` run.
    * - ``fault_after_resume``
      - Killed job k's read faults held by the memory and returned with
        job k + 1's first failing read after RESUME (section 9.2, R11)
-     - None: the case stops on the design before it writes a data file
+     - Not run on the coverage build. The case failed on the design before
+       the AXI port dropped the faults of killed jobs.
+   * - ``write_fault_after_resume``
+     - Killed job k's record write response, SLVERR, held by the memory and
+       returned with job k + 1's first source read after RESUME, failing
+       and healthy
+     - Not run on the coverage build
 
 The early ends of ``cg_quantum`` with no SB accepted stay open. With the
 fifth session waiting for a window partition, and in an earlier try with
@@ -535,5 +541,5 @@ quanta of one SB whose source rows the memory held, the abort and the reset
 met no open quantum. Why the source unit took every SB of those quanta at
 once was not examined, because the bodies of the units are not read for
 the plan. ``cg_tie``'s own computation
-equalled the record in memory for every SB it computed in these runs (1,
-32 and 12 SBs).
+equalled the record in memory for every SB it computed in the three runs
+on the coverage build (1, 32 and 12 SBs).
