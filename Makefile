@@ -35,9 +35,16 @@ VERILATOR_LINT := $(VERILATOR) --lint-only -Wall -Irtl/common lint/waivers.vlt
 # Light C++ optimization keeps the builds short: unit testbenches run briefly
 # and build unoptimized as one C++ file, the top-level simulator runs long and
 # gets -O1.
+# Every simulator is built with line and user coverage unless COVERAGE=0, so
+# that make test leaves the data that coverage-report reads. Unit testbenches
+# add toggle coverage. The top-level simulator does not, because toggle points
+# in the interpolator's filters made its cases about 20 times slower.
+COVERAGE      ?= 1
+COV_FLAGS     := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+COV_TOGGLE    := $(if $(COV_FLAGS),--coverage-toggle)
 VERILATOR_SIM := $(VERILATOR) --binary --timing --assert -Wall -Wno-fatal \
                  --timescale-override 1ns/1ps --x-initial unique --x-assign unique \
-                 -Irtl/common -Idv/tb lint/waivers.vlt
+                 $(COV_FLAGS) -Irtl/common -Idv/tb lint/waivers.vlt
 UNIT_OPT      := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 VM_PARALLEL_BUILDS=0"
 TOP_OPT       := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
 SIM_ARGS      := +verilator+rand+reset+2 +verilator+seed+$(SEED)
@@ -45,18 +52,19 @@ SIM_ARGS      := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 # Verilator's run-time library takes longer to compile than most testbenches,
 # so it is built once, from an empty model with the same options, and every
 # simulator links those objects instead of compiling its own copy.
-RUNTIME_DIR   := $(BUILD)/runtime
-RUNTIME_OBJS  := $(addprefix $(CURDIR)/$(RUNTIME_DIR)/obj/,verilated.o verilated_timing.o verilated_threads.o)
+RUNTIME_DIR   := $(BUILD)/runtime$(if $(COV_FLAGS),-cov)
+RUNTIME_LIBS  := verilated verilated_timing verilated_threads $(if $(COV_FLAGS),verilated_cov verilated_covergroup)
+RUNTIME_OBJS  := $(addprefix $(CURDIR)/$(RUNTIME_DIR)/obj/,$(addsuffix .o,$(RUNTIME_LIBS)))
 SIM_RUNTIME   := -MAKEFLAGS "VM_GLOBAL_FAST= VM_GLOBAL_SLOW=" $(RUNTIME_OBJS)
 
 .PHONY: all ci lint elab test model-test help runtime $(addprefix lint-,$(LINT_UNITS)) \
-        $(addprefix elab-,$(LINT_UNITS)) $(addprefix test-,$(UNIT_TESTS))
+        $(addprefix elab-,$(LINT_UNITS)) $(addprefix test-,$(UNIT_TESTS) $(VARIANT_TESTS))
 
 all: ci
 
 # Further CI targets join through CI_EXTRA and run after the three below.
 # Every target runs even if one before it failed.
-CI_EXTRA ?= mutants-ci formal-ci
+CI_EXTRA ?= coverage-report mutants-ci formal-ci
 
 ci:
 	@status=0; for target in lint test elab $(CI_EXTRA); do \
@@ -65,9 +73,9 @@ ci:
 	done; test $$status -eq 0
 
 help:
-	@echo "targets: lint test elab ci format format-check, lint-<unit>, elab-<unit>, test-<unit>, model-test"
+	@echo "targets: lint test elab ci coverage-report coverage format format-check, lint-<unit>, elab-<unit>, test-<unit>, model-test"
 	@echo "units: $(LINT_UNITS)"
-	@echo "unit tests: $(UNIT_TESTS)"
+	@echo "unit tests: $(UNIT_TESTS) $(VARIANT_TESTS)"
 
 # ============================================================================
 # Lint
@@ -140,13 +148,18 @@ $(addprefix elab-,$(LINT_UNITS)): elab-%:
 
 # Tests run side by side, TEST_JOBS at a time, each logging to
 # $(BUILD)/<test>.log. The top-level simulator builds alongside the unit tests,
-# and its cases run once it is built.
-UNIT_RUNS = $(addprefix test-,$(UNIT_TESTS)) test-model
-TOP_RUNS  = $(if $(HAS_TOP),$(addprefix test-top-,$(TOP_SHORT)))
-TESTS     = $(UNIT_RUNS) $(TOP_RUNS)
+# and its cases run once it is built. Each simulation writes its coverage data
+# to $(COV_DATA)/<test>.dat, which make test empties first.
+VARIANT_TESTS := frac_interp
+UNIT_RUNS      = $(addprefix test-,$(UNIT_TESTS)) test-model
+TOP_RUNS       = $(if $(HAS_TOP),$(addprefix test-top-,$(TOP_SHORT)))
+TESTS          = $(UNIT_RUNS) $(TOP_RUNS)
+COV_BUILD     := $(BUILD)/cov
+COV_DATA      := $(COV_BUILD)/data
+cov_file       = $(if $(COV_FLAGS),+verilator+coverage+file+$(COV_DATA)/$(1).dat)
 
 test: runtime
-	@rm -rf $(BUILD)/status && mkdir -p $(BUILD)/status
+	@rm -rf $(BUILD)/status $(COV_DATA) && mkdir -p $(BUILD)/status $(COV_DATA)
 	@printf '%s\n' $(if $(HAS_TOP),top-build) $(UNIT_RUNS) | xargs -P $(TEST_JOBS) -I{} $(MAKE) --no-print-directory run-{}
 	@$(if $(HAS_TOP),test -f $(BUILD)/status/top-build.pass || { tail -n 40 $(BUILD)/top-build.log; echo "FAIL top-build"; })
 	@$(if $(TOP_RUNS),test -f $(BUILD)/status/top-build.pass && printf '%s\n' $(TOP_RUNS) \
@@ -170,19 +183,29 @@ test: runtime
 run-%:
 	@$(MAKE) --no-print-directory $* > $(BUILD)/$*.log 2>&1 && touch $(BUILD)/status/$*.pass || true
 
+# one unit testbench: test name, unit, testbench file list
+define UNIT_TEST
+	@mkdir -p $(BUILD)/test/$(1) $(COV_DATA)
+	$(VERILATOR_SIM) $(COV_TOGGLE) $(UNIT_OPT) $(SIM_RUNTIME) -j $(UNIT_JOBS) -f $(COMMON_F) $(if $(wildcard rtl/$(2)/$(2).f),-f rtl/$(2)/$(2).f) \
+	  -f $(3) --top-module tb_mme_$(2) -Mdir $(BUILD)/test/$(1)/obj > $(BUILD)/test/$(1)/build.log 2>&1 \
+	  || { tail -n 40 $(BUILD)/test/$(1)/build.log; exit 1; }
+	$(BUILD)/test/$(1)/obj/Vtb_mme_$(2) $(SIM_ARGS) $(call cov_file,test-$(1)) | tee $(BUILD)/test/$(1)/run.log
+	@grep -q '^PASS' $(BUILD)/test/$(1)/run.log && ! grep -q '^FAIL' $(BUILD)/test/$(1)/run.log
+endef
+
 $(addprefix test-,$(UNIT_TESTS)): test-%: runtime
-	@mkdir -p $(BUILD)/test/$*
-	$(VERILATOR_SIM) $(UNIT_OPT) $(SIM_RUNTIME) -j $(UNIT_JOBS) -f $(COMMON_F) $(if $(wildcard rtl/$*/$*.f),-f rtl/$*/$*.f) -f dv/unit/$*/tb.f \
-	  --top-module tb_mme_$* -Mdir $(BUILD)/test/$*/obj > $(BUILD)/test/$*/build.log 2>&1 \
-	  || { tail -n 40 $(BUILD)/test/$*/build.log; exit 1; }
-	$(BUILD)/test/$*/obj/Vtb_mme_$* $(SIM_ARGS) | tee $(BUILD)/test/$*/run.log
-	@grep -q '^PASS' $(BUILD)/test/$*/run.log && ! grep -q '^FAIL' $(BUILD)/test/$*/run.log
+	$(call UNIT_TEST,$*,$*,dv/unit/$*/tb.f)
+
+# Fractional search against the interpolator RTL instead of its model. It
+# runs by hand, because it takes longer than the rest of make test.
+test-frac_interp: runtime
+	$(call UNIT_TEST,frac_interp,frac,dv/unit/frac/tb_rtl_interp.f)
 
 test-model: model-test
 
-runtime: $(firstword $(RUNTIME_OBJS))
+runtime: $(RUNTIME_OBJS)
 
-$(firstword $(RUNTIME_OBJS)):
+$(RUNTIME_OBJS) &:
 	@mkdir -p $(RUNTIME_DIR)
 	@printf 'module mme_runtime;\n  initial #1 $$finish;\nendmodule\n' > $(RUNTIME_DIR)/mme_runtime.sv
 	$(VERILATOR_SIM) $(UNIT_OPT) -j $(UNIT_JOBS) $(RUNTIME_DIR)/mme_runtime.sv --top-module mme_runtime \
@@ -197,7 +220,7 @@ model-test:
 
 # Cases come from dv/tests/gen_cases.py. The long ones are the acceptance,
 # fair-sharing and isolation runs of the requirements.
-TOP_BUILD  := $(BUILD)/top
+TOP_BUILD  := $(BUILD)/top$(if $(COV_FLAGS),,-plain)
 TOP_RTL    ?= -f $(COMMON_F) $(foreach u,$(UNITS),-f rtl/$(u)/$(u).f) -f rtl/top/top.f
 TOP_SIM    := $(TOP_BUILD)/obj/Vtb_mme_top
 TOP_SHORT  := smoke corners fault reset_with_memory_traffic reset_quiesce_traffic \
@@ -213,7 +236,7 @@ FAIRNESS   := fair_share_full_range fair_share_short_jobs fair_share_live_below_
 ISOLATION  := isolation abort_during_other_sb
 TOP_LONG   := perf_single_session $(FAIRNESS) $(ISOLATION)
 TOP_CYCLES ?= 1500000
-TOP_SOURCE := $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/*/*.f dv/tb/*.sv dv/tb/tb.f)
+TOP_SOURCE := $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/*/*.f dv/tb/*.sv dv/tb/*.f)
 TOP_MODEL  := dv/tests/gen_cases.py $(wildcard dv/model/*.py)
 
 .PHONY: top-build top-tests accept fairness isolation quality \
@@ -223,7 +246,8 @@ top-build: $(TOP_SIM)
 
 $(TOP_SIM): $(TOP_SOURCE) | runtime
 	@mkdir -p $(TOP_BUILD)
-	$(VERILATOR_SIM) $(TOP_OPT) $(SIM_RUNTIME) -j $(JOBS) $(TOP_RTL) -f dv/tb/tb.f --top-module tb_mme_top -Mdir $(TOP_BUILD)/obj \
+	$(VERILATOR_SIM) $(TOP_OPT) $(SIM_RUNTIME) -j $(JOBS) $(TOP_RTL) -f dv/tb/tb.f $(if $(COV_FLAGS),-f dv/tb/cover.f) \
+	  --top-module tb_mme_top -Mdir $(TOP_BUILD)/obj \
 	  > $(TOP_BUILD)/build.log 2>&1 || { tail -n 40 $(TOP_BUILD)/build.log; exit 1; }
 
 $(TOP_BUILD)/cases/%/script.txt: $(TOP_MODEL)
@@ -232,9 +256,9 @@ $(TOP_BUILD)/cases/%/script.txt: $(TOP_MODEL)
 # A case passes only when the simulation and the model's record check both
 # print PASS.
 $(addprefix test-top-,$(TOP_SHORT) $(TOP_LONG)): test-top-%: $(TOP_SIM) $(TOP_BUILD)/cases/%/script.txt
-	@mkdir -p $(TOP_BUILD)/run
+	@mkdir -p $(TOP_BUILD)/run $(COV_DATA)
 	@set -o pipefail; status=0; dir=$(TOP_BUILD)/cases/$*; rm -f $$dir/actual.hex; \
-	$(TOP_SIM) $(SIM_ARGS) +test=$* +cases=$(TOP_BUILD)/cases \
+	$(TOP_SIM) $(SIM_ARGS) $(call cov_file,test-top-$*) +test=$* +cases=$(TOP_BUILD)/cases \
 	  +max_cycles=$(if $(filter $*,$(TOP_LONG)),400000000,$(TOP_CYCLES)) 2>&1 \
 	  | tee $(TOP_BUILD)/run/$*.log || status=1; \
 	if [ -f $$dir/actual.hex ]; then \
@@ -363,16 +387,17 @@ $(addprefix pnr-,$(LINT_UNITS)): pnr-%: flow-home
 MUTANTS ?=
 
 # CI takes the rows of every unit whose own test passes. Rows run side by
-# side, one per core, each building its unit test as make test does.
+# side, one per core, each building its unit test as make test does but
+# without coverage, which no row reads.
 MUTANT_CI_UNITS := axi_port common desc frac interp intref refcache regs result sched source
 
 .PHONY: mutants mutants-ci
 
 mutants:
-	BUILD=$(BUILD) dv/mutants/run.sh $(MUTANTS)
+	COVERAGE=0 BUILD=$(BUILD) dv/mutants/run.sh $(MUTANTS)
 
 mutants-ci:
-	BUILD=$(BUILD) dv/mutants/run.sh $(MUTANT_CI_UNITS)
+	COVERAGE=0 BUILD=$(BUILD) dv/mutants/run.sh $(MUTANT_CI_UNITS)
 
 # ============================================================================
 # Formal
@@ -415,57 +440,25 @@ $(addprefix formal-,$(FORMAL_TASKS)): formal-%:
 # Coverage
 # ============================================================================
 
-# The unit tests and the short top-level cases of make test run again on
-# builds with line, toggle and user coverage, each run writing its own data
-# file, and dv/tb/cov_report.py prints the merged figures over rtl/. Verilator
-# has no separate branch metric: every if, else and case item is a line point,
-# which the report counts as branch coverage. The run list of a unit or a case
-# that writes no data file is printed, and the target fails when no figure
-# can be produced or a cover group of the plan has no data.
-COV_BUILD   := $(BUILD)/cov
-COV_FLAGS   := --coverage-line --coverage-toggle --coverage-user
-COV_JOBS    ?= 2
-COV_TOP_SIM := $(COV_BUILD)/top/obj/Vtb_mme_top
-COV_RUNS     = $(addprefix cov-unit-,$(UNIT_TESTS)) $(if $(HAS_TOP),$(addprefix cov-top-,$(TOP_SHORT)))
+# coverage-report reads the data files that make test leaves, one for each
+# simulation of the suite, and any that a long case run after it added.
+# verilator_coverage merges them and dv/tb/cov_report.py prints the figures
+# over rtl/, failing below 90% of lines or branches, on a cover bin hole that
+# the plan does not list, or on data that is missing or cannot be read.
+# coverage runs make test and the report by hand.
+COV_RUNS = $(filter-out test-model,$(TESTS))
 
-.PHONY: coverage cov-top-build $(addprefix cov-unit-,$(UNIT_TESTS)) $(addprefix cov-top-,$(TOP_SHORT))
+.PHONY: coverage coverage-report
 
 coverage:
-	@rm -rf $(COV_BUILD)/data && mkdir -p $(COV_BUILD)/data $(COV_BUILD)/log
-	@$(if $(HAS_TOP),$(MAKE) --no-print-directory cov-top-build > $(COV_BUILD)/log/top-build.log 2>&1 \
-	  || { tail -n 40 $(COV_BUILD)/log/top-build.log; echo "FAIL coverage build of the top"; exit 1; })
-	@printf '%s\n' $(COV_RUNS) | xargs -P $(COV_JOBS) -I{} sh -c \
-	  '$(MAKE) --no-print-directory {} > $(COV_BUILD)/log/{}.log 2>&1 || echo "run {} failed (log $(COV_BUILD)/log/{}.log)"'
-	@missing=""; for r in $(COV_RUNS); do \
-	  test -s $(COV_BUILD)/data/$$r.dat || missing="$$missing $$r"; done; \
-	echo "runs: $(words $(COV_RUNS)), without coverage data:$${missing:- none}"
-	verilator_coverage --write $(COV_BUILD)/merged.dat $(COV_BUILD)/data/*.dat
+	@status=0; $(MAKE) --no-print-directory test || status=1; \
+	$(MAKE) --no-print-directory coverage-report || status=1; test $$status -eq 0
+
+coverage-report:
+	@missing=""; for run in $(COV_RUNS); do test -s $(COV_DATA)/$$run.dat || missing="$$missing $$run"; done; \
+	test -z "$$missing" || { echo "FAIL coverage: no data file from$$missing"; exit 1; }
+	verilator_coverage --write $(COV_BUILD)/merged.dat $(COV_DATA)/*.dat
 	verilator_coverage --write-info $(COV_BUILD)/merged.info $(COV_BUILD)/merged.dat
 	@rm -rf $(COV_BUILD)/annotate && verilator_coverage --annotate $(COV_BUILD)/annotate \
 	  --annotate-min 1 $(COV_BUILD)/merged.dat > /dev/null
-	$(PYTHON) dv/tb/cov_report.py $(COV_BUILD)/merged.dat
-
-$(addprefix cov-unit-,$(UNIT_TESTS)): cov-unit-%:
-	@mkdir -p $(COV_BUILD)/unit/$*
-	$(VERILATOR_SIM) $(COV_FLAGS) $(UNIT_OPT) -j $(UNIT_JOBS) -f $(COMMON_F) $(if $(wildcard rtl/$*/$*.f),-f rtl/$*/$*.f) \
-	  -f dv/unit/$*/tb.f --top-module tb_mme_$* -Mdir $(COV_BUILD)/unit/$*/obj > $(COV_BUILD)/unit/$*/build.log 2>&1 \
-	  || { tail -n 40 $(COV_BUILD)/unit/$*/build.log; exit 1; }
-	$(COV_BUILD)/unit/$*/obj/Vtb_mme_$* $(SIM_ARGS) +verilator+coverage+file+$(COV_BUILD)/data/$@.dat \
-	  > $(COV_BUILD)/unit/$*/run.log 2>&1
-	@grep -q '^PASS' $(COV_BUILD)/unit/$*/run.log && ! grep -q '^FAIL' $(COV_BUILD)/unit/$*/run.log
-
-cov-top-build: $(COV_TOP_SIM)
-
-$(COV_TOP_SIM): $(TOP_SOURCE) dv/tb/cover.f
-	@mkdir -p $(COV_BUILD)/top
-	$(VERILATOR_SIM) $(COV_FLAGS) $(TOP_OPT) -j $(COV_JOBS) $(TOP_RTL) -f dv/tb/tb.f -f dv/tb/cover.f \
-	  --top-module tb_mme_top -Mdir $(COV_BUILD)/top/obj > $(COV_BUILD)/top/build.log 2>&1 \
-	  || { tail -n 40 $(COV_BUILD)/top/build.log; exit 1; }
-
-$(COV_BUILD)/cases/%/script.txt: $(TOP_MODEL)
-	$(PYTHON) dv/tests/gen_cases.py --out $(COV_BUILD)/cases $*
-
-$(addprefix cov-top-,$(TOP_SHORT)): cov-top-%: $(COV_TOP_SIM) $(COV_BUILD)/cases/%/script.txt
-	$(COV_TOP_SIM) $(SIM_ARGS) +test=$* +cases=$(COV_BUILD)/cases +max_cycles=$(TOP_CYCLES) \
-	  +verilator+coverage+file+$(COV_BUILD)/data/$@.dat > $(COV_BUILD)/log/$@.run.log 2>&1
-	@grep -q '^PASS' $(COV_BUILD)/log/$@.run.log && ! grep -q '^FAIL' $(COV_BUILD)/log/$@.run.log
+	set -o pipefail; $(PYTHON) dv/tb/cov_report.py --plan doc/verification.rst $(COV_BUILD)/merged.dat | tee $(COV_BUILD)/report.txt

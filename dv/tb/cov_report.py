@@ -1,15 +1,18 @@
 #!/usr/bin/env python3
 # ============================================================================
-# cov_report.py : coverage figures of a merged Verilator data file
+# cov_report.py : coverage figures and goals of merged Verilator data
 # ============================================================================
 """Print line, branch and toggle coverage of rtl/ by unit, and cover group bins.
 
 A code point counts as hit when any instance of its module, under any
 parameters, hits it, so a unit that is instantiated by its unit testbench and
-by the top is measured once.
-Every cover group of the verification plan must appear in the data.
+by the top is measured once. The script fails below the goal for lines or
+branches, on a cover group of the plan without data, on a bin hole that the
+plan's hole table does not name, and on data that it cannot read.
 """
 
+import argparse
+import fnmatch
 import re
 import sys
 from collections import defaultdict
@@ -24,6 +27,17 @@ PLAN_GROUPS = (
 )
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 
+# Files whose line and branch points are left out of the figures, with the
+# reason. An exclusion that matches no point fails, so none goes stale.
+EXCLUSIONS = {
+    "rtl/interp/mme_interp_pkg.sv":
+        "holds only the functions that compute the constant select table at "
+        "elaboration, which no simulation calls",
+}
+HOLE_SECTION = "Cover point holes"
+HOLE_PATTERN = re.compile(r"``(cg_\w+) ([^`\s]+)``")
+HEADING_RULE = re.compile(r"^([=\-~^])\1{3,}$")
+
 
 def fail(message):
     print(f"FAIL coverage: {message}")
@@ -32,7 +46,11 @@ def fail(message):
 
 def read_points(path):
     points = []
-    with open(path, encoding="utf-8", errors="replace") as data:
+    try:
+        data = open(path, encoding="utf-8", errors="replace")
+    except OSError as error:
+        fail(f"cannot read {path}: {error.strerror}")
+    with data:
         for number, text in enumerate(data, 1):
             text = text.rstrip("\n")
             if not text or text.startswith("#"):
@@ -48,22 +66,41 @@ def read_points(path):
     return points
 
 
+def read_plan_holes(path):
+    """(group, bin pattern) pairs named in the plan's cover point hole table"""
+    try:
+        lines = open(path, encoding="utf-8").read().splitlines()
+    except OSError as error:
+        fail(f"cannot read {path}: {error.strerror}")
+    inside = False
+    patterns = []
+    for number, text in enumerate(lines):
+        heading = number + 1 < len(lines) and HEADING_RULE.match(lines[number + 1].strip())
+        if heading and text.strip():
+            inside = text.strip().endswith(HOLE_SECTION)
+            continue
+        if inside:
+            patterns.extend(HOLE_PATTERN.findall(text))
+    if not patterns:
+        fail(f"no hole table under '{HOLE_SECTION}' in {path}")
+    return patterns
+
+
 def percent(hit, total):
     return f"{100.0 * hit / total:5.1f}% ({hit}/{total})" if total else "   n/a"
 
 
-def main():
-    if len(sys.argv) != 2:
-        fail("usage: cov_report.py merged.dat")
-    points = read_points(sys.argv[1])
-
-    # code points of rtl/, merged over instances
+def code_figures(points):
     code = defaultdict(bool)
     user = defaultdict(bool)
+    excluded = defaultdict(set)
     for fields, count in points:
         source = fields.get("f", "")
         kind = fields.get("t", "")
         if not source.startswith("rtl/"):
+            continue
+        if source in EXCLUSIONS and kind in ("line", "branch"):
+            excluded[source].add((fields.get("l"), fields.get("n"), kind))
             continue
         key = tuple(sorted((k, v) for k, v in fields.items() if k not in ("h", "page")))
         unit = source.split("/")[1]
@@ -78,7 +115,14 @@ def main():
             user[(source, fields.get("o", ""), fields.get("l", ""))] |= count > 0
     if not code:
         fail("no line, branch or toggle point of rtl/ in the data")
+    for source, reason in EXCLUSIONS.items():
+        if not excluded[source]:
+            fail(f"exclusion of {source} matches no point")
+        print(f"excluded {source}: {len(excluded[source])} line and branch points, {reason}")
+    return code, user
 
+
+def report_code(code, user):
     units = sorted({unit for unit, _, _ in code})
     totals = {kind: [0, 0] for kind in COLUMNS}
     print(f"{'unit':10} {'source lines':>20} {'line blocks':>20} {'branches':>20} {'toggles':>22}")
@@ -92,10 +136,7 @@ def main():
         print(f"{unit:10} {row[0]:>20} {row[1]:>20} {row[2]:>20} {row[3]:>22}")
     row = [percent(*totals[kind]) for kind in COLUMNS]
     print(f"{'rtl':10} {row[0]:>20} {row[1]:>20} {row[2]:>20} {row[3]:>22}")
-    for kind, name in (("source", "source lines"), ("branch", "branches")):
-        hit, total = totals[kind]
-        verdict = "met" if 100.0 * hit >= GOAL * total else "not met"
-        print(f"goal {GOAL:.0f}% of {name}: {percent(hit, total).strip()}, {verdict}")
+
     # line and branch holes by file, for the unit designers
     holes = defaultdict(set)
     for (unit, kind, key), hit in code.items():
@@ -112,7 +153,16 @@ def main():
     else:
         print("RTL cover points: none in the data")
 
-    # cover groups of the testbench
+    met = True
+    for kind, name in (("source", "source lines"), ("branch", "branches")):
+        hit, total = totals[kind]
+        below = 100.0 * hit < GOAL * total
+        met &= not below
+        print(f"goal {GOAL:.0f}% of {name}: {percent(hit, total).strip()}, {'not met' if below else 'met'}")
+    return met
+
+
+def report_bins(points, planned):
     bins = defaultdict(dict)
     for fields, count in points:
         if fields.get("t") == "covergroup":
@@ -121,6 +171,9 @@ def main():
     missing = [group for group in PLAN_GROUPS if group not in bins]
     if missing:
         fail(f"cover groups without data: {' '.join(missing)}")
+
+    used = set()
+    open_holes = []
     hit_all = total_all = 0
     for group in PLAN_GROUPS:
         counts = bins[group]
@@ -129,9 +182,35 @@ def main():
         total_all += len(counts)
         print(f"{group:14} {percent(hit, len(counts))}")
         for name, count in sorted(counts.items()):
-            if count == 0:
-                print(f"  hole: {name}")
+            if count:
+                continue
+            rows = [(g, p) for g, p in planned if g == group and fnmatch.fnmatchcase(name, p)]
+            used.update(rows)
+            print(f"  hole: {name}{'' if rows else '  (not in the plan)'}")
+            if not rows:
+                open_holes.append(f"{group} {name}")
     print(f"cover points: {percent(hit_all, total_all)}")
+    for group, pattern in planned:
+        if (group, pattern) not in used:
+            print(f"plan row {group} {pattern}: no hole left, the row can go")
+    print(f"holes the plan does not name: {len(open_holes)}")
+    return not open_holes
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--plan", required=True)
+    parser.add_argument("data")
+    args = parser.parse_args()
+    planned = read_plan_holes(args.plan)
+    points = read_points(args.data)
+    code_met = report_code(*code_figures(points))
+    bins_met = report_bins(points, planned)
+    if not code_met:
+        fail("line or branch goal not met")
+    if not bins_met:
+        fail("cover bin holes that the plan does not name")
+    print("PASS coverage")
 
 
 if __name__ == "__main__":
