@@ -30,14 +30,29 @@ The goal is the one of the requirements: 90% of the RTL's lines and of its
 branches, every exclusion with a written reason, and every cover point of
 section 4 hit. Toggle coverage is reported as well, without a goal.
 
-``make coverage`` measures it. It builds every unit testbench and the
-top-level simulator again with ``--coverage-line --coverage-toggle
---coverage-user`` in ``build/cov``, the top with the cover files of
-``dv/tb/cover.f``, runs the same unit tests and the same short top-level
-cases as ``make test``, ``COV_JOBS`` (default 2) at a time, and has each run
-write its own data file. ``verilator_coverage`` merges them into
-``merged.dat`` and ``merged.info`` and annotates the sources in
-``build/cov/annotate``. ``dv/tb/cov_report.py`` then prints the figures.
+Coverage is measured on the simulators of ``make test`` itself, so the suite
+runs once. Every unit testbench is built with ``--coverage-line
+--coverage-toggle --coverage-user``, and the top-level simulator with
+``--coverage-line --coverage-user`` and the cover files of
+``dv/tb/cover.f``. Each simulation writes its own data file to
+``build/cov/data/<test>.dat``, which ``make test`` empties first.
+
+The toggle figures come from the unit testbenches, which together
+instantiate every unit but the top's connections. Toggle points in the top
+made its cases about 20 times slower (``smoke`` took 48.6 s of CPU time
+instead of 2.2 s), and 83% of the time went to the interpolator's filter
+lines, where every intermediate sum is then kept and compared on every
+clock.
+
+``make coverage-report`` checks that every simulation of the suite left its
+file, merges them with ``verilator_coverage`` into ``build/cov/merged.dat``
+and ``merged.info``, annotates the sources in ``build/cov/annotate`` and runs
+``dv/tb/cov_report.py``, whose output is kept in ``build/cov/report.txt``.
+``make ci`` runs it after ``make test``, and ``make coverage`` runs both by
+hand. A long case run after ``make test`` (``make accept``, ``fairness`` or
+``isolation``) adds its own data file, which the next report includes.
+``COVERAGE=0`` builds the simulators without coverage, in ``build/top-plain``
+for the top, and the mutant runs use it because no row reads coverage.
 
 The figures are taken as follows.
 
@@ -52,24 +67,38 @@ The figures are taken as follows.
 * A point counts as hit when any instance of its module hits it, under any
   parameters, so a unit that runs in its own testbench and in the top is
   counted once.
+* The files of section 3 are left out.
 * ``--coverage-expr`` is available in Verilator 5.052 but is not used.
 * Cover group bins are read from the data file, by the bin names that the
   cover groups write there. ``get_coverage()`` returns 0 in this Verilator,
-  so it is not used. A cover group of the plan that is missing from the data
-  fails the target.
+  so it is not used.
 
-The target exits non-zero when a figure cannot be produced: a build that
-fails, a data file that cannot be parsed, no RTL point in the data or a
-missing cover group. A run that writes no data file (a case that stops on
-``$fatal``) is named in the output. The target does not fail on a figure
-below the goal.
+A bin that ``make test`` does not hit is accounted for when a row of the
+table in section 5.2 names it. A row names bins by the names that the report
+prints, written as literals such as ``cg_job.cp_session.session[1*]``, in
+which ``*`` stands for any text. The row gives the long run that hits them
+or, for a hole that no test reaches yet, the test that would close it. Open holes are listed in
+``known_issues.rst`` as well. A bin that the specification makes unreachable
+is removed from its group (section 4.2) and is not listed. A row whose bins
+are all hit is printed, so that it can be removed.
+
+``make coverage-report`` fails when any of the following holds.
+
+* A simulation of ``make test`` left no data file. A case that stops on
+  ``$fatal`` writes none.
+* A line of the data cannot be parsed, or the data holds no RTL point.
+* An exclusion of section 3 matches no point.
+* A cover group of section 4 has no data.
+* Lines or branches of ``rtl/`` are below 90%. Each unit's figure is
+  printed, and a unit below the goal on its own does not fail the target.
+* A bin is not hit and no row of section 5.2 names it.
 
 3 Exclusions
 ============
 
-No point is removed from the figures. The code below has no point in the
-data because it is not part of the simulated build, and the reason is given
-for each.
+The exclusions below are applied by ``dv/tb/cov_report.py``, which prints
+the number of points that each removes. The following table gives the
+reason for each.
 
 .. list-table::
    :header-rows: 1
@@ -77,6 +106,16 @@ for each.
 
    * - Code
      - Reason
+   * - ``rtl/interp/mme_interp_pkg.sv``, every line and branch point
+     - The package holds constants, types and the three functions
+       (``tap_of``, ``make_select``, ``make_select_table``) that compute the
+       constant ``SelectTable``. Verilator calls them while it elaborates
+       the parameter, and no simulation calls them, so their 17 points stay
+       at 0 in every run. The table that they compute is checked through the
+       interpolator's outputs, against the testbench's own taps, by
+       ``test-interp``.
+       A function added to the package for use at run time would fall under
+       this exclusion, so it belongs in a module.
    * - ASAP7 macro branch of the RAM wrappers
      - It is selected only for synthesis, where the wrapper instantiates the
        fakeram macros. Simulation elaborates the behavioural branch, so the

@@ -35,7 +35,7 @@ EXCLUSIONS = {
         "elaboration, which no simulation calls",
 }
 HOLE_SECTION = "Cover point holes"
-HOLE_PATTERN = re.compile(r"``(cg_\w+) ([^`\s]+)``")
+HOLE_PATTERN = re.compile(r"``(cg_\w+\.[^`\s]+)``")
 HEADING_RULE = re.compile(r"^([=\-~^])\1{3,}$")
 
 
@@ -67,7 +67,7 @@ def read_points(path):
 
 
 def read_plan_holes(path):
-    """(group, bin pattern) pairs named in the plan's cover point hole table"""
+    """bin name patterns of the plan's cover point hole table, * for any text"""
     try:
         lines = open(path, encoding="utf-8").read().splitlines()
     except OSError as error:
@@ -80,7 +80,8 @@ def read_plan_holes(path):
             inside = text.strip().endswith(HOLE_SECTION)
             continue
         if inside:
-            patterns.extend(HOLE_PATTERN.findall(text))
+            for pattern in HOLE_PATTERN.findall(text):
+                patterns.append(re.sub(r"([\[\]])", r"[\1]", pattern))
     if not patterns:
         fail(f"no hole table under '{HOLE_SECTION}' in {path}")
     return patterns
@@ -184,15 +185,16 @@ def report_bins(points, planned):
         for name, count in sorted(counts.items()):
             if count:
                 continue
-            rows = [(g, p) for g, p in planned if g == group and fnmatch.fnmatchcase(name, p)]
+            rows = [pattern for pattern in planned if fnmatch.fnmatchcase(name, pattern)]
             used.update(rows)
             print(f"  hole: {name}{'' if rows else '  (not in the plan)'}")
             if not rows:
-                open_holes.append(f"{group} {name}")
+                open_holes.append(name)
     print(f"cover points: {percent(hit_all, total_all)}")
-    for group, pattern in planned:
-        if (group, pattern) not in used:
-            print(f"plan row {group} {pattern}: no hole left, the row can go")
+    for pattern in planned:
+        if pattern not in used:
+            shown = re.sub(r"\[([\[\]])\]", r"\1", pattern)
+            print(f"plan names {shown}, which is hit or no bin: the name can go")
     print(f"holes the plan does not name: {len(open_holes)}")
     return not open_holes
 
