@@ -98,7 +98,7 @@ $(addprefix lint-,$(LINT_UNITS)): lint-%:
 # are. format-check fails on any of their files that would change.
 VERIBLE_FORMAT ?= verible-verilog-format
 FORMAT_FLAGS   := --column_limit=100 --indentation_spaces=2 --wrap_spaces=4
-FORMAT_UNITS   := coarse common desc frac interp intref refcache regs result source top
+FORMAT_UNITS   := axi_port coarse common desc frac interp intref refcache regs result sched source top
 FORMAT_FILES   := $(wildcard $(foreach u,$(FORMAT_UNITS),rtl/$(u)/*.sv rtl/$(u)/*.svh))
 
 .PHONY: format format-check
@@ -397,22 +397,23 @@ $(addprefix pnr-,$(LINT_UNITS)): pnr-%: flow-home
 # ============================================================================
 
 # Deliberate one-line faults from dv/mutants/table.md, each applied to a copy
-# under $(BUILD)/mutants and run against its unit test. MUTANTS picks rows by
-# id or unit and is empty for every row.
+# under $(BUILD)/mutants and run against its unit test, or proved equivalent
+# by eqy where the table says so. MUTANTS picks rows by id or unit and is
+# empty for every row.
 MUTANTS ?=
 
 # CI takes the rows of every unit whose own test passes. Rows run side by
-# side, one per core, each building its unit test as make test does but
+# side, JOBS at a time, each building its unit test as make test does but
 # without coverage, which no row reads.
-MUTANT_CI_UNITS := axi_port common desc frac interp intref refcache regs result sched source
+MUTANT_CI_UNITS := axi_port coarse common desc frac interp intref refcache regs result sched source
 
 .PHONY: mutants mutants-ci
 
 mutants:
-	COVERAGE=0 BUILD=$(BUILD) dv/mutants/run.sh $(MUTANTS)
+	COVERAGE=0 BUILD=$(BUILD) MUTANT_JOBS=$(JOBS) dv/mutants/run.sh $(MUTANTS)
 
 mutants-ci:
-	COVERAGE=0 BUILD=$(BUILD) dv/mutants/run.sh $(MUTANT_CI_UNITS)
+	COVERAGE=0 BUILD=$(BUILD) MUTANT_JOBS=$(JOBS) dv/mutants/run.sh $(MUTANT_CI_UNITS)
 
 # ============================================================================
 # Formal
@@ -424,7 +425,8 @@ mutants-ci:
 # status, so a failed, undecided or timed-out proof fails the target unless
 # doc/known_issues.rst lists it as known-failing.
 SBY            ?= sby
-FORMAL_TASKS   := sched-safety sched-wait desc-order desc-cover desc-race result-order result-cover result-reset
+FORMAL_TASKS   := sched-safety sched-wait sched-vod sched-progress desc-order desc-cover desc-race desc-progress \
+                  result-order result-cover result-reset result-progress
 FORMAL_TIMEOUT ?= 1200
 
 .PHONY: formal formal-ci $(addprefix formal-,$(FORMAL_TASKS))
