@@ -910,11 +910,20 @@ module tb_mme_top;
           fields(command, 1, v);
           memory.hold_w = v[0] != 0;
         end
-        "watch": begin
+        "holdr": begin
+          fields(command, 5, v);
+          memory.hold_low     = v[0];
+          memory.hold_high    = v[1];
+          memory.trigger_low  = v[2];
+          memory.trigger_high = v[3];
+          memory.hold_bound   = v[4];
+        end
+        "watch", "watchr": begin
           fields(command, 2, v);
           memory.watch_low   = v[0];
           memory.watch_high  = v[1];
           memory.watch_count = 0;
+          memory.watch_reads = command == "watchr";
         end
         "waitwatch": begin
           longint start;
@@ -922,8 +931,9 @@ module tb_mme_top;
           start = cycles;
           while (memory.watch_count < int'(v[0]) && cycles - start <= v[1]) @(posedge clk_i);
           if (memory.watch_count < int'(v[0])) begin
-            $display("FAIL %0d write bursts to %h..%h seen in %0d cycles, waiting for %0d",
-                     memory.watch_count, memory.watch_low, memory.watch_high, v[1], v[0]);
+            $display("FAIL %0d %0s bursts to %h..%h seen in %0d cycles, waiting for %0d",
+                     memory.watch_count, memory.watch_reads ? "read" : "write", memory.watch_low,
+                     memory.watch_high, v[1], v[0]);
             $fatal(1);
           end
         end
