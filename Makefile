@@ -152,7 +152,7 @@ $(addprefix elab-,$(LINT_UNITS)): elab-%:
 # and its cases run once it is built. Each simulation writes its coverage data
 # to $(COV_DATA)/<test>.dat, which make test empties first.
 VARIANT_TESTS := frac_interp
-UNIT_RUNS      = $(addprefix test-,$(UNIT_TESTS)) test-model
+UNIT_RUNS      = $(addprefix test-,$(VARIANT_TESTS) $(UNIT_TESTS)) test-model
 TOP_RUNS       = $(if $(HAS_TOP),$(addprefix test-top-,$(TOP_SHORT)))
 TESTS          = $(UNIT_RUNS) $(TOP_RUNS)
 COV_BUILD     := $(BUILD)/cov
@@ -184,10 +184,10 @@ test: runtime
 run-%:
 	@$(MAKE) --no-print-directory $* > $(BUILD)/$*.log 2>&1 && touch $(BUILD)/status/$*.pass || true
 
-# one unit testbench: test name, unit, testbench file list
+# one unit testbench: test name, unit, testbench file list, extra options
 define UNIT_TEST
 	@mkdir -p $(BUILD)/test/$(1) $(COV_DATA)
-	$(VERILATOR_SIM) $(COV_TOGGLE) $(UNIT_OPT) $(SIM_RUNTIME) -j $(UNIT_JOBS) -f $(COMMON_F) $(if $(wildcard rtl/$(2)/$(2).f),-f rtl/$(2)/$(2).f) \
+	$(VERILATOR_SIM) $(4) $(UNIT_OPT) $(SIM_RUNTIME) -j $(UNIT_JOBS) -f $(COMMON_F) $(if $(wildcard rtl/$(2)/$(2).f),-f rtl/$(2)/$(2).f) \
 	  -f $(3) --top-module tb_mme_$(2) -Mdir $(BUILD)/test/$(1)/obj > $(BUILD)/test/$(1)/build.log 2>&1 \
 	  || { tail -n 40 $(BUILD)/test/$(1)/build.log; exit 1; }
 	$(BUILD)/test/$(1)/obj/Vtb_mme_$(2) $(SIM_ARGS) $(call cov_file,test-$(1)) | tee $(BUILD)/test/$(1)/run.log
@@ -195,10 +195,10 @@ define UNIT_TEST
 endef
 
 $(addprefix test-,$(UNIT_TESTS)): test-%: runtime
-	$(call UNIT_TEST,$*,$*,dv/unit/$*/tb.f)
+	$(call UNIT_TEST,$*,$*,dv/unit/$*/tb.f,$(COV_TOGGLE))
 
-# Fractional search against the interpolator RTL instead of its model. It
-# runs by hand, because it takes longer than the rest of make test.
+# fractional search against the interpolator RTL instead of its model, without
+# toggle points for the same reason as the top
 test-frac_interp: runtime
 	$(call UNIT_TEST,frac_interp,frac,dv/unit/frac/tb_rtl_interp.f)
 
