@@ -263,12 +263,12 @@ does not interpolate.
 5 Results
 =========
 
-The figures below were measured by one cold run of ``make coverage`` with
-``COV_JOBS=3``, on the design with the per-quadrant refinement centers,
-before the descriptor engine's fix for a job slot read that meets an
-admission. All 12 unit runs and all 30 short top-level cases passed and
-wrote their data files. The following table gives the figures
-over ``rtl/``.
+The figures below were measured by ``make test`` with ``JOBS=2
+TEST_JOBS=2`` and ``make coverage-report`` on the design of this landing.
+All 47 runs of the suite passed (12 unit testbenches, the model self-test
+and 34 short top-level cases), and ``test-frac_interp`` passed in its own
+run of the same build options. Every simulation wrote its data file. The
+following table gives the figures over ``rtl/``.
 
 .. list-table::
    :header-rows: 1
@@ -280,199 +280,204 @@ over ``rtl/``.
      - Figure
    * - Source lines
      - 90%
-     - 4,230 of 4,332
-     - 97.6%
+     - 4,327 of 4,386
+     - 98.7%
    * - Branches
      - 90%
-     - 1,321 of 1,350
-     - 97.9%
+     - 1,342 of 1,358
+     - 98.8%
    * - Line blocks
      - none
-     - 878 of 911
-     - 96.4%
-   * - Toggles
+     - 897 of 922
+     - 97.3%
+   * - Toggles, unit testbenches
      - none
-     - 125,834 of 137,052
-     - 91.8%
+     - 118,004 of 134,956
+     - 87.4%
    * - Cover group bins
      - every bin
-     - 355 of 542
-     - 65.5%
+     - 387 of 543
+     - 71.3%
 
-Both goals for lines and branches are met. The cover point goal is not met.
-Of the 542 bins, 79 are in the groups bound to unit ports (section 4.1), and
-65 of those were hit.
+Both goals for lines and branches are met, by every unit on its own as
+well. The cover point goal is not met. The 156 bins that were not hit are
+named in section 5.2, so ``make coverage-report`` passes.
 
-The run took 50 minutes of wall time on an 8-core machine shared with other
-builds, three runs at a time, and an earlier run with two at a time took
-82 minutes. ``make coverage`` therefore stays out of CI, whose budget of 20
-minutes on eight cores leaves about 5 minutes beside ``make ci``. It is run
-by hand before the figures of a landing are written.
-
-On the design before the per-quadrant centers, ``cg_tie``'s own integer
-choice for the 64×64 partition lay within 7/8 pel of the vector that the
-block wrote for it in 444 of 446 SBs; the two others are in
-``write_fault``, which injects errors on record writes. Its partition
-choice still follows the two whole-SB centers of that design, so its
-partition tie bins are sampled on that rule until it is brought to
-section 6.6 of the specification.
-
-5.1 Code holes
---------------
-
-Every unit meets both goals on its own except the interpolator, whose
-missed points (40 source lines and 10 branch arms) all lie in
-``mme_interp_pkg.sv``. The line numbers of every missed block and branch
-arm are printed by ``make coverage`` and annotated in
-``build/cov/annotate`` for the unit designers. A verifier does not read the
-RTL, so their reasons are not given here. Toggle coverage has no goal. The
-top's own file holds only connections, so it has toggle points and no line
-point.
-
-The following table gives the units below 99% in lines or branches.
+The following table gives each unit's figures.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 18 18 42
+   :widths: 25 25 25 25
 
    * - Unit
      - Lines
      - Branches
-     - Missed lines
-   * - Interpolator
-     - 52.4%
-     - 68.8%
-     - ``mme_interp_pkg.sv`` 66, 67, 70, 171, 182, 186, 189, 196, 199,
-       210, 212, 213
-   * - Scheduler
-     - 98.7%
-     - 92.4%
-     - ``mme_sched.sv`` 94, 95, 100, 452, 469, 523, 550,
-       ``mme_sched_pick.sv`` 93
-   * - Descriptor engine
-     - 97.9%
-     - 95.1%
-     - ``mme_desc.sv`` 462, 467, 493, ``mme_desc_fetch.sv`` 140,
-       ``mme_desc_issue.sv`` 64, 67, 70, 267
-   * - Integer refinement
-     - 95.7%
-     - 99.0%
-     - ``mme_intref.sv`` 78, 79, 250, 257, ``mme_intref_emit.sv`` 105,
-       ``mme_intref_select.sv`` 242, 246, 249, 252
-   * - Result writer
-     - 98.8%
-     - 97.7%
-     - ``mme_result.sv`` 257, 298, ``mme_result_writer.sv`` 294, 308
-   * - Coarse search
+     - Toggles
+   * - ``axi_port``
+     - 100.0%
+     - 100.0%
+     - 78.6%
+   * - ``coarse``
      - 98.7%
      - 99.4%
-     - ``mme_coarse.sv`` 285, 667, 704, ``mme_coarse_scan.sv`` 545
-   * - Reference cache
+     - 86.2%
+   * - ``common``
+     - 100.0%
+     - 100.0%
+     - 93.7%
+   * - ``desc``
+     - 97.9%
+     - 96.0%
+     - 59.6%
+   * - ``frac``
+     - 99.2%
+     - 100.0%
+     - 97.8%
+   * - ``interp``
+     - 100.0%
+     - 100.0%
+     - 91.3%
+   * - ``intref``
+     - 95.7%
+     - 99.0%
+     - 97.4%
+   * - ``refcache``
      - 98.9%
      - 99.3%
-     - ``mme_refcache_fill.sv`` 359, ``mme_refcache_region.sv`` 62, 64, 66
+     - 77.6%
+   * - ``regs``
+     - 99.6%
+     - 100.0%
+     - 64.0%
+   * - ``result``
+     - 98.8%
+     - 97.7%
+     - 79.3%
+   * - ``sched``
+     - 99.7%
+     - 94.7%
+     - 71.6%
+   * - ``source``
+     - 99.5%
+     - 100.0%
+     - 92.3%
 
-The descriptor engine (77.9%), the top's connections (80.1%), the reference
-cache (80.2%) and the registers (83.7%) have the lowest toggle figures.
-The line numbers are those of the measured design.
+The top's own file holds only connections, so it has no line point, and it
+has no toggle point because the top is built without toggle coverage.
+
+5.1 Run time
+------------
+
+Coverage costs ``make test`` a longer build and a slower run, and nothing
+else. The following table gives the wall time of ``make test`` with
+``JOBS=2 TEST_JOBS=2`` on an 8-core machine shared with other builds (load
+average 8 to 18). The run without coverage was taken on the design of the
+previous landing, with 30 short cases, and the one with toggle coverage
+everywhere was stopped in its short cases. ``test-frac_interp`` is not
+included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Build
+     - Wall time
+     - Top build
+     - ``smoke`` run, CPU
+   * - No coverage
+     - 16 min 15 s
+     - 242 s
+     - 2.2 s
+   * - Line, toggle and user coverage everywhere (stopped)
+     - over 56 min
+     - 1,359 s
+     - 48.6 s
+   * - Line and user coverage, toggle in unit testbenches
+     - 18 min 22 s
+     - 250 s
+     - 3.2 s
+
+``make coverage-report`` takes about 8 s. ``test-frac_interp`` took
+8 min 33 s without coverage and 8 min 12 s with line and user coverage in
+runs of its own (build and run), and over 24 min with toggle coverage, when
+it was stopped.
 
 5.2 Cover point holes
 ---------------------
 
-The cover points that were not hit fall into the groups below.
+The bins that ``make test`` does not hit are named in the table below,
+which ``make coverage-report`` reads (section 2). No long run is known to
+hit them, so each row is an open hole, with the test that would close it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 66
+   :widths: 38 62
 
-   * - Holes
+   * - Bins
      - Reason and the test that closes them
-   * - Session × class (56 of 64 bins missing), job in sessions 6 to 31,
-       interrupt raised in sessions 6 to 31
-     - The short cases use sessions 0 to 5 and few live ones. Closed by the
-       fair-sharing and isolation cases, which are not in the short list,
-       or by a short case that rings every session once in each class.
-   * - One FAMILY × BD10 × QUARTER_STOP bin of the bilinear family
-     - The short cases do not run that mode. A short case with one small
-       job for each of the 16 modes closes it.
-   * - Bilinear phases 3 and 4 in x, 3 and 5 in y (4 bins)
-     - The bilinear jobs of the short cases do not report these phases.
-       Closed by a bilinear job on a frame moved by a fractional offset.
-   * - Validation rules for SRC_STRIDE, REF_STRIDE and AVG_STRIDE
-     - ``bad_desc_after_valid`` adds 16 to SRC_STRIDE, which breaks the
-       alignment rule and not the stride rule. A stride that is aligned but
-       too small closes each.
-   * - DECERR on reads and writes, EXOKAY on reads, SLVERR on the coarse
-       and window reads (15 bins)
+   * - ``cg_job.cp_session.session[1?]``, ``cg_job.cp_session.session[2?]``,
+       ``cg_job.cp_session.session[3?]``, ``cg_job.x_class.*``,
+       ``cg_irq.cp_session.raised[1?]``, ``cg_irq.cp_session.raised[2?]``,
+       ``cg_irq.cp_session.raised[3?]``
+     - The short cases use sessions 0 to 9 and few live ones. A short case
+       that rings every session once in each class closes them.
+   * - ``cg_job.x_mode.*``
+     - The short cases do not run these FAMILY × BD10 × QUARTER_STOP
+       modes. A short case with one small job for each of the 16 modes
+       closes them.
+   * - ``cg_entry.x_phase_x.bilinear_x_phase[3]``,
+       ``cg_entry.x_phase_x.bilinear_x_phase[4]``,
+       ``cg_entry.x_phase_y.bilinear_x_phase[3]``,
+       ``cg_entry.x_phase_y.bilinear_x_phase[5]``
+     - The bilinear jobs of the short cases do not report these phases. A
+       bilinear job on a frame moved by a fractional offset closes them.
+   * - ``cg_rule.cp_rule.src_stride``, ``cg_rule.cp_rule.ref_stride``,
+       ``cg_rule.cp_rule.avg_stride``
+     - ``bad_desc_after_valid`` breaks the alignment rule and not the
+       stride rule. A stride that is aligned but too small closes each.
+   * - ``cg_read.cp_resp.decerr``, ``cg_read.cp_resp.exokay``,
+       ``cg_read.x_error.*``, ``cg_write.cp_resp.decerr``,
+       ``cg_write.x_error.*``
      - The memory model injects only SLVERR, on the address that a case
-       names, and never returns EXOKAY. Closed by DECERR injections and an
-       EXOKAY response option in the memory model.
-   * - Read bursts of 16 beats, descriptor reads of one beat (6 bins)
-     - Not required by the specification, which allows 1 to 16 beats. A
-       descriptor is two beats.
-   * - Commands crossed with state (22 of 31 bins)
-     - Software reads STATE before few of its commands, so most commands are
-       crossed with no known state. CMD with several bits or none set and a
-       refused command are not stimulated. Closed by a register case that
-       gives every command in every state and reads STATE first.
-   * - Reads of an empty offset in the global and the session blocks,
-       a write of an unmapped address, a refused RW-idle write
-     - Not stimulated. A register access case closes them.
-   * - Reads and writes of an unmapped address without PSLVERR (2 bins)
-     - Unreachable, because section 3.1 answers every access of an address
-       without a register with PSLVERR. These bins must be removed from
-       the group.
-   * - ENABLE and QUIESCE both 0
-     - No case writes CTRL = 0.
-   * - SB rows in the middle of the frame (3 bins)
-     - Middle SB rows occur only in frames one SB wide. A frame of three by
-       three SBs closes them.
-   * - READ_ERROR and FLUSHED with RECORDS above 0
+       names, and never returns EXOKAY. DECERR injections, an EXOKAY
+       option in the memory model and SLVERR on a coarse and a window read
+       close them.
+   * - ``cg_read.cp_len.full``, ``cg_read.x_len.coarse_full``,
+       ``cg_read.x_len.window_full``
+     - No coarse or window read of the short cases was a burst of 16
+       beats. The specification allows 1 to 16 beats, so these bins stay
+       until a case shows whether the block issues such bursts.
+   * - ``cg_command.*``
+     - Software reads STATE before few of its commands, so most commands
+       are crossed with no known state. CMD with several bits or none set
+       and a refused command are not stimulated. A register case that gives
+       every command in every state and reads STATE first closes them.
+   * - ``cg_apb.cp_idle_reg.refused``, ``cg_apb.x_access.read_session_error``,
+       ``cg_apb.x_access.write_unmapped_error``
+     - Not stimulated. A register access case that writes a RW-idle
+       register of a running session, reads an empty session offset and
+       writes an unmapped address closes them.
+   * - ``cg_completion.x_status.read_error_some``,
+       ``cg_completion.x_status.flushed_some``
      - In the short cases no read fault came after a record of its job was
        written, and no flushed job had started a record. A read fault late
        in a long job closes them.
-   * - BAD_DESCRIPTOR with RECORDS above 0, invalid 64×64 partition
-     - Unreachable by the specification (RECORDS is 0 for an invalid
-       descriptor, and the 64×64 partition always holds the first sample
-       of its SB). These bins must be removed from the groups.
-   * - Quantum ended by ABORT or by a session reset, also with no SB
-       accepted (4 bins)
-     - No quantum of the short cases was cut short by an ABORT or a session
-       reset. Closed by a VoD session with WEIGHT 4 and a job of 16 SBs
-       that is aborted, and in a second run reset, a few hundred cycles
-       after the first source read of one of its quanta.
-   * - Quantum ended by the job running out of SBs (2 bins)
-     - Section 8.2 bounds a grant by the SBs left in the job, so a job can
-       only lose SBs within a quantum through a kill, which is classed as
-       an abort, a reset or a fault. No test is known that reaches it. The
-       bins are kept because section 8.1 names the cause.
-   * - Grant under a live cap token of 8 SBs
-     - No grant of 8 SBs went to a live session with a cap token in the
-       short cases. It needs a cap bucket of 8 whole SBs (DEPTH 8) and a
-       job with 8 SBs left, which a short live case with these settings
-       closes.
-   * - Eviction of partitions 0 and 1
-     - Evictions in the short cases took partitions 2 and 3 only. Closed by
-       a case with six sessions that search in turn, so that every
-       partition is taken from another session.
-   * - ABORT while the interpolator is busy with the aborted session
-     - At every ABORT of the short cases the interpolator was idle or busy
-       with another session. Closed by an ABORT written in the middle of a
-       long job of a session that searches alone, so that fractional
-       search is busy with its SBs for most of the job.
-   * - Session reset while the interpolator is idle or busy with another
-       session, fault while it is busy with another session
-     - Every session reset of the short cases met the interpolator busy
-       with that session. Closed by a reset of one session while another
-       session searches, and by a reset while the engine is quiesced with
-       a job of the session admitted.
-   * - Two of the five candidates with equal J and equal C, decided by vy
-     - Candidate ties of the short cases were decided by C or by vx only.
-       Closed by a frame pair on which two candidates of the same cost
-       class that differ in vy have the same SAD.
+   * - ``cg_quantum.cp_empty.abort``, ``cg_quantum.cp_empty.reset``
+     - No quantum of the short cases was ended by an ABORT or a session
+       reset before its first SB was accepted. An ABORT and, in a second
+       run, a session reset written between a grant and the first
+       acceptance of a long job close them.
+   * - ``cg_grant.x_rule.live_token_x_full``
+     - No grant of 8 SBs went to a live session with a cap token. A live
+       session with a cap bucket of 8 whole SBs (DEPTH 8) and a job of 8
+       SBs or more closes it.
+   * - ``cg_abort.x_kill.reset_x_same``
+     - Every session reset of the short cases met the interpolator idle or
+       busy with another session. A reset written in the middle of a long
+       job of a session that searches alone closes it.
 
-5.3 Interpolator unit test in the coverage build
-------------------------------------------------
+5.3 Interpolator unit test with coverage
+----------------------------------------
 
 The interpolator's unit testbench used to stop in the coverage build with a
 missing response in the last cycles of its drain. The cause was in the
@@ -480,8 +485,10 @@ testbench. Its drain set both lanes idle at the same falling edge at which
 the last loop had driven a request, so that request never reached a rising
 edge, but it stayed in the expected queue. The test failed whenever the
 random stream issued a request in that last cycle. The same seed gives a
-different stream in the normal and in the coverage build, so with seed 1
-only the coverage build failed. The normal build failed in the same way with seeds 2
-and 3. The drain now waits one clock before it sets the lanes idle. The
-test passes with seeds 1 to 4 in the normal build and with seed 1 in the
-coverage build.
+different random stream with and without coverage, so with seed 1 only the
+coverage build failed, and the build without coverage failed in the same
+way with seeds 2 and 3. The drain now waits one clock before it sets the
+lanes idle. The test passes with seeds 1 to 4 without coverage and with
+seed 1 with coverage. Because the streams differ, ``make test`` (coverage
+on) and the mutant runs (``COVERAGE=0``) do not apply the same stimulus to
+a unit.
