@@ -129,7 +129,7 @@ reason for each.
 ==============
 
 The cover groups are in ``dv/tb/tb_mme_cover.sv``, bound into
-``tb_mme_top`` and compiled only into the coverage build. They sample what
+``tb_mme_top`` and compiled into its coverage build (section 2). They sample what
 the testbench sees at the ports: APB accesses, AXI traffic, the descriptors
 that the block reads and the records and completions that it writes. The
 session of a descriptor or a completion is found from the ring registers
@@ -207,7 +207,7 @@ Some items of the specification leave no trace at the ports of the block or
 in memory. Their cover groups are bound to the ports of the unit that sees
 them, so no RTL body is edited and nothing is added to the shipped build.
 The files are listed in ``dv/tb/cover.f`` and compiled only into the
-coverage build of the top. The scheduler's ``granted_kind_q`` is the one
+coverage build of the top, which ``make test`` runs. The scheduler's ``granted_kind_q`` is the one
 internal signal that is read. The groups are listed in the following table.
 
 .. list-table::
