@@ -13,7 +13,8 @@ The architecture was reviewed against the requirements before design work.
 Each finding was worked through as a concrete case on shared state, full
 queues, errors or resets in mid-operation, or as a recomputed budget, and the
 architecture was then fixed. Rows 12 to 15 come from a second pass over the
-fixed architecture. The fixes are part of ``interface.rst`` and
+fixed architecture, and rows 16 to 19 from grant-by-grant checking of the
+scheduler and review of the fault path in later work. The fixes are part of ``interface.rst`` and
 ``architecture.rst``.
 
 The table below gives each failing case, its severity, the fix and the test
@@ -167,6 +168,51 @@ or run that covers it.
      - The session passes through RESETTING and returns to IDLE only when
        none of its tokens and none of its reads or writes remain.
      - Top-level test session_reset_backpressure (passes)
+   * - 16
+     - After a global or session reset the live cap bucket held one token,
+       not 256 × DEPTH. The first 8-SB job of a live session that starts
+       after 10 VoD SBs was granted 3 SBs, then 1, then the rest as the
+       bucket refilled.
+     - Low
+     - The bucket is full after reset and after a session clear.
+     - Scheduler unit test case live_first_quantum and the grant reference
+       of every unit and fair-sharing run (pass)
+   * - 17
+     - A live token quantum of 2 ends after 0 SBs because its session halts.
+       Both tokens were taken at the grant and never returned, so the next
+       grant went to a VoD session although the live session still held a
+       token by the rules of section 8.3.
+     - Medium
+     - A token quantum is charged at its end, by the SBs accepted.
+     - Scheduler unit test case live_zero_quantum, and the grant reference
+       (pass; both fail on the design before the fix)
+   * - 18
+     - A session is reset while its token quantum of 8 has accepted 3 SBs.
+       The clear fills the bucket, and the quantum end that follows two
+       cycles later takes 3 SBs from it, so the next live job is granted 5
+       SBs instead of 8.
+     - Low
+     - A session clear between a grant and its end cancels the end's
+       charge.
+     - Scheduler unit test case live_clear_in_quantum (passes, fails on the
+       design before the fix)
+   * - 19
+     - Job k of a session takes a read fault and is killed while other
+       reads or a record write of it are outstanding. The session is
+       resumed and job k + 1 is fetched. Job k's late error responses arrive
+       with job k + 1's own failing read. The port kept one pending fault
+       per session, the oldest job's, so job k + 1's fault was lost and the
+       job could complete OK on error beats. Job k's late fault was also
+       taken after RESUME as live, which halted the session again and
+       flushed job k + 1.
+     - High
+     - The AXI port follows kills and completions and drops every fault of
+       a killed job, except a write fault of a job whose completion has
+       been issued, which is the completion write's own fault. A live job's
+       fault ranks ahead of a killed job's.
+     - Top-level tests fault_after_resume and write_fault_after_resume
+       (fail on the design before the fix), and the fault order cases of
+       the AXI port unit test (pass)
 
 2 Review of the block center rule
 =================================
@@ -249,7 +295,10 @@ the test or run that would cover it.
 3 Status
 ========
 
-Every test named as passing runs in ``make test`` and passes on the design.
-The fair-sharing cases of row 5 are written but have not been run on the
-design, and the refill count of row 10 is not reported, so those two rows are
-still open. doc/known_issues.rst lists them.
+Every test named as passing in section 1 runs in ``make test``, or in
+``make fairness`` and ``make isolation`` where the row names a fair-sharing
+or isolation case, and passes on the design. The refill count of row 10 is
+an estimate from window-fill beats fetched again, because no register
+counts refills. The rows of section 2 stay open until the block center rule
+is put into the specification and the RTL, and ``doc/known_issues.rst``
+lists them.
