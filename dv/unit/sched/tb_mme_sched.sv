@@ -68,6 +68,26 @@ module tb_mme_sched;
     .quantum_end_i      (quantum_end)
   );
 
+  tb_mme_sched_ref #(
+    .NumSess    (NumSess),
+    .ReportLimit(400),
+    .AlwaysOn   (1'b1)
+  ) u_ref (
+    .clk_i              (clk),
+    .rst_ni             (rst_n),
+    .sess_cfg_i         (sess_cfg),
+    .enable_i           (enable),
+    .quiesce_i          (quiesce),
+    .sess_avail_i       (sess_avail),
+    .resident_i         (resident),
+    .sess_clear_i       (sess_clear),
+    .grant_valid_i      (grant_valid),
+    .grant_ready_i      (grant_ready),
+    .grant_i            (grant),
+    .quantum_end_valid_i(end_valid),
+    .quantum_end_i      (quantum_end)
+  );
+
   // ==========================================================================
   // Behavioural descriptor engine
   // ==========================================================================
@@ -97,6 +117,7 @@ module tb_mme_sched;
   int unsigned quantum_count;
   int unsigned quantum_accepted;
   int unsigned sb_timer;
+  int unsigned sb_period;
 
   always_comb begin
     for (int s = 0; s < NumSess; s++) begin
@@ -125,7 +146,7 @@ module tb_mme_sched;
         quantum_session  = int'(grant.session);
         quantum_count    = int'(grant.count);
         quantum_accepted = 0;
-        sb_timer         = SbPeriod;
+        sb_timer         = sb_period;
         granted_sb[quantum_session] += quantum_count;
         grants_to[quantum_session]  += 1;
         total_grants += 1;
@@ -137,7 +158,7 @@ module tb_mme_sched;
         finish = 1'b0;
         sb_timer = sb_timer - 1;
         if (sb_timer == 0) begin
-          sb_timer = SbPeriod;
+          sb_timer = sb_period;
           if (halted[quantum_session] || ($urandom % 100 < halt_percent)
               || (int'(quantum_session) == zero_end_session)) begin
             finish = 1'b1;
@@ -360,6 +381,7 @@ module tb_mme_sched;
     zero_end_session    = -1;
     grant_log_session.delete();
     grant_log_count.delete();
+    sb_period           = SbPeriod;
     enable              = 1'b1;
     quiesce             = 1'b0;
   endtask
@@ -567,6 +589,103 @@ module tb_mme_sched;
   endtask
 
   // ==========================================================================
+  // Random rule runs
+  // ==========================================================================
+
+  // Every grant of these runs is checked against the reference of the rules.
+  // Each run draws its own configuration, with every DEPTH value over the
+  // sessions, and toggles ENABLE, QUIESCE, halts, residency and session
+  // resets in any cycle.
+  localparam int unsigned RandomRuns   = 16;
+  localparam int unsigned RandomCycles = 3000;
+
+  int unsigned weight_picks [10] = '{0, 1, 2, 3, 4, 8, 16, 64, 200, 255};
+  int unsigned rate_picks   [7]  = '{1, 20, 300, 1500, 4096, 12000, 65535};
+  int unsigned bucket_picks [8]  = '{0, 100, 968, 2983, 2984, 6000, 30000, 20'hFFFFF};
+  int unsigned clear_left   [NumSess];
+
+  function automatic int unsigned new_work();
+    return ($urandom % 2 == 0) ? 1000000 : $urandom % 40;
+  endfunction
+
+  task automatic random_rules(int unsigned run);
+    int unsigned busy_share;
+    int unsigned errors_before;
+    int unsigned grants_before;
+    int unsigned live_count;
+    start_scenario();
+    busy_share   = 4 + $urandom % 29;
+    sb_period    = 1 + $urandom % SbPeriod;
+    halt_percent = $urandom % 4;
+    live_count   = 0;
+    for (int s = 0; s < NumSess; s++) begin
+      sess_cfg_t cfg;
+      cfg = vod_cfg(weight_picks[$urandom % 10]);
+      if ($urandom % 3 == 0) begin
+        cfg.sess_class     = ClassLive;
+        cfg.priority_level = PriorityW'($urandom % 16);
+        live_count++;
+      end
+      case ($urandom % 6)
+        0:       cfg.live_cap = '0;
+        1:       cfg.live_cap = '1;
+        default: cfg.live_cap = CapW'($urandom % 256);
+      endcase
+      cfg.live_depth = 4'((s + run) % 16);
+      if ($urandom % 3 == 0) begin
+        cfg.bw_rate  = BwRateW'(rate_picks[$urandom % 7]);
+        cfg.bw_depth = BwDepthW'(bucket_picks[$urandom % 8]);
+      end
+      sess_cfg[s]   = cfg;
+      resident[s]   = 1'($urandom % 2);
+      clear_left[s] = 0;
+      if ($urandom % 32 < busy_share) begin
+        remaining[s] = new_work();
+        job_sbs[s]   = ($urandom % 3 == 0) ? 1 + $urandom % 12 : 0;
+        job_left[s]  = job_sbs[s];
+      end
+    end
+    errors_before = u_ref.errors;
+    grants_before = u_ref.grants_checked;
+    release_reset();
+    for (int c = 0; c < RandomCycles; c++) begin
+      int unsigned victim;
+      @(posedge clk);
+      victim = $urandom % NumSess;
+
+      // global control
+      if ($urandom % 150 == 0) enable = 1'b0;
+      else if (!enable && $urandom % 16 == 0) enable = 1'b1;
+      if ($urandom % 150 == 0) quiesce = 1'b1;
+      else if (quiesce && $urandom % 16 == 0) quiesce = 1'b0;
+
+      // session resets, with the session out of work while they last
+      for (int s = 0; s < NumSess; s++) begin
+        if (clear_left[s] == 0) continue;
+        clear_left[s] -= 1;
+        if (clear_left[s] == 0) begin
+          sess_clear[s] = 1'b0;
+          halted[s]     = 1'b0;
+          remaining[s]  = new_work();
+          job_left[s]   = job_sbs[s];
+        end
+      end
+      if ($urandom % 200 == 0 && clear_left[victim] == 0) begin
+        sess_clear[victim] = 1'b1;
+        halted[victim]     = 1'b1;
+        clear_left[victim] = 1 + $urandom % 3;
+      end
+
+      // halts, residency and new jobs
+      if ($urandom % 250 == 0 && clear_left[victim] == 0) halted[victim] = ~halted[victim];
+      if ($urandom % 40 == 0) resident[victim] = ~resident[victim];
+      if ($urandom % 60 == 0 && remaining[victim] == 0) remaining[victim] = 1 + $urandom % 30;
+    end
+    $display("random %0d: %0d live sessions, SB period %0d, %0d grants checked, %0d mismatches", run, live_count,
+             sb_period, u_ref.grants_checked - grants_before, u_ref.errors - errors_before);
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
 
@@ -583,6 +702,9 @@ module tb_mme_sched;
     halts();
     zero_quantum();
     short_jobs();
+    for (int run = 0; run < RandomRuns; run++) random_rules(run);
+    u_ref.report("reference");
+    if (u_ref.errors != 0) fail($sformatf("%0d grants differ from the scheduling rules", u_ref.errors));
 
     $display("worst waits: live %0d grants (bound %0d), on-demand %0d grants", live_wait_max, LiveBound,
              vod_wait_max);
