@@ -212,8 +212,10 @@ FAIRNESS   := fair_share_full_range fair_share_short_jobs fair_share_live_below_
               live_start_slow_pipeline
 ISOLATION  := isolation abort_during_other_sb
 TOP_LONG   := perf_single_session $(FAIRNESS) $(ISOLATION)
+# cases whose every grant is checked against the scheduling rules
+SCHED_CHECK := $(FAIRNESS)
 TOP_CYCLES ?= 1500000
-TOP_SOURCE := $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/*/*.f dv/tb/*.sv dv/tb/tb.f)
+TOP_SOURCE := $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/*/*.f dv/tb/*.sv dv/tb/tb.f) dv/unit/sched/tb_mme_sched_ref.sv
 TOP_MODEL  := dv/tests/gen_cases.py $(wildcard dv/model/*.py)
 
 .PHONY: top-build top-tests accept fairness isolation quality \
@@ -234,7 +236,7 @@ $(TOP_BUILD)/cases/%/script.txt: $(TOP_MODEL)
 $(addprefix test-top-,$(TOP_SHORT) $(TOP_LONG)): test-top-%: $(TOP_SIM) $(TOP_BUILD)/cases/%/script.txt
 	@mkdir -p $(TOP_BUILD)/run
 	@set -o pipefail; status=0; dir=$(TOP_BUILD)/cases/$*; rm -f $$dir/actual.hex; \
-	$(TOP_SIM) $(SIM_ARGS) +test=$* +cases=$(TOP_BUILD)/cases \
+	$(TOP_SIM) $(SIM_ARGS) +test=$* +cases=$(TOP_BUILD)/cases $(if $(filter $*,$(SCHED_CHECK)),+sched_check) \
 	  +max_cycles=$(if $(filter $*,$(TOP_LONG)),400000000,$(TOP_CYCLES)) 2>&1 \
 	  | tee $(TOP_BUILD)/run/$*.log || status=1; \
 	if [ -f $$dir/actual.hex ]; then \

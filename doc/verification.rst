@@ -23,6 +23,62 @@ Cases come from ``dv/tests/gen_cases.py``. ``make test`` runs every unit
 testbench, the model self-test and the short top-level cases. The long cases
 (acceptance, fair sharing and isolation) run under their own targets.
 
+1.1 Scheduling rules
+--------------------
+
+Every grant of the scheduler is checked against a reference of section 8 of
+``interface.rst``, ``dv/unit/sched/tb_mme_sched_ref.sv``. It watches the
+scheduler's ports only and keeps its own cap buckets, deficits, VoD pointer
+and visit, bandwidth buckets, rotation pointer and eligibility. For each
+grant it computes the session, the rule and the number of SBs that are due,
+and a grant that differs fails the run. A grant that is certainly due and
+not offered within 64 cycles fails as well.
+
+The scheduler unit testbench runs the reference in every scenario. Sixteen
+random runs of 3,000 cycles each draw a new configuration, with every DEPTH
+from 0 to 15, WEIGHT from 0 to 255, CAP 0 and 255, RATE and BW_DEPTH
+including 0, and live sessions with and without tokens. They switch ENABLE,
+QUIESCE, halts, residency and session resets in any cycle and end quanta
+early with and without SBs searched. The top-level simulator binds the
+reference to the scheduler instance. The fair-sharing cases run it with
+``+sched_check``, and ``+sched_trace`` prints every grant and quantum end
+with the state behind it.
+
+The specification leaves the points in the following table open, and the
+reference accepts every choice listed there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Point
+     - Choices accepted
+   * - Cycle of the decision
+     - The state of any cycle from the end of the previous quantum to the
+       offer, at most 16 cycles before the offer
+   * - Own SBs in the cap bucket
+     - CAP added before or after the 256 taken for each SB that a session
+       searches under a token, so the bucket is held as a range
+   * - Cycle of the bandwidth charge
+     - Any cycle from the decision to 2 cycles after the handshake, so the
+       bucket is held as a range
+   * - Pointers after a global reset
+     - The first visit and the first rule 3 grant may go to any eligible
+       session
+   * - End of a deficit
+     - A VoD session loses its deficit in any cycle in which it has no SB,
+       except while its own grant is offered or its quantum runs, including
+       the cycle of the quantum end
+   * - Session reset during a quantum
+     - The charges of the SBs searched before the reset may be kept or
+       dropped
+   * - RATE of 0
+     - No bucket is kept. A change of RATE within a run is not modelled.
+
+Configuration registers are read in every cycle. The unit runs and the
+top-level cases write them before the first grant, so the timing of
+section 3.5 is not checked.
+
 2 Coverage goal
 ===============
 

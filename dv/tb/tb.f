@@ -1,2 +1,4 @@
 dv/tb/tb_axi_mem.sv
+dv/unit/sched/tb_mme_sched_ref.sv
+dv/tb/tb_mme_sched_check.sv
 dv/tb/tb_mme_top.sv

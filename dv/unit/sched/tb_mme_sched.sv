@@ -663,7 +663,7 @@ module tb_mme_sched;
     live_count   = 0;
     for (int s = 0; s < NumSess; s++) begin
       sess_cfg_t cfg;
-      cfg = vod_cfg(weight_picks[$urandom % 10]);
+      cfg = vod_cfg(($urandom % 2 == 0) ? weight_picks[$urandom % 10] : $urandom % 256);
       if ($urandom % 3 == 0) begin
         cfg.sess_class     = ClassLive;
         cfg.priority_level = PriorityW'($urandom % 16);

@@ -524,6 +524,8 @@ module tb_mme_sched_ref
       deficit[s] = quantum_reset ? 0 : max2(deficit[s] - k, 0);
       if (k == 0 || deficit[s] == 0) close_visit(s);
     end
+    if (trace) $display("sched_ref cycle %0d: end s%0d %0d of %0d SBs%s; %s", cycle, s, k, quantum_count,
+                        quantum_reset ? " after a session reset" : "", describe_state(s));
     quantum_open  = 1'b0;
     quantum_reset = 1'b0;
   endfunction
@@ -549,6 +551,7 @@ module tb_mme_sched_ref
       for (int s = 0; s < NumSess; s++) begin
         if (!sess_clear_i[s]) continue;
         clears_seen++;
+        if (trace) $display("sched_ref cycle %0d: session reset s%0d", cycle, s);
         cap_low[s]  = cap_full(s);
         cap_high[s] = cap_full(s);
         bw_low[s]   = bw_full(s);
