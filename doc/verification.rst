@@ -39,7 +39,9 @@ random runs of 3,000 cycles each draw a new configuration, with every DEPTH
 from 0 to 15, WEIGHT from 0 to 255, CAP 0 and 255, RATE and BW_DEPTH
 including 0, and live sessions with and without tokens. They switch ENABLE,
 QUIESCE, halts, residency and session resets in any cycle and end quanta
-early with and without SBs searched. The top-level simulator binds the
+early with and without SBs searched. Every fourth run has live sessions
+only, with small caps, so that rule 3 rotates among several sessions. The
+top-level simulator binds the
 reference to the scheduler instance. The fair-sharing cases run it with
 ``+sched_check``, and ``+sched_trace`` prints every grant and quantum end
 with the state behind it.

@@ -677,14 +677,16 @@ module tb_mme_sched;
     int unsigned grants_before;
     int unsigned live_count;
     start_scenario();
-    busy_share   = 4 + $urandom % 29;
+    busy_share   = (run % 4 == 3) ? 6 : 4 + $urandom % 29;
     sb_period    = 1 + $urandom % SbPeriod;
     halt_percent = $urandom % 4;
     live_count   = 0;
     for (int s = 0; s < NumSess; s++) begin
       sess_cfg_t cfg;
       cfg = vod_cfg(($urandom % 2 == 0) ? weight_picks[$urandom % 10] : $urandom % 256);
-      if ($urandom % 3 == 0) begin
+      // every fourth run is live only, with small caps, so that rule 3
+      // rotates among several sessions without a token
+      if ($urandom % 3 == 0 || run % 4 == 3) begin
         cfg.sess_class     = ClassLive;
         cfg.priority_level = PriorityW'($urandom % 16);
         live_count++;
@@ -694,6 +696,7 @@ module tb_mme_sched;
         1:       cfg.live_cap = '1;
         default: cfg.live_cap = CapW'($urandom % 256);
       endcase
+      if (run % 4 == 3) cfg.live_cap = CapW'($urandom % 12);
       cfg.live_depth = 4'((s + run) % 16);
       if ($urandom % 3 == 0) begin
         cfg.bw_rate  = BwRateW'(rate_picks[$urandom % 7]);
