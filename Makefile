@@ -213,7 +213,7 @@ FAIRNESS   := fair_share_full_range fair_share_short_jobs fair_share_live_below_
 ISOLATION  := isolation abort_during_other_sb
 TOP_LONG   := perf_single_session $(FAIRNESS) $(ISOLATION)
 # cases whose every grant is checked against the scheduling rules
-SCHED_CHECK := $(FAIRNESS)
+SCHED_CHECK := $(TOP_SHORT) $(FAIRNESS)
 TOP_CYCLES ?= 1500000
 TOP_SOURCE := $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/*/*.f dv/tb/*.sv dv/tb/tb.f) dv/unit/sched/tb_mme_sched_ref.sv
 TOP_MODEL  := dv/tests/gen_cases.py $(wildcard dv/model/*.py)

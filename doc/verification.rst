@@ -42,9 +42,10 @@ QUIESCE, halts, residency and session resets in any cycle and end quanta
 early with and without SBs searched. Every fourth run has live sessions
 only, with small caps, so that rule 3 rotates among several sessions. The
 top-level simulator binds the
-reference to the scheduler instance. The fair-sharing cases run it with
-``+sched_check``, and ``+sched_trace`` prints every grant and quantum end
-with the state behind it.
+reference to the scheduler instance. The short cases of ``make test`` and
+the fair-sharing cases run it with ``+sched_check``, and ``+sched_trace``
+prints every grant and quantum end with the state behind it. The
+acceptance and isolation cases run without it.
 
 The specification leaves the points in the following table open, and the
 reference accepts every choice listed there.
