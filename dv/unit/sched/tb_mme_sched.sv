@@ -666,6 +666,7 @@ module tb_mme_sched;
   int unsigned rate_picks   [7]  = '{1, 20, 300, 1500, 4096, 12000, 65535};
   int unsigned bucket_picks [8]  = '{0, 100, 968, 2983, 2984, 6000, 30000, 20'hFFFFF};
   int unsigned clear_left   [NumSess];
+  logic        resetting    [NumSess];
 
   function automatic int unsigned new_work();
     return ($urandom % 2 == 0) ? 1000000 : $urandom % 40;
@@ -705,6 +706,7 @@ module tb_mme_sched;
       sess_cfg[s]   = cfg;
       resident[s]   = 1'($urandom % 2);
       clear_left[s] = 0;
+      resetting[s]  = 1'b0;
       if ($urandom % 32 < busy_share) begin
         remaining[s] = new_work();
         job_sbs[s]   = ($urandom % 3 == 0) ? 1 + $urandom % 12 : 0;
@@ -725,25 +727,30 @@ module tb_mme_sched;
       if ($urandom % 150 == 0) quiesce = 1'b1;
       else if (quiesce && $urandom % 16 == 0) quiesce = 1'b0;
 
-      // session resets, with the session out of work while they last
+      // Session resets. The session has no SB while it is resetting, which
+      // lasts until its quantum has ended, as its jobs are killed.
       for (int s = 0; s < NumSess; s++) begin
-        if (clear_left[s] == 0) continue;
-        clear_left[s] -= 1;
-        if (clear_left[s] == 0) begin
-          sess_clear[s] = 1'b0;
-          halted[s]     = 1'b0;
-          remaining[s]  = new_work();
-          job_left[s]   = job_sbs[s];
+        if (clear_left[s] != 0) begin
+          clear_left[s] -= 1;
+          if (clear_left[s] == 0) sess_clear[s] = 1'b0;
+        end
+        if (resetting[s] && clear_left[s] == 0 && !(busy_q && int'(quantum_session) == s)
+            && !(grant_valid && int'(grant.session) == s)) begin
+          resetting[s] = 1'b0;
+          halted[s]    = 1'b0;
+          remaining[s] = new_work();
+          job_left[s]  = job_sbs[s];
         end
       end
-      if ($urandom % 200 == 0 && clear_left[victim] == 0) begin
+      if ($urandom % 200 == 0 && !resetting[victim]) begin
         sess_clear[victim] = 1'b1;
         halted[victim]     = 1'b1;
+        resetting[victim]  = 1'b1;
         clear_left[victim] = 1 + $urandom % 3;
       end
 
       // halts, residency and new jobs
-      if ($urandom % 250 == 0 && clear_left[victim] == 0) halted[victim] = ~halted[victim];
+      if ($urandom % 250 == 0 && !resetting[victim]) halted[victim] = ~halted[victim];
       if ($urandom % 40 == 0) resident[victim] = ~resident[victim];
       if ($urandom % 60 == 0 && remaining[victim] == 0) remaining[victim] = 1 + $urandom % 30;
     end

@@ -517,9 +517,17 @@ module tb_mme_sched_ref
         cap_low[t]  = min2(cap_low[t] + add, cap_full(t));
         cap_high[t] = min2(cap_high[t] + add, cap_full(t));
       end
-      if (t == s && quantum_reset) cap_high[t] = cap_full(t);
+      // a session leaves a reset with its buckets full, whatever it searched
+      if (t == s && quantum_reset) begin
+        cap_low[t]  = cap_full(t);
+        cap_high[t] = cap_full(t);
+      end
     end
 
+    if (quantum_reset) begin
+      bw_low[s]  = bw_full(s);
+      bw_high[s] = bw_full(s);
+    end
     if (quantum_rule == RuleVod) begin
       deficit[s] = quantum_reset ? 0 : max2(deficit[s] - k, 0);
       if (k == 0 || deficit[s] == 0) close_visit(s);
