@@ -72,12 +72,11 @@ reference accepts every choice listed there.
      - A VoD session loses its deficit in any cycle in which it has no SB,
        except while its own grant is offered or its quantum runs, including
        the cycle of the quantum end
-   * - Session reset during a quantum
-     - The charges of the SBs searched before the reset may be kept or
-       dropped
    * - RATE of 0
      - No bucket is kept. A change of RATE within a run is not modelled.
 
+A quantum cut by a session reset must leave its session with full cap and
+bandwidth buckets and a deficit of 0 (section 9.4), whatever it searched.
 Configuration registers are read in every cycle. The unit runs and the
 top-level cases write them before the first grant, so the timing of
 section 3.5 is not checked.
