@@ -40,12 +40,13 @@ from 0 to 15, WEIGHT from 0 to 255, CAP 0 and 255, RATE and BW_DEPTH
 including 0, and live sessions with and without tokens. They switch ENABLE,
 QUIESCE, halts, residency and session resets in any cycle and end quanta
 early with and without SBs searched. Every fourth run has live sessions
-only, with small caps, so that rule 3 rotates among several sessions. The
-top-level simulator binds the
-reference to the scheduler instance. The short cases of ``make test`` and
-the fair-sharing cases run it with ``+sched_check``, and ``+sched_trace``
-prints every grant and quantum end with the state behind it. The
-acceptance and isolation cases run without it.
+only, with small caps, so that rule 3 rotates among several sessions.
+
+The top-level simulator binds the reference to the scheduler instance. The
+short cases of ``make test`` and the fair-sharing cases run it with
+``+sched_check``, and ``+sched_trace`` prints every grant and quantum end
+with the state behind it. The acceptance and isolation cases run without
+it.
 
 The specification leaves the points in the following table open, and the
 reference accepts every choice listed there.
@@ -77,9 +78,8 @@ reference accepts every choice listed there.
 
 A quantum cut by a session reset must leave its session with full cap and
 bandwidth buckets and a deficit of 0 (section 9.4), whatever it searched.
-Configuration registers are read in every cycle. The unit runs and the
-top-level cases write them before the first grant, so the timing of
-section 3.5 is not checked.
+Configuration registers are read in every cycle, so the timing of section
+3.5 is not checked. The unit runs set them while reset is asserted.
 
 2 Coverage goal
 ===============
