@@ -79,11 +79,11 @@ specification of everything seen at the ports.
 - Scheduling in quanta of up to 8 superblocks: live sessions under a
   token-bucket cap, video-on-demand sessions by deficit-weighted round robin,
   bandwidth charged at grant.
-- A window firewall on every burst, errors charged to the session and job
-  that caused them, one pending fault per session in the AXI port so that
-  RREADY and BREADY stay high outside reset, per-job kills, FLUSHED
-  completions for later jobs, and a session reset that waits for the
-  session's traffic to drain.
+- A window firewall on every burst, and errors charged to the session and
+  job that caused them. The AXI port holds one pending fault per session and
+  drops the faults of killed jobs, so RREADY and BREADY stay high outside
+  reset. Faults kill per job, later jobs complete FLUSHED, and a session
+  reset waits for the session's traffic to drain.
 
 ## Running
 
@@ -95,14 +95,21 @@ installs the distribution packages and then runs the test command:
 make ci
 ```
 
-`make ci` runs `make lint` (Verilator -Wall and slang on every unit and on the
-top), `make test` (every unit testbench, the model self-test and the 30 short
-top-level cases, fixed seeds, random initial state, assertions on),
-`make elab` (Yosys elaboration of each unit flattened, failing on a latch, a
-logic loop, or an undriven or multiply driven net, and the whole design read
-for latches), `make mutants-ci` (every row of the mutant table against its
-unit test) and `make formal-ci` (the proofs of `make formal`, side by side). It prints the time of each stage. Job counts come from `nproc`
-and the memory size, so the same command serves two or eight cores.
+`make ci` runs `make lint` (the Verible format check, then Verilator -Wall and
+slang on every unit and on the top), `make test` (every unit testbench, the
+fractional search against the interpolator RTL, the model self-test and the
+35 short top-level cases, fixed seeds, random initial state, assertions on,
+every scheduler grant checked against a reference of the scheduling rules,
+each simulator built once with line and cover group coverage and the unit
+testbenches with toggle coverage too), `make elab` (Yosys elaboration of each
+unit flattened, failing on a latch, a logic loop, or an undriven or multiply
+driven net, and the whole design read for latches), `make coverage-report`
+(the coverage left by that test run, failing below 90% of the lines or
+branches of rtl/ or on a cover bin that is neither hit nor named as a hole in
+doc/verification.rst), `make mutants-ci` (every row of the mutant table
+against its unit test) and `make formal-ci` (the proofs of `make formal`, side
+by side). It prints the time of each stage. Job counts come from `nproc` and
+the memory size, so the same command serves two or eight cores.
 
 Single runs:
 
@@ -112,12 +119,14 @@ Single runs:
 | `make test-top-<case>` | one top-level case, for example `make test-top-smoke` | short cases in `make ci` |
 | `make mutants-ci` | the deliberate test bugs of dv/mutants/table.md | part of `make ci` |
 | `make accept` | use case 1: 640×360 sequences, cycles per SB-reference | by hand, about 7 minutes |
-| `make fairness` | use case 2: eight weighted VoD sessions and one live session, four cases | by hand, about 16 minutes per case |
+| `make fairness` | use case 2: eight weighted VoD sessions and one live session, four cases, every grant checked against the scheduling rules | by hand, about 16 minutes per case |
 | `make isolation` | use case 3: a rogue session beside healthy ones, and an abort swept over two SB periods | by hand, about 5 minutes |
 | `make quality` | use case 4: mean SAD of the acceptance run's records against the exhaustive search, one line per job | by hand, after `make accept` |
-| `make coverage` | line, branch and toggle coverage of `make test`, the testbench cover groups and the cover groups bound to unit ports (doc/verification.rst) | by hand, about 50 minutes cold with `COV_JOBS=3` |
-| `make formal` | SymbiYosys proofs at four sessions: scheduler bounds, quantum ends and token order on the descriptor engine, completion issue on the result writer, and two bounded checks | part of `make ci` as `make formal-ci`; fails on an undecided proof |
-| `make format`, `make format-check` | verible-verilog-format over the units listed in doc/known_issues.rst, in place or as a check | by hand |
+| `make quality-rules` | search quality of the specified rule and four trial block center rules in the model alone, with the excess on uncorrelated partitions | by hand, about 6.5 minutes (4.5 with the exhaustive results kept) |
+| `make coverage-report` | line, branch and toggle figures and cover bins of the last `make test` and of any long case run after it | part of `make ci`, about 8 s |
+| `make coverage` | `make test`, then `make coverage-report` | by hand |
+| `make formal` | SymbiYosys proofs at four sessions: scheduler bounds, VoD bound lemmas at every WEIGHT and grant progress, quantum ends, quantum progress and token order on the descriptor engine, completion issue and progress on the result writer, and two bounded checks | part of `make ci` as `make formal-ci`; fails on an undecided proof |
+| `make format`, `make format-check` | verible-verilog-format over every unit, in place or as a check | the check is the first step of `make lint` |
 | `make synth UNIT=<unit>`, `make pnr` | ASAP7 synthesis and timing, and layout, through the OpenROAD flow | by hand |
 
 ## Measured results
