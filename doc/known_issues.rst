@@ -33,17 +33,25 @@ The following table lists what ``make ci`` runs.
    * - Target
      - Content
    * - ``make lint``
-     - Verilator ``-Wall`` and slang ``-Werror`` on every unit and on the top,
-       with the waivers of ``lint/waivers.vlt``
+     - The Verible format check of every unit, then Verilator ``-Wall`` and
+       slang ``-Werror`` on every unit and on the top, with the waivers of
+       ``lint/waivers.vlt``
    * - ``make test``
-     - Every unit testbench, the reference model self-test, and the 30 short
-       top-level cases, side by side, with the top-level simulator built
-       beside the unit tests
+     - Every unit testbench, the fractional search against the interpolator
+       RTL, the reference model self-test, and the 35 short top-level cases,
+       side by side, with the top-level simulator built beside the unit
+       tests. Each simulator is built once with line and cover group
+       coverage, the unit testbenches with toggle coverage too, and every
+       scheduler grant of the unit test and the top-level cases is checked
+       against a reference of the scheduling rules
    * - ``make elab``
      - Yosys elaboration of each unit flattened, with no latch, logic loop,
        undriven or multiply driven net, then the whole design read once
        more for latches and the top's own nets checked with the units kept
        as cells
+   * - ``make coverage-report``
+     - The coverage data of that test run, merged and checked against the
+       goals of ``doc/verification.rst``
    * - ``make mutants-ci``
      - Every row of ``dv/mutants/table.md`` applied to a copy and run
        against its unit test, with the kill rule of the table
@@ -76,13 +84,15 @@ the requirements.
      - 3 of 8 jobs miss (section 3.1)
      - ``make quality``
    * - VoD shares and live share, use case 2 (2,000 SB searches, three
-       load cases)
+       load cases, every grant checked against the scheduling rules)
      - each VoD share within 3%, live up to its cap
-     - every VoD share equal to its weighted share in the two runs above the live cap and within 1.5% of it below the cap, live 500 (cap 508)
+     - every VoD share within 0.3% of its weighted share above the live cap
+       and within 1.5% of it below the cap, live 504 (cap 508) above the
+       cap and 344 of 344 below it, no grant against the rules
      - ``make fairness``
    * - Live start after a doorbell, under the condition of the bound
      - at most 40,000 cycles
-     - 34,509 cycles, and 31,602 behind the slowest allowed neighbour
+     - 34,521 cycles, and 31,602 behind the slowest allowed neighbour
      - ``make fairness``
    * - Other sessions beside the rogue, use case 3
      - records identical, throughput within 5%
@@ -104,11 +114,16 @@ the requirements.
      - ``make synth UNIT=<unit>``
    * - Line and branch coverage of ``rtl/``
      - 90% each
-     - 97.6% and 97.9%, on the design before the descriptor engine's slot-read fix
-     - ``make coverage``
+     - COVLINE% and COVBRANCH%
+     - ``make coverage-report``
+   * - Cover bins of the verification plan
+     - every bin
+     - COVBINS, every other bin named as a hole in
+       ``doc/verification.rst`` section 5.2
+     - ``make coverage-report``
    * - Mutants killed
      - all but at most two waived and the proved equivalent
-     - 26 of 29 killed, 2 waived, 1 equivalent
+     - 30 of 33 killed, 2 waived, 1 equivalent
      - ``make mutants-ci``
    * - Scheduler, descriptor engine and result writer proofs
      - proved
@@ -139,12 +154,19 @@ the requirements.
        design and three variants of it, ``doc/architecture.rst`` section 11)
        left the testsrc2 jobs at 6.3% to 25.3%. The second center chosen per
        32×32 quadrant, now in the specification and the RTL, brings them to
-       the figures given here. About half of the remaining excess comes from
-       16×16 and 8×8 partitions whose exhaustive best lies more than 12
-       samples from every center, most likely the noise checkerboard of
-       testsrc2, whose samples change every frame. No choice among the
-       candidates reaches them; that would take centers per 16×16 block,
-       which the cycle budget of integer refinement does not hold.
+       the figures given here. Uncorrelated partitions (the noise area of
+       testsrc2) hold 25% to 33% of the excess of the three jobs that miss,
+       1.5 to 2.8 points (section 11.3), so no job is held above 4% by noise
+       alone. A third rule, with centers per 16×16 block, has been measured
+       in the model only (``make quality-rules``, sections 11.2 and 11.4).
+       One center per block at ±2 or ±3 still leaves testsrc2 10-bit frame 3
+       from 2 at 4.23% or 4.15%. Two centers per block at ±1 bring all eight
+       jobs within 4% (3.84% at worst) for an estimated 3,551 cycles per
+       SB-reference with the block copy overlapped. That rule is in neither
+       the specification nor the RTL. Its review (``doc/design_review.rst``
+       section 2) found that the block copy needs region RAMs of its own and
+       an earlier start, so that the partition is not held past a window
+       refill, and these must be settled first.
    * - Integer refinement at about 3,072 cycles per SB in the plan
      - 3,339.1 cycles (``make test-intref``)
      - The 272-row region copy of the five regions cannot start before the
@@ -153,12 +175,13 @@ the requirements.
        refinement. The block-level target of 4,387 cycles per
        SB-reference is met.
    * - Cover points of the verification plan
-     - 355 of 542 testbench and bound bins
+     - COVBINS testbench and bound bins (``make coverage-report``)
      - The short cases do not reach every mode. ``doc/verification.rst``
-       section 5.2 lists each hole with its reason or the test that would
-       close it. Among them are an ABORT that meets the interpolator busy
-       with the aborted session, quanta cut short by an ABORT or a session
-       reset, and candidate ties decided by the vertical component.
+       section 5.2 names each hole with the test that would close it, and
+       ``make coverage-report`` fails on a hole that it does not name. No
+       case reaches an ABORT or a session reset of a granted quantum before
+       the source unit takes its first SB, although two were tried (held
+       source rows, and a session waiting for a window partition).
 
 3.2 Checks not finished
 -----------------------
@@ -170,47 +193,38 @@ the requirements.
    * - Check
      - State
    * - Formal proofs (``make formal``)
-     - Proved by k-induction with four sessions: the scheduler's safety
-       properties and its live bound (depth 12); the VoD wait bound for
-       WEIGHT up to 8 at any bandwidth setting (depth 5); quantum ends and
-       per-session token order on the descriptor engine (the 32-session
-       engine with sessions 4 to 31 idle); completion issue on the result
-       writer with the record writer cut out. Two bounded checks from reset
-       go with them: the descriptor engine's token order without the
-       invariants of its induction (depth 21) and the reset rule of
-       section 9.4 on the result writer (depth 12). They found two faults,
-       both fixed with a unit test each: a job slot read that met an
-       admission into the same slot returned the old job, and a RESET that
-       met a completion still waiting for the record writer let it be
-       written. The descriptor engine now repeats such a read. The depth of 21 does not reach the same clash on the grant
-       path, first reached at about step 20 with its wrong token at about
-       step 23; a depth of 25, run once outside ``make formal`` in about 13
-       minutes, passes. The proofs are of safety: no job-end or
-       completion is duplicated, reordered or skipped, but that each is
-       reached is not proved. The pipeline between the two units and the
-       record writer are not in any proof. Weights above 8 are not proved;
-       a run with every weight did not finish in 25 minutes. The tasks
-       run in ``make ci``.
-   * - Coverage (``make coverage``)
-     - Lines 97.6%, branches 97.9%, toggles 91.8% and cover bins 355 of 542,
-       measured on this landing's design before the descriptor engine's
-       slot-read fix. A cold run took 50 minutes with ``COV_JOBS=3`` on a
-       shared 8-core machine, more than the CI budget on eight cores leaves,
-       so it runs by hand and not in CI.
-   * - Interpolator code coverage
-     - 52.4% of lines and 68.8% of branches, every miss in
-       ``mme_interp_pkg.sv``, the only unit below 90% on its own. Not yet
-       examined.
-   * - Cover group for ties
-     - ``cg_tie`` recomputes the coarse ranking, the candidate ranking and
-       each partition's integer choice from the testbench memory. Its
-       partition choice still follows the two-center rule of the first
-       design, so its partition tie bins are sampled on that rule. Ties in
-       the fractional steps are not sampled. Bins that the specification
-       makes unreachable (BAD_DESCRIPTOR with RECORDS above 0, an invalid
-       64×64 partition, an unmapped APB access without PSLVERR) are still
-       in the groups. The bound groups connect to unit ports, so a port
-       rename breaks the coverage build, not ``make test``.
+     - Proved by k-induction with four sessions. On the scheduler: its
+       safety properties and live bound (depth 12), the VoD wait bound for
+       WEIGHT up to 8 (depth 5), three lemmas of the VoD bound at every
+       WEIGHT (depth 5), and grant progress in cycles at every WEIGHT (depth
+       10). On the descriptor engine: quantum ends, quantum progress and
+       per-session token order (the 32-session engine with sessions 4 to 31
+       idle). On the result writer, with the record writer cut out:
+       completion issue and completion progress. Two bounded checks from
+       reset go with them: the descriptor engine's token order without the
+       invariants of its induction (depth 21) and the reset rule of section
+       9.4 on the result writer (depth 12). The depth of 21 does not reach a
+       slot-read clash on the grant path, first reached at about step 20; a
+       depth of 25, run once outside ``make formal`` in about 13 minutes,
+       passes. The progress bounds hold with the token stream ready, the
+       grant taken at once, the completion base port ready, no record write
+       pending and no eligibility input changing during a wait. The job-end
+       of a job that is killed or reset before its SBs are issued leaves
+       through the flush path, which serves the lowest session first, and
+       has no proved bound. The VoD bound above weight 8 follows from the
+       lemmas by a counting argument that no tool checks. The pipeline
+       between the two units and the record writer are in no proof. The
+       tasks run in ``make ci``.
+   * - Coverage (``make coverage-report``)
+     - Lines COVLINE%, branches COVBRANCH% and cover bins COVBINS, toggles
+       COVTOGGLE% of the unit testbenches. The top-level simulator is built
+       without toggle coverage, because it made the top-level cases about 20
+       times slower. ``mme_interp_pkg.sv`` is excluded, because its
+       functions run only at elaboration to build a constant select table,
+       so no simulation reaches them (``doc/verification.rst`` section 3).
+       The same seed gives another random stream with coverage on, so the
+       mutant runs, built without coverage, do not apply the same stimulus
+       to a unit as ``make test``.
    * - Use case 2, fair sharing (``make fairness``)
      - The four cases pass, with the figures in the README. In the two runs
        above the cap, the live session rings a job per period faster than
@@ -244,30 +258,29 @@ the requirements.
        been laid out.
    * - Gate-level simulation of a synthesized netlist
      - Not run.
-   * - Fractional search unit test against the real interpolator
-     - Passes when built by hand with ``dv/unit/frac/tb_rtl_interp.f``
-       (3,111.0 cycles per SB at full search, 2,087.0 with quarter stop);
-       not part of ``make test``.
    * - Elaboration of the whole flattened design
      - Lowering the whole flattened design for the check passed 5 GB, so
        each unit is checked flattened on its own, and loops that cross a
        unit boundary are left to Verilator in ``make lint``. The largest
-       unit check (``frac``) takes 5.6 GB. Read multiplexer inputs for the
+       unit check (``frac``) took 3.74 GB at its last run. Read multiplexer inputs for the
        missing words of mapped arrays whose size is not a power of two are
        tied to zero before the check.
-   * - Mutant draw
-     - Row 5 left the table when its line went with the interpolator
-       rewrite, and no row has been drawn in its place. The coarse search
-       has no row, so ``make mutants MUTANTS=coarse`` selects none. Row
-       10's equivalence proof was not repeated.
+   * - Mutant table
+     - 33 rows, rows 31 to 34 from a second draw with its own seed, row 32 in
+       the coarse search. Row 5 left the table when its line went with the
+       interpolator rewrite. Rows 4 and 12 stay waived (Verilator wraps the
+       out-of-range read of row 4, and eqy on ``mme_axi_port`` did not finish
+       for row 12). Row 10 is proved equivalent by eqy in every mutant run.
+       The 33 rows were last run together before the final scheduler and
+       AXI port fixes; the rows of those two units were run again after them
+       and pass.
    * - Verible formatting (``make format-check``)
-     - Applied to coarse, common, desc, interp, intref, refcache, result and
-       top, not yet to axi_port, frac, regs, sched and source, and not in
-       ``make ci``. 22 statements sit between ``verilog_format: off`` and
-       ``on`` comments, because the formatter splits call arguments apart.
-       ``verible-verilog-lint`` reports 11 blocking assignments to
-       block-local temporaries inside ``always_ff`` in refcache and the
-       result writer, which were left as they are.
+     - Applied to every unit and to common and top, and checked first in
+       ``make lint``. 24 statements sit between ``verilog_format: off`` and
+       ``on`` comments, because the formatter splits call arguments or
+       parameter lists apart. ``verible-verilog-lint`` reports 11 blocking
+       assignments to block-local temporaries inside ``always_ff`` in
+       refcache and the result writer, which were left as they are.
 
 3.3 Weaknesses found by review
 ------------------------------
@@ -293,18 +306,22 @@ the requirements.
        client's other sessions, and never the other clients. Beside a flood
        of 16-beat window-failed reads, another client's read stream kept
        1,644 of its 1,665 requests in 4,000 cycles (``make test-axi_port``).
-   * - Pending fault merge in the AXI port
-     - A session holds one pending fault, the oldest job's. A fault can be
-       lost only when an older fault of a killed job is still pending across
-       a RESUME, the next descriptor fetch and a new failing request.
-       Closing it needs kill or RESUME information from the descriptor
-       engine in the port.
-   * - First live quantum after reset
-     - In the fair-share runs the first live quantum after reset came after
-       10 VoD SBs and was split 4 + 1 + 3, and in steady state a live
-       quantum of 3 follows a VoD quantum of 8 where section 8.2 gives 2 and
-       then 1. The long-run share is unaffected. Seen from the SB start trace
-       only, not yet traced in the scheduler.
+   * - Kill range in the AXI port
+     - The port drops the faults of killed jobs by one kill range per
+       session. A later kill of the same session that does not touch the
+       range replaces it. If transfers of the first killed jobs are still
+       outstanding then (for example a record write held by the slave), a
+       late fault of them reaches the descriptor engine, which clears its
+       own kill record at RESUME, so it halts the session again and flushes
+       the later jobs. The range also ends when a read 64 jobs past it is
+       checked, so a transfer of a killed job still outstanding after 64
+       later jobs is not covered.
+   * - Scheduler reference
+     - The grant reference reads the session configuration every cycle, so
+       the timing of register writes (``interface.rst`` section 3.5) is not
+       checked by it, and a change of RATE during a run is not modelled. It
+       runs in the short top-level cases and the fair-sharing cases, not in
+       the acceptance and isolation cases.
    * - 8-bit reference fills
      - A steady SB takes four beats a row instead of three, because a
        32-byte beat covers a strip pair that is not aligned to the new strips.
@@ -350,6 +367,6 @@ the requirements.
        on real searches never reached a region's edge column, which only
        the geometry check covers.
    * - Module length
-     - ``mme_frac.sv``, ``mme_coarse.sv`` (601 lines of logic) and
-       ``mme_top.sv`` (610, mostly instances) are past the 600-line guide.
-       ``mme_intref.sv`` is at 554 lines of logic.
+     - ``mme_top.sv`` (610 lines of logic, mostly instances) is past the
+       600-line guide. ``mme_regs.sv`` is at 564 and ``mme_intref.sv`` at 554
+       lines of logic.
