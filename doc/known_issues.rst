@@ -114,11 +114,11 @@ the requirements.
      - ``make synth UNIT=<unit>``
    * - Line and branch coverage of ``rtl/``
      - 90% each
-     - COVLINE% and COVBRANCH%
+     - 98.7% and 99.1%
      - ``make coverage-report``
    * - Cover bins of the verification plan
      - every bin
-     - COVBINS, every other bin named as a hole in
+     - 387 of 543, every other bin named as a hole in
        ``doc/verification.rst`` section 5.2
      - ``make coverage-report``
    * - Mutants killed
@@ -175,7 +175,7 @@ the requirements.
        refinement. The block-level target of 4,387 cycles per
        SB-reference is met.
    * - Cover points of the verification plan
-     - COVBINS testbench and bound bins (``make coverage-report``)
+     - 387 of 543 testbench and bound bins (``make coverage-report``)
      - The short cases do not reach every mode. ``doc/verification.rst``
        section 5.2 names each hole with the test that would close it, and
        ``make coverage-report`` fails on a hole that it does not name. No
@@ -216,8 +216,8 @@ the requirements.
        between the two units and the record writer are in no proof. The
        tasks run in ``make ci``.
    * - Coverage (``make coverage-report``)
-     - Lines COVLINE%, branches COVBRANCH% and cover bins COVBINS, toggles
-       COVTOGGLE% of the unit testbenches. The top-level simulator is built
+     - Lines 98.7%, branches 99.1% and cover bins 387 of 543, toggles
+       88.1% of the unit testbenches. The top-level simulator is built
        without toggle coverage, because it made the top-level cases about 20
        times slower. ``mme_interp_pkg.sv`` is excluded, because its
        functions run only at elaboration to build a constant select table,

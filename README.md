@@ -142,16 +142,18 @@ measured, with the checks that are not finished.
 | Read beats per SB, use case 1 | none | 713.9 | `make accept` |
 | Search quality, use case 4, testsrc2 jobs | within 4% | 6.04%, 6.35%, 3.71%, 8.43% (three miss) | `make quality` |
 | Search quality, use case 4, mandelbrot jobs | within 4% | 0.28%, 0.69%, 0.93%, 0.54% | `make quality` |
-| Fair sharing: VoD shares, weights 1, 1, 2, 2, 4, 4, 8, 8, three load cases | within 3% of the weighted share | equal to the weighted share above the live cap, within 1.5% of it below | `make fairness` |
-| Fair sharing: live session above its cap, full range and short jobs | up to its cap | 500 of 2,000 SB searches (cap 508) | `make fairness` |
+| Fair sharing: VoD shares, weights 1, 1, 2, 2, 4, 4, 8, 8, three load cases | within 3% of the weighted share | within 0.3% of the weighted share above the live cap, within 1.5% of it below | `make fairness` |
+| Fair sharing: grants against the scheduling rules | none | none in 2,097 grants of the four cases | `make fairness` |
+| Fair sharing: live session above its cap, full range and short jobs | up to its cap | 504 of 2,000 SB searches (cap 508) | `make fairness` |
 | Fair sharing: live session below its cap | all of its demand | 344 of 344 | `make fairness` |
-| Live start after a doorbell, under the condition of the bound | at most 40,000 cycles | 34,509 cycles | `make fairness` |
-| Partition refills, full range (estimate from re-fetched window beats) | none | 803, 306.7 fill beats per SB | `make fairness` |
+| Live start after a doorbell, under the condition of the bound | at most 40,000 cycles | 34,521 cycles | `make fairness` |
+| Partition refills, full range (estimate from re-fetched window beats) | none | 789, 306.9 fill beats per SB | `make fairness` |
 | Isolation: other sessions' records, throughput | identical, within 5% | byte-identical, 1.00% slower | `make isolation` |
 | Live start behind the slowest allowed neighbour | at most 40,000 cycles | 31,602 cycles | `make fairness` |
-| Line and branch coverage of rtl/ (design before the descriptor engine's slot-read fix) | 90% | 97.6%, 97.9% | `make coverage` |
-| Cover group bins, testbench and bound (same design) | all | 355 of 542 | `make coverage` |
-| Mutants | all killed but two waived and the equivalent | 26 of 29 killed, rows 4 and 12 waived, row 10 equivalent | `make mutants-ci` |
+| Line and branch coverage of rtl/ | 90% | 98.7%, 99.1% | `make coverage-report` |
+| Cover group bins, testbench and bound | all | 387 of 543, the others named as holes in doc/verification.rst | `make coverage-report` |
+| Mutants | all killed but two waived and the equivalent | 30 of 33 killed, rows 4 and 12 waived, row 10 equivalent | `make mutants-ci` |
+| Search quality in the model, two block centers at ±1 (trial rule, not in the RTL) | within 4% | 3.52%, 3.84%, 2.21%, 3.35% testsrc2; 0.18%, 0.57%, 0.58%, 0.44% mandelbrot | `make quality-rules` |
 | Proofs at four sessions | all proved | every task passes | `make formal` |
 | `.ci/run` wall time | 20 min on 8 cores, 60 min on 2 | 13 min 54 s on 8 cores; 25 min 10 s with `taskset -c 0,1` before the proofs joined `make ci`, which take 3 min 42 s more on the same two cores (`make -j2 formal`) | `.ci/run` |
 
