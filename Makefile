@@ -292,32 +292,49 @@ SYN_UNITS := $(if $(UNIT),$(UNIT),top)
 PNR_UNITS := $(if $(UNIT),$(UNIT),regs)
 # a timing run that has not ended in this many seconds fails
 SYN_TIMEOUT ?= 1800
+# SESSIONS builds a unit at a reduced session count, in its own folder
+SESSIONS   ?=
+SYN_DIR     = $(BUILD)/syn/$(1)$(if $(SESSIONS),-s$(SESSIONS))
 ORFS       = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-             DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=$(1) WORK_HOME=$(CURDIR)/$(BUILD)/syn/$(1) \
-             NUM_CORES=$(JOBS)
-ORFS_SUMMARY = $(BUILD)/syn/$(1)/reports/asap7/mme_$(1)/base/mme_$(2)_timing.txt
-# A summary without its slack, cell, flop or macro line prints no row and fails.
-SYN_ROW      = awk -v unit=$(1) '$$1 == "WC" && $$3 == "slack" { slack = sprintf("%+.1f ps", $$4) } \
-                 $$1 ~ /^(cells|flops|macros)$$/ { n[$$1] = $$2 } \
-                 END { if (slack == "" || !("cells" in n) || !("flops" in n) || !("macros" in n)) { \
-                   print "FAIL synth-" unit ": timing summary incomplete or missing"; exit 1 } \
-                   printf "| %s | %s | %s | %s | %s | `make synth UNIT=%s` |\n", \
-                   unit, slack, n["cells"], n["flops"], n["macros"], unit }' \
+             DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=$(1) WORK_HOME=$(CURDIR)/$(SYN_DIR) \
+             MME_SESSIONS=$(SESSIONS) NUM_CORES=$(JOBS)
+ORFS_SUMMARY = $(SYN_DIR)/reports/asap7/mme_$(1)/base/mme_$(2)_timing.txt
+# One README row per build from its timing summary. A missing summary, a
+# missing line or a line of no known form prints no row and fails.
+SYN_BUILD    = $(1)$(if $(SESSIONS), at $(SESSIONS) sessions)
+SYN_TARGET   = UNIT=$(1)$(if $(SESSIONS), SESSIONS=$(SESSIONS))
+SYN_ROW      = awk -v unit="$(call SYN_BUILD,$(1))" -v target="$(call SYN_TARGET,$(1))" \
+                 '$$1 == "WC" && $$2 == "max" && $$3 == "slack" && NF == 5 { slack = sprintf("%+.1f ps", $$4); next } \
+                 $$1 == "WC" && $$2 == "max" && $$3 ~ /^(from|to|levels)$$/ { next } \
+                 $$1 == "between" || $$1 == "paths" && $$2 == "between" { next } \
+                 $$1 ~ /^(cells|flops|macros|latches|loop|result)$$/ { n[$$1] = $$2; next } \
+                 { bad = bad " " NR } \
+                 END { if (bad != "" || slack == "" || !("cells" in n) || !("flops" in n) || !("macros" in n)) { \
+                   print "FAIL synth " unit ": timing summary missing, incomplete or not parsed (lines" bad ")"; exit 1 } \
+                   printf "| %s | %s | %s | %s | %s | `make synth %s` |\n", \
+                   unit, slack, n["cells"], n["flops"], n["macros"], target }' \
                  $(call ORFS_SUMMARY,$(1),synth)
 
-# One layout row: setup and hold per corner after routing, router
-# violations, cell area and utilization. A missing line fails.
-PNR_ROW      = awk -v unit=$(1) '$$2 ~ /^(max|min)$$/ && $$3 == "slack" { t[$$1 " " $$2] = sprintf("%+.1f ps", $$4) } \
-                 $$1 == "router" { drc = $$3 } $$1 == "cell" && $$2 == "area" { area = $$3 } \
-                 $$1 == "utilization" { util = $$2 } \
-                 END { if (!("WC max" in t) || !("BC max" in t) || !("WC min" in t) || !("BC min" in t) || \
-                         drc == "" || area == "" || util == "") { \
-                   print "FAIL pnr-" unit ": timing summary incomplete or missing"; exit 1 } \
-                   printf "| %s | %s | %s | %s | %s | %s | %s um2 | %s%% | `make pnr UNIT=%s` |\n", \
-                   unit, t["WC max"], t["BC max"], t["WC min"], t["BC min"], drc, area, util, unit }' \
+# One layout row: cells, area, utilization, setup and hold per corner after
+# routing, router violations and unrouted nets.
+PNR_ROW      = awk -v unit="$(call SYN_BUILD,$(1))" -v target="$(call SYN_TARGET,$(1))" \
+                 '$$1 ~ /^(WC|BC)$$/ && $$2 ~ /^(max|min)$$/ && $$3 == "slack" && NF == 5 { t[$$1 " " $$2] = sprintf("%+.1f ps", $$4); next } \
+                 $$1 ~ /^(WC|BC)$$/ && $$2 ~ /^(max|min)$$/ && $$3 ~ /^(from|to|levels)$$/ { next } \
+                 $$1 == "router" && $$2 == "violations" { drc = $$3; next } \
+                 $$1 == "unrouted" && $$2 == "nets" { open = $$3; next } \
+                 $$1 == "cell" && $$2 == "area" { area = $$3; next } \
+                 $$1 == "utilization" { util = $$2; next } \
+                 $$1 ~ /^(die|core|macro)$$/ { next } \
+                 $$1 ~ /^(cells|flops|macros|latches|loop|result)$$/ { n[$$1] = $$2; next } \
+                 { bad = bad " " NR } \
+                 END { if (bad != "" || !("WC max" in t) || !("BC max" in t) || !("WC min" in t) || !("BC min" in t) || \
+                         drc == "" || open == "" || area == "" || util == "" || !("cells" in n)) { \
+                   print "FAIL pnr " unit ": timing summary missing, incomplete or not parsed (lines" bad ")"; exit 1 } \
+                   printf "| %s | %s | %s um2 | %s%% | %s | %s | %s | %s | %s | %s | `make pnr %s` |\n", \
+                   unit, n["cells"], area, util, t["WC max"], t["BC max"], t["WC min"], t["BC min"], drc, open, target }' \
                  $(call ORFS_SUMMARY,$(1),final)
 
-.PHONY: synth synth-table pnr flow-home $(addprefix synth-,$(LINT_UNITS)) $(addprefix pnr-,$(LINT_UNITS))
+.PHONY: synth synth-table pnr pnr-table flow-home $(addprefix synth-,$(LINT_UNITS)) $(addprefix pnr-,$(LINT_UNITS))
 
 synth: $(addprefix synth-,$(SYN_UNITS))
 	@echo "synth: $(words $(SYN_UNITS)) builds timed"
@@ -329,6 +346,12 @@ synth-table:
 	@status=0; for u in $(SYN_UNITS); do \
 	  $(call SYN_ROW,$$u) || status=1; done; test $$status -eq 0
 
+pnr-table:
+	@echo "| Build | Cells | Cell area | Utilization | Setup WC | Setup BC | Hold WC | Hold BC | Router violations | Unrouted nets | Make target |"
+	@echo "|---|---|---|---|---|---|---|---|---|---|---|"
+	@status=0; for u in $(PNR_UNITS); do \
+	  $(call PNR_ROW,$$u) || status=1; done; test $$status -eq 0
+
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 	@echo "pnr: $(words $(PNR_UNITS)) layouts clean"
 
@@ -337,21 +360,70 @@ flow-home:
 
 $(addprefix synth-,$(LINT_UNITS)): synth-%: flow-home
 	@mkdir -p $(BUILD)/syn && rm -f $(call ORFS_SUMMARY,$*,synth)
-	$(call ORFS,$*) synth > $(BUILD)/syn/$*.log 2>&1 || { tail -n 30 $(BUILD)/syn/$*.log; exit 1; }
+	$(call ORFS,$*) synth > $(call SYN_DIR,$*).log 2>&1 || { tail -n 30 $(call SYN_DIR,$*).log; exit 1; }
 	timeout $(SYN_TIMEOUT) $(call ORFS,$*) RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=mme_timing run \
-	  >> $(BUILD)/syn/$*.log 2>&1 || { tail -n 30 $(BUILD)/syn/$*.log; echo "FAIL synth-$*: timing run"; exit 1; }
+	  >> $(call SYN_DIR,$*).log 2>&1 || { tail -n 30 $(call SYN_DIR,$*).log; echo "FAIL synth-$*: timing run"; exit 1; }
 	@cat $(call ORFS_SUMMARY,$*,synth)
 	@$(call SYN_ROW,$*)
 	@grep -q '^result *PASS' $(call ORFS_SUMMARY,$*,synth)
 
 $(addprefix pnr-,$(LINT_UNITS)): pnr-%: flow-home
 	@mkdir -p $(BUILD)/syn && rm -f $(call ORFS_SUMMARY,$*,final)
-	$(call ORFS,$*) finish > $(BUILD)/syn/$*-pnr.log 2>&1 || { tail -n 30 $(BUILD)/syn/$*-pnr.log; exit 1; }
+	$(call ORFS,$*) finish > $(call SYN_DIR,$*)-pnr.log 2>&1 || { tail -n 30 $(call SYN_DIR,$*)-pnr.log; exit 1; }
 	MME_STAGE=final timeout $(SYN_TIMEOUT) $(call ORFS,$*) RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=mme_timing run \
-	  >> $(BUILD)/syn/$*-pnr.log 2>&1 || { tail -n 30 $(BUILD)/syn/$*-pnr.log; echo "FAIL pnr-$*: timing run"; exit 1; }
+	  >> $(call SYN_DIR,$*)-pnr.log 2>&1 || { tail -n 30 $(call SYN_DIR,$*)-pnr.log; echo "FAIL pnr-$*: timing run"; exit 1; }
 	@cat $(call ORFS_SUMMARY,$*,final)
 	@$(call PNR_ROW,$*)
 	@grep -q '^result *PASS' $(call ORFS_SUMMARY,$*,final)
+
+# ============================================================================
+# Gate level
+# ============================================================================
+
+# The netlists that make synth wrote for GL_UNITS replace their RTL in the
+# top-level simulator, which then runs the smoke case. For Verilator, yosys
+# maps each ASAP7 cell to the function of its Liberty description, and the
+# RAM macros take syn/fakeram_models.sv. gl-reset runs dv/gl/tb_gl_reset.sv
+# in Icarus on each netlist of GL_RESET_UNITS with the platform's cell models,
+# starting from X. A missing netlist fails. Neither target is part of CI.
+GL_UNITS       ?= result
+GL_RESET_UNITS ?= result
+GL_BUILD       := $(BUILD)/gl
+GL_NETLIST      = $(BUILD)/syn/$(1)/results/asap7/mme_$(1)/base/1_2_yosys.v
+GL_LIB_DIR      = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+GL_CELL_LIBS   := AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
+                  SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz
+GL_MACROS      := fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64
+GL_STDCELL      = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GL_MODELS      := $(foreach u,$(GL_UNITS),$(GL_BUILD)/mme_$(u)_gl.v)
+GL_RTL         := -f $(COMMON_F) $(foreach u,$(filter-out $(GL_UNITS),$(UNITS)),-f rtl/$(u)/$(u).f) \
+                  -f rtl/top/top.f $(GL_MODELS) syn/fakeram_models.sv
+
+.PHONY: gl gl-top gl-reset $(addprefix gl-reset-,$(GL_RESET_UNITS))
+
+gl: gl-top gl-reset
+
+$(GL_BUILD)/mme_%_gl.v: flow-home
+	@test -f $(call GL_NETLIST,$*) || { echo "FAIL gl: no netlist of mme_$*, run make synth UNIT=$*"; exit 1; }
+	@mkdir -p $(GL_BUILD)
+	$(YOSYS) -q -l $(GL_BUILD)/mme_$*_gl.log -p "$(foreach l,$(GL_CELL_LIBS),read_liberty -ignore_miss_func $(GL_LIB_DIR)/asap7sc7p5t_$(l);) \
+	  read_liberty -lib $(foreach m,$(GL_MACROS),$(GL_LIB_DIR)/$(m).lib); read_verilog $(call GL_NETLIST,$*); \
+	  hierarchy -check -top mme_$*; flatten; opt_clean; write_verilog -noattr $@"
+
+gl-top: $(GL_MODELS)
+	$(MAKE) --no-print-directory test-top-smoke TOP_BUILD=$(GL_BUILD)/top TOP_RTL="$(GL_RTL)" \
+	  TOP_SOURCE="$(TOP_SOURCE) $(GL_MODELS) syn/fakeram_models.sv"
+
+gl-reset: $(addprefix gl-reset-,$(GL_RESET_UNITS))
+
+$(addprefix gl-reset-,$(GL_RESET_UNITS)): gl-reset-%: flow-home
+	@test -f $(call GL_NETLIST,$*) || { echo "FAIL gl-reset-$*: no netlist of mme_$*, run make synth UNIT=$*"; exit 1; }
+	@mkdir -p $(GL_BUILD)
+	iverilog -g2012 -DGL_$(shell echo $* | tr a-z A-Z) -s tb_gl_reset -o $(GL_BUILD)/reset_$*.vvp dv/gl/tb_gl_reset.sv \
+	  $(call GL_NETLIST,$*) syn/fakeram_models.sv $(wildcard $(GL_STDCELL)/*RVT*.v) $(GL_STDCELL)/empty.v \
+	  > $(GL_BUILD)/reset_$*.log 2>&1 || { tail -n 20 $(GL_BUILD)/reset_$*.log; exit 1; }
+	vvp -n $(GL_BUILD)/reset_$*.vvp | tee -a $(GL_BUILD)/reset_$*.log
+	@grep -q '^PASS' $(GL_BUILD)/reset_$*.log && ! grep -q '^FAIL' $(GL_BUILD)/reset_$*.log
 
 # ============================================================================
 # Mutants

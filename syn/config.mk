@@ -15,10 +15,24 @@ MME_LISTS := rtl/common/common.f \
              $(if $(filter top,$(UNIT)),$(foreach u,$(MME_UNITS),rtl/$(u)/$(u).f)) \
              rtl/$(UNIT)/$(UNIT).f
 
+# A reduced build sets the package's session count to MME_SESSIONS in a copy
+# of the package, for units too large to lay out at 32 sessions. The copy
+# fails the build when the constant is not found.
+MME_PKG := rtl/common/mme_pkg.sv
+ifneq ($(MME_SESSIONS),)
+MME_PKG_COPY := $(or $(WORK_HOME),.)/mme_pkg.sv
+$(shell mkdir -p $(dir $(MME_PKG_COPY)) && \
+  sed 's/NumSessions = 32;/NumSessions = $(MME_SESSIONS);/' $(MME_ROOT)/$(MME_PKG) > $(MME_PKG_COPY).tmp && \
+  grep -q 'NumSessions = $(MME_SESSIONS);' $(MME_PKG_COPY).tmp && mv $(MME_PKG_COPY).tmp $(MME_PKG_COPY))
+MME_SOURCES = $(patsubst $(MME_ROOT)/$(MME_PKG),$(abspath $(MME_PKG_COPY)),$(addprefix $(MME_ROOT)/,$(shell cd $(MME_ROOT) && cat $(MME_LISTS))))
+else
+MME_SOURCES = $(addprefix $(MME_ROOT)/,$(shell cd $(MME_ROOT) && cat $(MME_LISTS)))
+endif
+
 export PLATFORM             = asap7
 export DESIGN_NAME          = mme_$(UNIT)
 export DESIGN_NICKNAME      = mme_$(UNIT)
-export VERILOG_FILES        = $(addprefix $(MME_ROOT)/,$(shell cd $(MME_ROOT) && cat $(MME_LISTS)))
+export VERILOG_FILES        = $(MME_SOURCES)
 export VERILOG_INCLUDE_DIRS = $(MME_ROOT)/rtl/common
 export VERILOG_DEFINES      = -D SYNTHESIS -D MME_FAKERAM
 export SDC_FILE             = $(MME_ROOT)/syn/constraint.sdc

@@ -124,6 +124,30 @@ if {$stage ne "synth"} {
 }
 
 # ============================================================================
+# Unrouted nets
+# ============================================================================
+
+# A signal net with two or more terminals and no routed wire is unrouted.
+if {$stage ne "synth"} {
+  set unrouted 0
+  foreach net [$block getNets] {
+    if {[$net getSigType] in {POWER GROUND} || [$net isSpecial]} {
+      continue
+    }
+    if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+      continue
+    }
+    if {[$net getWire] eq "NULL"} {
+      incr unrouted
+    }
+  }
+  puts $out [format "%-24s %s" "unrouted nets" $unrouted]
+  if {$unrouted > 0} {
+    incr failures
+  }
+}
+
+# ============================================================================
 # Worst paths per corner
 # ============================================================================
 
@@ -172,6 +196,45 @@ foreach corner $corners {
     report_checks -path_delay $check -corner $corner -fields {fanout} \
       -digits 1 >> $detail
   }
+  if {$stage ne "synth"} {
+    report_clock_skew -corner $corner -digits 1 >> $detail
+  }
+}
+
+# ============================================================================
+# Paths between units
+# ============================================================================
+
+# In the whole design, the worst setup paths that start in one unit and end
+# in another are listed, among the worst paths to 5,000 endpoints. A unit is
+# the first level of the instance name, and ports and top-level cells count
+# as the top.
+proc unit_of {pin} {
+  set first [lindex [split [get_full_name $pin] /] 0]
+  return [expr {[string match u_* $first] && [string first / [get_full_name $pin]] > 0 ? $first : "top"}]
+}
+
+if {$::env(DESIGN_NAME) eq "mme_top"} {
+  set crossing 0
+  set path_ends [find_timing_paths -path_delay max -corner WC -group_path_count 5000 \
+    -endpoint_path_count 1 -unique_paths_to_endpoint]
+  foreach end $path_ends {
+    set pins [[$end path] pins]
+    while {[llength $pins] > 1 && [sta::is_clock [lindex $pins end-1]]} {
+      set pins [lrange $pins 0 end-1]
+    }
+    set launch_pin  [lindex $pins end]
+    set capture_pin [$end pin]
+    if {[unit_of $launch_pin] eq [unit_of $capture_pin]} {
+      continue
+    }
+    incr crossing
+    if {$crossing <= 10} {
+      puts $out [format "%-24s %.1f ps %s to %s" "between units $crossing" \
+        [sta::time_sta_ui [$end slack]] [get_full_name $launch_pin] [get_full_name $capture_pin]]
+    }
+  }
+  puts $out [format "%-24s %s of %s" "paths between units" $crossing [llength $path_ends]]
 }
 
 # ============================================================================
