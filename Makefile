@@ -323,15 +323,16 @@ PNR_ROW      = awk -v unit="$(call SYN_BUILD,$(1))" -v target="$(call SYN_TARGET
                  $$1 == "router" && $$2 == "violations" { drc = $$3; next } \
                  $$1 == "unrouted" && $$2 == "nets" { open = $$3; next } \
                  $$1 == "cell" && $$2 == "area" { area = $$3; next } \
+                 $$1 == "standard" && $$2 == "cells" { std = $$3; next } \
                  $$1 == "utilization" { util = $$2; next } \
                  $$1 ~ /^(die|core|macro)$$/ { next } \
                  $$1 ~ /^(cells|flops|macros|latches|loop|result)$$/ { n[$$1] = $$2; next } \
                  { bad = bad " " NR } \
                  END { if (bad != "" || !("WC max" in t) || !("BC max" in t) || !("WC min" in t) || !("BC min" in t) || \
-                         drc == "" || open == "" || area == "" || util == "" || !("cells" in n)) { \
+                         drc == "" || open == "" || area == "" || util == "" || std == "") { \
                    print "FAIL pnr " unit ": timing summary missing, incomplete or not parsed (lines" bad ")"; exit 1 } \
                    printf "| %s | %s | %s um2 | %s%% | %s | %s | %s | %s | %s | %s | `make pnr %s` |\n", \
-                   unit, n["cells"], area, util, t["WC max"], t["BC max"], t["WC min"], t["BC min"], drc, open, target }' \
+                   unit, std, area, util, t["WC max"], t["BC max"], t["WC min"], t["BC min"], drc, open, target }' \
                  $(call ORFS_SUMMARY,$(1),final)
 
 .PHONY: synth synth-table pnr pnr-table flow-home $(addprefix synth-,$(LINT_UNITS)) $(addprefix pnr-,$(LINT_UNITS))
@@ -347,7 +348,7 @@ synth-table:
 	  $(call SYN_ROW,$$u) || status=1; done; test $$status -eq 0
 
 pnr-table:
-	@echo "| Build | Cells | Cell area | Utilization | Setup WC | Setup BC | Hold WC | Hold BC | Router violations | Unrouted nets | Make target |"
+	@echo "| Build | Standard cells | Cell area | Utilization | Setup WC | Setup BC | Hold WC | Hold BC | Router violations | Unrouted nets | Make target |"
 	@echo "|---|---|---|---|---|---|---|---|---|---|---|"
 	@status=0; for u in $(PNR_UNITS); do \
 	  $(call PNR_ROW,$$u) || status=1; done; test $$status -eq 0
@@ -386,8 +387,8 @@ $(addprefix pnr-,$(LINT_UNITS)): pnr-%: flow-home
 # RAM macros take syn/fakeram_models.sv. gl-reset runs dv/gl/tb_gl_reset.sv
 # in Icarus on each netlist of GL_RESET_UNITS with the platform's cell models,
 # starting from X. A missing netlist fails. Neither target is part of CI.
-GL_UNITS       ?= result
-GL_RESET_UNITS ?= result
+GL_UNITS       ?= result desc
+GL_RESET_UNITS ?= result sched desc
 GL_BUILD       := $(BUILD)/gl
 GL_NETLIST      = $(BUILD)/syn/$(1)/results/asap7/mme_$(1)/base/1_2_yosys.v
 GL_LIB_DIR      = $(FLOW_HOME)/platforms/asap7/lib/NLDM

@@ -17,13 +17,15 @@ MME_LISTS := rtl/common/common.f \
 
 # A reduced build sets the package's session count to MME_SESSIONS in a copy
 # of the package, for units too large to lay out at 32 sessions. The copy
-# fails the build when the constant is not found.
+# fails the build when the constant is not found, and it is rewritten only
+# when it changes, because every step of the flow reads this file again.
 MME_PKG := rtl/common/mme_pkg.sv
 ifneq ($(MME_SESSIONS),)
 MME_PKG_COPY := $(or $(WORK_HOME),.)/mme_pkg.sv
 $(shell mkdir -p $(dir $(MME_PKG_COPY)) && \
   sed 's/NumSessions = 32;/NumSessions = $(MME_SESSIONS);/' $(MME_ROOT)/$(MME_PKG) > $(MME_PKG_COPY).tmp && \
-  grep -q 'NumSessions = $(MME_SESSIONS);' $(MME_PKG_COPY).tmp && mv $(MME_PKG_COPY).tmp $(MME_PKG_COPY))
+  grep -q 'NumSessions = $(MME_SESSIONS);' $(MME_PKG_COPY).tmp && \
+  { cmp -s $(MME_PKG_COPY).tmp $(MME_PKG_COPY) && rm $(MME_PKG_COPY).tmp || mv $(MME_PKG_COPY).tmp $(MME_PKG_COPY); })
 MME_SOURCES = $(patsubst $(MME_ROOT)/$(MME_PKG),$(abspath $(MME_PKG_COPY)),$(addprefix $(MME_ROOT)/,$(shell cd $(MME_ROOT) && cat $(MME_LISTS))))
 else
 MME_SOURCES = $(addprefix $(MME_ROOT)/,$(shell cd $(MME_ROOT) && cat $(MME_LISTS)))

@@ -82,19 +82,25 @@ if {$stage ne "synth"} {
   set dbu        [$block getDbUnitsPerMicron]
   set cell_area  0.0
   set macro_area 0.0
+  set logic      0
   foreach inst [$block getInsts] {
     set master [$inst getMaster]
+    set type   [$master getType]
     set area   [expr {double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
     if {[$master isBlock]} {
       set macro_area [expr {$macro_area + $area}]
-    } elseif {[$master getType] ne "CORE_SPACER"} {
+    } elseif {$type ne "CORE_SPACER"} {
       set cell_area [expr {$cell_area + $area}]
+      if {$type ne "CORE_WELLTAP" && ![string match ENDCAP* $type]} {
+        incr logic
+      }
     }
   }
   set die       [$block getDieArea]
   set core      [$block getCoreArea]
   set die_area  [expr {double([$die dx]) * [$die dy] / $dbu / $dbu}]
   set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
+  puts $out [format "%-24s %s" "standard cells" $logic]
   puts $out [format "%-24s %.1f x %.1f um" "die size" \
     [expr {double([$die dx]) / $dbu}] [expr {double([$die dy]) / $dbu}]]
   puts $out [format "%-24s %.1f um2" "die area" $die_area]
