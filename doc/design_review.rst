@@ -13,7 +13,8 @@ The architecture was reviewed against the requirements before design work.
 Each finding was worked through as a concrete case on shared state, full
 queues, errors or resets in mid-operation, or as a recomputed budget, and the
 architecture was then fixed. Rows 12 to 15 come from a second pass over the
-fixed architecture. The fixes are part of ``interface.rst`` and
+fixed architecture, and rows 16 to 19 from grant-by-grant checking of the
+scheduler and review of the fault path in later work. The fixes are part of ``interface.rst`` and
 ``architecture.rst``.
 
 The table below gives each failing case, its severity, the fix and the test
@@ -167,11 +168,137 @@ or run that covers it.
      - The session passes through RESETTING and returns to IDLE only when
        none of its tokens and none of its reads or writes remain.
      - Top-level test session_reset_backpressure (passes)
+   * - 16
+     - After a global or session reset the live cap bucket held one token,
+       not 256 × DEPTH. The first 8-SB job of a live session that starts
+       after 10 VoD SBs was granted 3 SBs, then 1, then the rest as the
+       bucket refilled.
+     - Low
+     - The bucket is full after reset and after a session clear.
+     - Scheduler unit test case live_first_quantum and the grant reference
+       of every unit and fair-sharing run (pass)
+   * - 17
+     - A live token quantum of 2 ends after 0 SBs because its session halts.
+       Both tokens were taken at the grant and never returned, so the next
+       grant went to a VoD session although the live session still held a
+       token by the rules of section 8.3.
+     - Medium
+     - A token quantum is charged at its end, by the SBs accepted.
+     - Scheduler unit test case live_zero_quantum, and the grant reference
+       (pass; both fail on the design before the fix)
+   * - 18
+     - A session is reset while its token quantum of 8 has accepted 3 SBs.
+       The clear fills the bucket, and the quantum end that follows two
+       cycles later takes 3 SBs from it, so the next live job is granted 5
+       SBs instead of 8.
+     - Low
+     - A session clear between a grant and its end cancels the end's
+       charge.
+     - Scheduler unit test case live_clear_in_quantum (passes, fails on the
+       design before the fix)
+   * - 19
+     - Job k of a session takes a read fault and is killed while other
+       reads or a record write of it are outstanding. The session is
+       resumed and job k + 1 is fetched. Job k's late error responses arrive
+       with job k + 1's own failing read. The port kept one pending fault
+       per session, the oldest job's, so job k + 1's fault was lost and the
+       job could complete OK on error beats. Job k's late fault was also
+       taken after RESUME as live, which halted the session again and
+       flushed job k + 1.
+     - High
+     - The AXI port follows kills and completions and drops every fault of
+       a killed job, except a write fault of a job whose completion has
+       been issued, which is the completion write's own fault. A live job's
+       fault ranks ahead of a killed job's.
+     - Top-level tests fault_after_resume and write_fault_after_resume
+       (fail on the design before the fix), and the fault order cases of
+       the AXI port unit test (pass)
 
-2 Status
+2 Review of the block center rule
+=================================
+
+The trial rule of ``architecture.rst`` section 11.2 (two centers per 16×16
+block at ±1) was reviewed against the requirements and that section alone,
+before any change to the specification or the RTL. Nothing below has been
+simulated, because the rule is in the model only. The table below gives each
+failing case, its severity, the fix to make before the rule is adopted and
+the test or run that would cover it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 1
+     - With the block copy in series the rule costs 3,262.6 + 288 + 832 =
+       4,382.6 cycles per SB-reference on the measured period, and 4,459.1
+       on the 3,339.1 cycles of integer refinement, which misses 4,387.
+     - Medium
+     - The overlap of the block copy with the ±4 scans is a requirement of
+       the rule, and the estimate is quoted with the copy overlapped only.
+     - ``make accept`` with 10-bit, three-reference jobs at 400-cycle
+       latency, once the rule is in the RTL
+   * - 2
+     - The block copy writes the region slot one row a cycle from cycle 720
+       to 1,552 while the ±4 scans read four rows of the slot in every cycle.
+       With single-port row banks every copy write meets a scan read, so the
+       copy stalls and runs in series (row 1).
+     - Medium
+     - The 32 block regions get RAMs of their own, banked by row and block
+       column, so the copy never writes a bank that the scans read.
+     - Integer refinement unit test with an assertion that the block scans
+       start by cycle 3,339
+   * - 3
+     - A 10-bit window refill of 2,016 beats at 400-cycle latency can start
+       only at the partition release. Released at cycle 1,552 it ends at
+       3,968, past a period of about 3,551 to 3,627, so each such SB stalls
+       about 400 cycles. Released at 720 today it ends at 3,136.
+     - Medium
+     - The block copy starts when the token arrives, because the block
+       centers are known then, in partition read cycles that the candidate
+       checks leave idle, or strips are freed one at a time once no pending
+       copy reads them.
+     - ``make accept`` and ``make fairness`` refill runs with the rule in
+       the RTL
+   * - 4
+     - A session is aborted at cycle 1,000, after the copy of A and Bq and
+       before the end of the block copy. If the abort cancels the copy while
+       the release waits for the end of the block copy, the partition is
+       never released and the next session given it never gets a fill.
+     - Low
+     - An abort ends either copy phase at a row boundary and the partition
+       is released within a stated bound.
+     - Directed top-level test with an abort inside cycles 720 to 1,552,
+       and an assertion that every partition taken is released
+   * - 5
+     - The region cost is given for one slot. Two slots add 43,264 samples
+       (84.5 KiB), and the block read returns 416 samples a cycle, wider
+       than any read of A or Bq.
+     - Low
+     - The two-slot total and the read width are given in section 11.4 and
+       checked by synthesis.
+     - ``make synth UNIT=refcache``
+   * - 6
+     - The proposed text for coarse search says "with the same tie rule"
+       for block offsets without naming it. With equal block sums at (1, −1)
+       and (−1, 0), raster order gives (4, −4) and a tie by vector cost
+       gives (−4, 0), so a model and an RTL written apart can differ.
+     - Low
+     - The specification text names the rule (lower dy, then lower dx) and
+       gives the averaged planes their own symbols.
+     - Directed test with equal block sums at two offsets
+
+3 Status
 ========
 
-Every test named as passing runs in ``make test`` and passes on the design.
-The fair-sharing cases of row 5 are written but have not been run on the
-design, and the refill count of row 10 is not reported, so those two rows are
-still open. doc/known_issues.rst lists them.
+Every test named as passing in section 1 runs in ``make test``, or in
+``make fairness`` and ``make isolation`` where the row names a fair-sharing
+or isolation case, and passes on the design. The refill count of row 10 is
+an estimate from window-fill beats fetched again, because no register
+counts refills. The rows of section 2 stay open until the block center rule
+is put into the specification and the RTL, and ``doc/known_issues.rst``
+lists them.

@@ -30,14 +30,29 @@ The goal is the one of the requirements: 90% of the RTL's lines and of its
 branches, every exclusion with a written reason, and every cover point of
 section 4 hit. Toggle coverage is reported as well, without a goal.
 
-``make coverage`` measures it. It builds every unit testbench and the
-top-level simulator again with ``--coverage-line --coverage-toggle
---coverage-user`` in ``build/cov``, the top with the cover files of
-``dv/tb/cover.f``, runs the same unit tests and the same short top-level
-cases as ``make test``, ``COV_JOBS`` (default 2) at a time, and has each run
-write its own data file. ``verilator_coverage`` merges them into
-``merged.dat`` and ``merged.info`` and annotates the sources in
-``build/cov/annotate``. ``dv/tb/cov_report.py`` then prints the figures.
+Coverage is measured on the simulators of ``make test`` itself, so the suite
+runs once. Every unit testbench is built with ``--coverage-line
+--coverage-toggle --coverage-user``, and the top-level simulator with
+``--coverage-line --coverage-user`` and the cover files of
+``dv/tb/cover.f``. Each simulation writes its own data file to
+``build/cov/data/<test>.dat``, which ``make test`` empties first.
+
+The toggle figures come from the unit testbenches, which together
+instantiate every unit but the top's connections. Toggle points in the top
+made its cases about 20 times slower (``smoke`` took 48.6 s of CPU time
+instead of 2.2 s), and 83% of the time went to the interpolator's filter
+lines, where every intermediate sum is then kept and compared on every
+clock.
+
+``make coverage-report`` checks that every simulation of the suite left its
+file, merges them with ``verilator_coverage`` into ``build/cov/merged.dat``
+and ``merged.info``, annotates the sources in ``build/cov/annotate`` and runs
+``dv/tb/cov_report.py``, whose output is kept in ``build/cov/report.txt``.
+``make ci`` runs it after ``make test``, and ``make coverage`` runs both by
+hand. A long case run after ``make test`` (``make accept``, ``fairness`` or
+``isolation``) adds its own data file, which the next report includes.
+``COVERAGE=0`` builds the simulators without coverage, in ``build/top-plain``
+for the top, and the mutant runs use it because no row reads coverage.
 
 The figures are taken as follows.
 
@@ -52,24 +67,38 @@ The figures are taken as follows.
 * A point counts as hit when any instance of its module hits it, under any
   parameters, so a unit that runs in its own testbench and in the top is
   counted once.
+* The files of section 3 are left out.
 * ``--coverage-expr`` is available in Verilator 5.052 but is not used.
 * Cover group bins are read from the data file, by the bin names that the
   cover groups write there. ``get_coverage()`` returns 0 in this Verilator,
-  so it is not used. A cover group of the plan that is missing from the data
-  fails the target.
+  so it is not used.
 
-The target exits non-zero when a figure cannot be produced: a build that
-fails, a data file that cannot be parsed, no RTL point in the data or a
-missing cover group. A run that writes no data file (a case that stops on
-``$fatal``) is named in the output. The target does not fail on a figure
-below the goal.
+A bin that ``make test`` does not hit is accounted for when a row of the
+table in section 5.2 names it. A row names bins by the names that the report
+prints, written as literals such as ``cg_job.cp_session.session[1*]``, in
+which ``*`` stands for any text. The row gives the long run that hits them
+or, for a hole that no test reaches yet, the test that would close it. Open holes are listed in
+``known_issues.rst`` as well. A bin that the specification makes unreachable
+is removed from its group (section 4.2) and is not listed. A row whose bins
+are all hit is printed, so that it can be removed.
+
+``make coverage-report`` fails when any of the following holds.
+
+* A simulation of ``make test`` left no data file. A case that stops on
+  ``$fatal`` writes none.
+* A line of the data cannot be parsed, or the data holds no RTL point.
+* An exclusion of section 3 matches no point.
+* A cover group of section 4 has no data.
+* Lines or branches of ``rtl/`` are below 90%. Each unit's figure is
+  printed, and a unit below the goal on its own does not fail the target.
+* A bin is not hit and no row of section 5.2 names it.
 
 3 Exclusions
 ============
 
-No point is removed from the figures. The code below has no point in the
-data because it is not part of the simulated build, and the reason is given
-for each.
+The exclusions below are applied by ``dv/tb/cov_report.py``, which prints
+the number of points that each removes. The following table gives the
+reason for each.
 
 .. list-table::
    :header-rows: 1
@@ -77,6 +106,16 @@ for each.
 
    * - Code
      - Reason
+   * - ``rtl/interp/mme_interp_pkg.sv``, every line and branch point
+     - The package holds constants, types and the three functions
+       (``tap_of``, ``make_select``, ``make_select_table``) that compute the
+       constant ``SelectTable``. Verilator calls them while it elaborates
+       the parameter, and no simulation calls them, so their 17 points stay
+       at 0 in every run. The table that they compute is checked through the
+       interpolator's outputs, against the testbench's own taps, by
+       ``test-interp``.
+       A function added to the package for use at run time would fall under
+       this exclusion, so it belongs in a module.
    * - ASAP7 macro branch of the RAM wrappers
      - It is selected only for synthesis, where the wrapper instantiates the
        fakeram macros. Simulation elaborates the behavioural branch, so the
@@ -90,7 +129,7 @@ for each.
 ==============
 
 The cover groups are in ``dv/tb/tb_mme_cover.sv``, bound into
-``tb_mme_top`` and compiled only into the coverage build. They sample what
+``tb_mme_top`` and compiled into its coverage build (section 2). They sample what
 the testbench sees at the ports: APB accesses, AXI traffic, the descriptors
 that the block reads and the records and completions that it writes. The
 session of a descriptor or a completion is found from the ring registers
@@ -129,7 +168,7 @@ table.
        window past the left, right, top or bottom frame edge
    * - ``cg_completion``
      - Every completion written
-     - STATUS 0 to 6, RECORDS zero or not, their cross, class
+     - STATUS 0 to 6, RECORDS zero or not, their pairs, class
    * - ``cg_state``
      - Every read of a session STATUS
      - STATE (4), ERROR in HALTED for codes 1 to 5
@@ -159,7 +198,10 @@ table.
      - AR, AW and W held by the slave
 
 The testbench drives PSTRB as 0xF in every access, so the refused partial
-write of section 3.1 is not stimulated and has no point.
+write of section 3.1 is not stimulated and has no point. A cross whose bins
+include a pair that the specification rules out is written as a coverpoint
+with one bin for each reachable pair, because this Verilator ignores
+``binsof``. Section 4.2 lists the pairs left out.
 
 4.1 Points bound to unit ports
 ------------------------------
@@ -168,7 +210,7 @@ Some items of the specification leave no trace at the ports of the block or
 in memory. Their cover groups are bound to the ports of the unit that sees
 them, so no RTL body is edited and nothing is added to the shipped build.
 The files are listed in ``dv/tb/cover.f`` and compiled only into the
-coverage build of the top. The scheduler's ``granted_kind_q`` is the one
+coverage build of the top, which ``make test`` runs. The scheduler's ``granted_kind_q`` is the one
 internal signal that is read. The groups are listed in the following table.
 
 .. list-table::
@@ -182,9 +224,10 @@ internal signal that is read. The groups are listed in the following table.
      - ``mme_desc``
      - The cause that ended each quantum (section 8.1), decided from the
        grant, the end report and what the session met in between: every
-       granted SB accepted, a session reset, an abort, a halt on a fault,
-       or otherwise the job out of SBs. Each early cause also with no SB
-       accepted. The granted count (1, 2 to 7, 8).
+       granted SB accepted, a session reset, an abort or a halt on a fault.
+       Each early cause also with no SB accepted. The granted count (1, 2
+       to 7, 8). An early end with none of these causes has no bin and is
+       printed.
    * - ``cg_grant``
      - ``mme_sched``
      - Every grant by the rule of section 8.2 that made it (live with a
@@ -208,28 +251,82 @@ internal signal that is read. The groups are listed in the following table.
        the oldest SB token that fractional search holds.
    * - ``cg_tie``
      - ``mme_result``
-     - Ties that the order of section 6.5 has to break: two offsets with
-       equal CSAD for the first and for the second coarse candidate
-       (decided by dy or dx), two of the five candidates with equal J, and
-       a partition whose best vector of the evaluated set has the same J
-       as the next (decided by C, vy or vx), with the partition size
+     - Ties that the order of section 6.5 has to break. Two offsets with
+       equal CSAD for the first and for the second coarse candidate, and
+       two with equal QSAD for a quadrant candidate (decided by dy or dx).
+       Two of the five candidates with equal 64×64 J for center A, and two
+       of the six with equal 32×32 J for a quadrant center. A partition
+       whose best vector of its evaluated set has the same J as the next,
+       with the partition size. A fractional step whose best vector has
+       the same J as the next, with the step (half, quarter, eighth). The
+       last four are decided by C, vy or vx.
 
 ``cg_tie`` takes each searched SB as it enters the result writer and
-computes its coarse ranking, its candidate ranking and every partition's
-integer choice again from the planes in the testbench memory, by sections
-6.1 to 6.6. LEFT and ABOVE come from this computation for the earlier SBs of
-the job. Ties in the fractional steps are not sampled, because the monitor
-does not interpolate.
+computes again, from the planes in the testbench memory, its coarse
+ranking, its quadrant candidates, center A and the four quadrant centers by
+the per-quadrant rule of section 6.6, every partition's integer choice over
+the square of A, or of A and its quadrant's center, and the fractional steps
+of section 6.7 with the interpolation of section 6.8. LEFT and ABOVE come
+from this computation for the earlier SBs of the job. Ties are sampled
+between the chosen vector and the next in the order, and in the candidate
+rankings between neighbours in the order. At the end of a run the monitor
+prints how many of the SBs it computed equal their record in memory bit for
+bit, as a check of the monitor itself.
+
+4.2 Bins left out
+-----------------
+
+The pairs below are ruled out by the specification, so the cover groups
+have no bin for them. The following table gives the reason for each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Group
+     - Pair left out
+     - Reason
+   * - ``cg_completion``
+     - BAD_DESCRIPTOR with RECORDS above 0
+     - A job of an invalid descriptor has no SB and completes with
+       RECORDS = 0 (``interface.rst`` section 5.3).
+   * - ``cg_entry``
+     - Invalid 64×64 partition
+     - The 64×64 partition holds sample (64 sx, 64 sy), which lies inside
+       the frame for every SB of the frame (section 5.4 and 6.1).
+   * - ``cg_apb``
+     - Read or write of an unmapped address without PSLVERR
+     - Every access to an address that no register occupies is refused
+       (section 3.1).
+   * - ``cg_apb``
+     - Read of a global register with PSLVERR
+     - Every offset of 0x00 to 0x1C holds a register, and no read of a
+       register is refused (sections 3.1 and 3.3).
+   * - ``cg_read``
+     - Descriptor burst of 1 or of 16 beats
+     - A descriptor is fetched as one burst of 2 beats (section 7.3).
+   * - ``cg_read``
+     - Source burst of 16 beats
+     - A source burst holds one row of at most 64 samples from a column
+       that is a multiple of 64, which is at most 128 bytes from a 32-byte
+       boundary, so at most 4 beats (sections 5.2 and 7.3).
+   * - ``cg_quantum``
+     - Quantum ended by its job running out of SBs, also with no SB
+       accepted
+     - A grant is bounded by the SBs left in its job (section 8.2), and a
+       job loses SBs only by acceptance or by a kill, which comes from a
+       fault, an abort or a session reset and is classed as such. The
+       monitor prints such an end if it ever sees one.
 
 5 Results
 =========
 
-The figures below were measured by one cold run of ``make coverage`` with
-``COV_JOBS=3``, on the design with the per-quadrant refinement centers,
-before the descriptor engine's fix for a job slot read that meets an
-admission. All 12 unit runs and all 30 short top-level cases passed and
-wrote their data files. The following table gives the figures
-over ``rtl/``.
+The figures below were measured by ``make test`` with ``JOBS=2
+TEST_JOBS=2`` and ``make coverage-report`` on the design of this landing.
+All 47 runs of the suite passed (12 unit testbenches, the model self-test
+and 34 short top-level cases), and ``test-frac_interp`` passed in its own
+run of the same build options. Every simulation wrote its data file. The
+following table gives the figures over ``rtl/``.
 
 .. list-table::
    :header-rows: 1
@@ -241,199 +338,204 @@ over ``rtl/``.
      - Figure
    * - Source lines
      - 90%
-     - 4,230 of 4,332
-     - 97.6%
+     - 4,327 of 4,386
+     - 98.7%
    * - Branches
      - 90%
-     - 1,321 of 1,350
-     - 97.9%
+     - 1,342 of 1,358
+     - 98.8%
    * - Line blocks
      - none
-     - 878 of 911
-     - 96.4%
-   * - Toggles
+     - 897 of 922
+     - 97.3%
+   * - Toggles, unit testbenches
      - none
-     - 125,834 of 137,052
-     - 91.8%
+     - 118,004 of 134,956
+     - 87.4%
    * - Cover group bins
      - every bin
-     - 355 of 542
-     - 65.5%
+     - 387 of 543
+     - 71.3%
 
-Both goals for lines and branches are met. The cover point goal is not met.
-Of the 542 bins, 79 are in the groups bound to unit ports (section 4.1), and
-65 of those were hit.
+Both goals for lines and branches are met, by every unit on its own as
+well. The cover point goal is not met. The 156 bins that were not hit are
+named in section 5.2, so ``make coverage-report`` passes.
 
-The run took 50 minutes of wall time on an 8-core machine shared with other
-builds, three runs at a time, and an earlier run with two at a time took
-82 minutes. ``make coverage`` therefore stays out of CI, whose budget of 20
-minutes on eight cores leaves about 5 minutes beside ``make ci``. It is run
-by hand before the figures of a landing are written.
-
-On the design before the per-quadrant centers, ``cg_tie``'s own integer
-choice for the 64×64 partition lay within 7/8 pel of the vector that the
-block wrote for it in 444 of 446 SBs; the two others are in
-``write_fault``, which injects errors on record writes. Its partition
-choice still follows the two whole-SB centers of that design, so its
-partition tie bins are sampled on that rule until it is brought to
-section 6.6 of the specification.
-
-5.1 Code holes
---------------
-
-Every unit meets both goals on its own except the interpolator, whose
-missed points (40 source lines and 10 branch arms) all lie in
-``mme_interp_pkg.sv``. The line numbers of every missed block and branch
-arm are printed by ``make coverage`` and annotated in
-``build/cov/annotate`` for the unit designers. A verifier does not read the
-RTL, so their reasons are not given here. Toggle coverage has no goal. The
-top's own file holds only connections, so it has toggle points and no line
-point.
-
-The following table gives the units below 99% in lines or branches.
+The following table gives each unit's figures.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 18 18 42
+   :widths: 25 25 25 25
 
    * - Unit
      - Lines
      - Branches
-     - Missed lines
-   * - Interpolator
-     - 52.4%
-     - 68.8%
-     - ``mme_interp_pkg.sv`` 66, 67, 70, 171, 182, 186, 189, 196, 199,
-       210, 212, 213
-   * - Scheduler
-     - 98.7%
-     - 92.4%
-     - ``mme_sched.sv`` 94, 95, 100, 452, 469, 523, 550,
-       ``mme_sched_pick.sv`` 93
-   * - Descriptor engine
-     - 97.9%
-     - 95.1%
-     - ``mme_desc.sv`` 462, 467, 493, ``mme_desc_fetch.sv`` 140,
-       ``mme_desc_issue.sv`` 64, 67, 70, 267
-   * - Integer refinement
-     - 95.7%
-     - 99.0%
-     - ``mme_intref.sv`` 78, 79, 250, 257, ``mme_intref_emit.sv`` 105,
-       ``mme_intref_select.sv`` 242, 246, 249, 252
-   * - Result writer
-     - 98.8%
-     - 97.7%
-     - ``mme_result.sv`` 257, 298, ``mme_result_writer.sv`` 294, 308
-   * - Coarse search
+     - Toggles
+   * - ``axi_port``
+     - 100.0%
+     - 100.0%
+     - 78.6%
+   * - ``coarse``
      - 98.7%
      - 99.4%
-     - ``mme_coarse.sv`` 285, 667, 704, ``mme_coarse_scan.sv`` 545
-   * - Reference cache
+     - 86.2%
+   * - ``common``
+     - 100.0%
+     - 100.0%
+     - 93.7%
+   * - ``desc``
+     - 97.9%
+     - 96.0%
+     - 59.6%
+   * - ``frac``
+     - 99.2%
+     - 100.0%
+     - 97.8%
+   * - ``interp``
+     - 100.0%
+     - 100.0%
+     - 91.3%
+   * - ``intref``
+     - 95.7%
+     - 99.0%
+     - 97.4%
+   * - ``refcache``
      - 98.9%
      - 99.3%
-     - ``mme_refcache_fill.sv`` 359, ``mme_refcache_region.sv`` 62, 64, 66
+     - 77.6%
+   * - ``regs``
+     - 99.6%
+     - 100.0%
+     - 64.0%
+   * - ``result``
+     - 98.8%
+     - 97.7%
+     - 79.3%
+   * - ``sched``
+     - 99.7%
+     - 94.7%
+     - 71.6%
+   * - ``source``
+     - 99.5%
+     - 100.0%
+     - 92.3%
 
-The descriptor engine (77.9%), the top's connections (80.1%), the reference
-cache (80.2%) and the registers (83.7%) have the lowest toggle figures.
-The line numbers are those of the measured design.
+The top's own file holds only connections, so it has no line point, and it
+has no toggle point because the top is built without toggle coverage.
+
+5.1 Run time
+------------
+
+Coverage costs ``make test`` a longer build and a slower run, and nothing
+else. The following table gives the wall time of ``make test`` with
+``JOBS=2 TEST_JOBS=2`` on an 8-core machine shared with other builds (load
+average 8 to 18). The run without coverage was taken on the design of the
+previous landing, with 30 short cases, and the one with toggle coverage
+everywhere was stopped in its short cases. ``test-frac_interp`` is not
+included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Build
+     - Wall time
+     - Top build
+     - ``smoke`` run, CPU
+   * - No coverage
+     - 16 min 15 s
+     - 242 s
+     - 2.2 s
+   * - Line, toggle and user coverage everywhere (stopped)
+     - over 56 min
+     - 1,359 s
+     - 48.6 s
+   * - Line and user coverage, toggle in unit testbenches
+     - 18 min 22 s
+     - 250 s
+     - 3.2 s
+
+``make coverage-report`` takes about 8 s. ``test-frac_interp`` took
+8 min 33 s without coverage and 8 min 12 s with line and user coverage in
+runs of its own (build and run), and over 24 min with toggle coverage, when
+it was stopped.
 
 5.2 Cover point holes
 ---------------------
 
-The cover points that were not hit fall into the groups below.
+The bins that ``make test`` does not hit are named in the table below,
+which ``make coverage-report`` reads (section 2). No long run is known to
+hit them, so each row is an open hole, with the test that would close it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 66
+   :widths: 38 62
 
-   * - Holes
+   * - Bins
      - Reason and the test that closes them
-   * - Session × class (56 of 64 bins missing), job in sessions 6 to 31,
-       interrupt raised in sessions 6 to 31
-     - The short cases use sessions 0 to 5 and few live ones. Closed by the
-       fair-sharing and isolation cases, which are not in the short list,
-       or by a short case that rings every session once in each class.
-   * - One FAMILY × BD10 × QUARTER_STOP bin of the bilinear family
-     - The short cases do not run that mode. A short case with one small
-       job for each of the 16 modes closes it.
-   * - Bilinear phases 3 and 4 in x, 3 and 5 in y (4 bins)
-     - The bilinear jobs of the short cases do not report these phases.
-       Closed by a bilinear job on a frame moved by a fractional offset.
-   * - Validation rules for SRC_STRIDE, REF_STRIDE and AVG_STRIDE
-     - ``bad_desc_after_valid`` adds 16 to SRC_STRIDE, which breaks the
-       alignment rule and not the stride rule. A stride that is aligned but
-       too small closes each.
-   * - DECERR on reads and writes, EXOKAY on reads, SLVERR on the coarse
-       and window reads (15 bins)
+   * - ``cg_job.cp_session.session[1?]``, ``cg_job.cp_session.session[2?]``,
+       ``cg_job.cp_session.session[3?]``, ``cg_job.x_class.*``,
+       ``cg_irq.cp_session.raised[1?]``, ``cg_irq.cp_session.raised[2?]``,
+       ``cg_irq.cp_session.raised[3?]``
+     - The short cases use sessions 0 to 9 and few live ones. A short case
+       that rings every session once in each class closes them.
+   * - ``cg_job.x_mode.*``
+     - The short cases do not run these FAMILY × BD10 × QUARTER_STOP
+       modes. A short case with one small job for each of the 16 modes
+       closes them.
+   * - ``cg_entry.x_phase_x.bilinear_x_phase[3]``,
+       ``cg_entry.x_phase_x.bilinear_x_phase[4]``,
+       ``cg_entry.x_phase_y.bilinear_x_phase[3]``,
+       ``cg_entry.x_phase_y.bilinear_x_phase[5]``
+     - The bilinear jobs of the short cases do not report these phases. A
+       bilinear job on a frame moved by a fractional offset closes them.
+   * - ``cg_rule.cp_rule.src_stride``, ``cg_rule.cp_rule.ref_stride``,
+       ``cg_rule.cp_rule.avg_stride``
+     - ``bad_desc_after_valid`` breaks the alignment rule and not the
+       stride rule. A stride that is aligned but too small closes each.
+   * - ``cg_read.cp_resp.decerr``, ``cg_read.cp_resp.exokay``,
+       ``cg_read.x_error.*``, ``cg_write.cp_resp.decerr``,
+       ``cg_write.x_error.*``
      - The memory model injects only SLVERR, on the address that a case
-       names, and never returns EXOKAY. Closed by DECERR injections and an
-       EXOKAY response option in the memory model.
-   * - Read bursts of 16 beats, descriptor reads of one beat (6 bins)
-     - Not required by the specification, which allows 1 to 16 beats. A
-       descriptor is two beats.
-   * - Commands crossed with state (22 of 31 bins)
-     - Software reads STATE before few of its commands, so most commands are
-       crossed with no known state. CMD with several bits or none set and a
-       refused command are not stimulated. Closed by a register case that
-       gives every command in every state and reads STATE first.
-   * - Reads of an empty offset in the global and the session blocks,
-       a write of an unmapped address, a refused RW-idle write
-     - Not stimulated. A register access case closes them.
-   * - Reads and writes of an unmapped address without PSLVERR (2 bins)
-     - Unreachable, because section 3.1 answers every access of an address
-       without a register with PSLVERR. These bins must be removed from
-       the group.
-   * - ENABLE and QUIESCE both 0
-     - No case writes CTRL = 0.
-   * - SB rows in the middle of the frame (3 bins)
-     - Middle SB rows occur only in frames one SB wide. A frame of three by
-       three SBs closes them.
-   * - READ_ERROR and FLUSHED with RECORDS above 0
+       names, and never returns EXOKAY. DECERR injections, an EXOKAY
+       option in the memory model and SLVERR on a coarse and a window read
+       close them.
+   * - ``cg_read.cp_len.full``, ``cg_read.x_len.coarse_full``,
+       ``cg_read.x_len.window_full``
+     - No coarse or window read of the short cases was a burst of 16
+       beats. The specification allows 1 to 16 beats, so these bins stay
+       until a case shows whether the block issues such bursts.
+   * - ``cg_command.*``
+     - Software reads STATE before few of its commands, so most commands
+       are crossed with no known state. CMD with several bits or none set
+       and a refused command are not stimulated. A register case that gives
+       every command in every state and reads STATE first closes them.
+   * - ``cg_apb.cp_idle_reg.refused``, ``cg_apb.x_access.read_session_error``,
+       ``cg_apb.x_access.write_unmapped_error``
+     - Not stimulated. A register access case that writes a RW-idle
+       register of a running session, reads an empty session offset and
+       writes an unmapped address closes them.
+   * - ``cg_completion.x_status.read_error_some``,
+       ``cg_completion.x_status.flushed_some``
      - In the short cases no read fault came after a record of its job was
        written, and no flushed job had started a record. A read fault late
        in a long job closes them.
-   * - BAD_DESCRIPTOR with RECORDS above 0, invalid 64×64 partition
-     - Unreachable by the specification (RECORDS is 0 for an invalid
-       descriptor, and the 64×64 partition always holds the first sample
-       of its SB). These bins must be removed from the groups.
-   * - Quantum ended by ABORT or by a session reset, also with no SB
-       accepted (4 bins)
-     - No quantum of the short cases was cut short by an ABORT or a session
-       reset. Closed by a VoD session with WEIGHT 4 and a job of 16 SBs
-       that is aborted, and in a second run reset, a few hundred cycles
-       after the first source read of one of its quanta.
-   * - Quantum ended by the job running out of SBs (2 bins)
-     - Section 8.2 bounds a grant by the SBs left in the job, so a job can
-       only lose SBs within a quantum through a kill, which is classed as
-       an abort, a reset or a fault. No test is known that reaches it. The
-       bins are kept because section 8.1 names the cause.
-   * - Grant under a live cap token of 8 SBs
-     - No grant of 8 SBs went to a live session with a cap token in the
-       short cases. It needs a cap bucket of 8 whole SBs (DEPTH 8) and a
-       job with 8 SBs left, which a short live case with these settings
-       closes.
-   * - Eviction of partitions 0 and 1
-     - Evictions in the short cases took partitions 2 and 3 only. Closed by
-       a case with six sessions that search in turn, so that every
-       partition is taken from another session.
-   * - ABORT while the interpolator is busy with the aborted session
-     - At every ABORT of the short cases the interpolator was idle or busy
-       with another session. Closed by an ABORT written in the middle of a
-       long job of a session that searches alone, so that fractional
-       search is busy with its SBs for most of the job.
-   * - Session reset while the interpolator is idle or busy with another
-       session, fault while it is busy with another session
-     - Every session reset of the short cases met the interpolator busy
-       with that session. Closed by a reset of one session while another
-       session searches, and by a reset while the engine is quiesced with
-       a job of the session admitted.
-   * - Two of the five candidates with equal J and equal C, decided by vy
-     - Candidate ties of the short cases were decided by C or by vx only.
-       Closed by a frame pair on which two candidates of the same cost
-       class that differ in vy have the same SAD.
+   * - ``cg_quantum.cp_empty.abort``, ``cg_quantum.cp_empty.reset``
+     - No quantum of the short cases was ended by an ABORT or a session
+       reset before its first SB was accepted. An ABORT and, in a second
+       run, a session reset written between a grant and the first
+       acceptance of a long job close them.
+   * - ``cg_grant.x_rule.live_token_x_full``
+     - No grant of 8 SBs went to a live session with a cap token. A live
+       session with a cap bucket of 8 whole SBs (DEPTH 8) and a job of 8
+       SBs or more closes it.
+   * - ``cg_abort.x_kill.reset_x_same``
+     - Every session reset of the short cases met the interpolator idle or
+       busy with another session. A reset written in the middle of a long
+       job of a session that searches alone closes it.
 
-5.3 Interpolator unit test in the coverage build
-------------------------------------------------
+5.3 Interpolator unit test with coverage
+----------------------------------------
 
 The interpolator's unit testbench used to stop in the coverage build with a
 missing response in the last cycles of its drain. The cause was in the
@@ -441,8 +543,66 @@ testbench. Its drain set both lanes idle at the same falling edge at which
 the last loop had driven a request, so that request never reached a rising
 edge, but it stayed in the expected queue. The test failed whenever the
 random stream issued a request in that last cycle. The same seed gives a
-different stream in the normal and in the coverage build, so with seed 1
-only the coverage build failed. The normal build failed in the same way with seeds 2
-and 3. The drain now waits one clock before it sets the lanes idle. The
-test passes with seeds 1 to 4 in the normal build and with seed 1 in the
-coverage build.
+different random stream with and without coverage, so with seed 1 only the
+coverage build failed, and the build without coverage failed in the same
+way with seeds 2 and 3. The drain now waits one clock before it sets the
+lanes idle. The test passes with seeds 1 to 4 without coverage and with
+seed 1 with coverage. Because the streams differ, ``make test`` (coverage
+on) and the mutant runs (``COVERAGE=0``) do not apply the same stimulus to
+a unit.
+
+5.4 Cases for named holes
+-------------------------
+
+Five short cases were added for holes of section 5.2 and for the fault
+rules of sections 7.5 and 9.2. Each is one of the short cases of
+``make test`` and takes under half a minute of wall time when it passes. The bins below were read from the data file of each
+case alone, before these cases joined the figures of section 5.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - Case
+     - Stimulus
+     - Bins hit that section 5.2 lists as holes
+   * - ``abort_own_sb_in_interp``
+     - A session that searches alone is aborted 6,000, 8,500 and 11,000
+       cycles after the first source read of each of three jobs of 8 SBs
+     - ``cg_abort`` ABORT × busy with the aborted session (3 of 3 aborts),
+       ``cg_quantum`` quantum ended by an abort (2)
+   * - ``kill_behind_other_session``
+     - One session is aborted and reset at its first window fill and
+       faulted four times while another session's jobs of 8 SBs run. A
+       fifth session is aborted and reset while four others hold the four
+       window partitions. A session is reset with its job admitted and
+       the engine idle.
+     - ``cg_abort`` ABORT, session reset and fault × busy with another
+       session (one each, the fault in 1 of 4 tries), session reset × idle
+       (2), ``cg_quantum`` quantum ended by an abort (1) and by a session
+       reset (1)
+   * - ``candidate_ties_vy``
+     - Flat planes, and planes that repeat every 8 rows and move by 3
+       columns, searched with a cost table of one value and with a rising
+       one
+     - ``cg_tie`` candidates decided by vy (6), and every new tie bin
+       except a fractional tie decided by vy
+   * - ``fault_after_resume``
+     - Killed job k's read faults held by the memory and returned with
+       job k + 1's first failing read after RESUME (section 9.2, R11)
+     - Not run on the coverage build. The case failed on the design before
+       the AXI port dropped the faults of killed jobs.
+   * - ``write_fault_after_resume``
+     - Killed job k's record write response, SLVERR, held by the memory and
+       returned with job k + 1's first source read after RESUME, failing
+       and healthy
+     - Not run on the coverage build
+
+The early ends of ``cg_quantum`` with no SB accepted stay open. With the
+fifth session waiting for a window partition, and in an earlier try with
+quanta of one SB whose source rows the memory held, the abort and the reset
+met no open quantum. Why the source unit took every SB of those quanta at
+once was not examined, because the bodies of the units are not read for
+the plan. ``cg_tie``'s own computation
+equalled the record in memory for every SB it computed in the three runs
+on the coverage build (1, 32 and 12 SBs).

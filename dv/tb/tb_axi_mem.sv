@@ -76,10 +76,11 @@ module tb_axi_mem #(
   longint write_beats = 0;
   longint record_beats [NumSessions];
 
-  // write addresses counted in a watched range
+  // write or read addresses counted in a watched range
   longint watch_low   = 0;
   longint watch_high  = -1;
   int     watch_count = 0;
+  bit     watch_reads = 1'b0;
 
   // ranges that no burst may touch any more
   longint fence_low  [$];
@@ -119,6 +120,18 @@ module tb_axi_mem #(
   // injected errors by beat address
   logic [1:0] read_fault  [longint];
   logic [1:0] write_fault [longint];
+
+  // Reads that start in the hold range, and responses of writes that start
+  // there, wait until a read of the trigger range is accepted, and then return
+  // together with it, or after hold_bound cycles.
+  longint hold_low     = 0;
+  longint hold_high    = -1;
+  longint trigger_low  = 0;
+  longint trigger_high = -1;
+  longint hold_bound   = 0;
+  longint release_low  = 0;
+  longint release_high = -1;
+  longint release_due  = -1;
 
   // ==========================================================================
   // Storage
@@ -336,12 +349,27 @@ module tb_axi_mem #(
           sb_start(longint'(araddr_i));
         end
         if (arid_i[IdW-1-:3] == 3'd2) window_fill(longint'(araddr_i), int'(arlen_i));
+        if (watch_reads && longint'(araddr_i) >= watch_low &&
+            longint'(araddr_i) <= watch_high) begin
+          watch_count++;
+        end
         txn.id   = arid_i;
         txn.addr = longint'(araddr_i);
         txn.len  = int'(arlen_i);
         txn.beat = 0;
         txn.due  = cycle + longint'($urandom_range(latency_max, latency_min));
         txn.resp = read_response(txn.addr, txn.len);
+        if (txn.addr >= hold_low && txn.addr <= hold_high) txn.due = cycle + hold_bound;
+        if (txn.addr >= trigger_low && txn.addr <= trigger_high) begin
+          foreach (reads[i]) begin
+            if (reads[i].addr >= hold_low && reads[i].addr <= hold_high) reads[i].due = txn.due;
+          end
+          release_low  = hold_low;
+          release_high = hold_high;
+          release_due  = txn.due;
+          hold_high    = -1;
+          trigger_high = -1;
+        end
         reads.push_back(txn);
       end
       arready_o <= $urandom_range(99, 0) >= stall_pct;
@@ -390,6 +418,7 @@ module tb_axi_mem #(
     logic [IdW-1:0] id;
     logic [1:0]     resp;
     longint         due;
+    longint         addr;
   } write_rsp_t;
 
   write_txn_t  writes [$];
@@ -417,6 +446,16 @@ module tb_axi_mem #(
       rsp_slot  <= -1;
     end else if (reset_seen) begin
 
+      // held write responses released by the trigger read
+      if (release_due >= 0) begin
+        foreach (rsps[i]) begin
+          if (rsps[i].addr >= release_low && rsps[i].addr <= release_high) begin
+            rsps[i].due = release_due;
+          end
+        end
+        release_due = -1;
+      end
+
       // address and data
       if (awvalid_i && awready_o) begin
         write_txn_t txn;
@@ -431,7 +470,7 @@ module tb_axi_mem #(
         writes.push_back(txn);
         session = owner(txn.addr, 1'b1, window);
         if (session >= 0 && window == 2) record_beats[session] += longint'(txn.len) + 1;
-        if (txn.addr >= watch_low && txn.addr <= watch_high) watch_count++;
+        if (!watch_reads && txn.addr >= watch_low && txn.addr <= watch_high) watch_count++;
         check_completion(txn.addr);
       end
       if (wvalid_i && wready_o) begin
@@ -468,6 +507,8 @@ module tb_axi_mem #(
           rsp.id   = writes[0].id;
           rsp.resp = writes[0].resp;
           rsp.due  = cycle + longint'($urandom_range(wlatency_max, wlatency_min));
+          rsp.addr = writes[0].addr;
+          if (rsp.addr >= hold_low && rsp.addr <= hold_high) rsp.due = cycle + hold_bound;
           rsps.push_back(rsp);
           void'(writes.pop_front());
         end else begin

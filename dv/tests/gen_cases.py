@@ -1788,6 +1788,318 @@ def case_quad_ties():
     return case
 
 
+# =============================================================================
+# Faults across a RESUME
+# =============================================================================
+
+def trailing_fault_job(case, session, rng):
+    """One SB of averaged writeback whose every source row takes SLVERR. Rows 1 to 63 are
+    held by the slave until the trigger. Returns the job and the held range."""
+    frame = smooth(rng, 64, 64, 8)
+    job = case.make_job(session, frame, frame, search_en=0, avg_writeback=1)
+    for row in range(job.height):
+        case.emit("inject", job.src_addr + row * job.src_stride, SLVERR)
+    return job, (job.src_addr + job.src_stride, job.src_addr + job.height * job.src_stride - 1)
+
+
+def plane_range(addr, stride, height):
+    return addr, addr + stride * height - 1
+
+
+def case_fault_after_resume():
+    """Job k takes SLVERR on its first source row while the slave holds its other rows.
+    The session is resumed at once, and job k + 1 is rung, fetched and granted. The held
+    rows of job k return, all with SLVERR, together with job k + 1's first read of the
+    plane that fails for it: its source plane outside the windows, SLVERR on its first
+    source row, its reference plane outside the windows, or no failure at all."""
+    case = Case("fault_after_resume", 46)
+    rng = case.rng
+    session = 0
+    case.add_session(session, ring_log2=4)
+    case.apbw(reg(session, "OUT_LIMIT"), 0x7F)
+    case.enable()
+    ref = smooth(rng, 64, 128, 8)
+    rounds = [("source_window", model.WINDOW_FAULT), ("source_slverr", model.READ_ERROR),
+              ("reference_window", model.WINDOW_FAULT), ("healthy", model.OK)]
+    for number, (kind, code) in enumerate(rounds):
+        lead, held = trailing_fault_job(case, session, rng)
+        lead_index = case.put_job(session, lead)
+        follower = case.make_job(session, shifted(rng, ref, number - 2, 1, 8), ref, range_x=16,
+                                 range_y=8, lam=16)
+        source = plane_range(follower.src_addr, follower.src_stride, follower.height)
+        if kind == "source_window":
+            follower.src_addr = UNMAPPED
+            trigger = plane_range(follower.ref_addr, follower.ref_stride, follower.height)
+        elif kind == "source_slverr":
+            case.emit("inject", follower.src_addr, SLVERR)
+            trigger = (follower.src_addr, follower.src_addr + 63)
+        else:
+            if kind == "reference_window":
+                follower.ref_addr = UNMAPPED
+            trigger = source
+
+        # job k halts on its first row, with the others held
+        case.emit("holdr", held[0], held[1], trigger[0], trigger[1], 40000)
+        case.ring(session)
+        case.wait_state(session, HALTED, timeout=0x40000)
+
+        # resume at once and ring job k + 1
+        follower_index = case.put_job(session, follower)
+        case.ring(session)
+        case.apbw(reg(session, "CMD"), CMD_RESUME)
+        case.wait_completions(session, follower_index + 1, timeout=0x40000)
+        case.expect_code(session, lead_index, lead, model.READ_ERROR)
+        if code == model.OK:
+            case.wait_state(session, IDLE, timeout=0x40000)
+            case.check_status(session, IDLE, model.READ_ERROR)
+            case.expect_jobs(session, follower_index, follower_index + 1)
+        else:
+            case.check_status(session, HALTED, code)
+            case.apbr(reg(session, "IRQ_PENDING"), 2, 2)
+            case.expect_killed(session, follower_index, follower, code)
+            case.apbw(reg(session, "CMD"), CMD_RESUME)
+            case.wait_state(session, IDLE, timeout=0x40000)
+    return case
+
+
+def case_write_fault_after_resume():
+    """Job k's first SB record write is issued and its SLVERR response held by the slave
+    when job k is aborted. The session is resumed, job k + 1 is rung and fetched, and the
+    held response returns with job k + 1's first source read, which fails in the first
+    round and succeeds in the second."""
+    case = Case("write_fault_after_resume", 50)
+    rng = case.rng
+    session = 0
+    case.add_session(session, ring_log2=4)
+    case.enable()
+    ref = smooth(rng, 64, 128, 8)
+    for number, code in enumerate((model.READ_ERROR, model.OK)):
+        lead = case.make_job(session, shifted(rng, ref, 2 - number, 1, 8), ref, range_x=16,
+                             range_y=8, lam=16)
+        lead_index = case.put_job(session, lead)
+        records = case.record_area(lead)
+        case.emit("injectw", lead.record_addr, SLVERR)
+        follower = case.make_job(session, shifted(rng, ref, number - 3, 2, 8), ref,
+                                 range_x=16, range_y=8, lam=16)
+        source = plane_range(follower.src_addr, follower.src_stride, follower.height)
+        if code != model.OK:
+            case.emit("inject", follower.src_addr, SLVERR)
+
+        # job k aborted with its first record write issued and its response held
+        case.emit("holdr", records[0], records[1], source[0], source[0] + 63, 60000)
+        case.emit("watch", *records)
+        case.ring(session)
+        case.emit("waitwatch", 1, 0x20000)
+        case.apbw(reg(session, "CMD"), CMD_ABORT)
+        case.wait_state(session, HALTED, timeout=0x20000)
+
+        # resume at once and ring job k + 1
+        follower_index = case.put_job(session, follower)
+        case.ring(session)
+        case.apbw(reg(session, "CMD"), CMD_RESUME)
+        case.wait_completions(session, follower_index + 1, timeout=0x40000)
+        case.expect_code(session, lead_index, lead, model.ABORTED)
+        if code == model.OK:
+            case.wait_state(session, IDLE, timeout=0x40000)
+            case.check_status(session, IDLE, model.ABORTED)
+            case.expect_jobs(session, follower_index, follower_index + 1)
+        else:
+            case.check_status(session, HALTED, code)
+            case.expect_killed(session, follower_index, follower, code)
+            case.apbw(reg(session, "CMD"), CMD_RESUME)
+            case.wait_state(session, IDLE, timeout=0x40000)
+    return case
+
+
+# =============================================================================
+# Kills that meet a busy interpolator or an open quantum
+# =============================================================================
+
+def case_abort_own_sb_in_interp():
+    """A session searching alone is aborted in the middle of each of three jobs of 8 SBs, at
+    three offsets after its first source read, so that fractional search holds its own SBs
+    and a quantum of 8 is cut short with some SBs accepted."""
+    case = Case("abort_own_sb_in_interp", 47)
+    rng = case.rng
+    session = 1
+    case.add_session(session, sched=8 << 8)
+    ref = smooth(rng, 64, 512, 8)
+    case.enable()
+    for number, delay in enumerate((6000, 8500, 11000)):
+        job = case.make_job(session, shifted(rng, ref, 4 - 3 * number, 2, 8), ref, lam=16,
+                            family=number)
+        index = case.put_job(session, job)
+        case.emit("watchr", *plane_range(job.src_addr, job.src_stride, job.height))
+        case.ring(session)
+        case.emit("waitwatch", 1, 0x20000)
+        case.emit("wait", delay)
+        case.apbw(reg(session, "CMD"), CMD_ABORT)
+        case.wait_state(session, HALTED, timeout=0x20000)
+        case.wait_completions(session, index + 1, timeout=0x40000)
+        case.check_status(session, HALTED, model.ABORTED)
+        case.expect_killed(session, index, job, model.ABORTED)
+        case.apbw(reg(session, "CMD"), CMD_RESUME)
+        case.wait_state(session, IDLE, timeout=0x20000)
+
+    return case
+
+
+def case_kill_behind_other_session():
+    """Session 3 is aborted, reset and faulted while session 2's SBs fill the pipeline, its
+    abort and reset coming right after its first window fill. A fifth session is aborted and
+    reset while four others hold the four window partitions, so that its open quantum has no
+    SB accepted. Session 4 is reset with its job admitted and the engine idle. The records
+    of the other sessions stay exact."""
+    case = Case("kill_behind_other_session", 48)
+    rng = case.rng
+    busy, killed, idle = 2, 3, 4
+    case.add_session(busy, sched=8 << 8)
+    case.add_session(killed, sched=8 << 8)
+    case.add_session(idle)
+    ref = smooth(rng, 64, 512, 8)
+    small = smooth(rng, 64, 256, 8)
+    case.enable()
+
+    def start_busy(number):
+        job = case.make_job(busy, shifted(rng, ref, number - 3, 2, 8), ref, lam=16,
+                            family=number)
+        case.put_job(busy, job)
+        case.emit("watchr", *plane_range(job.src_addr, job.src_stride, job.height))
+        case.ring(busy)
+        case.emit("waitwatch", 1, 0x20000)
+
+    def ring_killed(job):
+        index = case.put_job(killed, job)
+        case.emit("watchr", *plane_range(job.ref_addr, job.ref_stride, job.height))
+        case.ring(killed)
+        case.emit("waitwatch", 1, 0x40000)
+        return index
+
+    # abort at the first window fill of session 3's quantum
+    start_busy(0)
+    aborted = case.make_job(killed, shifted(rng, small, 2, -1, 8), small, lam=16)
+    index = ring_killed(aborted)
+    case.apbw(reg(killed, "CMD"), CMD_ABORT)
+    case.wait_state(killed, HALTED, timeout=0x20000)
+    case.wait_completions(killed, index + 1, timeout=0x40000)
+    case.check_status(killed, HALTED, model.ABORTED)
+    case.expect_killed(killed, index, aborted, model.ABORTED)
+    case.apbw(reg(killed, "CMD"), CMD_RESUME)
+    case.wait_state(killed, IDLE, timeout=0x40000)
+
+    # session reset at the same point, then a fresh ring
+    start_busy(1)
+    old_ring = case.sessions[killed]
+    reset_job = case.make_job(killed, shifted(rng, small, -1, 1, 8), small, lam=16)
+    index = ring_killed(reset_job)
+    case.apbw(reg(killed, "CMD"), CMD_RESET)
+    case.wait_state(killed, IDLE, timeout=0x40000)
+    case.apbr(reg(killed, "HEAD"), 0)
+    case.apbr(reg(killed, "CPL_COUNT"), 0)
+    case.emit("fence", old_ring.cpl_base + 32 * index, old_ring.cpl_base + 32 * index + 31)
+    case.expect_untouched(old_ring.cpl_base + 32 * index, 32)
+    case.second_ring(killed)
+
+    # SLVERR on session 3's first source row. Its read is issued when a source
+    # slot frees, as an SB of session 2 leaves fractional search, so the memory
+    # holds the response back by four lengths into session 2's next SBs.
+    start_busy(2)
+    tiny = smooth(rng, 64, 64, 8)
+    for number, delay in enumerate((600, 1200, 1800, 2400)):
+        case.emit("wait", 3000)
+        failing = case.make_job(killed, shifted(rng, tiny, number, 2, 8), tiny, range_x=8,
+                                range_y=8)
+        case.emit("inject", failing.src_addr, SLVERR)
+        case.emit("holdr", failing.src_addr, failing.src_addr + 63, 0, 0, delay)
+        index = case.put_job(killed, failing)
+        case.ring(killed)
+        case.wait_state(killed, HALTED, timeout=0x40000)
+        case.wait_completions(killed, index + 1, timeout=0x40000)
+        case.check_status(killed, HALTED, model.READ_ERROR)
+        case.expect_killed(killed, index, failing, model.READ_ERROR)
+        case.apbw(reg(killed, "CMD"), CMD_RESUME)
+        case.wait_state(killed, IDLE, timeout=0x40000)
+    case.wait_completions(busy, 3, timeout=0x80000)
+    case.expect_jobs(busy, 0, 3)
+
+    # Four sessions hold the four window partitions, so the fifth session's
+    # quantum waits at the reference cache with no SB accepted when it is
+    # aborted, and in a second round reset.
+    holders, waiting = (5, 6, 7, 8), 9
+    for session in holders + (waiting,):
+        case.add_session(session, sched=1 << 8)
+    for command in (CMD_ABORT, CMD_RESET):
+        for session in holders:
+            case.put_job(session, case.make_job(session, shifted(rng, tiny, session - 6, 1, 8),
+                                                tiny, range_x=8, range_y=8))
+        blocked = case.make_job(waiting, shifted(rng, small, 2, 2, 8), small, range_x=8,
+                                range_y=8)
+        index = case.put_job(waiting, blocked)
+        for session in holders + (waiting,):
+            case.ring(session)
+        case.emit("pollge", reg(waiting, "HEAD"), index + 1, 0x20000)
+        case.emit("wait", 1500)
+        case.apbw(reg(waiting, "CMD"), command)
+        if command == CMD_ABORT:
+            case.wait_state(waiting, HALTED, timeout=0x40000)
+            case.wait_completions(waiting, index + 1, timeout=0x40000)
+            case.expect_killed(waiting, index, blocked, model.ABORTED)
+            case.apbw(reg(waiting, "CMD"), CMD_RESUME)
+        else:
+            case.expect_untouched(case.cpl_addr(waiting, index), 32)
+        case.wait_state(waiting, IDLE, timeout=0x40000)
+        for session in holders:
+            case.wait_completions(session, case.tails[session], timeout=0x40000)
+    for session in holders:
+        case.expect_jobs(session, 0, case.tails[session])
+
+    # session reset with a job admitted and nothing in the pipeline
+    case.apbw(CTRL, 0)
+    case.emit("poll", STATUS, 1, 1, 0x40000)
+    admitted = case.make_job(idle, small, small, range_x=8, range_y=8)
+    index = case.put_job(idle, admitted)
+    case.ring(idle)
+    case.emit("pollge", reg(idle, "HEAD"), 1, 0x20000)
+    case.apbw(reg(idle, "CMD"), CMD_RESET)
+    case.wait_state(idle, IDLE, timeout=0x20000)
+    case.apbr(reg(idle, "HEAD"), 0)
+    case.expect_untouched(case.cpl_addr(idle, index), 32)
+    case.expect_untouched(admitted.record_addr, model.RECORD_BYTES * 4)
+    case.enable()
+    return case
+
+
+# =============================================================================
+# Ties decided by the vertical component
+# =============================================================================
+
+def case_candidate_ties_vy():
+    """Frames on which candidates and neighbours differing only in vy have the same J and
+    the same cost: flat planes, and planes that repeat every 8 rows, searched with a cost
+    table of one value and again with a rising one."""
+    case = Case("candidate_ties_vy", 49)
+    rng = case.rng
+    flat_cost = [12] * 16
+    case.add_session(0, cost=flat_cost)
+    case.add_session(1)
+    flat = np.full((64, 128), 90, dtype=np.int64)
+    rows = rng.integers(0, 256, size=8)
+    columns = rng.integers(-20, 21, size=128)
+    periodic = np.clip(rows[np.arange(128) % 8][:, None] + columns[None, :], 0, 255)
+    moved = shifted(rng, periodic, 3, 0, 8, noise=0)
+    for session in (0, 1):
+        case.put_job(session, case.make_job(session, flat, flat, range_x=16, range_y=12,
+                                            lam=32))
+        case.put_job(session, case.make_job(session, moved, periodic, range_x=12,
+                                            range_y=16, lam=16, family=session + 1))
+    case.enable()
+    for session in (0, 1):
+        case.ring(session)
+    for session in (0, 1):
+        case.wait_completions(session, 2)
+        case.expect_jobs(session, 0, 2)
+    return case
+
 CASES = {"smoke": case_smoke, "perf_single_session": case_perf_single_session,
          "corners": case_corners, "fault": case_fault, "isolation": case_isolation,
          "fair_share_full_range": case_fair_share_full_range,
@@ -1821,7 +2133,12 @@ CASES = {"smoke": case_smoke, "perf_single_session": case_perf_single_session,
          "range_limit_edges": case_range_limit_edges,
          "small_range_quarter_stop": case_small_range_quarter_stop,
          "quad_ties": case_quad_ties,
-         "quad_motion_interleaved": case_quad_motion_interleaved}
+         "quad_motion_interleaved": case_quad_motion_interleaved,
+         "fault_after_resume": case_fault_after_resume,
+         "abort_own_sb_in_interp": case_abort_own_sb_in_interp,
+         "kill_behind_other_session": case_kill_behind_other_session,
+         "candidate_ties_vy": case_candidate_ties_vy,
+         "write_fault_after_resume": case_write_fault_after_resume}
 
 
 def main():
