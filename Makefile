@@ -452,7 +452,7 @@ $(GL_BUILD)/mme_%_gl.v: flow-home
 	  hierarchy -check -top mme_$*; flatten; opt_clean; write_verilog -noattr $@"
 
 gl-top: $(GL_MODELS)
-	$(MAKE) --no-print-directory test-top-smoke TOP_BUILD=$(GL_BUILD)/top TOP_RTL="$(GL_RTL)" \
+	$(MAKE) --no-print-directory test-top-smoke COVERAGE=0 TOP_BUILD=$(GL_BUILD)/top TOP_RTL="$(GL_RTL)" \
 	  TOP_SOURCE="$(TOP_SOURCE) $(GL_MODELS) syn/fakeram_models.sv"
 
 gl-reset: $(addprefix gl-reset-,$(GL_RESET_UNITS))
