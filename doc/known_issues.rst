@@ -316,6 +316,12 @@ the requirements.
        the later jobs. The range also ends when a read 64 jobs past it is
        checked, so a transfer of a killed job still outstanding after 64
        later jobs is not covered.
+   * - Tie cover group recomputation
+     - ``cg_tie`` recomputes each SB's choices from the testbench memory to
+       sample its tie bins. In the first case of ``make isolation`` its
+       result differed from the written record on one SB of 185, while the
+       model check of the same run passed. The difference was not examined,
+       so the tie bins of that SB may be sampled on a wrong choice.
    * - Scheduler reference
      - The grant reference reads the session configuration every cycle, so
        the timing of register writes (``interface.rst`` section 3.5) is not
