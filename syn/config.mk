@@ -90,7 +90,10 @@ MME_UTILIZATION_result := 12
 
 export CORE_UTILIZATION     ?= $(or $(MME_UTILIZATION_$(UNIT)),40)
 export PLACE_DENSITY        ?= 0.60
-export PLACE_PINS_ARGS      ?= -min_distance 1 -min_distance_in_tracks
+# A reduced build has room for the default spacing, which also keeps clk_i
+# clear of its neighbours. At adjacent tracks the router left two spacing
+# violations between clk_i and the pins beside it in mme_desc at 4 sessions.
+export PLACE_PINS_ARGS      ?= $(if $(MME_SESSIONS),,-min_distance 1 -min_distance_in_tracks)
 
 # The flow's metric report after each step takes minutes on a unit with ten
 # thousand ports, and the layout figures come from timing.tcl, so it is off.
