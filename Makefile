@@ -444,8 +444,10 @@ GL_RTL         := -f $(COMMON_F) $(foreach u,$(filter-out $(GL_UNITS),$(UNITS)),
 
 gl: gl-top gl-reset
 
-$(GL_BUILD)/mme_%_gl.v: flow-home
-	@test -f $(call GL_NETLIST,$*) || { echo "FAIL gl: no netlist of mme_$*, run make synth UNIT=$*"; exit 1; }
+# each model is made again when make synth writes its netlist again
+$(foreach u,$(UNITS),$(eval $(GL_BUILD)/mme_$(u)_gl.v: $(call GL_NETLIST,$(u)) | flow-home))
+
+$(GL_BUILD)/mme_%_gl.v:
 	@mkdir -p $(GL_BUILD)
 	$(YOSYS) -q -l $(GL_BUILD)/mme_$*_gl.log -p "$(foreach l,$(GL_CELL_LIBS),read_liberty -ignore_miss_func $(GL_LIB_DIR)/asap7sc7p5t_$(l);) \
 	  read_liberty -lib $(foreach m,$(GL_MACROS),$(GL_LIB_DIR)/$(m).lib); read_verilog $(call GL_NETLIST,$*); \
