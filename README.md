@@ -127,7 +127,8 @@ Single runs:
 | `make coverage` | `make test`, then `make coverage-report` | by hand |
 | `make formal` | SymbiYosys proofs at four sessions: scheduler bounds, VoD bound lemmas at every WEIGHT and grant progress, quantum ends, quantum progress and token order on the descriptor engine, completion issue and progress on the result writer, and two bounded checks | part of `make ci` as `make formal-ci`; fails on an undecided proof |
 | `make format`, `make format-check` | verible-verilog-format over every unit, in place or as a check | the check is the first step of `make lint` |
-| `make synth UNIT=<unit>`, `make pnr` | ASAP7 synthesis and timing, and layout, through the OpenROAD flow | by hand |
+| `make synth UNIT=<unit>`, `make pnr UNIT=<unit>`, `make synth-table`, `make pnr-table` | ASAP7 synthesis and timing, and layout, through the OpenROAD flow; `SESSIONS=<n>` builds a unit at a reduced session count | by hand |
+| `make gl` | the smoke case with synthesized netlists in the top (`make gl-top`) and the reset-from-X check of each netlist in Icarus (`make gl-reset`) | by hand, after `make synth UNIT=<unit>` |
 
 ## Measured results
 
@@ -162,7 +163,7 @@ ASAP7, against the 1,876 ps period of 533 MHz, before placement.
 
 | Unit | Worst setup slack, WC | Cells | Flops | Macros | Make target |
 |---|---|---|---|---|---|
-| mme_sched | +634.7 ps | 49,469 | 5,087 | 0 | `make synth UNIT=sched` |
+| mme_sched | +635.4 ps | 57,900 | 5,344 | 0 | `make synth UNIT=sched` |
 | mme_desc | +194.3 ps | 53,081 | 5,473 | 8 | `make synth UNIT=desc` |
 | mme_axi_port | +410.1 ps | 83,542 | 6,813 | 0 | `make synth UNIT=axi_port` |
 | mme_result | +627.7 ps | 19,257 | 3,407 | 4 | `make synth UNIT=result` |
@@ -176,9 +177,35 @@ ASAP7, against the 1,876 ps period of 533 MHz, before placement.
 
 Every unit meets the clock before placement. The figures are taken without
 the flow's buffering, so every write enable, address and data of a
-register-file macro comes straight from a register of the unit. The whole
-mme_top has not been synthesized.
+register-file macro comes straight from a register of the unit. The rows of
+mme_axi_port, mme_coarse and mme_frac were measured before the AXI port's
+fault changes and the split of coarse and fractional search into more
+modules, which left their logic unchanged. Synthesis of the whole mme_top
+was started once and stopped after 36 minutes, at 5.1 GB, when the free
+memory of the shared machine fell under 3 GB, so no path between units has
+been timed.
 
-No layout has finished. `make pnr-sched` stops in clock tree synthesis,
-because the port constraints leave out the clock tree's insertion delay
+The following table gives each routed layout against the 1,876 ps period at
+both corners of ASAP7. Port delays are given from the clock pin of one of
+the build's registers, so they start at the built tree's insertion delay at
+each corner. `SESSIONS=4` builds a unit with 4 sessions instead of 32.
+
+| Build | Standard cells | Cell area | Utilization | Setup WC | Setup BC | Hold WC | Hold BC | Router violations | Unrouted nets | Make target |
+|---|---|---|---|---|---|---|---|---|---|---|
+| mme_sched at 4 sessions, before the cap bucket fixes | 7,438 | 1,002.3 um2 | 27.1% | +1,050.2 ps | +1,246.7 ps | +33.4 ps | +36.0 ps | 0 | 0 | `make pnr UNIT=sched SESSIONS=4` |
+| mme_desc at 4 sessions, pins on adjacent tracks | 15,253 | 1,883.4 um2 | 42.5% | +915.9 ps | +1,170.3 ps | +38.7 ps | +44.8 ps | 2 | 0 | `make pnr UNIT=desc SESSIONS=4` |
+
+Only mme_sched at 4 sessions is clean. The two violations of mme_desc at 4
+sessions are M5 spacing at the die edge between clk_i and the pins on the
+tracks beside it, and reduced builds now take the flow's default pin
+spacing, whose run has not finished. Both layouts of mme_result at 32
+sessions were stopped in detailed routing by the out-of-memory killer of the
+shared machine, at 8.5 and 9.3 GB of the router, after its clock tree and
+global route had met setup and hold. The other units have not been laid out
 (doc/known_issues.rst).
+
+`make gl` runs the top-level smoke case with the synthesized netlists of
+mme_result and mme_desc in place of their RTL, and `make gl-reset` runs
+dv/gl/tb_gl_reset.sv in Icarus on the netlists of mme_result, mme_sched and
+mme_desc from X, checking that every valid, ready and interrupt output is
+known after reset. Both pass.
