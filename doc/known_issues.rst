@@ -236,28 +236,39 @@ the requirements.
    * - Synthesis (``make synth``)
      - Every unit is timed before placement and without the flow's
        buffering, which the timing script does not run because it did not
-       finish on units with wide ports. ``mme_interp`` takes about 47
-       minutes of single-threaded synthesis, because each of its 368 filter
-       instances is mapped on its own. Synthesis of the whole ``mme_top``
-       has not run (an estimated two hours or more). The timing step times
-       the slow corner only.
+       finish on units with wide ports, and only at the slow corner.
+       ``mme_interp`` takes about 47 minutes of single-threaded synthesis,
+       because each of its 368 filter instances is mapped on its own.
+       Synthesis of the whole ``mme_top`` was started once and stopped after
+       36 minutes, at 5.1 GB in the option passes of yosys, when the free
+       memory of the shared machine fell under 3 GB. No path between units
+       has been timed, so the result writer's combinational path from the
+       kill input to ``job_done_valid_o`` (+627.7 ps on its own) is not yet
+       timed with its neighbours. The figures of ``mme_axi_port``,
+       ``mme_coarse`` and ``mme_frac`` were measured before the AXI port's
+       fault changes and the module splits.
    * - Layout (``make pnr``)
-     - No routed run has finished, so there is no DRC, setup or hold
-       figure. ``make pnr-sched`` placed ``mme_sched`` in a 163.8 × 163.8 µm
-       die at 25% utilization, with 11,481 pins on adjacent tracks and
-       7,130 µm² of cells. The run stopped in clock tree synthesis: the
-       tree's insertion delay (223 to 417 ps at the slow corner) makes every
-       input-to-flop path fail hold against the 37.5 ps minimum input delay
-       of the constraints (worst −379.5 ps at 5,354 endpoints), and hold
-       repair reached the flow's buffer limit after 12,117 buffers with
-       −326.0 ps left. Flop-to-flop hold was +49.5 ps, and setup after
-       repair +7.2 ps on the placement estimate. The run took 50 min 46 s
-       at two threads, with timing-driven and routability-driven placement
-       off. The port delays need the clock's insertion delay, for example
-       through a virtual clock with that latency. ``mme_result`` has not
-       been laid out.
-   * - Gate-level simulation of a synthesized netlist
-     - Not run.
+     - Only ``mme_sched`` at 4 sessions has a clean routed layout
+       (``make pnr UNIT=sched SESSIONS=4``), on the design before the cap
+       bucket fixes. ``mme_desc`` at 4 sessions routed with two M5 spacing
+       violations between ``clk_i`` and the pins on the tracks beside it.
+       Reduced builds now take the flow's default pin spacing, and that run
+       had not finished at this landing. Two runs of ``mme_result`` at 32
+       sessions were stopped by the out-of-memory killer in detailed routing,
+       at 8.5 and 9.3 GB of the router, while other builds shared the
+       machine. Its clock tree and global route met setup and hold (+242.5
+       ps setup on estimated wires, 96 hold buffers). ``mme_sched`` and
+       ``mme_desc`` at 32 sessions, which need about 15 to 18 GB and three
+       hours each, and every datapath unit, have not been laid out. Port
+       budgets are given from one register's clock pin, and the flow's hold
+       repair covers the skew between that register and the others.
+   * - Gate-level simulation (``make gl``)
+     - Passes with the synthesized ``mme_result`` and ``mme_desc`` in the
+       top-level smoke case, and with ``mme_result``, ``mme_sched`` and
+       ``mme_desc`` started from X in Icarus (``dv/gl/tb_gl_reset.sv``).
+       Routed netlists and the netlists of the other units have not been
+       simulated. ``mme_sched``'s netlist cannot replace its RTL in the top,
+       because its ports are unpacked arrays.
    * - Elaboration of the whole flattened design
      - Lowering the whole flattened design for the check passed 5 GB, so
        each unit is checked flattened on its own, and loops that cross a
@@ -271,9 +282,6 @@ the requirements.
        interpolator rewrite. Rows 4 and 12 stay waived (Verilator wraps the
        out-of-range read of row 4, and eqy on ``mme_axi_port`` did not finish
        for row 12). Row 10 is proved equivalent by eqy in every mutant run.
-       The 33 rows were last run together before the final scheduler and
-       AXI port fixes; the rows of those two units were run again after them
-       and pass.
    * - Verible formatting (``make format-check``)
      - Applied to every unit and to common and top, and checked first in
        ``make lint``. 24 statements sit between ``verilog_format: off`` and
