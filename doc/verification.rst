@@ -379,11 +379,11 @@ have no bin for them. The following table gives the reason for each.
 5 Results
 =========
 
-The figures below were measured by ``make test`` with ``JOBS=2
-TEST_JOBS=2`` and ``make coverage-report`` on the design of this landing.
-All 47 runs of the suite passed (12 unit testbenches, the model self-test
-and 34 short top-level cases), and ``test-frac_interp`` passed in its own
-run of the same build options. Every simulation wrote its data file. The
+The figures below were measured by ``make test`` with ``JOBS=6
+TEST_JOBS=6`` and ``make coverage-report`` on the design of this landing.
+All 49 runs of the suite passed (12 unit testbenches, the fractional search
+against the interpolator RTL, the model self-test and 35 short top-level
+cases), and every simulation wrote its data file. The
 following table gives the figures over ``rtl/``.
 
 .. list-table::
@@ -396,20 +396,20 @@ following table gives the figures over ``rtl/``.
      - Figure
    * - Source lines
      - 90%
-     - 4,327 of 4,386
+     - 4,331 of 4,386
      - 98.7%
    * - Branches
      - 90%
-     - 1,342 of 1,358
-     - 98.8%
+     - 1,346 of 1,358
+     - 99.1%
    * - Line blocks
      - none
      - 897 of 922
      - 97.3%
    * - Toggles, unit testbenches
      - none
-     - 118,004 of 134,956
-     - 87.4%
+     - 118,955 of 134,956
+     - 88.1%
    * - Cover group bins
      - every bin
      - 387 of 543
@@ -434,8 +434,8 @@ The following table gives each unit's figures.
      - 100.0%
      - 78.6%
    * - ``coarse``
-     - 98.7%
      - 99.4%
+     - 100.0%
      - 86.2%
    * - ``common``
      - 100.0%
@@ -470,9 +470,9 @@ The following table gives each unit's figures.
      - 97.7%
      - 79.3%
    * - ``sched``
-     - 99.7%
-     - 94.7%
-     - 71.6%
+     - 100.0%
+     - 97.9%
+     - 99.6%
    * - ``source``
      - 99.5%
      - 100.0%
