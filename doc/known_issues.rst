@@ -262,6 +262,11 @@ the requirements.
        hours each, and every datapath unit, have not been laid out. Port
        budgets are given from one register's clock pin, and the flow's hold
        repair covers the skew between that register and the others.
+   * - CI wall time
+     - ``.ci/run`` took 25 min 14 s on six cores (``taskset -c 2-7``) and 43
+       min 48 s on two (``taskset -c 0,1``), the two run side by side beside
+       a layout run. The run on eight cores alone, with its aim of about 20
+       minutes, has not been measured since coverage joined ``make ci``.
    * - Gate-level simulation (``make gl``)
      - Passes with the synthesized ``mme_result`` and ``mme_desc`` in the
        top-level smoke case, and with ``mme_result``, ``mme_sched`` and
