@@ -1007,7 +1007,8 @@ limit. The review of this plan (``doc/design_review.rst`` section 2)
 also found that the later partition release delays a full window refill past
 the period, and that the block copy needs region RAMs of its own, because the
 scans read four rows of the A and Bq regions in every cycle. Both must be
-settled before the rule goes into the specification.
+settled before the rule goes into the specification, and section 11.5
+settles them.
 
 Adopting that rule would change the units as follows.
 
@@ -1023,6 +1024,870 @@ Adopting that rule would change the units as follows.
 * The reference cache copies the 32 block regions of 26×26 samples after
   regions A and B0 to B3 and signals the two copies done apart. It releases
   the partition after the block regions. A block read returns four rows of
-  the four block regions of a block row, 104 samples a row.
+  the four block regions of a block row (section 11.5.2 gives its form).
 * Fractional search reads the windows of a partition from the region its
   result names. Its cycle count does not change.
+
+11.5 Block rule design
+----------------------
+
+This section designs the rule of section 11.2 with two centers per 16×16
+block at ±1 for the RTL of coarse search, the reference cache, integer
+refinement and fractional search. The rule is in neither the specification
+nor the RTL, and nothing in this section has been simulated. Every cycle
+figure below is an estimate from the counts given with it, added where
+stated to the measured figures of section 11.
+
+Integer refinement handles an SB in the order given below. The block
+centers arrive from coarse search with the token. One copy request covers
+regions A and B0 to B3 and then the block regions, so the block copy runs
+while the ±4 scans read regions A and Bq, and the block scans follow the ±4
+scans. The cycles are counted from the token's arrival at full range with
+the window already filled.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 20 20 14 20
+
+   * - Step
+     - Partition read path
+     - Region slot
+     - Cycles
+     - Starts at about
+   * - Window check
+     - none
+     - none
+     - 3
+     - 0
+   * - Candidate checks
+     - 448 row reads
+     - none
+     - 448
+     - 3
+   * - Ranking of A and Bq
+     - none
+     - none
+     - about 12
+     - 451
+   * - Copy of A and B0 to B3
+     - 272 row reads
+     - A and B banks written
+     - 275
+     - 465
+   * - Block copy
+     - 832 row reads
+     - block banks written
+     - 835
+     - 740
+   * - ±4 scans
+     - none
+     - A and B banks read
+     - 2,592
+     - 740
+   * - Partition release
+     - none
+     - none
+     - none
+     - 1,575
+   * - Block scans
+     - none
+     - block banks read
+     - 288
+     - 3,332
+   * - Drain and handoff
+     - none
+     - none
+     - about 10
+     - 3,620
+
+The start cycles add the counted read cycles to the handshake and pipeline
+latencies of the current RTL. The whole adds up to the measured 3,339.1
+cycles of ``make test-intref`` plus the 288 cycles of the block scans.
+
+11.5.1 Coarse search
+~~~~~~~~~~~~~~~~~~~~
+
+The first stage of the scan's SAD tree registers, for each of the 16 rows of
+the averaged SB, the sum of every group of four averaged samples
+(``lanes_q``, 12 bits). Block k of the SB has block row by = k >> 2 and block
+column bx = k & 3, and its sum is the sum of ``lanes_q[4 by + r][bx]`` over
+r = 0 to 3. Sixteen four-input adders form the 16 block sums (14 bits) in
+stage 2 beside the pair sums, and the ranking registers of each block take
+them in stage 3 beside the quadrant sums, with the offset that
+``tree_dx_q[1]`` and ``tree_dy_q[1]`` carry. A block sum covers only
+averaged positions inside the averaged frame, because the lanes are already
+masked.
+
+Each block keeps a first and a second entry, each a sum and an offset held
+as ``int_mv_t`` in full pel (4 dx, 4 dy), as for the quadrant candidates.
+Every cycle with a valid tree output, each block inserts its new sum as
+follows.
+
+* When the first entry is empty or the new sum is below its sum, the first
+  entry moves to the second and the new offset becomes the first.
+* Otherwise, when the second entry is empty or the new sum is below its sum,
+  the new offset becomes the second.
+
+The scan visits the offsets in raster order, dy outer and dx inner, and both
+compares are strict, so on equal sums the entry already held stays ahead.
+That is the tie rule of the specification text in section 11.5.6 (lower dy,
+then lower dx). With a single offset (CX = CY = 0) the second entry stays
+empty and the output gives K1 = K0.
+
+The stages below carry the block ranking. The added logic of each stage has
+the depth of logic that the same stage already holds, and ``mme_coarse``
+meets the 1,876 ps period with +367.6 ps of setup slack before placement
+(``make synth UNIT=coarse``), so no stage is added. This is an estimate that
+``make synth UNIT=coarse`` must confirm.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 30 38
+
+   * - Stage
+     - Present registers
+     - Added registers
+     - Added logic in the stage
+   * - 1
+     - ``lanes_q``
+     - none
+     - none
+   * - 2
+     - ``pair_q``
+     - 16 block sums of 14 bits
+     - one four-input add of 12-bit terms per block, as for ``pair_q``
+   * - 3
+     - ``qsad_q``
+     - first and second entries of 16 blocks
+     - two 14-bit compares and a 2:1 select of 30 bits per block, as the
+       two-best logic does on 18-bit sums
+   * - Output
+     - ``best0_q``, ``best1_q``, ``quads_q``
+     - ``blocks_q``
+     - capture at scan done
+
+The ranking ends within the tree flush that the scan already waits for, so
+the scan keeps its 561 offsets and its cycle count. The flops added are
+counted below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Registers
+     - Count
+     - Flops
+   * - Block sums
+     - 16 × 14
+     - 224
+   * - Ranking entries (two sums of 14 bits, two offsets of 16 bits and two
+       valid bits per block)
+     - 16 × 62
+     - 992
+   * - Output list
+     - 32 × 16
+     - 512
+   * - Total
+     -
+     - 1,728
+
+Coarse search gives ``out_blocks_o`` beside ``out_cands_o`` and
+``out_quads_o``, valid with its output token. The list does not ride on
+``sb_token_t``, because every token register of the pipeline would then
+carry 512 more bits. ``mme_pkg`` adds the constants ``NumBlocks`` (16),
+``BlockCenters`` (2), ``BlockRadius`` (1), ``BlockMargin`` (5) and
+``BlockRegionSize`` (26), the type ``block_list_t`` (``int_mv_t`` of 16
+blocks) and the struct given below.
+
+.. list-table:: ``block_centers_t``
+   :header-rows: 1
+   :widths: 16 26 10 48
+
+   * - Field
+     - Type
+     - Bits
+     - Content
+   * - ``first``
+     - ``block_list_t``
+     - 256
+     - K0 of blocks 0 to 15, element k for block k = 4 by + bx, each x then
+       y as signed 8-bit full pel
+   * - ``second``
+     - ``block_list_t``
+     - 256
+     - K1 of blocks 0 to 15, equal to K0 when only one offset exists
+
+11.5.2 Reference cache
+~~~~~~~~~~~~~~~~~~~~~~
+
+The block regions of a slot are held in RAMs of their own, apart from the
+banks of A and B0 to B3, because the ±4 scans read the A and B banks in
+every cycle of the block copy. A slot has four block banks, one for each
+region row modulo 4. A bank word holds one row of the four block regions of a
+block row side by side, block column bx in bits 260 bx to 260 bx + 259 and
+sample c of that row at bit 260 bx + 10 c. The word address is
+``{second, block row, row >> 2}``, so group g of bank b holds region row
+4 g + b, as in the A and B banks. One read of the four banks returns four
+consecutive rows of the four regions that a block scan takes, and the same
+read serves fractional search for one region. The storage is given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Item
+     - Value
+   * - Regions
+     - 32 a slot (16 blocks × 2 centers) of 26 × 26 samples
+   * - Samples
+     - 21,632 a slot, 43,264 for both slots, 432,640 bits at 10 bits
+   * - Banks
+     - 4 a slot, 8 in all, each ``mme_ram_sp`` of 64 words × 1,040 bits
+       with at most 56 words written
+   * - Macros
+     - 5 × ``fakeram7_64x256`` a bank with 240 of 1,280 bits unused, 20 a
+       slot, 40 in all
+   * - Reference cache macros
+     - 96 today (64 for the partitions, 32 for A and B), 136 with the rule
+   * - Reads
+     - the 4 banks of one slot in a cycle, 416 samples at the macros
+
+Banking by block column as well would give each of 16 banks a 260-bit word.
+That takes two 256-bit macros a bank, 64 in all, or five
+``fakeregfile_64x64`` a bank, 160 in all. The single-port macros have no
+write mask, so a word is written whole. The copy collects the first three
+region rows of a word in an assembly register (780 flops) and writes the
+word with the fourth. The two slots keep separate macros, as the A and B
+banks do, so the copy into one slot never meets the reads of fractional
+search in the other. Within a slot the block scans read only after the copy
+has ended. An assertion checks that no block bank is written and read in
+the same cycle.
+
+One copy request names the partition, the slot, A, B0 to B3 and the block
+list. The copy engine reads one partition row a cycle through the one read
+path of the partition, as today, in the order given below. Candidate reads
+keep their priority, but integer refinement issues none after its checks,
+so the copy is never stalled.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 36 24
+
+   * - Phase
+     - Row reads
+     - Order
+     - Writes
+   * - Region A
+     - 80
+     - rows 0 to 79
+     - one row a cycle to the A and B banks
+   * - Regions B0 to B3
+     - 4 × 48
+     - quadrant, then row
+     - one row a cycle, then ``copy_ab_done``
+   * - Block regions
+     - 832
+     - center, block row, region row 0 to 25, block column 0 to 3
+     - one word per four reads to bank r mod 4, then ``copy_block_done``
+
+Row r of block region (k, n) with center (cx, cy) is read at
+x = 64 sx + 16 bx + cx − 5 and y = 64 sy + 16 by + cy − 5 + r, 26 columns
+wide, with the frame clamping of every partition read. The field ``narrow``
+of ``part_rd_t`` becomes a two-bit ``span`` of 80, 48 or 26 columns, so
+that a block read enables at most three strips. Centers within the range put
+every block region inside columns 64 sx − 69 to 64 sx + 132 and rows
+64 sy − 37 to 64 sy + 100, within the window of section 5.
+
+The block copy cannot usefully start when the token arrives. The candidate
+checks read the partition in every one of their 448 cycles, and the read
+path is the only way into the strips, so a copy placed ahead of the checks
+would delay the ±4 scans by 832 cycles. Freeing strips one at a time gains
+nothing in the worst case, because 32 regions at centers up to ±64 × ±32 can
+touch all 14 strips, and a refill fetches every row across the whole
+window.
+
+The SB's strips are released at ``copy_block_done``, at about cycle 1,575
+instead of about 740. The ring's release count in ``mme_refcache_part``
+advances on that pulse, and integer refinement sends ``part_done`` in the
+next cycle. The fills that follow a release are given below for a 10-bit job
+at 400 cycles of read latency, counting one fill beat a cycle from the
+release.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 20 24 24
+
+   * - Case
+     - Beats after the release
+     - Last beat at about
+     - Needed at about
+   * - Next SB of the same session
+     - 2 strips × 144 rows, 288
+     - 2,265
+     - 3,627, when that SB arrives
+   * - First SB of the next SB row or of the next job
+     - at most 288
+     - 2,265
+     - 3,627
+   * - Partition change without a kill
+     - 14 strips × 144 rows, 2,016
+     - 3,990 alone, 4,700 beside the reads of the other SBs
+     - 14,500, after three more SBs
+   * - Partition change behind killed SBs
+     - 2,016
+     - 3,990
+     - 3,627, a window wait of up to about 360 cycles
+
+The next SB of a session takes two of its four new strips from the spare
+ring slots before the release, and the other two from the strips that the
+release frees. At a row start or a job start the new window holds at most 9
+strips and at most 9 are pinned, so again at most two strips wait. A token
+that waits for a partition to be released is, without a kill, at least the
+fourth SB behind the SB that releases it, because each of the other three
+partitions is then held by a searched SB between the two, and an SB holds its
+partition only until its own block copy ends. The one-period deadline of
+row 3 of ``design_review.rst`` section 2 therefore applies only when the SBs
+between are killed, which releases their partitions early. The figure of
+4,700 lets the reads of the other SBs, about 930 beats a period, share the
+read channel.
+
+The later release costs time only when the scans are short. With a small
+range the next SB's window is complete about 690 cycles after the release,
+so an SB period cannot fall below about 2,265 cycles at 400 cycles of
+latency, against about 1,430 today. Jobs at full range, such as the
+acceptance jobs, are not affected.
+
+Integer refinement holds ``copy_abort`` high while its token is killed and
+its copy is running, whatever the kill code (ABORT, a fault or a session
+reset). The copy engine issues no read in a cycle in which ``copy_abort``
+is high. Every read is one row, so the copy ends at a row boundary.
+The engine writes the rows already read and pulses ``copy_block_done``, and
+also ``copy_ab_done`` when the abort came during the copy of A and Bq, at
+most 3 cycles after ``copy_abort`` rises. This releases the strips, and
+integer refinement sends ``part_done`` in the next cycle. The partition must
+be free at most 8 cycles after the kill pulse, and the pipeline described
+here frees it after 5.
+Integer refinement leaves its drain only after ``copy_block_done``, so the
+region slot is freed at the handoff and never while the copy writes it. A
+token killed before its copy request releases the partition at the handoff,
+as today, and a kill of another session does not touch the copy. A reset of
+the block clears the engine's control state. Regions left half written by an
+abort or a reset are rewritten before they are read, because every copy
+writes every row that its scans read.
+
+Integer refinement and fractional search read the region slots through the
+two ports of today, port a for refinement and port b for fractional search,
+always on different slots. The request ``region_rd_req_t`` gains two fields,
+as given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 8 78
+
+   * - Field
+     - Bits
+     - Use
+   * - ``slot``
+     - 1
+     - region slot
+   * - ``region``
+     - 3
+     - ``RegionA`` (0), ``RegionB0`` to ``RegionB3`` (1 to 4), and the new
+       ``RegionK`` (5) for one block region and ``RegionKRow`` (6) for the
+       four block regions of a block row
+   * - ``pair``
+     - 1
+     - set only with ``RegionB0`` or ``RegionB2``
+   * - ``second``
+     - 1
+     - new, selects K1 instead of K0 with ``RegionK`` and ``RegionKRow``
+   * - ``block``
+     - 4
+     - new, block k with ``RegionK``, and the block row in bits 3:2 with
+       bits 1:0 zero for ``RegionKRow``
+   * - ``row``
+     - 7
+     - first of the four region rows, at most 22 for a block region
+
+The response is ``region_rows_t`` (4 rows of 80 samples) 2 cycles after the
+request, with one request a cycle on each port and no backpressure. The
+response register selects between the A and B banks and the block banks, so
+the response still leaves a register. The two new forms are given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 70
+
+   * - Region
+     - Reader
+     - Sample c of row i
+   * - ``RegionK``
+     - fractional search
+     - column c of region (``block``, ``second``) at region row ``row`` + i
+       for c = 0 to 25, and no meaning for c of 26 or more
+   * - ``RegionKRow``
+     - integer refinement
+     - for c = 4 + 18 bx + j with j = 0 to 17, column 4 + j of region
+       (4 by + bx, ``second``) at region row ``row`` + i, and no meaning
+       for the other samples
+
+The ports between the reference cache and integer refinement change as
+given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 20 42
+
+   * - Port of ``mme_refcache``
+     - Direction
+     - Type
+     - Change
+   * - ``copy_req_i``
+     - input
+     - ``copy_req_t``
+     - adds ``blocks`` (``block_centers_t``, 512 bits)
+   * - ``copy_ab_done_o``
+     - output
+     - ``logic``
+     - replaces ``copy_done_o``, pulse when A and B0 to B3 are written
+   * - ``copy_block_done_o``
+     - output
+     - ``logic``
+     - new, pulse when the block regions are written or the copy stopped,
+       which releases the SB's strips
+   * - ``copy_abort_i``
+     - input
+     - ``logic``
+     - new, level, stop at the next row
+
+The copy engine adds about 1,310 flops (the block list, the assembly
+register and its counters), and the storage adds the 40 macros above.
+
+11.5.3 Integer refinement
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The block scans run after the ±4 scans, with the four blocks of a block row
+side by side in the four 16-column quarters of the integer array and four
+rows a cycle. One position of a block row takes four row groups, and the
+scans take 2 centers × 4 block rows × 9 positions × 4 groups = 288 cycles
+in the order given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 56
+
+   * - Loop, outer first
+     - Range
+     - Read
+   * - Center n
+     - K0, then K1
+     - ``second`` = n
+   * - Block row by
+     - 0 to 3
+     - ``block`` = 4 by, source rows from 16 by
+   * - Position (dx, dy)
+     - raster from (−1, −1) to (1, 1)
+     - region rows from 5 + dy
+   * - Row group g
+     - 0 to 3
+     - ``RegionKRow`` at row 5 + dy + 4 g, source row 16 by + 4 g
+
+Quarter bx takes the vector K_n(4 by + bx) + (dx, dy), its own cost and its
+own live bit. It reads lane 4 + 18 bx + (dx + 1) + c for array column 16 bx +
+c, which is the shift select of region A at step 2 bx + dx + 1 (0 to 8), so
+the shift multiplexer gains no input. The metadata that travels with a read
+therefore carries four vectors, four live bits, four region codes and four
+cost terms instead of two, and a shift for each quarter. The unit has four
+``mme_intref_cost`` instances instead of two. The SAD tree gives the 16×16
+sums of the block row and its 8×8 sums, and the 32×32 and 64×64 sums of a
+block pass are ignored. The schedule is fixed. A position outside the range
+for a block clears that quarter's live bit and still takes its cycles.
+
+Each 16×16 and 8×8 partition keeps one running best under the key of
+section 6.5 of the interface specification, which ``make_key`` packs as J,
+then C, then vy, then vx into one unsigned compare. A pass replaces the held
+entry only with a strictly lower key. Because the order is total and equal
+keys mean equal vectors, the result is the best vector of the union of the
+square of A, the square of Bq and the block squares of K0(k) and K1(k),
+whatever the order of the passes and however the squares overlap. The 32×32
+and 64×64 partitions keep their present evaluated sets.
+
+The region code is stored with each winner, and ``part_result_t.region``
+grows to the 2-bit ``part_region_e`` given below. The code names the first
+of the four squares that contains the vector, which is also the first pass
+that evaluated it, because every square is scanned in full.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 64
+
+   * - Code
+     - Value
+     - Condition
+   * - ``PartRegionA``
+     - 0
+     - within ±4 of A
+   * - ``PartRegionB``
+     - 1
+     - otherwise within ±4 of Bq of the partition's quadrant
+   * - ``PartRegionK0``
+     - 2
+     - otherwise within ±1 of K0(k)
+   * - ``PartRegionK1``
+     - 3
+     - otherwise
+
+The scan computes the code at issue from the differences K_n − A, K_n − Bq
+and K1 − K0 of each block, which it registers once per SB.
+
+The first block scan read is issued in the cycle after the last ±4 scan
+read, once ``copy_block_done`` has been seen. At full range that pulse comes
+about 1,760 cycles earlier, so the block scans wait only when the range
+clips the ±4 scans short. Integer refinement then takes
+448 + 272 + 2,592 + 288 = 3,600 counted cycles per SB at full range, and
+about 3,627 with the 27.1 cycles by which ``make test-intref`` measures more
+than the 3,312 counted today.
+
+The ports of ``mme_intref`` change as given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 12 22 40
+
+   * - Port
+     - Direction
+     - Type
+     - Use
+   * - ``in_blocks_i``
+     - input
+     - ``block_centers_t``
+     - from coarse search, valid with ``in_tok_valid_i``
+   * - ``copy_ab_done_i``
+     - input
+     - ``logic``
+     - replaces ``copy_done_i``, starts the ±4 scans
+   * - ``copy_block_done_i``
+     - input
+     - ``logic``
+     - allows the block scans, and sends ``part_done`` in the next cycle
+   * - ``copy_abort_o``
+     - output
+     - ``logic``
+     - high while the token is killed and its copy runs
+   * - ``out_blocks_o``
+     - output
+     - ``block_centers_t``
+     - to fractional search, valid with ``out_tok_valid_o``
+
+The unit adds about 3,700 flops, estimated as 512 for the held list, 512 for
+the list in the output buffer, 1,440 for the per-block differences (five
+differences of 18 bits for each block), about 1,200 for the metadata, which
+grows by about 100 bits in about twelve registers, and 80 for the wider
+region codes.
+
+11.5.4 Fractional search
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Fractional search reads the windows of each partition from the region that
+its result's code names, as given below. Block k of a 16×16 partition p is
+p − 5, and block k of an 8×8 partition p is 4 (i >> 4) + ((i & 7) >> 1) with
+i = p − 21. The 64×64 partition always has code A, and a 32×32 partition has
+A or B.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 26 14 10 20 14
+
+   * - Code
+     - Region read
+     - Center
+     - Margin
+     - Block offset in the region
+     - Origin limit
+   * - A
+     - ``RegionA``
+     - A
+     - 8
+     - 8 × block x
+     - 64
+   * - B
+     - Bq of the quadrant
+     - Bq
+     - 8
+     - 8 × (block x & 3)
+     - 32
+   * - K0
+     - ``RegionK``, block k, ``second`` 0
+     - K0(k)
+     - 5
+     - 8 × (block x & 1)
+     - 10
+   * - K1
+     - ``RegionK``, block k, ``second`` 1
+     - K1(k)
+     - 5
+     - 8 × (block x & 1)
+     - 10
+
+Block x is the column of an 8×8 block in the SB, from 0 to 7, as in
+``mme_frac_window``. Along each axis
+the window origin is the block offset plus ⌊(v − s) / 8⌋ − center +
+margin − 3, so the walker's base term is + 5 for A and B as today and + 2 for
+a block region, and an origin past the limit is clamped as today. The read
+request of a block region sets ``region`` to ``RegionK``, ``block`` to k,
+``second`` from the code and ``row`` to the origin row + 4 g for the four
+row groups, with ``pair`` clear. A block takes four reads as before, so the
+3,072 counted cycles per SB do not change.
+
+Fractional search takes ``in_blocks_i`` (``block_centers_t``) with its input
+token and keeps it with the token in each of its two banks, 1,024 flops. The
+walker selects the center of a code K0 or K1 from that list by the
+partition's block. The region field of the partition state grows to 2 bits,
+which its register-file macros hold without another macro.
+
+11.5.5 Cycle budget
+~~~~~~~~~~~~~~~~~~~
+
+The budget with the block copy overlapped is given below. The measured
+figures name their make target, and the others are estimates from the
+counts of this section.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 24 22 20
+
+   * - Figure
+     - Today
+     - With the rule
+     - Basis
+   * - Integer refinement per SB at full range
+     - 3,339.1 (``make test-intref``)
+     - about 3,627
+     - 288 block scan cycles added
+   * - Block copy
+     - none
+     - 832 row cycles, hidden
+     - ends about 1,760 cycles before the ±4 scans
+   * - Fractional search per SB
+     - 3,072 counted, 3,112 (``make test-frac``)
+     - unchanged
+     - four reads a block
+   * - Per SB-reference, acceptance jobs
+     - 3,262.6 (``make accept``)
+     - about 3,551
+     - 288 added
+   * - Limit per SB-reference
+     - 4,387
+     - 4,387
+     - specification
+   * - Partition release after the token arrives
+     - about 740
+     - about 1,575
+     - read cycles and latencies of section 11.5
+   * - Live start after a doorbell (use case 2)
+     - 34,521 (``make fairness``)
+     - about 37,500
+     - if the wait scales with refinement time, limit 40,000
+
+Integer refinement still bounds the pipeline, about 515 cycles ahead of
+fractional search. The acceptance average keeps about 836 cycles below the
+limit, or about 760 if integer refinement set every period. The live start
+estimate keeps about 2,500 cycles below its limit, against 5,479 today, and
+must be measured again.
+
+11.5.6 Specification text
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The text below is to be added to ``interface.rst`` when the RTL lands,
+together with the reference model's change of its specified search to this
+rule. Until then the specification is not changed.
+
+    Sections 6.2 and 6.3 write the averaged source plane as AS and the
+    replicated averaged reference as AR, in place of A and RA, so that A
+    names only the refinement center of section 6.6.
+
+    Section 6.3 gains the text below after the quadrant candidates.
+
+    Each 16×16 block k of the SB, k = 4 by + bx with block row by and block
+    column bx from 0 to 3, also ranks the offsets by a sum of its own. The
+    block covers i from 4 bx to 4 bx + 3 and j from 4 by to 4 by + 3.
+
+    .. code-block:: text
+
+       BSAD(k, dx, dy) = sum over i, j of the block with 16 sx + i < AW and 16 sy + j < AH of
+                         | AS(16 sx + i, 16 sy + j) − AR(16 sx + i + dx, 16 sy + j + dy) |
+
+    A block sum is below 2^14 at 10 bits. For each block the offsets are
+    ordered by BSAD(k), ties going to the lower dy and then the lower dx.
+    The first offset (dx, dy) gives the block center
+    ``K0(k) = (4 dx, 4 dy)`` and the second gives K1(k) in the same way,
+    both in full pel. When CX = CY = 0 only one offset exists and
+    K1(k) = K0(k). A block that lies wholly outside the averaged frame has
+    every sum 0, so its centers are the first two offsets of the order.
+
+    Section 6.6 gains the text below after the definition of the square of
+    a center.
+
+    Each block k has the block centers K0(k) and K1(k) of section 6.3. The
+    block square of a block center (cx, cy) contains every full-pel vector
+    (ix, iy) that lies within the range and within ±1 of the center.
+
+    .. code-block:: text
+
+       |ix| ≤ RANGE_X  and  |iy| ≤ RANGE_Y  and  |ix − cx| ≤ 1  and  |iy − cy| ≤ 1
+
+    The table of evaluated sets becomes the one below.
+
+    .. list-table::
+       :header-rows: 1
+       :widths: 40 60
+
+       * - Partitions
+         - Evaluated set
+       * - 64×64
+         - Square of A
+       * - 32×32 of quadrant q
+         - Square of A and square of Bq
+       * - 16×16 of block k in quadrant q, and every 8×8 inside it
+         - Square of A, square of Bq, and the block squares of K0(k) and
+           K1(k)
+
+    A vector that lies in more than one of these sets is the same vector
+    with the same J, so overlaps never change a choice.
+
+    The last paragraph of section 6.6 is replaced by the one below.
+
+    Every final integer vector therefore lies within ±4 of A, within ±4 of Bq
+    for a partition of quadrant q, or within ±1 of K0(k) or K1(k) for a 16×16
+    or 8×8 partition of block k. Fractional refinement moves a vector by at
+    most 7/8 pel and the filter reaches 3 samples left or above and 4 right or
+    below, so the reference samples of a partition lie in an 80×80 region at
+    A, in a 48×48 region at Bq, or in a 26×26 region at a block center (cx,
+    cy) whose first sample is (64 sx + 16 bx + cx − 5, 64 sy + 16 by + cy −
+    5).
+
+11.5.7 Tests
+~~~~~~~~~~~~
+
+Each unit test compares against the reference model's block rule
+(``quality --rule block16 --radius 1 --centers 2`` selects the same search)
+or against its own model of the storage, never against the design. The
+checks that each test must add are given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Checks
+   * - ``make test-coarse``
+     - The 32 block centers of every SB equal the model's on random planes
+       and the present cases. Directed SBs with equal block sums at (1, −1)
+       and (−1, 0) give K0 = (4, −4) and K1 = (−4, 0), and further ones
+       cover three equal sums, a block wholly outside the averaged frame,
+       CX = CY = 0 and the full range. The scan's cycles per SB do not
+       change.
+   * - ``make test-refcache``
+     - Every block region sample read back on both ports, in both forms,
+       equals R at its clamped frame position, for centers at the range
+       limits and SBs at every frame edge. A copy makes 272 and then 832
+       partition reads, with ``copy_ab_done`` and ``copy_block_done`` once
+       each and one block word per four reads. Assertions hold that no
+       block bank is written and read in one cycle, that copy reads stay in
+       the window mask and that a block read's row is at most 22. The strips
+       are released at ``copy_block_done`` only, and the next SB's fill
+       waits for that release. ``copy_abort`` at random rows of both phases
+       stops the reads in the cycle it rises, gives both done pulses within
+       3 cycles and releases the strips once. A block reset in mid-copy is
+       followed by a correct copy of the next SB. Port b reads the other
+       slot throughout a copy.
+   * - ``make test-intref``
+     - The 85 results and their region codes equal the model's, on random
+       SBs and the quadrant motion cases, with block squares clipped by the
+       range, K1 = K0, block vectors that tie with vectors of A or Bq, and
+       partitions outside the frame. An assertion holds that
+       ``copy_block_done`` comes before the last ±4 scan read of a full-range
+       SB, so the block scans never wait. The test reports cycles per SB
+       (about 3,627 estimated). A kill in either copy phase gives
+       ``part_done`` within 8 cycles, exactly one ``part_done`` per SB token
+       and no handoff before ``copy_block_done``.
+   * - ``make test-frac`` and ``make test-frac_interp``
+     - The results equal the model's for partitions with codes K0 and K1,
+       with windows at both edges of a block region (origin 0 and the clamp
+       at 10). Assertions hold that a ``RegionK`` read names the partition's
+       own block and a row of at most 22, and that no 64×64 or 32×32
+       partition reads a block region. Cycles per SB do not change.
+   * - ``make synth``
+     - ``UNIT=coarse``, ``refcache``, ``intref`` and ``frac`` meet the
+       1,876 ps period, and the reference cache maps to 136 macros.
+
+The top-level cases below cover row 4 of the review, the abort during the
+block copy, and its session reset form.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Setup and checks
+   * - ``abort_during_block_copy``
+     - Two sessions search full-range jobs. The testbench writes ABORT for
+       session 1 at a fixed delay after ``copy_ab_done`` of one of its SBs,
+       so that the kill lands in the block copy. Three more sessions then
+       start, so that a fifth takes session 1's partition. The aborted job
+       completes with ABORTED and its later jobs with FLUSHED, the partition
+       is released within 8 cycles of the kill (reference cache assertion),
+       session 2's records are byte-identical to its run alone, the new
+       owner's records match the model, and at the end no partition is in
+       use and the copy engine is idle.
+   * - ``reset_during_ab_copy``
+     - As above with a session reset of session 1 that lands in the copy of
+       A and Bq. Session 1 reaches IDLE with no completion for the reset
+       jobs, and the same release, isolation and end checks hold.
+
+``make accept`` must give an average within 4,387 cycles per SB-reference
+(about 3,551 estimated), ``make quality`` must find all eight acceptance
+jobs within 4% on the RTL's records, and ``make fairness`` must keep the
+live start within 40,000 cycles. The top-level testbench also reports every
+wait of integer refinement for its window after a partition change, and
+such a wait without a kill fails the run.
+
+11.5.8 Review findings
+~~~~~~~~~~~~~~~~~~~~~~
+
+The findings of ``design_review.rst`` section 2 are settled in this design
+as given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Row
+     - Decision
+   * - 1
+     - The block copy overlaps the ±4 scans by construction, because it
+       follows the copy of A and Bq in the same request and ends about
+       1,760 cycles before the scans (section 11.5).
+   * - 2
+     - The block regions have 8 banks of their own, by slot and row modulo
+       4, with the four block columns side by side in a 1,040-bit word, 40
+       macros of 64 × 256 bits (section 11.5.2).
+   * - 3
+     - The block copy stays after the copy of A and Bq, because the checks
+       leave no partition read cycle idle. The release at about 1,575 lets
+       the next SB's two late strips arrive about 1,360 cycles early, and a
+       refill after a partition change serves an SB at least four behind,
+       so only a kill can cause a window wait, of up to about 360 cycles
+       once (section 11.5.2).
+   * - 4
+     - ``copy_abort`` ends either copy phase at a row boundary, and the
+       partition is released at most 8 cycles after the kill pulse, 5 in
+       this pipeline (section 11.5.2).
+   * - 5
+     - The two slots take 43,264 samples in 40 macros, and the block read
+       passes 288 samples (18 columns of 4 regions in 4 rows) to
+       refinement and 104 to fractional search through the present
+       320-sample response (section 11.5.2).
+   * - 6
+     - The specification text names the tie rule (lower dy, then lower dx)
+       and renames the averaged planes AS and AR (section 11.5.6).
