@@ -292,7 +292,110 @@ the test or run that would cover it.
        gives the averaged planes their own symbols.
      - Directed test with equal block sums at two offsets
 
-3 Status
+3 Review of the block rule design
+=================================
+
+Sections 11.2 to 11.5 of ``architecture.rst``, which design the rule with two
+centers per 16×16 block at ±1, were reviewed against the requirements and
+those sections alone, and nothing was simulated, so each failing case in the
+table below is worked from the figures of the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 1
+     - A kill pulse for the SB in integer refinement comes in cycle 1,574,
+       one cycle before the copy engine ends the block copy with
+       ``copy_block_done`` at 1,575. Integer refinement learns of the end
+       only from that pulse, so in cycle 1,575 its token is killed with its
+       copy still counted as running, and ``copy_abort`` rises. Section
+       11.5.2 then requires a ``copy_block_done`` within 3 cycles, and a
+       second pulse by cycle 1,578 advances the ring's release count again.
+       By then ``part_done`` at 1,576 can have given the partition to
+       another session, whose pinned strips are then freed to a fill, so
+       its SADs are taken on overwritten samples. A kill that is registered
+       in cycle 465, when the copy request is accepted, meets the same gap
+       from the other side. The plan does not decide whether that token was
+       killed before its request. If it was, it releases the partition at
+       the handoff, while the engine still makes 1,104 partition reads and
+       pulses ``copy_block_done`` into the new owner's ring about 1,107
+       cycles later.
+     - High
+     - The copy engine gives exactly one ``copy_ab_done`` and one
+       ``copy_block_done`` for each accepted request and ignores
+       ``copy_abort`` when it has no copy running. Integer refinement drops
+       ``copy_abort`` in the cycle of ``copy_block_done_i``, and a token
+       counts as killed before its request only when the engine has not
+       accepted that request. Section 11.5.2 states both rules, and the
+       reference cache test expects only ``copy_block_done`` after an abort
+       in the block phase.
+     - Directed cases in ``make test-refcache`` and ``make test-intref``
+       with the kill placed in every cycle from 3 before to 3 after the
+       request's acceptance, ``copy_ab_done`` and ``copy_block_done``, and
+       assertions of one pulse of each kind per request (to be written, not
+       run)
+   * - 2
+     - Session A takes a read fault while SB 30 of its job is in the
+       candidate checks at cycle 200, before its copy request at about 465.
+       The SB is killed without a copy, so it never gets a
+       ``copy_block_done``. Section 11.5.2 advances the ring's release count
+       only on that pulse, and the reference cache test asserts that strips
+       are released at ``copy_block_done`` only, so the 14 strips of SB 30
+       stay pinned and at most 2 of the 16 ring slots stay free. If the
+       session keeps its partition and is resumed, the first SB of its next
+       job needs 9 strips, and its window wait never ends. The same section
+       also keeps integer refinement in its drain until
+       ``copy_block_done``, which this token never receives.
+     - Medium
+     - A token that made no copy request advances the release count at its
+       ``part_done``, and integer refinement waits in its drain for
+       ``copy_block_done`` only when its request was accepted. Section
+       11.5.2 and the reference cache test name this second release case.
+     - Top-level case with a fault during the candidate checks of one
+       session, then RESUME and a full job in the same partition, and a
+       reference cache assertion that every admitted SB releases its strips
+       exactly once (to be written, not run)
+   * - 3
+     - Sessions B, C and D have one SB each between SB a8 of session A and
+       the first SB of session E, and all three are aborted in cycle 1,570
+       of a8. E then follows a8 into integer refinement at about cycle
+       3,627 and takes a partition that is freed at about 1,575. Its
+       2,016-beat refill at 10 bits and 400 cycles of latency, beside the
+       other reads of about 930 beats a period, ends at about 4,700, which
+       is the plan's own figure for a shared read channel. E waits about
+       1,070 cycles, not the 360 that row 3 of section 11.5.8 gives for an
+       idle channel. No check bounds this wait, because the testbench fails
+       only a wait without a kill.
+     - Low
+     - Section 11.5.2 and row 3 of section 11.5.8 give the wait after kills
+       as up to about 1,070 cycles, and the top-level testbench fails a
+       wait after kills that is longer.
+     - Top-level case with three sessions aborted between two full-range
+       10-bit sessions at 400 cycles of latency (to be written, not run)
+   * - 4
+     - An SB of a full-range job has A and all four Bq at the range corner
+       (64, 32). The ±4 squares clip to 5 × 5 positions, so the ±4 scans
+       take 25 × 16 + 2 × 25 × 8 = 800 cycles from cycle 740 and end at
+       1,540, 35 cycles before ``copy_block_done`` at 1,575. The block
+       scans wait, and the ``make test-intref`` assertion that
+       ``copy_block_done`` comes before the last ±4 scan read of every
+       full-range SB fails on a correct design. At range 0 the ±4 scans
+       take 32 cycles and the wait is about 800 cycles.
+     - Low
+     - The assertion applies only to SBs whose ±4 scans take at least 835
+       cycles. Section 11.5.3 gives the wait as up to 35 cycles at full
+       range and about 800 cycles at range 0.
+     - ``make test-intref`` with directed SBs whose A and Bq lie at each
+       corner of the full range and at range 0, reporting the wait (to be
+       written, not run)
+
+4 Status
 ========
 
 Every test named as passing in section 1 runs in ``make test``, or in
