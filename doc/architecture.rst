@@ -1306,12 +1306,32 @@ nothing in the worst case, because 32 regions at centers up to ±64 × ±32 can
 touch all 14 strips, and a refill fetches every row across the whole
 window.
 
-The SB's strips are released at ``copy_block_done``, at about cycle 1,575
-instead of about 740. The ring's release count in ``mme_refcache_part``
-advances on that pulse, and integer refinement sends ``part_done`` in the
-next cycle. The fills that follow a release are given below for a 10-bit job
-at 400 cycles of read latency, counting one fill beat a cycle from the
-release.
+Every SB token that the reference cache passes on with a partition advances
+that partition's release count in ``mme_refcache_part`` exactly once, as it
+does today. The count advances on ``copy_block_done`` for a token whose copy
+request the engine has accepted, at about cycle 1,575 instead of about 740,
+and on ``part_done`` for every other SB token. Integer refinement sends one
+``part_done`` for every SB token, and the ring absorbs a ``part_done`` that
+follows a ``copy_block_done`` with the ahead count that it keeps today. The
+two release cases are given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 26 30
+
+   * - SB token
+     - Release count advances on
+     - ``part_done`` sent
+   * - Copy request accepted
+     - ``copy_block_done``
+     - in the next cycle, absorbed by the ring
+   * - Killed before its copy request, or passed on without a search
+     - ``part_done``
+     - at the handoff, as today
+
+A token killed before its copy request therefore frees its strips once its
+pipeline has drained, and no strip stays pinned after a kill. The fills that follow a release are given below for a 10-bit job at 400
+cycles of read latency, counting one fill beat a cycle from the release.
 
 .. list-table::
    :header-rows: 1
@@ -1335,8 +1355,9 @@ release.
      - 14,500, after three more SBs
    * - Partition change behind killed SBs
      - 2,016
-     - 3,990
-     - 3,627, a window wait of up to about 360 cycles
+     - 3,990 alone, 4,700 beside the reads of the other SBs
+     - 3,627, a window wait of about 360 cycles alone and about 1,070
+       beside the other reads
 
 The next SB of a session takes two of its four new strips from the spare
 ring slots before the release, and the other two from the strips that the
@@ -1348,8 +1369,23 @@ partitions is then held by a searched SB between the two, and an SB holds its
 partition only until its own block copy ends. The one-period deadline of
 row 3 of ``design_review.rst`` section 2 therefore applies only when the SBs
 between are killed, which releases their partitions early. The figure of
-4,700 lets the reads of the other SBs, about 930 beats a period, share the
-read channel.
+4,700 lets the reads of the other SBs, about 930 beats in a period of 3,627
+cycles, share the read channel, so the refill keeps about 74% of it and its
+2,016 beats take about 2,710 cycles after the 400 cycles of latency.
+
+A wait after kills is longest when the SBs between are killed late in the
+block copy of the SB ahead, so that their partitions are free at about 1,575
+and the next searched SB follows the SB ahead into integer refinement at
+about 3,627. At full range its wait is then about 360 cycles on an idle read
+channel and about 1,070 cycles beside the other reads. At smaller ranges the
+SB ahead hands off sooner while the release stays at about 1,575, so the wait
+grows by the scan cycles saved, to about 2,110 cycles on an idle channel at
+range 0, where the handoff comes at about 1,880. These figures are estimates
+from the beat counts above and the latencies of section 11.5. The wait has no
+fixed bound, because it grows with the read latency, the traffic of the other
+sessions and a shorter range, so the top-level testbench bounds it by the
+refill instead (section 11.5.7). A wait adds once to the period of the SB
+that meets it.
 
 The later release costs time only when the scans are short. With a small
 range the next SB's window is complete about 690 cycles after the release,
@@ -1357,23 +1393,90 @@ so an SB period cannot fall below about 2,265 cycles at 400 cycles of
 latency, against about 1,430 today. Jobs at full range, such as the
 acceptance jobs, are not affected.
 
-Integer refinement holds ``copy_abort`` high while its token is killed and
-its copy is running, whatever the kill code (ABORT, a fault or a session
-reset). The copy engine issues no read in a cycle in which ``copy_abort``
-is high. Every read is one row, so the copy ends at a row boundary.
-The engine writes the rows already read and pulses ``copy_block_done``, and
-also ``copy_ab_done`` when the abort came during the copy of A and Bq, at
-most 3 cycles after ``copy_abort`` rises. This releases the strips, and
-integer refinement sends ``part_done`` in the next cycle. The partition must
-be free at most 8 cycles after the kill pulse, and the pipeline described
-here frees it after 5.
-Integer refinement leaves its drain only after ``copy_block_done``, so the
-region slot is freed at the handoff and never while the copy writes it. A
-token killed before its copy request releases the partition at the handoff,
-as today, and a kill of another session does not touch the copy. A reset of
-the block clears the engine's control state. Regions left half written by an
-abort or a reset are rewritten before they are read, because every copy
-writes every row that its scans read.
+The copy engine and integer refinement share the handshakes of a copy as
+follows, whatever the kill code (ABORT, a fault or a session reset).
+
+* The engine accepts a request only when it is idle, and gives exactly one
+  ``copy_ab_done`` and then one ``copy_block_done`` for every request that
+  it accepts. When an abort ends the copy of A and Bq, the two pulses come in
+  the same cycle.
+* The engine issues no read in a cycle in which ``copy_abort`` is high. Every
+  read is one row, so the copy ends at a row boundary, and the engine writes
+  the rows already read before its pulses, at most 3 cycles after
+  ``copy_abort`` rises.
+* The engine ignores ``copy_abort`` while it holds no request and after it
+  has issued its last block read. A late abort therefore changes neither the
+  writes nor the pulses of the copy.
+* Integer refinement raises the copy request only for a token that is not
+  killed, and holds it until the engine accepts it whatever kill comes
+  meanwhile, as the handshake requires. The engine is idle whenever a request
+  is raised, because the token ahead left only after its
+  ``copy_block_done``, so the request is accepted in the cycle it is raised.
+  The token is counted as copied from that acceptance, and as killed before
+  its request otherwise.
+* Integer refinement holds ``copy_abort`` high while its token is killed and
+  its copy runs, from the cycle after acceptance up to the cycle before
+  ``copy_block_done_i``, and drops it in the cycle of ``copy_block_done_i``.
+* A copied token sends ``part_done`` in the cycle after
+  ``copy_block_done_i`` and leaves its drain only after that pulse, so the
+  region slot is freed at the handoff and never while the copy writes it.
+  Any other SB token sends ``part_done`` at its handoff and waits for no
+  copy pulse.
+
+The outcome of a kill of the SB in integer refinement depends on the cycle of
+the kill pulse, as given below. The cycles are those of the full-range
+schedule of section 11.5.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 14 20 22 16
+
+   * - Kill pulse
+     - Copy request
+     - ``copy_abort``
+     - Copy pulses
+     - Partition free after the kill
+   * - Before the request is raised, in the window check, the candidate
+       checks, the ranking or the slot wait
+     - none
+     - never raised
+     - none
+     - at the handoff
+   * - In the cycle in which the request is raised and accepted (about
+       465)
+     - accepted
+     - from the cycle after acceptance
+     - both in one cycle, within 3 cycles of ``copy_abort``
+     - at most 6 cycles
+   * - In the copy of A and Bq, while reads of it remain (about 466 to 737)
+     - accepted
+     - from the kill
+     - both in one cycle, within 3 cycles
+     - at most 5 cycles
+   * - In the block copy, while block reads remain (about 740 to 1,572)
+     - accepted
+     - from the kill
+     - ``copy_block_done`` within 3 cycles, ``copy_ab_done`` having come
+       as scheduled
+     - at most 5 cycles
+   * - After the last block read, up to the cycle before
+       ``copy_block_done`` (about 1,573 and 1,574)
+     - accepted
+     - high, ignored by the engine
+     - ``copy_block_done`` as scheduled
+     - at most 5 cycles
+   * - In the cycle of ``copy_block_done`` or later
+     - accepted
+     - never raised
+     - none after it
+     - at most 2 cycles, or already free
+
+The partition must be free at most 8 cycles after a kill pulse that comes
+during a copy, and these rules free it after at most 6. A kill of another
+session does not touch the copy. A reset of the block clears the engine's
+control state. Regions left half written by an abort or a reset are rewritten
+before they are read, because every copy writes every row that its scans
+read.
 
 Integer refinement and fractional search read the region slots through the
 two ports of today, port a for refinement and port b for fractional search,
@@ -1449,16 +1552,18 @@ given below.
    * - ``copy_ab_done_o``
      - output
      - ``logic``
-     - replaces ``copy_done_o``, pulse when A and B0 to B3 are written
+     - replaces ``copy_done_o``, one pulse per accepted request when A and
+       B0 to B3 are written or the copy stopped
    * - ``copy_block_done_o``
      - output
      - ``logic``
-     - new, pulse when the block regions are written or the copy stopped,
-       which releases the SB's strips
+     - new, one pulse per accepted request when the block regions are
+       written or the copy stopped, which releases the SB's strips
    * - ``copy_abort_i``
      - input
      - ``logic``
-     - new, level, stop at the next row
+     - new, level, stop at the next row, ignored with no request or no
+       read left
 
 The copy engine adds about 1,310 flops (the block list, the assembly
 register and its counters), and the storage adds the 40 macros above.
@@ -1540,11 +1645,40 @@ that evaluated it, because every square is scanned in full.
 The scan computes the code at issue from the differences K_n − A, K_n − Bq
 and K1 − K0 of each block, which it registers once per SB.
 
-The first block scan read is issued in the cycle after the last ±4 scan
-read, once ``copy_block_done`` has been seen. At full range that pulse comes
-about 1,760 cycles earlier, so the block scans wait only when the range
-clips the ±4 scans short. Integer refinement then takes
-448 + 272 + 2,592 + 288 = 3,600 counted cycles per SB at full range, and
+The first block scan read is issued in the cycle after the later of the last
+±4 scan read and ``copy_block_done_i``, and never before that pulse. The ±4
+scans and the block copy both start at about cycle 740 and the block copy
+takes 835 cycles, so the block scans wait whenever the ±4 scans take fewer
+than 835 cycles, by the difference. The wait is allowed and is counted in
+the cycles of the SB. A ±4 scan position takes 16 cycles for A and 8 for
+each quadrant row of B, and a square clipped by the range skips the
+positions outside it. The wait in a few cases is given below, estimated from
+these counts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 32 22
+
+   * - Case
+     - ±4 scan cycles
+     - Block wait
+   * - Full squares of A and every Bq
+     - 81 × 16 + 2 × 81 × 8 = 2,592
+     - none, the pulse comes about 1,760 cycles before the last ±4 read
+   * - A and every Bq at one corner of the full range, or any centers at
+       RANGE_X = RANGE_Y = 2
+     - 25 × 16 + 2 × 25 × 8 = 800
+     - 35
+   * - RANGE_X = RANGE_Y = 1
+     - 9 × 16 + 2 × 9 × 8 = 288
+     - 547
+   * - RANGE_X = RANGE_Y = 0
+     - 16 + 2 × 8 = 32
+     - 803
+
+An SB that waits still ends sooner than one with full squares, so the wait
+never sets the period of a full-range job. With full squares integer
+refinement takes 448 + 272 + 2,592 + 288 = 3,600 counted cycles per SB, and
 about 3,627 with the 27.1 cycles by which ``make test-intref`` measures more
 than the 3,312 counted today.
 
@@ -1569,11 +1703,13 @@ The ports of ``mme_intref`` change as given below.
    * - ``copy_block_done_i``
      - input
      - ``logic``
-     - allows the block scans, and sends ``part_done`` in the next cycle
+     - ends the copy and allows the block scans, and sends ``part_done``
+       in the next cycle
    * - ``copy_abort_o``
      - output
      - ``logic``
-     - high while the token is killed and its copy runs
+     - high while the token is killed and its copy runs, low in the cycle
+       of ``copy_block_done_i``
    * - ``out_blocks_o``
      - output
      - ``block_centers_t``
@@ -1791,26 +1927,41 @@ checks that each test must add are given below.
      - Every block region sample read back on both ports, in both forms,
        equals R at its clamped frame position, for centers at the range
        limits and SBs at every frame edge. A copy makes 272 and then 832
-       partition reads, with ``copy_ab_done`` and ``copy_block_done`` once
-       each and one block word per four reads. Assertions hold that no
-       block bank is written and read in one cycle, that copy reads stay in
-       the window mask and that a block read's row is at most 22. The strips
-       are released at ``copy_block_done`` only, and the next SB's fill
-       waits for that release. ``copy_abort`` at random rows of both phases
-       stops the reads in the cycle it rises, gives both done pulses within
-       3 cycles and releases the strips once. A block reset in mid-copy is
-       followed by a correct copy of the next SB. Port b reads the other
-       slot throughout a copy.
+       partition reads, with one block word per four reads. Assertions hold
+       that every accepted request gives exactly one ``copy_ab_done`` and
+       then one ``copy_block_done``, that every SB token passed on with a
+       partition advances its release count exactly once, that no block bank
+       is written and read in one cycle, that copy reads stay in the window
+       mask and that a block read's row is at most 22. The strips of a copied
+       SB are released at ``copy_block_done``, those of an SB without a copy
+       at its ``part_done``, and the next SB's fill waits for that release.
+       ``copy_abort`` at random rows stops the reads in the cycle it rises.
+       It gives both pulses in one cycle within 3 cycles in the copy of A
+       and Bq, and ``copy_block_done`` alone within 3 cycles in the block
+       copy. Directed cases raise ``copy_abort`` in every cycle from 3 before
+       to 3 after the acceptance of a request, ``copy_ab_done`` and
+       ``copy_block_done``, and with no request, and check the outcomes of
+       section 11.5.2. A block reset in mid-copy is followed by a correct
+       copy of the next SB. Port b reads the other slot throughout a copy.
    * - ``make test-intref``
      - The 85 results and their region codes equal the model's, on random
        SBs and the quadrant motion cases, with block squares clipped by the
        range, K1 = K0, block vectors that tie with vectors of A or Bq, and
-       partitions outside the frame. An assertion holds that
-       ``copy_block_done`` comes before the last ±4 scan read of a full-range
-       SB, so the block scans never wait. The test reports cycles per SB
-       (about 3,627 estimated). A kill in either copy phase gives
-       ``part_done`` within 8 cycles, exactly one ``part_done`` per SB token
-       and no handoff before ``copy_block_done``.
+       partitions outside the frame. The testbench's copy model gives
+       ``copy_block_done`` 835 cycles after ``copy_ab_done`` and follows the
+       rules of section 11.5.2 on ``copy_abort``. Assertions hold that no
+       block scan read is issued before ``copy_block_done_i`` and that the
+       first comes in the cycle after the later of the last ±4 scan read and
+       ``copy_block_done_i``. The test reports cycles per SB (about 3,627
+       estimated) and the block wait of every SB, its total and its maximum.
+       Directed SBs with A and every Bq at each corner of the full range, and
+       SBs at RANGE_X = RANGE_Y = 0, report waits of about 35 and 803 cycles
+       estimated. Kills in every cycle from 3 before to 3 after the
+       request's acceptance, ``copy_ab_done`` and ``copy_block_done`` give
+       the outcomes of section 11.5.2, with ``part_done`` within 8 cycles of
+       a kill during a copy, exactly one ``part_done`` per SB token, no
+       ``copy_abort`` outside a running copy, and no handoff of a copied
+       token before ``copy_block_done``.
    * - ``make test-frac`` and ``make test-frac_interp``
      - The results equal the model's for partitions with codes K0 and K1,
        with windows at both edges of a block region (origin 0 and the clamp
@@ -1821,8 +1972,8 @@ checks that each test must add are given below.
      - ``UNIT=coarse``, ``refcache``, ``intref`` and ``frac`` meet the
        1,876 ps period, and the reference cache maps to 136 macros.
 
-The top-level cases below cover row 4 of the review, the abort during the
-block copy, and its session reset form.
+The top-level cases below cover kills in both copy phases and before the
+copy request, and a refill after kills.
 
 .. list-table::
    :header-rows: 1
@@ -1844,19 +1995,42 @@ block copy, and its session reset form.
      - As above with a session reset of session 1 that lands in the copy of
        A and Bq. Session 1 reaches IDLE with no completion for the reset
        jobs, and the same release, isolation and end checks hold.
+   * - ``fault_before_copy_request``
+     - Session 1 takes a read fault that kills one of its SBs in the
+       candidate checks, before its copy request. Session 1 keeps its
+       partition, is resumed and runs a full job. The faulted job completes
+       with the fault's code and its later jobs with FLUSHED, the killed SB
+       releases its strips at its ``part_done``, the next job's records match
+       the model, and at the end no strip is pinned.
+   * - ``aborts_before_refill``
+     - Sessions 1 and 5 search full-range 10-bit jobs at 400 cycles of read
+       latency, and sessions 2 to 4 have one SB each between an SB of
+       session 1 and the first SB of session 5. The three are aborted late
+       in the block copy of that SB of session 1, so that session 5 takes a
+       partition freed then. The test reports session 5's window wait
+       (about 1,070 cycles estimated) and checks it against the bound below,
+       and the records of sessions 1 and 5 match the model.
 
 ``make accept`` must give an average within 4,387 cycles per SB-reference
 (about 3,551 estimated), ``make quality`` must find all eight acceptance
 jobs within 4% on the RTL's records, and ``make fairness`` must keep the
 live start within 40,000 cycles. The top-level testbench also reports every
-wait of integer refinement for its window after a partition change, and
-such a wait without a kill fails the run.
+wait of integer refinement for its window after a partition change. Such a
+wait without a kill fails the run. A wait after kills fails the run when it
+ends more than L + 2,016 + B + 16 cycles after the reference cache assigns
+the partition to the waiting SB's session. L is the largest read latency of
+the memory model, 2,016 the beats of a full 10-bit refill, B the read beats
+of other transfers that the read channel carried in between, and the 16
+cycles cover the issue of the fill and the window check. The bound holds
+while OUT_MIN is at least its reset value. In ``aborts_before_refill`` it
+allows a wait of about 1,180 cycles.
 
 11.5.8 Review findings
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The findings of ``design_review.rst`` section 2 are settled in this design
-as given below.
+The findings of ``design_review.rst`` section 3 are fixed in sections
+11.5.2, 11.5.3 and 11.5.7, and that section gives the change for each. The
+findings of its section 2 are settled in this design as given below.
 
 .. list-table::
    :header-rows: 1
@@ -1867,7 +2041,8 @@ as given below.
    * - 1
      - The block copy overlaps the ±4 scans by construction, because it
        follows the copy of A and Bq in the same request and ends about
-       1,760 cycles before the scans (section 11.5).
+       1,760 cycles before the ±4 scans with full squares. Shorter scans
+       wait for it (sections 11.5 and 11.5.3).
    * - 2
      - The block regions have 8 banks of their own, by slot and row modulo
        4, with the four block columns side by side in a 1,040-bit word, 40
@@ -1877,12 +2052,16 @@ as given below.
        leave no partition read cycle idle. The release at about 1,575 lets
        the next SB's two late strips arrive about 1,360 cycles early, and a
        refill after a partition change serves an SB at least four behind,
-       so only a kill can cause a window wait, of up to about 360 cycles
-       once (section 11.5.2).
+       so only a kill can cause a window wait. At full range that wait is
+       about 360 cycles on an idle read channel and about 1,070 beside the
+       reads of the other SBs, and the top-level testbench bounds it by the
+       refill (sections 11.5.2 and 11.5.7).
    * - 4
-     - ``copy_abort`` ends either copy phase at a row boundary, and the
-       partition is released at most 8 cycles after the kill pulse, 5 in
-       this pipeline (section 11.5.2).
+     - ``copy_abort`` ends either copy phase at a row boundary, every
+       accepted request gives exactly one ``copy_ab_done`` and one
+       ``copy_block_done``, and the partition is released at most 8 cycles
+       after a kill pulse during a copy, 6 in this pipeline
+       (section 11.5.2).
    * - 5
      - The two slots take 43,264 samples in 40 macros, and the block read
        passes 288 samples (18 columns of 4 regions in 4 rows) to

@@ -298,7 +298,8 @@ the test or run that would cover it.
 Sections 11.2 to 11.5 of ``architecture.rst``, which design the rule with two
 centers per 16×16 block at ±1, were reviewed against the requirements and
 those sections alone, and nothing was simulated, so each failing case in the
-table below is worked from the figures of the plan.
+table below is worked from the figures of the plan. The fix column gives the
+change made to section 11.5, which has not been simulated either.
 
 .. list-table::
    :header-rows: 1
@@ -327,14 +328,13 @@ table below is worked from the figures of the plan.
        pulses ``copy_block_done`` into the new owner's ring about 1,107
        cycles later.
      - High
-     - The copy engine gives exactly one ``copy_ab_done`` and one
-       ``copy_block_done`` for each accepted request and ignores
-       ``copy_abort`` when it has no copy running. Integer refinement drops
-       ``copy_abort`` in the cycle of ``copy_block_done_i``, and a token
-       counts as killed before its request only when the engine has not
-       accepted that request. Section 11.5.2 states both rules, and the
-       reference cache test expects only ``copy_block_done`` after an abort
-       in the block phase.
+     - Section 11.5.2 gives exactly one ``copy_ab_done`` and one
+       ``copy_block_done`` per accepted request, has the engine ignore
+       ``copy_abort`` with no request or no read left, and counts a token
+       as copied from the acceptance of its request. Its table of kill
+       outcomes covers a kill in the cycle of acceptance (partition free
+       within 6 cycles) and in the cycle before ``copy_block_done`` (the
+       copy ends as scheduled).
      - Directed cases in ``make test-refcache`` and ``make test-intref``
        with the kill placed in every cycle from 3 before to 3 after the
        request's acceptance, ``copy_ab_done`` and ``copy_block_done``, and
@@ -353,10 +353,11 @@ table below is worked from the figures of the plan.
        also keeps integer refinement in its drain until
        ``copy_block_done``, which this token never receives.
      - Medium
-     - A token that made no copy request advances the release count at its
-       ``part_done``, and integer refinement waits in its drain for
-       ``copy_block_done`` only when its request was accepted. Section
-       11.5.2 and the reference cache test name this second release case.
+     - Section 11.5.2 keeps the second release case of today, in which an
+       SB token without an accepted request advances the release count at
+       its ``part_done``, sent at its handoff, and only a copied token waits
+       in its drain for ``copy_block_done``. Section 11.5.7 asserts one release
+       per SB token and adds the case ``fault_before_copy_request``.
      - Top-level case with a fault during the candidate checks of one
        session, then RESUME and a full job in the same partition, and a
        reference cache assertion that every admitted SB releases its strips
@@ -373,9 +374,12 @@ table below is worked from the figures of the plan.
        idle channel. No check bounds this wait, because the testbench fails
        only a wait without a kill.
      - Low
-     - Section 11.5.2 and row 3 of section 11.5.8 give the wait after kills
-       as up to about 1,070 cycles, and the top-level testbench fails a
-       wait after kills that is longer.
+     - Section 11.5.2 gives the wait after kills at full range as about
+       1,070 cycles beside the other reads (360 on an idle channel), longer
+       at small ranges, so no fixed figure bounds it. Section 11.5.7 bounds
+       it by the refill, failing a wait that ends more than the read
+       latency, the 2,016 refill beats, the other beats carried meanwhile
+       and 16 cycles after the partition is assigned.
      - Top-level case with three sessions aborted between two full-range
        10-bit sessions at 400 cycles of latency (to be written, not run)
    * - 4
@@ -388,9 +392,12 @@ table below is worked from the figures of the plan.
        full-range SB fails on a correct design. At range 0 the ±4 scans
        take 32 cycles and the wait is about 800 cycles.
      - Low
-     - The assertion applies only to SBs whose ±4 scans take at least 835
-       cycles. Section 11.5.3 gives the wait as up to 35 cycles at full
-       range and about 800 cycles at range 0.
+     - Section 11.5.3 starts the block scans in the cycle after the later
+       of the last ±4 scan read and ``copy_block_done_i``, and gives the
+       estimated wait (35 cycles at the corners of the full range, 803 at
+       range 0).
+       Section 11.5.7 asserts that rule instead and has ``make test-intref``
+       count and report the wait.
      - ``make test-intref`` with directed SBs whose A and Bq lie at each
        corner of the full range and at range 0, reporting the wait (to be
        written, not run)
@@ -404,4 +411,5 @@ or isolation case, and passes on the design. The refill count of row 10 is
 an estimate from window-fill beats fetched again, because no register
 counts refills. The rows of section 2 stay open until the block center rule
 is put into the specification and the RTL, and ``doc/known_issues.rst``
-lists them.
+lists them. The rows of section 3 are fixed in the plan only, and their
+tests are not yet written.
