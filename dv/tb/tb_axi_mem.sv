@@ -289,6 +289,19 @@ module tb_axi_mem #(
   endtask
 
   // ==========================================================================
+  // Response codes
+  // ==========================================================================
+
+  // DECERR is injected like SLVERR, by its code in read_fault or write_fault.
+  // With exokay set, every response without an injected fault is EXOKAY,
+  // which the block must take as OKAY.
+  bit exokay = 1'b0;
+
+  function automatic logic [1:0] okay_response();
+    return exokay ? 2'b01 : 2'b00;
+  endfunction
+
+  // ==========================================================================
   // Read channels
   // ==========================================================================
 
@@ -307,7 +320,7 @@ module tb_axi_mem #(
     for (int beat = 0; beat <= len; beat++) begin
       if (read_fault.exists(addr + BeatBytes * beat)) return read_fault[addr + BeatBytes * beat];
     end
-    return 2'b00;
+    return okay_response();
   endfunction
 
   // one beat of one due transaction per cycle, picked at random so that IDs
@@ -430,7 +443,7 @@ module tb_axi_mem #(
     for (int beat = 0; beat <= len; beat++) begin
       if (write_fault.exists(addr + BeatBytes * beat)) return write_fault[addr + BeatBytes * beat];
     end
-    return 2'b00;
+    return okay_response();
   endfunction
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -499,7 +512,7 @@ module tb_axi_mem #(
                    writes[0].addr + BeatBytes * writes[0].beat);
           errors++;
         end
-        if (writes[0].resp == 2'b00) begin
+        if (!writes[0].resp[1]) begin
           poke(writes[0].addr + BeatBytes * writes[0].beat, beat.data, beat.strb);
         end
         if (writes[0].beat == writes[0].len) begin

@@ -906,6 +906,10 @@ module tb_mme_top;
           else if (v[1] != 0) memory.write_fault.delete(v[0]);
           else memory.read_fault.delete(v[0]);
         end
+        "exokay": begin
+          fields(command, 1, v);
+          memory.exokay = v[0] != 0;
+        end
         "holdw": begin
           fields(command, 1, v);
           memory.hold_w = v[0] != 0;
