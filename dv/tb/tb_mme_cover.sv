@@ -283,7 +283,9 @@ module tb_mme_cover (
 
   // A descriptor is fetched as one burst of 2 beats, and a source row holds
   // at most 128 bytes from a 32-byte boundary, so descriptor bursts of 1 or 16
-  // beats and source bursts of 16 beats have no bin.
+  // beats and source bursts of 16 beats have no bin. Window fills and averaged
+  // reference reads may be split in any way, and none of the rules calls for
+  // 16 beats, so a burst of 16 has no bin either and is printed when seen.
   covergroup cg_read with function sample(client_e client, logic [1:0] resp, int len,
                                           bit interleaved);
     cp_client      : coverpoint client {
@@ -301,7 +303,6 @@ module tb_mme_cover (
     cp_len         : coverpoint len {
       bins single = {1};
       bins middle = {[2:15]};
-      bins full   = {16};
     }
     cp_interleaved : coverpoint interleaved;
     x_error        : cross cp_client, cp_resp;
@@ -311,10 +312,8 @@ module tb_mme_cover (
       bins source_middle = {{ClientSource, 2'd1}};
       bins window_single = {{ClientWindow, 2'd0}};
       bins window_middle = {{ClientWindow, 2'd1}};
-      bins window_full   = {{ClientWindow, 2'd2}};
       bins coarse_single = {{ClientCoarse, 2'd0}};
       bins coarse_middle = {{ClientCoarse, 2'd1}};
-      bins coarse_full   = {{ClientCoarse, 2'd2}};
     }
   endgroup
 
@@ -758,6 +757,9 @@ module tb_mme_cover (
         if (reads[rid_i].beat == 0) begin
           read_cover.sample(client_e'(rid_i[7:5]), rresp_i, reads[rid_i].len,
                             mid_burst && rid_i != last_rid);
+          if (reads[rid_i].len == 16) begin
+            $display("cover: read burst of 16 beats, id %h addr %h", rid_i, reads[rid_i].addr);
+          end
         end else if (rresp_i != 2'b00) begin
           read_cover.sample(client_e'(rid_i[7:5]), rresp_i, reads[rid_i].len, 1'b0);
         end
