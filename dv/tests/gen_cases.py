@@ -240,11 +240,12 @@ class Case:
             value = sum(cost[4 * word + i] << (8 * i) for i in range(4))
             self.apbw(reg(session, "COST") + 4 * word, value)
 
-    def second_ring(self, session, ring_log2=4):
+    def second_ring(self, session, ring_log2=4, desc_base=None, cpl_base=None):
         """Move the rings of an idle session to fresh slots, as software does after a reset."""
         old = self.sessions[session]
-        state = model.Session(desc_base=old.desc_base + RING2_DESC,
-                              cpl_base=old.cpl_base + RING2_CPL, ring_log2=ring_log2,
+        desc_base = old.desc_base + RING2_DESC if desc_base is None else desc_base
+        cpl_base = old.cpl_base + RING2_CPL if cpl_base is None else cpl_base
+        state = model.Session(desc_base=desc_base, cpl_base=cpl_base, ring_log2=ring_log2,
                               cost=old.cost, windows=old.windows)
         self.sessions[session] = state
         self.tails[session] = 0
@@ -2100,6 +2101,372 @@ def case_candidate_ties_vy():
         case.expect_jobs(session, 0, 2)
     return case
 
+
+# =============================================================================
+# Cover point cases
+# =============================================================================
+
+MODES = [(family, bd10, quarter_stop) for family in range(4) for bd10 in (0, 1)
+         for quarter_stop in (0, 1)]
+DECERR, EXOKAY = 3, 1
+
+
+def fraction_moved(ref, vx, vy, family, bd):
+    """Frame whose every sample is the prediction of ref at vector (vx, vy), in eighth pel."""
+    margin = 16
+    height, width = ref.shape
+    padded = np.pad(ref, margin, mode="edge")
+    ix, fx, iy, fy = vx >> 3, vx & 7, vy >> 3, vy & 7
+    window = padded[margin + iy - 3:margin + iy + height + 4,
+                    margin + ix - 3:margin + ix + width + 4]
+    across = model.filter_rows(window, model.TAPS[family, fx], (1 << bd) - 1)
+    return model.filter_rows(across.T, model.TAPS[family, fy], (1 << bd) - 1).T
+
+
+def case_every_session_and_mode():
+    """Every session is rung once as VoD and once as live. Sessions 0 to 15 search one SB as
+    VoD, in the 16 modes of FAMILY, BD10 and QUARTER_STOP. The other jobs write back the
+    averaged plane of a 16 x 16 frame."""
+    case = Case("every_session_and_mode", 51)
+    rng = case.rng
+    frames = {bd: smooth(rng, 64, 64, bd) for bd in (8, 10)}
+    tiny = smooth(rng, 16, 16, 8)
+    for session in range(32):
+        case.add_session(session, ring_log2=1)
+    case.enable()
+    for live in (0, 1):
+        for session in range(32):
+            if live:
+                case.apbw(reg(session, "SCHED"), 1 | (session % 16) << 4)
+            if live or session >= 16:
+                case.put_job(session, case.make_job(session, tiny, tiny, search_en=0,
+                                                    avg_writeback=1))
+                continue
+            family, bd10, quarter_stop = MODES[session]
+            bd = 10 if bd10 else 8
+            ref = frames[bd]
+            src = shifted(rng, ref, session % 5 - 2, 1, bd)
+            case.put_job(session, case.make_job(session, src, ref, bd10=bd10, family=family,
+                                                quarter_stop=quarter_stop, range_x=8,
+                                                range_y=8, lam=16))
+        for session in range(32):
+            case.ring(session)
+        for session in range(32):
+            case.wait_completions(session, live + 1)
+    for session in range(32):
+        case.wait_state(session, IDLE)
+        case.apbr(reg(session, "IRQ_PENDING"), 1, 3)
+        case.expect_jobs(session, 0, 2)
+    return case
+
+
+def case_bilinear_fraction_phases():
+    """Bilinear jobs whose source is the reference moved by a fractional vector, so that the
+    reported phases are 3, 4 and 5 in x and in y."""
+    case = Case("bilinear_fraction_phases", 52)
+    rng = case.rng
+    case.add_session(0)
+    ref = smooth(rng, 64, 128, 8, cell=16)
+    for vx, vy in ((19, 13), (-4, 19), (13, -12)):
+        src = fraction_moved(ref, vx, vy, 3, 8)
+        case.put_job(0, case.make_job(0, src, ref, family=3, range_x=8, range_y=8, lam=4))
+    case.enable()
+    case.ring(0)
+    case.wait_completions(0, case.tails[0])
+    case.expect_jobs(0, 0, case.tails[0])
+    return case
+
+
+def case_stride_rules():
+    """Descriptors whose source, reference or averaged stride is aligned but shorter than a
+    row, one rule each. Each halts the session until RESUME."""
+    case = Case("stride_rules", 53)
+    rng = case.rng
+    case.add_session(0)
+    frame = smooth(rng, 64, 128, 10)
+    short = {"src_stride": 224, "ref_stride": 224, "avg_stride": 32}
+    for number, (field, stride) in enumerate(short.items()):
+        bad = case.make_job(0, shifted(rng, frame, number, 1, 10), frame, bd10=1, range_x=8,
+                            range_y=8)
+        setattr(bad, field, stride)
+        case.put_job(0, bad)
+    small = smooth(rng, 64, 64, 8)
+    case.put_job(0, case.make_job(0, shifted(rng, small, 2, 1, 8), small, range_x=8, range_y=8))
+    case.enable()
+    case.ring(0)
+    for done in range(1, len(short) + 1):
+        case.wait_state(0, HALTED)
+        case.wait_completions(0, done)
+        case.apbr(reg(0, "HEAD"), done)
+        case.check_status(0, HALTED, model.BAD_DESCRIPTOR)
+        case.expect_jobs(0, done - 1, done)
+        case.apbw(reg(0, "CMD"), CMD_RESUME)
+    case.wait_completions(0, case.tails[0])
+    case.wait_state(0, IDLE)
+    case.expect_jobs(0, case.tails[0] - 1, case.tails[0])
+    return case
+
+
+def case_read_write_responses():
+    """The memory answers EXOKAY instead of OKAY throughout. DECERR on a descriptor, a
+    source row, a window fill, an averaged reference row, an averaged row and a record,
+    and SLVERR on a window fill and an averaged reference row, each in its own session.
+    Session 8 runs clean jobs."""
+    case = Case("read_write_responses", 54)
+    rng = case.rng
+    case.emit("exokay", 1)
+    ref = smooth(rng, 64, 64, 8)
+    plan = [("desc", DECERR), ("source", DECERR), ("window", SLVERR), ("window", DECERR),
+            ("coarse", SLVERR), ("coarse", DECERR), ("avg", DECERR), ("record", DECERR)]
+    jobs = {}
+    for session, (transfer, resp) in enumerate(plan):
+        case.add_session(session)
+        job = case.make_job(session, shifted(rng, ref, session - 4, 2, 8), ref, range_x=8,
+                            range_y=8, avg_writeback=int(transfer == "avg"))
+        jobs[session] = job
+        case.put_job(session, job)
+        avg_rows = -(-job.height // 4)
+        if transfer == "desc":
+            case.emit("inject", case.sessions[session].desc_base, resp)
+        elif transfer == "source":
+            case.emit("inject", job.src_addr, resp)
+        elif transfer == "window":
+            for row in range(job.height):
+                case.emit("inject", job.ref_addr + row * job.ref_stride, resp)
+        elif transfer == "coarse":
+            for row in range(avg_rows):
+                case.emit("inject", job.ref_avg_addr + row * job.avg_stride, resp)
+        elif transfer == "avg":
+            case.emit("injectw", job.src_avg_addr + job.avg_stride, resp)
+        else:
+            # every beat of the record fails, so that no part of it is written
+            for beat in range(model.RECORD_BYTES // 32):
+                case.emit("injectw", job.record_addr + 32 * beat, resp)
+    clean = 8
+    case.add_session(clean)
+    for number in range(2):
+        case.put_job(clean, case.make_job(clean, shifted(rng, ref, number + 1, -2, 8), ref,
+                                          range_x=8, range_y=8, avg_writeback=1))
+    case.enable()
+    for session in range(len(plan) + 1):
+        case.ring(session)
+    for session, (transfer, resp) in enumerate(plan):
+        write = transfer in ("avg", "record")
+        code = model.WRITE_ERROR if write else model.READ_ERROR
+        case.wait_state(session, HALTED)
+        if transfer == "desc":
+            case.apbr(reg(session, "HEAD"), 0)
+            case.check_status(session, HALTED, code)
+            continue
+        case.wait_completions(session, 1)
+        case.check_status(session, HALTED, code)
+        case.expect_killed(session, 0, jobs[session], code)
+
+    # the descriptor is fetched again after RESUME
+    case.emit("clear", case.sessions[0].desc_base, 0)
+    case.apbw(reg(0, "CMD"), CMD_RESUME)
+    case.wait_completions(0, 1)
+    case.wait_state(0, IDLE)
+    case.expect_jobs(0, 0, 1)
+    case.wait_completions(clean, 2)
+    case.wait_state(clean, IDLE)
+    case.expect_jobs(clean, 0, 2)
+    case.emit("exokay", 0)
+    return case
+
+
+def case_commands_every_state():
+    """Every command, none and several bits in CMD, given in each state after a read of
+    STATE. The session is held RUNNING by ENABLE at 0 and RESETTING by a source read that
+    the memory holds. Refused register accesses go with them."""
+    case = Case("commands_every_state", 55)
+    rng = case.rng
+    session = 0
+    case.add_session(session)
+    frame = smooth(rng, 64, 64, 8)
+
+    def job():
+        return case.make_job(session, shifted(rng, frame, 1, 2, 8), frame, range_x=8,
+                             range_y=8)
+
+    def commands(state, error, values):
+        for value in values:
+            case.check_status(session, state, error)
+            case.apbw(reg(session, "CMD"), value, err=int(bin(value).count("1") > 1))
+
+    # idle: nothing happens, RESET passes through RESETTING
+    commands(IDLE, 0, (0, CMD_ABORT, CMD_RESUME, 3, 6))
+    case.check_status(session, IDLE)
+    case.apbw(reg(session, "CMD"), CMD_RESET)
+    case.wait_state(session, IDLE)
+
+    # running with grants held off, then ABORT
+    aborted = job()
+    case.put_job(session, aborted)
+    case.ring(session)
+    case.emit("pollge", reg(session, "HEAD"), 1, 0x10000)
+    commands(RUNNING, 0, (0, CMD_RESUME, 5, 7))
+    case.apbw(reg(session, "DESC_LO"), 0, err=1)
+    case.apbw(reg(session, "SCHED") + 0x40, 0, err=1)
+    case.check_status(session, RUNNING)
+    case.apbw(reg(session, "CMD"), CMD_ABORT)
+    case.wait_state(session, HALTED)
+    case.enable()
+    case.wait_completions(session, 1)
+    case.expect.put(case.cpl_addr(session, 0),
+                    model.completion_image(model.ABORTED, 0, aborted.tag, 0))
+
+    # halted: ABORT ignored, RESUME runs the session to idle
+    commands(HALTED, model.ABORTED, (0, CMD_ABORT, 3, 5))
+    case.check_status(session, HALTED, model.ABORTED)
+    case.apbw(reg(session, "CMD"), CMD_RESUME)
+    case.wait_state(session, IDLE)
+    case.check_status(session, IDLE, model.ABORTED)
+
+    # running again, then RESET
+    case.apbw(CTRL, 0)
+    killed = job()
+    case.put_job(session, killed)
+    case.ring(session)
+    case.emit("pollge", reg(session, "HEAD"), 2, 0x10000)
+    first_ring = case.sessions[session]
+    case.check_status(session, RUNNING, model.ABORTED)
+    case.apbw(reg(session, "CMD"), CMD_RESET)
+    case.wait_state(session, IDLE)
+    case.apbr(reg(session, "HEAD"), 0)
+    case.expect_untouched(case.cpl_addr(session, 1), 32)
+    case.second_ring(session)
+    case.enable()
+
+    # halted by a bad descriptor, then RESET
+    bad = job()
+    bad.magic = 0x44
+    case.put_job(session, bad)
+    case.ring(session)
+    case.wait_state(session, HALTED)
+    case.wait_completions(session, 1)
+    case.expect_jobs(session, 0, 1)
+    case.check_status(session, HALTED, model.BAD_DESCRIPTOR)
+    case.apbw(reg(session, "CMD"), CMD_RESET)
+    case.wait_state(session, IDLE)
+    case.second_ring(session, desc_base=first_ring.desc_base + 64 * first_ring.entries,
+                     cpl_base=first_ring.cpl_base + 32 * first_ring.entries)
+
+    # resetting while the memory holds the first source read for 30000 cycles
+    held = job()
+    case.put_job(session, held)
+    low, high = plane_range(held.src_addr, held.src_stride, held.height)
+    case.emit("holdr", low, high, 0, 0, 30000)
+    case.emit("watchr", low, high)
+    case.ring(session)
+    case.emit("waitwatch", 1, 0x10000)
+    case.apbw(reg(session, "CMD"), CMD_RESET)
+    commands(RESETTING, 0, (0, CMD_ABORT, CMD_RESET, CMD_RESUME, 3, 6))
+    case.apbw(reg(session, "CPL_LO"), 0, err=1)
+    case.apbw(reg(session, "DOORBELL"), 1, err=1)
+    case.check_status(session, RESETTING)
+    case.wait_state(session, IDLE)
+    case.apbr(reg(session, "HEAD"), 0)
+    case.expect_untouched(case.cpl_addr(session, 0), 32)
+
+    # an empty offset of a session block, and addresses that no register occupies
+    case.apbr(reg(session, "SCHED") + 0x14, 0, err=1)
+    case.apbr(reg(31, "SCHED") + 0xFC, 0, err=1)
+    case.apbw(0x0800, 1, err=1)
+    case.apbw(0x3000, 1, err=1)
+    case.apbw(reg(session, "SCHED") + 0xD0, 1, err=1)
+
+    # another session still runs a job
+    other = 1
+    case.add_session(other)
+    case.put_job(other, case.make_job(other, shifted(rng, frame, 2, 1, 8), frame, range_x=8,
+                                      range_y=8))
+    case.ring(other)
+    case.wait_completions(other, 1)
+    case.wait_state(other, IDLE)
+    case.expect_jobs(other, 0, 1)
+    return case
+
+
+def case_late_faults():
+    """A source read fault on the last SB of a job of 8 SBs, after records of the job were
+    started. The SLVERR response to job k's completion write is held by the memory while
+    job k + 1 writes records, so that job k + 1 is flushed with records started."""
+    case = Case("late_faults", 56)
+    rng = case.rng
+    wide = smooth(rng, 64, 512, 8)
+    small = smooth(rng, 64, 64, 8)
+    for session in (0, 1):
+        case.add_session(session, sched=8 << 8)
+
+    # read fault on SB 7 of 8
+    late = case.make_job(0, shifted(rng, wide, 3, 2, 8), wide, range_x=16, range_y=8)
+    after = case.make_job(0, shifted(rng, wide, -2, 1, 8), wide, range_x=16, range_y=8)
+    case.put_job(0, late)
+    case.put_job(0, after)
+    case.emit("inject", late.src_addr + 7 * 64, SLVERR)
+
+    # completion write fault of job k, held for 30000 cycles
+    lead = case.make_job(1, shifted(rng, small, 2, -1, 8), small, range_x=16, range_y=8)
+    flushed = case.make_job(1, shifted(rng, wide, 1, 1, 8), wide, range_x=16, range_y=8)
+    case.put_job(1, lead)
+    case.put_job(1, flushed)
+    slot = case.cpl_addr(1, 0)
+    case.emit("injectw", slot, SLVERR)
+    case.emit("holdr", slot, slot + 31, 0, 0, 30000)
+    case.emit("watch", *case.record_area(flushed))
+    case.enable()
+    case.ring(0)
+    case.ring(1)
+    case.emit("waitwatch", 1, 0x20000)
+
+    case.wait_state(0, HALTED, timeout=0x100000)
+    case.wait_completions(0, 1, timeout=0x100000)
+    case.emit("wait", 2000)
+    case.check_status(0, HALTED, model.READ_ERROR)
+    case.expect_killed(0, 0, late, model.READ_ERROR)
+    case.expect_flushed(0, 1, after)
+
+    # job k ran to its end, its completion slot is left undefined
+    case.wait_state(1, HALTED, timeout=0x100000)
+    case.wait_completions(1, 2, timeout=0x100000)
+    case.check_status(1, HALTED, model.WRITE_ERROR)
+    lead.cost = case.sessions[1].cost
+    model.run_job(case.memory, case.expect, lead, 0)
+    case.expect_killed(1, 1, flushed, model.FLUSHED)
+    return case
+
+
+def case_live_full_grant_wide_rows():
+    """A live session with a full cap bucket of DEPTH 8 runs a 10-bit job of 8 SBs in one row
+    of 512 samples. A VoD session then runs 10-bit and 8-bit frames 64 samples wide whose
+    reference and averaged rows follow each other in memory without a gap."""
+    case = Case("live_full_grant_wide_rows", 57)
+    rng = case.rng
+    live, vod = 5, 6
+    case.add_session(live, sched=1 | 4 << 4, live_cap=0x840)
+    case.add_session(vod)
+    wide = smooth(rng, 64, 512, 10)
+    case.put_job(live, case.make_job(live, shifted(rng, wide, 5, 3, 10), wide, bd10=1, lam=16))
+    for bd10 in (1, 0):
+        bd = 10 if bd10 else 8
+        tall = smooth(rng, 256, 64, bd)
+        job = case.make_job(vod, shifted(rng, tall, -3, 4, bd), tall, bd10=bd10, lam=16)
+        job.ref_stride = 64 * job.bps
+        job.ref_addr = case.alloc(case.frame_next, vod, job.ref_stride * job.height)
+        model.write_plane(case.memory, job.ref_addr, job.ref_stride, tall, bd10)
+        case.put_job(vod, job)
+    case.enable()
+    case.ring(live)
+    case.wait_completions(live, 1)
+    case.ring(vod)
+    case.wait_completions(vod, 2)
+    for session in (live, vod):
+        case.wait_state(session, IDLE)
+        case.expect_jobs(session, 0, case.tails[session])
+    return case
+
+
 CASES = {"smoke": case_smoke, "perf_single_session": case_perf_single_session,
          "corners": case_corners, "fault": case_fault, "isolation": case_isolation,
          "fair_share_full_range": case_fair_share_full_range,
@@ -2138,7 +2505,14 @@ CASES = {"smoke": case_smoke, "perf_single_session": case_perf_single_session,
          "abort_own_sb_in_interp": case_abort_own_sb_in_interp,
          "kill_behind_other_session": case_kill_behind_other_session,
          "candidate_ties_vy": case_candidate_ties_vy,
-         "write_fault_after_resume": case_write_fault_after_resume}
+         "write_fault_after_resume": case_write_fault_after_resume,
+         "every_session_and_mode": case_every_session_and_mode,
+         "bilinear_fraction_phases": case_bilinear_fraction_phases,
+         "stride_rules": case_stride_rules,
+         "read_write_responses": case_read_write_responses,
+         "commands_every_state": case_commands_every_state,
+         "late_faults": case_late_faults,
+         "live_full_grant_wide_rows": case_live_full_grant_wide_rows}
 
 
 def main():
