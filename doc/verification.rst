@@ -15,8 +15,9 @@ testbench (``dv/tb``). The model and the tests are written from the
 specification alone. Expected records, completions and averaged planes come
 from the model, never from the design. The testbench drives APB4 through a
 bus-functional task, serves the AXI4 master from a memory model with
-per-session windows, random latency, reordering, interleaving, backpressure
-and error injection, and compares memory with the model after every case.
+per-session windows, random latency, reordering, interleaving, backpressure,
+SLVERR and DECERR injection and an option that answers EXOKAY in place of
+OKAY, and compares memory with the model after every case.
 The hardest units also have testbenches of their own in ``dv/unit``.
 
 Cases come from ``dv/tests/gen_cases.py``. ``make test`` runs every unit
@@ -246,8 +247,8 @@ table.
      - Session (32)
    * - ``cg_read``
      - First beat of every read burst, and every error beat
-     - Client × RRESP, client × burst length (1, 2 to 15, 16), a burst
-       that starts while another ID is in mid-burst
+     - Client × RRESP, client × burst length (1, 2 to 15), a burst that
+       starts while another ID is in mid-burst
    * - ``cg_write``
      - Every write response
      - Client × BRESP
@@ -368,6 +369,19 @@ have no bin for them. The following table gives the reason for each.
      - A source burst holds one row of at most 64 samples from a column
        that is a multiple of 64, which is at most 128 bytes from a 32-byte
        boundary, so at most 4 beats (sections 5.2 and 7.3).
+   * - ``cg_read``
+     - Window fill or averaged reference burst of 16 beats, and so the
+       burst length of 16 of any client
+     - Both transfers may be split in any way that section 7.1 allows
+       (section 7.3), and no rule calls for 16 beats. An averaged reference
+       row spans at most 48 averaged samples, which is at most 4 beats, so
+       a burst of 16 beats would have to join rows that lie back to back in
+       memory. A window fill of 16 beats needs 512 bytes of one row or rows
+       back to back. The specification requires neither, so no case written
+       from it can force one. ``live_full_grant_wide_rows`` offers both
+       layouts, 10-bit rows of 512 samples and rows without a gap, and the
+       block issued no burst of 16 beats. The monitor prints such a burst
+       if it sees one.
    * - ``cg_quantum``
      - Quantum ended by its job running out of SBs, also with no SB
        accepted
@@ -531,62 +545,11 @@ hit them, so each row is an open hole, with the test that would close it.
 
    * - Bins
      - Reason and the test that closes them
-   * - ``cg_job.cp_session.session[1?]``, ``cg_job.cp_session.session[2?]``,
-       ``cg_job.cp_session.session[3?]``, ``cg_job.x_class.*``,
-       ``cg_irq.cp_session.raised[1?]``, ``cg_irq.cp_session.raised[2?]``,
-       ``cg_irq.cp_session.raised[3?]``
-     - The short cases use sessions 0 to 9 and few live ones. A short case
-       that rings every session once in each class closes them.
-   * - ``cg_job.x_mode.*``
-     - The short cases do not run these FAMILY × BD10 × QUARTER_STOP
-       modes. A short case with one small job for each of the 16 modes
-       closes them.
-   * - ``cg_entry.x_phase_x.bilinear_x_phase[3]``,
-       ``cg_entry.x_phase_x.bilinear_x_phase[4]``,
-       ``cg_entry.x_phase_y.bilinear_x_phase[3]``,
-       ``cg_entry.x_phase_y.bilinear_x_phase[5]``
-     - The bilinear jobs of the short cases do not report these phases. A
-       bilinear job on a frame moved by a fractional offset closes them.
-   * - ``cg_rule.cp_rule.src_stride``, ``cg_rule.cp_rule.ref_stride``,
-       ``cg_rule.cp_rule.avg_stride``
-     - ``bad_desc_after_valid`` breaks the alignment rule and not the
-       stride rule. A stride that is aligned but too small closes each.
-   * - ``cg_read.cp_resp.decerr``, ``cg_read.cp_resp.exokay``,
-       ``cg_read.x_error.*``, ``cg_write.cp_resp.decerr``,
-       ``cg_write.x_error.*``
-     - The memory model injects only SLVERR, on the address that a case
-       names, and never returns EXOKAY. DECERR injections, an EXOKAY
-       option in the memory model and SLVERR on a coarse and a window read
-       close them.
-   * - ``cg_read.cp_len.full``, ``cg_read.x_len.coarse_full``,
-       ``cg_read.x_len.window_full``
-     - No coarse or window read of the short cases was a burst of 16
-       beats. The specification allows 1 to 16 beats, so these bins stay
-       until a case shows whether the block issues such bursts.
-   * - ``cg_command.*``
-     - Software reads STATE before few of its commands, so most commands
-       are crossed with no known state. CMD with several bits or none set
-       and a refused command are not stimulated. A register case that gives
-       every command in every state and reads STATE first closes them.
-   * - ``cg_apb.cp_idle_reg.refused``, ``cg_apb.x_access.read_session_error``,
-       ``cg_apb.x_access.write_unmapped_error``
-     - Not stimulated. A register access case that writes a RW-idle
-       register of a running session, reads an empty session offset and
-       writes an unmapped address closes them.
-   * - ``cg_completion.x_status.read_error_some``,
-       ``cg_completion.x_status.flushed_some``
-     - In the short cases no read fault came after a record of its job was
-       written, and no flushed job had started a record. A read fault late
-       in a long job closes them.
    * - ``cg_quantum.cp_empty.abort``, ``cg_quantum.cp_empty.reset``
      - No quantum of the short cases was ended by an ABORT or a session
        reset before its first SB was accepted. An ABORT and, in a second
        run, a session reset written between a grant and the first
        acceptance of a long job close them.
-   * - ``cg_grant.x_rule.live_token_x_full``
-     - No grant of 8 SBs went to a live session with a cap token. A live
-       session with a cap bucket of 8 whole SBs (DEPTH 8) and a job of 8
-       SBs or more closes it.
    * - ``cg_abort.x_kill.reset_x_same``
      - Every session reset of the short cases met the interpolator idle or
        busy with another session. A reset written in the middle of a long
@@ -664,3 +627,66 @@ once was not examined, because the bodies of the units are not read for
 the plan. ``cg_tie``'s own computation
 equalled the record in memory for every SB it computed in the three runs
 on the coverage build (1, 32 and 12 SBs).
+
+Seven more short cases were added for the holes that section 5.2 listed
+before them. They are short cases of ``make test`` as well, and every one
+passed on the coverage build. The bins below were read from the data file
+of each case alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - Case
+     - Stimulus
+     - Bins hit that section 5.2 listed as holes
+   * - ``every_session_and_mode``
+     - Every session rung once as VoD and once as live. Sessions 0 to 15
+       search one SB as VoD in the 16 modes of FAMILY, BD10 and
+       QUARTER_STOP, and the other 48 jobs write back the averaged plane of
+       a 16×16 frame.
+     - ``cg_job`` sessions 10 to 31, every session × class pair, the 16
+       modes, ``cg_irq`` sessions 10 to 31
+   * - ``bilinear_fraction_phases``
+     - Three bilinear jobs of 2 SBs whose source is the reference predicted
+       at (19, 13), (−4, 19) and (13, −12) in eighth pel
+     - ``cg_entry`` bilinear phases 3 and 4 in x, 3 and 5 in y
+   * - ``stride_rules``
+     - Three 10-bit descriptors 128 samples wide whose source, reference or
+       averaged stride is a multiple of 32 below the row (224, 224 and 32
+       bytes), each followed by RESUME
+     - ``cg_rule`` the three stride rules
+   * - ``read_write_responses``
+     - EXOKAY for every OKAY response. In eight sessions DECERR on a
+       descriptor, a source row, every window fill row, every averaged
+       reference row, an averaged row and every beat of a record, and
+       SLVERR on every window fill row and every averaged reference row.
+       A ninth session runs two clean jobs.
+     - ``cg_read`` DECERR and EXOKAY, each × every client, SLVERR × window
+       and coarse, ``cg_write`` DECERR, DECERR × both clients
+   * - ``commands_every_state``
+     - Each command, CMD of 0 and CMD with two or three bits set, each
+       after a read of STATE, in IDLE, in RUNNING (ENABLE at 0 holds the
+       grants), in HALTED (after an ABORT and after a bad descriptor) and in
+       RESETTING (the memory holds the source read for 30,000 cycles).
+       RW-idle writes in RUNNING and RESETTING, a read of an empty session
+       offset and writes of unmapped addresses.
+     - Every bin of ``cg_command``, ``cg_apb`` RW-idle write refused, session
+       read refused, unmapped write refused
+   * - ``late_faults``
+     - SLVERR on the source row of SB 7 of a job of 8 SBs. SLVERR on the
+       completion write of a job of 1 SB, held by the memory for 30,000
+       cycles while the next job, of 8 SBs, writes records.
+     - ``cg_completion`` READ_ERROR and FLUSHED with records
+   * - ``live_full_grant_wide_rows``
+     - A live session with DEPTH 8 and a full cap bucket runs a 10-bit job
+       of 8 SBs in one row of 512 samples. A VoD session runs 10-bit and
+       8-bit frames 64 samples wide whose reference rows and averaged rows
+       lie back to back in memory.
+     - ``cg_grant`` live with a token × 8 SBs. No read burst of 16 beats
+       (section 4.2).
+
+The record in ``read_write_responses`` takes DECERR on every beat because
+the model check reads a record as a whole. A record that is partly written
+after an error, which section 5.5 of ``interface.rst`` allows, would fail
+its range check on the entries left unwritten.
