@@ -38,7 +38,7 @@ REG = dict(SCHED=0x00, LIVE_CAP=0x04, BW_RATE=0x08, BW_DEPTH=0x0C, OUT_LIMIT=0x1
 ID, VERSION, CTRL, STATUS, OUT_MIN, IRQ_STATUS, PERF_SB = 0x00, 0x04, 0x08, 0x0C, 0x10, 0x14, 0x18
 CMD_ABORT, CMD_RESET, CMD_RESUME = 1, 2, 4
 IDLE, RUNNING, HALTED, RESETTING = 0, 1, 2, 3
-SLVERR = 2
+SLVERR, DECERR = 2, 3
 
 # resetapb modes: memory side reset too, access started during reset
 WITH_MEMORY, DURING = 1, 2
@@ -2108,7 +2108,6 @@ def case_candidate_ties_vy():
 
 MODES = [(family, bd10, quarter_stop) for family in range(4) for bd10 in (0, 1)
          for quarter_stop in (0, 1)]
-DECERR, EXOKAY = 3, 1
 
 
 def fraction_moved(ref, vx, vy, family, bd):
