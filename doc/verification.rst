@@ -380,8 +380,8 @@ have no bin for them. The following table gives the reason for each.
        back to back. The specification requires neither, so no case written
        from it can force one. ``live_full_grant_wide_rows`` offers both
        layouts, 10-bit rows of 512 samples and rows without a gap, and the
-       block issued no burst of 16 beats. The monitor prints such a burst
-       if it sees one.
+       block issued no burst of 16 beats in it or in any other short case.
+       The monitor prints such a burst if it sees one.
    * - ``cg_quantum``
      - Quantum ended by its job running out of SBs, also with no SB
        accepted
@@ -630,7 +630,10 @@ on the coverage build (1, 32 and 12 SBs).
 
 Seven more short cases were added for the holes that section 5.2 listed
 before them. They are short cases of ``make test`` as well, and every one
-passed on the coverage build. The bins below were read from the data file
+passed on the coverage build. Run two at a time on the shared 8-core
+machine (load average about 23), they took 178 s of wall time together, or
+73 s of simulator CPU time, which adds about a minute and a half to ``make
+test`` with ``TEST_JOBS=2``. The bins below were read from the data file
 of each case alone.
 
 .. list-table::
