@@ -393,12 +393,16 @@ have no bin for them. The following table gives the reason for each.
 5 Results
 =========
 
-The figures below were measured by ``make test`` with ``JOBS=6
-TEST_JOBS=6`` and ``make coverage-report`` on the design of this landing.
-All 49 runs of the suite passed (12 unit testbenches, the fractional search
-against the interpolator RTL, the model self-test and 35 short top-level
-cases), and every simulation wrote its data file. The
-following table gives the figures over ``rtl/``.
+The figures below were measured by ``make coverage-report`` on the design
+of this landing, after every run of ``make test`` was made through its own
+target with coverage on. The top-level simulator was built once with
+``make top-build JOBS=2``, each unit testbench, ``test-frac_interp`` and the
+model self-test ran one at a time, and the 42 short top-level cases ran
+through ``make test-top-<case>``, two at a time. ``make test`` as a whole
+was not run. All 56 runs passed (12 unit testbenches, the fractional search
+against the interpolator RTL, the model self-test and 42 short top-level
+cases), and every simulation wrote its data file. The following table gives
+the figures over ``rtl/``.
 
 .. list-table::
    :header-rows: 1
@@ -426,12 +430,15 @@ following table gives the figures over ``rtl/``.
      - 88.1%
    * - Cover group bins
      - every bin
-     - 387 of 543
-     - 71.3%
+     - 537 of 540
+     - 99.4%
 
 Both goals for lines and branches are met, by every unit on its own as
-well. The cover point goal is not met. The 156 bins that were not hit are
-named in section 5.2, so ``make coverage-report`` passes.
+well. The cover point goal is not met. The 3 bins that were not hit are
+named in section 5.2, so ``make coverage-report`` passes. The line, branch
+and toggle figures are those of the 35 short cases before the cases of
+section 5.4 were added, because the new cases reach no further line or
+branch.
 
 The following table gives each unit's figures.
 
