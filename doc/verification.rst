@@ -436,8 +436,8 @@ the figures over ``rtl/``.
 Both goals for lines and branches are met, by every unit on its own as
 well. The cover point goal is not met. The 3 bins that were not hit are
 named in section 5.2, so ``make coverage-report`` passes. The line, branch
-and toggle figures are those of the 35 short cases before the cases of
-section 5.4 were added, because the new cases reach no further line or
+and toggle figures equal those measured before the last seven cases of
+section 5.4 were added, because these cases reach no further line or
 branch.
 
 The following table gives each unit's figures.
