@@ -380,8 +380,9 @@ have no bin for them. The following table gives the reason for each.
        back to back. The specification requires neither, so no case written
        from it can force one. ``live_full_grant_wide_rows`` offers both
        layouts, 10-bit rows of 512 samples and rows without a gap, and the
-       block issued no burst of 16 beats in it or in any other short case.
-       The monitor prints such a burst if it sees one.
+       block issued no burst of 16 beats in it, in any other short case or
+       in ``make accept`` (10-bit rows of 640 samples at full range). The
+       monitor prints such a burst if it sees one.
    * - ``cg_quantum``
      - Quantum ended by its job running out of SBs, also with no SB
        accepted
