@@ -669,10 +669,10 @@ of each case alone.
      - ``cg_rule`` the three stride rules
    * - ``read_write_responses``
      - EXOKAY for every OKAY response. In eight sessions DECERR on a
-       descriptor, a source row, every window fill row, every averaged
-       reference row, an averaged row and every beat of a record, and
-       SLVERR on every window fill row and every averaged reference row.
-       A ninth session runs two clean jobs.
+       descriptor, a source row, the first beat of every reference row and
+       of every averaged reference row, an averaged row and every beat of a
+       record, and SLVERR on the first beat of every reference row and of
+       every averaged reference row. A ninth session runs two clean jobs.
      - ``cg_read`` DECERR and EXOKAY, each × every client, SLVERR × window
        and coarse, ``cg_write`` DECERR, DECERR × both clients
    * - ``commands_every_state``
