@@ -232,7 +232,9 @@ TOP_SHORT  := smoke corners fault reset_with_memory_traffic reset_quiesce_traffi
               avg_then_search narrow_frame_w48 narrow_frame_w64 edge_vectors irq_sessions \
               quad_motion quad_motion_interleaved uniform_motion range_limit_edges \
               small_range_quarter_stop quad_ties fault_after_resume abort_own_sb_in_interp \
-              kill_behind_other_session candidate_ties_vy write_fault_after_resume
+              kill_behind_other_session candidate_ties_vy write_fault_after_resume \
+              late_fault_killed_job late_fault_two_resumes open_quantum_kill \
+              open_quantum_kill_busy
 FAIRNESS   := fair_share_full_range fair_share_short_jobs fair_share_live_below_cap \
               live_start_slow_pipeline
 ISOLATION  := isolation abort_during_other_sb

@@ -790,6 +790,52 @@ def run_session(memory, expect, session, head, tail, faults=None, optional=False
     return False, OK, written
 
 
+class SessionKills:
+    """Completion codes and halt state of one session's admitted jobs under the fault,
+    abort and resume rules. Events are given in the order in which they take effect."""
+
+    RUNNING, HALTED = 1, 2
+
+    def __init__(self):
+        self.admitted = []
+        self.codes = {}
+        self.state = self.RUNNING
+        self.error = OK
+
+    def admit(self, index):
+        self.admitted.append(index)
+
+    def halt(self, code):
+        if self.state == self.RUNNING:
+            self.state = self.HALTED
+            self.error = code
+
+    def fault(self, index, code):
+        """A fault of a killed job changes nothing, also after RESUME."""
+        if index in self.codes:
+            return
+        self.codes[index] = code
+        for later in self.admitted:
+            if later > index and later not in self.codes:
+                self.codes[later] = FLUSHED
+        self.halt(code)
+
+    def abort(self, oldest_open):
+        """ABORT in RUNNING, with the oldest job whose completion is not yet issued."""
+        if self.state != self.RUNNING:
+            return
+        if oldest_open is not None:
+            self.fault(oldest_open, ABORTED)
+        self.halt(ABORTED)
+
+    def resume(self):
+        if self.state == self.HALTED:
+            self.state = self.RUNNING
+
+    def code(self, index):
+        return self.codes.get(index, OK)
+
+
 # =============================================================================
 # Checks on a finished run
 # =============================================================================

@@ -799,6 +799,32 @@ def test_session_flow(rng):
     check("flow window fault", halted and code == model.WINDOW_FAULT)
 
 
+def test_session_kills():
+    kills = model.SessionKills()
+    for index in range(10, 14):
+        kills.admit(index)
+    kills.fault(10, model.READ_ERROR)
+    kills.resume()
+    kills.admit(14)
+    kills.admit(15)
+    kills.fault(15, model.READ_ERROR)
+    kills.fault(12, model.READ_ERROR)
+    check("kills codes", [kills.code(i) for i in range(10, 16)] ==
+          [model.READ_ERROR] + [model.FLUSHED] * 3 + [model.OK, model.READ_ERROR])
+    check("kills halt", kills.state == kills.HALTED and kills.error == model.READ_ERROR)
+    kills.resume()
+    kills.admit(16)
+    kills.admit(17)
+    kills.fault(17, model.WINDOW_FAULT)
+    kills.fault(16, model.READ_ERROR)
+    check("kills older fault after halt", kills.code(16) == model.READ_ERROR and
+          kills.error == model.WINDOW_FAULT)
+    kills.resume()
+    kills.admit(18)
+    kills.abort(18)
+    check("kills abort", kills.code(18) == model.ABORTED and kills.error == model.ABORTED)
+
+
 def main():
     rng = np.random.default_rng(2026)
     test_filter_table()
@@ -809,6 +835,7 @@ def main():
     test_descriptor()
     test_record_layout()
     test_session_flow(rng)
+    test_session_kills()
     test_coarse(rng)
     test_search_vs_brute(rng)
     test_exhaustive_vs_brute(rng)

@@ -60,6 +60,8 @@ module tb_axi_mem #(
   int unsigned wlatency_max = 30;
   int unsigned stall_pct    = 20;
   bit          hold_w       = 1'b0;
+  bit          hold_trace   = 1'b0;
+  bit          axi_trace    = 1'b0;
   longint      cycle        = 0;
   int unsigned errors       = 0;
   bit          reset_seen   = 1'b0;
@@ -133,6 +135,24 @@ module tb_axi_mem #(
   longint release_high = -1;
   longint release_due  = -1;
 
+  // Responses held by chosen ranges: read data (bit 0 of the kind) and write
+  // responses (bit 1) of transactions that start in the range wait for the
+  // given number of cycles, or with 0 cycles until the script releases the
+  // hold. Transactions caught and still held are counted, so that a script can
+  // wait for them and the end of a run can flag any left behind.
+  localparam int unsigned NumHolds = 8;
+  localparam longint      Never    = 64'h7FFF_FFFF_FFFF_FFFF;
+
+  bit     hold_armed    [NumHolds];
+  int     hold_kind     [NumHolds];
+  longint hold_first    [NumHolds];
+  longint hold_last     [NumHolds];
+  longint hold_cycles   [NumHolds];
+  int     hold_caught   [NumHolds];
+  int     hold_held     [NumHolds];
+  bit     hold_free_rd  [NumHolds];
+  bit     hold_free_wr  [NumHolds];
+
   // ==========================================================================
   // Storage
   // ==========================================================================
@@ -182,6 +202,53 @@ module tb_axi_mem #(
       last_reread[s]  = -RefillGap - 1;
     end
     fill_seen.delete();
+  endtask
+
+  // ==========================================================================
+  // Holds
+  // ==========================================================================
+
+  task automatic hold_set(int number, int kind, longint first, longint last, longint length);
+    hold_armed[number]   = 1'b1;
+    hold_kind[number]    = kind;
+    hold_first[number]   = first;
+    hold_last[number]    = last;
+    hold_cycles[number]  = length;
+    hold_caught[number]  = 0;
+    hold_free_rd[number] = 1'b0;
+    hold_free_wr[number] = 1'b0;
+  endtask
+
+  // The clocked processes move the held transactions, so that no queue is
+  // changed from the script's process.
+  task automatic hold_release(int number);
+    hold_armed[number]   = 1'b0;
+    hold_free_rd[number] = 1'b1;
+    hold_free_wr[number] = 1'b1;
+  endtask
+
+  function automatic int hold_match(longint addr, int kind);
+    for (int h = 0; h < NumHolds; h++) begin
+      if (hold_armed[h] && (hold_kind[h] & kind) != 0 && addr >= hold_first[h] &&
+          addr <= hold_last[h]) begin
+        return h;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic longint hold_due(int number);
+    return hold_cycles[number] == 0 ? Never : cycle + hold_cycles[number];
+  endfunction
+
+  task automatic hold_report();
+    for (int h = 0; h < NumHolds; h++) begin
+      if (hold_held[h] != 0 || hold_armed[h]) begin
+        $display("hold %0d: %h..%h kind %0d, %0d cycles, %0d caught, %0d still held", h,
+                 hold_first[h], hold_last[h], hold_kind[h], hold_cycles[h], hold_caught[h],
+                 hold_held[h]);
+      end
+    end
   endtask
 
   // ==========================================================================
@@ -299,6 +366,7 @@ module tb_axi_mem #(
     int               beat;
     longint           due;
     logic [1:0]       resp;
+    int               hold;
   } read_txn_t;
 
   read_txn_t reads [$];
@@ -330,6 +398,7 @@ module tb_axi_mem #(
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reads.delete();
+      for (int h = 0; h < NumHolds; h++) hold_held[h] = 0;
       reset_seen = 1'b1;
       arready_o <= 1'b0;
       rvalid_o  <= 1'b0;
@@ -340,6 +409,28 @@ module tb_axi_mem #(
       read_slot <= -1;
     end else if (reset_seen) begin
       cycle <= cycle + 1;
+
+      // held reads released by the script
+      for (int h = 0; h < NumHolds; h++) begin
+        if (hold_free_rd[h]) begin
+          foreach (reads[i]) begin
+            if (reads[i].hold == h) begin
+              reads[i].due  = cycle + longint'($urandom_range(8, 1));
+              reads[i].hold = -1;
+              hold_held[h]--;
+            end
+          end
+          hold_free_rd[h] = 1'b0;
+        end
+      end
+
+      // timed holds run out
+      foreach (reads[i]) begin
+        if (reads[i].hold >= 0 && reads[i].due <= cycle) begin
+          hold_held[reads[i].hold]--;
+          reads[i].hold = -1;
+        end
+      end
 
       // address
       if (arvalid_i && arready_o) begin
@@ -353,12 +444,26 @@ module tb_axi_mem #(
             longint'(araddr_i) <= watch_high) begin
           watch_count++;
         end
+        if (axi_trace) begin
+          $display("AR cycle %0d client %0d tag %0d addr %h len %0d", cycle, arid_i[IdW-1-:3],
+                   arid_i[IdW-4:0], araddr_i, arlen_i);
+        end
         txn.id   = arid_i;
         txn.addr = longint'(araddr_i);
         txn.len  = int'(arlen_i);
         txn.beat = 0;
         txn.due  = cycle + longint'($urandom_range(latency_max, latency_min));
         txn.resp = read_response(txn.addr, txn.len);
+        txn.hold = hold_match(txn.addr, 1);
+        if (txn.hold >= 0) begin
+          txn.due = hold_due(txn.hold);
+          hold_caught[txn.hold]++;
+          hold_held[txn.hold]++;
+          if (hold_trace) begin
+            $display("hold %0d: read id %h addr %h len %0d caught at cycle %0d", txn.hold,
+                     txn.id, txn.addr, txn.len, cycle);
+          end
+        end
         if (txn.addr >= hold_low && txn.addr <= hold_high) txn.due = cycle + hold_bound;
         if (txn.addr >= trigger_low && txn.addr <= trigger_high) begin
           foreach (reads[i]) begin
@@ -377,6 +482,10 @@ module tb_axi_mem #(
       // data
       if (rvalid_o && rready_i) begin
         read_beats++;
+        if (axi_trace && rlast_o) begin
+          $display("R  cycle %0d client %0d tag %0d addr %h resp %0d", cycle, rid_o[IdW-1-:3],
+                   rid_o[IdW-4:0], reads[read_slot].addr, rresp_o);
+        end
         if (reads[read_slot].beat == reads[read_slot].len) reads.delete(read_slot);
         else reads[read_slot].beat++;
       end
@@ -419,6 +528,7 @@ module tb_axi_mem #(
     logic [1:0]     resp;
     longint         due;
     longint         addr;
+    int             hold;
   } write_rsp_t;
 
   write_txn_t  writes [$];
@@ -456,12 +566,36 @@ module tb_axi_mem #(
         release_due = -1;
       end
 
+      // held write responses released by the script, and timed holds run out
+      for (int h = 0; h < NumHolds; h++) begin
+        if (hold_free_wr[h]) begin
+          foreach (rsps[i]) begin
+            if (rsps[i].hold == h) begin
+              rsps[i].due  = cycle + longint'($urandom_range(8, 1));
+              rsps[i].hold = -1;
+              hold_held[h]--;
+            end
+          end
+          hold_free_wr[h] = 1'b0;
+        end
+      end
+      foreach (rsps[i]) begin
+        if (rsps[i].hold >= 0 && rsps[i].due <= cycle) begin
+          hold_held[rsps[i].hold]--;
+          rsps[i].hold = -1;
+        end
+      end
+
       // address and data
       if (awvalid_i && awready_o) begin
         write_txn_t txn;
         int         window;
         int         session;
         check_burst("AW", awid_i, longint'(awaddr_i), int'(awlen_i), awsize_i, awburst_i, 1'b1);
+        if (axi_trace) begin
+          $display("AW cycle %0d client %0d tag %0d addr %h len %0d", cycle, awid_i[IdW-1-:3],
+                   awid_i[IdW-4:0], awaddr_i, awlen_i);
+        end
         txn.id   = awid_i;
         txn.addr = longint'(awaddr_i);
         txn.len  = int'(awlen_i);
@@ -508,6 +642,16 @@ module tb_axi_mem #(
           rsp.resp = writes[0].resp;
           rsp.due  = cycle + longint'($urandom_range(wlatency_max, wlatency_min));
           rsp.addr = writes[0].addr;
+          rsp.hold = hold_match(rsp.addr, 2);
+          if (rsp.hold >= 0) begin
+            rsp.due = hold_due(rsp.hold);
+            hold_caught[rsp.hold]++;
+            hold_held[rsp.hold]++;
+            if (hold_trace) begin
+              $display("hold %0d: write response id %h addr %h caught at cycle %0d", rsp.hold,
+                       rsp.id, rsp.addr, cycle);
+            end
+          end
           if (rsp.addr >= hold_low && rsp.addr <= hold_high) rsp.due = cycle + hold_bound;
           rsps.push_back(rsp);
           void'(writes.pop_front());
@@ -517,7 +661,13 @@ module tb_axi_mem #(
       end
 
       // responses, in any order across IDs
-      if (bvalid_o && bready_i) rsps.delete(rsp_slot);
+      if (bvalid_o && bready_i) begin
+        if (axi_trace) begin
+          $display("B  cycle %0d client %0d tag %0d addr %h resp %0d", cycle, bid_o[IdW-1-:3],
+                   bid_o[IdW-4:0], rsps[rsp_slot].addr, bresp_o);
+        end
+        rsps.delete(rsp_slot);
+      end
       if (!bvalid_o || bready_i) begin
         int slot;
         slot = -1;

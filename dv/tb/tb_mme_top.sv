@@ -39,6 +39,7 @@ module tb_mme_top;
     cycles <= cycles + 1;
     if (cycles > max_cycles) begin
       $display("FAIL watchdog: %0d cycles, in script command %s", cycles, step);
+      memory.hold_report();
       $fatal(1);
     end
   end
@@ -841,6 +842,13 @@ module tb_mme_top;
           fields(command, 4, v);
           apb_read_check(16'(v[0]), 32'(v[1]), 32'(v[2]), v[3] != 0);
         end
+        "apbshow": begin
+          logic [31:0] data;
+          bit          slverr;
+          fields(command, 1, v);
+          apb_access(1'b0, 16'(v[0]), '0, data, slverr);
+          $display("APB read %h = %h at cycle %0d", v[0], data, cycles);
+        end
         "poll": begin
           fields(command, 4, v);
           apb_poll(16'(v[0]), 32'(v[1]), 32'(v[2]), v[3], 1'b0);
@@ -918,6 +926,94 @@ module tb_mme_top;
           memory.trigger_high = v[3];
           memory.hold_bound   = v[4];
         end
+        "hold", "holdwin": begin
+          longint first;
+          longint last;
+          fields(command, 5, v);
+          if (v[0] >= memory.NumHolds || v[1] == 0 || v[1] > 3) begin
+            $display("FAIL %s: hold %0d kind %0d is not one of %0d holds of kind 1 to 3",
+                     command, v[0], v[1], memory.NumHolds);
+            $fatal(1);
+          end
+          first = v[2];
+          last  = v[3];
+          if (command == "holdwin") begin
+            if (!memory.win_set[v[2]][v[3]]) begin
+              $display("FAIL holdwin: window %0d of session %0d is not set", v[3], v[2]);
+              $fatal(1);
+            end
+            first = longint'(memory.win_low[v[2]][v[3]]);
+            last  = longint'(memory.win_high[v[2]][v[3]]);
+          end
+          memory.hold_set(int'(v[0]), int'(v[1]), first, last, v[4]);
+        end
+        "release": begin
+          fields(command, 1, v);
+          memory.hold_release(int'(v[0]));
+          repeat (2) @(posedge clk_i);
+        end
+        "holdwait": begin
+          longint start;
+          fields(command, 3, v);
+          start = cycles;
+          while (memory.hold_caught[v[0]] < int'(v[1]) && cycles - start <= v[2]) begin
+            @(posedge clk_i);
+          end
+          if (memory.hold_caught[v[0]] < int'(v[1])) begin
+            $display("FAIL hold %0d caught %0d transactions in %0d cycles, waiting for %0d", v[0],
+                     memory.hold_caught[v[0]], v[2], v[1]);
+            memory.hold_report();
+            $fatal(1);
+          end
+        end
+        "held": begin
+          fields(command, 2, v);
+          if (memory.hold_held[v[0]] < int'(v[1])) begin
+            $display("FAIL hold %0d holds %0d transactions, expected at least %0d", v[0],
+                     memory.hold_held[v[0]], v[1]);
+            fail_count++;
+          end
+        end
+        "axitrace": begin
+          fields(command, 1, v);
+          memory.axi_trace  = v[0][0];
+          memory.hold_trace = v[0][1];
+        end
+
+        // quanta seen at the descriptor engine
+        "waitopen": begin
+          longint start;
+          fields(command, 3, v);
+          start = cycles;
+          while (!(tb_probe_pkg::quantum_open[v[0]] && tb_probe_pkg::quantum_taken[v[0]] == 0 &&
+                   tb_probe_pkg::probe_cycle - tb_probe_pkg::quantum_since[v[0]] >= v[1]) &&
+                 cycles - start <= v[2]) begin
+            @(posedge clk_i);
+          end
+          if (!tb_probe_pkg::quantum_open[v[0]] || tb_probe_pkg::quantum_taken[v[0]] != 0) begin
+            $display("FAIL no quantum of session %0d stayed open for %0d cycles with no SB taken, waited %0d cycles",
+                     v[0], v[1], v[2]);
+            memory.hold_report();
+            $fatal(1);
+          end
+          $display("session %0d: quantum of %0d SBs open for %0d cycles with no SB taken, cycle %0d",
+                   v[0], tb_probe_pkg::quantum_count[v[0]],
+                   tb_probe_pkg::probe_cycle - tb_probe_pkg::quantum_since[v[0]], cycles);
+        end
+        // The second field makes an end with SBs accepted a failure; without it
+        // the count is only printed.
+        "emptyend": begin
+          fields(command, 2, v);
+          $display("session %0d: last quantum ended with %0d of %0d SBs accepted", v[0],
+                   tb_probe_pkg::last_end_count[v[0]], tb_probe_pkg::last_end_grant[v[0]]);
+          if (v[1] != 0 && (tb_probe_pkg::quantum_open[v[0]] ||
+                            tb_probe_pkg::last_end_count[v[0]] != 0)) begin
+            $display("FAIL session %0d: the last quantum is open or ended with SBs accepted",
+                     v[0]);
+            fail_count++;
+          end
+        end
+
         "watch", "watchr": begin
           fields(command, 2, v);
           memory.watch_low   = v[0];
@@ -1092,6 +1188,13 @@ module tb_mme_top;
 
     // let write responses land before the memory is read back
     repeat (100) @(posedge clk_i);
+    for (int h = 0; h < memory.NumHolds; h++) begin
+      if (memory.hold_held[h] != 0) begin
+        $display("FAIL hold %0d still holds %0d transactions at the end of the script", h,
+                 memory.hold_held[h]);
+        fail_count++;
+      end
+    end
     check_expected();
     check_ranges();
     fail_count += memory.errors + irq_failures;

@@ -1912,6 +1912,187 @@ def case_write_fault_after_resume():
 
 
 # =============================================================================
+# Late faults of killed jobs
+# =============================================================================
+
+def expect_codes(case, session, kills, jobs):
+    """Expected completions of a session's jobs from the kill rules of the model."""
+    for index, job in jobs.items():
+        code = kills.code(index)
+        if code == model.OK:
+            case.expect_jobs(session, index, index + 1)
+        else:
+            case.expect_killed(session, index, job, code)
+
+
+def killed_batch(case, session, rng, ref, count=4):
+    """Jobs of one SB of 64 x 16. The first and the third take SLVERR on their first source
+    row, which the slave holds until hold 0 and hold 1 are released."""
+    jobs = {}
+    for number in range(count):
+        src = shifted(rng, ref, 3 - 2 * number, 1, 8)
+        job = case.make_job(session, src, ref, range_x=16, range_y=8, lam=16)
+        jobs[case.put_job(session, job)] = job
+    for hold, number in enumerate((0, 2)):
+        row = list(jobs.values())[number].src_addr
+        case.emit("inject", row, SLVERR)
+        case.emit("hold", hold, 1, row, row + 63, 0)
+    return jobs
+
+
+def kill_batch(case, session, kills, jobs):
+    """Ring the batch, let the third job's read be caught and every job be admitted, then
+    release the first job's fault."""
+    indices = sorted(jobs)
+    case.ring(session)
+    case.emit("holdwait", 1, 1, 0x20000)
+    case.emit("pollge", reg(session, "HEAD"), indices[-1] + 1, 0x20000)
+    for index in indices:
+        kills.admit(index)
+    case.emit("release", 0)
+    kills.fault(indices[0], model.READ_ERROR)
+    case.wait_state(session, HALTED, timeout=0x20000)
+    case.check_status(session, HALTED, model.READ_ERROR)
+    case.emit("held", 1, 1)
+
+
+def case_late_fault_killed_job():
+    """Jobs k to k + 3 are killed by a read fault of job k while a read of job k + 2 is held
+    by the slave. After RESUME job k + 4 runs and job k + 5 takes a read fault, which kills
+    jobs that do not include k to k + 3. The held read of job k + 2 then returns SLVERR
+    before its completion is issued. It belongs to a killed job, so it changes nothing
+    (sections 7.5 and 9.2, R11): job k + 4 completes with exact records."""
+    case = Case("late_fault_killed_job", 51)
+    rng = case.rng
+    session = 3
+    case.add_session(session, ring_log2=4)
+    case.enable()
+    ref = smooth(rng, 16, 64, 8)
+    kills = model.SessionKills()
+
+    # two healthy jobs first, so the killed ones sit in the middle of the ring
+    jobs = {}
+    for number in range(2):
+        job = case.make_job(session, shifted(rng, ref, number + 1, -1, 8), ref, range_x=16,
+                            range_y=8, lam=16)
+        jobs[case.put_job(session, job)] = job
+        kills.admit(number)
+    case.ring(session)
+    case.wait_completions(session, 2, timeout=0x20000)
+
+    # jobs k to k + 3 killed, with job k + 2's read held
+    batch = killed_batch(case, session, rng, ref)
+    jobs.update(batch)
+    kill_batch(case, session, kills, batch)
+
+    # job k + 4 healthy, job k + 5 faults on its first source row
+    healthy = case.make_job(session, shifted(rng, ref, -2, 1, 8), ref, range_x=16, range_y=8,
+                            lam=16)
+    healthy_index = case.put_job(session, healthy)
+    failing = case.make_job(session, shifted(rng, ref, 2, 2, 8), ref, range_x=16, range_y=8,
+                            lam=16)
+    failing_index = case.put_job(session, failing)
+    jobs.update({healthy_index: healthy, failing_index: failing})
+    case.emit("inject", failing.src_addr, SLVERR)
+    case.ring(session)
+    case.apbw(reg(session, "CMD"), CMD_RESUME)
+    kills.resume()
+    kills.admit(healthy_index)
+    kills.admit(failing_index)
+    kills.fault(failing_index, model.READ_ERROR)
+    case.wait_state(session, HALTED, timeout=0x20000)
+    case.emit("pollge", reg(session, "HEAD"), failing_index + 1, 0x100)
+
+    # the killed job's read returns SLVERR before its completion is issued
+    case.emit("held", 1, 1)
+    case.emit("apbshow", reg(session, "CPL_COUNT"))
+    case.emit("release", 1)
+    kills.fault(sorted(batch)[2], model.READ_ERROR)
+    case.wait_completions(session, failing_index + 1, timeout=0x40000)
+    case.check_status(session, HALTED, kills.error)
+    case.apbr(reg(session, "HEAD"), failing_index + 1)
+
+    # the session runs on after RESUME
+    case.apbw(reg(session, "CMD"), CMD_RESUME)
+    kills.resume()
+    last = case.make_job(session, shifted(rng, ref, 1, 2, 8), ref, range_x=16, range_y=8,
+                         lam=16)
+    last_index = case.put_job(session, last)
+    jobs[last_index] = last
+    kills.admit(last_index)
+    case.ring(session)
+    case.wait_completions(session, last_index + 1, timeout=0x40000)
+    case.wait_state(session, IDLE, timeout=0x20000)
+    case.check_status(session, IDLE, kills.error)
+    expect_codes(case, session, kills, jobs)
+    return case
+
+
+def case_late_fault_two_resumes():
+    """Jobs k to k + 2 are killed by a read fault of job k while a read of job k + 2 is held
+    by the slave. The session is resumed, job k + 3 takes a read fault and halts it again,
+    and it is resumed a second time. Job k + 4 runs and job k + 5 takes a read fault. Only
+    then does the held read of job k + 2 return SLVERR, with the session halted for a later
+    job. The fault of a killed job changes nothing after any number of resumes (section
+    9.2, R9 and R11): job k + 4 completes with exact records."""
+    case = Case("late_fault_two_resumes", 52)
+    rng = case.rng
+    session = 5
+    case.add_session(session, ring_log2=3)
+    case.enable()
+    ref = smooth(rng, 16, 64, 8)
+    kills = model.SessionKills()
+
+    # jobs k to k + 2 killed, with job k + 2's read held
+    jobs = killed_batch(case, session, rng, ref, count=3)
+    kill_batch(case, session, kills, jobs)
+
+    # first RESUME: job k + 3 takes a read fault
+    failing = case.make_job(session, shifted(rng, ref, -1, 1, 8), ref, range_x=16, range_y=8,
+                            lam=16)
+    failing_index = case.put_job(session, failing)
+    jobs[failing_index] = failing
+    case.emit("inject", failing.src_addr, SLVERR)
+    case.ring(session)
+    case.apbw(reg(session, "CMD"), CMD_RESUME)
+    kills.resume()
+    kills.admit(failing_index)
+    kills.fault(failing_index, model.READ_ERROR)
+    case.wait_state(session, HALTED, timeout=0x20000)
+    case.check_status(session, HALTED, kills.error)
+
+    # second RESUME: job k + 4 runs and job k + 5 takes a read fault
+    healthy = case.make_job(session, shifted(rng, ref, 2, -1, 8), ref, range_x=16, range_y=8,
+                            lam=16)
+    healthy_index = case.put_job(session, healthy)
+    second = case.make_job(session, shifted(rng, ref, -2, 2, 8), ref, range_x=16, range_y=8,
+                           lam=16)
+    second_index = case.put_job(session, second)
+    jobs.update({healthy_index: healthy, second_index: second})
+    case.emit("inject", second.src_addr, SLVERR)
+    case.ring(session)
+    case.apbw(reg(session, "CMD"), CMD_RESUME)
+    kills.resume()
+    kills.admit(healthy_index)
+    kills.admit(second_index)
+    kills.fault(second_index, model.READ_ERROR)
+    case.wait_state(session, HALTED, timeout=0x20000)
+    case.emit("pollge", reg(session, "HEAD"), second_index + 1, 0x100)
+
+    # the killed job's read returns SLVERR
+    case.emit("held", 1, 1)
+    case.emit("apbshow", reg(session, "CPL_COUNT"))
+    case.emit("release", 1)
+    kills.fault(sorted(jobs)[2], model.READ_ERROR)
+    case.wait_completions(session, second_index + 1, timeout=0x40000)
+    case.check_status(session, HALTED, kills.error)
+    case.apbw(reg(session, "CMD"), CMD_RESUME)
+    case.wait_state(session, IDLE, timeout=0x20000)
+    expect_codes(case, session, kills, jobs)
+    return case
+
+
+# =============================================================================
 # Kills that meet a busy interpolator or an open quantum
 # =============================================================================
 
@@ -2070,6 +2251,135 @@ def case_kill_behind_other_session():
 
 
 # =============================================================================
+# Kills of a granted quantum before its first SB is taken
+# =============================================================================
+
+OPEN_KILLS = ("abort", "reset", "fault")
+
+
+def open_quantum_kill(case, session, rng, frame, kill, busy=None, busy_job=None, strict=1):
+    """One job of eight SBs whose reads the slave holds, so that the pipeline fills with its
+    first SBs and a later quantum is granted with none of its SBs taken. The quantum is then cut by ABORT, by RESET, or by SLVERR on
+    the job's first source row, which the release returns. With busy, another session's
+    job runs ahead of it and the kill comes once that job's first record is written, while
+    its later SBs are still in the pipeline. A kill ends the quantum with no SB accepted
+    (section 8.1), which strict makes a check."""
+    job = case.make_job(session, shifted(rng, frame, 2, 1, 8), frame, range_x=16, range_y=8,
+                        lam=16)
+    index = case.put_job(session, job)
+    if kill == "fault":
+        case.emit("inject", job.src_addr, SLVERR)
+    case.emit("holdwin", 0, 1, session, 1, 0)
+    if busy is not None:
+        case.put_job(busy, busy_job)
+        case.emit("watch", *case.record_area(busy_job))
+        case.ring(busy)
+        case.emit("pollge", reg(busy, "HEAD"), case.tails[busy], 0x10000)
+    case.ring(session)
+    case.emit("holdwait", 0, 1, 0x10000)
+    case.emit("waitopen", session, 200, 0x10000)
+    if busy is not None:
+        case.emit("waitwatch", 1, 0x20000)
+        case.emit("waitopen", session, 0, 0x100)
+
+    if kill == "abort":
+        case.apbw(reg(session, "CMD"), CMD_ABORT)
+        case.wait_state(session, HALTED, timeout=0x10000)
+        case.emit("release", 0)
+        case.wait_completions(session, index + 1, timeout=0x20000)
+        case.check_status(session, HALTED, model.ABORTED)
+        case.expect_killed(session, index, job, model.ABORTED)
+        case.apbw(reg(session, "CMD"), CMD_RESUME)
+        case.wait_state(session, IDLE, timeout=0x10000)
+    elif kill == "reset":
+        old_ring = case.sessions[session]
+        case.apbw(reg(session, "CMD"), CMD_RESET)
+        case.emit("held", 0, 1)
+        case.apbr(reg(session, "STATUS"), RESETTING, 3)
+        case.emit("release", 0)
+        case.wait_state(session, IDLE, timeout=0x20000)
+        case.apbr(reg(session, "HEAD"), 0)
+        case.apbr(reg(session, "CPL_COUNT"), 0)
+        case.apbr(reg(session, "STATUS"), IDLE, 0xF03)
+        slot = old_ring.cpl_base + 32 * (index % old_ring.entries)
+        case.emit("fence", slot, slot + 31)
+        case.expect_untouched(slot, 32)
+        case.second_ring(session, ring_log2=old_ring.ring_log2)
+    else:
+        case.emit("release", 0)
+        case.wait_state(session, HALTED, timeout=0x10000)
+        case.wait_completions(session, index + 1, timeout=0x20000)
+        case.check_status(session, HALTED, model.READ_ERROR)
+        case.expect_killed(session, index, job, model.READ_ERROR)
+        case.apbw(reg(session, "CMD"), CMD_RESUME)
+        case.wait_state(session, IDLE, timeout=0x10000)
+    case.emit("emptyend", session, strict)
+    if busy is not None:
+        case.wait_completions(busy, case.tails[busy], timeout=0x40000)
+
+
+def after_open_kills(case, session, others, rng):
+    """The killed session and four others each run a job at once, so that five sessions
+    share the four window partitions and the source slots. A partition or slot left behind
+    by a kill shows as a hang or a wrong record."""
+    frame = smooth(rng, 16, 128, 8)
+    for number, other in enumerate((session,) + others):
+        case.put_job(other, case.make_job(other, shifted(rng, frame, number - 2, 2, 8), frame,
+                                          range_x=16, range_y=8, lam=16))
+    for other in (session,) + others:
+        case.ring(other)
+    for other in (session,) + others:
+        case.wait_completions(other, case.tails[other], timeout=0x80000)
+        case.wait_state(other, IDLE, timeout=0x10000)
+
+
+def case_open_quantum_kill():
+    """A session searching alone is aborted, reset and faulted while its second quantum is
+    granted and its first SB not yet taken, because the slave holds every read of its frame
+    window. Each kill must end the quantum, complete the job with its code or none after
+    RESET, and leave the partition and source slot free for the next jobs."""
+    case = Case("open_quantum_kill", 53)
+    rng = case.rng
+    session, others = 6, (7, 8, 9, 10)
+    for number in (session,) + others:
+        case.add_session(number, ring_log2=3)
+    case.enable()
+    frame = smooth(rng, 16, 512, 8)
+    for kill in OPEN_KILLS:
+        open_quantum_kill(case, session, rng, frame, kill)
+    after_open_kills(case, session, others, rng)
+    for number in (session,) + others:
+        first = 0 if number != session else case.tails[number] - 1
+        case.expect_jobs(number, first, case.tails[number])
+    return case
+
+
+def case_open_quantum_kill_busy():
+    """The kills of open_quantum_kill, each given while another session's SB is in the
+    pipeline behind the first record of its job, so that the kill meets that session's SB
+    in fractional search. The other session's records stay exact."""
+    case = Case("open_quantum_kill_busy", 54)
+    rng = case.rng
+    session, busy, others = 11, 12, (13, 14, 15)
+    for number in (session, busy) + others:
+        case.add_session(number, ring_log2=3, sched=(8 << 8) if number == busy else None)
+    case.enable()
+    frame = smooth(rng, 16, 512, 8)
+    busy_frame = smooth(rng, 64, 192, 8)
+    for number, kill in enumerate(OPEN_KILLS):
+        busy_job = case.make_job(busy, shifted(rng, busy_frame, number - 1, 2, 8), busy_frame,
+                                 range_x=16, range_y=8, lam=16)
+        open_quantum_kill(case, session, rng, frame, kill, busy=busy, busy_job=busy_job,
+                          strict=0)
+    after_open_kills(case, session, (busy,) + others, rng)
+    case.expect_jobs(busy, 0, case.tails[busy])
+    for number in others:
+        case.expect_jobs(number, 0, case.tails[number])
+    case.expect_jobs(session, case.tails[session] - 1, case.tails[session])
+    return case
+
+
+# =============================================================================
 # Ties decided by the vertical component
 # =============================================================================
 
@@ -2138,7 +2448,11 @@ CASES = {"smoke": case_smoke, "perf_single_session": case_perf_single_session,
          "abort_own_sb_in_interp": case_abort_own_sb_in_interp,
          "kill_behind_other_session": case_kill_behind_other_session,
          "candidate_ties_vy": case_candidate_ties_vy,
-         "write_fault_after_resume": case_write_fault_after_resume}
+         "write_fault_after_resume": case_write_fault_after_resume,
+         "late_fault_killed_job": case_late_fault_killed_job,
+         "late_fault_two_resumes": case_late_fault_two_resumes,
+         "open_quantum_kill": case_open_quantum_kill,
+         "open_quantum_kill_busy": case_open_quantum_kill_busy}
 
 
 def main():
