@@ -664,3 +664,109 @@ once was not examined, because the bodies of the units are not read for
 the plan. ``cg_tie``'s own computation
 equalled the record in memory for every SB it computed in the three runs
 on the coverage build (1, 32 and 12 SBs).
+
+5.5 Held responses
+------------------
+
+The AXI memory model can hold the responses of chosen addresses. A hold names
+an address range, or one window of a session as the case script set it, and
+whether it holds read data, write responses or both. A transaction is caught
+when its address is accepted and its first address lies in the range. Its
+response is returned after the given number of cycles or, with 0 cycles, within
+8 cycles of the release by the script. Data and response code are those the
+transaction would have had unheld, so an injected SLVERR comes back at the
+release. Up to eight holds can be armed at once, and a release disarms its hold.
+
+A held response cannot stall a case silently. A wait for a hold to catch its
+transactions fails at its time-out, the cycle watchdog prints every hold with
+what it still holds before it stops the run, and a run whose script ends while
+a hold still holds a transaction fails. The following table gives the script
+commands.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 34 52
+
+   * - Command
+     - Fields
+     - Effect
+   * - ``hold``
+     - Hold, kind, first and last address, cycles
+     - Arms the hold for the range. Kind 1 holds read data, 2 write
+       responses and 3 both.
+   * - ``holdwin``
+     - Hold, kind, session, window, cycles
+     - The same for the range of one window of a session
+   * - ``release``
+     - Hold
+     - Returns what the hold holds and disarms it
+   * - ``holdwait``
+     - Hold, count, time-out
+     - Waits until the hold has caught the count, and fails after the
+       time-out
+   * - ``held``
+     - Hold, count
+     - Fails unless the hold still holds at least the count
+
+The older ``holdr`` command, which returns held reads together with a trigger
+read, is kept for the cases of section 5.4.
+
+The top-level simulator binds a probe to the grant, quantum end and token ports
+of the descriptor engine (``dv/tb/tb_mme_quantum_probe.sv``), in every build.
+The ``waitopen`` command waits until a quantum of a session has been open for a
+given number of cycles with none of its SBs handed on, and fails at its
+time-out. ``emptyend`` prints how many SBs the session's last quantum reported
+as accepted and, when its second field is 1, fails unless that was none.
+``+quantum_trace`` prints every grant, SB token and quantum end.
+
+5.6 Late faults and open quanta
+-------------------------------
+
+Four short cases use the holds. The late-fault cases follow section 9.2 and
+R9 and R11 of section 10.1, with the expected completions from the model's
+``SessionKills``, which applies faults, aborts and resumes in order and leaves
+a fault of a killed job without effect. The open-quantum cases reach a granted
+quantum before its first SB is taken, which the cases of section 5.4 did not.
+The following table gives the cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 44 32
+
+   * - Case
+     - Stimulus
+     - Checks
+   * - ``late_fault_killed_job``
+     - Jobs k to k + 3 are killed by SLVERR on job k's first source row
+       while job k + 2's first source row, also SLVERR, is held. After RESUME
+       job k + 4 runs and job k + 5 takes a read fault. Job k + 2's read is
+       then released before its completion is issued.
+     - Every completion and record against the model, job k + 4 exact,
+       HALTED with READ_ERROR, and a further job after RESUME
+   * - ``late_fault_two_resumes``
+     - Jobs k to k + 2 killed in the same way. Job k + 3 faults after the
+       first RESUME. After the second, job k + 4 runs and job k + 5 faults,
+       and only then is job k + 2's read released.
+     - Job k + 4 exact, every other completion against the model, IDLE after
+       a third RESUME
+   * - ``open_quantum_kill``
+     - A session searching alone has every read of its frame window held,
+       so a quantum of its 8-SB job stays open with no SB taken. It is
+       aborted, reset and faulted (SLVERR on the held first source row) in
+       three rounds. Five sessions then run a job each at once.
+     - Completion codes, no completion after RESET, RESETTING while the
+       held reads are outstanding, HEAD and CPL_COUNT 0 after it, the window
+       reached (``waitopen``), the quantum ended with no SB (``emptyend``
+       strict), and every record of the five jobs exact, which needs the
+       partition and the source slots back
+   * - ``open_quantum_kill_busy``
+     - The three rounds of ``open_quantum_kill``, each with another
+       session's job of 3 SBs ahead of the held one and the kill given while
+       its second SB is in fractional search
+     - The same, with the other session's records exact and the quantum end
+       only printed
+
+In ``open_quantum_kill_busy`` the ABORT, the RESET and the fault each met the
+interpolator busy with the other session (``cg_abort`` bins
+``aborted_x_other``, ``reset_x_other`` and ``fault_x_other``). A case that
+stops on ``$fatal`` leaves no data file, so a failing case adds no bins.

@@ -2259,10 +2259,11 @@ OPEN_KILLS = ("abort", "reset", "fault")
 
 def open_quantum_kill(case, session, rng, frame, kill, busy=None, busy_job=None, strict=1):
     """One job of eight SBs whose reads the slave holds, so that the pipeline fills with its
-    first SBs and a later quantum is granted with none of its SBs taken. The quantum is then cut by ABORT, by RESET, or by SLVERR on
-    the job's first source row, which the release returns. With busy, another session's
-    job runs ahead of it and the kill comes once that job's first record is written, while
-    its later SBs are still in the pipeline. A kill ends the quantum with no SB accepted
+    first SBs and a later quantum is granted with none of its SBs taken. The quantum is then
+    cut by ABORT, by RESET, or by SLVERR on the job's first source row, which the release
+    returns. With busy, another session's
+    job runs ahead of it and the kill comes after that job's first record is written, while
+    its next SB is in fractional search. A kill ends the quantum with no SB accepted
     (section 8.1), which strict makes a check."""
     job = case.make_job(session, shifted(rng, frame, 2, 1, 8), frame, range_x=16, range_y=8,
                         lam=16)
@@ -2278,9 +2279,13 @@ def open_quantum_kill(case, session, rng, frame, kill, busy=None, busy_job=None,
     case.ring(session)
     case.emit("holdwait", 0, 1, 0x10000)
     case.emit("waitopen", session, 200, 0x10000)
+    # Integer refinement is slower than fractional search, so fractional search
+    # idles for a few hundred cycles after each SB. The kill waits until the
+    # next SB of the other session has entered it.
     if busy is not None:
         case.emit("waitwatch", 1, 0x20000)
-        case.emit("waitopen", session, 0, 0x100)
+        case.emit("wait", 1500)
+        case.emit("waitopen", session, 0, 0x1000)
 
     if kill == "abort":
         case.apbw(reg(session, "CMD"), CMD_ABORT)
