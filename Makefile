@@ -543,8 +543,11 @@ $(addprefix formal-,$(FORMAL_TASKS)): formal-%:
 # verilator_coverage merges them and dv/tb/cov_report.py prints the figures
 # over rtl/, failing below 90% of lines or branches, on a cover bin hole that
 # the plan does not list, or on data that is missing or cannot be read.
-# coverage runs make test and the report by hand.
-COV_RUNS = $(filter-out test-model,$(TESTS))
+# coverage runs make test and the report by hand. A run listed as known
+# failing in doc/known_issues.rst stops on $fatal and leaves no data, so it is
+# named and not required.
+COV_RUNS  = $(filter-out test-model $(KNOWN),$(TESTS))
+COV_KNOWN = $(filter $(KNOWN),$(TESTS))
 
 .PHONY: coverage coverage-report
 
@@ -553,6 +556,7 @@ coverage:
 	$(MAKE) --no-print-directory coverage-report || status=1; test $$status -eq 0
 
 coverage-report:
+	@$(if $(COV_KNOWN),echo "coverage: no data required from the known failing runs $(COV_KNOWN)")
 	@missing=""; for run in $(COV_RUNS); do test -s $(COV_DATA)/$$run.dat || missing="$$missing $$run"; done; \
 	test -z "$$missing" || { echo "FAIL coverage: no data file from$$missing"; exit 1; }
 	verilator_coverage --write $(COV_BUILD)/merged.dat $(COV_DATA)/*.dat
