@@ -672,8 +672,9 @@ The AXI memory model can hold the responses of chosen addresses. A hold names
 an address range, or one window of a session as the case script set it, and
 whether it holds read data, write responses or both. A transaction is caught
 when its address is accepted and its first address lies in the range. Its
-response is returned after the given number of cycles or, with 0 cycles, within
-8 cycles of the release by the script. Data and response code are those the
+response becomes due after the given number of cycles or, with 0 cycles, 1 to 8
+cycles after the script releases the hold, and then leaves under the usual
+random backpressure. Data and response code are those the
 transaction would have had unheld, so an injected SLVERR comes back at the
 release. Up to eight holds can be armed at once, and a release disarms its hold.
 
