@@ -2331,11 +2331,17 @@ def after_open_kills(case, session, others, rng):
     for number, other in enumerate((session,) + others):
         case.put_job(other, case.make_job(other, shifted(rng, frame, number - 2, 2, 8), frame,
                                           range_x=16, range_y=8, lam=16))
+
+    # timed holds on the killed session's completion write and one neighbour's reads
+    case.emit("holdwin", 1, 2, session, 3, 300)
+    case.emit("holdwin", 2, 1, others[0], 1, 500)
     for other in (session,) + others:
         case.ring(other)
     for other in (session,) + others:
         case.wait_completions(other, case.tails[other], timeout=0x80000)
         case.wait_state(other, IDLE, timeout=0x10000)
+    case.emit("holdwait", 1, 1, 0)
+    case.emit("holdwait", 2, 1, 0)
 
 
 def case_open_quantum_kill():
