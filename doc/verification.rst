@@ -754,7 +754,9 @@ The following table gives the cases.
      - A session searching alone has every read of its frame window held,
        so a quantum of its 8-SB job stays open with no SB taken. It is
        aborted, reset and faulted (SLVERR on the held first source row) in
-       three rounds. Five sessions then run a job each at once.
+       three rounds. Five sessions then run a job each at once, with the
+       killed session's completion write held 300 cycles and a neighbour's
+       reads 500 cycles.
      - Completion codes, no completion after RESET, RESETTING while the
        held reads are outstanding, HEAD and CPL_COUNT 0 after it, the window
        reached (``waitopen``), the quantum ended with no SB (``emptyend``
