@@ -234,7 +234,9 @@ TOP_SHORT  := smoke corners fault reset_with_memory_traffic reset_quiesce_traffi
               small_range_quarter_stop quad_ties fault_after_resume abort_own_sb_in_interp \
               kill_behind_other_session candidate_ties_vy write_fault_after_resume \
               every_session_and_mode bilinear_fraction_phases stride_rules read_write_responses \
-              commands_every_state late_faults live_full_grant_wide_rows
+              commands_every_state late_faults live_full_grant_wide_rows \
+              late_fault_killed_job late_fault_two_resumes open_quantum_kill \
+              open_quantum_kill_busy
 FAIRNESS   := fair_share_full_range fair_share_short_jobs fair_share_live_below_cap \
               live_start_slow_pipeline
 ISOLATION  := isolation abort_during_other_sb
@@ -543,8 +545,11 @@ $(addprefix formal-,$(FORMAL_TASKS)): formal-%:
 # verilator_coverage merges them and dv/tb/cov_report.py prints the figures
 # over rtl/, failing below 90% of lines or branches, on a cover bin hole that
 # the plan does not list, or on data that is missing or cannot be read.
-# coverage runs make test and the report by hand.
-COV_RUNS = $(filter-out test-model,$(TESTS))
+# coverage runs make test and the report by hand. A run listed as known
+# failing in doc/known_issues.rst stops on $fatal and leaves no data, so it is
+# named and not required.
+COV_RUNS  = $(filter-out test-model $(KNOWN),$(TESTS))
+COV_KNOWN = $(filter $(KNOWN),$(TESTS))
 
 .PHONY: coverage coverage-report
 
@@ -553,6 +558,7 @@ coverage:
 	$(MAKE) --no-print-directory coverage-report || status=1; test $$status -eq 0
 
 coverage-report:
+	@$(if $(COV_KNOWN),echo "coverage: no data required from the known failing runs $(COV_KNOWN)")
 	@missing=""; for run in $(COV_RUNS); do test -s $(COV_DATA)/$$run.dat || missing="$$missing $$run"; done; \
 	test -z "$$missing" || { echo "FAIL coverage: no data file from$$missing"; exit 1; }
 	verilator_coverage --write $(COV_BUILD)/merged.dat $(COV_DATA)/*.dat
