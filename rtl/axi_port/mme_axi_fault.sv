@@ -15,14 +15,9 @@ module mme_axi_fault
     input logic   source_valid_i[NumSources],
     input fault_t source_fault_i[NumSources],
 
-    input logic                    kill_valid_i,
-    input kill_t                   kill_i,
-    input logic                    done_valid_i,
-    input mme_ctrl_pkg::job_done_t done_i,
-
-    input logic                check_valid_i,
-    input logic [SessionW-1:0] check_session_i,
-    input logic [ JobSeqW-1:0] check_seq_i,
+    input mme_ctrl_pkg::job_slots_t [NumSessions-1:0] killed_i,
+    input logic                                       done_valid_i,
+    input mme_ctrl_pkg::job_done_t                    done_i,
 
     output logic   fault_valid_o,
     input  logic   fault_ready_i,
@@ -31,10 +26,14 @@ module mme_axi_fault
     output logic pending_o[NumSessions]
 );
 
+  localparam int unsigned JobWindow = mme_ctrl_pkg::JobWindow;
+  localparam int unsigned JobWindowW = mme_ctrl_pkg::JobWindowW;
+
   typedef struct packed {
     logic [JobSeqW-1:0] job_seq;
     err_e               code;
     logic               write;
+    logic               completion;
   } slot_t;
 
   // seq a is older than seq b within half the sequence space
@@ -45,62 +44,23 @@ module mme_axi_fault
   endfunction
 
   // ==========================================================================
-  // Killed jobs
+  // Faults the descriptor engine drops
   // ==========================================================================
 
-  // Each session keeps the range of its last kill, joined with the range
-  // before it when the two touch. A fault inside it belongs to a killed job
-  // and changes nothing, so it is dropped here. The descriptor engine forgets
-  // its own kill range at RESUME, while transfers of the killed jobs can
-  // still be answered. Only a write fault of a job whose completion has been
-  // issued is kept, because it is the fault of the completion write.
+  // The port holds one fault per session, so it must never hold one that the
+  // descriptor engine will drop while a live job's fault is lost behind it.
+  // The engine's killed bits, one per job slot, and the completions issued
+  // tell such faults apart. A write of a job whose completion has been
+  // issued can only be the completion write, because every record and
+  // averaged write of a job has its response before that, so it is marked
+  // as a completion fault when it arrives.
   logic  [NumSessions-1:0] slot_valid_q;
-  slot_t                   slot_q         [NumSessions];
-  logic  [NumSessions-1:0] killed_valid_q;
-  logic  [    JobSeqW-1:0] killed_first_q [NumSessions];
-  logic  [    JobSeqW-1:0] killed_last_q  [NumSessions];
-  logic  [NumSessions-1:0] killed_join;
-  logic  [NumSessions-1:0] killed_stale;
-  logic  [    JobSeqW-1:0] done_last_q    [NumSessions];
+  slot_t                   slot_q            [NumSessions];
+  logic  [    JobSeqW-1:0] done_last_q       [NumSessions];
   logic  [NumSessions-1:0] slot_dead;
   logic  [NumSessions-1:0] slot_live;
+  logic  [ NumSources-1:0] source_completion;
   logic  [ NumSources-1:0] source_live;
-
-  // A read of a job 64 to 191 jobs after the range ends the range, long
-  // before sequence numbers wrap around into it.
-  always_comb begin
-    for (int s = 0; s < NumSessions; s++) begin
-      logic [JobSeqW-1:0] distance;
-      distance = check_seq_i - killed_last_q[s];
-      killed_join[s] = killed_valid_q[s] &&
-          seq_in_range(kill_i.seq_first, killed_first_q[s], killed_last_q[s] + JobSeqW'(1));
-      killed_stale[s] = check_valid_i && (check_session_i == SessionW'(s))
-                        && (distance[JobSeqW-1] != distance[JobSeqW-2]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      killed_valid_q <= '0;
-    end else begin
-      for (int s = 0; s < NumSessions; s++) begin
-        if (kill_valid_i && (kill_i.session == SessionW'(s))) begin
-          killed_valid_q[s] <= 1'b1;
-        end else if (killed_stale[s]) begin
-          killed_valid_q[s] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int s = 0; s < NumSessions; s++) begin
-      if (kill_valid_i && (kill_i.session == SessionW'(s))) begin
-        killed_first_q[s] <= killed_join[s] ? killed_first_q[s] : kill_i.seq_first;
-        killed_last_q[s]  <= kill_i.seq_last;
-      end
-    end
-  end
 
   // completions issued, in job order per session
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -113,35 +73,33 @@ module mme_axi_fault
     end
   end
 
-  function automatic logic fault_dead(logic valid, logic [JobSeqW-1:0] first,
-                                      logic [JobSeqW-1:0] last, logic [JobSeqW-1:0] done_last,
-                                      logic [JobSeqW-1:0] job_seq, logic write);
-    return valid && seq_in_range(job_seq, first, last) &&
-        !(write && !seq_older(done_last, job_seq));
+  // A read is live only for the JobWindow jobs after the last completion.
+  function automatic logic fault_dead(logic [JobWindow-1:0] killed, logic [JobSeqW-1:0] done_last,
+                                      logic [JobSeqW-1:0] job_seq, logic write, logic completion);
+    logic [JobSeqW-1:0] distance;
+    distance = job_seq - done_last - JobSeqW'(1);
+    if (completion) return 1'b0;
+    if (killed[job_seq[JobWindowW-1:0]]) return 1'b1;
+    return !write && distance >= JobSeqW'(JobWindow);
   endfunction
 
   always_comb begin
     for (int s = 0; s < NumSessions; s++) begin
-      slot_dead[s] = fault_dead(
-        killed_valid_q[s],
-        killed_first_q[s],
-        killed_last_q[s],
-        done_last_q[s],
-        slot_q[s].job_seq,
-        slot_q[s].write
-      );
+      slot_dead[s] = fault_dead(killed_i[s], done_last_q[s], slot_q[s].job_seq, slot_q[s].write,
+                                slot_q[s].completion);
       slot_live[s] = slot_valid_q[s] && !slot_dead[s];
     end
     for (int k = 0; k < NumSources; k++) begin
       logic [SessionW-1:0] session;
       session = source_fault_i[k].session;
+      source_completion[k] = source_fault_i[k].write &&
+                             (source_fault_i[k].job_seq == done_last_q[session]);
       source_live[k] = source_valid_i[k] && !fault_dead(
-        killed_valid_q[session],
-        killed_first_q[session],
-        killed_last_q[session],
+        killed_i[session],
         done_last_q[session],
         source_fault_i[k].job_seq,
-        source_fault_i[k].write
+        source_fault_i[k].write,
+        source_completion[k]
       );
     end
   end
@@ -222,10 +180,11 @@ module mme_axi_fault
 
   always_ff @(posedge clk_i) begin
     if (out_load) begin
-      out_q.session <= drain_session;
-      out_q.job_seq <= drain_slot.job_seq;
-      out_q.code    <= drain_slot.code;
-      out_q.write   <= drain_slot.write;
+      out_q.session    <= drain_session;
+      out_q.job_seq    <= drain_slot.job_seq;
+      out_q.code       <= drain_slot.code;
+      out_q.write      <= drain_slot.write;
+      out_q.completion <= drain_slot.completion;
     end
   end
 
@@ -258,9 +217,10 @@ module mme_axi_fault
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < NumSources; k++) begin
       if (source_win[k]) begin
-        slot_q[source_fault_i[k].session].job_seq <= source_fault_i[k].job_seq;
-        slot_q[source_fault_i[k].session].code    <= source_fault_i[k].code;
-        slot_q[source_fault_i[k].session].write   <= source_fault_i[k].write;
+        slot_q[source_fault_i[k].session].job_seq    <= source_fault_i[k].job_seq;
+        slot_q[source_fault_i[k].session].code       <= source_fault_i[k].code;
+        slot_q[source_fault_i[k].session].write      <= source_fault_i[k].write;
+        slot_q[source_fault_i[k].session].completion <= source_completion[k];
       end
     end
   end

@@ -29,17 +29,17 @@ module mme_axi_port
     output axi_wr_rsp_t wr_rsp_o      [NumWrClients],
 
     // configuration and status
-    input  sess_cfg_t                               sess_cfg_i   [NumSessions],
-    input  logic                    [OutLimitW-1:0] out_min_i,
-    input  logic                                    kill_valid_i,
-    input  kill_t                                   kill_i,
-    input  logic                                    done_valid_i,
-    input  mme_ctrl_pkg::job_done_t                 done_i,
-    output logic                                    fault_valid_o,
-    input  logic                                    fault_ready_i,
-    output fault_t                                  fault_o,
-    output logic                                    sess_busy_o  [NumSessions],
-    output logic                                    idle_o,
+    input  sess_cfg_t                                  sess_cfg_i     [NumSessions],
+    input  logic                     [  OutLimitW-1:0] out_min_i,
+    input  mme_ctrl_pkg::job_slots_t [NumSessions-1:0] killed_i,
+    input  logic                                       done_valid_i,
+    input  mme_ctrl_pkg::job_done_t                    done_i,
+    output logic                                       fault_valid_o,
+    input  logic                                       fault_ready_i,
+    output fault_t                                     fault_o,
+    output logic                     [NumSessions-1:0] fault_pending_o,
+    output logic                                       sess_busy_o    [NumSessions],
+    output logic                                       idle_o,
 
     // AXI write address
     output logic [  AxiIdW-1:0] m_axi_awid_o,
@@ -115,14 +115,11 @@ module mme_axi_port
   // Read side
   // ==========================================================================
 
-  logic                  source_valid       [NumFaultSources];
-  fault_t                source_fault       [NumFaultSources];
-  logic                  read_busy          [    NumSessions];
-  logic                  write_busy         [    NumSessions];
-  logic                  fault_busy         [    NumSessions];
-  logic                  read_check_valid;
-  logic   [SessionW-1:0] read_check_session;
-  logic   [ JobSeqW-1:0] read_check_seq;
+  logic   source_valid[NumFaultSources];
+  fault_t source_fault[NumFaultSources];
+  logic   read_busy   [    NumSessions];
+  logic   write_busy  [    NumSessions];
+  logic   fault_busy  [    NumSessions];
 
   mme_axi_rd u_rd (
       .clk_i            (clk_i),
@@ -138,9 +135,6 @@ module mme_axi_port
       .win_fault_o      (source_fault[0]),
       .rsp_fault_valid_o(source_valid[1]),
       .rsp_fault_o      (source_fault[1]),
-      .check_valid_o    (read_check_valid),
-      .check_session_o  (read_check_session),
-      .check_seq_o      (read_check_seq),
       .busy_o           (read_busy),
       .m_axi_arid_o     (m_axi_arid_o),
       .m_axi_araddr_o   (m_axi_araddr_o),
@@ -199,21 +193,17 @@ module mme_axi_port
   mme_axi_fault #(
       .NumSources(NumFaultSources)
   ) u_fault (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .source_valid_i (source_valid),
-      .source_fault_i (source_fault),
-      .kill_valid_i   (kill_valid_i),
-      .done_valid_i   (done_valid_i),
-      .done_i         (done_i),
-      .kill_i         (kill_i),
-      .check_valid_i  (read_check_valid),
-      .check_session_i(read_check_session),
-      .check_seq_i    (read_check_seq),
-      .fault_valid_o  (fault_valid_o),
-      .fault_ready_i  (fault_ready_i),
-      .fault_o        (fault_o),
-      .pending_o      (fault_busy)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .source_valid_i(source_valid),
+      .source_fault_i(source_fault),
+      .killed_i      (killed_i),
+      .done_valid_i  (done_valid_i),
+      .done_i        (done_i),
+      .fault_valid_o (fault_valid_o),
+      .fault_ready_i (fault_ready_i),
+      .fault_o       (fault_o),
+      .pending_o     (fault_busy)
   );
 
   // ==========================================================================
@@ -223,7 +213,8 @@ module mme_axi_port
   always_comb begin
     idle_o = 1'b1;
     for (int s = 0; s < NumSessions; s++) begin
-      sess_busy_o[s] = read_busy[s] || write_busy[s] || fault_busy[s];
+      sess_busy_o[s]     = read_busy[s] || write_busy[s] || fault_busy[s];
+      fault_pending_o[s] = fault_busy[s];
       if (sess_busy_o[s]) idle_o = 1'b0;
     end
   end

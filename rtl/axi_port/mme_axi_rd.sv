@@ -25,10 +25,6 @@ module mme_axi_rd
     output logic   rsp_fault_valid_o,
     output fault_t rsp_fault_o,
 
-    output logic                check_valid_o,
-    output logic [SessionW-1:0] check_session_o,
-    output logic [ JobSeqW-1:0] check_seq_o,
-
     output logic busy_o[NumSessions],
 
     output logic [  AxiIdW-1:0] m_axi_arid_o,
@@ -334,18 +330,15 @@ module mme_axi_rd
     end
   end
 
-  assign refuse              = error_push;
-  assign refuse_session      = checked_req.session;
+  assign refuse                 = error_push;
+  assign refuse_session         = checked_req.session;
 
-  assign win_fault_valid_o   = error_push;
-  assign win_fault_o.session = checked_req.session;
-  assign win_fault_o.job_seq = checked_req.job_seq;
-  assign win_fault_o.code    = ErrWindowFault;
-  assign win_fault_o.write   = 1'b0;
-
-  assign check_valid_o       = checked_valid;
-  assign check_session_o     = checked_req.session;
-  assign check_seq_o         = checked_req.job_seq;
+  assign win_fault_valid_o      = error_push;
+  assign win_fault_o.session    = checked_req.session;
+  assign win_fault_o.job_seq    = checked_req.job_seq;
+  assign win_fault_o.code       = ErrWindowFault;
+  assign win_fault_o.write      = 1'b0;
+  assign win_fault_o.completion = 1'b0;
 
   mme_fifo #(
       .data_t(ar_beat_t),
@@ -449,6 +442,7 @@ module mme_axi_rd
   assign rsp_fault_o.job_seq = beat_owner.job_seq;
   assign rsp_fault_o.code    = ErrReadError;
   assign rsp_fault_o.write   = 1'b0;
+  assign rsp_fault_o.completion = 1'b0;
 
   // ==========================================================================
   // Window fault beats

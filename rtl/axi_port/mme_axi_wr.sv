@@ -217,6 +217,7 @@ module mme_axi_wr
   assign win_fault_o.job_seq       = checked_req.job_seq;
   assign win_fault_o.code          = ErrWindowFault;
   assign win_fault_o.write         = 1'b1;
+  assign win_fault_o.completion    = 1'b0;
 
   mme_fifo #(
       .data_t(aw_beat_t),
@@ -404,6 +405,7 @@ module mme_axi_wr
   assign rsp_fault_o.job_seq = resp_owner.job_seq;
   assign rsp_fault_o.code    = ErrWriteError;
   assign rsp_fault_o.write   = 1'b1;
+  assign rsp_fault_o.completion = 1'b0;
 
   always_comb begin
     for (int w = 0; w < NumWrClients; w++) begin

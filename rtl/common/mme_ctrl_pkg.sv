@@ -17,6 +17,9 @@ package mme_ctrl_pkg;
   localparam int unsigned TokCountW = 8;
   localparam int unsigned RingMaxLog2 = 10;
 
+  // one bit per job slot of a session
+  typedef logic [JobWindow-1:0] job_slots_t;
+
   // ==========================================================================
   // Events between the control units
   // ==========================================================================
@@ -77,10 +80,10 @@ package mme_ctrl_pkg;
     logic [SbIdxW-1:0]    sbs_left;
     logic [SbIdxW-1:0]    pend_total;
     logic                 bad;
-    logic                 kill_valid;
-    logic [JobSeqW-1:0]   kill_first;
-    logic [JobSeqW-1:0]   kill_last;
-    err_e                 kill_code;
+    // per job slot (sequence number mod JobWindow), kept until the slot is
+    // admitted again
+    logic [JobWindow-1:0] killed;
+    err_e [JobWindow-1:0] kill_code;
     logic [TokCountW-1:0] tokens;
   } desc_sess_t;
 

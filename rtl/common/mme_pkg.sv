@@ -252,11 +252,14 @@ package mme_pkg;
     err_e                code;
   } kill_t;
 
+  // completion: a write of a job whose completion has been issued, which can
+  // only be the completion write itself
   typedef struct packed {
     logic [SessionW-1:0] session;
     logic [JobSeqW-1:0]  job_seq;
     err_e                code;
     logic                write;
+    logic                completion;
   } fault_t;
 
   // ==========================================================================

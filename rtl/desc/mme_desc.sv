@@ -43,11 +43,13 @@ module mme_desc
     output logic   [NumSessions-1:0]               sess_clear_o,
 
     // faults and kills
-    input  logic   fault_valid_i,
-    output logic   fault_ready_o,
-    input  fault_t fault_i,
-    output logic   kill_valid_o,
-    output kill_t  kill_o,
+    input  logic                         fault_valid_i,
+    output logic                         fault_ready_o,
+    input  fault_t                       fault_i,
+    input  logic       [NumSessions-1:0] fault_pending_i,
+    output logic                         kill_valid_o,
+    output kill_t                        kill_o,
+    output job_slots_t [NumSessions-1:0] killed_o,
 
     // tokens to the reference cache
     output logic      out_tok_valid_o,
@@ -80,9 +82,34 @@ module mme_desc
   // Only the kill fields of the session are read here.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic job_killed(desc_sess_t sess, logic [JobSeqW-1:0] seq);
-    return seq_in_range(seq, sess.kill_first, sess.kill_last) && sess.kill_valid;
+    return sess.killed[seq[JobWindowW-1:0]];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // A slot holds the last job admitted into it, one of the JobWindow jobs
+  // before next_seq.
+  function automatic logic slot_holds(logic [JobSeqW-1:0] next_seq, logic [JobSeqW-1:0] seq);
+    logic [JobSeqW-1:0] distance;
+    distance = next_seq - seq - JobSeqW'(1);
+    return distance < JobSeqW'(JobWindow);
+  endfunction
+
+  // jobs admitted since the job in a slot
+  function automatic logic [JobWindowW-1:0] slot_age(logic [JobSeqW-1:0] next_seq, int slot);
+    return next_seq[JobWindowW-1:0] - JobWindowW'(slot) - JobWindowW'(1);
+  endfunction
+
+  // slots of the jobs from first to the last admitted one
+  function automatic logic [JobWindow-1:0] kill_slots(logic [JobSeqW-1:0] next_seq,
+                                                      logic [JobSeqW-1:0] first);
+    logic [  JobSeqW-1:0] span;
+    logic [JobWindow-1:0] slots;
+    span = next_seq - first;
+    for (int i = 0; i < JobWindow; i++) begin
+      slots[i] = JobSeqW'(slot_age(next_seq, i)) < span;
+    end
+    return slots;
+  endfunction
 
   logic [NumSessions-1:0] unissued;
   logic [NumSessions-1:0] issue_blocked;
@@ -90,6 +117,9 @@ module mme_desc
   logic [NumSessions-1:0] runnable;
   logic [NumSessions-1:0] need_fetch;
 
+  // A fetch waits while the AXI port holds a fault of the session. A write
+  // fault reported after its job's completion then still finds the job in
+  // its slot, because the next job of that slot is not yet admitted.
   always_comb begin
     for (int s = 0; s < NumSessions; s++) begin
       unissued[s] = (sess_q[s].issue_seq != sess_q[s].next_seq);
@@ -99,7 +129,7 @@ module mme_desc
       runnable[s]      = (sess_q[s].state == SessRunning) && unissued[s] && !issue_blocked[s] &&
                          (sess_q[s].sbs_left != '0);
       need_fetch[s]    = (sess_q[s].state == SessRunning) && !quiesce_i && !sess_q[s].bad &&
-                         (sess_q[s].head != tail_i[s]) &&
+                         (sess_q[s].head != tail_i[s]) && !fault_pending_i[s] &&
                          (JobSeqW'(sess_q[s].next_seq - sess_q[s].issue_seq) < JobSeqW'(2)) &&
                          (JobSeqW'(sess_q[s].next_seq - sess_q[s].done_seq) < JobSeqW'(JobWindow));
     end
@@ -239,20 +269,23 @@ module mme_desc
   // Commands and faults
   // ==========================================================================
 
-  desc_sess_t               cmd_sess;
-  desc_sess_t               fault_sess;
-  logic       [JobSeqW-1:0] cmd_done;
-  logic       [JobSeqW-1:0] fault_done;
-  logic                     cmd_abort;
-  logic                     cmd_reset;
-  logic                     cmd_resume;
-  logic                     fault_ignore;
-  logic                     fault_live;
-  logic                     fault_late;
-  logic                     kill_valid_d;
-  kill_t                    kill_d;
-  logic                     kill_valid_q;
-  kill_t                    kill_q;
+  desc_sess_t                 cmd_sess;
+  desc_sess_t                 fault_sess;
+  logic       [  JobSeqW-1:0] cmd_done;
+  logic       [  JobSeqW-1:0] fault_done;
+  logic                       cmd_abort;
+  logic                       cmd_reset;
+  logic                       cmd_resume;
+  logic                       fault_ignore;
+  logic                       fault_held;
+  logic                       fault_killed;
+  logic                       fault_live;
+  logic                       fault_late;
+  logic       [JobWindow-1:0] kill_cover;
+  logic                       kill_valid_d;
+  kill_t                      kill_d;
+  logic                       kill_valid_q;
+  kill_t                      kill_q;
 
   assign fault_ready_o = !cmd_valid_i;
   assign fault_fire    = fault_valid_i && fault_ready_o;
@@ -270,30 +303,26 @@ module mme_desc
   assign cmd_reset  = cmd_valid_i && cmd_i.cmd == CmdReset && cmd_sess.state != SessResetting;
   assign cmd_resume = cmd_valid_i && cmd_i.cmd == CmdResume && cmd_sess.state == SessHalted;
 
-  // The fetch of the next descriptor carries next_seq, and its fault is taken
-  // from the read response instead, so the queued report is dropped here.
+  // A fault of a killed job, a read fault of a job whose completion has been
+  // issued, and a fault of a job no longer in its slot change nothing. The
+  // fetch of the next descriptor carries next_seq, which no slot holds, and
+  // its fault is taken from the read response instead.
+  assign fault_ignore = fault_sess.state == SessIdle || fault_sess.state == SessResetting;
+  assign fault_held   = slot_holds(fault_sess.next_seq, fault_i.job_seq);
+  assign fault_killed = fault_held && job_killed(fault_sess, fault_i.job_seq);
+
   // verilog_format: off
-  assign fault_ignore = fault_sess.state == SessIdle || fault_sess.state == SessResetting ||
-                        job_killed(fault_sess, fault_i.job_seq) ||
-                        fault_i.job_seq == fault_sess.next_seq;
-  assign fault_live   = fault_fire && !fault_ignore && fault_done != fault_sess.next_seq &&
+  assign fault_live   = fault_fire && !fault_ignore && !fault_i.completion && !fault_killed &&
+                        fault_done != fault_sess.next_seq &&
                         seq_in_range(fault_i.job_seq, fault_done,
                                      fault_sess.next_seq - JobSeqW'(1));
   // verilog_format: on
-  // Only a completion write can fault after its job's completion is issued.
-  // A read fault there belongs to a killed job whose kill record RESUME may
-  // already have cleared, so it is dropped.
-  assign fault_late   = fault_fire && !fault_ignore && !fault_live && fault_i.write;
-
-  // Both candidates for the first killed job are checked against the kill
-  // range in parallel, ahead of the choice between them, for timing.
-  logic fault_first_killed;
-
-  // verilog_format: off
-  assign fault_first_killed = fault_live ?
-      seq_in_range(fault_i.job_seq, fault_sess.kill_first, fault_sess.kill_last) :
-      seq_in_range(fault_done, fault_sess.kill_first, fault_sess.kill_last);
-  // verilog_format: on
+  // A completion write fault halts the session and flushes the later jobs,
+  // also for a killed job. A record or averaged write fault that reaches the
+  // engine after its job's completion does the same unless the job was
+  // killed, and the job's own completion already carries the code.
+  assign fault_late   = fault_fire && !fault_ignore && !fault_live &&
+                        (fault_i.completion || (fault_i.write && fault_held && !fault_killed));
 
   always_comb begin
     kill_valid_d = 1'b0;
@@ -331,7 +360,12 @@ module mme_desc
   end
 
   assign kill_valid_o = kill_valid_q;
-  assign kill_o       = kill_q;
+  assign kill_o = kill_q;
+
+  // job slots the kill reaches, with the session's slots before this cycle
+  assign kill_cover = kill_slots(
+      sess_q[kill_d.session].next_seq, kill_d.seq_first
+  ) & {JobWindow{kill_valid_d}};
 
   // ==========================================================================
   // Token issue
@@ -435,9 +469,6 @@ module mme_desc
         sess_d[s].pos_y     = '0;
         sess_d[s].pos_index = '0;
         sess_d[s].sbs_left  = pending_next ? sess_q[s].pend_total : '0;
-        if (sess_q[s].kill_valid && out_tok.job.job_seq == sess_q[s].kill_last) begin
-          sess_d[s].kill_valid = 1'b0;
-        end
         if (out_tok.status == ErrBadDescriptor && sess_q[s].state == SessRunning) begin
           sess_d[s].state = SessHalted;
           sess_d[s].error = ErrBadDescriptor;
@@ -446,9 +477,10 @@ module mme_desc
 
       // admission
       if (here_admit && sess_q[s].state == SessRunning && !here_cmd && !here_fault) begin
-        sess_d[s].head     = sess_q[s].head + RingIdxW'(1);
-        sess_d[s].next_seq = sess_q[s].next_seq + JobSeqW'(1);
-        sess_d[s].bad      = admit_bad;
+        sess_d[s].head                                       = sess_q[s].head + RingIdxW'(1);
+        sess_d[s].next_seq                                   = sess_q[s].next_seq + JobSeqW'(1);
+        sess_d[s].bad                                        = admit_bad;
+        sess_d[s].killed[sess_q[s].next_seq[JobWindowW-1:0]] = 1'b0;
         if (sess_d[s].issue_seq == sess_q[s].next_seq) begin
           sess_d[s].sbs_left = admit_total;
         end else begin
@@ -468,26 +500,12 @@ module mme_desc
           sess_d[s].state = SessHalted;
           sess_d[s].error = fault_i.code;
         end
-        if (kill_valid_d) begin
-          if (!(sess_q[s].kill_valid && fault_first_killed)) begin
-            sess_d[s].kill_first = kill_d.seq_first;
-            sess_d[s].kill_code  = kill_d.code;
-          end
-          sess_d[s].kill_valid = 1'b1;
-          sess_d[s].kill_last  = kill_d.seq_last;
-        end
       end
 
       // commands
       if (here_cmd && cmd_abort) begin
         sess_d[s].state = SessHalted;
         sess_d[s].error = ErrAborted;
-        if (kill_valid_d) begin
-          sess_d[s].kill_valid = 1'b1;
-          sess_d[s].kill_first = kill_d.seq_first;
-          sess_d[s].kill_last  = kill_d.seq_last;
-          sess_d[s].kill_code  = ErrAborted;
-        end
       end
       if (here_cmd && cmd_reset) begin
         sess_d[s].state = SessResetting;
@@ -495,8 +513,21 @@ module mme_desc
       if (here_cmd && cmd_resume) begin
         sess_d[s].state = SessRunning;
         sess_d[s].bad   = 1'b0;
-        if (!unissued[s]) begin
-          sess_d[s].kill_valid = 1'b0;
+      end
+
+      // killed job slots, each with the code its job-end takes
+      if (kill_d.session == SessionW'(s)) begin
+        for (int i = 0; i < JobWindow; i++) begin
+          if (kill_cover[i] && !sess_q[s].killed[i]) begin
+            sess_d[s].killed[i] = 1'b1;
+            sess_d[s].kill_code[i] = killed_status(
+              ErrNone,
+              sess_q[s].next_seq - JobSeqW'(slot_age(
+                sess_q[s].next_seq, i
+              )) - JobSeqW'(1),
+              kill_d
+            );
+          end
         end
       end
 
@@ -517,18 +548,17 @@ module mme_desc
         SessResetting: begin
           if (!unissued[s] && sess_q[s].tokens == '0 && !here_fetch && !here_token &&
               !sess_busy_i[s]) begin
-            reset_done[s]        = 1'b1;
-            sess_d[s].state      = SessIdle;
-            sess_d[s].error      = ErrNone;
-            sess_d[s].head       = '0;
-            sess_d[s].issue_seq  = sess_q[s].next_seq;
-            sess_d[s].done_seq   = sess_q[s].next_seq;
-            sess_d[s].kill_valid = 1'b0;
-            sess_d[s].bad        = 1'b0;
-            sess_d[s].pos_x      = '0;
-            sess_d[s].pos_y      = '0;
-            sess_d[s].pos_index  = '0;
-            sess_d[s].sbs_left   = '0;
+            reset_done[s]       = 1'b1;
+            sess_d[s].state     = SessIdle;
+            sess_d[s].error     = ErrNone;
+            sess_d[s].head      = '0;
+            sess_d[s].issue_seq = sess_q[s].next_seq;
+            sess_d[s].done_seq  = sess_q[s].next_seq;
+            sess_d[s].bad       = 1'b0;
+            sess_d[s].pos_x     = '0;
+            sess_d[s].pos_y     = '0;
+            sess_d[s].pos_index = '0;
+            sess_d[s].sbs_left  = '0;
           end
         end
         default: begin
@@ -550,7 +580,12 @@ module mme_desc
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int s = 0; s < NumSessions; s++) begin
-        sess_q[s] <= '{state: SessIdle, error: ErrNone, kill_code: ErrNone, default: '0};
+        sess_q[s] <= '{
+            state: SessIdle,
+            error: ErrNone,
+            kill_code: '{default: ErrNone},
+            default: '0
+        };
       end
       reset_done_q <= '0;
       clear_q      <= '0;
@@ -580,6 +615,7 @@ module mme_desc
       state_o[s]          = sess_q[s].state;
       error_o[s]          = sess_q[s].error;
       sess_resetting_o[s] = (sess_q[s].state == SessResetting);
+      killed_o[s]         = sess_q[s].killed;
     end
   end
 

@@ -57,7 +57,7 @@ module mme_desc_issue
   // Only the kill fields of the session are read here.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic job_killed(desc_sess_t sess, logic [JobSeqW-1:0] seq);
-    return seq_in_range(seq, sess.kill_first, sess.kill_last) && sess.kill_valid;
+    return sess.killed[seq[JobWindowW-1:0]];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -66,7 +66,7 @@ module mme_desc_issue
       return ErrSessionReset;
     end
     if (job_killed(sess, seq)) begin
-      return (seq == sess.kill_first) ? sess.kill_code : ErrFlushed;
+      return sess.kill_code[seq[JobWindowW-1:0]];
     end
     if (sess.bad && seq == sess.next_seq - JobSeqW'(1)) begin
       return ErrBadDescriptor;
@@ -112,6 +112,7 @@ module mme_desc_issue
   logic         [     SbIdxW-1:0] iss_left_q;
   logic         [NumSessions-1:0] flush_q;
   logic         [   SessionW-1:0] flush_pick;
+  logic         [   SessionW-1:0] flush_rr_q;
   logic                           out_valid_q;
   sb_token_t                      out_q;
   logic                           qend_valid_q;
@@ -125,11 +126,23 @@ module mme_desc_issue
   assign session_o = iss_session_q;
   assign iss_sess  = sess_i;
 
+  // flushes in round robin from the session after the last one served
   always_comb begin
+    logic [NumSessions-1:0] upper;
+    logic                   found;
+    upper      = flush_q & ({NumSessions{1'b1}} << flush_rr_q);
     flush_pick = '0;
-    for (int s = NumSessions - 1; s >= 0; s--) begin
-      if (flush_q[s]) begin
+    found      = 1'b0;
+    for (int s = 0; s < NumSessions; s++) begin
+      if (!found && upper[s]) begin
         flush_pick = SessionW'(s);
+        found      = 1'b1;
+      end
+    end
+    for (int s = 0; s < NumSessions; s++) begin
+      if (!found && flush_q[s]) begin
+        flush_pick = SessionW'(s);
+        found      = 1'b1;
       end
     end
   end
@@ -154,6 +167,7 @@ module mme_desc_issue
       iss_accepted_q <= '0;
       iss_left_q     <= '0;
       flush_q        <= '0;
+      flush_rr_q     <= '0;
       out_valid_q    <= 1'b0;
       out_q          <= '0;
       qend_valid_q   <= 1'b0;
@@ -172,6 +186,7 @@ module mme_desc_issue
           if (flush_q != '0) begin
             iss_flush_q   <= 1'b1;
             iss_session_q <= flush_pick;
+            flush_rr_q    <= flush_pick + SessionW'(1);
             iss_q         <= IssSelect;
           end else if (grant_valid_i) begin
             iss_flush_q    <= 1'b0;

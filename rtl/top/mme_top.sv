@@ -103,6 +103,8 @@ module mme_top
 
   logic                                            kill_valid;
   kill_t                                           kill;
+  job_slots_t     [ NumSessions-1:0]               job_killed;
+  logic           [ NumSessions-1:0]               fault_pending;
 
   // registers and descriptor engine
   logic           [ NumSessions-1:0][RingIdxW-1:0] tail;
@@ -311,8 +313,10 @@ module mme_top
       .fault_valid_i      (fault_valid),
       .fault_ready_o      (fault_ready),
       .fault_i            (fault),
+      .fault_pending_i    (fault_pending),
       .kill_valid_o       (kill_valid),
       .kill_o             (kill),
+      .killed_o           (job_killed),
       .out_tok_valid_o    (desc_tok_valid),
       .out_tok_ready_i    (desc_tok_ready),
       .out_tok_o          (desc_tok),
@@ -662,13 +666,13 @@ module mme_top
       .wr_rsp_o       (port_wr_rsp),
       .sess_cfg_i     (port_cfg),
       .out_min_i      (out_min),
-      .kill_valid_i   (kill_valid),
-      .kill_i         (kill),
+      .killed_i       (job_killed),
       .done_valid_i   (job_done_valid),
       .done_i         (job_done),
       .fault_valid_o  (fault_valid),
       .fault_ready_i  (fault_ready),
       .fault_o        (fault),
+      .fault_pending_o(fault_pending),
       .sess_busy_o    (port_busy),
       .idle_o         (port_idle),
       .m_axi_awid_o   (m_axi_awid_o),
