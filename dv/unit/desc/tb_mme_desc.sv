@@ -62,6 +62,8 @@ module tb_mme_desc;
   logic        [NumSessions-1:0]                resetting;
   logic        [NumSessions-1:0]                busy;
   logic                                         pipe_empty;
+  logic        [NumSessions-1:0]                fault_pending;
+  job_slots_t  [NumSessions-1:0]                killed_slots;
 
   mme_desc u_dut (
     .clk_i              (clk),
@@ -94,8 +96,10 @@ module tb_mme_desc;
     .fault_valid_i      (fault_valid),
     .fault_ready_o      (fault_ready),
     .fault_i            (fault),
+    .fault_pending_i    (fault_pending),
     .kill_valid_o       (kill_valid),
     .kill_o             (kill),
+    .killed_o           (killed_slots),
     .out_tok_valid_o    (tok_valid),
     .out_tok_ready_i    (tok_ready),
     .out_tok_o          (tok),
@@ -281,6 +285,7 @@ module tb_mme_desc;
   cpl_log_t cpls [NumSessions][$];
   kill_t    kills[$];
   logic [NumSessions-1:0] hold;
+  int       hold_from [NumSessions];
   int       exp_job   [NumSessions];
   int       exp_sb    [NumSessions];
   int       sb_tokens [NumSessions];
@@ -302,6 +307,15 @@ module tb_mme_desc;
       end
     end
     return token;
+  endfunction
+
+  // tokens of a session from job hold_from on wait in the stand-in pipeline
+  function automatic logic held_job(sb_token_t t);
+    logic [JobSeqW-1:0] offset;
+    int from;
+    from   = hold_from[t.job.session];
+    offset = t.job.job_seq - JobSeqW'(from);
+    return from >= 0 && !offset[JobSeqW-1];
   endfunction
 
   task automatic check_token(sb_token_t t);
@@ -380,7 +394,8 @@ module tb_mme_desc;
       else if (tok_push) tok_ready <= 1'b1;
       else tok_ready <= tok_ready_random ? ($urandom_range(0, 3) != 0) : 1'b1;
 
-      if (flight.size() != 0 && flight[0].due <= cycle && !hold[flight[0].token.job.session]) begin
+      if (flight.size() != 0 && flight[0].due <= cycle && !hold[flight[0].token.job.session] &&
+          !held_job(flight[0].token)) begin
         sb_token_t t;
         t = flight[0].token;
         void'(flight.pop_front());
@@ -419,10 +434,12 @@ module tb_mme_desc;
     cmd_valid = 1'b0;
   endtask
 
-  task automatic send_fault(int s, int seq, err_e code, logic write = 1'b0);
+  task automatic send_fault(int s, int seq, err_e code, logic write = 1'b0,
+                            logic completion = 1'b0);
     @(negedge clk);
     fault_valid = 1'b1;
-    fault       = '{session: SessionW'(s), job_seq: JobSeqW'(seq), code: code, write: write};
+    fault       = '{session: SessionW'(s), job_seq: JobSeqW'(seq), code: code, write: write,
+                    completion: completion};
     do @(posedge clk); while (!fault_ready);
     @(negedge clk);
     fault_valid = 1'b0;
@@ -493,6 +510,7 @@ module tb_mme_desc;
     fault_valid = 1'b0;
     fault       = '0;
     busy        = '0;
+    fault_pending = '0;
     sched_mask  = '0;
     hold        = '0;
     cycle       = 0;
@@ -512,6 +530,7 @@ module tb_mme_desc;
       clears[s]      = 0;
       last_kill_valid[s] = 1'b0;
       resets_done[s] = 0;
+      hold_from[s]   = -1;
     end
     tick(3);
     rst_n = 1'b1;
@@ -798,6 +817,10 @@ module tb_mme_desc;
     wait_state(6, SessIdle, 1000);
     $display("admission during a slot read: done");
 
+    late_fault_rounds();
+    late_fault_reset();
+    flush_rotation();
+
     tick(50);
     if (!pipe_empty) $fatal(1, "pipe not empty at the end");
     for (int s = 0; s < NumSessions; s++) begin
@@ -805,6 +828,252 @@ module tb_mme_desc;
     end
     $display("PASS");
     $finish;
+  end
+
+  // ==========================================================================
+  // Late faults of killed jobs
+  // ==========================================================================
+
+  // A fault of a killed job must change nothing however late it arrives.
+  task automatic expect_no_kill(int s, sess_state_e st, string what);
+    tick(4);
+    if (kills.size() != 0) $fatal(1, "%s: fault of a killed job made a kill", what);
+    if (state[s] != st) $fatal(1, "%s: state %0d, expected %0d", what, state[s], st);
+  endtask
+
+  task automatic late_faults(int s, int base, sess_state_e st, string what);
+    send_fault(s, base + 2, ErrReadError);
+    expect_no_kill(s, st, {what, ", read"});
+    send_fault(s, base + 3, ErrWriteError, 1'b1);
+    expect_no_kill(s, st, {what, ", record write"});
+  endtask
+
+  // Session 7 runs jobs base to base + 3, and job base + 2 faults while jobs
+  // base + 2 and base + 3 wait for their completions. After RESUME jobs
+  // base + 4 and base + 5 run, and job base + 5 faults. The killed jobs'
+  // read and record write faults arrive before RESUME, after it, after the
+  // new jobs are issued, or after the later kill.
+  task automatic late_fault_rounds();
+    int s;
+    s = 7;
+    for (int when = 0; when < 4; when++) begin
+      int base;
+      base = 6 * when;
+      for (int i = 0; i < 4; i++) put_desc(s, base + i, make_desc(64, 64, 0, 'h900 + base + i));
+      hold_from[s] = base + 2;
+      ring(s, base + 4);
+      wait (exp_job[s] == base + 4 && cpls[s].size() == 2);
+      expect_cpl(s, base, ErrNone);
+      expect_cpl(s, base + 1, ErrNone);
+      send_fault(s, base + 2, ErrReadError);
+      tick(4);
+      expect_kill(s, base + 2, base + 3, ErrReadError);
+      wait_state(s, SessHalted, 10);
+      if (when == 0) late_faults(s, base, SessHalted, "before RESUME");
+      send_cmd(s, CmdResume);
+      wait_state(s, SessRunning, 10);
+      if (when == 1) late_faults(s, base, SessRunning, "after RESUME");
+      put_desc(s, base + 4, make_desc(64, 64, 0, 'h900 + base + 4));
+      put_desc(s, base + 5, make_desc(64, 64, 0, 'h900 + base + 5));
+      ring(s, base + 6);
+      wait (exp_job[s] == base + 6);
+      if (when == 2) late_faults(s, base, SessRunning, "after the next jobs");
+      send_fault(s, base + 5, ErrWindowFault);
+      tick(4);
+      expect_kill(s, base + 5, base + 5, ErrWindowFault);
+      wait_state(s, SessHalted, 10);
+      if (when == 3) late_faults(s, base, SessHalted, "after a later kill");
+      hold_from[s] = -1;
+      wait (cpls[s].size() == 4);
+      expect_cpl(s, base + 2, ErrReadError);
+      expect_cpl(s, base + 3, ErrFlushed);
+      expect_cpl(s, base + 4, ErrNone);
+      expect_cpl(s, base + 5, ErrWindowFault);
+      // completions issued, slots not yet admitted again
+      late_faults(s, base, SessHalted, "after the completions");
+      send_cmd(s, CmdResume);
+      wait_state(s, SessIdle, 100);
+    end
+
+    // A completion write fault of a killed job halts the session and
+    // flushes the job after it.
+    put_desc(s, 24, make_desc(64, 64, 0, 'h918));
+    hold_from[s] = 24;
+    ring(s, 25);
+    wait (exp_job[s] == 25);
+    send_fault(s, 21, ErrWriteError, 1'b1, 1'b1);
+    tick(4);
+    expect_kill(s, 24, 24, ErrFlushed);
+    wait_state(s, SessHalted, 10);
+    if (error[s] != ErrWriteError) $fatal(1, "completion write fault of a killed job: ERROR %0d",
+                                          error[s]);
+    hold_from[s] = -1;
+    wait (cpls[s].size() == 1);
+    expect_cpl(s, 24, ErrFlushed);
+    send_cmd(s, CmdResume);
+    wait_state(s, SessIdle, 100);
+    $display("late faults of killed jobs: done");
+  endtask
+
+  // Session 8 is reset with killed jobs waiting for their completions. Their
+  // faults during RESETTING and after it change nothing, and the next job
+  // runs with the next sequence number.
+  task automatic late_fault_reset();
+    int s;
+    s = 8;
+    for (int i = 0; i < 4; i++) put_desc(s, i, make_desc(64, 64, 0, 'hA00 + i));
+    hold_from[s] = 2;
+    ring(s, 4);
+    wait (exp_job[s] == 4 && cpls[s].size() == 2);
+    expect_cpl(s, 0, ErrNone);
+    expect_cpl(s, 1, ErrNone);
+    send_fault(s, 2, ErrReadError);
+    tick(4);
+    expect_kill(s, 2, 3, ErrReadError);
+    busy[s] = 1'b1;
+    send_cmd(s, CmdReset);
+    tick(4);
+    expect_kill(s, 2, 3, ErrSessionReset);
+    wait_state(s, SessResetting, 10);
+    // TAIL reads 0 after the reset, as the registers clear it
+    ring(s, 0);
+    late_faults(s, 0, SessResetting, "during RESETTING");
+    send_fault(s, 3, ErrWriteError, 1'b1, 1'b1);
+    expect_no_kill(s, SessResetting, "completion write during RESETTING");
+    hold_from[s] = -1;
+    tick(200);
+    busy[s] = 1'b0;
+    wait_state(s, SessIdle, 10);
+    if (cpls[s].size() != 0) $fatal(1, "reset job completed");
+    late_faults(s, 0, SessIdle, "after the reset");
+    put_desc(s, 0, make_desc(64, 64, 0, 'hA10));
+    exp_job[s] = 0;
+    exp_sb[s]  = 0;
+    hold_from[s] = 4;
+    ring(s, 1);
+    wait (exp_job[s] == 1);
+    late_faults(s, 0, SessRunning, "beside the job after the reset");
+    hold_from[s] = -1;
+    wait_state(s, SessIdle, 200);
+    expect_cpl(s, 0, ErrNone);
+    $display("late faults around a session reset: done");
+  endtask
+
+  // ==========================================================================
+  // Flush order
+  // ==========================================================================
+
+  // Sessions 9 to 12 each have two admitted jobs that are aborted before they
+  // issue. The job-ends leave through the flush path, and no session sends
+  // its second job-end before every other waiting session has sent one.
+  task automatic flush_rotation();
+    int order[$];
+    for (int s = 9; s <= 12; s++) begin
+      sched_mask[s] = 1'b1;
+      put_desc(s, 0, make_desc(64, 64, 0, 'hB00 + s));
+      put_desc(s, 1, make_desc(64, 64, 0, 'hB10 + s));
+      ring(s, 2);
+    end
+    for (int s = 9; s <= 12; s++) wait (head[s] == 16'd2);
+    tick(10);
+    tok_stop = 1'b1;
+    tick(2);
+    for (int s = 12; s >= 9; s--) begin
+      send_cmd(s, CmdAbort);
+      tick(4);
+      expect_kill(s, 0, 1, ErrAborted);
+    end
+    tick(10);
+    tok_stop = 1'b0;
+    tok_push = 1'b1;
+    while (order.size() < 8) begin
+      @(negedge clk);
+      if (tok_valid && tok_ready && tok.kind == TokJobEnd) order.push_back(int'(tok.job.session));
+    end
+    tok_push = 1'b0;
+    for (int k = 0; k < 4; k++) begin
+      for (int j = 0; j < k; j++) begin
+        if (order[j] == order[k])
+          $fatal(1, "flush order %0d %0d %0d %0d: session %0d served twice in one round",
+                 order[0], order[1], order[2], order[3], order[k]);
+      end
+    end
+    tick(200);
+    for (int s = 9; s <= 12; s++) begin
+      expect_cpl(s, 0, ErrAborted);
+      expect_cpl(s, 1, ErrFlushed);
+      sched_mask[s] = 1'b0;
+      send_cmd(s, CmdResume);
+      wait_state(s, SessIdle, 100);
+    end
+    $display("flush order %0d %0d %0d %0d %0d %0d %0d %0d: done", order[0], order[1], order[2],
+             order[3], order[4], order[5], order[6], order[7]);
+  endtask
+
+  // ==========================================================================
+  // Killed job faults and flush wait
+  // ==========================================================================
+
+  // Killed jobs as the kills left them, until the sequence number is
+  // admitted again.
+  logic [(1 << JobSeqW)-1:0] killed_jobs [NumSessions];
+  logic                      fault_of_killed;
+
+  function automatic logic kill_covers(kill_t k, int s, logic [JobSeqW-1:0] seq);
+    logic [JobSeqW-1:0] offset;
+    logic [JobSeqW-1:0] span;
+    offset = seq - k.seq_first;
+    span   = k.seq_last - k.seq_first;
+    return int'(k.session) == s && offset <= span;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < NumSessions; s++) killed_jobs[s] = '0;
+    end else begin
+      for (int s = 0; s < NumSessions; s++) begin
+        if (u_dut.sess_d[s].next_seq != u_dut.sess_q[s].next_seq)
+          killed_jobs[s][u_dut.sess_q[s].next_seq] = 1'b0;
+        for (int q = 0; q < (1 << JobSeqW); q++) begin
+          if (kill_valid && kill_covers(kill, s, JobSeqW'(q))) killed_jobs[s][q] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    fault_of_killed = fault_valid && fault_ready && !fault.completion &&
+                      (killed_jobs[fault.session][fault.job_seq] ||
+                       (kill_valid && kill_covers(kill, int'(fault.session), fault.job_seq)));
+  end
+
+  a_killed_fault_no_kill :
+  assert property (@(posedge clk) disable iff (!rst_n) fault_of_killed |=> !kill_valid);
+
+  // The bound of the flush proof: with the token stream ready and at most
+  // four sessions flushing, a job-end waits at most FlushBound cycles on
+  // the flush path.
+  localparam int FlushBound = 30;
+
+  int flush_wait [NumSessions];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < NumSessions; s++) flush_wait[s] <= 0;
+    end else begin
+      for (int s = 0; s < NumSessions; s++) begin
+        if (!u_dut.flush_cond[s] || !tok_ready ||
+            (tok_valid && tok.kind == TokJobEnd && int'(tok.job.session) == s))
+          flush_wait[s] <= 0;
+        else
+          flush_wait[s] <= flush_wait[s] + 1;
+      end
+    end
+  end
+
+  for (genvar s = 0; s < NumSessions; s++) begin : g_flush_wait
+    a_flush_wait :
+    assert property (@(posedge clk) disable iff (!rst_n) flush_wait[s] <= FlushBound);
   end
 
   // ==========================================================================
