@@ -504,7 +504,7 @@ mutants-ci:
 # status, so a failed, undecided or timed-out proof fails the target unless
 # doc/known_issues.rst lists it as known-failing.
 SBY            ?= sby
-FORMAL_TASKS   := sched-safety sched-wait sched-vod sched-progress desc-order desc-cover desc-race desc-progress \
+FORMAL_TASKS   := sched-safety sched-wait sched-vod sched-progress desc-order desc-cover desc-race desc-progress desc-killed desc-flush \
                   result-order result-cover result-reset result-progress
 FORMAL_TIMEOUT ?= 1200
 

@@ -3,6 +3,8 @@ order
 cover
 race
 progress
+killed
+flush
 
 [options]
 order: mode prove
@@ -13,6 +15,10 @@ race: mode bmc
 race: depth 21
 progress: mode prove
 progress: depth 4
+killed: mode prove
+killed: depth 4
+flush: mode prove
+flush: depth 8
 
 [engines]
 smtbmc yices
@@ -22,6 +28,8 @@ order: read_slang -D FORMAL -D MME_NO_SVA mme_pkg.sv mme_ctrl_pkg.sv mme_ram_1r1
 progress: read_slang -D FORMAL -D MME_NO_SVA -D PROGRESS mme_pkg.sv mme_ctrl_pkg.sv mme_ram_1r1w.sv mme_ram_1r1w_be.sv mme_desc_fetch.sv mme_desc_issue.sv mme_desc.sv mme_desc_formal.sv --top mme_desc_formal
 cover: read_slang -D FORMAL -D MME_NO_SVA -D DESC_COVER mme_pkg.sv mme_ctrl_pkg.sv mme_ram_1r1w.sv mme_ram_1r1w_be.sv mme_desc_fetch.sv mme_desc_issue.sv mme_desc.sv mme_desc_formal.sv --top mme_desc_formal
 race: read_slang -D FORMAL -D MME_NO_SVA -D SELECT_RACE mme_pkg.sv mme_ctrl_pkg.sv mme_ram_1r1w.sv mme_ram_1r1w_be.sv mme_desc_fetch.sv mme_desc_issue.sv mme_desc.sv mme_desc_formal.sv --top mme_desc_formal
+killed: read_slang -D FORMAL -D MME_NO_SVA -D KILLED_FAULT mme_pkg.sv mme_ctrl_pkg.sv mme_ram_1r1w.sv mme_ram_1r1w_be.sv mme_desc_fetch.sv mme_desc_issue.sv mme_desc.sv mme_desc_formal.sv --top mme_desc_formal
+flush: read_slang -D FORMAL -D MME_NO_SVA -D PROGRESS -D FLUSH_BOUND mme_pkg.sv mme_ctrl_pkg.sv mme_ram_1r1w.sv mme_ram_1r1w_be.sv mme_desc_fetch.sv mme_desc_issue.sv mme_desc.sv mme_desc_formal.sv --top mme_desc_formal
 prep -top mme_desc_formal
 
 [files]

@@ -27,11 +27,15 @@ module mme_desc_formal
   input  logic [JobSeqW-1:0]           fault_seq_i,
   input  err_e                         fault_code_i,
   input  logic                         fault_write_i,
+  input  logic                         fault_completion_i,
+  input  logic [3:0]                   fault_pending_i,
   input  logic                         out_tok_ready_i,
   input  logic                         retire_valid_i,
   input  logic [1:0]                   retire_session_i,
   input  logic                         retire_end_i,
   input  logic [3:0]                   sess_busy_i,
+  input  logic [1:0]                   watch_session_i,
+  input  logic [JobSeqW-1:0]           watch_seq_i,
   input  logic                         done_in_reset_i
 );
 
@@ -49,6 +53,8 @@ module mme_desc_formal
   logic        [NumSessions-1:0][RingIdxW-1:0]  tail;
   logic        [NumSessions-1:0][RingIdxW-1:0]  cpl_count;
   logic        [NumSessions-1:0]                busy;
+  logic        [NumSessions-1:0]                fault_pending;
+  job_slots_t  [NumSessions-1:0]                killed;
   sess_cmd_t                                    cmd;
   grant_t                                       grant;
   fault_t                                       fault;
@@ -80,16 +86,18 @@ module mme_desc_formal
     tail      = '0;
     cpl_count = '0;
     busy      = '0;
+    fault_pending = '0;
     for (int s = 0; s < NumActive; s++) begin
       cfg[s]       = sess_cfg_i[s];
       tail[s]      = tail_i[s];
       cpl_count[s] = cpl_count_i[s];
       busy[s]      = sess_busy_i[s];
+      fault_pending[s] = fault_pending_i[s];
     end
     cmd           = '{session: SessionW'(cmd_session_i), cmd: cmd_i};
     grant         = '{session: SessionW'(grant_session_i), count: grant_count_i};
     fault         = '{session: SessionW'(fault_session_i), job_seq: fault_seq_i, code: fault_code_i,
-                      write: fault_write_i};
+                      write: fault_write_i, completion: fault_completion_i};
   end
 
   mme_desc u_dut (
@@ -123,8 +131,10 @@ module mme_desc_formal
     .fault_valid_i      (fault_valid_i),
     .fault_ready_o      (fault_ready),
     .fault_i            (fault),
+    .fault_pending_i    (fault_pending),
     .kill_valid_o       (kill_valid),
     .kill_o             (kill),
+    .killed_o           (killed),
     .out_tok_valid_o    (tok_valid),
     .out_tok_ready_i    (out_tok_ready_i),
     .out_tok_o          (tok),
@@ -312,7 +322,8 @@ module mme_desc_formal
         if (granted_stop) stop_seen_q <= 1'b1;
       end
       for (int s = 0; s < NumActive; s++) begin
-        if (!u_dut.flush_cond[s]) flush_age_q[s] <= '0;
+        if (!u_dut.flush_cond[s] || (end_fire && (tok.job.session == SessionW'(s))))
+          flush_age_q[s] <= '0;
         else if (flush_age_q[s] != '1) flush_age_q[s] <= flush_age_q[s] + AgeW'(1);
       end
     end
@@ -338,6 +349,61 @@ module mme_desc_formal
       end
       if (u_dut.u_issue.qend_valid_q)
         assert (quantum_age_q <= AgeW'(5) + AgeW'(u_dut.u_issue.qend_q.count));
+    end
+  end
+`endif
+
+  // ==========================================================================
+  // Faults of killed jobs
+  // ==========================================================================
+
+`ifdef KILLED_FAULT
+  // One job, any session and sequence number held from the first cycle, is
+  // watched from a kill that covers it until its sequence number is
+  // admitted again. No read or record write fault of it may make a kill,
+  // whenever it arrives.
+  logic [1:0]   watch_session_q;
+  seq_t         watch_seq_q;
+  logic         watch_killed_q;
+  logic         watch_admit;
+  logic         watch_cover;
+  logic         watch_live;
+  logic         watch_fault_q;
+
+  assign watch_admit = (admitted[watch_session_i] != admits_q[watch_session_i]) &&
+                       (admits_q[watch_session_i] == watch_seq_i);
+  assign watch_cover = kill_valid && (kill.session == SessionW'(watch_session_i)) &&
+                       seq_in_range(watch_seq_i, kill.seq_first, kill.seq_last);
+  assign watch_live  = (watch_killed_q && !watch_admit) || watch_cover;
+
+  always @(posedge clk_i) begin
+    watch_session_q <= watch_session_i;
+    watch_seq_q     <= watch_seq_i;
+    if (!init_q) assume ((watch_session_i == watch_session_q) && (watch_seq_i == watch_seq_q));
+    if (!rst_ni) begin
+      watch_killed_q <= 1'b0;
+      watch_fault_q  <= 1'b0;
+    end else begin
+      watch_killed_q <= watch_live;
+      watch_fault_q  <= fault_valid_i && fault_ready && watch_live && !fault_completion_i &&
+                        (fault_session_i == watch_session_i) && (fault_seq_i == watch_seq_i);
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni && !init_q) begin
+      assert (!watch_fault_q || !kill_valid);
+
+      // the engine's slot of the watched job stays killed while it holds it
+      if (watch_live && (seq_t'(admitted[watch_session_i] - watch_seq_i - seq_t'(1)) < seq_t'(JobWindow)))
+        assert (u_dut.sess_q[watch_session_i].killed[watch_seq_i[JobWindowW-1:0]]);
+      // a kill covers admitted jobs without a completion, and every one of
+      // them is killed in the cycle the kill leaves
+      if (kill_valid) begin
+        assert (kill.seq_last == u_dut.sess_q[kill.session].next_seq - seq_t'(1));
+        assert (seq_t'(u_dut.sess_q[kill.session].next_seq - kill.seq_first) <= seq_t'(JobWindow));
+        assert (seq_t'(u_dut.sess_q[kill.session].next_seq - kill.seq_first) != '0);
+      end
     end
   end
 `endif

@@ -73,6 +73,7 @@ module tb_mme_axi_port;
   logic                 fault_ready;
   fault_t               fault;
   logic                 sess_busy    [NumSessions];
+  logic [NumSessions-1:0] fault_pending;
   logic                 idle;
 
   logic [AxiIdW-1:0]    awid;
@@ -131,13 +132,13 @@ module tb_mme_axi_port;
     .wr_rsp_o       (wr_rsp),
     .sess_cfg_i     (sess_cfg),
     .out_min_i      (OutLimitW'(OutMin)),
-    .kill_valid_i   (1'b0),
-    .kill_i         ('0),
+    .killed_i       ('0),
     .done_valid_i   (1'b0),
     .done_i         ('0),
     .fault_valid_o  (fault_valid),
     .fault_ready_i  (fault_ready),
     .fault_o        (fault),
+    .fault_pending_o(fault_pending),
     .sess_busy_o    (sess_busy),
     .idle_o         (idle),
     .m_axi_awid_o   (awid),
@@ -334,6 +335,7 @@ module tb_mme_axi_port;
     entry.key.job_seq = job_seq;
     entry.key.code    = code;
     entry.key.write   = write;
+    entry.key.completion = 1'b0;
     entry.raised      = raised;
     entry.covered     = 1'b0;
     expected_faults.push_back(entry);
@@ -363,8 +365,9 @@ module tb_mme_axi_port;
 
   // The jobs of a session in flight span less than half the sequence space,
   // so their order is well defined, as in the block.
+  // No completion is issued here, so the live jobs of a session are 0 to 3.
   function automatic logic [JobSeqW-1:0] pick_seq(int unsigned session);
-    return JobSeqW'(session * 37 + $urandom % 64);
+    return JobSeqW'($urandom % mme_ctrl_pkg::JobWindow);
   endfunction
 
   function automatic void clear_scoreboard();
@@ -785,6 +788,8 @@ module tb_mme_axi_port;
           fail($sformatf("sess_busy[%0d] low with transfers outstanding", s));
         if (sess_busy[s] && (read_out[s] + write_out[s] == 0) && open_faults[s] == 0)
           fail($sformatf("sess_busy[%0d] high with nothing outstanding", s));
+        if (fault_pending[s] && open_faults[s] == 0)
+          fail($sformatf("fault pending for session %0d with no fault raised", s));
       end
     end
   end
@@ -871,7 +876,7 @@ module tb_mme_axi_port;
       request.tag     = AxiTagW'(k);
       request.len     = AxiLenW'(3);
       request.session = SessionW'((k < 3) ? 0 : k + 2);
-      request.job_seq = JobSeqW'(k);
+      request.job_seq = JobSeqW'(k % mme_ctrl_pkg::JobWindow);
       request.addr    = pick_addr(int'(request.session), 3, 1'b0);
       directed[RdClientSource].push_back(request);
     end
@@ -907,7 +912,7 @@ module tb_mme_axi_port;
       request.tag     = AxiTagW'(k);
       request.len     = (k == 0) ? AxiLenW'(0) : AxiLenW'(AxiMaxBeats - 1);
       request.session = '0;
-      request.job_seq = JobSeqW'(9);
+      request.job_seq = JobSeqW'(2);
       request.addr    = (k == 0) ? pick_addr(0, 0, 1'b0) : 40'hF0_0000_0000 | AxiAddrW'({k, 12'h000});
       directed[RdClientSource].push_back(request);
     end
@@ -919,7 +924,7 @@ module tb_mme_axi_port;
     if (waited == 200) fail("refuse: window-failed read never taken");
     request         = '0;
     request.session = '0;
-    request.job_seq = JobSeqW'(9);
+    request.job_seq = JobSeqW'(2);
     request.addr    = pick_addr(0, 0, 1'b0);
     directed[RdClientRefFill].push_back(request);
     waited = 0;
@@ -978,19 +983,17 @@ module tb_mme_axi_port;
 
   // The fault slots alone, driven cycle by cycle. Session 9's fault fills the
   // output register first, so session 3's slot holds while the output is not
-  // ready and a second fault of session 3 meets the pending one.
+  // ready and a second fault of session 3 meets the pending one. Every case
+  // starts after the completion of job 3, so jobs 4 to 7 are live.
   localparam int unsigned OrderSession  = 3;
   localparam int unsigned FillerSession = 9;
+  localparam int unsigned OrderDone     = 3;
 
   logic   order_valid [4];
   fault_t order_fault [4];
-  logic   order_kill_valid;
-  kill_t  order_kill;
-  logic                order_check_valid;
+  mme_ctrl_pkg::job_slots_t [NumSessions-1:0] order_killed;
   logic                order_done_valid;
   mme_ctrl_pkg::job_done_t order_done;
-  logic [SessionW-1:0] order_check_session;
-  logic [ JobSeqW-1:0] order_check_seq;
   logic   order_out_valid;
   logic   order_ready;
   fault_t order_out;
@@ -1004,13 +1007,9 @@ module tb_mme_axi_port;
     .rst_ni        (rst_n),
     .source_valid_i(order_valid),
     .source_fault_i(order_fault),
-    .kill_valid_i  (order_kill_valid),
-    .kill_i        (order_kill),
+    .killed_i      (order_killed),
     .done_valid_i  (order_done_valid),
     .done_i        (order_done),
-    .check_valid_i  (order_check_valid),
-    .check_session_i(order_check_session),
-    .check_seq_i    (order_check_seq),
     .fault_valid_o (order_out_valid),
     .fault_ready_i (order_ready),
     .fault_o       (order_out),
@@ -1024,10 +1023,11 @@ module tb_mme_axi_port;
 
   function automatic fault_t order_make(int unsigned session, int unsigned job_seq, logic write);
     fault_t entry;
-    entry.session = SessionW'(session);
-    entry.job_seq = JobSeqW'(job_seq);
-    entry.code    = write ? ErrWriteError : ErrReadError;
-    entry.write   = write;
+    entry.session    = SessionW'(session);
+    entry.job_seq    = JobSeqW'(job_seq);
+    entry.code       = write ? ErrWriteError : ErrReadError;
+    entry.write      = write;
+    entry.completion = 1'b0;
     return entry;
   endfunction
 
@@ -1036,70 +1036,49 @@ module tb_mme_axi_port;
       order_valid[k] = 1'b0;
       order_fault[k] = '0;
     end
-    order_kill_valid    = 1'b0;
-    order_kill          = '0;
-    order_check_valid   = 1'b0;
-    order_check_session = SessionW'(OrderSession);
-    order_check_seq     = '0;
-    order_done_valid    = 1'b0;
-    order_done          = '0;
+    order_done_valid = 1'b0;
+    order_done       = '0;
+  endtask
+
+  // the descriptor engine's killed bit of a job's slot
+  task automatic order_kill(int seq);
+    order_killed[OrderSession][seq % mme_ctrl_pkg::JobWindow] = 1'b1;
+    @(negedge clk);
+  endtask
+
+  task automatic order_complete(int seq);
+    order_done_valid   = 1'b1;
+    order_done.session = SessionW'(OrderSession);
+    order_done.job_seq = JobSeqW'(seq);
+    @(negedge clk);
+    order_done_valid = 1'b0;
   endtask
 
   // Fault first_seq on source first_source, then second_seq on
-  // second_source gap cycles later. Job killed_seq, and then job later_kill,
-  // are killed beforehand unless negative, and the completion of job
-  // done_seq is issued after the kills unless negative. A read of a job 64
-  // jobs later is checked after the kills when stale is set. The fault of
-  // expect_seq must reach the output, and no fault of a killed job but a
-  // write fault after its completion.
+  // second_source gap cycles later. Jobs killed_seq and later_kill are
+  // killed beforehand and the completion of job done_seq is issued after
+  // the kills, each unless negative. Job pending_kill is killed, or its
+  // completion issued when pending_done is set, after the first fault is
+  // held. The fault of expect_seq must reach the output, and no fault of a
+  // killed job but its completion write.
   task automatic order_case(string name, int unsigned first_seq, int unsigned first_source,
                             logic first_write, int killed_seq, int unsigned second_seq,
-                            int unsigned second_source, int unsigned gap, logic stale,
-                            int later_kill, int done_seq, int unsigned expect_seq);
+                            int unsigned second_source, int unsigned gap, int later_kill,
+                            int done_seq, int pending_kill, logic pending_done,
+                            int unsigned expect_seq);
     logic found;
     @(negedge clk);
     order_idle();
-    order_ready = 1'b1;
-    // a read far past the kills of the case before ends their range
-    order_check_valid = 1'b1;
-    order_check_seq   = JobSeqW'(first_seq + 100);
-    @(negedge clk);
-    order_check_valid = 1'b0;
+    order_killed = '0;
+    order_ready  = 1'b1;
+    order_complete(OrderDone);
     repeat (3) @(negedge clk);
     order_log.delete();
     order_ready = 1'b0;
 
-    // the descriptor engine's kill of the first job and the jobs after it
-    if (killed_seq >= 0) begin
-      order_kill_valid       = 1'b1;
-      order_kill.session     = SessionW'(OrderSession);
-      order_kill.seq_first   = JobSeqW'(killed_seq);
-      order_kill.seq_last    = JobSeqW'(killed_seq);
-      order_kill.code        = ErrReadError;
-      @(negedge clk);
-      order_kill_valid = 1'b0;
-    end
-    if (later_kill >= 0) begin
-      order_kill_valid     = 1'b1;
-      order_kill.seq_first = JobSeqW'(later_kill);
-      order_kill.seq_last  = JobSeqW'(later_kill);
-      @(negedge clk);
-      order_kill_valid = 1'b0;
-    end
-
-    if (done_seq >= 0) begin
-      order_done_valid   = 1'b1;
-      order_done.session = SessionW'(OrderSession);
-      order_done.job_seq = JobSeqW'(done_seq);
-      @(negedge clk);
-      order_done_valid = 1'b0;
-    end
-    if (stale) begin
-      order_check_valid = 1'b1;
-      order_check_seq   = JobSeqW'(first_seq + 64);
-      @(negedge clk);
-      order_check_valid = 1'b0;
-    end
+    if (killed_seq >= 0) order_kill(killed_seq);
+    if (later_kill >= 0) order_kill(later_kill);
+    if (done_seq >= 0) order_complete(done_seq);
 
     // fill the output register
     order_valid[2] = 1'b1;
@@ -1116,6 +1095,8 @@ module tb_mme_axi_port;
     end
     @(negedge clk);
     order_idle();
+    if (pending_kill >= 0) order_kill(pending_kill);
+    if (pending_done) order_complete(first_seq);
     if (gap != 0) begin
       repeat (gap - 1) @(negedge clk);
       order_valid[second_source] = 1'b1;
@@ -1130,10 +1111,22 @@ module tb_mme_axi_port;
 
     found = 1'b0;
     foreach (order_log[k]) begin
+      logic killed;
+      logic completion;
+      completion = order_log[k].write && done_seq >= 0 && order_log[k].job_seq == JobSeqW'(done_seq);
+      killed = (killed_seq >= 0 && order_log[k].job_seq == JobSeqW'(killed_seq)) ||
+               (later_kill >= 0 && order_log[k].job_seq == JobSeqW'(later_kill)) ||
+               (pending_kill >= 0 && order_log[k].job_seq == JobSeqW'(pending_kill));
       if (order_log[k].job_seq == JobSeqW'(expect_seq)) found = 1'b1;
-      if (killed_seq >= 0 && !stale && order_log[k].job_seq == JobSeqW'(killed_seq)
-          && !(order_log[k].write && done_seq == killed_seq))
-        fail($sformatf("fault order %s: fault of killed job %0d reported", name, killed_seq));
+      if (order_log[k].completion != completion)
+        fail($sformatf("fault order %s: job %0d reported with completion %0d", name,
+                       order_log[k].job_seq, order_log[k].completion));
+      if (killed && !completion)
+        fail($sformatf("fault order %s: fault of killed job %0d reported", name,
+                       order_log[k].job_seq));
+      if (!order_log[k].write && done_seq >= 0 && order_log[k].job_seq == JobSeqW'(done_seq))
+        fail($sformatf("fault order %s: read fault of job %0d after its completion", name,
+                       done_seq));
     end
     if (!found)
       fail($sformatf("fault order %s: fault of job %0d lost, %0d faults reported, first of job %0d",
@@ -1143,20 +1136,29 @@ module tb_mme_axi_port;
   endtask
 
   task automatic fault_order_check();
-    order_case("killed older pending first", 5, 1, 1'b0, 5, 6, 0, 2, 1'b0, -1, -1, 6);
-    order_case("newer pending first, killed older", 6, 0, 1'b0, 5, 5, 1, 2, 1'b0, -1, -1, 6);
-    order_case("killed older in the same cycle", 5, 1, 1'b0, 5, 6, 0, 0, 1'b0, -1, -1, 6);
-    order_case("killed older, newer one cycle after", 5, 1, 1'b0, 5, 6, 1, 1, 1'b0, -1, -1, 6);
-    order_case("live older pending first", 5, 1, 1'b0, -1, 6, 0, 2, 1'b0, -1, -1, 5);
-    order_case("newer pending first, live older", 6, 0, 1'b0, -1, 5, 1, 2, 1'b0, -1, -1, 5);
-    order_case("killed older record write pending first", 5, 3, 1'b1, 5, 6, 0, 2, 1'b0, -1, -1, 6);
-    order_case("killed older record write, same cycle", 5, 3, 1'b1, 5, 6, 1, 0, 1'b0, -1, -1, 6);
-    order_case("killed older completion write pending first", 5, 3, 1'b1, 5, 6, 0, 2, 1'b0, -1, 5, 5);
-    order_case("killed range ended by a later read", 5, 1, 1'b0, 5, 6, 0, 2, 1'b1, -1, -1, 5);
-    order_case("killed older across two kills", 4, 1, 1'b0, 4, 6, 0, 2, 1'b0, 5, -1, 6);
-    order_case("live older on the later source in the same cycle", 5, 1, 1'b0, -1, 6, 0, 0, 1'b0, -1, -1, 5);
+    order_case("killed older pending first", 5, 1, 1'b0, 5, 6, 0, 2, -1, -1, -1, 1'b0, 6);
+    order_case("newer pending first, killed older", 6, 0, 1'b0, 5, 5, 1, 2, -1, -1, -1, 1'b0, 6);
+    order_case("killed older in the same cycle", 5, 1, 1'b0, 5, 6, 0, 0, -1, -1, -1, 1'b0, 6);
+    order_case("killed older, newer one cycle after", 5, 1, 1'b0, 5, 6, 1, 1, -1, -1, -1, 1'b0, 6);
+    order_case("live older pending first", 5, 1, 1'b0, -1, 6, 0, 2, -1, -1, -1, 1'b0, 5);
+    order_case("newer pending first, live older", 6, 0, 1'b0, -1, 5, 1, 2, -1, -1, -1, 1'b0, 5);
+    order_case("killed older record write pending first", 5, 3, 1'b1, 5, 6, 0, 2, -1, -1, -1, 1'b0,
+               6);
+    order_case("killed older record write, same cycle", 5, 3, 1'b1, 5, 6, 1, 0, -1, -1, -1, 1'b0, 6);
+    order_case("killed older completion write pending first", 5, 3, 1'b1, 5, 6, 0, 2, -1, 5, -1,
+               1'b0, 5);
+    order_case("killed older across two kills", 4, 1, 1'b0, 4, 6, 0, 2, 5, -1, -1, 1'b0, 6);
+    order_case("live older on the later source in the same cycle", 5, 1, 1'b0, -1, 6, 0, 0, -1, -1,
+               -1, 1'b0, 5);
+    order_case("killed older after a later kill apart from it", 4, 1, 1'b0, 4, 5, 0, 2, 6, -1, -1,
+               1'b0, 5);
+    order_case("read of a job after its completion", 4, 1, 1'b0, -1, 5, 0, 2, -1, 4, -1, 1'b0, 5);
+    order_case("live older killed while held", 4, 1, 1'b0, -1, 5, 0, 3, -1, -1, 4, 1'b0, 5);
+    order_case("live record write, completion issued while held", 4, 3, 1'b1, -1, 5, 0, 3, -1, -1,
+               -1, 1'b1, 4);
     order_idle();
-    order_ready = 1'b1;
+    order_killed = '0;
+    order_ready  = 1'b1;
   endtask
 
   initial begin
@@ -1186,7 +1188,8 @@ module tb_mme_axi_port;
     rst_n = 1'b1;
     #0.2 rst_n = 1'b0;
     order_idle();
-    order_ready = 1'b1;
+    order_killed = '0;
+    order_ready  = 1'b1;
     repeat (5) @(posedge clk);
     #0.5 rst_n = 1'b1;
     fault_order_check();
