@@ -340,7 +340,7 @@ module mme_desc
       kill_d.seq_last  = fault_sess.next_seq - JobSeqW'(1);
       kill_d.code      = fault_i.code;
     end else if (fault_late) begin
-      // a failed completion write halts the session and flushes later jobs
+      // a late write fault halts the session and flushes later jobs
       kill_valid_d     = (fault_done != fault_sess.next_seq);
       kill_d.session   = fault_i.session;
       kill_d.seq_first = fault_done;
