@@ -348,6 +348,17 @@ descriptor engine as a fault. Per-session counters hold the outstanding reads
 against the session's limit and export ``sess_busy[s]`` for the session reset
 and STATUS.IDLE.
 
+The port holds one pending fault per session and keeps the fault of the
+oldest job when several meet. It keeps no kill state of its own. To avoid
+holding a fault that the descriptor engine will drop, while a live job's
+fault is merged away behind it, the port reads the engine's killed bit of
+each job slot and follows the completions issued. A fault of a killed job,
+and a read fault of a job outside the four jobs after the last completion,
+is dropped on arrival and emptied from the pending slot when the kill comes
+later. A write fault of the job whose completion was issued last is marked
+as a completion fault on arrival. Record and averaged writes of a job always
+have their responses before its completion is issued, so the mark is exact.
+
 Each read client has its own four-entry queue of window-failed bursts and is
 granted only while that queue can take every request it has in the window
 check. A failed read therefore holds back only its own client, and its error
@@ -397,6 +408,30 @@ Faults reach the descriptor engine from the AXI port as ``fault_t`` records
 and as commands from the registers. A fault on a job that is not yet killed,
 or an abort, produces a kill broadcast, a one-cycle pulse of ``kill_t``.
 
+The engine has a slot for each of a session's four admitted jobs, indexed by
+the sequence number modulo 4, with the job's parameters, a killed bit and
+the code its job-end takes. A kill sets the bit of every slot it covers, and
+only the admission of the next job into the slot clears it. The bit
+therefore outlives RESUME, later kills and the job's completion. A slot holds
+one of the four jobs before the next sequence number, so a fault is matched
+to a slot only when its sequence number is within that distance. The engine
+then takes a fault as follows.
+
+* A fault of a job whose slot is killed is dropped, except a completion
+  fault.
+* A read or write fault of a job without an issued completion kills that job
+  and the later ones.
+* A completion fault, or a write fault that reaches the engine after its
+  job's completion while the slot holds the job unkilled, halts the session
+  and flushes the jobs without an issued completion.
+* Any other fault is dropped, which covers read faults of completed jobs and
+  the fetch of the next descriptor.
+
+A write fault can reach the engine after its job's completion, because the
+port's pending slots drain in turn over the sessions. Descriptor fetch waits
+while the port holds a fault of the session, so the job's slot is not
+admitted again before that fault has been taken.
+
 .. code-block:: text
 
    kill_t = { session, seq_first, seq_last, code }
@@ -410,7 +445,9 @@ for a job-end token with that status or for any job-end token of a session
 whose state is RESETTING. Every token of a reset job reaches the result
 writer before the session leaves RESETTING, so this suppresses exactly the
 completions of the killed jobs. The descriptor engine gives the same codes to
-admitted jobs that have no token in the pipeline yet. A killed SB token is passed on without computing, and the
+admitted jobs that have no token in the pipeline yet. Their job-ends leave
+through the flush path, which the issue stage serves before grants and in
+round robin over the sessions. A killed SB token is passed on without computing, and the
 stage releases its slot, region slot or partition once the outstanding reads
 that target it have returned.
 
@@ -466,6 +503,14 @@ first version.
 #. The reference cache is the first stage after the descriptor engine, so it
    assigns the partition and starts fills as tokens enter the pipeline
    rather than at grant time.
+#. A kill is kept as a killed bit in the job's slot until the slot is
+   admitted again, instead of a kill range per session in the descriptor
+   engine and the AXI port. A later kill that did not touch the range
+   replaced it, and a late fault of the first killed jobs then killed a
+   healthy job.
+#. Flushes are served in round robin over the sessions. Serving the lowest
+   session first let kills in low sessions hold back a high session's
+   job-ends without a bound.
 
 11 Refinement centers
 =====================

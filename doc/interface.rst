@@ -1681,8 +1681,18 @@ lies outside every window of every session is a firewall failure.
 An error response is charged to the session and the job that issued the
 burst, never to the session whose transaction is current on the bus. A
 response of a job that has been killed or reset is accepted and discarded,
-and changes nothing. A response of a job that has not been killed is always
-used, even when a later job of the same session has been admitted.
+and changes nothing, however late it arrives (section 9.2). A response of a
+job that has not been killed is always used, even when a later job of the
+same session has been admitted.
+
+The block tells jobs apart by an internal sequence number of 8 bits, which
+counts the admitted jobs of a session and is not cleared by a session
+reset. Every transfer of a job must therefore have its response before 256
+later jobs of the same session have been admitted. A response that arrives
+after that may be charged to the later job with the same number. At most
+four jobs of a session are admitted without an issued completion, so the
+limit allows at least 252 later jobs of the session to complete while a
+transfer is outstanding.
 
 Faults are taken without backpressure on any AXI channel. When faults of
 several jobs of one session are raised close together, they take effect in
@@ -1710,7 +1720,8 @@ as the following table shows.
    * - Completion
      - The completion is counted in CPL_COUNT but its memory content is
        undefined. The session halts with WRITE_ERROR or WINDOW_FAULT, and
-       every later admitted job completes with FLUSHED.
+       every later admitted job completes with FLUSHED. This holds also
+       when the completion is that of a killed job.
 
 7.6 Outstanding reads and bandwidth
 -----------------------------------
@@ -1963,7 +1974,10 @@ it proves by k-induction that:
   job-ends of a session leave in admission order, one for each admitted job,
   through faults, aborts, resumes and resets
 * a session leaves RESETTING, or goes from RUNNING to IDLE, only once every
-  admitted job has had its job-end.
+  admitted job has had its job-end
+* a read, record or averaged write fault of a job that a kill has covered
+  makes no kill, from the kill until the job's sequence number is admitted
+  again, for any job of any of the four sessions (section 9.2).
 
 On the result writer, with the record writer replaced by outputs that take
 any value in any cycle, it proves by k-induction that a completion is issued
@@ -1978,8 +1992,10 @@ session stops issuing. On the result writer, while a job-end is held with the
 completion base port ready and no record write pending, the job-end leaves
 within 8 cycles with its completion issued, unless its session is being
 reset. The job-end of a job that is killed or reset before its SBs are issued
-leaves through the flush path, which serves the lowest session first, and has
-no proved bound. The pipeline between the two units, which passes tokens on in order
+leaves through the flush path. Flushes are served before grants and in
+round robin over the sessions, and with the token stream always ready a
+waiting job-end leaves within 30 cycles, which is proved by k-induction as
+well. The pipeline between the two units, which passes tokens on in order
 and drops none, is not part of the proofs. Two bounded checks go with them.
 One checks the token order of the descriptor engine from reset to a depth of
 21 cycles, without the invariants of its induction. The other checks on the
@@ -1998,7 +2014,8 @@ following table.
      - Asserted in the first cycle only.
    * - Session configuration
      - Any value, unchanged after reset.
-   * - TAIL, CPL_COUNT, QUIESCE, commands, faults, descriptor reads
+   * - TAIL, CPL_COUNT, QUIESCE, commands, faults, faults held in the AXI
+       port, descriptor reads
      - Any value in any cycle, for sessions 0 to 3.
    * - Grants
      - Offered only when the previous quantum has ended, held until taken,
@@ -2033,11 +2050,17 @@ killed has the effects below, whatever the state of the session.
 * If the session is RUNNING it enters HALTED, ERROR takes the fault's code
   and IRQ_PENDING.ERROR is set.
 
-A fault on a job that has already been killed changes nothing. A fault on a
-job whose completion has already been issued is a fault on the completion
-write, and section 7.5 gives its effect. A read of such a job can only belong
-to a job that was killed, so its fault changes nothing, also when it arrives
-after RESUME.
+A fault on a job that has already been killed changes nothing, whenever it
+arrives. This holds before and after RESUME, after later jobs of the session
+have been admitted, killed or completed, and after the killed job's own
+completion has been issued. A kill is therefore remembered until no
+transfer of its jobs can still be answered, within the limit of section 7.5.
+
+A job's completion is issued only after every record and averaged write of
+the job has its response (section 9.1), so a write fault of a job whose
+completion has been issued is a fault on the completion write. Section 7.5
+gives its effect, which is the same for a killed job. A read of such a job
+can only belong to a job that was killed, so its fault changes nothing.
 
 9.3 Abort
 ---------
@@ -2145,8 +2168,11 @@ session's state.
        during RESETTING
      - RESET wins. The fault is ignored and no completion is written.
    * - R11
-     - RESUME and a fault of a killed job of the same session
-     - RESUME takes effect and the fault is ignored.
+     - RESUME and a fault of a killed job of the same session, in the same
+       cycle or at any time after, also after later jobs have been admitted
+       or killed
+     - RESUME takes effect and the fault is ignored (section 9.2). A later
+       job keeps its own outcome.
    * - R12
      - RESUME while the FLUSHED completions of the halt are still being
        written

@@ -664,3 +664,51 @@ once was not examined, because the bodies of the units are not read for
 the plan. ``cg_tie``'s own computation
 equalled the record in memory for every SB it computed in the three runs
 on the coverage build (1, 32 and 12 SBs).
+
+5.5 Kill state and flush order
+------------------------------
+
+The rules of section 9.2 of ``interface.rst`` on faults of killed jobs, and
+the flush order of section 9.1, are checked in the descriptor engine and the
+AXI port on their own, as the following table shows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Check
+     - What it covers
+   * - ``make test-desc``, late faults
+     - Session 7 runs four jobs, the third takes a read fault while the last
+       two wait for their completions, and after RESUME two more jobs run and
+       the last of them faults. A read fault of the first killed job and a
+       record write fault of the second arrive before RESUME, after it, after
+       the new jobs are issued, after the later kill, and after every
+       completion. None of them makes a kill, and the new jobs keep their own
+       outcome. A completion write fault of a killed job halts the session
+       and flushes the job after it.
+   * - ``make test-desc``, session reset
+     - The same faults during RESETTING, after it, and beside the first job
+       after it change nothing.
+   * - ``make test-desc``, flush order
+     - Four sessions with two aborted jobs each, none issued. No session
+       sends its second job-end before each other waiting session has sent
+       one.
+   * - ``make test-desc``, assertions
+     - ``a_killed_fault_no_kill`` checks in every cycle that a read or
+       record write fault of a job that a kill has covered, until its
+       sequence number is admitted again, makes no kill.
+       ``a_flush_wait`` checks the bound of ``formal-desc-flush`` while the
+       token stream is ready.
+   * - ``make test-axi_port``, fault order
+     - Faults of killed jobs, read faults of completed jobs, a kill of a
+       held fault and a completion issued while a record write fault is
+       held. A live job's fault always reaches the output, a write fault is
+       marked as a completion fault exactly when it belongs to the last
+       completion, and the pending slot of a session is held only while a
+       fault of it was raised.
+   * - ``make formal-desc-killed``
+     - The property of ``a_killed_fault_no_kill`` by k-induction at depth 4,
+       with four sessions and the watched job and session free.
+   * - ``make formal-desc-flush``
+     - The flush wait bound with the token stream ready, with four sessions.
