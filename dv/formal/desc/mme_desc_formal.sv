@@ -305,6 +305,52 @@ module mme_desc_formal
     if (!init_q) assume (out_tok_ready_i);
   end
 
+`ifdef FLUSH_ORDER
+  // Flush picks of other sessions while a session's flush waits, and the
+  // cycles of the flush being served.
+  localparam int unsigned FlushService = 4;
+
+  logic [1:0] flush_served_q [NumActive];
+  logic [2:0] flush_service_q;
+  logic       flush_pick_fire;
+
+  assign flush_pick_fire = (u_dut.u_issue.iss_q == 3'd0) && (u_dut.u_issue.flush_q != '0);
+
+  // active sessions other than s that the round robin reaches before s
+  function automatic int flush_ahead(int s, logic [SessionW-1:0] pointer);
+    int count;
+    count = 0;
+    for (int p = 0; p < NumActive; p++) begin
+      if (p != s) begin
+        if (pointer <= SessionW'(s)) begin
+          if ((SessionW'(p) >= pointer) && (p < s)) count++;
+        end else begin
+          if ((SessionW'(p) >= pointer) || (p < s)) count++;
+        end
+      end
+    end
+    return count;
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      flush_service_q <= '0;
+      for (int s = 0; s < NumActive; s++) flush_served_q[s] <= '0;
+    end else begin
+      if (flush_pick_fire) flush_service_q <= 3'd1;
+      else if (u_dut.u_issue.iss_q != 3'd0 && flush_service_q != '1)
+        flush_service_q <= flush_service_q + 3'd1;
+      for (int s = 0; s < NumActive; s++) begin
+        if (!u_dut.u_issue.flush_q[s] ||
+            (flush_pick_fire && (u_dut.u_issue.flush_pick == SessionW'(s))))
+          flush_served_q[s] <= '0;
+        else if (flush_pick_fire && (flush_served_q[s] != '1))
+          flush_served_q[s] <= flush_served_q[s] + 2'd1;
+      end
+    end
+  end
+`endif
+
   always @(posedge clk_i) begin
     if (!rst_ni) begin
       quantum_age_q <= '0;
@@ -335,6 +381,21 @@ module mme_desc_formal
       if (qend_valid) assert ((qend.count == granted_q.count) || end_seen_q || stop_seen_q);
 `ifdef FLUSH_BOUND
       for (int s = 0; s < NumActive; s++) assert (flush_age_q[s] <= AgeW'(FlushBound));
+`endif
+`ifdef FLUSH_ORDER
+      // a waiting flush sees at most NumActive - 1 flushes of other sessions
+      // picked before its own, and each flush leaves the issue stage within
+      // FlushService cycles of its pick
+      for (int s = 0; s < NumActive; s++) begin
+        if (u_dut.u_issue.flush_q[s])
+          assert (int'(flush_served_q[s]) + flush_ahead(s, u_dut.u_issue.flush_rr_q)
+                  <= NumActive - 1);
+      end
+      if (u_dut.u_issue.iss_flush_q && (u_dut.u_issue.iss_q != 3'd0))
+        assert (flush_service_q <= 3'(FlushService));
+      if (u_dut.u_issue.iss_flush_q && (u_dut.u_issue.iss_q != 3'd0))
+        assert (u_dut.u_issue.iss_session_q < SessionW'(NumActive));
+      if ((u_dut.u_issue.iss_q == 3'd0) && (u_dut.u_issue.flush_q != '0)) assert (!grant_fire);
 `endif
 
       // every issue step of a quantum takes one cycle, the slot read two

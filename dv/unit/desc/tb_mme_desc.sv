@@ -659,7 +659,7 @@ module tb_mme_desc;
     send_cmd(2, CmdResume);
     wait_state(2, SessIdle, 100);
 
-    // a late read fault of a killed job, after RESUME cleared the kill record
+    // a late read fault of a killed job after RESUME, once its completion is issued
     put_desc(2, 3, make_desc(128, 128, 0, 'h403));
     hold[2] = 1'b1;
     ring(2, 4);
