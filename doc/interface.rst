@@ -1992,10 +1992,16 @@ session stops issuing. On the result writer, while a job-end is held with the
 completion base port ready and no record write pending, the job-end leaves
 within 8 cycles with its completion issued, unless its session is being
 reset. The job-end of a job that is killed or reset before its SBs are issued
-leaves through the flush path. Flushes are served before grants and in
-round robin over the sessions, and with the token stream always ready a
-waiting job-end leaves within 30 cycles, which is proved by k-induction as
-well. The pipeline between the two units, which passes tokens on in order
+leaves through the flush path, which is served before grants and in round
+robin over the sessions. With the token stream always ready, k-induction
+proves on the descriptor engine that no grant is taken while a flush waits,
+that a waiting flush sees at most three flushes of other sessions picked
+before its own, and that a flush leaves the issue stage within four cycles
+of its pick. A waiting job-end therefore leaves within 33 cycles: one
+quantum of 13 cycles, then three flushes of other sessions and its own, of
+at most five cycles each with the pick. No tool checks this sum, and the
+descriptor engine's unit testbench checks the 33 cycles in simulation. The
+pipeline between the two units, which passes tokens on in order
 and drops none, is not part of the proofs. Two bounded checks go with them.
 One checks the token order of the descriptor engine from reset to a depth of
 21 cycles, without the invariants of its induction. The other checks on the

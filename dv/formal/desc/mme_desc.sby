@@ -5,7 +5,6 @@ race
 progress
 killed
 flush
-order_flush
 
 [options]
 order: mode prove
@@ -19,9 +18,7 @@ progress: depth 4
 killed: mode prove
 killed: depth 4
 flush: mode prove
-flush: depth 8
-order_flush: mode prove
-order_flush: depth 4
+flush: depth 4
 
 [engines]
 smtbmc yices
@@ -32,8 +29,7 @@ progress: read_slang -D FORMAL -D MME_NO_SVA -D PROGRESS mme_pkg.sv mme_ctrl_pkg
 cover: read_slang -D FORMAL -D MME_NO_SVA -D DESC_COVER mme_pkg.sv mme_ctrl_pkg.sv mme_ram_1r1w.sv mme_ram_1r1w_be.sv mme_desc_fetch.sv mme_desc_issue.sv mme_desc.sv mme_desc_formal.sv --top mme_desc_formal
 race: read_slang -D FORMAL -D MME_NO_SVA -D SELECT_RACE mme_pkg.sv mme_ctrl_pkg.sv mme_ram_1r1w.sv mme_ram_1r1w_be.sv mme_desc_fetch.sv mme_desc_issue.sv mme_desc.sv mme_desc_formal.sv --top mme_desc_formal
 killed: read_slang -D FORMAL -D MME_NO_SVA -D KILLED_FAULT mme_pkg.sv mme_ctrl_pkg.sv mme_ram_1r1w.sv mme_ram_1r1w_be.sv mme_desc_fetch.sv mme_desc_issue.sv mme_desc.sv mme_desc_formal.sv --top mme_desc_formal
-flush: read_slang -D FORMAL -D MME_NO_SVA -D PROGRESS -D FLUSH_BOUND mme_pkg.sv mme_ctrl_pkg.sv mme_ram_1r1w.sv mme_ram_1r1w_be.sv mme_desc_fetch.sv mme_desc_issue.sv mme_desc.sv mme_desc_formal.sv --top mme_desc_formal
-order_flush: read_slang -D FORMAL -D MME_NO_SVA -D PROGRESS -D FLUSH_ORDER mme_pkg.sv mme_ctrl_pkg.sv mme_ram_1r1w.sv mme_ram_1r1w_be.sv mme_desc_fetch.sv mme_desc_issue.sv mme_desc.sv mme_desc_formal.sv --top mme_desc_formal
+flush: read_slang -D FORMAL -D MME_NO_SVA -D PROGRESS -D FLUSH_ORDER mme_pkg.sv mme_ctrl_pkg.sv mme_ram_1r1w.sv mme_ram_1r1w_be.sv mme_desc_fetch.sv mme_desc_issue.sv mme_desc.sv mme_desc_formal.sv --top mme_desc_formal
 prep -top mme_desc_formal
 
 [files]

@@ -285,12 +285,14 @@ module mme_desc_formal
 
 `ifdef PROGRESS
   // With the token stream always ready, a taken grant ends within
-  // QuantumBound cycles, a job that cannot issue (killed, invalid or of a
-  // resetting session) sends its job-end within FlushBound cycles, and a
-  // quantum issues all its granted SBs unless it sends the job-end or its
-  // session stops issuing on the way.
+  // QuantumBound cycles and a quantum issues all its granted SBs unless it
+  // sends the job-end or its session stops issuing on the way. FLUSH_BOUND
+  // checks directly that a job that cannot issue (killed, invalid or of a
+  // resetting session) sends its job-end within FlushBound cycles, which
+  // k-induction at depth 8 does not close, and FLUSH_ORDER proves the
+  // lemmas that the bound is counted from.
   localparam int unsigned QuantumBound = 13;
-  localparam int unsigned FlushBound   = 31;
+  localparam int unsigned FlushBound   = 33;
   localparam int unsigned AgeW         = 6;
 
   logic [AgeW-1:0]      quantum_age_q;
@@ -393,6 +395,17 @@ module mme_desc_formal
       end
       if (u_dut.u_issue.iss_flush_q && (u_dut.u_issue.iss_q != 3'd0))
         assert (flush_service_q <= 3'(FlushService));
+      // the slot read is repeated at most once, because admissions are at
+      // least two cycles apart
+      if (u_dut.u_issue.iss_flush_q) begin
+        if (u_dut.u_issue.iss_q == 3'd1) assert ((flush_service_q == 3'd1) || (flush_service_q == 3'd2));
+        if ((u_dut.u_issue.iss_q == 3'd1) && (flush_service_q == 3'd2))
+          assert (u_dut.u_fetch.state_q != 3'd5);
+        if (u_dut.u_issue.iss_q == 3'd2) assert ((flush_service_q == 3'd2) || (flush_service_q == 3'd3));
+        if (u_dut.u_issue.iss_q == 3'd4) assert ((flush_service_q == 3'd3) || (flush_service_q == 3'd4));
+        assert (u_dut.u_issue.iss_q != 3'd3);
+      end
+      for (int s = NumActive; s < NumSessions; s++) assert (!u_dut.u_issue.flush_q[s]);
       if (u_dut.u_issue.iss_flush_q && (u_dut.u_issue.iss_q != 3'd0))
         assert (u_dut.u_issue.iss_session_q < SessionW'(NumActive));
       if ((u_dut.u_issue.iss_q == 3'd0) && (u_dut.u_issue.flush_q != '0)) assert (!grant_fire);

@@ -1050,10 +1050,11 @@ module tb_mme_desc;
   a_killed_fault_no_kill :
   assert property (@(posedge clk) disable iff (!rst_n) fault_of_killed |=> !kill_valid);
 
-  // The bound of the flush proof: with the token stream ready and at most
-  // four sessions flushing, a job-end waits at most FlushBound cycles on
-  // the flush path.
-  localparam int FlushBound = 30;
+  // The flush bound of the descriptor engine's proof lemmas: with the token
+  // stream ready and at most four sessions flushing, a job-end waits at most
+  // one quantum (13 cycles), three flushes of other sessions (5 cycles each)
+  // and its own flush (5 cycles).
+  localparam int FlushBound = 33;
 
   int flush_wait [NumSessions];
 
@@ -1075,6 +1076,47 @@ module tb_mme_desc;
     a_flush_wait :
     assert property (@(posedge clk) disable iff (!rst_n) flush_wait[s] <= FlushBound);
   end
+
+  // The lemmas of the flush proof: a waiting flush is passed at most once by
+  // each other session, and a flush leaves the issue stage within four
+  // cycles of its pick, not counting cycles in which its job-end is held.
+  logic                   flush_pick;
+  logic [SessionW-1:0]    flush_pick_session;
+  logic [NumSessions-1:0] passed_by [NumSessions];
+  int                     flush_service;
+
+  assign flush_pick         = (u_dut.u_issue.iss_q == 3'd0) && (u_dut.u_issue.flush_q != '0);
+  assign flush_pick_session = u_dut.u_issue.flush_pick;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < NumSessions; s++) passed_by[s] <= '0;
+      flush_service <= 0;
+    end else begin
+      for (int s = 0; s < NumSessions; s++) begin
+        if (!u_dut.u_issue.flush_q[s] || (flush_pick && int'(flush_pick_session) == s))
+          passed_by[s] <= '0;
+        else if (flush_pick) passed_by[s][flush_pick_session] <= 1'b1;
+      end
+      if (flush_pick) flush_service <= 1;
+      else if (u_dut.u_issue.iss_q != 3'd0 && !(tok_valid && !tok_ready)) flush_service <= flush_service + 1;
+    end
+  end
+
+  for (genvar s = 0; s < NumSessions; s++) begin : g_flush_order
+    a_flush_round_robin :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     flush_pick && u_dut.u_issue.flush_q[s] && int'(flush_pick_session) != s
+                     |-> !passed_by[s][flush_pick_session]);
+  end
+
+  a_flush_service :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_dut.u_issue.iss_flush_q && u_dut.u_issue.iss_q != 3'd0 |-> flush_service <= 4);
+
+  a_flush_no_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   u_dut.u_issue.flush_q != '0 && u_dut.u_issue.iss_q == 3'd0 |-> !grant_ready);
 
   // ==========================================================================
   // Quantum progress
