@@ -116,6 +116,7 @@ module mme_desc_issue
   logic                           out_valid_q;
   sb_token_t                      out_q;
   logic                           qend_valid_q;
+  logic                           qend_early_q;
   grant_t                         qend_q;
   desc_sess_t                     iss_sess;
   logic                           tok_fire;
@@ -171,6 +172,7 @@ module mme_desc_issue
       out_valid_q    <= 1'b0;
       out_q          <= '0;
       qend_valid_q   <= 1'b0;
+      qend_early_q   <= 1'b0;
       qend_q         <= '0;
     end else begin
       flush_q      <= flush_i;
@@ -239,7 +241,11 @@ module mme_desc_issue
         end
 
         IssSb: begin
-          if (tok_fire) begin
+          if (tok_fire && qend_early_q) begin
+            out_valid_q  <= 1'b0;
+            qend_early_q <= 1'b0;
+            iss_q        <= IssIdle;
+          end else if (tok_fire) begin
             iss_accepted_q <= iss_accepted_q + QuantumW'(1);
             iss_count_q    <= iss_count_q - QuantumW'(1);
             iss_left_q     <= iss_left_q - SbIdxW'(1);
@@ -270,6 +276,13 @@ module mme_desc_issue
                   kill_i
               );
             end
+          end else if (out_q.kill && !qend_early_q) begin
+            // A killed SB that the pipeline has not taken ends the quantum
+            // now, uncounted, and is handed on later. Its job-end leaves
+            // through the flush path.
+            qend_valid_q <= 1'b1;
+            qend_q       <= '{session: iss_session_q, count: iss_accepted_q};
+            qend_early_q <= 1'b1;
           end
         end
 
@@ -307,5 +320,7 @@ module mme_desc_issue
   `MME_ASSERT(a_grant_size, grant_valid_i |-> grant_i.count <= QuantumW'(QuantumMax), clk_i, rst_ni)
   `MME_ASSERT_KNOWN(a_out_valid_known, out_tok_valid_o, clk_i, rst_ni)
   `MME_ASSERT_KNOWN(a_qend_known, quantum_end_valid_o, clk_i, rst_ni)
+  `MME_ASSERT(a_early_end_held, qend_early_q |-> iss_q == IssSb && out_valid_q && out_q.kill,
+              clk_i, rst_ni)
 
 endmodule

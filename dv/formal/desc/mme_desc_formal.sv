@@ -380,6 +380,8 @@ module mme_desc_formal
   always @(posedge clk_i) begin
     if (rst_ni && !init_q) begin
       assert (quantum_age_q <= AgeW'(QuantumBound));
+      // with the token stream ready a killed SB never waits
+      assert (!u_dut.u_issue.qend_early_q);
       if (qend_valid) assert ((qend.count == granted_q.count) || end_seen_q || stop_seen_q);
 `ifdef FLUSH_BOUND
       for (int s = 0; s < NumActive; s++) assert (flush_age_q[s] <= AgeW'(FlushBound));
@@ -582,7 +584,10 @@ module mme_desc_formal
         assert (u_dut.ram_job.session == u_dut.u_issue.iss_session_q);
         assert (u_dut.ram_job.job_seq == u_dut.sess_q[u_dut.u_issue.iss_session_q].issue_seq);
       end
-      assert (outstanding_q == (((u_dut.u_issue.iss_q != 3'd0) && !u_dut.u_issue.iss_flush_q) || u_dut.u_issue.qend_valid_q));
+      assert (outstanding_q == (((u_dut.u_issue.iss_q != 3'd0) && !u_dut.u_issue.iss_flush_q && !u_dut.u_issue.qend_early_q)
+                                || u_dut.u_issue.qend_valid_q));
+      if (u_dut.u_issue.qend_early_q)
+        assert ((u_dut.u_issue.iss_q == 3'd3) && u_dut.u_issue.out_valid_q && u_dut.u_issue.out_q.kill && !u_dut.u_issue.iss_flush_q);
       if ((u_dut.u_issue.iss_q != 3'd0) && !u_dut.u_issue.iss_flush_q) begin
         assert (u_dut.u_issue.iss_session_q == granted_q.session);
         assert (u_dut.u_issue.iss_accepted_q <= granted_q.count);

@@ -820,6 +820,7 @@ module tb_mme_desc;
     late_fault_rounds();
     late_fault_reset();
     flush_rotation();
+    early_quantum_end();
 
     tick(50);
     if (!pipe_empty) $fatal(1, "pipe not empty at the end");
@@ -1008,6 +1009,43 @@ module tb_mme_desc;
     end
     $display("flush order %0d %0d %0d %0d %0d %0d %0d %0d: done", order[0], order[1], order[2],
              order[3], order[4], order[5], order[6], order[7]);
+  endtask
+
+  // ==========================================================================
+  // Quantum end at a kill
+  // ==========================================================================
+
+  // Session 13's first SB waits at the engine's output while the pipeline
+  // takes no token. ABORT ends the quantum with no SB counted while the SB
+  // still waits, and the SB is handed on killed afterwards.
+  task automatic early_quantum_end();
+    int s;
+    int waited;
+    s = 13;
+    put_desc(s, 0, make_desc(256, 64, 0, 'hC00));
+    tok_stop = 1'b1;
+    ring(s, 1);
+    wait (tok_valid && tok.kind == TokSb && int'(tok.job.session) == s);
+    tick(5);
+    if (!quantum_open || quantum_session != s) $fatal(1, "no open quantum of session %0d", s);
+    send_cmd(s, CmdAbort);
+    waited = 0;
+    while (!(qend_valid && int'(qend.session) == s)) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 10) $fatal(1, "quantum of the aborted session still open");
+    end
+    if (qend.count != '0) $fatal(1, "quantum end counted %0d SBs of a killed quantum", qend.count);
+    if (!(tok_valid && tok.kill)) $fatal(1, "killed SB left before the quantum end");
+    tick(4);
+    expect_kill(s, 0, 0, ErrAborted);
+    tok_stop = 1'b0;
+    wait_state(s, SessHalted, 10);
+    tick(200);
+    expect_cpl(s, 0, ErrAborted);
+    send_cmd(s, CmdResume);
+    wait_state(s, SessIdle, 100);
+    $display("quantum end at a kill: done after %0d cycles", waited);
   endtask
 
   // ==========================================================================
