@@ -447,7 +447,9 @@ writer before the session leaves RESETTING, so this suppresses exactly the
 completions of the killed jobs. The descriptor engine gives the same codes to
 admitted jobs that have no token in the pipeline yet. Their job-ends leave
 through the flush path, which the issue stage serves before grants and in
-round robin over the sessions. A killed SB token is passed on without computing, and the
+round robin over the sessions. An SB token that waits at the issue stage's
+output when its job is killed ends the quantum at once, uncounted, and is
+handed on afterwards. A killed SB token is passed on without computing, and the
 stage releases its slot, region slot or partition once the outstanding reads
 that target it have returned.
 

@@ -1765,7 +1765,9 @@ consecutive SBs of one job of one session. The next quantum is granted when
 the current one ends. A quantum ends when the source unit has accepted its
 last SB, or earlier when its session halts, is reset or its job has no SB
 left. Only accepted SBs count as SB searches, and every charge below that is
-made per SB is made per accepted SB.
+made per SB is made per accepted SB. An SB that waits for the pipeline when
+its job is killed is not accepted. The quantum then ends at the kill without
+it, and the SB is handed on killed once the pipeline takes it.
 
 A session is eligible for a grant while all the conditions below hold.
 

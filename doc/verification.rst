@@ -694,12 +694,18 @@ AXI port on their own, as the following table shows.
      - Four sessions with two aborted jobs each, none issued. No session
        sends its second job-end before each other waiting session has sent
        one.
+   * - ``make test-desc``, quantum end at a kill
+     - A session's first SB waits at the engine's output while the pipeline
+       takes no token, and ABORT ends the quantum with 0 SBs within 10
+       cycles, before the killed SB leaves.
    * - ``make test-desc``, assertions
      - ``a_killed_fault_no_kill`` checks in every cycle that a read or
        record write fault of a job that a kill has covered, until its
        sequence number is admitted again, makes no kill.
-       ``a_flush_wait`` checks the bound of ``formal-desc-flush`` while the
-       token stream is ready.
+       ``a_flush_wait`` checks the 33-cycle flush bound of section 9.1 of
+       ``interface.rst`` while the token stream is ready, and
+       ``a_flush_round_robin``, ``a_flush_service`` and ``a_flush_no_grant``
+       check the lemmas of ``formal-desc-flush`` at 32 sessions.
    * - ``make test-axi_port``, fault order
      - Faults of killed jobs, read faults of completed jobs, a kill of a
        held fault and a completion issued while a record write fault is
@@ -711,4 +717,10 @@ AXI port on their own, as the following table shows.
      - The property of ``a_killed_fault_no_kill`` by k-induction at depth 4,
        with four sessions and the watched job and session free.
    * - ``make formal-desc-flush``
-     - The flush wait bound with the token stream ready, with four sessions.
+     - With the token stream ready and four sessions, by k-induction at
+       depth 4: no grant is taken while a flush waits, a waiting flush sees
+       at most three flushes of other sessions picked before its own, and a
+       flush leaves the issue stage within four cycles of its pick. The
+       33-cycle bound is summed from these and the quantum bound by hand. A
+       direct proof of the cycle bound by k-induction at depth 8 did not
+       close (induction failed) and is not part of ``make formal``.
