@@ -325,11 +325,21 @@ ranking, its quadrant candidates, center A and the four quadrant centers by
 the per-quadrant rule of section 6.6, every partition's integer choice over
 the square of A, or of A and its quadrant's center, and the fractional steps
 of section 6.7 with the interpolation of section 6.8. LEFT and ABOVE come
-from this computation for the earlier SBs of the job. Ties are sampled
+from this computation for the earlier SBs of the job. Ties are found
 between the chosen vector and the next in the order, and in the candidate
-rankings between neighbours in the order. At the end of a run the monitor
-prints how many of the SBs it computed equal their record in memory bit for
-bit, as a check of the monitor itself.
+rankings between neighbours in the order.
+
+The computed record of each SB is compared with memory at the end of the
+run, one 32-byte beat at a time. The record area is read as the token enters
+the result writer, before any of its beats can be written, so a beat that
+still holds that content was not written. A beat that was written and
+differs from the computation prints a FAIL line with the SB, the centers of
+the computation and of the token, and every partition that differs, so the
+case fails. The ties of an SB are held until then and sampled only when its
+whole record equals the computation. An SB whose record the firewall
+refused, a write error cut short or a kill stopped therefore adds no bin.
+The monitor prints how many SBs it computed, how many equal their record,
+how many differ and how many records were not written in full.
 
 4.2 Bins left out
 -----------------

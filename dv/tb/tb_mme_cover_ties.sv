@@ -91,6 +91,23 @@ module tb_mme_cover_ties
 
   cg_tie tie_cover = new();
 
+  // Ties are held with the number of their SB and sampled at the end of the
+  // run, only for SBs whose recomputed record equals the one in memory.
+  typedef struct {
+    int      sb;
+    stage_e  stage;
+    decide_e decide;
+    int      size;
+    int      step;
+  } tie_t;
+
+  tie_t held_ties [$];
+  int   current_sb;
+
+  function automatic void note_tie(stage_e stage, decide_e decide, int size, int step);
+    held_ties.push_back('{current_sb, stage, decide, size, step});
+  endfunction
+
   // The monitor's planes and tables are large, and toggle coverage of them
   // would compare every element in every cycle, so the rest of the module is
   // left out of code coverage.
@@ -280,10 +297,10 @@ module tb_mme_cover_ties
     coarse_pick(-1, reach_x, reach_y, first_x, first_y, second_x, second_y, third, third_x,
                 third_y);
     if (second >= 0 && second == first) begin
-      tie_cover.sample(StageCoarseFirst, second_y != first_y ? DecideY : DecideX, 0, 0);
+      note_tie(StageCoarseFirst, second_y != first_y ? DecideY : DecideX, 0, 0);
     end
     if (third >= 0 && third == second) begin
-      tie_cover.sample(StageCoarseSecond, third_y != second_y ? DecideY : DecideX, 0, 0);
+      note_tie(StageCoarseSecond, third_y != second_y ? DecideY : DecideX, 0, 0);
     end
     coarse_x[0] = 4 * first_x;
     coarse_y[0] = 4 * first_y;
@@ -295,7 +312,7 @@ module tb_mme_cover_ties
       coarse_pick(q, reach_x, reach_y, 99, 99, 99, 99, first, first_x, first_y);
       coarse_pick(q, reach_x, reach_y, first_x, first_y, 99, 99, second, second_x, second_y);
       if (second >= 0 && second == first) begin
-        tie_cover.sample(StageCoarseQuadrant, second_y != first_y ? DecideY : DecideX, 0, 0);
+        note_tie(StageCoarseQuadrant, second_y != first_y ? DecideY : DecideX, 0, 0);
       end
       quad_x[q] = 4 * first_x;
       quad_y[q] = 4 * first_y;
@@ -312,6 +329,10 @@ module tb_mme_cover_ties
   bit     set_in_b [MaxSet][4];
   longint set_sad  [MaxSet][NumParts];
   int     block    [8][8];
+
+  // center A, then B of quadrants 0 to 3, in full pel
+  int     center_x [5];
+  int     center_y [5];
 
   // integer result of every partition, then its fractional result, in eighth pel
   int     best_x   [NumParts];
@@ -425,8 +446,8 @@ module tb_mme_cover_ties
       a = order[n-1];
       b = order[n];
       if (cand_j[a] == cand_j[b]) begin
-        tie_cover.sample(stage, decider(job, 8 * cand_x[a], 8 * cand_y[a], 8 * cand_x[b],
-                                        8 * cand_y[b]), 0, 0);
+        note_tie(stage, decider(job, 8 * cand_x[a], 8 * cand_y[a], 8 * cand_x[b], 8 * cand_y[b]),
+                 0, 0);
       end
     end
     return kept == 0 ? -1 : order[0];
@@ -467,6 +488,13 @@ module tb_mme_cover_ties
       first = rank(job, 6, pool_x, pool_y, pool_sad, 1'b1, a_x, a_y, StageQuadrantCenter);
       b_x[q] = first < 0 ? a_x : pool_x[first];
       b_y[q] = first < 0 ? a_y : pool_y[first];
+    end
+
+    center_x[0] = a_x;
+    center_y[0] = a_y;
+    for (int q = 0; q < 4; q++) begin
+      center_x[1+q] = b_x[q];
+      center_y[1+q] = b_y[q];
     end
 
     // squares of A and of every B, within the range
@@ -524,9 +552,8 @@ module tb_mme_cover_ties
         end
       end
       if (next >= 0 && next_j == best_j) begin
-        tie_cover.sample(StagePartition, decider(job, 8 * set_x[best], 8 * set_y[best],
-                                                 8 * set_x[next], 8 * set_y[next]),
-                         part_size(p), 0);
+        note_tie(StagePartition, decider(job, 8 * set_x[best], 8 * set_y[best], 8 * set_x[next],
+                                         8 * set_y[next]), part_size(p), 0);
       end
       best_x[p]   = 8 * set_x[best];
       best_y[p]   = 8 * set_y[best];
@@ -663,8 +690,8 @@ module tb_mme_cover_ties
           end
         end
         if (next >= 0 && next_j == best_j) begin
-          tie_cover.sample(StageFraction, decider(job, cand_x[best], cand_y[best], cand_x[next],
-                                                  cand_y[next]), part_size(p), step);
+          note_tie(StageFraction, decider(job, cand_x[best], cand_y[best], cand_x[next],
+                                          cand_y[next]), part_size(p), step);
         end
         best_x[p]   = cand_x[best];
         best_y[p]   = cand_y[best];
@@ -681,10 +708,32 @@ module tb_mme_cover_ties
   int final_x [longint];
   int final_y [longint];
 
-  // Every recomputed SB is compared with its record at the end of the run, as
-  // a check of this monitor. The count is printed.
-  longint      record_addr  [$];
-  logic [63:0] record_entry [$][NumParts];
+  // One entry for every recomputed SB, checked against memory at the end.
+  // The record area is read as the token is taken, before the result writer
+  // can write it, so a beat that is still the same at the end was not written.
+  localparam int RecordWords = 96;
+
+  typedef struct {
+    longint      addr;
+    longint      key;
+    int          sb_x;
+    int          sb_y;
+    logic [31:0] tag;
+    int          center_x [5];
+    int          center_y [5];
+    int          token_x  [5];
+    int          token_y  [5];
+    logic [63:0] entries  [NumParts];
+    logic [63:0] earlier  [RecordWords];
+  } recomputed_t;
+
+  recomputed_t recomputed [$];
+
+  function automatic logic [63:0] memory_word(longint addr);
+    logic [255:0] beat;
+    beat = $root.tb_mme_top.memory.peek(addr & ~longint'(31));
+    return beat[64*int'((addr%32)/8)+:64];
+  endfunction
 
   function automatic longint sb_key(sb_token_t token, int index);
     return (longint'({token.job.session, token.job.job_seq}) << SbIdxW) + longint'(index);
@@ -705,7 +754,7 @@ module tb_mme_cover_ties
       longint      above;
       int          chosen_x;
       int          chosen_y;
-      logic [63:0] entries [NumParts];
+      recomputed_t entry;
       sb_x  = int'(tok_i.sb_x);
       sb_y  = int'(tok_i.sb_y);
       index = int'(tok_i.sb_index);
@@ -714,6 +763,7 @@ module tb_mme_cover_ties
 
       // predictors of SBs that never reached this point are unknown
       if ((sb_x == 0 || final_x.exists(left)) && (sb_y == 0 || final_x.exists(above))) begin
+        current_sb = recomputed.size();
         load_planes(tok_i.job, sb_x, sb_y);
         coarse(tok_i.job);
         cand_x[0] = coarse_x[0];
@@ -730,41 +780,124 @@ module tb_mme_cover_ties
         final_x[sb_key(tok_i, index)] = chosen_x;
         final_y[sb_key(tok_i, index)] = chosen_y;
         fractional(tok_i.job);
-        for (int p = 0; p < int'(NumParts); p++) begin
-          entries[p] = valid[p] ? {1'b1, 9'd0, 22'(best_sad[p]), 16'(best_y[p]), 16'(best_x[p])} :
-                       64'd0;
+        entry.addr = longint'(tok_i.job.record_addr) + 768 * longint'(index);
+        entry.key  = sb_key(tok_i, index);
+        entry.sb_x = sb_x;
+        entry.sb_y = sb_y;
+        entry.tag  = tok_i.job.tag;
+        entry.center_x = center_x;
+        entry.center_y = center_y;
+        entry.token_x[0] = int'(tok_i.center_a.x);
+        entry.token_y[0] = int'(tok_i.center_a.y);
+        for (int q = 0; q < 4; q++) begin
+          entry.token_x[1+q] = int'(tok_i.center_b[q].x);
+          entry.token_y[1+q] = int'(tok_i.center_b[q].y);
         end
-        record_addr.push_back(longint'(tok_i.job.record_addr) + 768 * longint'(index));
-        record_entry.push_back(entries);
+        for (int p = 0; p < int'(NumParts); p++) begin
+          entry.entries[p] = valid[p] ? {1'b1, 9'd0, 22'(best_sad[p]), 16'(best_y[p]),
+                                         16'(best_x[p])} : 64'd0;
+        end
+        for (int w = 0; w < RecordWords; w++) entry.earlier[w] = memory_word(entry.addr + 8 * w);
+        recomputed.push_back(entry);
       end
     end
   end
 
-  final begin
-    int same;
-    int missing;
-    same    = 0;
-    missing = 0;
-    foreach (record_addr[i]) begin
-      bit equal;
-      bit written;
-      equal   = 1'b1;
-      written = 1'b0;
-      for (int p = 0; p < int'(NumParts); p++) begin
-        longint       addr;
-        logic [255:0] word;
-        logic [63:0]  entry;
-        addr  = record_addr[i] + 32 + 8 * longint'(p);
-        word  = $root.tb_mme_top.memory.peek(addr & ~longint'(31));
-        entry = word[64*int'((addr%32)/8)+:64];
-        if (entry != {8{8'hEE}}) written = 1'b1;
-        if (entry != record_entry[i][p]) equal = 1'b0;
-      end
-      if (!written) missing++;
-      else if (equal) same++;
+  // ==========================================================================
+  // Check against the records
+  // ==========================================================================
+
+  // the 768-byte record of a recomputed SB, as 64-bit words
+  function automatic void expected_record(recomputed_t sb, output logic [63:0] words[RecordWords]);
+    foreach (words[w]) words[w] = '0;
+    words[0] = {sb.tag, 16'(sb.sb_y), 16'(sb.sb_x)};
+    for (int p = 0; p < int'(NumParts); p++) words[4+p] = sb.entries[p];
+  endfunction
+
+  function automatic string entry_text(logic [63:0] entry);
+    shortint mv_x;
+    shortint mv_y;
+    int      sad;
+    mv_x = shortint'(entry[15:0]);
+    mv_y = shortint'(entry[31:16]);
+    sad  = int'(entry[53:32]);
+    return $sformatf("valid %0d mv (%0d, %0d) sad %0d", entry[63], mv_x, mv_y, sad);
+  endfunction
+
+  function automatic void report_difference(recomputed_t sb, logic [63:0] seen[RecordWords],
+                                            logic [63:0] expected[RecordWords]);
+    $display("FAIL cover ties: record at %010h, session %0d SB (%0d, %0d) tag %08h, differs from its recomputation",
+             sb.addr, sb.key >> (SbIdxW + JobSeqW), sb.sb_x, sb.sb_y, sb.tag);
+    for (int c = 0; c < 5; c++) begin
+      $display("FAIL cover ties:   center %s recomputed (%0d, %0d), token (%0d, %0d)",
+               c == 0 ? "A" : $sformatf("B%0d", c - 1), sb.center_x[c], sb.center_y[c],
+               sb.token_x[c], sb.token_y[c]);
     end
-    $display("cover ties: %0d of %0d recomputed SBs equal their record, %0d records not written",
-             same, record_addr.size(), missing);
+    if (seen[0] != expected[0]) begin
+      $display("FAIL cover ties:   header %016h, recomputed %016h", seen[0], expected[0]);
+    end
+    for (int p = 0; p < int'(NumParts); p++) begin
+      if (seen[4+p] == expected[4+p]) continue;
+      $display("FAIL cover ties:   partition %0d record %s, recomputed %s", p,
+               entry_text(seen[4+p]), entry_text(expected[4+p]));
+    end
+  endfunction
+
+  // Each 32-byte beat of a record equals the recomputation, is unchanged
+  // since the token was taken, or differs, which fails the run. The ties of
+  // an SB are sampled only when every beat of its record is equal, so a
+  // record refused by the firewall, cut short by a write error or never
+  // written leaves no bins.
+  final begin
+    int          same;
+    int          differ;
+    int          unwritten;
+    bit          checked [];
+    logic [63:0] seen     [RecordWords];
+    logic [63:0] expected [RecordWords];
+    same      = 0;
+    differ    = 0;
+    unwritten = 0;
+    checked   = new[recomputed.size()];
+    foreach (recomputed[i]) begin
+      bit open;
+      bit wrong;
+      open  = 1'b0;
+      wrong = 1'b0;
+      expected_record(recomputed[i], expected);
+      for (int w = 0; w < RecordWords; w++) seen[w] = memory_word(recomputed[i].addr + 8 * w);
+      for (int b = 0; b < RecordWords / 4; b++) begin
+        bit equal;
+        bit unchanged;
+        equal     = 1'b1;
+        unchanged = 1'b1;
+        for (int w = 4 * b; w < 4 * b + 4; w++) begin
+          if (seen[w] != expected[w]) equal = 1'b0;
+          if (seen[w] != recomputed[i].earlier[w]) unchanged = 1'b0;
+        end
+        if (equal) continue;
+        if (unchanged) open = 1'b1;
+        else wrong = 1'b1;
+      end
+      if (wrong) begin
+        differ++;
+        report_difference(recomputed[i], seen, expected);
+      end else if (open) begin
+        unwritten++;
+      end else begin
+        same++;
+        checked[i] = 1'b1;
+      end
+    end
+
+    foreach (held_ties[i]) begin
+      if (checked[held_ties[i].sb]) begin
+        tie_cover.sample(held_ties[i].stage, held_ties[i].decide, held_ties[i].size,
+                         held_ties[i].step);
+      end
+    end
+    $display("cover ties: %0d of %0d recomputed SBs equal their record, %0d differ, %0d records not written in full",
+             same, recomputed.size(), differ, unwritten);
   end
 
   /* verilator coverage_on */
