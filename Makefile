@@ -227,8 +227,8 @@ TOP_SIM    := $(TOP_BUILD)/obj/Vtb_mme_top
 TOP_SHORT  := smoke corners fault reset_with_memory_traffic reset_quiesce_traffic \
               apb_first_cycle_after_reset session_reset_backpressure fault_on_next_job \
               bad_desc_after_valid abort_between_quanta fault_mid_quantum write_fault \
-              completion_write_fault desc_fetch_fault slow_neighbour live_rotation \
-              cost_table_rewrite job_overlap_latency small_frames_back_to_back \
+              write_fault_mid_record completion_write_fault desc_fetch_fault slow_neighbour \
+              live_rotation cost_table_rewrite job_overlap_latency small_frames_back_to_back \
               avg_then_search narrow_frame_w48 narrow_frame_w64 edge_vectors irq_sessions \
               quad_motion quad_motion_interleaved uniform_motion range_limit_edges \
               small_range_quarter_stop quad_ties fault_after_resume abort_own_sb_in_interp \
@@ -263,14 +263,14 @@ $(TOP_BUILD)/cases/%/script.txt: $(TOP_MODEL)
 # print PASS.
 $(addprefix test-top-,$(TOP_SHORT) $(TOP_LONG)): test-top-%: $(TOP_SIM) $(TOP_BUILD)/cases/%/script.txt
 	@mkdir -p $(TOP_BUILD)/run $(COV_DATA)
-	@set -o pipefail; status=0; dir=$(TOP_BUILD)/cases/$*; rm -f $$dir/actual.hex; \
+	@set -o pipefail; status=0; dir=$(TOP_BUILD)/cases/$*; rm -f $$dir/actual.hex $$dir/write_errors.txt; \
 	$(TOP_SIM) $(SIM_ARGS) $(call cov_file,test-top-$*) +test=$* +cases=$(TOP_BUILD)/cases \
 	  $(if $(filter $*,$(SCHED_CHECK)),+sched_check) \
 	  +max_cycles=$(if $(filter $*,$(TOP_LONG)),400000000,$(TOP_CYCLES)) 2>&1 \
 	  | tee $(TOP_BUILD)/run/$*.log || status=1; \
 	if [ -f $$dir/actual.hex ]; then \
 	  $(PYTHON) dv/model/mme_model.py check --mem $$dir/mem.hex --actual $$dir/actual.hex \
-	    --jobs $$dir/jobs.txt 2>&1 | tee $(TOP_BUILD)/run/$*.check.log || status=1; \
+	    --jobs $$dir/jobs.txt --write-errors $$dir/write_errors.txt 2>&1 | tee $(TOP_BUILD)/run/$*.check.log || status=1; \
 	else echo "FAIL no memory image to check" | tee $(TOP_BUILD)/run/$*.check.log; fi; \
 	grep -q '^PASS' $(TOP_BUILD)/run/$*.log && ! grep -q '^FAIL' $(TOP_BUILD)/run/$*.log && \
 	  grep -q '^PASS' $(TOP_BUILD)/run/$*.check.log && test $$status -eq 0

@@ -697,7 +697,30 @@ of each case alone.
      - ``cg_grant`` live with a token × 8 SBs. No read burst of 16 beats
        (section 4.2).
 
-The record in ``read_write_responses`` takes DECERR on every beat because
-the model check reads a record as a whole. A record that is partly written
-after an error, which section 5.5 of ``interface.rst`` allows, would fail
-its range check on the entries left unwritten.
+The model check of a top-level case follows the rule of section 5.5 of the
+interface specification for records left by a faulted write. The testbench writes
+the address of every write beat that took an error response into
+``write_errors.txt`` beside ``actual.hex``, and the case generator writes the
+completion slot of every job and the windows of every session into
+``slots.txt``. A record is exempt from the check only when its job's
+completion, read from the memory after the run, carries WINDOW_FAULT or
+WRITE_ERROR, the record is one of the RECORDS started, and it holds a beat
+that took an error response or lies outside the session's write windows.
+Each exempt record is printed. Every other record below RECORDS must be
+present and pass the range and SAD checks, and no record at or above RECORDS
+may be written. A job whose slot holds no completion of its own, because the
+completion write failed or a later job reused the slot, gets no exemption,
+and each of its written records is checked whole. A burst that the firewall
+refuses only because it spans two windows is not seen by the check, so its
+record is not exempt.
+
+The memory image after a run holds only the beats that ``expect.hex`` lists,
+so a record that the case does not expect reads as zero and is skipped. When
+such a record lies below RECORDS, the check prints it as unseen. The faulting
+job of a case is expected with its records only where the case calls for
+it, as in session 0 of ``write_fault``.
+
+The case ``write_fault_mid_record`` injects SLVERR on beat 12 of one record
+and DECERR on beat 20 of another, each in its own session, so the faulted
+record is partly written. The record in ``read_write_responses`` still takes
+DECERR on every beat.

@@ -794,23 +794,82 @@ def run_session(memory, expect, session, head, tail, faults=None, optional=False
 # Checks on a finished run
 # =============================================================================
 
-def check_records(memory, actual, jobs):
-    """Range and SAD checks of the records a run wrote. Returns a list of failures."""
+def completion_of(actual, job):
+    """Status and RECORDS of a job's completion in the run's memory, or None when the slot
+    holds no completion of this job."""
+    raw = actual.read(job.cpl_addr, CPL_BYTES)
+    status = int(raw[0])
+    records, tag = np.frombuffer(raw[4:12].tobytes(), dtype="<u4")
+    index = int(np.frombuffer(raw[12:14].tobytes(), dtype="<u2")[0])
+    if status > FLUSHED or int(tag) != job.tag or index != job.index & 0xFFFF:
+        return None
+    return status, int(records)
+
+
+def faulted_records(job, status, write_errors):
+    """SB indices of the records whose write took the job's WINDOW_FAULT or WRITE_ERROR."""
+    if status not in (WINDOW_FAULT, WRITE_ERROR):
+        return set()
+    count = job.sb_cols * job.sb_rows
+    beats = {addr for addr in write_errors
+             if job.record_addr <= addr < job.record_addr + RECORD_BYTES * count}
+    beats.update(addr for addr in range(job.record_addr & ~31,
+                                        job.record_addr + RECORD_BYTES * count, 32)
+                 if not covered(job.windows, addr, 32, True))
+    return {(addr - job.record_addr) // RECORD_BYTES for addr in beats}
+
+
+def check_records(memory, actual, jobs, write_errors=()):
+    """Range and SAD checks of the records a run wrote. Returns (failures, notes).
+
+    write_errors holds the beat addresses of writes that took an error response. A record
+    that reads as all zero is not in the memory image, which holds only the beats that the
+    case expects.
+    """
     failures = []
+    notes = []
+    write_errors = set(write_errors)
     for job in jobs:
         if not job.search_en:
             continue
         src = read_plane(memory, job.src_addr, job.src_stride, job.width, job.height, job.bd10)
         ref = read_plane(memory, job.ref_addr, job.ref_stride, job.width, job.height, job.bd10)
+        completion = completion_of(actual, job)
+        status, started = completion if completion is not None else (None, None)
+        skipped = faulted_records(job, status, write_errors)
         for sb_y in range(job.sb_rows):
             for sb_x in range(job.sb_cols):
-                addr = job.record_addr + RECORD_BYTES * (sb_y * job.sb_cols + sb_x)
+                sb_index = sb_y * job.sb_cols + sb_x
+                addr = job.record_addr + RECORD_BYTES * sb_index
                 raw = actual.read(addr, RECORD_BYTES)
-                if not raw.any() or (raw == POISON).all():
+                where = "tag %08x sb (%d,%d)" % (job.tag, sb_x, sb_y)
+
+                # the faulted write may leave its record missing or partly written
+                if sb_index in skipped and (started is None or sb_index < started):
+                    notes.append("EXEMPT %s: record write took %s, not checked"
+                                 % (where, "WINDOW_FAULT" if status == WINDOW_FAULT
+                                    else "WRITE_ERROR"))
                     continue
+
+                # RECORDS tells which records were started
+                if not raw.any():
+                    if started is not None and sb_index < started:
+                        notes.append("UNSEEN %s: started record not in the memory image"
+                                     % where)
+                    continue
+                untouched = (raw == POISON).all()
+                if started is not None and sb_index >= started:
+                    if not untouched:
+                        failures.append("%s: written, but RECORDS is %d" % (where, started))
+                    continue
+                if untouched:
+                    if started is not None:
+                        failures.append("%s: started record missing, RECORDS is %d"
+                                        % (where, started))
+                    continue
+
                 vectors, sads, valid = decode_record(raw)
                 search = SuperblockSearch(job, src, ref, sb_x, sb_y)
-                where = "tag %08x sb (%d,%d)" % (job.tag, sb_x, sb_y)
                 if not np.array_equal(valid, search.part_valid):
                     failures.append("%s: valid bits differ" % where)
                 inside = search.in_range(vectors)
@@ -822,7 +881,12 @@ def check_records(memory, actual, jobs):
                     if sad != sads[part]:
                         failures.append("%s part %d: SAD %d, model %d at %s"
                                         % (where, part, sads[part], sad, vectors[part]))
-    return failures
+    return failures, notes
+
+
+def load_write_errors(path):
+    with open(path) as lines:
+        return [int(line, 16) for line in lines if line.strip()]
 
 
 def exhaustive_job(memory, job, cache=None):
@@ -907,10 +971,15 @@ def search_quality(memory, actual, jobs, limit=0.04, block_rule=None, floor=Fals
     return misses
 
 
-def load_jobs(path):
-    """Jobs of a case, each with its session's cost table from costs.txt beside it."""
+def load_jobs(path, slots=False):
+    """Jobs of a case, each with its session's cost table from costs.txt beside it.
+
+    With slots, each job also gets its completion address and its session's windows from
+    slots.txt beside it.
+    """
+    folder = os.path.dirname(path)
     costs = {}
-    with open(os.path.join(os.path.dirname(path), "costs.txt")) as lines:
+    with open(os.path.join(folder, "costs.txt")) as lines:
         for line in lines:
             fields = line.split()
             if fields and fields[0] == "cost":
@@ -922,7 +991,34 @@ def load_jobs(path):
             if fields and fields[0] == "job":
                 job = Job.decode(bytes.fromhex(fields[-1]))
                 job.cost = costs[int(fields[1], 16)]
+                job.session, job.index = int(fields[1], 16), int(fields[2], 16)
                 jobs.append(job)
+    if not slots:
+        return jobs
+
+    # completion slots in job order, windows by session
+    cpl_addrs = []
+    windows = {}
+    with open(os.path.join(folder, "slots.txt")) as lines:
+        for line in lines:
+            fields = line.split()
+            if not fields:
+                continue
+            values = [int(v, 16) for v in fields[1:]]
+            if fields[0] == "cpl" and len(values) == 3:
+                cpl_addrs.append(values)
+            elif fields[0] == "win" and len(values) == 5:
+                windows.setdefault(values[0], []).append(tuple(values[1:]))
+            else:
+                raise ValueError("unparsed line in slots.txt: %s" % line.strip())
+    if len(cpl_addrs) != len(jobs):
+        raise ValueError("slots.txt has %d completions for %d jobs" % (len(cpl_addrs), len(jobs)))
+    for job, (session, index, addr) in zip(jobs, cpl_addrs):
+        if (session, index) != (job.session, job.index):
+            raise ValueError("slots.txt and jobs.txt disagree at job %x of session %x"
+                             % (job.index, job.session))
+        job.cpl_addr = addr
+        job.windows = windows.get(session, [])
     return jobs
 
 
@@ -933,6 +1029,8 @@ def main(argv=None):
     check.add_argument("--mem", required=True, help="initial memory image")
     check.add_argument("--actual", required=True, help="memory image dumped after the run")
     check.add_argument("--jobs", required=True, help="jobs list of the case")
+    check.add_argument("--write-errors", required=True,
+                       help="beat addresses of the writes that took an error response")
     quality = sub.add_parser("quality", help="search quality against the exhaustive search")
     quality.add_argument("--mem", required=True, help="initial memory image")
     quality.add_argument("--actual", help="memory image dumped after the run, or none to "
@@ -964,7 +1062,15 @@ def main(argv=None):
         return 1 if misses else 0
     if actual is None:
         parser.error("check needs --actual")
-    failures = check_records(memory, actual, load_jobs(args.jobs))
+    try:
+        jobs = load_jobs(args.jobs, slots=True)
+        write_errors = load_write_errors(args.write_errors)
+    except (OSError, ValueError) as error:
+        print("FAIL record check cannot run: %s" % error)
+        return 1
+    failures, notes = check_records(memory, actual, jobs, write_errors)
+    for note in notes:
+        print(note)
     for failure in failures[:50]:
         print("FAIL " + failure)
     print("PASS" if not failures else "FAIL %d record checks" % len(failures))

@@ -799,6 +799,71 @@ def test_session_flow(rng):
     check("flow window fault", halted and code == model.WINDOW_FAULT)
 
 
+def test_record_check(rng):
+    memory = model.Memory()
+    frame = rng.integers(0, 256, size=(40, 130))
+    model.write_plane(memory, 0x10000, 160, frame, False)
+    model.write_plane(memory, 0x20000, 160, np.roll(frame, 2, axis=1), False)
+    model.write_plane(memory, 0x30000, 64, model.average_plane(frame), False)
+    job = model.Job(search_en=1, width=130, height=40, range_x=8, range_y=8, src_stride=160,
+                    ref_stride=160, avg_stride=64, src_addr=0x10000, ref_addr=0x20000,
+                    ref_avg_addr=0x30000, record_addr=0x40000, tag=0x5A)
+    job.index, job.cpl_addr = 5, 0x2020
+    records = model.search_job(memory, job)
+    second = job.record_addr + model.RECORD_BYTES
+
+    def run(status, started, poisoned=(), errors=(), windows=None, tag=0x5A, sad_error=False):
+        job.windows = windows or [(0, 0xFFFFF, 1, 1)]
+        actual = model.Memory()
+        for sb_x, sb_y, vectors, sads, valid in records:
+            actual.write(job.record_addr + model.RECORD_BYTES * sb_x,
+                         model.record_image(sb_x, sb_y, job.tag, vectors, sads + sad_error,
+                                            valid).tobytes())
+        for addr in poisoned:
+            actual.write(addr, bytes([model.POISON]) * 32)
+        actual.write(job.cpl_addr, model.completion_image(status, started, tag, 5).tobytes())
+        return model.check_records(memory, actual, [job], errors)
+
+    middle = [second + 32 * beat for beat in range(8, 16)]
+    failures, notes = run(model.OK, 3)
+    check("record check clean", not failures and not notes, failures[:2])
+    failures, notes = run(model.WRITE_ERROR, 3, middle, middle)
+    check("record check partial exempt", not failures and len(notes) == 1
+          and notes[0].startswith("EXEMPT") and "sb (1,0)" in notes[0], (failures[:2], notes))
+    failures, _ = run(model.READ_ERROR, 3, middle, middle)
+    check("record check partial read error", failures)
+    failures, _ = run(model.WRITE_ERROR, 3, middle, middle, tag=0x5B)
+    check("record check partial other completion", failures)
+    third = [second + model.RECORD_BYTES + 32 * beat for beat in range(16, 24)]
+    failures, _ = run(model.WRITE_ERROR, 3, middle + third, middle)
+    check("record check second partial", failures and all("sb (2,0)" in f for f in failures),
+          failures[:2])
+    failures, _ = run(model.WRITE_ERROR, 1, middle + third, middle)
+    check("record check past RECORDS", failures)
+    first = [job.record_addr + 32 * beat for beat in range(24)]
+    failures, _ = run(model.WRITE_ERROR, 3, first + middle, middle)
+    check("record check started missing", failures
+          and all("sb (0,0)" in f for f in failures), failures[:2])
+    blank = model.Memory()
+    blank.write(job.cpl_addr, model.completion_image(model.WRITE_ERROR, 3, 0x5A, 5).tobytes())
+    failures, notes = model.check_records(memory, blank, [job], middle)
+    check("record check unseen", not failures and len(notes) == 3
+          and sum(note.startswith("UNSEEN") for note in notes) == 2, notes)
+    failures, _ = run(model.WRITE_ERROR, 3, middle, middle, sad_error=True)
+    check("record check others in full", failures
+          and not any("sb (1,0)" in f for f in failures), failures[:2])
+
+    # window ends in the middle of the second record
+    limit = second + 12 * 32 - 1
+    outside = [addr for addr in range(second + 12 * 32, second + 2 * model.RECORD_BYTES, 32)]
+    failures, notes = run(model.WINDOW_FAULT, 2, outside, windows=[(0, limit, 1, 1)])
+    check("record check window fault", not failures and len(notes) == 1, (failures[:2], notes))
+    failures, _ = run(model.WINDOW_FAULT, 2, outside + middle[:4], windows=[(0, limit, 1, 1)])
+    check("record check window fault record free", not failures)
+    failures, _ = run(model.WINDOW_FAULT, 2, first[:4] + outside, windows=[(0, limit, 1, 1)])
+    check("record check window fault other record", failures)
+
+
 def main():
     rng = np.random.default_rng(2026)
     test_filter_table()
@@ -809,6 +874,7 @@ def main():
     test_descriptor()
     test_record_layout()
     test_session_flow(rng)
+    test_record_check(rng)
     test_coarse(rng)
     test_search_vs_brute(rng)
     test_exhaustive_vs_brute(rng)

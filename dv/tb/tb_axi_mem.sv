@@ -121,6 +121,9 @@ module tb_axi_mem #(
   logic [1:0] read_fault  [longint];
   logic [1:0] write_fault [longint];
 
+  // write beats dropped with an error response
+  bit         failed_writes [longint];
+
   // Reads that start in the hold range, and responses of writes that start
   // there, wait until a read of the trigger range is accepted, and then return
   // together with it, or after hold_bound cycles.
@@ -514,6 +517,8 @@ module tb_axi_mem #(
         end
         if (!writes[0].resp[1]) begin
           poke(writes[0].addr + BeatBytes * writes[0].beat, beat.data, beat.strb);
+        end else begin
+          failed_writes[writes[0].addr + BeatBytes * writes[0].beat] = 1'b1;
         end
         if (writes[0].beat == writes[0].len) begin
           write_rsp_t rsp;

@@ -477,6 +477,15 @@ module tb_mme_top;
     $fclose(fd);
     $fclose(out);
     $display("checked %0d expected beats, %0d mismatches", checked, mismatches);
+
+    // beats that took an error response, for the model's record check
+    out = $fopen({case_dir, "/write_errors.txt"}, "w");
+    if (out == 0) begin
+      $display("FAIL cannot open write_errors.txt in %s", case_dir);
+      $fatal(1);
+    end
+    foreach (memory.failed_writes[beat_addr]) $fwrite(out, "%010h\n", beat_addr);
+    $fclose(out);
     fail_count += mismatches;
   endtask
 

@@ -109,6 +109,7 @@ class Case:
         self.expect = model.Expectation()
         self.script = []
         self.jobs = []
+        self.slots = []
         self.sessions = {}
         self.tails = {}
         self.frame_next = {}
@@ -215,6 +216,7 @@ class Case:
         index = self.tails[session]
         self.memory.write(state.desc_base + 64 * (index % state.entries), job.encode())
         self.jobs.append((session, index, job))
+        self.slots.append((session, index, self.cpl_addr(session, index)))
         self.tails[session] = index + 1
         return index
 
@@ -312,6 +314,12 @@ class Case:
         with open(os.path.join(folder, "jobs.txt"), "w") as out:
             for session, index, job in self.jobs:
                 out.write("job %x %x %s\n" % (session, index, job.encode().hex()))
+        with open(os.path.join(folder, "slots.txt"), "w") as out:
+            for session, index, addr in self.slots:
+                out.write("cpl %x %x %x\n" % (session, index, addr))
+            for session, state in sorted(self.sessions.items()):
+                for window in state.windows:
+                    out.write("win %x %x %x %x %x\n" % ((session,) + tuple(window)))
         with open(os.path.join(folder, "costs.txt"), "w") as out:
             for session, state in sorted(self.sessions.items()):
                 out.write("cost %x %s\n" % (session, " ".join("%d" % v for v in state.cost)))
@@ -1024,7 +1032,40 @@ def case_write_fault():
         case.wait_completions(session, 2)
         case.check_status(session, HALTED, code)
         case.expect_jobs(session, 0, 1)
-        case.expect_code(session, 1, jobs[session][1], code)
+        # records only for session 0, because session 1's record area holds no poison and
+        # session 2's averaged rows are written an SB at a time, with byte strobes
+        if session == 0:
+            case.expect_killed(session, 1, jobs[session][1], code)
+        else:
+            case.expect_code(session, 1, jobs[session][1], code)
+        case.expect_flushed(session, 2, jobs[session][2])
+    return case
+
+
+def case_write_fault_mid_record():
+    """SLVERR on beat 12 of SB 1's record and DECERR on beat 20 of SB 2's record, each in
+    its own session, so that the faulted record is left partly written."""
+    case = Case("write_fault_mid_record", 58)
+    rng = case.rng
+    ref = smooth(rng, 128, 192, 8)
+    faults = {0: (1, 12, SLVERR), 1: (2, 20, DECERR)}
+    jobs = {}
+    for session, (sb_index, beat, resp) in faults.items():
+        case.add_session(session)
+        jobs[session] = [case.make_job(session, shifted(rng, ref, n + session, -1, 8), ref,
+                                       range_x=16, range_y=8) for n in range(3)]
+        case.emit("injectw", jobs[session][1].record_addr + model.RECORD_BYTES * sb_index
+                  + 32 * beat, resp)
+        for job in jobs[session]:
+            case.put_job(session, job)
+        case.ring(session)
+    case.enable()
+    for session in faults:
+        case.wait_state(session, HALTED)
+        case.wait_completions(session, 2)
+        case.check_status(session, HALTED, model.WRITE_ERROR)
+        case.expect_jobs(session, 0, 1)
+        case.expect_killed(session, 1, jobs[session][1], model.WRITE_ERROR)
         case.expect_flushed(session, 2, jobs[session][2])
     return case
 
@@ -2480,6 +2521,7 @@ CASES = {"smoke": case_smoke, "perf_single_session": case_perf_single_session,
          "abort_between_quanta": case_abort_between_quanta,
          "fault_mid_quantum": case_fault_mid_quantum,
          "write_fault": case_write_fault,
+         "write_fault_mid_record": case_write_fault_mid_record,
          "completion_write_fault": case_completion_write_fault,
          "desc_fetch_fault": case_desc_fetch_fault,
          "slow_neighbour": case_slow_neighbour,
