@@ -14,8 +14,9 @@ Each finding was worked through as a concrete case on shared state, full
 queues, errors or resets in mid-operation, or as a recomputed budget, and the
 architecture was then fixed. Rows 12 to 15 come from a second pass over the
 fixed architecture, and rows 16 to 19 from grant-by-grant checking of the
-scheduler and review of the fault path in later work. The fixes are part of ``interface.rst`` and
-``architecture.rst``.
+scheduler and review of the fault path in later work, and rows 20 to 24
+from a later review of the kill state, the flush path and the checks of the
+testbench. The fixes are part of ``interface.rst`` and ``architecture.rst``.
 
 The table below gives each failing case, its severity, the fix and the test
 or run that covers it.
@@ -213,6 +214,76 @@ or run that covers it.
      - Top-level tests fault_after_resume and write_fault_after_resume
        (fail on the design before the fix), and the fault order cases of
        the AXI port unit test (pass)
+
+   * - 20
+     - Jobs 12 to 15 of a session are in flight. Job 12 faults, so jobs 12
+       to 15 are killed, and a read of job 14 is held by the slave. After
+       RESUME job 16 runs and job 17 faults, and that kill replaced the AXI
+       port's one kill range per session, while the descriptor engine had
+       cleared its own at RESUME. Job 14's held read then returned SLVERR
+       before its completion was issued, a new kill started at job 14, and
+       the healthy job 16 completed FLUSHED. The same happened to a transfer
+       still outstanding after 64 later jobs.
+     - High
+     - The descriptor engine keeps a killed bit and a job-end code in each
+       job slot until the slot is admitted again, and the AXI port reads
+       these bits and keeps no range. A write fault of the job whose
+       completion was issued last is marked as a completion fault. A
+       session's descriptor fetch waits while the port holds a fault of it.
+       Every transfer must be answered before 256 later jobs of its session
+       are admitted (``interface.rst`` section 7.5).
+     - Top-level tests late_fault_killed_job and late_fault_two_resumes
+       (fail on the design before the fix), the late-fault and reset cases
+       of the descriptor engine and AXI port unit tests, and
+       ``formal-desc-killed``
+   * - 21
+     - Sessions 9 to 12 each have two killed jobs whose job-ends wait on
+       the flush path. Flushes were served lowest session first, in the
+       order 9, 9, 10, 12, so a run of kills in low sessions could hold
+       back a high session's reset without a bound.
+     - Medium
+     - Flushes are served round robin from the session after the last one
+       served.
+     - Flush order case of the descriptor engine unit test (fails on the
+       design before the fix), ``a_flush_round_robin`` and
+       ``a_flush_wait``, and ``formal-desc-flush``
+   * - 22
+     - A session is aborted, reset or takes a read fault while its granted
+       quantum's first SB waits at the descriptor engine's output, because
+       the slave holds the session's reads. The quantum stayed open until
+       the pipeline took the killed SB and then ended with 1 SB counted,
+       so the session was charged for a search it never made and no other
+       grant was made meanwhile.
+     - Medium
+     - An SB that waits at the engine's output when its job is killed ends
+       the quantum at once and is not counted. It still leaves through the
+       output, so the next grant waits until the pipeline takes it.
+     - Top-level tests open_quantum_kill (fails on the design before the
+       fix) and open_quantum_kill_busy, and the quantum-end case of the
+       descriptor engine unit test
+   * - 23
+     - The firewall refuses the record write of an SB whose record area
+       lies outside the session's windows, so nothing is written. The tie
+       cover group took only the poison pattern as unwritten, counted the
+       zeros of the unloaded area as a differing record, and had already
+       sampled that SB's ties.
+     - Low
+     - ``cg_tie`` reads each record area when its token enters the result
+       writer and compares beat by beat at the end of the run. A beat that
+       differs and was written fails the case, and ties are sampled only
+       for SBs whose whole record matches.
+     - Every top-level case, and ``make isolation`` (185 SBs, none
+       differing)
+   * - 24
+     - A record write takes DECERR on one middle beat. Section 5.5 allows
+       that record to be partly written, but the model check range-checked
+       it as a whole record and failed a correct design.
+     - Low
+     - The testbench lists every write beat that took an error response,
+       and the check exempts exactly the record that holds such a beat, of
+       a job that completes with WINDOW_FAULT or WRITE_ERROR.
+     - Top-level test write_fault_mid_record, the record check cases of
+       the model self-test
 
 2 Review of the block center rule
 =================================
