@@ -556,6 +556,9 @@ it was stopped.
 The bins that ``make test`` does not hit are named in the table below,
 which ``make coverage-report`` reads (section 2). No long run is known to
 hit them, so each row is an open hole, with the test that would close it.
+``open_quantum_kill`` hits the two early quantum ends of ``cg_quantum``
+(ABORT and session reset before the first SB is accepted), which this table
+listed before.
 
 .. list-table::
    :header-rows: 1
@@ -563,11 +566,6 @@ hit them, so each row is an open hole, with the test that would close it.
 
    * - Bins
      - Reason and the test that closes them
-   * - ``cg_quantum.cp_empty.abort``, ``cg_quantum.cp_empty.reset``
-     - No quantum of the short cases was ended by an ABORT or a session
-       reset before its first SB was accepted. An ABORT and, in a second
-       run, a session reset written between a grant and the first
-       acceptance of a long job close them.
    * - ``cg_abort.x_kill.reset_x_same``
      - Every session reset of the short cases met the interpolator idle or
        busy with another session. A reset written in the middle of a long
