@@ -309,6 +309,12 @@ module mme_axi_wr
     end
   end
 
+  // The FIFO's data is not reset, so WLAST is forced low outside a beat to
+  // leave reset with every control output known.
+  logic w_out_last;
+
+  assign m_axi_wlast_o = m_axi_wvalid_o && w_out_last;
+
   assign w_push_data.data = beat_in.data;
   assign w_push_data.strb = beat_in.strb;
   assign w_push_data.last = beat_last;
@@ -325,7 +331,7 @@ module mme_axi_wr
       .in_data_i  (w_push_data),
       .out_valid_o(m_axi_wvalid_o),
       .out_ready_i(m_axi_wready_i),
-      .out_data_o ({m_axi_wdata_o, m_axi_wstrb_o, m_axi_wlast_o}),
+      .out_data_o ({m_axi_wdata_o, m_axi_wstrb_o, w_out_last}),
       .count_o    ()
   );
 

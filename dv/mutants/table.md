@@ -76,7 +76,7 @@ proved equivalent while listed so, or survives while waived.
 
 | Id | Unit | Location | Class | Old text | New text | Test | Result |
 |----|------|----------|-------|----------|----------|------|--------|
-| 1 | axi_port | rtl/axi_port/mme_axi_wr.sv:417 | control | `wr_rsp_valid_o[w] = drop_send && (order_head.client == WrClientW'(w));` | `wr_rsp_valid_o[w] = drop_send && (order_head.client != WrClientW'(w));` | test-axi_port | killed |
+| 1 | axi_port | rtl/axi_port/mme_axi_wr.sv:423 | control | `wr_rsp_valid_o[w] = drop_send && (order_head.client == WrClientW'(w));` | `wr_rsp_valid_o[w] = drop_send && (order_head.client != WrClientW'(w));` | test-axi_port | killed |
 | 2 | common | rtl/common/mme_ctrl_pkg.sv:106 | control | `if (kill_valid && kill_hits(kill, token.job.session, token.job.job_seq)) begin` | `if (kill_valid \|\| kill_hits(kill, token.job.session, token.job.job_seq)) begin` | test-common | killed by a new test |
 | 3 | desc | rtl/desc/mme_desc.sv:195 | datapath | `found   = 1'b0;` | `found   = 1'b1;` | test-desc | killed |
 | 4 | frac | rtl/frac/mme_frac_window.sv:306 | datapath | `load_q[s].block_x <= load_q[s-1].block_x;` | `load_q[s].block_x <= load_q[s+1].block_x;` | test-frac | waived, see section 5 |
