@@ -8,7 +8,7 @@ module mme_frac
   import mme_pkg::*;
   import mme_frac_pkg::*;
 #(
-    parameter int unsigned InterpLatency = 8
+    parameter int unsigned InterpLatency = InterpPipeLatency
 ) (
     input logic clk_i,
     input logic rst_ni,
