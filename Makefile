@@ -342,19 +342,30 @@ ORFS       = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
              DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=$(1) WORK_HOME=$(CURDIR)/$(SYN_DIR) \
              MME_SESSIONS=$(SESSIONS) NUM_CORES=$(JOBS)
 ORFS_SUMMARY = $(SYN_DIR)/reports/asap7/mme_$(1)/base/mme_$(2)_timing.txt
+SYN_NETLIST  = $(SYN_DIR)/results/asap7/mme_$(1)/base/1_2_yosys.v
+SYN_BORDER   = $(SYN_DIR)/results/asap7/mme_$(1)/base/mme_interface.v
+# slow-corner Liberty files of the standard cells and the RAM macros
+SYN_LIB_DIR  = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYN_CELLS   := AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
+               SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz
+SYN_MACROS  := fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64
+SYN_LIBS     = $(foreach l,$(SYN_CELLS),$(SYN_LIB_DIR)/asap7sc7p5t_$(l)) $(foreach m,$(SYN_MACROS),$(SYN_LIB_DIR)/$(m).lib)
+STA         ?= sta
 # One README row per build from its timing summary. A missing summary, a
 # missing line or a line of no known form prints no row and fails.
 SYN_BUILD    = $(1)$(if $(SESSIONS), at $(SESSIONS) sessions)
-SYN_TARGET   = UNIT=$(1)$(if $(SESSIONS), SESSIONS=$(SESSIONS))
+SYN_TARGET   = $(if $(filter-out top,$(1)), UNIT=$(1))$(if $(SESSIONS), SESSIONS=$(SESSIONS))
 SYN_ROW      = awk -v unit="$(call SYN_BUILD,$(1))" -v target="$(call SYN_TARGET,$(1))" \
                  '$$1 == "WC" && $$2 == "max" && $$3 == "slack" && NF == 5 { slack = sprintf("%+.1f ps", $$4); next } \
                  $$1 == "WC" && $$2 == "max" && $$3 ~ /^(from|to|levels)$$/ { next } \
                  $$1 == "between" || $$1 == "paths" && $$2 == "between" { next } \
+                 $$1 == "run" && $$2 == "time" || $$1 == "peak" && $$2 == "memory" { next } \
+                 $$1 == "internal" || $$1 == "interface" { next } \
                  $$1 ~ /^(cells|flops|macros|latches|loop|result)$$/ { n[$$1] = $$2; next } \
                  { bad = bad " " NR } \
                  END { if (bad != "" || slack == "" || !("cells" in n) || !("flops" in n) || !("macros" in n)) { \
                    print "FAIL synth " unit ": timing summary missing, incomplete or not parsed (lines" bad ")"; exit 1 } \
-                   printf "| %s | %s | %s | %s | %s | `make synth %s` |\n", \
+                   printf "| %s | %s | %s | %s | %s | `make synth%s` |\n", \
                    unit, slack, n["cells"], n["flops"], n["macros"], target }' \
                  $(call ORFS_SUMMARY,$(1),synth)
 
@@ -374,7 +385,7 @@ PNR_ROW      = awk -v unit="$(call SYN_BUILD,$(1))" -v target="$(call SYN_TARGET
                  END { if (bad != "" || !("WC max" in t) || !("BC max" in t) || !("WC min" in t) || !("BC min" in t) || \
                          drc == "" || open == "" || area == "" || util == "" || std == "") { \
                    print "FAIL pnr " unit ": timing summary missing, incomplete or not parsed (lines" bad ")"; exit 1 } \
-                   printf "| %s | %s | %s um2 | %s%% | %s | %s | %s | %s | %s | %s | `make pnr %s` |\n", \
+                   printf "| %s | %s | %s um2 | %s%% | %s | %s | %s | %s | %s | %s | `make pnr%s` |\n", \
                    unit, std, area, util, t["WC max"], t["BC max"], t["WC min"], t["BC min"], drc, open, target }' \
                  $(call ORFS_SUMMARY,$(1),final)
 
@@ -402,7 +413,7 @@ pnr: $(addprefix pnr-,$(PNR_UNITS))
 flow-home:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "FAIL: FLOW_HOME does not hold the OpenROAD flow"; exit 1; }
 
-$(addprefix synth-,$(LINT_UNITS)): synth-%: flow-home
+$(addprefix synth-,$(UNITS)): synth-%: flow-home
 	@mkdir -p $(BUILD)/syn && rm -f $(call ORFS_SUMMARY,$*,synth)
 	$(call ORFS,$*) synth > $(call SYN_DIR,$*).log 2>&1 || { tail -n 30 $(call SYN_DIR,$*).log; exit 1; }
 	timeout $(SYN_TIMEOUT) $(call ORFS,$*) RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=mme_timing run \
@@ -410,6 +421,33 @@ $(addprefix synth-,$(LINT_UNITS)): synth-%: flow-home
 	@cat $(call ORFS_SUMMARY,$*,synth)
 	@$(call SYN_ROW,$*)
 	@grep -q '^result *PASS' $(call ORFS_SUMMARY,$*,synth)
+
+# The whole design is synthesized bottom-up, because one flat run of mme_top
+# has not finished in the memory of these machines. The flow synthesizes the
+# top's own logic with every unit as a black box. OpenSTA then links it with
+# the interface netlist that make synth UNIT=<unit> wrote of each unit and
+# times the whole at the slow corner, paths between units included, while
+# paths between registers of one unit come from that unit's summary
+# (syn/timing.tcl, syn/top_timing.tcl). A missing netlist or summary fails.
+TOP_REPORTS = $(patsubst %/,%,$(dir $(call ORFS_SUMMARY,top,synth)))
+
+synth-top: flow-home
+	@missing=""; for u in $(UNITS); do test -s $(call SYN_BORDER,$$u) || missing="$$missing $$u"; done; \
+	test -z "$$missing" || { echo "FAIL synth-top: no interface netlist of$$missing, run make synth UNIT=<unit>"; exit 1; }
+	@mkdir -p $(BUILD)/syn && rm -f $(call ORFS_SUMMARY,top,synth) $(call SYN_NETLIST,top)
+	$(call ORFS,top) $(CURDIR)/$(call SYN_NETLIST,top) > $(call SYN_DIR,top).log 2>&1 || \
+	  { tail -n 30 $(call SYN_DIR,top).log; exit 1; }
+	@mkdir -p $(TOP_REPORTS)
+	MME_UNITS="$(UNITS)" MME_TOP_NETLIST=$(call SYN_NETLIST,top) \
+	  MME_UNIT_NETLISTS="$(foreach u,$(UNITS),$(call SYN_BORDER,$(u)))" \
+	  MME_UNIT_SUMMARIES="$(foreach u,$(UNITS),$(call ORFS_SUMMARY,$(u),synth))" \
+	  MME_LIBS="$(SYN_LIBS)" MME_SDC=syn/constraint.sdc MME_REPORTS=$(TOP_REPORTS) \
+	  timeout $(SYN_TIMEOUT) $(STA) -no_splash -exit syn/top_timing.tcl >> $(call SYN_DIR,top).log 2>&1 || \
+	  { tail -n 30 $(call SYN_DIR,top).log; echo "FAIL synth-top: timing run"; exit 1; }
+	@cat $(call ORFS_SUMMARY,top,synth)
+	@$(call SYN_ROW,top)
+	@grep -q '^between units slack .* ps$$' $(call ORFS_SUMMARY,top,synth)
+	@grep -q '^result *PASS' $(call ORFS_SUMMARY,top,synth)
 
 $(addprefix pnr-,$(LINT_UNITS)): pnr-%: flow-home
 	@mkdir -p $(BUILD)/syn && rm -f $(call ORFS_SUMMARY,$*,final)
@@ -424,26 +462,27 @@ $(addprefix pnr-,$(LINT_UNITS)): pnr-%: flow-home
 # Gate level
 # ============================================================================
 
-# The netlists that make synth wrote for GL_UNITS replace their RTL in the
-# top-level simulator, which then runs the smoke case. For Verilator, yosys
-# maps each ASAP7 cell to the function of its Liberty description, and the
-# RAM macros take syn/fakeram_models.sv. gl-reset runs dv/gl/tb_gl_reset.sv
-# in Icarus on each netlist of GL_RESET_UNITS with the platform's cell models,
-# starting from X. A missing netlist fails. Neither target is part of CI.
-GL_UNITS       ?= result desc
-GL_RESET_UNITS ?= result sched desc
+# gl-top runs the smoke case once for each unit of GL_UNITS, with the netlist
+# that make synth wrote in place of that unit's RTL. For Verilator, yosys maps
+# each ASAP7 cell to the function of its Liberty description, and the RAM
+# macros take syn/fakeram_models.sv. Synthesis flattens unpacked array ports
+# into vectors, so the netlists of GL_ADAPTED units are renamed and sit behind
+# an adapter in dv/gl that keeps the RTL's ports. gl-reset runs
+# dv/gl/tb_gl_reset.sv in Icarus on each netlist of GL_RESET_UNITS with the
+# platform's cell models, starting from X. A missing netlist fails. Neither
+# target is part of CI.
+GL_UNITS       ?= $(UNITS)
+GL_RESET_UNITS ?= $(UNITS)
+GL_ADAPTED     := sched axi_port
 GL_BUILD       := $(BUILD)/gl
 GL_NETLIST      = $(BUILD)/syn/$(1)/results/asap7/mme_$(1)/base/1_2_yosys.v
-GL_LIB_DIR      = $(FLOW_HOME)/platforms/asap7/lib/NLDM
-GL_CELL_LIBS   := AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
-                  SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz
-GL_MACROS      := fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64
 GL_STDCELL      = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GL_MODELS      := $(foreach u,$(GL_UNITS),$(GL_BUILD)/mme_$(u)_gl.v)
-GL_RTL         := -f $(COMMON_F) $(foreach u,$(filter-out $(GL_UNITS),$(UNITS)),-f rtl/$(u)/$(u).f) \
-                  -f rtl/top/top.f $(GL_MODELS) syn/fakeram_models.sv
+# top-level sources with the netlist of one unit
+GL_RTL          = -f $(COMMON_F) $(foreach u,$(filter-out $(1),$(UNITS)),-f rtl/$(u)/$(u).f) \
+                  $(filter %_pkg.sv,$(shell cat rtl/$(1)/$(1).f)) -f rtl/top/top.f $(GL_BUILD)/mme_$(1)_gl.v \
+                  $(if $(filter $(1),$(GL_ADAPTED)),dv/gl/mme_$(1)_adapter.sv) syn/fakeram_models.sv
 
-.PHONY: gl gl-top gl-reset $(addprefix gl-reset-,$(GL_RESET_UNITS))
+.PHONY: gl gl-top gl-reset $(addprefix gl-top-,$(UNITS)) $(addprefix gl-reset-,$(UNITS))
 
 gl: gl-top gl-reset
 
@@ -452,17 +491,28 @@ $(foreach u,$(UNITS),$(eval $(GL_BUILD)/mme_$(u)_gl.v: $(call GL_NETLIST,$(u)) |
 
 $(GL_BUILD)/mme_%_gl.v:
 	@mkdir -p $(GL_BUILD)
-	$(YOSYS) -q -l $(GL_BUILD)/mme_$*_gl.log -p "$(foreach l,$(GL_CELL_LIBS),read_liberty -ignore_miss_func $(GL_LIB_DIR)/asap7sc7p5t_$(l);) \
-	  read_liberty -lib $(foreach m,$(GL_MACROS),$(GL_LIB_DIR)/$(m).lib); read_verilog $(call GL_NETLIST,$*); \
-	  hierarchy -check -top mme_$*; flatten; opt_clean; write_verilog -noattr $@"
+	$(YOSYS) -q -l $(GL_BUILD)/mme_$*_gl.log -p "$(foreach l,$(SYN_CELLS),read_liberty -ignore_miss_func $(SYN_LIB_DIR)/asap7sc7p5t_$(l);) \
+	  read_liberty -lib $(foreach m,$(SYN_MACROS),$(SYN_LIB_DIR)/$(m).lib); read_verilog $(call GL_NETLIST,$*); \
+	  hierarchy -check -top mme_$*; flatten; opt_clean; \
+	  $(if $(filter $*,$(GL_ADAPTED)),rename mme_$* mme_$*_netlist;) write_verilog -noattr $@"
 
-gl-top: $(GL_MODELS)
-	$(MAKE) --no-print-directory test-top-smoke COVERAGE=0 TOP_BUILD=$(GL_BUILD)/top TOP_RTL="$(GL_RTL)" \
-	  TOP_SOURCE="$(TOP_SOURCE) $(GL_MODELS) syn/fakeram_models.sv"
+# every unit is run even when an earlier one failed
+gl-top:
+	@mkdir -p $(GL_BUILD); status=0; for u in $(GL_UNITS); do \
+	  $(MAKE) --no-print-directory gl-top-$$u > $(GL_BUILD)/top-$$u.log 2>&1 \
+	    && echo "PASS gl-top-$$u" || { status=1; echo "FAIL gl-top-$$u (log $(GL_BUILD)/top-$$u.log)"; }; \
+	done; test $$status -eq 0
 
-gl-reset: $(addprefix gl-reset-,$(GL_RESET_UNITS))
+$(addprefix gl-top-,$(UNITS)): gl-top-%: $(GL_BUILD)/mme_%_gl.v
+	$(MAKE) --no-print-directory test-top-smoke COVERAGE=0 TOP_BUILD=$(GL_BUILD)/top-$* TOP_RTL="$(call GL_RTL,$*)" \
+	  TOP_SOURCE="$(TOP_SOURCE) $(GL_BUILD)/mme_$*_gl.v $(wildcard dv/gl/*.sv) syn/fakeram_models.sv"
 
-$(addprefix gl-reset-,$(GL_RESET_UNITS)): gl-reset-%: flow-home
+gl-reset:
+	@status=0; for u in $(GL_RESET_UNITS); do \
+	  $(MAKE) --no-print-directory gl-reset-$$u || status=1; \
+	done; test $$status -eq 0
+
+$(addprefix gl-reset-,$(UNITS)): gl-reset-%: flow-home
 	@test -f $(call GL_NETLIST,$*) || { echo "FAIL gl-reset-$*: no netlist of mme_$*, run make synth UNIT=$*"; exit 1; }
 	@mkdir -p $(GL_BUILD)
 	iverilog -g2012 -DGL_$(shell echo $* | tr a-z A-Z) -s tb_gl_reset -o $(GL_BUILD)/reset_$*.vvp dv/gl/tb_gl_reset.sv \

@@ -51,6 +51,13 @@ export ADDER_MAP_FILE       =
 # flat run of them does not fit in memory, so modules are kept.
 export SYNTH_HIERARCHICAL   ?= 1
 
+# The top is built bottom-up. Its own logic is synthesized flat with every
+# unit as a black box, and timing links the unit netlists under it.
+ifeq ($(UNIT),top)
+export SYNTH_BLACKBOXES     = $(addprefix mme_,$(MME_UNITS))
+export SYNTH_HIERARCHICAL   = 0
+endif
+
 # ============================================================================
 # Corners and macros
 # ============================================================================

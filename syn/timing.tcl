@@ -208,42 +208,6 @@ foreach corner $corners {
 }
 
 # ============================================================================
-# Paths between units
-# ============================================================================
-
-# In the whole design, the worst setup paths that start in one unit and end
-# in another are listed, among the worst paths to 5,000 endpoints. A unit is
-# the first level of the instance name, and ports and top-level cells count
-# as the top.
-proc unit_of {pin} {
-  set first [lindex [split [get_full_name $pin] /] 0]
-  return [expr {[string match u_* $first] && [string first / [get_full_name $pin]] > 0 ? $first : "top"}]
-}
-
-if {$::env(DESIGN_NAME) eq "mme_top"} {
-  set crossing 0
-  set path_ends [find_timing_paths -path_delay max -corner WC -group_path_count 5000 \
-    -endpoint_path_count 1 -unique_paths_to_endpoint]
-  foreach end $path_ends {
-    set pins [[$end path] pins]
-    while {[llength $pins] > 1 && [sta::is_clock [lindex $pins end-1]]} {
-      set pins [lrange $pins 0 end-1]
-    }
-    set launch_pin  [lindex $pins end]
-    set capture_pin [$end pin]
-    if {[unit_of $launch_pin] eq [unit_of $capture_pin]} {
-      continue
-    }
-    incr crossing
-    if {$crossing <= 10} {
-      puts $out [format "%-24s %.1f ps %s to %s" "between units $crossing" \
-        [sta::time_sta_ui [$end slack]] [get_full_name $launch_pin] [get_full_name $capture_pin]]
-    }
-  }
-  puts $out [format "%-24s %s of %s" "paths between units" $crossing [llength $path_ends]]
-}
-
-# ============================================================================
 # Combinational loops
 # ============================================================================
 
@@ -253,6 +217,69 @@ set loops [regexp -all -line {^\S} [exec cat $loop_report]]
 puts $out [format "%-24s %s" "loop report lines" $loops]
 if {$loops > 0} {
   incr failures
+}
+
+# ============================================================================
+# Interface netlist
+# ============================================================================
+
+# The linked netlists of every unit do not fit in the memory at hand, so the
+# whole design is timed from each unit's interface logic. Paths between
+# registers of the unit are timed here with the ports set false, and every
+# cell on a path from a data input or to an output is kept, together with
+# the cells its nets drive, so that every net keeps its load. The reset
+# input is left out, because it reaches every register and is not timed
+# before placement.
+if {$stage eq "synth"} {
+  set_false_path -from [all_inputs -no_clocks]
+  set_false_path -to [all_outputs]
+  set path_ends [find_timing_paths -path_delay max -corner WC -group_path_count 1]
+  if {[llength $path_ends] == 0} {
+    puts $out [format "%-24s no constrained path" "internal slack"]
+    incr failures
+  } else {
+    set end [lindex $path_ends 0]
+    set pins [[$end path] pins]
+    while {[llength $pins] > 1 && [sta::is_clock [lindex $pins end-1]]} {
+      set pins [lrange $pins 0 end-1]
+    }
+    puts $out [format "%-24s %.1f ps" "internal slack" [sta::time_sta_ui [$end slack]]]
+    puts $out [format "%-24s %s" "internal from" [get_full_name [lindex $pins end]]]
+    puts $out [format "%-24s %s" "internal to" [get_full_name [$end pin]]]
+  }
+
+  set inputs {}
+  foreach port [all_inputs -no_clocks] {
+    if {[get_full_name $port] ne "rst_ni"} {
+      lappend inputs $port
+    }
+  }
+  set keep [dict create]
+  foreach inst [concat [get_fanout -from $inputs -flat -only_cells] \
+      [get_fanin -to [all_outputs] -flat -only_cells]] {
+    set db_inst [sta::sta_to_db_inst $inst]
+    if {$db_inst ne "NULL"} {
+      dict set keep [$db_inst getName] $db_inst
+    }
+  }
+  foreach db_inst [dict values $keep] {
+    foreach iterm [$db_inst getITerms] {
+      set net [$iterm getNet]
+      if {$net eq "NULL" || [$iterm getIoType] ne "OUTPUT"} {
+        continue
+      }
+      foreach load [$net getITerms] {
+        dict set keep [[$load getInst] getName] [$load getInst]
+      }
+    }
+  }
+  foreach inst [[ord::get_db_block] getInsts] {
+    if {![dict exists $keep [$inst getName]]} {
+      odb::dbInst_destroy $inst
+    }
+  }
+  write_verilog $::env(RESULTS_DIR)/mme_interface.v
+  puts $out [format "%-24s %s" "interface cells" [dict size $keep]]
 }
 
 puts $out [format "%-24s %s" result [expr {$failures ? "FAIL" : "PASS"}]]
