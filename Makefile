@@ -467,10 +467,11 @@ $(addprefix pnr-,$(LINT_UNITS)): pnr-%: flow-home
 # each ASAP7 cell to the function of its Liberty description, and the RAM
 # macros take syn/fakeram_models.sv. Synthesis flattens unpacked array ports
 # into vectors, so the netlists of GL_ADAPTED units are renamed and sit behind
-# an adapter in dv/gl that keeps the RTL's ports. gl-reset runs
-# dv/gl/tb_gl_reset.sv in Icarus on each netlist of GL_RESET_UNITS with the
-# platform's cell models, starting from X. A missing netlist fails. Neither
-# target is part of CI.
+# an adapter in dv/gl that keeps the RTL's ports. Verilator takes at most
+# 40,000 tokens on a line, so wide port assignments are broken into lines.
+# gl-reset runs dv/gl/tb_gl_reset.sv in Icarus on each netlist of
+# GL_RESET_UNITS with the platform's cell models, starting from X. A missing
+# netlist fails. Neither target is part of CI.
 GL_UNITS       ?= $(UNITS)
 GL_RESET_UNITS ?= $(UNITS)
 GL_ADAPTED     := sched axi_port
@@ -494,7 +495,8 @@ $(GL_BUILD)/mme_%_gl.v:
 	$(YOSYS) -q -l $(GL_BUILD)/mme_$*_gl.log -p "$(foreach l,$(SYN_CELLS),read_liberty -ignore_miss_func $(SYN_LIB_DIR)/asap7sc7p5t_$(l);) \
 	  read_liberty -lib $(foreach m,$(SYN_MACROS),$(SYN_LIB_DIR)/$(m).lib); read_verilog $(call GL_NETLIST,$*); \
 	  hierarchy -check -top mme_$*; flatten; opt_clean; \
-	  $(if $(filter $*,$(GL_ADAPTED)),rename mme_$* mme_$*_netlist;) write_verilog -noattr $@"
+	  $(if $(filter $*,$(GL_ADAPTED)),rename mme_$* mme_$*_netlist;) write_verilog -noattr $@.tmp"
+	sed 's/ , / ,\n    /g' $@.tmp > $@ && rm $@.tmp
 
 # every unit is run even when an earlier one failed
 gl-top:
