@@ -15,8 +15,9 @@ testbench (``dv/tb``). The model and the tests are written from the
 specification alone. Expected records, completions and averaged planes come
 from the model, never from the design. The testbench drives APB4 through a
 bus-functional task, serves the AXI4 master from a memory model with
-per-session windows, random latency, reordering, interleaving, backpressure
-and error injection, and compares memory with the model after every case.
+per-session windows, random latency, reordering, interleaving, backpressure,
+SLVERR and DECERR injection and an option that answers EXOKAY in place of
+OKAY, and compares memory with the model after every case.
 The hardest units also have testbenches of their own in ``dv/unit``.
 
 Cases come from ``dv/tests/gen_cases.py``. ``make test`` runs every unit
@@ -246,8 +247,8 @@ table.
      - Session (32)
    * - ``cg_read``
      - First beat of every read burst, and every error beat
-     - Client × RRESP, client × burst length (1, 2 to 15, 16), a burst
-       that starts while another ID is in mid-burst
+     - Client × RRESP, client × burst length (1, 2 to 15), a burst that
+       starts while another ID is in mid-burst
    * - ``cg_write``
      - Every write response
      - Client × BRESP
@@ -325,11 +326,21 @@ ranking, its quadrant candidates, center A and the four quadrant centers by
 the per-quadrant rule of section 6.6, every partition's integer choice over
 the square of A, or of A and its quadrant's center, and the fractional steps
 of section 6.7 with the interpolation of section 6.8. LEFT and ABOVE come
-from this computation for the earlier SBs of the job. Ties are sampled
+from this computation for the earlier SBs of the job. Ties are found
 between the chosen vector and the next in the order, and in the candidate
-rankings between neighbours in the order. At the end of a run the monitor
-prints how many of the SBs it computed equal their record in memory bit for
-bit, as a check of the monitor itself.
+rankings between neighbours in the order.
+
+The computed record of each SB is compared with memory at the end of the
+run, one 32-byte beat at a time. The record area is read as the token enters
+the result writer, before any of its beats can be written, so a beat that
+still holds that content was not written. A beat that was written and
+differs from the computation prints a FAIL line with the SB, the centers of
+the computation and of the token, and every partition that differs, so the
+case fails. The ties of an SB are held until then and sampled only when its
+whole record equals the computation. An SB whose record the firewall
+refused, a write error cut short or a kill stopped therefore adds no bin.
+The monitor prints how many SBs it computed, how many equal their record,
+how many differ and how many records were not written in full.
 
 4.2 Bins left out
 -----------------
@@ -368,6 +379,20 @@ have no bin for them. The following table gives the reason for each.
      - A source burst holds one row of at most 64 samples from a column
        that is a multiple of 64, which is at most 128 bytes from a 32-byte
        boundary, so at most 4 beats (sections 5.2 and 7.3).
+   * - ``cg_read``
+     - Window fill or averaged reference burst of 16 beats, and so the
+       burst length of 16 of any client
+     - Both transfers may be split in any way that section 7.1 allows
+       (section 7.3), and no rule calls for 16 beats. An averaged reference
+       row spans at most 48 averaged samples, which is at most 4 beats, so
+       a burst of 16 beats would have to join rows that lie back to back in
+       memory. A window fill of 16 beats needs 512 bytes of one row or rows
+       back to back. The specification requires neither, so no case written
+       from it can force one. ``live_full_grant_wide_rows`` offers both
+       layouts, 10-bit rows of 512 samples and rows without a gap, and the
+       block issued no burst of 16 beats in it, in any other short case or
+       in ``make accept`` (10-bit rows of 640 samples at full range). The
+       monitor prints such a burst if it sees one.
    * - ``cg_quantum``
      - Quantum ended by its job running out of SBs, also with no SB
        accepted
@@ -379,12 +404,16 @@ have no bin for them. The following table gives the reason for each.
 5 Results
 =========
 
-The figures below were measured by ``make test`` with ``JOBS=6
-TEST_JOBS=6`` and ``make coverage-report`` on the design of this landing.
-All 49 runs of the suite passed (12 unit testbenches, the fractional search
-against the interpolator RTL, the model self-test and 35 short top-level
-cases), and every simulation wrote its data file. The
-following table gives the figures over ``rtl/``.
+The figures below were measured by ``make coverage-report`` on the design
+of this landing, after every run of ``make test`` was made through its own
+target with coverage on. The top-level simulator was built once with
+``make top-build JOBS=2``, each unit testbench, ``test-frac_interp`` and the
+model self-test ran one at a time, and the 42 short top-level cases ran
+through ``make test-top-<case>``, two at a time. ``make test`` as a whole
+was not run. All 56 runs passed (12 unit testbenches, the fractional search
+against the interpolator RTL, the model self-test and 42 short top-level
+cases), and every simulation wrote its data file. The following table gives
+the figures over ``rtl/``.
 
 .. list-table::
    :header-rows: 1
@@ -412,12 +441,15 @@ following table gives the figures over ``rtl/``.
      - 88.1%
    * - Cover group bins
      - every bin
-     - 387 of 543
-     - 71.3%
+     - 537 of 540
+     - 99.4%
 
 Both goals for lines and branches are met, by every unit on its own as
-well. The cover point goal is not met. The 156 bins that were not hit are
-named in section 5.2, so ``make coverage-report`` passes.
+well. The cover point goal is not met. The 3 bins that were not hit are
+named in section 5.2, so ``make coverage-report`` passes. The line, branch
+and toggle figures equal those measured before the last seven cases of
+section 5.4 were added, because these cases reach no further line or
+branch.
 
 The following table gives each unit's figures.
 
@@ -531,62 +563,11 @@ hit them, so each row is an open hole, with the test that would close it.
 
    * - Bins
      - Reason and the test that closes them
-   * - ``cg_job.cp_session.session[1?]``, ``cg_job.cp_session.session[2?]``,
-       ``cg_job.cp_session.session[3?]``, ``cg_job.x_class.*``,
-       ``cg_irq.cp_session.raised[1?]``, ``cg_irq.cp_session.raised[2?]``,
-       ``cg_irq.cp_session.raised[3?]``
-     - The short cases use sessions 0 to 9 and few live ones. A short case
-       that rings every session once in each class closes them.
-   * - ``cg_job.x_mode.*``
-     - The short cases do not run these FAMILY × BD10 × QUARTER_STOP
-       modes. A short case with one small job for each of the 16 modes
-       closes them.
-   * - ``cg_entry.x_phase_x.bilinear_x_phase[3]``,
-       ``cg_entry.x_phase_x.bilinear_x_phase[4]``,
-       ``cg_entry.x_phase_y.bilinear_x_phase[3]``,
-       ``cg_entry.x_phase_y.bilinear_x_phase[5]``
-     - The bilinear jobs of the short cases do not report these phases. A
-       bilinear job on a frame moved by a fractional offset closes them.
-   * - ``cg_rule.cp_rule.src_stride``, ``cg_rule.cp_rule.ref_stride``,
-       ``cg_rule.cp_rule.avg_stride``
-     - ``bad_desc_after_valid`` breaks the alignment rule and not the
-       stride rule. A stride that is aligned but too small closes each.
-   * - ``cg_read.cp_resp.decerr``, ``cg_read.cp_resp.exokay``,
-       ``cg_read.x_error.*``, ``cg_write.cp_resp.decerr``,
-       ``cg_write.x_error.*``
-     - The memory model injects only SLVERR, on the address that a case
-       names, and never returns EXOKAY. DECERR injections, an EXOKAY
-       option in the memory model and SLVERR on a coarse and a window read
-       close them.
-   * - ``cg_read.cp_len.full``, ``cg_read.x_len.coarse_full``,
-       ``cg_read.x_len.window_full``
-     - No coarse or window read of the short cases was a burst of 16
-       beats. The specification allows 1 to 16 beats, so these bins stay
-       until a case shows whether the block issues such bursts.
-   * - ``cg_command.*``
-     - Software reads STATE before few of its commands, so most commands
-       are crossed with no known state. CMD with several bits or none set
-       and a refused command are not stimulated. A register case that gives
-       every command in every state and reads STATE first closes them.
-   * - ``cg_apb.cp_idle_reg.refused``, ``cg_apb.x_access.read_session_error``,
-       ``cg_apb.x_access.write_unmapped_error``
-     - Not stimulated. A register access case that writes a RW-idle
-       register of a running session, reads an empty session offset and
-       writes an unmapped address closes them.
-   * - ``cg_completion.x_status.read_error_some``,
-       ``cg_completion.x_status.flushed_some``
-     - In the short cases no read fault came after a record of its job was
-       written, and no flushed job had started a record. A read fault late
-       in a long job closes them.
    * - ``cg_quantum.cp_empty.abort``, ``cg_quantum.cp_empty.reset``
      - No quantum of the short cases was ended by an ABORT or a session
        reset before its first SB was accepted. An ABORT and, in a second
        run, a session reset written between a grant and the first
        acceptance of a long job close them.
-   * - ``cg_grant.x_rule.live_token_x_full``
-     - No grant of 8 SBs went to a live session with a cap token. A live
-       session with a cap bucket of 8 whole SBs (DEPTH 8) and a job of 8
-       SBs or more closes it.
    * - ``cg_abort.x_kill.reset_x_same``
      - Every session reset of the short cases met the interpolator idle or
        busy with another session. A reset written in the middle of a long
@@ -664,3 +645,238 @@ once was not examined, because the bodies of the units are not read for
 the plan. ``cg_tie``'s own computation
 equalled the record in memory for every SB it computed in the three runs
 on the coverage build (1, 32 and 12 SBs).
+
+Seven more short cases were added for the holes that section 5.2 listed
+before them. They are short cases of ``make test`` as well, and every one
+passed on the coverage build. Run two at a time on the shared 8-core
+machine (load average about 23), they took 178 s of wall time together, or
+73 s of simulator CPU time, which adds about a minute and a half to ``make
+test`` with ``TEST_JOBS=2``. The bins below were read from the data file
+of each case alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - Case
+     - Stimulus
+     - Bins hit that section 5.2 listed as holes
+   * - ``every_session_and_mode``
+     - Every session rung once as VoD and once as live. Sessions 0 to 15
+       search one SB as VoD in the 16 modes of FAMILY, BD10 and
+       QUARTER_STOP, and the other 48 jobs write back the averaged plane of
+       a 16×16 frame.
+     - ``cg_job`` sessions 10 to 31, every session × class pair, the 16
+       modes, ``cg_irq`` sessions 10 to 31
+   * - ``bilinear_fraction_phases``
+     - Three bilinear jobs of 2 SBs whose source is the reference predicted
+       at (19, 13), (−4, 19) and (13, −12) in eighth pel
+     - ``cg_entry`` bilinear phases 3 and 4 in x, 3 and 5 in y
+   * - ``stride_rules``
+     - Three 10-bit descriptors 128 samples wide whose source, reference or
+       averaged stride is a multiple of 32 below the row (224, 224 and 32
+       bytes), each followed by RESUME
+     - ``cg_rule`` the three stride rules
+   * - ``read_write_responses``
+     - EXOKAY for every OKAY response. In eight sessions DECERR on a
+       descriptor, a source row, the first beat of every reference row and
+       of every averaged reference row, an averaged row and every beat of a
+       record, and SLVERR on the first beat of every reference row and of
+       every averaged reference row. A ninth session runs two clean jobs.
+     - ``cg_read`` DECERR and EXOKAY, each × every client, SLVERR × window
+       and coarse, ``cg_write`` DECERR, DECERR × both clients
+   * - ``commands_every_state``
+     - Each command, CMD of 0 and CMD with two or three bits set, each
+       after a read of STATE, in IDLE, in RUNNING (ENABLE at 0 holds the
+       grants), in HALTED (after an ABORT and after a bad descriptor) and in
+       RESETTING (the memory holds the source read for 30,000 cycles).
+       RW-idle writes in RUNNING and RESETTING, a read of an empty session
+       offset and writes of unmapped addresses.
+     - Every bin of ``cg_command``, ``cg_apb`` RW-idle write refused, session
+       read refused, unmapped write refused
+   * - ``late_faults``
+     - SLVERR on the source row of SB 7 of a job of 8 SBs. SLVERR on the
+       completion write of a job of 1 SB, held by the memory for 30,000
+       cycles while the next job, of 8 SBs, writes records.
+     - ``cg_completion`` READ_ERROR and FLUSHED with records
+   * - ``live_full_grant_wide_rows``
+     - A live session with DEPTH 8 and a full cap bucket runs a 10-bit job
+       of 8 SBs in one row of 512 samples. A VoD session runs 10-bit and
+       8-bit frames 64 samples wide whose reference rows and averaged rows
+       lie back to back in memory.
+     - ``cg_grant`` live with a token × 8 SBs. No read burst of 16 beats
+       (section 4.2).
+
+The record in ``read_write_responses`` takes DECERR on every beat because
+the model check reads a record as a whole. A record that is partly written
+after an error, which section 5.5 of ``interface.rst`` allows, would fail
+its range check on the entries left unwritten.
+
+5.5 Held responses
+------------------
+
+The AXI memory model can hold the responses of chosen addresses. A hold names
+an address range, or one window of a session as the case script set it, and
+whether it holds read data, write responses or both. A transaction is caught
+when its address is accepted and its first address lies in the range. Its
+response becomes due after the given number of cycles or, with 0 cycles, 1 to 8
+cycles after the script releases the hold, and then leaves under the usual
+random backpressure. Data and response code are those the
+transaction would have had unheld, so an injected SLVERR comes back at the
+release. Up to eight holds can be armed at once, and a release disarms its hold.
+
+A held response cannot stall a case silently. A wait for a hold to catch its
+transactions fails at its time-out, the cycle watchdog prints every hold with
+what it still holds before it stops the run, and a run whose script ends while
+a hold still holds a transaction fails. The following table gives the script
+commands.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 34 52
+
+   * - Command
+     - Fields
+     - Effect
+   * - ``hold``
+     - Hold, kind, first and last address, cycles
+     - Arms the hold for the range. Kind 1 holds read data, 2 write
+       responses and 3 both.
+   * - ``holdwin``
+     - Hold, kind, session, window, cycles
+     - The same for the range of one window of a session
+   * - ``release``
+     - Hold
+     - Returns what the hold holds and disarms it
+   * - ``holdwait``
+     - Hold, count, time-out
+     - Waits until the hold has caught the count, and fails after the
+       time-out
+   * - ``held``
+     - Hold, count
+     - Fails unless the hold still holds at least the count
+
+The older ``holdr`` command, which returns held reads together with a trigger
+read, is kept for the cases of section 5.4.
+
+The top-level simulator binds a probe to the grant, quantum end and token ports
+of the descriptor engine (``dv/tb/tb_mme_quantum_probe.sv``), in every build.
+The ``waitopen`` command waits until a quantum of a session has been open for a
+given number of cycles with none of its SBs handed on, and fails at its
+time-out. ``emptyend`` prints how many SBs the session's last quantum reported
+as accepted and, when its second field is 1, fails unless that was none.
+``+quantum_trace`` prints every grant, SB token and quantum end.
+
+5.6 Late faults and open quanta
+-------------------------------
+
+Four short cases use the holds. The late-fault cases follow section 9.2 and
+R9 and R11 of section 10.1, with the expected completions from the model's
+``SessionKills``, which applies faults, aborts and resumes in order and leaves
+a fault of a killed job without effect. The open-quantum cases reach a granted
+quantum before its first SB is taken, which the cases of section 5.4 did not.
+The following table gives the cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 44 32
+
+   * - Case
+     - Stimulus
+     - Checks
+   * - ``late_fault_killed_job``
+     - Jobs k to k + 3 are killed by SLVERR on job k's first source row
+       while job k + 2's first source row, also SLVERR, is held. After RESUME
+       job k + 4 runs and job k + 5 takes a read fault. Job k + 2's read is
+       then released before its completion is issued.
+     - Every completion and record against the model, job k + 4 exact,
+       HALTED with READ_ERROR, and a further job after RESUME
+   * - ``late_fault_two_resumes``
+     - Jobs k to k + 2 killed in the same way. Job k + 3 faults after the
+       first RESUME. After the second, job k + 4 runs and job k + 5 faults,
+       and only then is job k + 2's read released.
+     - Job k + 4 exact, every other completion against the model, IDLE after
+       a third RESUME
+   * - ``open_quantum_kill``
+     - A session searching alone has every read of its frame window held,
+       so a quantum of its 8-SB job stays open with no SB taken. It is
+       aborted, reset and faulted (SLVERR on the held first source row) in
+       three rounds. Five sessions then run a job each at once, with the
+       killed session's completion write held 300 cycles and a neighbour's
+       reads 500 cycles.
+     - Completion codes, no completion after RESET, RESETTING while the
+       held reads are outstanding, HEAD and CPL_COUNT 0 after it, the window
+       reached (``waitopen``), the quantum ended with no SB (``emptyend``
+       strict), and every record of the five jobs exact, which needs the
+       partition and the source slots back
+   * - ``open_quantum_kill_busy``
+     - The three rounds of ``open_quantum_kill``, each with another
+       session's job of 3 SBs ahead of the held one and the kill given while
+       its second SB is in fractional search
+     - The same, with the other session's records exact and the quantum end
+       only printed
+
+In ``open_quantum_kill_busy`` the ABORT, the RESET and the fault each met the
+interpolator busy with the other session (``cg_abort`` bins
+``aborted_x_other``, ``reset_x_other`` and ``fault_x_other``). A case that
+stops on ``$fatal`` leaves no data file, so a failing case adds no bins.
+
+5.5 Kill state and flush order
+------------------------------
+
+The rules of section 9.2 of ``interface.rst`` on faults of killed jobs, and
+the flush order of section 9.1, are checked in the descriptor engine and the
+AXI port on their own, as the following table shows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Check
+     - What it covers
+   * - ``make test-desc``, late faults
+     - Session 7 runs four jobs, the third takes a read fault while the last
+       two wait for their completions, and after RESUME two more jobs run and
+       the last of them faults. A read fault of the first killed job and a
+       record write fault of the second arrive before RESUME, after it, after
+       the new jobs are issued, after the later kill, and after every
+       completion. None of them makes a kill, and the new jobs keep their own
+       outcome. A completion write fault of a killed job halts the session
+       and flushes the job after it.
+   * - ``make test-desc``, session reset
+     - The same faults during RESETTING, after it, and beside the first job
+       after it change nothing.
+   * - ``make test-desc``, flush order
+     - Four sessions with two aborted jobs each, none issued. No session
+       sends its second job-end before each other waiting session has sent
+       one.
+   * - ``make test-desc``, quantum end at a kill
+     - A session's first SB waits at the engine's output while the pipeline
+       takes no token, and ABORT ends the quantum with 0 SBs within 10
+       cycles, before the killed SB leaves.
+   * - ``make test-desc``, assertions
+     - ``a_killed_fault_no_kill`` checks in every cycle that a read or
+       record write fault of a job that a kill has covered, until its
+       sequence number is admitted again, makes no kill.
+       ``a_flush_wait`` checks the 33-cycle flush bound of section 9.1 of
+       ``interface.rst`` while the token stream is ready, and
+       ``a_flush_round_robin``, ``a_flush_service`` and ``a_flush_no_grant``
+       check the lemmas of ``formal-desc-flush`` at 32 sessions.
+   * - ``make test-axi_port``, fault order
+     - Faults of killed jobs, read faults of completed jobs, a kill of a
+       held fault and a completion issued while a record write fault is
+       held. A live job's fault always reaches the output, a write fault is
+       marked as a completion fault exactly when it belongs to the last
+       completion, and the pending slot of a session is held only while a
+       fault of it was raised.
+   * - ``make formal-desc-killed``
+     - The property of ``a_killed_fault_no_kill`` by k-induction at depth 4,
+       with four sessions and the watched job and session free.
+   * - ``make formal-desc-flush``
+     - With the token stream ready and four sessions, by k-induction at
+       depth 4: no grant is taken while a flush waits, a waiting flush sees
+       at most three flushes of other sessions picked before its own, and a
+       flush leaves the issue stage within four cycles of its pick. The
+       33-cycle bound is summed from these and the quantum bound by hand. A
+       direct proof of the cycle bound by k-induction at depth 8 did not
+       close (induction failed) and is not part of ``make formal``.

@@ -38,7 +38,7 @@ REG = dict(SCHED=0x00, LIVE_CAP=0x04, BW_RATE=0x08, BW_DEPTH=0x0C, OUT_LIMIT=0x1
 ID, VERSION, CTRL, STATUS, OUT_MIN, IRQ_STATUS, PERF_SB = 0x00, 0x04, 0x08, 0x0C, 0x10, 0x14, 0x18
 CMD_ABORT, CMD_RESET, CMD_RESUME = 1, 2, 4
 IDLE, RUNNING, HALTED, RESETTING = 0, 1, 2, 3
-SLVERR = 2
+SLVERR, DECERR = 2, 3
 
 # resetapb modes: memory side reset too, access started during reset
 WITH_MEMORY, DURING = 1, 2
@@ -240,11 +240,12 @@ class Case:
             value = sum(cost[4 * word + i] << (8 * i) for i in range(4))
             self.apbw(reg(session, "COST") + 4 * word, value)
 
-    def second_ring(self, session, ring_log2=4):
+    def second_ring(self, session, ring_log2=4, desc_base=None, cpl_base=None):
         """Move the rings of an idle session to fresh slots, as software does after a reset."""
         old = self.sessions[session]
-        state = model.Session(desc_base=old.desc_base + RING2_DESC,
-                              cpl_base=old.cpl_base + RING2_CPL, ring_log2=ring_log2,
+        desc_base = old.desc_base + RING2_DESC if desc_base is None else desc_base
+        cpl_base = old.cpl_base + RING2_CPL if cpl_base is None else cpl_base
+        state = model.Session(desc_base=desc_base, cpl_base=cpl_base, ring_log2=ring_log2,
                               cost=old.cost, windows=old.windows)
         self.sessions[session] = state
         self.tails[session] = 0
@@ -1912,6 +1913,187 @@ def case_write_fault_after_resume():
 
 
 # =============================================================================
+# Late faults of killed jobs
+# =============================================================================
+
+def expect_codes(case, session, kills, jobs):
+    """Expected completions of a session's jobs from the kill rules of the model."""
+    for index, job in jobs.items():
+        code = kills.code(index)
+        if code == model.OK:
+            case.expect_jobs(session, index, index + 1)
+        else:
+            case.expect_killed(session, index, job, code)
+
+
+def killed_batch(case, session, rng, ref, count=4):
+    """Jobs of one SB of 64 x 16. The first and the third take SLVERR on their first source
+    row, which the slave holds until hold 0 and hold 1 are released."""
+    jobs = {}
+    for number in range(count):
+        src = shifted(rng, ref, 3 - 2 * number, 1, 8)
+        job = case.make_job(session, src, ref, range_x=16, range_y=8, lam=16)
+        jobs[case.put_job(session, job)] = job
+    for hold, number in enumerate((0, 2)):
+        row = list(jobs.values())[number].src_addr
+        case.emit("inject", row, SLVERR)
+        case.emit("hold", hold, 1, row, row + 63, 0)
+    return jobs
+
+
+def kill_batch(case, session, kills, jobs):
+    """Ring the batch, let the third job's read be caught and every job be admitted, then
+    release the first job's fault."""
+    indices = sorted(jobs)
+    case.ring(session)
+    case.emit("holdwait", 1, 1, 0x20000)
+    case.emit("pollge", reg(session, "HEAD"), indices[-1] + 1, 0x20000)
+    for index in indices:
+        kills.admit(index)
+    case.emit("release", 0)
+    kills.fault(indices[0], model.READ_ERROR)
+    case.wait_state(session, HALTED, timeout=0x20000)
+    case.check_status(session, HALTED, model.READ_ERROR)
+    case.emit("held", 1, 1)
+
+
+def case_late_fault_killed_job():
+    """Jobs k to k + 3 are killed by a read fault of job k while a read of job k + 2 is held
+    by the slave. After RESUME job k + 4 runs and job k + 5 takes a read fault, which kills
+    jobs that do not include k to k + 3. The held read of job k + 2 then returns SLVERR
+    before its completion is issued. It belongs to a killed job, so it changes nothing
+    (sections 7.5 and 9.2, R11): job k + 4 completes with exact records."""
+    case = Case("late_fault_killed_job", 51)
+    rng = case.rng
+    session = 3
+    case.add_session(session, ring_log2=4)
+    case.enable()
+    ref = smooth(rng, 16, 64, 8)
+    kills = model.SessionKills()
+
+    # two healthy jobs first, so the killed ones sit in the middle of the ring
+    jobs = {}
+    for number in range(2):
+        job = case.make_job(session, shifted(rng, ref, number + 1, -1, 8), ref, range_x=16,
+                            range_y=8, lam=16)
+        jobs[case.put_job(session, job)] = job
+        kills.admit(number)
+    case.ring(session)
+    case.wait_completions(session, 2, timeout=0x20000)
+
+    # jobs k to k + 3 killed, with job k + 2's read held
+    batch = killed_batch(case, session, rng, ref)
+    jobs.update(batch)
+    kill_batch(case, session, kills, batch)
+
+    # job k + 4 healthy, job k + 5 faults on its first source row
+    healthy = case.make_job(session, shifted(rng, ref, -2, 1, 8), ref, range_x=16, range_y=8,
+                            lam=16)
+    healthy_index = case.put_job(session, healthy)
+    failing = case.make_job(session, shifted(rng, ref, 2, 2, 8), ref, range_x=16, range_y=8,
+                            lam=16)
+    failing_index = case.put_job(session, failing)
+    jobs.update({healthy_index: healthy, failing_index: failing})
+    case.emit("inject", failing.src_addr, SLVERR)
+    case.ring(session)
+    case.apbw(reg(session, "CMD"), CMD_RESUME)
+    kills.resume()
+    kills.admit(healthy_index)
+    kills.admit(failing_index)
+    kills.fault(failing_index, model.READ_ERROR)
+    case.wait_state(session, HALTED, timeout=0x20000)
+    case.emit("pollge", reg(session, "HEAD"), failing_index + 1, 0x100)
+
+    # the killed job's read returns SLVERR before its completion is issued
+    case.emit("held", 1, 1)
+    case.emit("apbshow", reg(session, "CPL_COUNT"))
+    case.emit("release", 1)
+    kills.fault(sorted(batch)[2], model.READ_ERROR)
+    case.wait_completions(session, failing_index + 1, timeout=0x40000)
+    case.check_status(session, HALTED, kills.error)
+    case.apbr(reg(session, "HEAD"), failing_index + 1)
+
+    # the session runs on after RESUME
+    case.apbw(reg(session, "CMD"), CMD_RESUME)
+    kills.resume()
+    last = case.make_job(session, shifted(rng, ref, 1, 2, 8), ref, range_x=16, range_y=8,
+                         lam=16)
+    last_index = case.put_job(session, last)
+    jobs[last_index] = last
+    kills.admit(last_index)
+    case.ring(session)
+    case.wait_completions(session, last_index + 1, timeout=0x40000)
+    case.wait_state(session, IDLE, timeout=0x20000)
+    case.check_status(session, IDLE, kills.error)
+    expect_codes(case, session, kills, jobs)
+    return case
+
+
+def case_late_fault_two_resumes():
+    """Jobs k to k + 2 are killed by a read fault of job k while a read of job k + 2 is held
+    by the slave. The session is resumed, job k + 3 takes a read fault and halts it again,
+    and it is resumed a second time. Job k + 4 runs and job k + 5 takes a read fault. Only
+    then does the held read of job k + 2 return SLVERR, with the session halted for a later
+    job. The fault of a killed job changes nothing after any number of resumes (section
+    9.2, R9 and R11): job k + 4 completes with exact records."""
+    case = Case("late_fault_two_resumes", 52)
+    rng = case.rng
+    session = 5
+    case.add_session(session, ring_log2=3)
+    case.enable()
+    ref = smooth(rng, 16, 64, 8)
+    kills = model.SessionKills()
+
+    # jobs k to k + 2 killed, with job k + 2's read held
+    jobs = killed_batch(case, session, rng, ref, count=3)
+    kill_batch(case, session, kills, jobs)
+
+    # first RESUME: job k + 3 takes a read fault
+    failing = case.make_job(session, shifted(rng, ref, -1, 1, 8), ref, range_x=16, range_y=8,
+                            lam=16)
+    failing_index = case.put_job(session, failing)
+    jobs[failing_index] = failing
+    case.emit("inject", failing.src_addr, SLVERR)
+    case.ring(session)
+    case.apbw(reg(session, "CMD"), CMD_RESUME)
+    kills.resume()
+    kills.admit(failing_index)
+    kills.fault(failing_index, model.READ_ERROR)
+    case.wait_state(session, HALTED, timeout=0x20000)
+    case.check_status(session, HALTED, kills.error)
+
+    # second RESUME: job k + 4 runs and job k + 5 takes a read fault
+    healthy = case.make_job(session, shifted(rng, ref, 2, -1, 8), ref, range_x=16, range_y=8,
+                            lam=16)
+    healthy_index = case.put_job(session, healthy)
+    second = case.make_job(session, shifted(rng, ref, -2, 2, 8), ref, range_x=16, range_y=8,
+                           lam=16)
+    second_index = case.put_job(session, second)
+    jobs.update({healthy_index: healthy, second_index: second})
+    case.emit("inject", second.src_addr, SLVERR)
+    case.ring(session)
+    case.apbw(reg(session, "CMD"), CMD_RESUME)
+    kills.resume()
+    kills.admit(healthy_index)
+    kills.admit(second_index)
+    kills.fault(second_index, model.READ_ERROR)
+    case.wait_state(session, HALTED, timeout=0x20000)
+    case.emit("pollge", reg(session, "HEAD"), second_index + 1, 0x100)
+
+    # the killed job's read returns SLVERR
+    case.emit("held", 1, 1)
+    case.emit("apbshow", reg(session, "CPL_COUNT"))
+    case.emit("release", 1)
+    kills.fault(sorted(jobs)[2], model.READ_ERROR)
+    case.wait_completions(session, second_index + 1, timeout=0x40000)
+    case.check_status(session, HALTED, kills.error)
+    case.apbw(reg(session, "CMD"), CMD_RESUME)
+    case.wait_state(session, IDLE, timeout=0x20000)
+    expect_codes(case, session, kills, jobs)
+    return case
+
+
+# =============================================================================
 # Kills that meet a busy interpolator or an open quantum
 # =============================================================================
 
@@ -2070,6 +2252,146 @@ def case_kill_behind_other_session():
 
 
 # =============================================================================
+# Kills of a granted quantum before its first SB is taken
+# =============================================================================
+
+OPEN_KILLS = ("abort", "reset", "fault")
+
+
+def open_quantum_kill(case, session, rng, frame, kill, busy=None, busy_job=None, strict=1):
+    """One job of eight SBs whose reads the slave holds, so that the pipeline fills with its
+    first SBs and a later quantum is granted with none of its SBs taken. The quantum is then
+    cut by ABORT, by RESET, or by SLVERR on the job's first source row, which the release
+    returns. With busy, another session's
+    job runs ahead of it and the kill comes after that job's first record is written, while
+    its next SB is in fractional search. A kill ends the quantum with no SB accepted
+    (section 8.1), which strict makes a check."""
+    job = case.make_job(session, shifted(rng, frame, 2, 1, 8), frame, range_x=16, range_y=8,
+                        lam=16)
+    index = case.put_job(session, job)
+    if kill == "fault":
+        case.emit("inject", job.src_addr, SLVERR)
+    case.emit("holdwin", 0, 1, session, 1, 0)
+    if busy is not None:
+        case.put_job(busy, busy_job)
+        case.emit("watch", *case.record_area(busy_job))
+        case.ring(busy)
+        case.emit("pollge", reg(busy, "HEAD"), case.tails[busy], 0x10000)
+    case.ring(session)
+    case.emit("holdwait", 0, 1, 0x10000)
+    case.emit("waitopen", session, 200, 0x10000)
+    # Integer refinement is slower than fractional search, so fractional search
+    # idles for a few hundred cycles after each SB. The kill waits until the
+    # next SB of the other session has entered it.
+    if busy is not None:
+        case.emit("waitwatch", 1, 0x20000)
+        case.emit("wait", 1500)
+        case.emit("waitopen", session, 0, 0x1000)
+
+    if kill == "abort":
+        case.apbw(reg(session, "CMD"), CMD_ABORT)
+        case.wait_state(session, HALTED, timeout=0x10000)
+        case.emit("release", 0)
+        case.wait_completions(session, index + 1, timeout=0x20000)
+        case.check_status(session, HALTED, model.ABORTED)
+        case.expect_killed(session, index, job, model.ABORTED)
+        case.apbw(reg(session, "CMD"), CMD_RESUME)
+        case.wait_state(session, IDLE, timeout=0x10000)
+    elif kill == "reset":
+        old_ring = case.sessions[session]
+        case.apbw(reg(session, "CMD"), CMD_RESET)
+        case.emit("held", 0, 1)
+        case.apbr(reg(session, "STATUS"), RESETTING, 3)
+        case.emit("release", 0)
+        case.wait_state(session, IDLE, timeout=0x20000)
+        case.apbr(reg(session, "HEAD"), 0)
+        case.apbr(reg(session, "CPL_COUNT"), 0)
+        case.apbr(reg(session, "STATUS"), IDLE, 0xF03)
+        slot = old_ring.cpl_base + 32 * (index % old_ring.entries)
+        case.emit("fence", slot, slot + 31)
+        case.expect_untouched(slot, 32)
+        case.second_ring(session, ring_log2=old_ring.ring_log2)
+    else:
+        case.emit("release", 0)
+        case.wait_state(session, HALTED, timeout=0x10000)
+        case.wait_completions(session, index + 1, timeout=0x20000)
+        case.check_status(session, HALTED, model.READ_ERROR)
+        case.expect_killed(session, index, job, model.READ_ERROR)
+        case.apbw(reg(session, "CMD"), CMD_RESUME)
+        case.wait_state(session, IDLE, timeout=0x10000)
+    case.emit("emptyend", session, strict)
+    if busy is not None:
+        case.wait_completions(busy, case.tails[busy], timeout=0x40000)
+
+
+def after_open_kills(case, session, others, rng):
+    """The killed session and four others each run a job at once, so that five sessions
+    share the four window partitions and the source slots. A partition or slot left behind
+    by a kill shows as a hang or a wrong record."""
+    frame = smooth(rng, 16, 128, 8)
+    for number, other in enumerate((session,) + others):
+        case.put_job(other, case.make_job(other, shifted(rng, frame, number - 2, 2, 8), frame,
+                                          range_x=16, range_y=8, lam=16))
+
+    # timed holds on the killed session's completion write and one neighbour's reads
+    case.emit("holdwin", 1, 2, session, 3, 300)
+    case.emit("holdwin", 2, 1, others[0], 1, 500)
+    for other in (session,) + others:
+        case.ring(other)
+    for other in (session,) + others:
+        case.wait_completions(other, case.tails[other], timeout=0x80000)
+        case.wait_state(other, IDLE, timeout=0x10000)
+    case.emit("holdwait", 1, 1, 0)
+    case.emit("holdwait", 2, 1, 0)
+
+
+def case_open_quantum_kill():
+    """A session searching alone is aborted, reset and faulted while its second quantum is
+    granted and its first SB not yet taken, because the slave holds every read of its frame
+    window. Each kill must end the quantum, complete the job with its code or none after
+    RESET, and leave the partition and source slot free for the next jobs."""
+    case = Case("open_quantum_kill", 53)
+    rng = case.rng
+    session, others = 6, (7, 8, 9, 10)
+    for number in (session,) + others:
+        case.add_session(number, ring_log2=3)
+    case.enable()
+    frame = smooth(rng, 16, 512, 8)
+    for kill in OPEN_KILLS:
+        open_quantum_kill(case, session, rng, frame, kill)
+    after_open_kills(case, session, others, rng)
+    for number in (session,) + others:
+        first = 0 if number != session else case.tails[number] - 1
+        case.expect_jobs(number, first, case.tails[number])
+    return case
+
+
+def case_open_quantum_kill_busy():
+    """The kills of open_quantum_kill, each given while another session's SB is in the
+    pipeline behind the first record of its job, so that the kill meets that session's SB
+    in fractional search. The other session's records stay exact."""
+    case = Case("open_quantum_kill_busy", 54)
+    rng = case.rng
+    session, busy, others = 11, 12, (13, 14, 15)
+    for number in (session, busy) + others:
+        case.add_session(number, ring_log2=3, sched=(8 << 8) if number == busy else None)
+    case.enable()
+    frame = smooth(rng, 16, 512, 8)
+    busy_frame = smooth(rng, 64, 192, 8)
+    for number, kill in enumerate(OPEN_KILLS):
+        busy_job = case.make_job(busy, shifted(rng, busy_frame, number - 1, 2, 8), busy_frame,
+                                 range_x=16, range_y=8, lam=16)
+        open_quantum_kill(case, session, rng, frame, kill, busy=busy, busy_job=busy_job,
+                          strict=0)
+    after_open_kills(case, session, (busy,) + others, rng)
+    case.expect_jobs(busy, 0, case.tails[busy])
+    for number in others:
+        case.expect_jobs(number, 0, case.tails[number])
+    case.expect_jobs(session, case.tails[session] - 1, case.tails[session])
+    return case
+
+
+# =============================================================================
 # Ties decided by the vertical component
 # =============================================================================
 
@@ -2099,6 +2421,371 @@ def case_candidate_ties_vy():
         case.wait_completions(session, 2)
         case.expect_jobs(session, 0, 2)
     return case
+
+
+# =============================================================================
+# Cover point cases
+# =============================================================================
+
+MODES = [(family, bd10, quarter_stop) for family in range(4) for bd10 in (0, 1)
+         for quarter_stop in (0, 1)]
+
+
+def fraction_moved(ref, vx, vy, family, bd):
+    """Frame whose every sample is the prediction of ref at vector (vx, vy), in eighth pel."""
+    margin = 16
+    height, width = ref.shape
+    padded = np.pad(ref, margin, mode="edge")
+    ix, fx, iy, fy = vx >> 3, vx & 7, vy >> 3, vy & 7
+    window = padded[margin + iy - 3:margin + iy + height + 4,
+                    margin + ix - 3:margin + ix + width + 4]
+    across = model.filter_rows(window, model.TAPS[family, fx], (1 << bd) - 1)
+    return model.filter_rows(across.T, model.TAPS[family, fy], (1 << bd) - 1).T
+
+
+def case_every_session_and_mode():
+    """Every session is rung once as VoD and once as live. Sessions 0 to 15 search one SB as
+    VoD, in the 16 modes of FAMILY, BD10 and QUARTER_STOP. The other jobs write back the
+    averaged plane of a 16 x 16 frame."""
+    case = Case("every_session_and_mode", 51)
+    rng = case.rng
+    frames = {bd: smooth(rng, 64, 64, bd) for bd in (8, 10)}
+    tiny = smooth(rng, 16, 16, 8)
+    for session in range(32):
+        case.add_session(session, ring_log2=1)
+    case.enable()
+    for live in (0, 1):
+        for session in range(32):
+            if live:
+                case.apbw(reg(session, "SCHED"), 1 | (session % 16) << 4)
+            if live or session >= 16:
+                case.put_job(session, case.make_job(session, tiny, tiny, search_en=0,
+                                                    avg_writeback=1))
+                continue
+            family, bd10, quarter_stop = MODES[session]
+            bd = 10 if bd10 else 8
+            ref = frames[bd]
+            src = shifted(rng, ref, session % 5 - 2, 1, bd)
+            case.put_job(session, case.make_job(session, src, ref, bd10=bd10, family=family,
+                                                quarter_stop=quarter_stop, range_x=8,
+                                                range_y=8, lam=16))
+        for session in range(32):
+            case.ring(session)
+        for session in range(32):
+            case.wait_completions(session, live + 1)
+    for session in range(32):
+        case.wait_state(session, IDLE)
+        case.apbr(reg(session, "IRQ_PENDING"), 1, 3)
+        case.expect_jobs(session, 0, 2)
+    return case
+
+
+def case_bilinear_fraction_phases():
+    """Bilinear jobs whose source is the reference moved by a fractional vector, so that the
+    reported phases are 3, 4 and 5 in x and in y."""
+    case = Case("bilinear_fraction_phases", 52)
+    rng = case.rng
+    case.add_session(0)
+    ref = smooth(rng, 64, 128, 8, cell=16)
+    for vx, vy in ((19, 13), (-4, 19), (13, -12)):
+        src = fraction_moved(ref, vx, vy, 3, 8)
+        case.put_job(0, case.make_job(0, src, ref, family=3, range_x=8, range_y=8, lam=4))
+    case.enable()
+    case.ring(0)
+    case.wait_completions(0, case.tails[0])
+    case.expect_jobs(0, 0, case.tails[0])
+    return case
+
+
+def case_stride_rules():
+    """Descriptors whose source, reference or averaged stride is aligned but shorter than a
+    row, one rule each. Each halts the session until RESUME."""
+    case = Case("stride_rules", 53)
+    rng = case.rng
+    case.add_session(0)
+    frame = smooth(rng, 64, 128, 10)
+    short = {"src_stride": 224, "ref_stride": 224, "avg_stride": 32}
+    for number, (field, stride) in enumerate(short.items()):
+        bad = case.make_job(0, shifted(rng, frame, number, 1, 10), frame, bd10=1, range_x=8,
+                            range_y=8)
+        setattr(bad, field, stride)
+        case.put_job(0, bad)
+    small = smooth(rng, 64, 64, 8)
+    case.put_job(0, case.make_job(0, shifted(rng, small, 2, 1, 8), small, range_x=8, range_y=8))
+    case.enable()
+    case.ring(0)
+    for done in range(1, len(short) + 1):
+        case.wait_state(0, HALTED)
+        case.wait_completions(0, done)
+        case.apbr(reg(0, "HEAD"), done)
+        case.check_status(0, HALTED, model.BAD_DESCRIPTOR)
+        case.expect_jobs(0, done - 1, done)
+        case.apbw(reg(0, "CMD"), CMD_RESUME)
+    case.wait_completions(0, case.tails[0])
+    case.wait_state(0, IDLE)
+    case.expect_jobs(0, case.tails[0] - 1, case.tails[0])
+    return case
+
+
+def case_read_write_responses():
+    """The memory answers EXOKAY instead of OKAY throughout. DECERR on a descriptor, a
+    source row, a window fill, an averaged reference row, an averaged row and a record,
+    and SLVERR on a window fill and an averaged reference row, each in its own session.
+    Session 8 runs clean jobs."""
+    case = Case("read_write_responses", 54)
+    rng = case.rng
+    case.emit("exokay", 1)
+    ref = smooth(rng, 64, 64, 8)
+    plan = [("desc", DECERR), ("source", DECERR), ("window", SLVERR), ("window", DECERR),
+            ("coarse", SLVERR), ("coarse", DECERR), ("avg", DECERR), ("record", DECERR)]
+    jobs = {}
+    for session, (transfer, resp) in enumerate(plan):
+        case.add_session(session)
+        job = case.make_job(session, shifted(rng, ref, session - 4, 2, 8), ref, range_x=8,
+                            range_y=8, avg_writeback=int(transfer == "avg"))
+        jobs[session] = job
+        case.put_job(session, job)
+        avg_rows = -(-job.height // 4)
+        if transfer == "desc":
+            case.emit("inject", case.sessions[session].desc_base, resp)
+        elif transfer == "source":
+            case.emit("inject", job.src_addr, resp)
+        elif transfer == "window":
+            for row in range(job.height):
+                case.emit("inject", job.ref_addr + row * job.ref_stride, resp)
+        elif transfer == "coarse":
+            for row in range(avg_rows):
+                case.emit("inject", job.ref_avg_addr + row * job.avg_stride, resp)
+        elif transfer == "avg":
+            case.emit("injectw", job.src_avg_addr + job.avg_stride, resp)
+        else:
+            # every beat of the record fails, so that no part of it is written
+            for beat in range(model.RECORD_BYTES // 32):
+                case.emit("injectw", job.record_addr + 32 * beat, resp)
+    clean = 8
+    case.add_session(clean)
+    for number in range(2):
+        case.put_job(clean, case.make_job(clean, shifted(rng, ref, number + 1, -2, 8), ref,
+                                          range_x=8, range_y=8, avg_writeback=1))
+    case.enable()
+    for session in range(len(plan) + 1):
+        case.ring(session)
+    for session, (transfer, resp) in enumerate(plan):
+        write = transfer in ("avg", "record")
+        code = model.WRITE_ERROR if write else model.READ_ERROR
+        case.wait_state(session, HALTED)
+        if transfer == "desc":
+            case.apbr(reg(session, "HEAD"), 0)
+            case.check_status(session, HALTED, code)
+            continue
+        case.wait_completions(session, 1)
+        case.check_status(session, HALTED, code)
+        case.expect_killed(session, 0, jobs[session], code)
+
+    # the descriptor is fetched again after RESUME
+    case.emit("clear", case.sessions[0].desc_base, 0)
+    case.apbw(reg(0, "CMD"), CMD_RESUME)
+    case.wait_completions(0, 1)
+    case.wait_state(0, IDLE)
+    case.expect_jobs(0, 0, 1)
+    case.wait_completions(clean, 2)
+    case.wait_state(clean, IDLE)
+    case.expect_jobs(clean, 0, 2)
+    case.emit("exokay", 0)
+    return case
+
+
+def case_commands_every_state():
+    """Every command, none and several bits in CMD, given in each state after a read of
+    STATE. The session is held RUNNING by ENABLE at 0 and RESETTING by a source read that
+    the memory holds. Refused register accesses go with them."""
+    case = Case("commands_every_state", 55)
+    rng = case.rng
+    session = 0
+    case.add_session(session)
+    frame = smooth(rng, 64, 64, 8)
+
+    def job():
+        return case.make_job(session, shifted(rng, frame, 1, 2, 8), frame, range_x=8,
+                             range_y=8)
+
+    def commands(state, error, values):
+        for value in values:
+            case.check_status(session, state, error)
+            case.apbw(reg(session, "CMD"), value, err=int(bin(value).count("1") > 1))
+
+    # idle: nothing happens, RESET passes through RESETTING
+    commands(IDLE, 0, (0, CMD_ABORT, CMD_RESUME, 3, 6))
+    case.check_status(session, IDLE)
+    case.apbw(reg(session, "CMD"), CMD_RESET)
+    case.wait_state(session, IDLE)
+
+    # running with grants held off, then ABORT
+    aborted = job()
+    case.put_job(session, aborted)
+    case.ring(session)
+    case.emit("pollge", reg(session, "HEAD"), 1, 0x10000)
+    commands(RUNNING, 0, (0, CMD_RESUME, 5, 7))
+    case.apbw(reg(session, "DESC_LO"), 0, err=1)
+    case.apbw(reg(session, "SCHED") + 0x40, 0, err=1)
+    case.check_status(session, RUNNING)
+    case.apbw(reg(session, "CMD"), CMD_ABORT)
+    case.wait_state(session, HALTED)
+    case.enable()
+    case.wait_completions(session, 1)
+    case.expect.put(case.cpl_addr(session, 0),
+                    model.completion_image(model.ABORTED, 0, aborted.tag, 0))
+
+    # halted: ABORT ignored, RESUME runs the session to idle
+    commands(HALTED, model.ABORTED, (0, CMD_ABORT, 3, 5))
+    case.check_status(session, HALTED, model.ABORTED)
+    case.apbw(reg(session, "CMD"), CMD_RESUME)
+    case.wait_state(session, IDLE)
+    case.check_status(session, IDLE, model.ABORTED)
+
+    # running again, then RESET
+    case.apbw(CTRL, 0)
+    killed = job()
+    case.put_job(session, killed)
+    case.ring(session)
+    case.emit("pollge", reg(session, "HEAD"), 2, 0x10000)
+    first_ring = case.sessions[session]
+    case.check_status(session, RUNNING, model.ABORTED)
+    case.apbw(reg(session, "CMD"), CMD_RESET)
+    case.wait_state(session, IDLE)
+    case.apbr(reg(session, "HEAD"), 0)
+    case.expect_untouched(case.cpl_addr(session, 1), 32)
+    case.second_ring(session)
+    case.enable()
+
+    # halted by a bad descriptor, then RESET
+    bad = job()
+    bad.magic = 0x44
+    case.put_job(session, bad)
+    case.ring(session)
+    case.wait_state(session, HALTED)
+    case.wait_completions(session, 1)
+    case.expect_jobs(session, 0, 1)
+    case.check_status(session, HALTED, model.BAD_DESCRIPTOR)
+    case.apbw(reg(session, "CMD"), CMD_RESET)
+    case.wait_state(session, IDLE)
+    case.second_ring(session, desc_base=first_ring.desc_base + 64 * first_ring.entries,
+                     cpl_base=first_ring.cpl_base + 32 * first_ring.entries)
+
+    # resetting while the memory holds the first source read for 30000 cycles
+    held = job()
+    case.put_job(session, held)
+    low, high = plane_range(held.src_addr, held.src_stride, held.height)
+    case.emit("holdr", low, high, 0, 0, 30000)
+    case.emit("watchr", low, high)
+    case.ring(session)
+    case.emit("waitwatch", 1, 0x10000)
+    case.apbw(reg(session, "CMD"), CMD_RESET)
+    commands(RESETTING, 0, (0, CMD_ABORT, CMD_RESET, CMD_RESUME, 3, 6))
+    case.apbw(reg(session, "CPL_LO"), 0, err=1)
+    case.apbw(reg(session, "DOORBELL"), 1, err=1)
+    case.check_status(session, RESETTING)
+    case.wait_state(session, IDLE)
+    case.apbr(reg(session, "HEAD"), 0)
+    case.expect_untouched(case.cpl_addr(session, 0), 32)
+
+    # an empty offset of a session block, and addresses that no register occupies
+    case.apbr(reg(session, "SCHED") + 0x14, 0, err=1)
+    case.apbr(reg(31, "SCHED") + 0xFC, 0, err=1)
+    case.apbw(0x0800, 1, err=1)
+    case.apbw(0x3000, 1, err=1)
+    case.apbw(reg(session, "SCHED") + 0xD0, 1, err=1)
+
+    # another session still runs a job
+    other = 1
+    case.add_session(other)
+    case.put_job(other, case.make_job(other, shifted(rng, frame, 2, 1, 8), frame, range_x=8,
+                                      range_y=8))
+    case.ring(other)
+    case.wait_completions(other, 1)
+    case.wait_state(other, IDLE)
+    case.expect_jobs(other, 0, 1)
+    return case
+
+
+def case_late_faults():
+    """A source read fault on the last SB of a job of 8 SBs, after records of the job were
+    started. The SLVERR response to job k's completion write is held by the memory while
+    job k + 1 writes records, so that job k + 1 is flushed with records started."""
+    case = Case("late_faults", 56)
+    rng = case.rng
+    wide = smooth(rng, 64, 512, 8)
+    small = smooth(rng, 64, 64, 8)
+    for session in (0, 1):
+        case.add_session(session, sched=8 << 8)
+
+    # read fault on SB 7 of 8
+    late = case.make_job(0, shifted(rng, wide, 3, 2, 8), wide, range_x=16, range_y=8)
+    after = case.make_job(0, shifted(rng, wide, -2, 1, 8), wide, range_x=16, range_y=8)
+    case.put_job(0, late)
+    case.put_job(0, after)
+    case.emit("inject", late.src_addr + 7 * 64, SLVERR)
+
+    # completion write fault of job k, held for 30000 cycles
+    lead = case.make_job(1, shifted(rng, small, 2, -1, 8), small, range_x=16, range_y=8)
+    flushed = case.make_job(1, shifted(rng, wide, 1, 1, 8), wide, range_x=16, range_y=8)
+    case.put_job(1, lead)
+    case.put_job(1, flushed)
+    slot = case.cpl_addr(1, 0)
+    case.emit("injectw", slot, SLVERR)
+    case.emit("holdr", slot, slot + 31, 0, 0, 30000)
+    case.emit("watch", *case.record_area(flushed))
+    case.enable()
+    case.ring(0)
+    case.ring(1)
+    case.emit("waitwatch", 1, 0x20000)
+
+    case.wait_state(0, HALTED, timeout=0x100000)
+    case.wait_completions(0, 1, timeout=0x100000)
+    case.emit("wait", 2000)
+    case.check_status(0, HALTED, model.READ_ERROR)
+    case.expect_killed(0, 0, late, model.READ_ERROR)
+    case.expect_flushed(0, 1, after)
+
+    # job k ran to its end, its completion slot is left undefined
+    case.wait_state(1, HALTED, timeout=0x100000)
+    case.wait_completions(1, 2, timeout=0x100000)
+    case.check_status(1, HALTED, model.WRITE_ERROR)
+    lead.cost = case.sessions[1].cost
+    model.run_job(case.memory, case.expect, lead, 0)
+    case.expect_killed(1, 1, flushed, model.FLUSHED)
+    return case
+
+
+def case_live_full_grant_wide_rows():
+    """A live session with a full cap bucket of DEPTH 8 runs a 10-bit job of 8 SBs in one row
+    of 512 samples. A VoD session then runs 10-bit and 8-bit frames 64 samples wide whose
+    reference and averaged rows follow each other in memory without a gap."""
+    case = Case("live_full_grant_wide_rows", 57)
+    rng = case.rng
+    live, vod = 5, 6
+    case.add_session(live, sched=1 | 4 << 4, live_cap=0x840)
+    case.add_session(vod)
+    wide = smooth(rng, 64, 512, 10)
+    case.put_job(live, case.make_job(live, shifted(rng, wide, 5, 3, 10), wide, bd10=1, lam=16))
+    for bd10 in (1, 0):
+        bd = 10 if bd10 else 8
+        tall = smooth(rng, 256, 64, bd)
+        job = case.make_job(vod, shifted(rng, tall, -3, 4, bd), tall, bd10=bd10, lam=16)
+        job.ref_stride = 64 * job.bps
+        job.ref_addr = case.alloc(case.frame_next, vod, job.ref_stride * job.height)
+        model.write_plane(case.memory, job.ref_addr, job.ref_stride, tall, bd10)
+        case.put_job(vod, job)
+    case.enable()
+    case.ring(live)
+    case.wait_completions(live, 1)
+    case.ring(vod)
+    case.wait_completions(vod, 2)
+    for session in (live, vod):
+        case.wait_state(session, IDLE)
+        case.expect_jobs(session, 0, case.tails[session])
+    return case
+
 
 CASES = {"smoke": case_smoke, "perf_single_session": case_perf_single_session,
          "corners": case_corners, "fault": case_fault, "isolation": case_isolation,
@@ -2138,7 +2825,18 @@ CASES = {"smoke": case_smoke, "perf_single_session": case_perf_single_session,
          "abort_own_sb_in_interp": case_abort_own_sb_in_interp,
          "kill_behind_other_session": case_kill_behind_other_session,
          "candidate_ties_vy": case_candidate_ties_vy,
-         "write_fault_after_resume": case_write_fault_after_resume}
+         "write_fault_after_resume": case_write_fault_after_resume,
+         "every_session_and_mode": case_every_session_and_mode,
+         "bilinear_fraction_phases": case_bilinear_fraction_phases,
+         "stride_rules": case_stride_rules,
+         "read_write_responses": case_read_write_responses,
+         "commands_every_state": case_commands_every_state,
+         "late_faults": case_late_faults,
+         "live_full_grant_wide_rows": case_live_full_grant_wide_rows,
+         "late_fault_killed_job": case_late_fault_killed_job,
+         "late_fault_two_resumes": case_late_fault_two_resumes,
+         "open_quantum_kill": case_open_quantum_kill,
+         "open_quantum_kill_busy": case_open_quantum_kill_busy}
 
 
 def main():

@@ -27,11 +27,15 @@ module mme_desc_formal
   input  logic [JobSeqW-1:0]           fault_seq_i,
   input  err_e                         fault_code_i,
   input  logic                         fault_write_i,
+  input  logic                         fault_completion_i,
+  input  logic [3:0]                   fault_pending_i,
   input  logic                         out_tok_ready_i,
   input  logic                         retire_valid_i,
   input  logic [1:0]                   retire_session_i,
   input  logic                         retire_end_i,
   input  logic [3:0]                   sess_busy_i,
+  input  logic [1:0]                   watch_session_i,
+  input  logic [JobSeqW-1:0]           watch_seq_i,
   input  logic                         done_in_reset_i
 );
 
@@ -49,6 +53,8 @@ module mme_desc_formal
   logic        [NumSessions-1:0][RingIdxW-1:0]  tail;
   logic        [NumSessions-1:0][RingIdxW-1:0]  cpl_count;
   logic        [NumSessions-1:0]                busy;
+  logic        [NumSessions-1:0]                fault_pending;
+  job_slots_t  [NumSessions-1:0]                killed;
   sess_cmd_t                                    cmd;
   grant_t                                       grant;
   fault_t                                       fault;
@@ -80,16 +86,18 @@ module mme_desc_formal
     tail      = '0;
     cpl_count = '0;
     busy      = '0;
+    fault_pending = '0;
     for (int s = 0; s < NumActive; s++) begin
       cfg[s]       = sess_cfg_i[s];
       tail[s]      = tail_i[s];
       cpl_count[s] = cpl_count_i[s];
       busy[s]      = sess_busy_i[s];
+      fault_pending[s] = fault_pending_i[s];
     end
     cmd           = '{session: SessionW'(cmd_session_i), cmd: cmd_i};
     grant         = '{session: SessionW'(grant_session_i), count: grant_count_i};
     fault         = '{session: SessionW'(fault_session_i), job_seq: fault_seq_i, code: fault_code_i,
-                      write: fault_write_i};
+                      write: fault_write_i, completion: fault_completion_i};
   end
 
   mme_desc u_dut (
@@ -123,8 +131,10 @@ module mme_desc_formal
     .fault_valid_i      (fault_valid_i),
     .fault_ready_o      (fault_ready),
     .fault_i            (fault),
+    .fault_pending_i    (fault_pending),
     .kill_valid_o       (kill_valid),
     .kill_o             (kill),
+    .killed_o           (killed),
     .out_tok_valid_o    (tok_valid),
     .out_tok_ready_i    (out_tok_ready_i),
     .out_tok_o          (tok),
@@ -275,12 +285,14 @@ module mme_desc_formal
 
 `ifdef PROGRESS
   // With the token stream always ready, a taken grant ends within
-  // QuantumBound cycles, a job that cannot issue (killed, invalid or of a
-  // resetting session) sends its job-end within FlushBound cycles, and a
-  // quantum issues all its granted SBs unless it sends the job-end or its
-  // session stops issuing on the way.
+  // QuantumBound cycles and a quantum issues all its granted SBs unless it
+  // sends the job-end or its session stops issuing on the way. FLUSH_BOUND
+  // checks directly that a job that cannot issue (killed, invalid or of a
+  // resetting session) sends its job-end within FlushBound cycles, which
+  // k-induction at depth 8 does not close, and FLUSH_ORDER proves the
+  // lemmas that the bound is counted from.
   localparam int unsigned QuantumBound = 13;
-  localparam int unsigned FlushBound   = 31;
+  localparam int unsigned FlushBound   = 33;
   localparam int unsigned AgeW         = 6;
 
   logic [AgeW-1:0]      quantum_age_q;
@@ -294,6 +306,52 @@ module mme_desc_formal
   always @(*) begin
     if (!init_q) assume (out_tok_ready_i);
   end
+
+`ifdef FLUSH_ORDER
+  // Flush picks of other sessions while a session's flush waits, and the
+  // cycles of the flush being served.
+  localparam int unsigned FlushService = 4;
+
+  logic [1:0] flush_served_q [NumActive];
+  logic [2:0] flush_service_q;
+  logic       flush_pick_fire;
+
+  assign flush_pick_fire = (u_dut.u_issue.iss_q == 3'd0) && (u_dut.u_issue.flush_q != '0);
+
+  // active sessions other than s that the round robin reaches before s
+  function automatic int flush_ahead(int s, logic [SessionW-1:0] pointer);
+    int count;
+    count = 0;
+    for (int p = 0; p < NumActive; p++) begin
+      if (p != s) begin
+        if (pointer <= SessionW'(s)) begin
+          if ((SessionW'(p) >= pointer) && (p < s)) count++;
+        end else begin
+          if ((SessionW'(p) >= pointer) || (p < s)) count++;
+        end
+      end
+    end
+    return count;
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      flush_service_q <= '0;
+      for (int s = 0; s < NumActive; s++) flush_served_q[s] <= '0;
+    end else begin
+      if (flush_pick_fire) flush_service_q <= 3'd1;
+      else if (u_dut.u_issue.iss_q != 3'd0 && flush_service_q != '1)
+        flush_service_q <= flush_service_q + 3'd1;
+      for (int s = 0; s < NumActive; s++) begin
+        if (!u_dut.u_issue.flush_q[s] ||
+            (flush_pick_fire && (u_dut.u_issue.flush_pick == SessionW'(s))))
+          flush_served_q[s] <= '0;
+        else if (flush_pick_fire && (flush_served_q[s] != '1))
+          flush_served_q[s] <= flush_served_q[s] + 2'd1;
+      end
+    end
+  end
+`endif
 
   always @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -312,7 +370,8 @@ module mme_desc_formal
         if (granted_stop) stop_seen_q <= 1'b1;
       end
       for (int s = 0; s < NumActive; s++) begin
-        if (!u_dut.flush_cond[s]) flush_age_q[s] <= '0;
+        if (!u_dut.flush_cond[s] || (end_fire && (tok.job.session == SessionW'(s))))
+          flush_age_q[s] <= '0;
         else if (flush_age_q[s] != '1) flush_age_q[s] <= flush_age_q[s] + AgeW'(1);
       end
     end
@@ -321,9 +380,37 @@ module mme_desc_formal
   always @(posedge clk_i) begin
     if (rst_ni && !init_q) begin
       assert (quantum_age_q <= AgeW'(QuantumBound));
+      // with the token stream ready a killed SB never waits
+      assert (!u_dut.u_issue.qend_early_q);
       if (qend_valid) assert ((qend.count == granted_q.count) || end_seen_q || stop_seen_q);
 `ifdef FLUSH_BOUND
       for (int s = 0; s < NumActive; s++) assert (flush_age_q[s] <= AgeW'(FlushBound));
+`endif
+`ifdef FLUSH_ORDER
+      // a waiting flush sees at most NumActive - 1 flushes of other sessions
+      // picked before its own, and each flush leaves the issue stage within
+      // FlushService cycles of its pick
+      for (int s = 0; s < NumActive; s++) begin
+        if (u_dut.u_issue.flush_q[s])
+          assert (int'(flush_served_q[s]) + flush_ahead(s, u_dut.u_issue.flush_rr_q)
+                  <= NumActive - 1);
+      end
+      if (u_dut.u_issue.iss_flush_q && (u_dut.u_issue.iss_q != 3'd0))
+        assert (flush_service_q <= 3'(FlushService));
+      // the slot read is repeated at most once, because admissions are at
+      // least two cycles apart
+      if (u_dut.u_issue.iss_flush_q) begin
+        if (u_dut.u_issue.iss_q == 3'd1) assert ((flush_service_q == 3'd1) || (flush_service_q == 3'd2));
+        if ((u_dut.u_issue.iss_q == 3'd1) && (flush_service_q == 3'd2))
+          assert (u_dut.u_fetch.state_q != 3'd5);
+        if (u_dut.u_issue.iss_q == 3'd2) assert ((flush_service_q == 3'd2) || (flush_service_q == 3'd3));
+        if (u_dut.u_issue.iss_q == 3'd4) assert ((flush_service_q == 3'd3) || (flush_service_q == 3'd4));
+        assert (u_dut.u_issue.iss_q != 3'd3);
+      end
+      for (int s = NumActive; s < NumSessions; s++) assert (!u_dut.u_issue.flush_q[s]);
+      if (u_dut.u_issue.iss_flush_q && (u_dut.u_issue.iss_q != 3'd0))
+        assert (u_dut.u_issue.iss_session_q < SessionW'(NumActive));
+      if ((u_dut.u_issue.iss_q == 3'd0) && (u_dut.u_issue.flush_q != '0)) assert (!grant_fire);
 `endif
 
       // every issue step of a quantum takes one cycle, the slot read two
@@ -338,6 +425,61 @@ module mme_desc_formal
       end
       if (u_dut.u_issue.qend_valid_q)
         assert (quantum_age_q <= AgeW'(5) + AgeW'(u_dut.u_issue.qend_q.count));
+    end
+  end
+`endif
+
+  // ==========================================================================
+  // Faults of killed jobs
+  // ==========================================================================
+
+`ifdef KILLED_FAULT
+  // One job, any session and sequence number held from the first cycle, is
+  // watched from a kill that covers it until its sequence number is
+  // admitted again. No read or record write fault of it may make a kill,
+  // whenever it arrives.
+  logic [1:0]   watch_session_q;
+  seq_t         watch_seq_q;
+  logic         watch_killed_q;
+  logic         watch_admit;
+  logic         watch_cover;
+  logic         watch_live;
+  logic         watch_fault_q;
+
+  assign watch_admit = (admitted[watch_session_i] != admits_q[watch_session_i]) &&
+                       (admits_q[watch_session_i] == watch_seq_i);
+  assign watch_cover = kill_valid && (kill.session == SessionW'(watch_session_i)) &&
+                       seq_in_range(watch_seq_i, kill.seq_first, kill.seq_last);
+  assign watch_live  = (watch_killed_q && !watch_admit) || watch_cover;
+
+  always @(posedge clk_i) begin
+    watch_session_q <= watch_session_i;
+    watch_seq_q     <= watch_seq_i;
+    if (!init_q) assume ((watch_session_i == watch_session_q) && (watch_seq_i == watch_seq_q));
+    if (!rst_ni) begin
+      watch_killed_q <= 1'b0;
+      watch_fault_q  <= 1'b0;
+    end else begin
+      watch_killed_q <= watch_live;
+      watch_fault_q  <= fault_valid_i && fault_ready && watch_live && !fault_completion_i &&
+                        (fault_session_i == watch_session_i) && (fault_seq_i == watch_seq_i);
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni && !init_q) begin
+      assert (!watch_fault_q || !kill_valid);
+
+      // the engine's slot of the watched job stays killed while it holds it
+      if (watch_live && (seq_t'(admitted[watch_session_i] - watch_seq_i - seq_t'(1)) < seq_t'(JobWindow)))
+        assert (u_dut.sess_q[watch_session_i].killed[watch_seq_i[JobWindowW-1:0]]);
+      // a kill covers admitted jobs without a completion, and every one of
+      // them is killed in the cycle the kill leaves
+      if (kill_valid) begin
+        assert (kill.seq_last == u_dut.sess_q[kill.session].next_seq - seq_t'(1));
+        assert (seq_t'(u_dut.sess_q[kill.session].next_seq - kill.seq_first) <= seq_t'(JobWindow));
+        assert (seq_t'(u_dut.sess_q[kill.session].next_seq - kill.seq_first) != '0);
+      end
     end
   end
 `endif
@@ -442,7 +584,10 @@ module mme_desc_formal
         assert (u_dut.ram_job.session == u_dut.u_issue.iss_session_q);
         assert (u_dut.ram_job.job_seq == u_dut.sess_q[u_dut.u_issue.iss_session_q].issue_seq);
       end
-      assert (outstanding_q == (((u_dut.u_issue.iss_q != 3'd0) && !u_dut.u_issue.iss_flush_q) || u_dut.u_issue.qend_valid_q));
+      assert (outstanding_q == (((u_dut.u_issue.iss_q != 3'd0) && !u_dut.u_issue.iss_flush_q && !u_dut.u_issue.qend_early_q)
+                                || u_dut.u_issue.qend_valid_q));
+      if (u_dut.u_issue.qend_early_q)
+        assert ((u_dut.u_issue.iss_q == 3'd3) && u_dut.u_issue.out_valid_q && u_dut.u_issue.out_q.kill && !u_dut.u_issue.iss_flush_q);
       if ((u_dut.u_issue.iss_q != 3'd0) && !u_dut.u_issue.iss_flush_q) begin
         assert (u_dut.u_issue.iss_session_q == granted_q.session);
         assert (u_dut.u_issue.iss_accepted_q <= granted_q.count);
