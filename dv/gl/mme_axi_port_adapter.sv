@@ -89,38 +89,38 @@ module mme_axi_port
     output logic                m_axi_rready_o
 );
 
-  logic [NumRdClients-1:0]                     rd_req_valid;
-  logic [NumRdClients-1:0]                     rd_req_ready;
+  logic [                    NumRdClients-1:0] rd_req_valid;
+  logic [                    NumRdClients-1:0] rd_req_ready;
   logic [NumRdClients*$bits(axi_rd_req_t)-1:0] rd_req;
-  logic [NumRdClients-1:0]                     rd_rsp_valid;
+  logic [                    NumRdClients-1:0] rd_rsp_valid;
   logic [NumRdClients*$bits(axi_rd_rsp_t)-1:0] rd_rsp;
-  logic [NumWrClients-1:0]                     wr_req_valid;
-  logic [NumWrClients-1:0]                     wr_req_ready;
+  logic [                    NumWrClients-1:0] wr_req_valid;
+  logic [                    NumWrClients-1:0] wr_req_ready;
   logic [NumWrClients*$bits(axi_wr_req_t)-1:0] wr_req;
-  logic [NumWrClients-1:0]                     wr_dat_valid;
-  logic [NumWrClients-1:0]                     wr_dat_ready;
+  logic [                    NumWrClients-1:0] wr_dat_valid;
+  logic [                    NumWrClients-1:0] wr_dat_ready;
   logic [NumWrClients*$bits(axi_wr_dat_t)-1:0] wr_dat;
-  logic [NumWrClients-1:0]                     wr_rsp_valid;
+  logic [                    NumWrClients-1:0] wr_rsp_valid;
   logic [NumWrClients*$bits(axi_wr_rsp_t)-1:0] wr_rsp;
-  logic [NumSessions*$bits(sess_cfg_t)-1:0]    sess_cfg;
-  logic [NumSessions-1:0]                      sess_busy;
+  logic [   NumSessions*$bits(sess_cfg_t)-1:0] sess_cfg;
+  logic [                     NumSessions-1:0] sess_busy;
 
-  assign rd_req_valid = {>>{rd_req_valid_i}};
-  assign rd_req       = {>>{rd_req_i}};
-  assign wr_req_valid = {>>{wr_req_valid_i}};
-  assign wr_req       = {>>{wr_req_i}};
-  assign wr_dat_valid = {>>{wr_dat_valid_i}};
-  assign wr_dat       = {>>{wr_dat_i}};
-  assign sess_cfg     = {>>{sess_cfg_i}};
+  assign rd_req_valid         = {>>{rd_req_valid_i}};
+  assign rd_req               = {>>{rd_req_i}};
+  assign wr_req_valid         = {>>{wr_req_valid_i}};
+  assign wr_req               = {>>{wr_req_i}};
+  assign wr_dat_valid         = {>>{wr_dat_valid_i}};
+  assign wr_dat               = {>>{wr_dat_i}};
+  assign sess_cfg             = {>>{sess_cfg_i}};
 
   assign {>>{rd_req_ready_o}} = rd_req_ready;
   assign {>>{rd_rsp_valid_o}} = rd_rsp_valid;
-  assign {>>{rd_rsp_o}} = rd_rsp;
+  assign {>>{rd_rsp_o}}       = rd_rsp;
   assign {>>{wr_req_ready_o}} = wr_req_ready;
   assign {>>{wr_dat_ready_o}} = wr_dat_ready;
   assign {>>{wr_rsp_valid_o}} = wr_rsp_valid;
-  assign {>>{wr_rsp_o}} = wr_rsp;
-  assign {>>{sess_busy_o}} = sess_busy;
+  assign {>>{wr_rsp_o}}       = wr_rsp;
+  assign {>>{sess_busy_o}}    = sess_busy;
 
   mme_axi_port_netlist u_netlist (
       .clk_i          (clk_i),

@@ -29,9 +29,9 @@ module mme_sched
 );
 
   logic [NumSess*$bits(sess_cfg_t)-1:0] sess_cfg;
-  logic [      NumSess*QuantumW-1:0] sess_avail;
-  logic [               NumSess-1:0] resident;
-  logic [               NumSess-1:0] sess_clear;
+  logic [         NumSess*QuantumW-1:0] sess_avail;
+  logic [                  NumSess-1:0] resident;
+  logic [                  NumSess-1:0] sess_clear;
 
   assign sess_cfg   = {>>{sess_cfg_i}};
   assign sess_avail = {>>{sess_avail_i}};

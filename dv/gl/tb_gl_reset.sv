@@ -7,8 +7,8 @@
 module tb_gl_reset;
 
   // session count of the full-size netlists
-  localparam int unsigned Sessions    = 32;
-  localparam int unsigned XCycles     = 4;
+  localparam int unsigned Sessions = 32;
+  localparam int unsigned XCycles = 4;
   localparam int unsigned ResetCycles = 8;
   localparam int unsigned CheckCycles = 32;
 
@@ -375,75 +375,75 @@ module tb_gl_reset;
       .perf_sb_o            (control[8])
   );
 `elsif GL_AXI_PORT
-  localparam int unsigned RdClients  = 4;
-  localparam int unsigned WrClients  = 2;
+  localparam int unsigned RdClients = 4;
+  localparam int unsigned WrClients = 2;
   localparam int unsigned NumControl = 2 * RdClients + 3 * WrClients + 2 * Sessions + 8;
   wire [NumControl-1:0] control;
 
   mme_axi_port dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .rd_req_valid_i ('0),
-      .rd_req_ready_o (control[RdClients-1:0]),
-      .rd_req_i       ('0),
-      .rd_rsp_valid_o (control[2*RdClients-1:RdClients]),
-      .rd_rsp_o       (),
-      .wr_req_valid_i ('0),
-      .wr_req_ready_o (control[2*RdClients+WrClients-1:2*RdClients]),
-      .wr_req_i       ('0),
-      .wr_dat_valid_i ('0),
-      .wr_dat_ready_o (control[2*RdClients+2*WrClients-1:2*RdClients+WrClients]),
-      .wr_dat_i       ('0),
-      .wr_rsp_valid_o (control[2*RdClients+3*WrClients-1:2*RdClients+2*WrClients]),
-      .wr_rsp_o       (),
-      .sess_cfg_i     ('0),
-      .out_min_i      ('0),
-      .killed_i       ('0),
-      .done_valid_i   (1'b0),
-      .done_i         ('0),
-      .fault_valid_o  (control[NumControl-8]),
-      .fault_ready_i  (1'b0),
-      .fault_o        (),
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .rd_req_valid_i('0),
+      .rd_req_ready_o(control[RdClients-1:0]),
+      .rd_req_i('0),
+      .rd_rsp_valid_o(control[2*RdClients-1:RdClients]),
+      .rd_rsp_o(),
+      .wr_req_valid_i('0),
+      .wr_req_ready_o(control[2*RdClients+WrClients-1:2*RdClients]),
+      .wr_req_i('0),
+      .wr_dat_valid_i('0),
+      .wr_dat_ready_o(control[2*RdClients+2*WrClients-1:2*RdClients+WrClients]),
+      .wr_dat_i('0),
+      .wr_rsp_valid_o(control[2*RdClients+3*WrClients-1:2*RdClients+2*WrClients]),
+      .wr_rsp_o(),
+      .sess_cfg_i('0),
+      .out_min_i('0),
+      .killed_i('0),
+      .done_valid_i(1'b0),
+      .done_i('0),
+      .fault_valid_o(control[NumControl-8]),
+      .fault_ready_i(1'b0),
+      .fault_o(),
       .fault_pending_o(control[2*RdClients+3*WrClients+Sessions-1:2*RdClients+3*WrClients]),
-      .sess_busy_o    (control[2*RdClients+3*WrClients+2*Sessions-1:2*RdClients+3*WrClients+Sessions]),
-      .idle_o         (control[NumControl-7]),
-      .m_axi_awid_o   (),
-      .m_axi_awaddr_o (),
-      .m_axi_awlen_o  (),
-      .m_axi_awsize_o (),
+      .sess_busy_o(control[2*RdClients+3*WrClients+2*Sessions-1:2*RdClients+3*WrClients+Sessions]),
+      .idle_o(control[NumControl-7]),
+      .m_axi_awid_o(),
+      .m_axi_awaddr_o(),
+      .m_axi_awlen_o(),
+      .m_axi_awsize_o(),
       .m_axi_awburst_o(),
-      .m_axi_awlock_o (),
+      .m_axi_awlock_o(),
       .m_axi_awcache_o(),
-      .m_axi_awprot_o (),
-      .m_axi_awqos_o  (),
+      .m_axi_awprot_o(),
+      .m_axi_awqos_o(),
       .m_axi_awvalid_o(control[NumControl-6]),
       .m_axi_awready_i(1'b0),
-      .m_axi_wdata_o  (),
-      .m_axi_wstrb_o  (),
-      .m_axi_wlast_o  (control[NumControl-5]),
-      .m_axi_wvalid_o (control[NumControl-4]),
-      .m_axi_wready_i (1'b0),
-      .m_axi_bid_i    ('0),
-      .m_axi_bresp_i  ('0),
-      .m_axi_bvalid_i (1'b0),
-      .m_axi_bready_o (control[NumControl-3]),
-      .m_axi_arid_o   (),
-      .m_axi_araddr_o (),
-      .m_axi_arlen_o  (),
-      .m_axi_arsize_o (),
+      .m_axi_wdata_o(),
+      .m_axi_wstrb_o(),
+      .m_axi_wlast_o(control[NumControl-5]),
+      .m_axi_wvalid_o(control[NumControl-4]),
+      .m_axi_wready_i(1'b0),
+      .m_axi_bid_i('0),
+      .m_axi_bresp_i('0),
+      .m_axi_bvalid_i(1'b0),
+      .m_axi_bready_o(control[NumControl-3]),
+      .m_axi_arid_o(),
+      .m_axi_araddr_o(),
+      .m_axi_arlen_o(),
+      .m_axi_arsize_o(),
       .m_axi_arburst_o(),
-      .m_axi_arlock_o (),
+      .m_axi_arlock_o(),
       .m_axi_arcache_o(),
-      .m_axi_arprot_o (),
-      .m_axi_arqos_o  (),
+      .m_axi_arprot_o(),
+      .m_axi_arqos_o(),
       .m_axi_arvalid_o(control[NumControl-2]),
       .m_axi_arready_i(1'b0),
-      .m_axi_rid_i    ('0),
-      .m_axi_rdata_i  ('0),
-      .m_axi_rresp_i  ('0),
-      .m_axi_rlast_i  (1'b0),
-      .m_axi_rvalid_i (1'b0),
-      .m_axi_rready_o (control[NumControl-1])
+      .m_axi_rid_i('0),
+      .m_axi_rdata_i('0),
+      .m_axi_rresp_i('0),
+      .m_axi_rlast_i(1'b0),
+      .m_axi_rvalid_i(1'b0),
+      .m_axi_rready_o(control[NumControl-1])
   );
 `else
   wire control;
@@ -473,9 +473,11 @@ module tb_gl_reset;
       end
     end
     if (unknown == 0) begin
-      $display("PASS %0d control output bits known for %0d cycles after reset", NumControl, CheckCycles);
+      $display("PASS %0d control output bits known for %0d cycles after reset", NumControl,
+               CheckCycles);
     end else begin
-      $display("FAIL control outputs unknown in %0d of %0d cycles after reset", unknown, CheckCycles);
+      $display("FAIL control outputs unknown in %0d of %0d cycles after reset", unknown,
+               CheckCycles);
     end
     $finish;
   end
