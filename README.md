@@ -80,9 +80,12 @@ specification of everything seen at the ports.
   token-bucket cap, video-on-demand sessions by deficit-weighted round robin,
   bandwidth charged at grant.
 - A window firewall on every burst, and errors charged to the session and
-  job that caused them. The AXI port holds one pending fault per session and
-  drops the faults of killed jobs, so RREADY and BREADY stay high outside
-  reset. Faults kill per job, later jobs complete FLUSHED, and a session
+  job that caused them. The descriptor engine keeps a killed bit in each of a
+  session's job slots until the slot is admitted again, so a late fault of a
+  killed job changes nothing, also after RESUME. The AXI port holds one
+  pending fault per session and drops the faults of killed jobs by those
+  bits, so RREADY and BREADY stay high outside reset. Faults kill per job,
+  later jobs complete FLUSHED, flushes are served round robin, and a session
   reset waits for the session's traffic to drain.
 
 ## Running
@@ -125,10 +128,11 @@ Single runs:
 | `make quality-rules` | search quality of the specified rule and four trial block center rules in the model alone, with the excess on uncorrelated partitions | by hand, about 6.5 minutes (4.5 with the exhaustive results kept) |
 | `make coverage-report` | line, branch and toggle figures and cover bins of the last `make test` and of any long case run after it | part of `make ci`, about 8 s |
 | `make coverage` | `make test`, then `make coverage-report` | by hand |
-| `make formal` | SymbiYosys proofs at four sessions: scheduler bounds, VoD bound lemmas at every WEIGHT and grant progress, quantum ends, quantum progress and token order on the descriptor engine, completion issue and progress on the result writer, and two bounded checks | part of `make ci` as `make formal-ci`; fails on an undecided proof |
+| `make formal` | SymbiYosys proofs at four sessions: scheduler bounds, VoD bound lemmas at every WEIGHT and grant progress, quantum ends, quantum progress, token order, faults of killed jobs and the flush order lemmas on the descriptor engine, completion issue and progress on the result writer, and two bounded checks | part of `make ci` as `make formal-ci`; fails on an undecided proof |
 | `make format`, `make format-check` | verible-verilog-format over every unit, in place or as a check | the check is the first step of `make lint` |
-| `make synth UNIT=<unit>`, `make pnr UNIT=<unit>`, `make synth-table`, `make pnr-table` | ASAP7 synthesis and timing, and layout, through the OpenROAD flow; `SESSIONS=<n>` builds a unit at a reduced session count | by hand |
-| `make gl` | the smoke case with synthesized netlists in the top (`make gl-top`) and the reset-from-X check of each netlist in Icarus (`make gl-reset`) | by hand, after `make synth UNIT=<unit>` |
+| `make synth UNIT=<unit>`, `make pnr UNIT=<unit>`, `make synth-table`, `make pnr-table` | ASAP7 synthesis and timing, and layout, through the OpenROAD flow; `SESSIONS=<n>` builds a unit at a reduced session count and `MODULE=<module>` one module of a unit alone | by hand |
+| `make synth` | the whole mme_top timed at the slow corner from the units' netlists, after `make synth UNIT=<unit>` of every unit | by hand |
+| `make gl` | the smoke case with each unit's synthesized netlist in place of its RTL in turn (`make gl-top`) and the reset-from-X check of each netlist in Icarus (`make gl-reset`, dv/gl/tb_gl_reset.sv) | by hand, after `make synth UNIT=<unit>` |
 
 ## Measured results
 
