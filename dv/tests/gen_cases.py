@@ -2167,6 +2167,48 @@ def case_abort_own_sb_in_interp():
     return case
 
 
+def case_reset_own_sb_in_interp():
+    """A session searching alone is reset in the middle of a job of 8 SBs, while fractional
+    search holds its own SB. After the reset the rings move to fresh slots and the next job
+    of the session runs to its end."""
+    case = Case("reset_own_sb_in_interp", 53)
+    rng = case.rng
+    session = 1
+    case.add_session(session, sched=8 << 8)
+    ref = smooth(rng, 64, 512, 8)
+    case.enable()
+    for number, delay in enumerate((8500,)):
+        job = case.make_job(session, shifted(rng, ref, 3 - 2 * number, 1, 8), ref, lam=16,
+                            family=number)
+        index = case.put_job(session, job)
+        case.emit("watchr", *plane_range(job.src_addr, job.src_stride, job.height))
+        case.ring(session)
+        case.emit("waitwatch", 1, 0x20000)
+        case.emit("wait", delay)
+        old_ring = case.sessions[session]
+        case.apbw(reg(session, "CMD"), CMD_RESET)
+        case.wait_state(session, IDLE, timeout=0x20000)
+        case.apbr(reg(session, "HEAD"), 0)
+        case.apbr(reg(session, "CPL_COUNT"), 0)
+        case.apbr(reg(session, "STATUS"), IDLE, 0xF03)
+
+        # records of the reset job may land, its completion never does
+        job.cost = old_ring.cost
+        model.run_job(case.memory, case.expect, job, index, optional=True)
+        slot = old_ring.cpl_base + 32 * (index % old_ring.entries)
+        case.emit("fence", slot, slot + 31)
+        case.expect_untouched(slot, 32)
+        case.second_ring(session, ring_log2=old_ring.ring_log2)
+
+    job = case.make_job(session, shifted(rng, ref, -2, 2, 8), ref, lam=16, family=2)
+    index = case.put_job(session, job)
+    case.ring(session)
+    case.wait_completions(session, index + 1, timeout=0x80000)
+    case.expect_jobs(session, index, index + 1)
+    case.check_status(session, IDLE)
+    return case
+
+
 def case_kill_behind_other_session():
     """Session 3 is aborted, reset and faulted while session 2's SBs fill the pipeline, its
     abort and reset coming right after its first window fill. A fifth session is aborted and
@@ -2865,6 +2907,7 @@ CASES = {"smoke": case_smoke, "perf_single_session": case_perf_single_session,
          "quad_motion_interleaved": case_quad_motion_interleaved,
          "fault_after_resume": case_fault_after_resume,
          "abort_own_sb_in_interp": case_abort_own_sb_in_interp,
+         "reset_own_sb_in_interp": case_reset_own_sb_in_interp,
          "kill_behind_other_session": case_kill_behind_other_session,
          "candidate_ties_vy": case_candidate_ties_vy,
          "write_fault_after_resume": case_write_fault_after_resume,
