@@ -568,8 +568,11 @@ listed before.
      - Reason and the test that closes them
    * - ``cg_abort.x_kill.reset_x_same``
      - Every session reset of the short cases met the interpolator idle or
-       busy with another session. A reset written in the middle of a long
-       job of a session that searches alone closes it.
+       busy with another session. ``reset_own_sb_in_interp`` resets a
+       session that searches alone 8,500 cycles after the first source read
+       of its job of 8 SBs, and its kill also met the interpolator idle. Why
+       was not examined. A reset timed by the interpolator's own requests
+       would close it.
 
 5.3 Interpolator unit test with coverage
 ----------------------------------------
