@@ -335,17 +335,21 @@ SYN_UNITS := $(if $(UNIT),$(UNIT),top)
 PNR_UNITS := $(if $(UNIT),$(UNIT),regs)
 # a timing run that has not ended in this many seconds fails
 SYN_TIMEOUT ?= 1800
-# SESSIONS builds a unit at a reduced session count, in its own folder
+# SESSIONS builds a unit at a reduced session count, and MODULE one module of
+# the unit alone (MODULE=interp_line for mme_interp_line), each in its own
+# folder
 SESSIONS   ?=
-SYN_DIR     = $(BUILD)/syn/$(1)$(if $(SESSIONS),-s$(SESSIONS))
+MODULE     ?=
+SYN_DIR     = $(BUILD)/syn/$(1)$(if $(MODULE),-$(MODULE))$(if $(SESSIONS),-s$(SESSIONS))
+SYN_DESIGN  = mme_$(if $(MODULE),$(MODULE),$(1))
 ORFS       = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
              DESIGN_CONFIG=$(CURDIR)/syn/config.mk UNIT=$(1) WORK_HOME=$(CURDIR)/$(SYN_DIR) \
-             MME_SESSIONS=$(SESSIONS) NUM_CORES=$(JOBS)
-ORFS_SUMMARY = $(SYN_DIR)/reports/asap7/mme_$(1)/base/mme_$(2)_timing.txt
+             MME_SESSIONS=$(SESSIONS) MME_MODULE=$(MODULE) NUM_CORES=$(JOBS)
+ORFS_SUMMARY = $(SYN_DIR)/reports/asap7/$(SYN_DESIGN)/base/mme_$(2)_timing.txt
 # One README row per build from its timing summary. A missing summary, a
 # missing line or a line of no known form prints no row and fails.
-SYN_BUILD    = $(1)$(if $(SESSIONS), at $(SESSIONS) sessions)
-SYN_TARGET   = UNIT=$(1)$(if $(SESSIONS), SESSIONS=$(SESSIONS))
+SYN_BUILD    = $(SYN_DESIGN)$(if $(MODULE), of mme_$(1))$(if $(SESSIONS), at $(SESSIONS) sessions)
+SYN_TARGET   = UNIT=$(1)$(if $(MODULE), MODULE=$(MODULE))$(if $(SESSIONS), SESSIONS=$(SESSIONS))
 SYN_ROW      = awk -v unit="$(call SYN_BUILD,$(1))" -v target="$(call SYN_TARGET,$(1))" \
                  '$$1 == "WC" && $$2 == "max" && $$3 == "slack" && NF == 5 { slack = sprintf("%+.1f ps", $$4); next } \
                  $$1 == "WC" && $$2 == "max" && $$3 ~ /^(from|to|levels)$$/ { next } \

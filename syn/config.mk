@@ -5,6 +5,10 @@
 UNIT     ?= top
 MME_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 
+# MME_MODULE builds one module of the unit on its own (interp_line for
+# mme_interp_line), read from the unit's file list.
+MME_DESIGN := mme_$(or $(MME_MODULE),$(UNIT))
+
 # ============================================================================
 # Design
 # ============================================================================
@@ -32,8 +36,8 @@ MME_SOURCES = $(addprefix $(MME_ROOT)/,$(shell cd $(MME_ROOT) && cat $(MME_LISTS
 endif
 
 export PLATFORM             = asap7
-export DESIGN_NAME          = mme_$(UNIT)
-export DESIGN_NICKNAME      = mme_$(UNIT)
+export DESIGN_NAME          = $(MME_DESIGN)
+export DESIGN_NICKNAME      = $(MME_DESIGN)
 export VERILOG_FILES        = $(MME_SOURCES)
 export VERILOG_INCLUDE_DIRS = $(MME_ROOT)/rtl/common
 export VERILOG_DEFINES      = -D SYNTHESIS -D MME_FAKERAM
@@ -88,12 +92,13 @@ export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(MME_BC_LIBS)
 MME_UTILIZATION_sched  := 25
 MME_UTILIZATION_result := 12
 
-export CORE_UTILIZATION     ?= $(or $(MME_UTILIZATION_$(UNIT)),40)
+export CORE_UTILIZATION     ?= $(or $(MME_UTILIZATION_$(MME_DESIGN:mme_%=%)),40)
 export PLACE_DENSITY        ?= 0.60
-# A reduced build has room for the default spacing, which also keeps clk_i
-# clear of its neighbours. At adjacent tracks the router left two spacing
-# violations between clk_i and the pins beside it in mme_desc at 4 sessions.
-export PLACE_PINS_ARGS      ?= $(if $(MME_SESSIONS),,-min_distance 1 -min_distance_in_tracks)
+# A reduced build or a module has room for the default spacing, which also
+# keeps clk_i clear of its neighbours. At adjacent tracks the router left two
+# spacing violations between clk_i and the pins beside it in mme_desc at 4
+# sessions.
+export PLACE_PINS_ARGS      ?= $(if $(MME_SESSIONS)$(MME_MODULE),,-min_distance 1 -min_distance_in_tracks)
 
 # The flow's metric report after each step takes minutes on a unit with ten
 # thousand ports, and the layout figures come from timing.tcl, so it is off.
