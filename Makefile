@@ -232,7 +232,11 @@ TOP_SHORT  := smoke corners fault reset_with_memory_traffic reset_quiesce_traffi
               avg_then_search narrow_frame_w48 narrow_frame_w64 edge_vectors irq_sessions \
               quad_motion quad_motion_interleaved uniform_motion range_limit_edges \
               small_range_quarter_stop quad_ties fault_after_resume abort_own_sb_in_interp \
-              kill_behind_other_session candidate_ties_vy write_fault_after_resume
+              kill_behind_other_session candidate_ties_vy write_fault_after_resume \
+              every_session_and_mode bilinear_fraction_phases stride_rules read_write_responses \
+              commands_every_state late_faults live_full_grant_wide_rows \
+              late_fault_killed_job late_fault_two_resumes open_quantum_kill \
+              open_quantum_kill_busy
 FAIRNESS   := fair_share_full_range fair_share_short_jobs fair_share_live_below_cap \
               live_start_slow_pipeline
 ISOLATION  := isolation abort_during_other_sb
@@ -508,7 +512,7 @@ mutants-ci:
 # status, so a failed, undecided or timed-out proof fails the target unless
 # doc/known_issues.rst lists it as known-failing.
 SBY            ?= sby
-FORMAL_TASKS   := sched-safety sched-wait sched-vod sched-progress desc-order desc-cover desc-race desc-progress \
+FORMAL_TASKS   := sched-safety sched-wait sched-vod sched-progress desc-order desc-cover desc-race desc-progress desc-killed desc-flush \
                   result-order result-cover result-reset result-progress
 FORMAL_TIMEOUT ?= 1200
 
@@ -545,8 +549,11 @@ $(addprefix formal-,$(FORMAL_TASKS)): formal-%:
 # verilator_coverage merges them and dv/tb/cov_report.py prints the figures
 # over rtl/, failing below 90% of lines or branches, on a cover bin hole that
 # the plan does not list, or on data that is missing or cannot be read.
-# coverage runs make test and the report by hand.
-COV_RUNS = $(filter-out test-model,$(TESTS))
+# coverage runs make test and the report by hand. A run listed as known
+# failing in doc/known_issues.rst stops on $fatal and leaves no data, so it is
+# named and not required.
+COV_RUNS  = $(filter-out test-model $(KNOWN),$(TESTS))
+COV_KNOWN = $(filter $(KNOWN),$(TESTS))
 
 .PHONY: coverage coverage-report
 
@@ -555,6 +562,7 @@ coverage:
 	$(MAKE) --no-print-directory coverage-report || status=1; test $$status -eq 0
 
 coverage-report:
+	@$(if $(COV_KNOWN),echo "coverage: no data required from the known failing runs $(COV_KNOWN)")
 	@missing=""; for run in $(COV_RUNS); do test -s $(COV_DATA)/$$run.dat || missing="$$missing $$run"; done; \
 	test -z "$$missing" || { echo "FAIL coverage: no data file from$$missing"; exit 1; }
 	verilator_coverage --write $(COV_BUILD)/merged.dat $(COV_DATA)/*.dat
