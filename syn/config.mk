@@ -103,4 +103,10 @@ export PLACE_PINS_ARGS      ?= $(if $(MME_SESSIONS)$(MME_MODULE),,-min_distance 
 # The flow's metric report after each step takes minutes on a unit with ten
 # thousand ports, and the layout figures come from timing.tcl, so it is off.
 export SKIP_REPORT_METRICS  ?= 1
-export MACRO_PLACE_HALO     = 2 2
+
+# The strip RAMs of one reference cache partition fill most of its core, and
+# the macro placer sets them against the die edge. At a 2 um halo the output
+# buffers of the pins between two RAMs found no site, so that build keeps
+# 10 um clear around each RAM.
+MME_HALO_refcache_part := 10 10
+export MACRO_PLACE_HALO     = $(or $(MME_HALO_$(MME_DESIGN:mme_%=%)),2 2)
