@@ -19,7 +19,9 @@ The test runner reads lines of the form ``known-failing: test-<name>`` in
 this file and reports such a test as a known failure instead of failing the
 run, and ``make formal`` reads ``known-failing: formal-<task>`` the same
 way. No such line is present: every test in ``make test`` and every task of
-``make formal`` passes. ``make quality`` fails, as section 3.1 gives.
+``make formal`` passes. ``make quality`` fails and ``make synth`` of the
+whole top misses the clock, as section 3.1 gives, and ``make gl`` does not
+pass as a whole (section 3.2).
 
 2 Checks and measured figures
 =============================
@@ -110,15 +112,20 @@ the requirements.
      - ``make test-frac``
    * - Worst setup slack after synthesis, slow corner, per unit
      - 0 or more at 1,876 ps
-     - every unit meets, table in the README
+     - every unit meets but ``mme_desc`` (−118.7 ps), table in the README
      - ``make synth UNIT=<unit>``
+   * - Worst setup slack of the whole ``mme_top``, slow corner, before
+       placement
+     - 0 or more at 1,876 ps
+     - −324.0 ps, on a path between units (section 3.1)
+     - ``make synth``
    * - Line and branch coverage of ``rtl/``
      - 90% each
      - 98.7% and 99.1%
      - ``make coverage-report``
    * - Cover bins of the verification plan
      - every bin
-     - 387 of 543, every other bin named as a hole in
+     - 539 of 540, the other bin named as a hole in
        ``doc/verification.rst`` section 5.2
      - ``make coverage-report``
    * - Mutants killed
@@ -163,10 +170,12 @@ the requirements.
        from 2 at 4.23% or 4.15%. Two centers per block at ±1 bring all eight
        jobs within 4% (3.84% at worst) for an estimated 3,551 cycles per
        SB-reference with the block copy overlapped. That rule is in neither
-       the specification nor the RTL. Its review (``doc/design_review.rst``
-       section 2) found that the block copy needs region RAMs of its own and
-       an earlier start, so that the partition is not held past a window
-       refill, and these must be settled first.
+       the specification nor the RTL. Its unit design is written in
+       ``doc/architecture.rst`` section 11.5 (block region RAMs of their
+       own, the copy after that of A and Bq, the partition release and the
+       abort rules), was reviewed against the requirements
+       (``doc/design_review.rst`` section 3, four findings) and fixed on
+       paper. None of it has been built or simulated.
    * - Integer refinement at about 3,072 cycles per SB in the plan
      - 3,339.1 cycles (``make test-intref``)
      - The 272-row region copy of the five regions cannot start before the
@@ -175,13 +184,30 @@ the requirements.
        refinement. The block-level target of 4,387 cycles per
        SB-reference is met.
    * - Cover points of the verification plan
-     - 387 of 543 testbench and bound bins (``make coverage-report``)
-     - The short cases do not reach every mode. ``doc/verification.rst``
-       section 5.2 names each hole with the test that would close it, and
-       ``make coverage-report`` fails on a hole that it does not name. No
-       case reaches an ABORT or a session reset of a granted quantum before
-       the source unit takes its first SB, although two were tried (held
-       source rows, and a session waiting for a window partition).
+     - 539 of 540 testbench and bound bins (``make coverage-report``)
+     - The one hole is a session reset that meets the interpolator busy
+       with the reset session's own SB. ``reset_own_sb_in_interp`` was
+       written for it and its kill met the interpolator idle
+       (``doc/verification.rst`` section 5.2). ``make coverage-report``
+       fails on a hole that the plan does not name.
+   * - Timing of the whole ``mme_top`` at 1,876 ps (``make synth``)
+     - −324.0 ps before placement, 60 of 76,055 load pins between units
+       below zero
+     - The path starts at the ``kill_o`` register of ``mme_desc``, runs
+       through the result writer's combinational path from its kill input
+       to ``job_done_valid_o`` (about 575 ps) and through the descriptor
+       engine's completion logic (about 1,340 ps) to its session state. A
+       register on the result writer's completion output to the descriptor
+       engine and the AXI port would cut it, and delays every completion
+       notice by one cycle. It has not been made.
+   * - Timing of ``mme_desc`` alone at 1,876 ps (``make synth UNIT=desc``)
+     - −118.7 ps before placement
+     - The killed bits per job slot put a lookup of the faulting session's
+       slots on the path from ``fault_i`` (input budget 375 ps) to the
+       session state, 33 levels. In the top the fault comes from a register
+       of the AXI port and no such path is below zero, but the unit misses
+       on its own budget. A register stage on the fault input, with the
+       fetch hold covering the registered fault, would cut it.
 
 3.2 Checks not finished
 -----------------------
@@ -210,14 +236,17 @@ the requirements.
        grant taken at once, the completion base port ready, no record write
        pending and no eligibility input changing during a wait. The job-end
        of a job that is killed or reset before its SBs are issued leaves
-       through the flush path, which serves the lowest session first, and
-       has no proved bound. The VoD bound above weight 8 follows from the
+       through the flush path, served round robin. ``formal-desc-flush``
+       proves its lemmas by k-induction (depth 4) and the 33-cycle bound is
+       summed from them by hand. A direct proof of that bound at depth 8 did
+       not close. ``formal-desc-killed`` proves that a fault of a killed job
+       makes no kill (k-induction, depth 4). The VoD bound above weight 8 follows from the
        lemmas by a counting argument that no tool checks. The pipeline
        between the two units and the record writer are in no proof. The
        tasks run in ``make ci``.
    * - Coverage (``make coverage-report``)
-     - Lines 98.7%, branches 99.1% and cover bins 387 of 543, toggles
-       88.1% of the unit testbenches. The top-level simulator is built
+     - Lines 98.7%, branches 99.1% and cover bins 539 of 540, toggles
+       88.4% of the unit testbenches. The top-level simulator is built
        without toggle coverage, because it made the top-level cases about 20
        times slower. ``mme_interp_pkg.sv`` is excluded, because its
        functions run only at elaboration to build a constant select table,
@@ -237,43 +266,71 @@ the requirements.
      - Every unit is timed before placement and without the flow's
        buffering, which the timing script does not run because it did not
        finish on units with wide ports, and only at the slow corner.
-       ``mme_interp`` takes about 47 minutes of single-threaded synthesis,
-       because each of its 368 filter instances is mapped on its own.
-       Synthesis of the whole ``mme_top`` was started once and stopped after
-       36 minutes, at 5.1 GB in the option passes of yosys, when the free
-       memory of the shared machine fell under 3 GB. No path between units
-       has been timed, so the result writer's combinational path from the
-       kill input to ``job_done_valid_o`` (+627.7 ps on its own) is not yet
-       timed with its neighbours. The figures of ``mme_axi_port``,
-       ``mme_coarse`` and ``mme_frac`` were measured before the AXI port's
-       fault changes and the module splits.
+       ``mme_interp`` takes about 89 minutes of single-threaded synthesis on
+       a loaded machine, because each of its 368 filter instances is mapped
+       on its own. The whole ``mme_top`` is timed bottom-up: each unit is
+       synthesized alone, the top's own logic with the units as black
+       boxes, and OpenSTA links an interface netlist of each unit (every
+       cell on a path from an input or to an output) under the top. Paths
+       between registers of one unit come from the unit's own run. Linking
+       every full netlist would take about 9 to 10 GB, and on a link of
+       three units the interface netlists gave the same worst paths between
+       units as the full ones. Reset paths through the asynchronous clear
+       arcs are not timed before placement. Section 3.1 gives the two
+       misses.
    * - Layout (``make pnr``)
      - Only ``mme_sched`` at 4 sessions has a clean routed layout
-       (``make pnr UNIT=sched SESSIONS=4``), on the design before the cap
-       bucket fixes. ``mme_desc`` at 4 sessions routed with two M5 spacing
-       violations between ``clk_i`` and the pins on the tracks beside it.
-       Reduced builds now take the flow's default pin spacing, and that run
-       had not finished at this landing. Two runs of ``mme_result`` at 32
-       sessions were stopped by the out-of-memory killer in detailed routing,
-       at 8.5 and 9.3 GB of the router, while other builds shared the
-       machine. Its clock tree and global route met setup and hold (+242.5
-       ps setup on estimated wires, 96 hold buffers). ``mme_sched`` and
-       ``mme_desc`` at 32 sessions, which need about 15 to 18 GB and three
-       hours each, and every datapath unit, have not been laid out. Port
-       budgets are given from one register's clock pin, and the flow's hold
-       repair covers the skew between that register and the others.
+       (``make pnr UNIT=sched SESSIONS=4``). Layouts of ``mme_regs``,
+       ``mme_result``, ``mme_desc`` and ``mme_axi_port`` at 4 sessions, of
+       ``mme_interp_line`` (one of the 46 lines of ``mme_interp``) and of
+       ``mme_refcache_part`` (one of the four partitions) were started and
+       had not finished at this landing. The first run of ``mme_result`` at
+       4 sessions was stopped by the out-of-memory killer in detailed
+       routing at 5.9 GB, and the first run of ``mme_interp_line`` was
+       stopped in detailed routing at 5.5 GB to keep within the machine's
+       memory. The first run of ``mme_refcache_part`` failed in detailed
+       placement, because the macro placer set its RAMs against the die
+       edge with no room for ten output buffers, and its RAMs now keep
+       10 um of space around them. Detailed routing took 3.7 to 5.9 GB even
+       for builds of 7,000 to 15,000 cells. ``mme_result`` at 32 sessions
+       was stopped twice for lack of memory in detailed routing (8.5 and 9.3
+       GB of the router), so it is listed with its best figures (clock tree
+       and global route met setup and hold, +242.5 ps setup on estimated
+       wires) and laid out at 4 sessions. ``mme_sched`` and ``mme_desc`` at
+       32 sessions need about 15 to 18 GB and three hours each and were not
+       run. ``mme_frac_sad`` (27,080 cells, one per lane) and
+       ``mme_intref_sad_tree`` (10,313 cells) were synthesized alone and not
+       laid out. ``mme_intref_sad_array`` (73,514 cells) and
+       ``mme_coarse_scan`` (155,736 cells) hold their whole SAD arrays in
+       one module, so neither unit has a repeated module small enough to lay
+       out until a row of the array or a band of the scan becomes a module
+       of its own. ``mme_source`` has no session or slot parameter that
+       shrinks its logic, and its largest modules, ``mme_source_avg``
+       (56,668 cells) and ``mme_source_store`` (48,855 cells, 96 macros),
+       were synthesized alone and not laid out. Every module synthesized
+       alone meets the clock at the slow corner before placement (table in
+       the README). Port budgets are given from one register's clock pin,
+       and the flow's hold repair covers the skew between that register and
+       the others.
    * - CI wall time
      - ``.ci/run`` took 25 min 14 s on six cores (``taskset -c 2-7``) and 43
        min 48 s on two (``taskset -c 0,1``), the two run side by side beside
        a layout run. The run on eight cores alone, with its aim of about 20
        minutes, has not been measured since coverage joined ``make ci``.
    * - Gate-level simulation (``make gl``)
-     - Passes with the synthesized ``mme_result`` and ``mme_desc`` in the
-       top-level smoke case, and with ``mme_result``, ``mme_sched`` and
-       ``mme_desc`` started from X in Icarus (``dv/gl/tb_gl_reset.sv``).
-       Routed netlists and the netlists of the other units have not been
-       simulated. ``mme_sched``'s netlist cannot replace its RTL in the top,
-       because its ports are unpacked arrays.
+     - ``make gl-reset`` runs ``dv/gl/tb_gl_reset.sv`` in Icarus on each
+       unit's netlist from X and checks that every valid, ready, done and
+       interrupt output and every AXI and APB handshake output is known
+       after reset. It passes for ten units. ``mme_interp`` has not been
+       run, because its netlist needs about 7 GB in Icarus. ``make gl-top``
+       runs the smoke case with one unit's netlist in place of its RTL, and
+       passes for ``mme_sched`` (behind a port adapter, with the scheduling
+       reference on), ``mme_result``, ``mme_regs`` and ``mme_desc``. The
+       Verilator builds with the ``mme_refcache`` and ``mme_intref``
+       netlists passed 7.4 and 4.9 GB and were stopped, and the other
+       datapath units and ``mme_axi_port`` have not been run, so
+       ``make gl`` as a whole does not pass. Routed netlists have not been
+       simulated.
    * - Elaboration of the whole flattened design
      - Lowering the whole flattened design for the check passed 5 GB, so
        each unit is checked flattened on its own, and loops that cross a
@@ -319,22 +376,6 @@ the requirements.
        client's other sessions, and never the other clients. Beside a flood
        of 16-beat window-failed reads, another client's read stream kept
        1,644 of its 1,665 requests in 4,000 cycles (``make test-axi_port``).
-   * - Kill range in the AXI port
-     - The port drops the faults of killed jobs by one kill range per
-       session. A later kill of the same session that does not touch the
-       range replaces it. If transfers of the first killed jobs are still
-       outstanding then (for example a record write held by the slave), a
-       late fault of them reaches the descriptor engine, which clears its
-       own kill record at RESUME, so it halts the session again and flushes
-       the later jobs. The range also ends when a read 64 jobs past it is
-       checked, so a transfer of a killed job still outstanding after 64
-       later jobs is not covered.
-   * - Tie cover group recomputation
-     - ``cg_tie`` recomputes each SB's choices from the testbench memory to
-       sample its tie bins. In the first case of ``make isolation`` its
-       result differed from the written record on one SB of 185, while the
-       model check of the same run passed. The difference was not examined,
-       so the tie bins of that SB may be sampled on a wrong choice.
    * - Scheduler reference
      - The grant reference reads the session configuration every cycle, so
        the timing of register writes (``interface.rst`` section 3.5) is not
@@ -373,8 +414,42 @@ the requirements.
        macros.
    * - Result writer kill path
      - The worst path of ``mme_result`` runs combinationally from the kill
-       input to ``job_done_valid_o`` (+627.7 ps). Withdrawing a completion
-       request when its session is reset cost about 23 ps on it.
+       input to ``job_done_valid_o`` (+627.7 ps on its own), and in the top
+       it closes the path of section 3.1 that misses by 324.0 ps.
+   * - Sequence-number distance
+     - A job is recognized by its 8-bit sequence number, so a transfer
+       answered after 256 later jobs of its session have been admitted is
+       charged to the later job with the same number. The block does not
+       detect this (``interface.rst`` section 7.5 states the limit).
+   * - Read faults of completed jobs
+     - A read fault of a job whose completion has been issued is dropped,
+       because a live job's reads are answered long before its completion.
+       No check bounds the AXI port's fault delay against the completion
+       path.
+   * - Completion fault mark
+     - The AXI port marks a write fault as the completion write's own when
+       its job is the last one whose completion was issued. This rests on
+       the result writer and the source unit having every record and
+       averaged write answered before the completion is issued, and no
+       assertion across the units checks it.
+   * - Descriptor fetch held by a pending fault
+     - A session's descriptor fetch waits while the AXI port holds a fault
+       of that session, so that a late write fault still finds its job's
+       killed bit. The delay this adds has not been measured.
+   * - Killed SB at the descriptor engine's output
+     - An SB that waits at the engine's output when its job is killed ends
+       its quantum at once and is not counted, but it still leaves through
+       the output, so the next grant of any session waits until the stalled
+       pipeline takes it.
+   * - Model check of records left by faults
+     - The record check exempts a record only when its job completes with
+       WINDOW_FAULT or WRITE_ERROR and the record holds a beat that took an
+       error response or lies outside the session's write windows. A burst
+       refused only because it spans two windows is not seen, so its record
+       is not exempt. A record write error in a job that completes with
+       another code, or in a job killed by a session reset, gets no
+       exemption. Only the records a case expects are read, and a started
+       record that is not expected is printed as unseen, not checked.
    * - Unit test reach
      - The coarse unit test sees only 5 quadrant minima tied where a
        column-first order would choose differently. The reference cache
