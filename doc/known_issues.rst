@@ -40,7 +40,7 @@ The following table lists what ``make ci`` runs.
        ``lint/waivers.vlt``
    * - ``make test``
      - Every unit testbench, the fractional search against the interpolator
-       RTL, the reference model self-test, and the 35 short top-level cases,
+       RTL, the reference model self-test, and the 48 short top-level cases,
        side by side, with the top-level simulator built beside the unit
        tests. Each simulator is built once with line and cover group
        coverage, the unit testbenches with toggle coverage too, and every

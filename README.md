@@ -101,7 +101,7 @@ make ci
 `make ci` runs `make lint` (the Verible format check, then Verilator -Wall and
 slang on every unit and on the top), `make test` (every unit testbench, the
 fractional search against the interpolator RTL, the model self-test and the
-35 short top-level cases, fixed seeds, random initial state, assertions on,
+48 short top-level cases, fixed seeds, random initial state, assertions on,
 every scheduler grant checked against a reference of the scheduling rules,
 each simulator built once with line and cover group coverage and the unit
 testbenches with toggle coverage too), `make elab` (Yosys elaboration of each
@@ -156,38 +156,68 @@ measured, with the checks that are not finished.
 | Isolation: other sessions' records, throughput | identical, within 5% | byte-identical, 1.00% slower | `make isolation` |
 | Live start behind the slowest allowed neighbour | at most 40,000 cycles | 31,602 cycles | `make fairness` |
 | Line and branch coverage of rtl/ | 90% | 98.7%, 99.1% | `make coverage-report` |
-| Cover group bins, testbench and bound | all | 387 of 543, the others named as holes in doc/verification.rst | `make coverage-report` |
+| Cover group bins, testbench and bound | all | 539 of 540, the other named as a hole in doc/verification.rst | `make coverage-report` |
 | Mutants | all killed but two waived and the equivalent | 30 of 33 killed, rows 4 and 12 waived, row 10 equivalent | `make mutants-ci` |
 | Search quality in the model, two block centers at ±1 (trial rule, not in the RTL) | within 4% | 3.52%, 3.84%, 2.21%, 3.35% testsrc2; 0.18%, 0.57%, 0.58%, 0.44% mandelbrot | `make quality-rules` |
 | Proofs at four sessions | all proved | every task passes | `make formal` |
 | `.ci/run` wall time | 20 min on 8 cores, 60 min on 2 | 25 min 14 s with `taskset -c 2-7` (six cores) and 43 min 48 s with `taskset -c 0,1`, the two run side by side beside a layout run, peak 4.6 GB | `.ci/run` |
 
 The following table gives the synthesis of each unit at the slow corner of
-ASAP7, against the 1,876 ps period of 533 MHz, before placement.
+ASAP7, against the 1,876 ps period of 533 MHz, before placement, with the
+wall time and peak memory of the run on a shared, loaded machine.
 
-| Unit | Worst setup slack, WC | Cells | Flops | Macros | Make target |
+| Unit | Worst setup slack, WC | Cells | Flops | Macros | Run time | Peak memory | Make target |
+|---|---|---|---|---|---|---|---|
+| mme_sched | +635.4 ps | 57,900 | 5,344 | 0 | 7 min 47 s | 0.53 GB | `make synth UNIT=sched` |
+| mme_desc | −118.7 ps | 52,692 | 5,447 | 8 | 7 min 57 s | 0.58 GB | `make synth UNIT=desc` |
+| mme_axi_port | AXI_SLACK | AXI_CELLS | AXI_FLOPS | 0 | AXI_TIME | AXI_MEM | `make synth UNIT=axi_port` |
+| mme_result | +627.7 ps | 19,257 | 3,407 | 4 | 3 min 56 s | 0.40 GB | `make synth UNIT=result` |
+| mme_regs | +218.9 ps | 84,877 | 13,350 | 4 | 8 min 38 s | 0.65 GB | `make synth UNIT=regs` |
+| mme_refcache | +367.9 ps | 262,120 | 15,543 | 96 | 21 min 12 s | 1.48 GB | `make synth UNIT=refcache` |
+| mme_intref | +622.5 ps | 161,869 | 17,602 | 0 | 17 min 9 s | 1.15 GB | `make synth UNIT=intref` |
+| mme_coarse | +366.5 ps | 176,697 | 22,526 | 13 | 14 min 17 s | 1.02 GB | `make synth UNIT=coarse` |
+| mme_frac | +503.6 ps | 159,656 | 29,399 | 4 | 11 min 55 s | 0.94 GB | `make synth UNIT=frac` |
+| mme_source | +505.3 ps | 147,569 | 17,131 | 99 | 7 min 47 s | 1.04 GB | `make synth UNIT=source` |
+| mme_interp | +488.3 ps | 719,922 | 31,576 | 0 | 88 min 41 s | 3.28 GB | `make synth UNIT=interp` |
+
+mme_desc misses on its own since the killed bits per job slot put a lookup
+of the faulting session's slots on the path from `fault_i` to the session
+state (doc/known_issues.rst). The figures are taken without the flow's
+buffering, so every write enable, address and data of a register-file macro
+comes straight from a register of the unit.
+
+The whole design is synthesized bottom-up. Each unit is synthesized on its
+own, the top's own logic is synthesized with the units as black boxes, and
+OpenSTA links an interface netlist of each unit (every cell on a path from
+an input or to an output) under mme_top and times the whole at the slow
+corner. Paths between registers of one unit are taken from that unit's own
+run. The following table gives the result.
+
+| Build | Worst setup slack, WC | Worst slack between units | Cells | Flops | Macros | Run time | Peak memory | Make target |
+|---|---|---|---|---|---|---|---|---|
+| mme_top | −324.0 ps | −324.0 ps | 1,932,717 | 168,429 | 228 | 2 min 14 s | 2.24 GB | `make synth` |
+
+The top misses on one path between units, from the `kill_o` register of
+mme_desc through the result writer's combinational path from its kill input
+to `job_done_valid_o` and back into the descriptor engine's session state.
+60 of 76,055 load pins between units are below zero, all on that path.
+
+The following table gives the module builds, each synthesized alone from its
+unit's file list with `MODULE=<name>`, where the unit is too large to lay out
+whole.
+
+| Build | Worst setup slack, WC | Cells | Flops | Macros | Make target |
 |---|---|---|---|---|---|
-| mme_sched | +635.4 ps | 57,900 | 5,344 | 0 | `make synth UNIT=sched` |
-| mme_desc | +194.3 ps | 53,081 | 5,473 | 8 | `make synth UNIT=desc` |
-| mme_axi_port | +410.1 ps | 83,542 | 6,813 | 0 | `make synth UNIT=axi_port` |
-| mme_result | +627.7 ps | 19,257 | 3,407 | 4 | `make synth UNIT=result` |
-| mme_regs | +218.9 ps | 84,877 | 13,350 | 4 | `make synth UNIT=regs` |
-| mme_refcache | +367.9 ps | 262,120 | 15,543 | 96 | `make synth UNIT=refcache` |
-| mme_intref | +622.5 ps | 161,869 | 17,602 | 0 | `make synth UNIT=intref` |
-| mme_coarse | +367.6 ps | 174,185 | 22,526 | 13 | `make synth UNIT=coarse` |
-| mme_frac | +421.0 ps | 155,610 | 29,399 | 4 | `make synth UNIT=frac` |
-| mme_source | +491.1 ps | 145,460 | 16,747 | 99 | `make synth UNIT=source` |
-| mme_interp | +488.3 ps | 719,922 | 31,576 | 0 | `make synth UNIT=interp` |
-
-Every unit meets the clock before placement. The figures are taken without
-the flow's buffering, so every write enable, address and data of a
-register-file macro comes straight from a register of the unit. The rows of
-mme_axi_port, mme_coarse and mme_frac were measured before the AXI port's
-fault changes and the split of coarse and fractional search into more
-modules, which left their logic unchanged. Synthesis of the whole mme_top
-was started once and stopped after 36 minutes, at 5.1 GB, when the free
-memory of the shared machine fell under 3 GB, so no path between units has
-been timed.
+| mme_interp_line of mme_interp (46 per unit) | +492.9 ps | 15,294 | 576 | 0 | `make synth UNIT=interp MODULE=interp_line` |
+| mme_frac_sad of mme_frac (one per lane) | +707.8 ps | 27,080 | 5,324 | 0 | `make synth UNIT=frac MODULE=frac_sad` |
+| mme_frac_select of mme_frac (one per lane) | +624.9 ps | 2,731 | 683 | 0 | `make synth UNIT=frac MODULE=frac_select` |
+| mme_intref_sad_array of mme_intref | +514.0 ps | 73,514 | 3,652 | 0 | `make synth UNIT=intref MODULE=intref_sad_array` |
+| mme_intref_sad_tree of mme_intref | +545.8 ps | 10,313 | 1,404 | 0 | `make synth UNIT=intref MODULE=intref_sad_tree` |
+| mme_coarse_scan of mme_coarse | +332.6 ps | 155,736 | 19,804 | 0 | `make synth UNIT=coarse MODULE=coarse_scan` |
+| mme_refcache_part of mme_refcache (4 per unit) | +516.1 ps | 15,852 | 865 | 16 | `make synth UNIT=refcache MODULE=refcache_part` |
+| mme_source_avg of mme_source | +502.1 ps | 56,668 | 5,779 | 0 | `make synth UNIT=source MODULE=source_avg` |
+| mme_source_store of mme_source | +1,144.0 ps | 48,855 | 5,364 | 96 | `make synth UNIT=source MODULE=source_store` |
+| mme_source_bank of mme_source (8 in the store) | +1,282.8 ps | 676 | 669 | 12 | `make synth UNIT=source MODULE=source_bank` |
 
 The following table gives each routed layout against the 1,876 ps period at
 both corners of ASAP7. Port delays are given from the clock pin of one of
@@ -196,20 +226,21 @@ each corner. `SESSIONS=4` builds a unit with 4 sessions instead of 32.
 
 | Build | Standard cells | Cell area | Utilization | Setup WC | Setup BC | Hold WC | Hold BC | Router violations | Unrouted nets | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|
-| mme_sched at 4 sessions, before the cap bucket fixes | 7,438 | 1,002.3 um2 | 27.1% | +1,050.2 ps | +1,246.7 ps | +33.4 ps | +36.0 ps | 0 | 0 | `make pnr UNIT=sched SESSIONS=4` |
-| mme_desc at 4 sessions, pins on adjacent tracks | 15,253 | 1,883.4 um2 | 42.5% | +915.9 ps | +1,170.3 ps | +38.7 ps | +44.8 ps | 2 | 0 | `make pnr UNIT=desc SESSIONS=4` |
+| mme_sched at 4 sessions | 8,677 | 1,156.6 um2 | 26.8% | +1,058.4 ps | +1,257.6 ps | +33.1 ps | +33.9 ps | 0 | 0 | `make pnr UNIT=sched SESSIONS=4` |
 
-Only mme_sched at 4 sessions is clean. The two violations of mme_desc at 4
-sessions are M5 spacing at the die edge between clk_i and the pins on the
-tracks beside it, and reduced builds now take the flow's default pin
-spacing, whose run has not finished. Both layouts of mme_result at 32
-sessions were stopped in detailed routing by the out-of-memory killer of the
-shared machine, at 8.5 and 9.3 GB of the router, after its clock tree and
-global route had met setup and hold. The other units have not been laid out
+Only mme_sched at 4 sessions has a finished, clean layout (2 h 5 min, 3.7 GB
+peak). The layouts of mme_regs, mme_result, mme_desc and mme_axi_port at 4
+sessions, of mme_interp_line and of mme_refcache_part had not finished at
+this landing, and mme_result at 32 sessions was stopped twice for lack of
+memory in detailed routing. doc/known_issues.rst says what was laid out and
+what was not.
+
+`make gl-reset` runs dv/gl/tb_gl_reset.sv in Icarus on each unit's netlist
+from X and checks that every valid, ready, done and interrupt output and
+every AXI and APB handshake output is known after reset. It passes for
+GL_RESET_PASS, and mme_interp's netlist has not been run. `make gl-top`
+runs the smoke case with one unit's netlist in place of its RTL, and passes
+for mme_sched, mme_result, mme_regs and mme_desc. mme_sched and
+mme_axi_port netlists sit behind port adapters in dv/gl, because synthesis
+flattens their unpacked array ports. `make gl` as a whole does not pass yet
 (doc/known_issues.rst).
-
-`make gl` runs the top-level smoke case with the synthesized netlists of
-mme_result and mme_desc in place of their RTL, and `make gl-reset` runs
-dv/gl/tb_gl_reset.sv in Icarus on the netlists of mme_result, mme_sched and
-mme_desc from X, checking that every valid, ready and interrupt output is
-known after reset. Both pass.
