@@ -170,7 +170,7 @@ wall time and peak memory of the run on a shared, loaded machine.
 |---|---|---|---|---|---|---|---|
 | mme_sched | +635.4 ps | 57,900 | 5,344 | 0 | 7 min 47 s | 0.53 GB | `make synth UNIT=sched` |
 | mme_desc | −118.7 ps | 52,692 | 5,447 | 8 | 7 min 57 s | 0.58 GB | `make synth UNIT=desc` |
-| mme_axi_port | AXI_SLACK | AXI_CELLS | AXI_FLOPS | 0 | AXI_TIME | AXI_MEM | `make synth UNIT=axi_port` |
+| mme_axi_port | +73.8 ps | 89,588 | 7,102 | 0 | about 10 min | not recorded | `make synth UNIT=axi_port` |
 | mme_result | +627.7 ps | 19,257 | 3,407 | 4 | 3 min 56 s | 0.40 GB | `make synth UNIT=result` |
 | mme_regs | +218.9 ps | 84,877 | 13,350 | 4 | 8 min 38 s | 0.65 GB | `make synth UNIT=regs` |
 | mme_refcache | +367.9 ps | 262,120 | 15,543 | 96 | 21 min 12 s | 1.48 GB | `make synth UNIT=refcache` |
@@ -238,7 +238,7 @@ what was not.
 `make gl-reset` runs dv/gl/tb_gl_reset.sv in Icarus on each unit's netlist
 from X and checks that every valid, ready, done and interrupt output and
 every AXI and APB handshake output is known after reset. It passes for
-GL_RESET_PASS, and mme_interp's netlist has not been run. `make gl-top`
+the ten other units, and mme_interp's netlist has not been run. `make gl-top`
 runs the smoke case with one unit's netlist in place of its RTL, and passes
 for mme_sched, mme_result, mme_regs and mme_desc. mme_sched and
 mme_axi_port netlists sit behind port adapters in dv/gl, because synthesis
