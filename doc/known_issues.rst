@@ -280,15 +280,17 @@ the requirements.
        misses.
    * - Layout (``make pnr``)
      - Only ``mme_sched`` at 4 sessions has a clean routed layout
-       (``make pnr UNIT=sched SESSIONS=4``). Layouts of ``mme_regs``,
-       ``mme_result``, ``mme_desc`` and ``mme_axi_port`` at 4 sessions, of
+       (``make pnr UNIT=sched SESSIONS=4``). ``mme_regs`` at 4 sessions was
+       stopped by the out-of-memory killer in its detailed route after about
+       three hours, at 7.0 GB of the router, with 2,649 violations left at
+       the last pass, and the first run of ``mme_result`` at 4 sessions the
+       same way at 5.9 GB. The second run of ``mme_result`` and the runs of
+       ``mme_desc`` and ``mme_axi_port`` at 4 sessions, of
        ``mme_interp_line`` (one of the 46 lines of ``mme_interp``) and of
-       ``mme_refcache_part`` (one of the four partitions) were started and
-       had not finished at this landing. The first run of ``mme_result`` at
-       4 sessions was stopped by the out-of-memory killer in detailed
-       routing at 5.9 GB, and the first run of ``mme_interp_line`` was
-       stopped in detailed routing at 5.5 GB to keep within the machine's
-       memory. The first run of ``mme_refcache_part`` failed in detailed
+       ``mme_refcache_part`` (one of the four partitions) were stopped
+       before their detailed route ended, when the builds that shared the
+       machine needed its memory. The first run of ``mme_interp_line`` was
+       also stopped in detailed routing, at 5.5 GB. The first run of ``mme_refcache_part`` failed in detailed
        placement, because the macro placer set its RAMs against the die
        edge with no room for ten output buffers, and its RAMs now keep
        10 um of space around them. Detailed routing took 3.7 to 5.9 GB even

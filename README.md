@@ -229,10 +229,12 @@ each corner. `SESSIONS=4` builds a unit with 4 sessions instead of 32.
 | mme_sched at 4 sessions | 8,677 | 1,156.6 um2 | 26.8% | +1,058.4 ps | +1,257.6 ps | +33.1 ps | +33.9 ps | 0 | 0 | `make pnr UNIT=sched SESSIONS=4` |
 
 Only mme_sched at 4 sessions has a finished, clean layout (2 h 5 min, 3.7 GB
-peak). The layouts of mme_regs, mme_result, mme_desc and mme_axi_port at 4
-sessions, of mme_interp_line and of mme_refcache_part had not finished at
-this landing, and mme_result at 32 sessions was stopped twice for lack of
-memory in detailed routing. doc/known_issues.rst says what was laid out and
+peak). The layouts of mme_regs and mme_result at 4 sessions were stopped by
+the out-of-memory killer in detailed routing (7.0 and 5.9 GB), those of
+mme_desc and mme_axi_port at 4 sessions, mme_interp_line and
+mme_refcache_part were stopped before their detailed route ended, and
+mme_result at 32 sessions was stopped twice for lack of memory in detailed
+routing. doc/known_issues.rst says what was laid out and
 what was not.
 
 `make gl-reset` runs dv/gl/tb_gl_reset.sv in Icarus on each unit's netlist
