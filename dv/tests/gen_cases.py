@@ -2168,18 +2168,19 @@ def case_abort_own_sb_in_interp():
 
 
 def case_reset_own_sb_in_interp():
-    """A session searching alone is reset in the middle of a job of 8 SBs, while fractional
-    search holds its own SB. After the reset the rings move to fresh slots and the next job
-    of the session runs to its end."""
+    """A session searching alone is reset in the middle of a job of 8 SBs at three offsets
+    after its first source read, so that fractional search holds its own SB. After each
+    reset the rings move to fresh slots and the next job of the session runs to its end."""
     case = Case("reset_own_sb_in_interp", 53)
     rng = case.rng
     session = 1
     case.add_session(session, sched=8 << 8)
     ref = smooth(rng, 64, 512, 8)
     case.enable()
-    for number, delay in enumerate((8500,)):
+    first_ring = case.sessions[session]
+    for number, delay in enumerate((6000, 8500, 11000)):
         job = case.make_job(session, shifted(rng, ref, 3 - 2 * number, 1, 8), ref, lam=16,
-                            family=number)
+                            family=number % 2)
         index = case.put_job(session, job)
         case.emit("watchr", *plane_range(job.src_addr, job.src_stride, job.height))
         case.ring(session)
@@ -2198,7 +2199,9 @@ def case_reset_own_sb_in_interp():
         slot = old_ring.cpl_base + 32 * (index % old_ring.entries)
         case.emit("fence", slot, slot + 31)
         case.expect_untouched(slot, 32)
-        case.second_ring(session, ring_log2=old_ring.ring_log2)
+        case.second_ring(session, ring_log2=old_ring.ring_log2,
+                         desc_base=first_ring.desc_base + 64 * first_ring.entries * (number + 1),
+                         cpl_base=first_ring.cpl_base + 32 * first_ring.entries * (number + 1))
 
     job = case.make_job(session, shifted(rng, ref, -2, 2, 8), ref, lam=16, family=2)
     index = case.put_job(session, job)
