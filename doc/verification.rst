@@ -553,26 +553,16 @@ it was stopped.
 5.2 Cover point holes
 ---------------------
 
-The bins that ``make test`` does not hit are named in the table below,
-which ``make coverage-report`` reads (section 2). No long run is known to
-hit them, so each row is an open hole, with the test that would close it.
+``make coverage-report`` reads the bins that ``make test`` does not hit
+from this section (section 2), and fails on a hole that it does not name.
+``make test`` hits every bin of the plan, so no hole is named here.
 ``open_quantum_kill`` hits the two early quantum ends of ``cg_quantum``
-(ABORT and session reset before the first SB is accepted), which this table
-listed before.
+(ABORT and session reset before the first SB is accepted), and
+``reset_own_sb_in_interp`` hits a session reset that meets the interpolator
+busy with the reset session's own SB (``cg_abort.x_kill.reset_x_same``), at
+one of its three resets, 6,000, 8,500 and 11,000 cycles after the first
+source read of a job of 8 SBs. These were the last holes of the plan.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 38 62
-
-   * - Bins
-     - Reason and the test that closes them
-   * - ``cg_abort.x_kill.reset_x_same``
-     - Every session reset of the short cases met the interpolator idle or
-       busy with another session. ``reset_own_sb_in_interp`` resets a
-       session that searches alone 8,500 cycles after the first source read
-       of its job of 8 SBs, and its kill also met the interpolator idle. Why
-       was not examined. A reset timed by the interpolator's own requests
-       would close it.
 
 5.3 Interpolator unit test with coverage
 ----------------------------------------

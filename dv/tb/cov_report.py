@@ -73,17 +73,19 @@ def read_plan_holes(path):
     except OSError as error:
         fail(f"cannot read {path}: {error.strerror}")
     inside = False
+    found = False
     patterns = []
     for number, text in enumerate(lines):
         heading = number + 1 < len(lines) and HEADING_RULE.match(lines[number + 1].strip())
         if heading and text.strip():
             inside = text.strip().endswith(HOLE_SECTION)
+            found = found or inside
             continue
         if inside:
             for pattern in HOLE_PATTERN.findall(text):
                 patterns.append(re.sub(r"([\[\]])", r"[\1]", pattern))
-    if not patterns:
-        fail(f"no hole table under '{HOLE_SECTION}' in {path}")
+    if not found:
+        fail(f"no section '{HOLE_SECTION}' in {path}")
     return patterns
 
 
