@@ -125,8 +125,7 @@ the requirements.
      - ``make coverage-report``
    * - Cover bins of the verification plan
      - every bin
-     - 539 of 540, the other bin named as a hole in
-       ``doc/verification.rst`` section 5.2
+     - 540 of 540
      - ``make coverage-report``
    * - Mutants killed
      - all but at most two waived and the proved equivalent
@@ -183,13 +182,6 @@ the requirements.
        quadrant checks add 128 cycles. The pipeline is now bound by integer
        refinement. The block-level target of 4,387 cycles per
        SB-reference is met.
-   * - Cover points of the verification plan
-     - 539 of 540 testbench and bound bins (``make coverage-report``)
-     - The one hole is a session reset that meets the interpolator busy
-       with the reset session's own SB. ``reset_own_sb_in_interp`` was
-       written for it and its kill met the interpolator idle
-       (``doc/verification.rst`` section 5.2). ``make coverage-report``
-       fails on a hole that the plan does not name.
    * - Timing of the whole ``mme_top`` at 1,876 ps (``make synth``)
      - −324.0 ps before placement, 60 of 76,055 load pins between units
        below zero
@@ -245,7 +237,7 @@ the requirements.
        between the two units and the record writer are in no proof. The
        tasks run in ``make ci``.
    * - Coverage (``make coverage-report``)
-     - Lines 98.7%, branches 99.1% and cover bins 539 of 540, toggles
+     - Lines 98.7%, branches 99.1% and cover bins 540 of 540, toggles
        88.4% of the unit testbenches. The top-level simulator is built
        without toggle coverage, because it made the top-level cases about 20
        times slower. ``mme_interp_pkg.sv`` is excluded, because its

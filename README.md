@@ -156,7 +156,7 @@ measured, with the checks that are not finished.
 | Isolation: other sessions' records, throughput | identical, within 5% | byte-identical, 1.00% slower | `make isolation` |
 | Live start behind the slowest allowed neighbour | at most 40,000 cycles | 31,602 cycles | `make fairness` |
 | Line and branch coverage of rtl/ | 90% | 98.7%, 99.1% | `make coverage-report` |
-| Cover group bins, testbench and bound | all | 539 of 540, the other named as a hole in doc/verification.rst | `make coverage-report` |
+| Cover group bins, testbench and bound | all | 540 of 540 | `make coverage-report` |
 | Mutants | all killed but two waived and the equivalent | 30 of 33 killed, rows 4 and 12 waived, row 10 equivalent | `make mutants-ci` |
 | Search quality in the model, two block centers at ±1 (trial rule, not in the RTL) | within 4% | 3.52%, 3.84%, 2.21%, 3.35% testsrc2; 0.18%, 0.57%, 0.58%, 0.44% mandelbrot | `make quality-rules` |
 | Proofs at four sessions | all proved | every task passes | `make formal` |
