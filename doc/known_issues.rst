@@ -307,10 +307,13 @@ the requirements.
        and the flow's hold repair covers the skew between that register and
        the others.
    * - CI wall time
-     - ``.ci/run`` took 25 min 14 s on six cores (``taskset -c 2-7``) and 43
-       min 48 s on two (``taskset -c 0,1``), the two run side by side beside
-       a layout run. The run on eight cores alone, with its aim of about 20
-       minutes, has not been measured since coverage joined ``make ci``.
+     - ``.ci/run`` took 30 min 8 s on eight cores beside three fair-sharing
+       runs, against the aim of about 20 minutes (lint 72 s, test 921 s,
+       elab 183 s, coverage-report 19 s, mutants-ci 455 s, formal-ci 157 s).
+       Its peak memory was not recorded. The run on two cores took 43 min 48
+       s before the thirteen short cases of this design were added, which
+       take about three minutes of simulator CPU, and has not been measured
+       since. The eight-core run alone has not been measured.
    * - Gate-level simulation (``make gl``)
      - ``make gl-reset`` runs ``dv/gl/tb_gl_reset.sv`` in Icarus on each
        unit's netlist from X and checks that every valid, ready, done and

@@ -160,7 +160,7 @@ measured, with the checks that are not finished.
 | Mutants | all killed but two waived and the equivalent | 30 of 33 killed, rows 4 and 12 waived, row 10 equivalent | `make mutants-ci` |
 | Search quality in the model, two block centers at ±1 (trial rule, not in the RTL) | within 4% | 3.52%, 3.84%, 2.21%, 3.35% testsrc2; 0.18%, 0.57%, 0.58%, 0.44% mandelbrot | `make quality-rules` |
 | Proofs at four sessions | all proved | every task passes | `make formal` |
-| `.ci/run` wall time | 20 min on 8 cores, 60 min on 2 | 25 min 14 s with `taskset -c 2-7` (six cores) and 43 min 48 s with `taskset -c 0,1`, the two run side by side beside a layout run, peak 4.6 GB | `.ci/run` |
+| `.ci/run` wall time | 20 min on 8 cores, 60 min on 2 | 30 min 8 s on eight cores beside three fair-sharing runs (lint 72 s, test 921 s, elab 183 s, coverage-report 19 s, mutants-ci 455 s, formal-ci 157 s); two cores not measured with the cases of this design (43 min 48 s before them) | `.ci/run` |
 
 The following table gives the synthesis of each unit at the slow corner of
 ASAP7, against the 1,876 ps period of 533 MHz, before placement, with the
