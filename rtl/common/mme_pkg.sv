@@ -200,6 +200,23 @@ package mme_pkg;
   // center B of quadrants 0 (top left) to 3 (bottom right)
   typedef int_mv_t [NumQuads-1:0] quad_list_t;
 
+  // Block centers
+  localparam int unsigned NumBlocks = 16;
+  localparam int unsigned BlockW = $clog2(NumBlocks);
+  localparam int unsigned BlockCenters = 2;
+  localparam int unsigned BlockRadius = 1;
+  localparam int unsigned BlockMargin = 5;
+  localparam int unsigned BlockRegionSize = 26;
+
+  // element k is 16x16 block k = 4 by + bx of the SB
+  typedef int_mv_t [NumBlocks-1:0] block_list_t;
+
+  // second equals first when the scan has a single offset
+  typedef struct packed {
+    block_list_t first;
+    block_list_t second;
+  } block_centers_t;
+
   typedef struct packed {
     logic [SessionW-1:0] session;
     logic [JobSeqW-1:0]  job_seq;
@@ -274,11 +291,18 @@ package mme_pkg;
   // c0, c1, LEFT, ABOVE, ZERO in that order
   typedef int_mv_t [NumCands-1:0] cand_list_t;
 
-  // region: 0 reads the region of center A, 1 the region of center B of the
-  // partition's quadrant (never 1 for the 64x64 partition)
+  // first evaluated square that holds the vector: A, Bq of the partition's
+  // quadrant, or the block squares of K0 and K1 (16x16 and 8x8 only)
+  typedef enum logic [1:0] {
+    PartRegionA  = 2'd0,
+    PartRegionB  = 2'd1,
+    PartRegionK0 = 2'd2,
+    PartRegionK1 = 2'd3
+  } part_region_e;
+
   typedef struct packed {
     logic            valid;
-    logic            region;
+    part_region_e    region;
     mv_t             mv;
     logic [SadW-1:0] sad;
   } part_result_t;
@@ -323,6 +347,7 @@ package mme_pkg;
     logic                  slot;
     int_mv_t               center_a;
     quad_list_t            center_b;
+    block_centers_t        blocks;
     logic [SbColW-1:0]     sb_x;
     logic [SbRowW-1:0]     sb_y;
     logic [DimW-1:0]       width;
@@ -330,19 +355,25 @@ package mme_pkg;
   } copy_req_t;
 
   typedef enum logic [2:0] {
-    RegionA  = 3'd0,
-    RegionB0 = 3'd1,
-    RegionB1 = 3'd2,
-    RegionB2 = 3'd3,
-    RegionB3 = 3'd4
+    RegionA    = 3'd0,
+    RegionB0   = 3'd1,
+    RegionB1   = 3'd2,
+    RegionB2   = 3'd3,
+    RegionB3   = 3'd4,
+    RegionK    = 3'd5,
+    RegionKRow = 3'd6
   } region_sel_e;
 
   // pair = 1 only with region RegionB0 (quadrants 0 and 1) or RegionB2
-  // (quadrants 2 and 3)
+  // (quadrants 2 and 3). RegionK reads block region (block, second) in
+  // columns 0 to 25. RegionKRow reads the four block regions of block row
+  // block[3:2], columns 4 to 21 of block column bx in lanes 4 + 18 bx on.
   typedef struct packed {
     logic                  slot;
     region_sel_e           region;
     logic                  pair;
+    logic                  second;
+    logic [BlockW-1:0]     block;
     logic [RegionRowW-1:0] row;
   } region_rd_req_t;
 

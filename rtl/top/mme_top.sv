@@ -179,9 +179,11 @@ module mme_top
   sb_token_t                                       coarse_tok;
   cand_list_t                                      coarse_cands;
   quad_list_t                                      coarse_quads;
+  block_centers_t                                  coarse_blocks;
   logic                                            intref_tok_valid;
   logic                                            intref_tok_ready;
   sb_token_t                                       intref_tok;
+  block_centers_t                                  intref_blocks;
   logic                                            intref_part_valid;
   logic                                            intref_part_ready;
   part_result_t                                    intref_part;
@@ -217,7 +219,9 @@ module mme_top
   logic                                            copy_req_valid;
   logic                                            copy_req_ready;
   copy_req_t                                       copy_req;
-  logic                                            copy_done;
+  logic                                            copy_ab_done;
+  logic                                            copy_block_done;
+  logic                                            copy_abort;
   logic                                            part_done_valid;
   logic           [  PartitionW-1:0]               part_done;
   logic                                            region_free_valid;
@@ -393,7 +397,9 @@ module mme_top
       .copy_req_valid_i (copy_req_valid),
       .copy_req_ready_o (copy_req_ready),
       .copy_req_i       (copy_req),
-      .copy_done_o      (copy_done),
+      .copy_ab_done_o   (copy_ab_done),
+      .copy_block_done_o(copy_block_done),
+      .copy_abort_i     (copy_abort),
       .part_done_valid_i(part_done_valid),
       .part_done_i      (part_done),
       .reg_a_rd_valid_i (reg_a_rd_valid),
@@ -460,6 +466,7 @@ module mme_top
       .out_tok_o      (coarse_tok),
       .out_cands_o    (coarse_cands),
       .out_quads_o    (coarse_quads),
+      .out_blocks_o   (coarse_blocks),
       .kill_valid_i   (kill_valid),
       .kill_i         (kill),
       .rd_req_valid_o (rd_req_valid[RdClientCoarse]),
@@ -488,9 +495,11 @@ module mme_top
       .in_tok_i           (coarse_tok),
       .in_cands_i         (coarse_cands),
       .in_quads_i         (coarse_quads),
+      .in_blocks_i        (coarse_blocks),
       .out_tok_valid_o    (intref_tok_valid),
       .out_tok_ready_i    (intref_tok_ready),
       .out_tok_o          (intref_tok),
+      .out_blocks_o       (intref_blocks),
       .out_part_valid_o   (intref_part_valid),
       .out_part_ready_i   (intref_part_ready),
       .out_part_o         (intref_part),
@@ -503,7 +512,9 @@ module mme_top
       .copy_req_valid_o   (copy_req_valid),
       .copy_req_ready_i   (copy_req_ready),
       .copy_req_o         (copy_req),
-      .copy_done_i        (copy_done),
+      .copy_ab_done_i     (copy_ab_done),
+      .copy_block_done_i  (copy_block_done),
+      .copy_abort_o       (copy_abort),
       .part_done_valid_o  (part_done_valid),
       .part_done_o        (part_done),
       .reg_rd_valid_o     (reg_a_rd_valid),
@@ -532,6 +543,7 @@ module mme_top
       .in_tok_valid_i     (intref_tok_valid),
       .in_tok_ready_o     (intref_tok_ready),
       .in_tok_i           (intref_tok),
+      .in_blocks_i        (intref_blocks),
       .in_part_valid_i    (intref_part_valid),
       .in_part_ready_o    (intref_part_ready),
       .in_part_i          (intref_part),
