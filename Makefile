@@ -314,11 +314,14 @@ quality: $(TOP_SIM) $(TOP_BUILD)/cases/perf_single_session/script.txt
 	$(PYTHON) dv/model/mme_model.py quality --mem $$dir/mem.hex --actual $$dir/actual.hex \
 	  --jobs $$dir/jobs.txt --cache $(BUILD)/quality --processes 2
 
-# Model search quality of the specified rule and the trial block rules of
-# architecture section 11, with the exhaustive search kept in $(BUILD)/quality.
-# A rule passes when it prints its figures, whether or not they meet the limit.
-QUALITY_RULES := "--rule spec" "--rule block16 --radius 2" "--rule block16 --radius 3" \
-                 "--rule block16 --radius 1 --centers 2" "--rule block16 --radius 2 --centers 2"
+# Model search quality of the specified rule, the quadrant rule it replaced and
+# the trial block rules of architecture section 11, with the exhaustive search
+# kept in $(BUILD)/quality. A rule passes when it prints its figures, whether
+# or not they meet the limit. The trial with two centers of radius 1 is the
+# specified rule, so the run fails when their figures differ.
+QUALITY_RULES := "--rule spec" "--rule quadrant" "--rule block16 --radius 2" \
+                 "--rule block16 --radius 3" "--rule block16 --radius 1 --centers 2" \
+                 "--rule block16 --radius 2 --centers 2"
 quality-rules: $(TOP_BUILD)/cases/perf_single_session/script.txt
 	@mkdir -p $(BUILD)/quality; dir=$(TOP_BUILD)/cases/perf_single_session; status=0; \
 	for rule in $(QUALITY_RULES); do \
@@ -326,7 +329,10 @@ quality-rules: $(TOP_BUILD)/cases/perf_single_session/script.txt
 	  $(PYTHON) dv/model/mme_model.py quality --mem $$dir/mem.hex --jobs $$dir/jobs.txt $$rule \
 	    --floor --cache $(BUILD)/quality --processes 2 > $$log 2>&1; cat $$log; \
 	  tail -n 1 $$log | grep -Eq '^(PASS|FAIL [0-9]+ jobs)$$' || { echo "FAIL $$rule: no figures"; status=1; }; \
-	done; test $$status -eq 0
+	done; \
+	cmp -s $(BUILD)/quality/rulespec.log $(BUILD)/quality/ruleblock16radius1centers2.log \
+	  || { echo "FAIL quality-rules: --rule spec differs from its block16 trial"; status=1; }; \
+	test $$status -eq 0
 
 # ============================================================================
 # Synthesis and layout

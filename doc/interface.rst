@@ -975,23 +975,23 @@ prediction.
 6.2 Averaged planes
 -------------------
 
-The averaged plane A of the source is computed with replication at the frame
-edges, unlike the SAD.
+The averaged plane AS of the source is computed with replication at the
+frame edges, unlike the SAD.
 
 .. code-block:: text
 
-   A(ax, ay) = ( sum over i, j in 0..3 of
-                 S(clamp(4 ax + i, 0, W − 1), clamp(4 ay + j, 0, H − 1)) + 8 ) >> 4
+   AS(ax, ay) = ( sum over i, j in 0..3 of
+                  S(clamp(4 ax + i, 0, W − 1), clamp(4 ay + j, 0, H − 1)) + 8 ) >> 4
 
    for 0 ≤ ax < AW and 0 ≤ ay < AH
 
-A job with AVG_WRITEBACK writes A to SRC_AVG_ADDR. Coarse search reads the
+A job with AVG_WRITEBACK writes AS to SRC_AVG_ADDR. Coarse search reads the
 averaged reference plane refavg from REF_AVG_ADDR and replicates its edges in
 the same way.
 
 .. code-block:: text
 
-   RA(ax, ay) = refavg(clamp(ax, 0, AW − 1), clamp(ay, 0, AH − 1))
+   AR(ax, ay) = refavg(clamp(ax, 0, AW − 1), clamp(ay, 0, AH − 1))
 
 6.3 Coarse search
 -----------------
@@ -1007,7 +1007,7 @@ the quadrant that lie inside the averaged frame. The quadrant covers i from
 .. code-block:: text
 
    QSAD(q, dx, dy) = sum over i, j of the quadrant with 16 sx + i < AW and 16 sy + j < AH of
-                     | A(16 sx + i, 16 sy + j) − RA(16 sx + i + dx, 16 sy + j + dy) |
+                     | AS(16 sx + i, 16 sy + j) − AR(16 sx + i + dx, 16 sy + j + dy) |
 
    CSAD(dx, dy)    = QSAD(0, dx, dy) + QSAD(1, dx, dy) + QSAD(2, dx, dy) + QSAD(3, dx, dy)
 
@@ -1020,6 +1020,25 @@ and the second (dx1, dy1) gives ``c1 = (4 dx1, 4 dy1)``, both in full pel.
 When CX = CY = 0 only one offset exists and c1 = c0. For each quadrant q the
 offset with the lowest QSAD(q), with the same tie rule, gives the quadrant
 candidate Qq in the same way.
+
+Each 16×16 block k of the SB also ranks the offsets by a sum of its own.
+Block k = 4 by + bx lies in block row by and block column bx, both from 0 to
+3, and covers the averaged positions i from 4 bx to 4 bx + 3 and j from 4 by
+to 4 by + 3.
+
+.. code-block:: text
+
+   BSAD(k, dx, dy) = sum over i, j of the block with 16 sx + i < AW and 16 sy + j < AH of
+                     | AS(16 sx + i, 16 sy + j) − AR(16 sx + i + dx, 16 sy + j + dy) |
+
+A block sum is below 2^14 at 10 bits. For each block the offsets are ordered
+by BSAD(k), ties going to the lower dy and then the lower dx. The first offset
+(dx, dy) gives the block center ``K0(k) = (4 dx, 4 dy)`` and the second gives
+K1(k) in the same way, both in full pel. The second offset is taken even when
+it neighbours the first. When CX = CY = 0 only one offset exists and
+K1(k) = K0(k). A block that lies wholly outside the averaged frame has every
+sum 0, so its centers come from the first two offsets in raster order, and
+K0(k) is (−4 CX, −4 CY).
 
 6.4 Predictors
 --------------
@@ -1062,8 +1081,9 @@ The order is total, so every choice below has exactly one result.
 ----------------------
 
 Integer refinement searches ±4 full pel around one center A for the whole SB
-and around one more center Bq for each quadrant q. Every vector below is in
-full pel and every comparison uses the order of section 6.5.
+and around one more center Bq for each quadrant q, and ±1 full pel around the
+two block centers of each 16×16 block. Every vector below is in full pel and
+every comparison uses the order of section 6.5.
 
 The SB candidates are c0, c1, LEFT, ABOVE and ZERO. Each is checked on the
 whole SB, which gives its SAD on all 85 partitions. The quadrant candidate Qq
@@ -1087,7 +1107,17 @@ lies within the range and within ±4 of the center.
 
    |ix| ≤ RANGE_X  and  |iy| ≤ RANGE_Y  and  |ix − cx| ≤ 4  and  |iy − cy| ≤ 4
 
-The partitions see the squares given in the table below.
+Each block k has the block centers K0(k) and K1(k) of section 6.3. The block
+square of a block center (cx, cy) contains every full-pel vector (ix, iy) that
+lies within the range and within ±1 of the center.
+
+.. code-block:: text
+
+   |ix| ≤ RANGE_X  and  |iy| ≤ RANGE_Y  and  |ix − cx| ≤ 1  and  |iy − cy| ≤ 1
+
+The partitions see the squares given in the table below. The 16×16 partition
+of block k is partition 5 + k of the record, and the four 8×8 partitions
+inside it are those that cover its samples.
 
 .. list-table::
    :header-rows: 1
@@ -1097,19 +1127,42 @@ The partitions see the squares given in the table below.
      - Evaluated set
    * - 64×64
      - Square of A
-   * - 32×32 of quadrant q, and every 16×16 and 8×8 inside it
+   * - 32×32 of quadrant q
      - Square of A and square of Bq
+   * - 16×16 of block k in quadrant q, and every 8×8 inside it
+     - Square of A, square of Bq, and the block squares of K0(k) and K1(k)
+
+A vector that lies in more than one of these sets is the same vector with the
+same J, so overlaps never change a choice.
 
 Each valid partition takes the best vector of its evaluated set by its own
 J, using its own SAD and the prediction ``P(x, y) = R(x + ix, y + iy)``. The
 result for the 64×64 partition is the final integer vector that LEFT and
 ABOVE read.
 
-Every final integer vector therefore lies within ±4 of A, or, for a
-partition of quadrant q, within ±4 of Bq. Fractional refinement moves a
-vector by at most 7/8 pel and the filter reaches 3 samples left or above and
-4 right or below, so the reference samples of a partition lie in an 80×80
-region at A for the whole SB, or in a 48×48 region at Bq for quadrant q.
+Every final integer vector therefore lies within ±4 of A, within ±4 of Bq for
+a partition of quadrant q, or within ±1 of K0(k) or K1(k) for a 16×16 or 8×8
+partition of block k. Fractional refinement moves a vector by at most 7/8 pel
+and the filter reaches 3 samples left or above and 4 right or below, so the
+reference samples of a partition lie in the region of a center whose square
+holds its integer vector. The regions are given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Center
+     - Region
+     - First sample
+   * - A
+     - 80×80
+     - (64 sx + Ax − 8, 64 sy + Ay − 8)
+   * - Bq
+     - 48×48
+     - (64 sx + 32 (q & 1) + Bqx − 8, 64 sy + 32 (q >> 1) + Bqy − 8)
+   * - K0(k) or K1(k) at (cx, cy)
+     - 26×26
+     - (64 sx + 16 bx + cx − 5, 64 sy + 16 by + cy − 5)
 
 6.7 Fractional refinement
 -------------------------

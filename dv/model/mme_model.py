@@ -26,6 +26,9 @@ POISON = 0xEE
 
 OK, BAD_DESCRIPTOR, WINDOW_FAULT, READ_ERROR, WRITE_ERROR, ABORTED, FLUSHED = range(7)
 
+# block squares of the specified search: radius and centers per 16x16 block
+BLOCK_RULE = (1, 2)
+
 # 1/8, 2/8, 3/8 and 4/8 taps of regular, sharp, smooth and bilinear, from
 # Table 1 of the interpolator paper (sharp 1/8 with its missing comma restored)
 HALF_TAPS = [
@@ -364,12 +367,13 @@ def refinement_centers(search, coarse, left, above):
 
 
 def search_superblock(job, src, ref, avg_src, avg_ref, sb_x, sb_y, left, above,
-                      block_rule=None):
+                      block_rule=BLOCK_RULE):
     """Engine search of one SB. Returns vectors (85, 2), SADs, valid, 64x64 integer result.
 
-    block_rule (r, n) adds the trial rule of section 11 of the architecture, a ±r
-    square around each of the n best coarse offsets of every 16x16 block, seen by
-    the block's 16x16 and 8x8 partitions. None is the specified search.
+    block_rule (r, n) adds a ±r square around each of the n best coarse offsets of
+    every 16x16 block, seen by the block's 16x16 and 8x8 partitions. BLOCK_RULE is
+    the specified search, and None keeps the squares of A and Bq alone (the
+    quadrant rule).
     """
     search = SuperblockSearch(job, src, ref, sb_x, sb_y)
     coarse = coarse_candidates(job, avg_src, avg_ref, sb_x, sb_y)
@@ -682,7 +686,7 @@ def job_window_ok(session, job):
 _search_cache = {}
 
 
-def search_job(memory, job, exhaustive=False, block_rule=None):
+def search_job(memory, job, exhaustive=False, block_rule=BLOCK_RULE):
     """Search every SB of a job. Returns a list of (sb_x, sb_y, vectors, sads, valid).
 
     The exhaustive search adds the uncorrelated flags to each entry.
@@ -959,7 +963,7 @@ def exhaustive_job(memory, job, cache=None):
     return results
 
 
-def grade_job(memory, actual, job, block_rule=None, cache=None):
+def grade_job(memory, actual, job, block_rule=BLOCK_RULE, cache=None):
     """SAD sums of the graded search and the exhaustive one, and the missing records.
 
     Returns (found, best, missing, uncorrelated excess).
@@ -983,8 +987,8 @@ def grade_job(memory, actual, job, block_rule=None, cache=None):
     return found, best, missing, floor
 
 
-def search_quality(memory, actual, jobs, limit=0.04, block_rule=None, floor=False, cache=None,
-                   processes=1):
+def search_quality(memory, actual, jobs, limit=0.04, block_rule=BLOCK_RULE, floor=False,
+                   cache=None, processes=1):
     """Mean SAD of the reported vectors against the exhaustive search, one line per job.
 
     actual is the memory image of a run, or None to grade the model's own search.
@@ -1068,6 +1072,15 @@ def load_jobs(path, slots=False):
     return jobs
 
 
+def rule_of(name, radius=2, centers=1):
+    """block_rule of a --rule choice: spec, quadrant, or block16 with its radius and centers."""
+    if name == "spec":
+        return BLOCK_RULE
+    if name == "quadrant":
+        return None
+    return (radius, centers)
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Moab-ME transaction-level model")
     sub = parser.add_subparsers(dest="command", required=True)
@@ -1082,9 +1095,10 @@ def main(argv=None):
     quality.add_argument("--actual", help="memory image dumped after the run, or none to "
                          "grade the model's own search")
     quality.add_argument("--jobs", required=True, help="jobs list of the case")
-    quality.add_argument("--rule", choices=("spec", "block16"), default="spec",
-                         help="center rule of the model's search: spec, or the trial rule "
-                         "block16 with squares around each 16x16 block's best coarse offsets")
+    quality.add_argument("--rule", choices=("spec", "quadrant", "block16"), default="spec",
+                         help="center rule of the model's search: spec, quadrant for the "
+                         "squares of A and Bq alone, or the trial rule block16 with squares "
+                         "around each 16x16 block's best coarse offsets")
     quality.add_argument("--radius", type=int, default=2, help="block16 square radius")
     quality.add_argument("--centers", type=int, default=1, choices=(1, 2),
                          help="block16 centers per block")
@@ -1099,7 +1113,7 @@ def main(argv=None):
     if args.command == "quality":
         if args.rule != "spec" and actual is not None:
             parser.error("--rule grades the model's own search, without --actual")
-        rule = (args.radius, args.centers) if args.rule == "block16" else None
+        rule = rule_of(args.rule, args.radius, args.centers)
         misses = search_quality(memory, actual, load_jobs(args.jobs), block_rule=rule,
                                 floor=args.floor, cache=args.cache, processes=args.processes)
         for tag in misses:

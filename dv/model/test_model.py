@@ -3,6 +3,7 @@
 # test_model.py : self-test of the reference model
 # =============================================================================
 
+import inspect
 import math
 import sys
 from functools import lru_cache
@@ -317,23 +318,29 @@ def test_search_vs_brute(rng):
         src = np.roll(ref, (1, -2), axis=(0, 1))
         src = np.clip(src + rng.integers(-2, 3, size=src.shape), 0, (1 << bd) - 1)
         avg_ref = model.average_plane(ref)
-        brute = BruteForce(job, src, ref).search(avg_ref)
         avg_src = model.average_plane(src)
-        line = {}
-        for sb_y in range(job.sb_rows):
-            for sb_x in range(job.sb_cols):
-                left = line.get((sb_x - 1, sb_y), (0, 0))
-                above = line.get((sb_x, sb_y - 1), (0, 0))
-                vectors, sads, valid, integer_64 = model.search_superblock(
-                    job, src, ref, avg_src, avg_ref, sb_x, sb_y, left, above)
-                line[(sb_x, sb_y)] = integer_64
-                fast = [(int(v[0]), int(v[1]), int(s), bool(ok))
-                        for v, s, ok in zip(vectors, sads, valid)]
-                expected = brute[(sb_x, sb_y)]
-                bad = [p for p in range(85) if fast[p] != expected[p]]
-                check("search case %d sb (%d,%d)" % (number, sb_x, sb_y), not bad,
-                      "parts %s: %s vs %s" % (bad[:3], [fast[p] for p in bad[:3]],
-                                              [expected[p] for p in bad[:3]]))
+        for rule in (model.BLOCK_RULE, None):
+            brute = BruteForce(job, src, ref).search(avg_ref, (1, 2) if rule else None)
+            line = {}
+            for sb_y in range(job.sb_rows):
+                for sb_x in range(job.sb_cols):
+                    left = line.get((sb_x - 1, sb_y), (0, 0))
+                    above = line.get((sb_x, sb_y - 1), (0, 0))
+                    if rule:
+                        result = model.search_superblock(job, src, ref, avg_src, avg_ref,
+                                                         sb_x, sb_y, left, above)
+                    else:
+                        result = model.search_superblock(job, src, ref, avg_src, avg_ref,
+                                                         sb_x, sb_y, left, above, None)
+                    vectors, sads, valid, line[(sb_x, sb_y)] = result
+                    fast = [(int(v[0]), int(v[1]), int(s), bool(ok))
+                            for v, s, ok in zip(vectors, sads, valid)]
+                    expected = brute[(sb_x, sb_y)]
+                    bad = [p for p in range(85) if fast[p] != expected[p]]
+                    check("search %s case %d sb (%d,%d)" % ("spec" if rule else "quadrant",
+                                                            number, sb_x, sb_y), not bad,
+                          "parts %s: %s vs %s" % (bad[:3], [fast[p] for p in bad[:3]],
+                                                  [expected[p] for p in bad[:3]]))
 
 
 def test_block_rule_vs_brute(rng):
@@ -342,6 +349,8 @@ def test_block_rule_vs_brute(rng):
               lam=20), (2, 1)),
         (dict(width=24, height=70, family=3, bd10=1, quarter_stop=1, range_x=8, range_y=9,
               lam=0), (1, 2)),
+        (dict(width=40, height=40, family=1, bd10=0, quarter_stop=0, range_x=8, range_y=4,
+              lam=30), (1, 2)),
     ]
     for number, (fields, rule) in enumerate(cases):
         job = model.Job(search_en=1, **fields)
@@ -349,17 +358,24 @@ def test_block_rule_vs_brute(rng):
         ref = smooth_frame(rng, job.height, job.width, job.bd)
         src = np.roll(ref, (-3, 5), axis=(0, 1))
         src[8:24, 16:32] = np.roll(ref, (2, -7), axis=(0, 1))[8:24, 16:32]
+        if number == 2:
+            # motion past the range puts block centers on its corners, so their squares clip
+            src = np.roll(ref, (-6, -11), axis=(0, 1))
+            src[16:32, 0:16] = np.roll(ref, (6, 11), axis=(0, 1))[16:32, 0:16]
         avg_src, avg_ref = model.average_plane(src), model.average_plane(ref)
         brute = BruteForce(job, src, ref)
         expected = brute.search(avg_ref, rule)
         changed = [sb for sb, parts in brute.search(avg_ref).items() if parts != expected[sb]]
         check("block rule case %d moves a vector" % number, changed)
+        corners = set()
         line = {}
         for sb_y in range(job.sb_rows):
             for sb_x in range(job.sb_cols):
+                blocks = model.block_candidates(job, avg_src, avg_ref, sb_x, sb_y, rule[1])
                 check("block centers case %d" % number,
-                      model.block_candidates(job, avg_src, avg_ref, sb_x, sb_y, rule[1])
-                      == brute.blocks(avg_src, avg_ref, sb_x, sb_y, rule[1]))
+                      blocks == brute.blocks(avg_src, avg_ref, sb_x, sb_y, rule[1]))
+                corners |= {center for centers in blocks for center in centers
+                            if abs(center[0]) == job.range_x and abs(center[1]) == job.range_y}
                 left = line.get((sb_x - 1, sb_y), (0, 0))
                 above = line.get((sb_x, sb_y - 1), (0, 0))
                 vectors, sads, valid, line[(sb_x, sb_y)] = model.search_superblock(
@@ -369,6 +385,8 @@ def test_block_rule_vs_brute(rng):
                 bad = [p for p in range(85) if fast[p] != expected[(sb_x, sb_y)][p]]
                 check("block rule case %d sb (%d,%d)" % (number, sb_x, sb_y), not bad,
                       "parts %s" % bad[:5])
+        check("block rule case %d centers on range corners" % number,
+              number != 2 or corners, str(corners))
 
 
 def test_coarse(rng):
@@ -499,6 +517,209 @@ def test_quadrant_minima(rng):
     check("quad flat", model.coarse_candidates(job, flat, flat, 0, 0)[2:] == [(-12, -4)] * 4)
 
 
+def block_sads(job, avg_src, avg_ref, sb_x, sb_y):
+    """BSAD of every block and offset, as (bsad, dy, dx) lists per block."""
+    avg_h, avg_w = avg_src.shape
+    reach_x, reach_y = job.range_x >> 2, job.range_y >> 2
+    scores = [[] for _ in range(16)]
+    for block in range(16):
+        cols = 16 * sb_x + 4 * (block & 3) + np.arange(4)
+        rows = 16 * sb_y + 4 * (block >> 2) + np.arange(4)
+        cols, rows = cols[cols < avg_w], rows[rows < avg_h]
+        source = avg_src[rows][:, cols].astype(np.int64)
+        for dy in range(-reach_y, reach_y + 1):
+            for dx in range(-reach_x, reach_x + 1):
+                ref_rows = np.clip(rows + dy, 0, avg_h - 1)
+                ref_cols = np.clip(cols + dx, 0, avg_w - 1)
+                total = int(np.abs(source - avg_ref[ref_rows][:, ref_cols]).sum())
+                scores[block].append((total, dy, dx))
+    return scores
+
+
+def block_rule_centers(job, avg_src, avg_ref, sb_x, sb_y):
+    """K0 and K1 of every block from the sorted sums, K1 = K0 with one offset."""
+    out = []
+    for scores in block_sads(job, avg_src, avg_ref, sb_x, sb_y):
+        ranked = sorted(scores)
+        ranked = ranked[:2] if len(ranked) > 1 else ranked * 2
+        out.append([(4 * dx, 4 * dy) for _, dy, dx in ranked])
+    return out
+
+
+def test_block_centers(rng):
+    # random planes, partial SBs and blocks with no sample in the frame
+    for width, height, range_x, range_y in ((100, 70, 64, 32), (72, 40, 18, 9), (136, 72, 26, 13),
+                                            (40, 24, 4, 3), (20, 16, 3, 7), (16, 16, 3, 2)):
+        job = model.Job(width=width, height=height, range_x=range_x, range_y=range_y)
+        avg_src = model.average_plane(rng.integers(0, 1024, size=(height, width)))
+        avg_ref = model.average_plane(rng.integers(0, 1024, size=(height, width)))
+        for sb_y in range(job.sb_rows):
+            for sb_x in range(job.sb_cols):
+                fast = model.block_candidates(job, avg_src, avg_ref, sb_x, sb_y, 2)
+                expected = block_rule_centers(job, avg_src, avg_ref, sb_x, sb_y)
+                check("block centers %dx%d r%d,%d sb (%d,%d)" % (width, height, range_x, range_y,
+                                                                sb_x, sb_y),
+                      fast == expected, "%s vs %s" % (fast[:2], expected[:2]))
+                check("block centers in range", all(abs(x) <= range_x and abs(y) <= range_y
+                                                    for centers in fast for x, y in centers))
+                check("block sums width", all(total < 1 << 14 for scores in
+                                              block_sads(job, avg_src, avg_ref, sb_x, sb_y)
+                                              for total, _, _ in scores))
+
+    # equal sums at (1, -1) and (-1, 0) only: lower dy first, so K0 = (4, -4), K1 = (-4, 0)
+    job = model.Job(width=160, height=192, range_x=8, range_y=4)
+    table = rng.permutation(7) * 90 + 5
+    y, x = np.mgrid[0:48, 0:40]
+    avg_ref = table[(x + 2 * y) % 7]
+    avg_src = table[(x + 2 * y - 1) % 7]
+    scores = block_sads(job, avg_src, avg_ref, 1, 1)
+    check("block tie pair zeros", all(sorted((dy, dx) for total, dy, dx in s if total == 0)
+                                      == [(-1, 1), (0, -1)] for s in scores))
+    check("block tie pair", model.block_candidates(job, avg_src, avg_ref, 1, 1, 2)
+          == [[(4, -4), (-4, 0)]] * 16)
+
+    # three equal sums in one row: lower dx first, the third is dropped
+    table = rng.permutation(6) * 150 + 7
+    avg_ref = table[x % 2 + 2 * (y % 3)]
+    scores = block_sads(job, avg_ref, avg_ref, 1, 1)
+    check("block tie row zeros", all(sorted((dy, dx) for total, dy, dx in s if total == 0)
+                                     == [(0, -2), (0, 0), (0, 2)] for s in scores))
+    check("block tie row", model.block_candidates(job, avg_ref, avg_ref, 1, 1, 2)
+          == [[(-8, 0), (0, 0)]] * 16)
+
+    # a single offset: K1 = K0 = (0, 0)
+    for range_x, range_y in ((3, 2), (0, 0), (2, 3)):
+        job = model.Job(width=72, height=40, range_x=range_x, range_y=range_y)
+        avg_src = model.average_plane(rng.integers(0, 1024, size=(40, 72)))
+        avg_ref = model.average_plane(rng.integers(0, 1024, size=(40, 72)))
+        for sb_x in range(2):
+            check("block single offset r%d,%d" % (range_x, range_y),
+                  model.block_candidates(job, avg_src, avg_ref, sb_x, 0, 2) == [[(0, 0)] * 2] * 16)
+
+    # blocks outside the averaged frame (18 x 10) take the first two offsets, even as
+    # neighbours, and the partial blocks follow the sums of their inside positions
+    for range_x, range_y, first in ((12, 8, [(-12, -8), (-8, -8)]), (3, 8, [(0, -8), (0, -4)]),
+                                    (13, 3, [(-12, 0), (-8, 0)])):
+        job = model.Job(width=72, height=40, range_x=range_x, range_y=range_y)
+        avg_src = model.average_plane(rng.integers(0, 1024, size=(40, 72)))
+        avg_ref = model.average_plane(rng.integers(0, 1024, size=(40, 72)))
+        fast = model.block_candidates(job, avg_src, avg_ref, 1, 0, 2)
+        scores = block_sads(job, avg_src, avg_ref, 1, 0)
+        outside = [k for k in range(16) if k & 3 or k >> 2 == 3]
+        check("block outside sums r%d,%d" % (range_x, range_y),
+              all(total == 0 for k in outside for total, _, _ in scores[k]))
+        check("block outside r%d,%d" % (range_x, range_y),
+              all(fast[k] == first for k in outside), str(fast))
+        check("block partial r%d,%d" % (range_x, range_y),
+              fast == block_rule_centers(job, avg_src, avg_ref, 1, 0)
+              and all(max(scores[k])[0] > 0 for k in range(0, 12, 4)), str(fast))
+
+    # block squares clipped by the range
+    for center, rx, ry, size in (((8, 4), 8, 4, 4), ((-8, -4), 8, 4, 4), ((-8, 0), 8, 4, 6),
+                                 ((0, 4), 9, 4, 6), ((0, 0), 0, 0, 1), ((0, 0), 1, 0, 3),
+                                 ((4, -4), 9, 6, 9)):
+        job = model.Job(range_x=rx, range_y=ry)
+        got = model.square(center, 1, rx, ry)
+        check("block square %s r%d,%d" % (center, rx, ry), len(got) == size
+              and set(got) == square_points(center, job, 1) and len(set(got)) == len(got),
+              str(got))
+
+
+def integer_result(job, src, ref, avg_src, avg_ref, sb_x, sb_y, left, above, rule):
+    """search_superblock with the fractional steps switched off."""
+    saved = model.SuperblockSearch.fractional
+    model.SuperblockSearch.fractional = lambda self, best, best_sad, steps: (best, best_sad)
+    try:
+        return model.search_superblock(job, src, ref, avg_src, avg_ref, sb_x, sb_y, left, above,
+                                       rule)
+    finally:
+        model.SuperblockSearch.fractional = saved
+
+
+def test_rule_sets(rng):
+    # the specified search is the block rule with two centers at +-1
+    check("rule spec", model.rule_of("spec", 3, 1) == (1, 2) == model.BLOCK_RULE)
+    check("rule quadrant", model.rule_of("quadrant") is None)
+    check("rule block16", model.rule_of("block16", 3, 2) == (3, 2))
+    for function in (model.search_superblock, model.search_job, model.grade_job,
+                     model.search_quality):
+        check("default rule %s" % function.__name__,
+              inspect.signature(function).parameters["block_rule"].default == model.BLOCK_RULE)
+
+    # 64x64 and 32x32 keep the squares of A and Bq, and the block squares only add vectors
+    cases = [
+        dict(width=136, height=72, family=0, bd10=0, range_x=16, range_y=8, lam=60,
+             shifts=[(6, -3), (-7, 5), (2, 7), (-4, -6)], blocks={1: (-12, 4), 6: (8, -8),
+                                                                 12: (12, 8)}),
+        dict(width=72, height=72, family=3, bd10=1, range_x=9, range_y=6, lam=0,
+             shifts=[(1, 1), (-2, 0), (0, 3), (2, -1)], blocks={0: (-8, -4), 5: (8, 4),
+                                                                10: (8, -4), 15: (-8, 4)}),
+    ]
+    for number, fields in enumerate(cases):
+        shifts = fields.pop("shifts")
+        planted = fields.pop("blocks")
+        job = model.Job(search_en=1, **fields)
+        job.cost = [int(v) for v in rng.integers(0, 60, size=16)]
+        src, ref = quadrant_frames(rng, job, shifts, blocks=planted)
+        avg_src, avg_ref = model.average_plane(src), model.average_plane(ref)
+        line = {}
+        moved = 0
+        for sb_y in range(job.sb_rows):
+            for sb_x in range(job.sb_cols):
+                where = "case %d sb (%d,%d)" % (number, sb_x, sb_y)
+                left = line.get((sb_x - 1, sb_y), (0, 0))
+                above = line.get((sb_x, sb_y - 1), (0, 0))
+                spec = model.search_superblock(job, src, ref, avg_src, avg_ref, sb_x, sb_y,
+                                               left, above)
+                quad = model.search_superblock(job, src, ref, avg_src, avg_ref, sb_x, sb_y,
+                                               left, above, None)
+                check("large partitions keep their sets " + where,
+                      np.array_equal(spec[0][:5], quad[0][:5])
+                      and np.array_equal(spec[1][:5], quad[1][:5]) and spec[3] == quad[3])
+                moved += int((spec[0][5:] != quad[0][5:]).any())
+                line[(sb_x, sb_y)] = spec[3]
+
+                # integer results: never a worse key, and the same key only on the same vector
+                search = model.SuperblockSearch(job, src, ref, sb_x, sb_y)
+                got = [integer_result(job, src, ref, avg_src, avg_ref, sb_x, sb_y, left, above,
+                                      rule) for rule in (model.BLOCK_RULE, None)]
+                keys = [search.keys(sads, vectors) for vectors, sads, _, _ in got]
+                valid = got[0][2]
+                check("union never worse " + where, (keys[0] <= keys[1])[valid].all())
+                check("union same key same vector " + where,
+                      ((keys[0] != keys[1]) | (got[0][0] == got[1][0]).all(axis=1))[valid].all())
+
+                # pairs that repeat the held vectors, or one vector twice, change nothing
+                vectors, sads, _, _ = got[1]
+                parts = np.repeat(np.arange(model.NUM_PARTS), 3)
+                cands = np.repeat(vectors, 3, axis=0)
+                same = search.keep_best(vectors, sads, parts, cands)
+                check("union repeats " + where, np.array_equal(same[0], vectors)
+                      and np.array_equal(same[1], sads))
+                extra = np.repeat(vectors + 8, 2, axis=0)
+                twice = search.keep_best(vectors, sads, parts[::3].repeat(2), extra)
+                once = search.keep_best(vectors, sads, np.arange(model.NUM_PARTS), vectors + 8)
+                check("union once " + where, np.array_equal(twice[0], once[0])
+                      and np.array_equal(twice[1], once[1]))
+        check("block rule moves small partitions case %d" % number, moved > 0)
+
+    # every block square inside the square of A: both rules give the same records
+    job = model.Job(search_en=1, width=136, height=40, family=2, bd10=0, range_x=3, range_y=2,
+                    lam=20)
+    job.cost = [int(v) for v in rng.integers(0, 60, size=16)]
+    src, ref = quadrant_frames(rng, job, [(2, 1), (-3, 2), (0, 0), (1, -2)])
+    avg_src, avg_ref = model.average_plane(src), model.average_plane(ref)
+    line = {}
+    for sb_x in range(job.sb_cols):
+        left = line.get((sb_x - 1, 0), (0, 0))
+        spec = model.search_superblock(job, src, ref, avg_src, avg_ref, sb_x, 0, left, (0, 0))
+        quad = model.search_superblock(job, src, ref, avg_src, avg_ref, sb_x, 0, left, (0, 0),
+                                       None)
+        check("union inside A sb %d" % sb_x, all(np.array_equal(a, b) for a, b in
+                                                 zip(spec[:3], quad[:3])) and spec[3] == quad[3])
+        line[(sb_x, 0)] = spec[3]
+
+
 def integer_sads(job, src, ref, sb_x, sb_y, vectors):
     """Full-pel SADs of all 85 partitions at each vector, one slice per partition."""
     height, width = src.shape
@@ -527,19 +748,24 @@ def center_rule(brute, sads, cands, quad_cands):
     return center_a, centers_b
 
 
-def square_points(center, job):
+def square_points(center, job, reach=4):
     cx, cy = center
-    return {(ix, iy) for iy in range(cy - 4, cy + 5) for ix in range(cx - 4, cx + 5)
+    return {(ix, iy) for iy in range(cy - reach, cy + reach + 1)
+            for ix in range(cx - reach, cx + reach + 1)
             if abs(ix) <= job.range_x and abs(iy) <= job.range_y}
 
 
-def quadrant_frames(rng, job, shifts, noise=2):
-    """Reference and a source whose quadrant q of every SB moves by shifts[q]."""
+def quadrant_frames(rng, job, shifts, noise=2, blocks=None):
+    """Reference and a source whose quadrant q of every SB moves by shifts[q], and
+    16x16 block k by blocks[k] where given."""
     top = (1 << job.bd) - 1
     ref = smooth_frame(rng, job.height, job.width, job.bd)
     y, x = np.mgrid[0:job.height, 0:job.width]
     quad = (y % 64) // 32 * 2 + (x % 64) // 32
     move = np.array(shifts)[quad]
+    block = (y % 64) // 16 * 4 + (x % 64) // 16
+    for number, shift in (blocks or {}).items():
+        move[block == number] = shift
     src = ref[np.clip(y + move[..., 1], 0, job.height - 1), np.clip(x + move[..., 0], 0, job.width - 1)]
     src = src + rng.integers(-noise, noise + 1, size=src.shape)
     return np.clip(src, 0, top), ref
@@ -604,23 +830,25 @@ def test_integer_sets(rng):
     saved_fractional = model.SuperblockSearch.fractional
     cases = [
         dict(width=100, height=72, family=0, bd10=0, range_x=12, range_y=8, lam=40,
-             shifts=[(6, -3), (-7, 5), (2, 7), (-4, -6)]),
+             shifts=[(6, -3), (-7, 5), (2, 7), (-4, -6)], blocks={5: (-8, 4), 15: (8, -8)}),
         dict(width=72, height=100, family=1, bd10=1, range_x=9, range_y=6, lam=200,
-             shifts=[(9, 6), (-9, -6), (-8, 5), (8, -5)]),
+             shifts=[(9, 6), (-9, -6), (-8, 5), (8, -5)], blocks={2: (-8, -4), 9: (4, 4)}),
         dict(width=40, height=24, family=2, bd10=0, range_x=3, range_y=2, lam=10,
-             shifts=[(2, 1), (-3, 2), (0, 0), (1, -2)]),
+             shifts=[(2, 1), (-3, 2), (0, 0), (1, -2)], blocks={}),
     ]
     for number, fields in enumerate(cases):
         shifts = fields.pop("shifts")
+        planted = fields.pop("blocks")
         job = model.Job(search_en=1, **fields)
         job.cost = [int(v) for v in rng.integers(0, 60, size=16)]
-        src, ref = quadrant_frames(rng, job, shifts)
+        src, ref = quadrant_frames(rng, job, shifts, blocks=planted)
         avg_src, avg_ref = model.average_plane(src), model.average_plane(ref)
         brute = BruteForce(job, src, ref)
         space = [(ix, iy) for iy in range(-job.range_y, job.range_y + 1)
                  for ix in range(-job.range_x, job.range_x + 1)]
         line = {}
         spread = 0
+        from_blocks = 0
         for sb_y in range(job.sb_rows):
             for sb_x in range(job.sb_cols):
                 left = line.get((sb_x - 1, sb_y), (0, 0))
@@ -630,6 +858,7 @@ def test_integer_sets(rng):
                 coarse = [tuple(c) for c in model.coarse_candidates(job, avg_src, avg_ref, sb_x, sb_y)]
                 center_a, centers_b = center_rule(brute, sads, coarse[:2] + [left, above, (0, 0)],
                                                   coarse[2:])
+                blocks = brute.blocks(avg_src, avg_ref, sb_x, sb_y, 2)
                 search = model.SuperblockSearch(job, src, ref, sb_x, sb_y)
                 got = model.refinement_centers(search, coarse, left, above)
                 check("integer centers " + where, got == (center_a, centers_b),
@@ -647,10 +876,10 @@ def test_integer_sets(rng):
                                                          sb_x, sb_y, left, above)
                 line[(sb_x, sb_y)] = integer_64
                 for part in np.nonzero(valid)[0]:
-                    quad = int(model.PART_QUAD[part])
-                    points = square_points(center_a, job)
-                    if quad >= 0:
-                        points |= square_points(centers_b[quad], job)
+                    centers = evaluated_centers(part, center_a, centers_b, blocks)
+                    points = set()
+                    for center, reach, _, _ in centers:
+                        points |= square_points(center, job, reach)
                     best = min(points, key=lambda v: brute.key(sads[v][part], 8 * v[0], 8 * v[1]))
                     vector = (int(vectors[part, 0]) >> 3, int(vectors[part, 1]) >> 3)
                     check("integer in set %s part %d" % (where, part), vector in points
@@ -658,57 +887,76 @@ def test_integer_sets(rng):
                           "%s centers %s %s" % (vector, center_a, centers_b))
                     check("integer best %s part %d" % (where, part), vector == best,
                           "%s vs %s" % (vector, best))
-                    reach = [center_a] + ([centers_b[quad]] if quad >= 0 else [])
                     check("final near a center %s part %d" % (where, part),
-                          any(abs(int(final[part, 0]) - 8 * cx) <= 39
-                              and abs(int(final[part, 1]) - 8 * cy) <= 39 for cx, cy in reach))
+                          any(abs(int(final[part, 0]) - 8 * cx) <= 8 * reach + 7
+                              and abs(int(final[part, 1]) - 8 * cy) <= 8 * reach + 7
+                              for (cx, cy), reach, _, _ in centers))
                     check("region %s part %d" % (where, part),
-                          region_holds(part, vector, final[part], center_a, centers_b))
+                          region_holds(part, vector, final[part], centers))
+                    near = [reach for center, reach, _, _ in centers
+                            if vector in square_points(center, job, reach)]
+                    from_blocks += near == [1] or near == [1, 1]
                 check("integer 64x64 " + where, integer_64 == vector_of(vectors[0]))
         check("distinct Bq case %d" % number, number == 2 or spread > 0)
+        check("block squares used case %d" % number, number == 2 or from_blocks > 0)
 
 
-def region_holds(part, integer, final, center_a, centers_b):
-    """The 8-tap window of the final vector lies in the region its integer vector names.
+def evaluated_centers(part, center_a, centers_b, blocks):
+    """(center, reach, region corner, region size) of each square a partition sees.
 
-    Region A is 80x80 at A - 8 from the SB corner, region Bq 48x48 at the quadrant
-    corner + Bq - 8. The integer vector names A when it lies within 4 of A.
+    The corner is the region's first sample from the SB corner. Region A is 80x80 at
+    A - 8, region Bq 48x48 at the quadrant corner + Bq - 8, and a block region 26x26
+    at the block corner + K - 5.
     """
     size, row, col = model.PARTS[part]
-    quad = int(model.PART_QUAD[part])
-    near_a = abs(integer[0] - center_a[0]) <= 4 and abs(integer[1] - center_a[1]) <= 4
-    if near_a or quad < 0:
-        if not near_a:
-            return False
-        origin, extent = (center_a[0] - 8, center_a[1] - 8), 80
-    else:
+    centers = [(center_a, 4, (center_a[0] - 8, center_a[1] - 8), 80)]
+    if size < 64:
+        quad = int(model.PART_QUAD[part])
         bx, by = centers_b[quad]
-        origin, extent = (32 * (quad & 1) + bx - 8, 32 * (quad >> 1) + by - 8), 48
-    for axis, start in ((0, col), (1, row)):
-        first = start + (int(final[axis]) >> 3) - 3
-        last = start + size - 1 + (int(final[axis]) >> 3) + 4
-        if first < origin[axis] or last > origin[axis] + extent - 1:
-            return False
-    return True
+        centers.append((centers_b[quad], 4,
+                        (32 * (quad & 1) + bx - 8, 32 * (quad >> 1) + by - 8), 48))
+    if size <= 16:
+        block = int(model.PART_BLOCK[part])
+        for kx, ky in blocks[block]:
+            centers.append(((kx, ky), 1, (16 * (block & 3) + kx - 5, 16 * (block >> 2) + ky - 5),
+                            26))
+    return centers
+
+
+def region_holds(part, integer, final, centers):
+    """The 8-tap windows of the final vector lie in the region of every center whose
+    square holds the integer vector, and at least one square holds it."""
+    size, row, col = model.PARTS[part]
+    holding = [(origin, extent) for (cx, cy), reach, origin, extent in centers
+               if abs(integer[0] - cx) <= reach and abs(integer[1] - cy) <= reach]
+    for origin, extent in holding:
+        for axis, start in ((0, col), (1, row)):
+            first = start + (int(final[axis]) >> 3) - 3
+            last = start + size - 1 + (int(final[axis]) >> 3) + 4
+            if first < origin[axis] or last > origin[axis] + extent - 1:
+                return False
+    return bool(holding)
 
 
 def test_region_extent():
-    # Vectors within 4 pel of a center, moved by up to 7/8 pel, on the partitions that
+    # Vectors within reach of a center, moved by up to 7/8 pel, on the partitions that
     # read the center's region: their 8-tap windows fill the region exactly.
     center = (5, -3)
-    low = [8 * (c - 4) - 7 for c in center]
-    high = [8 * (c + 4) + 7 for c in center]
-    for quad in range(-1, 4):
-        parts = [0] if quad < 0 else list(model.QUAD_PARTS[quad])
-        corner = (0, 0) if quad < 0 else (32 * (quad & 1), 32 * (quad >> 1))
-        extent = 80 if quad < 0 else 48
+    regions = [(-1, 4, [0], (0, 0), 80, 8)]
+    regions += [(quad, 4, list(model.QUAD_PARTS[quad]), (32 * (quad & 1), 32 * (quad >> 1)),
+                 48, 8) for quad in range(4)]
+    regions += [(4 + block, 1, list(model.BLOCK_PARTS[block]),
+                 (16 * (block & 3), 16 * (block >> 2)), 26, 5) for block in range(16)]
+    for name, reach, parts, corner, extent, margin in regions:
+        low = [8 * (c - reach) - 7 for c in center]
+        high = [8 * (c + reach) + 7 for c in center]
         for axis in (0, 1):
             starts = [model.PARTS[p][2 - axis] for p in parts]
             sizes = [model.PARTS[p][0] for p in parts]
             first = min(start + (low[axis] >> 3) - 3 for start in starts)
             last = max(start + size - 1 + (high[axis] >> 3) + 4 for start, size in zip(starts, sizes))
-            origin = corner[axis] + center[axis] - 8
-            check("region extent q%d axis %d" % (quad, axis),
+            origin = corner[axis] + center[axis] - margin
+            check("region extent %d axis %d" % (name, axis),
                   first == origin and last == origin + extent - 1,
                   "%d..%d, region %d..%d" % (first, last, origin, origin + extent - 1))
 
@@ -909,6 +1157,8 @@ def main():
     test_center_choice(rng)
     test_integer_sets(rng)
     test_region_extent()
+    test_block_centers(rng)
+    test_rule_sets(rng)
     test_block_rule_vs_brute(np.random.default_rng(16))
     print("%d passed, %d failed" % (results["passed"], results["failed"]))
     return 1 if results["failed"] else 0
