@@ -566,7 +566,7 @@ def test_block_centers(rng):
                                               block_sads(job, avg_src, avg_ref, sb_x, sb_y)
                                               for total, _, _ in scores))
 
-    # equal sums at (1, -1) and (-1, 0) only: lower dy first, so K0 = (4, -4), K1 = (-4, 0)
+    # equal sums at (1, -1) and (-1, 0) alone give K0 = (4, -4) and K1 = (-4, 0)
     job = model.Job(width=160, height=192, range_x=8, range_y=4)
     table = rng.permutation(7) * 90 + 5
     y, x = np.mgrid[0:48, 0:40]
@@ -578,7 +578,7 @@ def test_block_centers(rng):
     check("block tie pair", model.block_candidates(job, avg_src, avg_ref, 1, 1, 2)
           == [[(4, -4), (-4, 0)]] * 16)
 
-    # three equal sums in one row: lower dx first, the third is dropped
+    # three equal sums in one row
     table = rng.permutation(6) * 150 + 7
     avg_ref = table[x % 2 + 2 * (y % 3)]
     scores = block_sads(job, avg_ref, avg_ref, 1, 1)
@@ -587,7 +587,7 @@ def test_block_centers(rng):
     check("block tie row", model.block_candidates(job, avg_ref, avg_ref, 1, 1, 2)
           == [[(-8, 0), (0, 0)]] * 16)
 
-    # a single offset: K1 = K0 = (0, 0)
+    # a single offset
     for range_x, range_y in ((3, 2), (0, 0), (2, 3)):
         job = model.Job(width=72, height=40, range_x=range_x, range_y=range_y)
         avg_src = model.average_plane(rng.integers(0, 1024, size=(40, 72)))
@@ -637,7 +637,7 @@ def integer_result(job, src, ref, avg_src, avg_ref, sb_x, sb_y, left, above, rul
 
 
 def test_rule_sets(rng):
-    # the specified search is the block rule with two centers at +-1
+    # rule selection
     check("rule spec", model.rule_of("spec", 3, 1) == (1, 2) == model.BLOCK_RULE)
     check("rule quadrant", model.rule_of("quadrant") is None)
     check("rule block16", model.rule_of("block16", 3, 2) == (3, 2))
@@ -646,7 +646,7 @@ def test_rule_sets(rng):
         check("default rule %s" % function.__name__,
               inspect.signature(function).parameters["block_rule"].default == model.BLOCK_RULE)
 
-    # 64x64 and 32x32 keep the squares of A and Bq, and the block squares only add vectors
+    # sets of the large partitions and the union
     cases = [
         dict(width=136, height=72, family=0, bd10=0, range_x=16, range_y=8, lam=60,
              shifts=[(6, -3), (-7, 5), (2, 7), (-4, -6)], blocks={1: (-12, 4), 6: (8, -8),
@@ -679,7 +679,7 @@ def test_rule_sets(rng):
                 moved += int((spec[0][5:] != quad[0][5:]).any())
                 line[(sb_x, sb_y)] = spec[3]
 
-                # integer results: never a worse key, and the same key only on the same vector
+                # integer results of both rules
                 search = model.SuperblockSearch(job, src, ref, sb_x, sb_y)
                 got = [integer_result(job, src, ref, avg_src, avg_ref, sb_x, sb_y, left, above,
                                       rule) for rule in (model.BLOCK_RULE, None)]
@@ -689,7 +689,7 @@ def test_rule_sets(rng):
                 check("union same key same vector " + where,
                       ((keys[0] != keys[1]) | (got[0][0] == got[1][0]).all(axis=1))[valid].all())
 
-                # pairs that repeat the held vectors, or one vector twice, change nothing
+                # repeated pairs
                 vectors, sads, _, _ = got[1]
                 parts = np.repeat(np.arange(model.NUM_PARTS), 3)
                 cands = np.repeat(vectors, 3, axis=0)
@@ -703,7 +703,7 @@ def test_rule_sets(rng):
                       and np.array_equal(twice[1], once[1]))
         check("block rule moves small partitions case %d" % number, moved > 0)
 
-    # every block square inside the square of A: both rules give the same records
+    # every block square inside the square of A
     job = model.Job(search_en=1, width=136, height=40, family=2, bd10=0, range_x=3, range_y=2,
                     lam=20)
     job.cost = [int(v) for v in rng.integers(0, 60, size=16)]
