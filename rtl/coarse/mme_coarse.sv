@@ -11,16 +11,17 @@ module mme_coarse
     input logic rst_ni,
 
     // token chain
-    input  logic       in_tok_valid_i,
-    output logic       in_tok_ready_o,
-    input  sb_token_t  in_tok_i,
-    output logic       out_tok_valid_o,
-    input  logic       out_tok_ready_i,
-    output sb_token_t  out_tok_o,
-    output cand_list_t out_cands_o,
-    output quad_list_t out_quads_o,
-    input  logic       kill_valid_i,
-    input  kill_t      kill_i,
+    input  logic           in_tok_valid_i,
+    output logic           in_tok_ready_o,
+    input  sb_token_t      in_tok_i,
+    output logic           out_tok_valid_o,
+    input  logic           out_tok_ready_i,
+    output sb_token_t      out_tok_o,
+    output cand_list_t     out_cands_o,
+    output quad_list_t     out_quads_o,
+    output block_centers_t out_blocks_o,
+    input  logic           kill_valid_i,
+    input  kill_t          kill_i,
 
     // averaged reference window client
     output logic        rd_req_valid_o,
@@ -142,17 +143,18 @@ module mme_coarse
   // Scan
   // ==========================================================================
 
-  out_state_e       out_state_q;
-  sb_token_t        out_token;
-  logic             out_killed;
-  logic             scan_start;
-  logic             scan_busy;
-  logic             scan_done;
-  int_mv_t          scan_best0;
-  int_mv_t          scan_best1;
-  quad_list_t       scan_quads;
-  logic       [4:0] reach_x;
-  logic       [3:0] reach_y;
+  out_state_e           out_state_q;
+  sb_token_t            out_token;
+  logic                 out_killed;
+  logic                 scan_start;
+  logic                 scan_busy;
+  logic                 scan_done;
+  int_mv_t              scan_best0;
+  int_mv_t              scan_best1;
+  quad_list_t           scan_quads;
+  block_centers_t       scan_blocks;
+  logic           [4:0] reach_x;
+  logic           [3:0] reach_y;
 
   assign out_token  = token_q[out_ptr_q];
   // verilog_format: off
@@ -187,6 +189,7 @@ module mme_coarse
       .best0_o           (scan_best0),
       .best1_o           (scan_best1),
       .quads_o           (scan_quads),
+      .blocks_o          (scan_blocks),
       .avg_rd_valid_o    (avg_rd_valid_o),
       .avg_rd_o          (avg_rd_o),
       .avg_rd_data_i     (avg_rd_data_i),
@@ -199,18 +202,19 @@ module mme_coarse
   // Predictor line
   // ==========================================================================
 
-  logic                             line_read_q;
-  logic       [SessionW+SbColW-1:0] line_address_q;
-  int_mv_t                          line_data;
-  int_mv_t                          left_q;
-  int_mv_t                          above_q;
-  int_mv_t                          best0_q;
-  int_mv_t                          best1_q;
-  quad_list_t                       quads_q;
-  logic       [                1:0] line_step_q;
-  logic                             send;
-  logic                             pred_matches_last;
-  logic                             waits_for_pred;
+  logic                                 line_read_q;
+  logic           [SessionW+SbColW-1:0] line_address_q;
+  int_mv_t                              line_data;
+  int_mv_t                              left_q;
+  int_mv_t                              above_q;
+  int_mv_t                              best0_q;
+  int_mv_t                              best1_q;
+  quad_list_t                           quads_q;
+  block_centers_t                       blocks_q;
+  logic           [                1:0] line_step_q;
+  logic                                 send;
+  logic                                 pred_matches_last;
+  logic                                 waits_for_pred;
 
   mme_coarse_line u_line (
       .clk_i          (clk_i),
@@ -241,6 +245,7 @@ module mme_coarse
   assign out_tok_o       = out_token;
   assign out_cands_o     = '{default: '0, 0: best0_q, 1: best1_q, 2: left_q, 3: above_q};
   assign out_quads_o     = quads_q;
+  assign out_blocks_o    = blocks_q;
   assign send            = out_tok_valid_o && out_tok_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -254,6 +259,7 @@ module mme_coarse
       best0_q        <= '0;
       best1_q        <= '0;
       quads_q        <= '0;
+      blocks_q       <= '0;
     end else begin
       line_read_q <= 1'b0;
 
@@ -268,6 +274,7 @@ module mme_coarse
             best0_q     <= scan_best0;
             best1_q     <= scan_best1;
             quads_q     <= scan_quads;
+            blocks_q    <= scan_blocks;
             out_state_q <= OutWaitPred;
           end
         end
@@ -359,6 +366,7 @@ module mme_coarse
 
   `MME_ASSERT_HANDSHAKE(a_out_tok, out_tok_valid_o, out_tok_ready_i, out_tok_o.sb_index, clk_i,
                         rst_ni)
+  `MME_ASSERT_HANDSHAKE(a_out_blocks, out_tok_valid_o, out_tok_ready_i, out_blocks_o, clk_i, rst_ni)
   `MME_ASSERT(a_scan_single, scan_start |-> !scan_busy, clk_i, rst_ni)
 
 endmodule

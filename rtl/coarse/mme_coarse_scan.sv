@@ -1,5 +1,5 @@
 // ============================================================================
-// mme_coarse_scan.sv : averaged-plane scan, two best and quadrant best
+// mme_coarse_scan.sv : averaged-plane scan with SB, quadrant and block ranking
 // ============================================================================
 
 `include "mme_assert.svh"
@@ -11,20 +11,21 @@ module mme_coarse_scan
     input logic rst_ni,
 
     // one SB at a time
-    input  logic                         start_i,
-    input  logic                         start_buffer_i,
-    input  logic       [SourceSlotW-1:0] start_slot_i,
-    input  logic       [     SbColW-1:0] start_sb_x_i,
-    input  logic       [     SbRowW-1:0] start_sb_y_i,
-    input  logic       [       DimW-1:0] start_avg_width_i,
-    input  logic       [       DimW-1:0] start_avg_height_i,
-    input  logic       [            4:0] start_reach_x_i,
-    input  logic       [            3:0] start_reach_y_i,
-    output logic                         busy_o,
-    output logic                         done_o,
-    output int_mv_t                      best0_o,
-    output int_mv_t                      best1_o,
-    output quad_list_t                   quads_o,
+    input  logic                             start_i,
+    input  logic                             start_buffer_i,
+    input  logic           [SourceSlotW-1:0] start_slot_i,
+    input  logic           [     SbColW-1:0] start_sb_x_i,
+    input  logic           [     SbRowW-1:0] start_sb_y_i,
+    input  logic           [       DimW-1:0] start_avg_width_i,
+    input  logic           [       DimW-1:0] start_avg_height_i,
+    input  logic           [            4:0] start_reach_x_i,
+    input  logic           [            3:0] start_reach_y_i,
+    output logic                             busy_o,
+    output logic                             done_o,
+    output int_mv_t                          best0_o,
+    output int_mv_t                          best1_o,
+    output quad_list_t                       quads_o,
+    output block_centers_t                   blocks_o,
 
     // averaged source SB
     output logic        avg_rd_valid_o,
@@ -43,6 +44,7 @@ module mme_coarse_scan
   localparam int unsigned LaneSumW = SampleW + 2;
   localparam int unsigned PairSumW = SampleW + 4;
   localparam int unsigned QuadSumW = SampleW + 6;
+  localparam int unsigned BlockSumW = SampleW + 4;
   localparam int unsigned CsadW = SampleW + 8;
   localparam int unsigned Pairs = Block / 2;
   localparam int unsigned TreeDepth = 4;
@@ -313,10 +315,11 @@ module mme_coarse_scan
   // SAD tree
   // ==========================================================================
 
-  // Stage 1 sums four lanes of a row, stage 2 a 2 x 8 half of a row pair,
-  // stage 3 the 8 x 8 quadrant and stage 4 the whole SB.
+  // Stage 1 sums four lanes of a row, stage 2 a 2 x 8 half of a row pair and
+  // a 4 x 4 block, stage 3 the 8 x 8 quadrant and stage 4 the whole SB.
   logic        [ LaneSumW-1:0] lanes_q      [    Block] [4];
   logic        [ PairSumW-1:0] pair_q       [    Pairs] [2];
+  logic        [BlockSumW-1:0] block_sum_q  [NumBlocks];
   logic        [ QuadSumW-1:0] qsad_q       [ NumQuads];
   logic        [    CsadW-1:0] csad_q;
   logic        [TreeDepth-1:0] tree_valid_q;
@@ -364,6 +367,9 @@ module mme_coarse_scan
         pair_q[pair][0] <= '0;
         pair_q[pair][1] <= '0;
       end
+      for (int block = 0; block < NumBlocks; block++) begin
+        block_sum_q[block] <= '0;
+      end
       for (int quad = 0; quad < NumQuads; quad++) begin
         qsad_q[quad] <= '0;
       end
@@ -389,6 +395,12 @@ module mme_coarse_scan
                                 PairSumW'(lanes_q[2*pair+1][2*half]) +
                                 PairSumW'(lanes_q[2*pair+1][2*half+1]);
         end
+      end
+      for (int block = 0; block < NumBlocks; block++) begin
+        block_sum_q[block] <= BlockSumW'(lanes_q[4*(block>>2)][block&3]) +
+                              BlockSumW'(lanes_q[4*(block>>2)+1][block&3]) +
+                              BlockSumW'(lanes_q[4*(block>>2)+2][block&3]) +
+                              BlockSumW'(lanes_q[4*(block>>2)+3][block&3]);
       end
       for (int quad = 0; quad < NumQuads; quad++) begin
         qsad_q[quad] <= QuadSumW'(pair_q[4*(quad>>1)][quad&1]) +
@@ -487,6 +499,67 @@ module mme_coarse_scan
   assign quads_o = quad_best_q;
 
   // ==========================================================================
+  // Two best offsets of each 16x16 block
+  // ==========================================================================
+
+  // Block sums leave the tree with the pair sums, two stages before the SB
+  // sum. As for the SB, strict compares keep the earlier offset of the
+  // raster ahead on a tie.
+  logic        [BlockSumW-1:0] block_first_sad_q    [NumBlocks];
+  logic        [BlockSumW-1:0] block_second_sad_q   [NumBlocks];
+  block_list_t                 block_first_q;
+  block_list_t                 block_second_q;
+  logic        [NumBlocks-1:0] block_first_valid_q;
+  logic        [NumBlocks-1:0] block_second_valid_q;
+  logic                        block_score_valid;
+  int_mv_t                     block_vector;
+
+  assign block_score_valid = tree_valid_q[TreeDepth-3];
+  assign block_vector.x    = IntMvW'(tree_dx_q[TreeDepth-3]) <<< 2;
+  assign block_vector.y    = IntMvW'(tree_dy_q[TreeDepth-3]) <<< 2;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_first_q        <= '0;
+      block_second_q       <= '0;
+      block_first_valid_q  <= '0;
+      block_second_valid_q <= '0;
+      for (int block = 0; block < NumBlocks; block++) begin
+        block_first_sad_q[block]  <= '0;
+        block_second_sad_q[block] <= '0;
+      end
+    end else if (state_q == ScanSource) begin
+      block_first_valid_q  <= '0;
+      block_second_valid_q <= '0;
+    end else if (block_score_valid) begin
+      for (int block = 0; block < NumBlocks; block++) begin
+        if (!block_first_valid_q[block] || block_sum_q[block] < block_first_sad_q[block]) begin
+          block_first_sad_q[block]    <= block_sum_q[block];
+          block_first_q[block]        <= block_vector;
+          block_first_valid_q[block]  <= 1'b1;
+          block_second_sad_q[block]   <= block_first_sad_q[block];
+          block_second_q[block]       <= block_first_q[block];
+          block_second_valid_q[block] <= block_first_valid_q[block];
+        end else if (!block_second_valid_q[block] ||
+                     block_sum_q[block] < block_second_sad_q[block]) begin
+          block_second_sad_q[block]   <= block_sum_q[block];
+          block_second_q[block]       <= block_vector;
+          block_second_valid_q[block] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // a single offset leaves the second entries empty
+  always_comb begin
+    blocks_o.first = block_first_q;
+    for (int block = 0; block < NumBlocks; block++) begin
+      blocks_o.second[block] = block_second_valid_q[block] ? block_second_q[block]
+                                                           : block_first_q[block];
+    end
+  end
+
+  // ==========================================================================
   // Control
   // ==========================================================================
 
@@ -560,6 +633,57 @@ module mme_coarse_scan
   `MME_ASSERT(a_band_single_use,
               !(load_pipe_q[1] && compute_active_q && load_band_pipe_q[1] == compute_band_q),
               clk_i, rst_ni)
+
+  // block ranking
+`ifndef MME_NO_SVA
+  logic        [ NumQuads-1:0] block_sums_match;
+  logic        [NumBlocks-1:0] block_order_held;
+  logic        [NumBlocks-1:0] block_in_range;
+  logic signed [   IntMvW-1:0] limit_x;
+  logic signed [   IntMvW-1:0] limit_y;
+  logic                        single_offset;
+
+  assign limit_x       = IntMvW'({reach_x_q, 2'b0});
+  assign limit_y       = IntMvW'({reach_y_q, 2'b0});
+  assign single_offset = (reach_x_q == '0) && (reach_y_q == '0);
+
+  function automatic logic in_reach(int_mv_t vector, logic signed [IntMvW-1:0] x,
+                                    logic signed [IntMvW-1:0] y);
+    return vector.x <= x && -vector.x <= x && vector.y <= y && -vector.y <= y;
+  endfunction
+
+  always_comb begin
+    for (int quad = 0; quad < NumQuads; quad++) begin
+      block_sums_match[quad] =
+          (QuadSumW'(block_sum_q[8*(quad>>1)+2*(quad&1)]) +
+           QuadSumW'(block_sum_q[8*(quad>>1)+2*(quad&1)+1]) +
+           QuadSumW'(block_sum_q[8*(quad>>1)+2*(quad&1)+4]) +
+           QuadSumW'(block_sum_q[8*(quad>>1)+2*(quad&1)+5])) ==
+          (QuadSumW'(pair_q[4*(quad>>1)][quad&1]) + QuadSumW'(pair_q[4*(quad>>1)+1][quad&1]) +
+           QuadSumW'(pair_q[4*(quad>>1)+2][quad&1]) + QuadSumW'(pair_q[4*(quad>>1)+3][quad&1]));
+    end
+    for (int block = 0; block < NumBlocks; block++) begin
+      block_order_held[block] = !block_second_valid_q[block] ||
+          (block_first_valid_q[block] &&
+           block_first_sad_q[block] <= block_second_sad_q[block] &&
+           block_first_q[block] != block_second_q[block]);
+      block_in_range[block] = (!block_first_valid_q[block] ||
+                               in_reach(block_first_q[block], limit_x, limit_y)) &&
+          (!block_second_valid_q[block] || in_reach(block_second_q[block], limit_x, limit_y));
+    end
+  end
+
+  `MME_ASSERT(a_block_sums_quads, &block_sums_match, clk_i, rst_ni)
+  `MME_ASSERT(a_block_order, &block_order_held, clk_i, rst_ni)
+  `MME_ASSERT(a_block_range, state_q != ScanSource |-> &block_in_range, clk_i, rst_ni)
+  `MME_ASSERT(a_block_cleared,
+              state_q == ScanSource |=> block_first_valid_q == '0 && block_second_valid_q == '0,
+              clk_i, rst_ni)
+  `MME_ASSERT(
+      a_block_done,
+      done_o |-> &block_first_valid_q && (block_second_valid_q == (single_offset ? '0 : '1)),
+      clk_i, rst_ni)
+`endif
 
   logic unused;
   assign unused = ^{source_row_pipe_q[2], load_row_pipe_q[2], load_band_pipe_q[2], load_pipe_q[2],

@@ -39,6 +39,7 @@ module tb_mme_coarse;
   sb_token_t   out_tok_o;
   cand_list_t  out_cands_o;
   quad_list_t  out_quads_o;
+  block_centers_t out_blocks_o;
   logic        kill_valid_i;
   kill_t       kill_i;
   logic        rd_req_valid_o;
@@ -63,6 +64,7 @@ module tb_mme_coarse;
       .out_tok_o      (out_tok_o),
       .out_cands_o    (out_cands_o),
       .out_quads_o    (out_quads_o),
+      .out_blocks_o   (out_blocks_o),
       .kill_valid_i   (kill_valid_i),
       .kill_i         (kill_i),
       .rd_req_valid_o (rd_req_valid_o),
@@ -94,7 +96,9 @@ module tb_mme_coarse;
   typedef enum int {
     PlaneRandom,
     PlaneFlat,
-    PlaneTwoLevel
+    PlaneTwoLevel,
+    PlaneDiagonal,
+    PlaneRows
   } plane_e;
 
   typedef enum int {
@@ -124,6 +128,9 @@ module tb_mme_coarse;
     int         kill_span;
     err_e       kill_code;
     bit         killed;
+    int         expect_sb;
+    int_mv_t    expect_first;
+    int_mv_t    expect_second;
   } job_t;
 
   job_t       jobs    [$];
@@ -140,10 +147,16 @@ module tb_mme_coarse;
     return jobs[job].bd10 ? 2 : 1;
   endfunction
 
-  function automatic int plane_value(plane_e plane, bit bd10, int base);
+  // The directed planes repeat along a line, so that the source matches the
+  // reference exactly at chosen offsets and nowhere else within 33 samples:
+  // the diagonal plane at every dx + 2 dy = -1, the row plane at dy = -2.
+  function automatic int plane_value(plane_e plane, bit bd10, int base, int x, int y,
+                                     bit source);
     case (plane)
       PlaneFlat:     return base;
       PlaneTwoLevel: return base + $urandom_range(1);
+      PlaneDiagonal: return 120 + ((x + 2 * y - (source ? 1 : 0) + 97) * 37) % 97;
+      PlaneRows:     return 120 + ((y - (source ? 2 : 0) + 97) * 37) % 97;
       default:       return bd10 ? $urandom_range(1023) : $urandom_range(255);
     endcase
   endfunction
@@ -179,6 +192,9 @@ module tb_mme_coarse;
     job.kill_span     = kill_span;
     job.kill_code     = kill_code;
     job.killed        = 1'b0;
+    job.expect_sb     = -1;
+    job.expect_first  = '0;
+    job.expect_second = '0;
     next_seq[session] = (next_seq[session] + 1) % 256;
     job_of[session*256+job.seq] = jobs.size();
     jobs.push_back(job);
@@ -194,7 +210,7 @@ module tb_mme_coarse;
         longint addr;
         int     value;
         addr  = ref_addr + longint'(row) * job.stride + col * (bd10 ? 2 : 1);
-        value = plane_value(plane, bd10, ref_base);
+        value = plane_value(plane, bd10, ref_base, col, row, 1'b0);
         if (bd10) begin
           mem[addr]   = 8'(value);
           mem[addr+1] = {6'($urandom), 2'(value >> 8)};
@@ -207,9 +223,20 @@ module tb_mme_coarse;
     // averaged source plane
     for (int row = 0; row < job.avg_height; row++) begin
       for (int col = 0; col < job.avg_width; col++) begin
-        src_avg[src_key(jobs.size() - 1, col, row)] = plane_value(plane, bd10, src_base);
+        src_avg[src_key(jobs.size() - 1, col, row)] = plane_value(plane, bd10, src_base, col, row,
+                                                                  1'b1);
       end
     end
+  endfunction
+
+  // block centers that the last job added must give on one of its SBs
+  function automatic void expect_centers(int sb, int first_x, int first_y, int second_x,
+                                         int second_y);
+    jobs[jobs.size()-1].expect_sb       = sb;
+    jobs[jobs.size()-1].expect_first.x  = IntMvW'(first_x);
+    jobs[jobs.size()-1].expect_first.y  = IntMvW'(first_y);
+    jobs[jobs.size()-1].expect_second.x = IntMvW'(second_x);
+    jobs[jobs.size()-1].expect_second.y = IntMvW'(second_y);
   endfunction
 
   function automatic int ref_avg(int job, int ax, int ay);
@@ -337,6 +364,92 @@ module tb_mme_coarse;
       if (shared > 1) ties++;
       if (column_first) column_ties++;
       if (valid_cols <= 8 * (quad & 1) || valid_rows <= 8 * (quad >> 1)) outside++;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Block model
+  // ==========================================================================
+
+  // Block k covers columns 4 (k & 3) to 4 (k & 3) + 3 and rows 4 (k >> 2) to
+  // 4 (k >> 2) + 3 of the averaged SB. The offsets of each block are sorted
+  // by sum, stably in raster order (dy outer, dx inner): K0 is the first
+  // offset with the lowest sum and K1 the first other offset with the lowest
+  // sum of the rest, or K0 when the scan has one offset. Besides the answer,
+  // the model counts blocks whose lowest sum is shared by two offsets and by
+  // three or more, and blocks with no sample inside the frame.
+  function automatic void block_model(int job, int sx, int sy, output block_centers_t blocks,
+                                      output int ties, output int triples, output int outside);
+    int window[48][32];
+    int source[16][16];
+    int block_sad[17*33][16];
+    int offset_dx[17*33];
+    int offset_dy[17*33];
+    int offsets;
+    int valid_cols;
+    int valid_rows;
+    int range_x;
+    int range_y;
+    range_x    = jobs[job].range_x >> 2;
+    range_y    = jobs[job].range_y >> 2;
+    valid_cols = clamp(jobs[job].avg_width - 16 * sx, 0, 16);
+    valid_rows = clamp(jobs[job].avg_height - 16 * sy, 0, 16);
+    for (int u = 0; u < 48; u++) begin
+      for (int v = 0; v < 32; v++) window[u][v] = ref_avg(job, 16 * sx - 16 + u, 16 * sy - 8 + v);
+    end
+    for (int i = 0; i < valid_cols; i++) begin
+      for (int j = 0; j < valid_rows; j++) source[i][j] = src_avg[src_key(job, 16*sx+i, 16*sy+j)];
+    end
+
+    // sums of every block at every offset
+    offsets = 0;
+    for (int dy = -range_y; dy <= range_y; dy++) begin
+      for (int dx = -range_x; dx <= range_x; dx++) begin
+        for (int block = 0; block < 16; block++) block_sad[offsets][block] = 0;
+        for (int j = 0; j < valid_rows; j++) begin
+          for (int i = 0; i < valid_cols; i++) begin
+            int diff;
+            diff = source[i][j] - window[16+i+dx][8+j+dy];
+            block_sad[offsets][4*(j/4)+i/4] += (diff < 0) ? -diff : diff;
+          end
+        end
+        offset_dx[offsets] = dx;
+        offset_dy[offsets] = dy;
+        offsets++;
+      end
+    end
+
+    // first two of the stable order
+    ties    = 0;
+    triples = 0;
+    outside = 0;
+    for (int block = 0; block < 16; block++) begin
+      int first;
+      int second;
+      int shared;
+      first = 0;
+      for (int offset = 1; offset < offsets; offset++) begin
+        if (block_sad[offset][block] < block_sad[first][block]) first = offset;
+      end
+      second = -1;
+      for (int offset = 0; offset < offsets; offset++) begin
+        if (offset != first &&
+            (second < 0 || block_sad[offset][block] < block_sad[second][block])) begin
+          second = offset;
+        end
+      end
+      if (second < 0) second = first;
+      blocks.first[block].x  = IntMvW'(4 * offset_dx[first]);
+      blocks.first[block].y  = IntMvW'(4 * offset_dy[first]);
+      blocks.second[block].x = IntMvW'(4 * offset_dx[second]);
+      blocks.second[block].y = IntMvW'(4 * offset_dy[second]);
+      shared = 0;
+      for (int offset = 0; offset < offsets; offset++) begin
+        if (block_sad[offset][block] == block_sad[first][block]) shared++;
+      end
+      if (valid_cols <= 4 * (block & 3) || valid_rows <= 4 * (block >> 2)) outside++;
+      else if (shared > 2) triples++;
+      else if (shared > 1) ties++;
     end
   endfunction
 
@@ -489,6 +602,13 @@ module tb_mme_coarse;
   int quad_column_ties = 0;
   int quad_outside = 0;
   int zero_reach = 0;
+  int block_checks = 0;
+  int block_ties = 0;
+  int block_triples = 0;
+  int block_outside = 0;
+  int block_single = 0;
+  int block_full_range = 0;
+  int block_directed = 0;
   int pred_early = 0;
   int read_bursts = 0;
   int avg_reads = 0;
@@ -616,6 +736,7 @@ module tb_mme_coarse;
   sb_token_t   out_held;
   cand_list_t  cands_held;
   quad_list_t  quads_held;
+  block_centers_t blocks_held;
 
   // valid and payload held until ready
   task automatic check_holds();
@@ -624,6 +745,7 @@ module tb_mme_coarse;
              read_held.tag);
     end
     if (out_stalled && (!out_tok_valid_o || out_cands_o != cands_held || out_quads_o != quads_held ||
+        out_blocks_o != blocks_held ||
         (out_tok_o != out_held && out_tok_o != apply_kill(out_held, kill_i)))) begin
       if (!(out_tok_o.kill && out_tok_valid_o && out_tok_o == apply_kill(out_held, kill_i))) begin
         $fatal(1, "FAIL output token or candidates withdrawn or changed while stalled");
@@ -635,6 +757,7 @@ module tb_mme_coarse;
     out_held     = out_tok_o;
     cands_held   = out_cands_o;
     quads_held   = out_quads_o;
+    blocks_held  = out_blocks_o;
   endtask
 
   always @(posedge clk_i) begin
@@ -734,6 +857,7 @@ module tb_mme_coarse;
             end
           end
           quad_checks += NumQuads;
+          check_blocks(entry.job, entry.sb, sx, sy);
           quad_ties += ties;
           quad_column_ties += column_ties;
           quad_outside += outside;
@@ -783,6 +907,105 @@ module tb_mme_coarse;
       end
 
       if (rd_req_valid_o && rd_req_ready_i) check_read_request(rd_req_o);
+    end
+  end
+
+  // ==========================================================================
+  // Block centers
+  // ==========================================================================
+
+  // Besides the model, directed SBs give their expected centers, a block with
+  // no sample inside the frame ties at every offset and so takes the first two
+  // of the raster, and a scan of one offset gives K0 = K1 = (0, 0).
+  task automatic check_blocks(int job, int sb, int sx, int sy);
+    block_centers_t expected;
+    int             ties;
+    int             triples;
+    int             outside;
+    int             reach_x;
+    int             reach_y;
+    int             valid_cols;
+    int             valid_rows;
+    block_model(job, sx, sy, expected, ties, triples, outside);
+    reach_x    = jobs[job].range_x >> 2;
+    reach_y    = jobs[job].range_y >> 2;
+    valid_cols = clamp(jobs[job].avg_width - 16 * sx, 0, 16);
+    valid_rows = clamp(jobs[job].avg_height - 16 * sy, 0, 16);
+    for (int block = 0; block < NumBlocks; block++) begin
+      int_mv_t first;
+      int_mv_t second;
+      first  = out_blocks_o.first[block];
+      second = out_blocks_o.second[block];
+      if (first != expected.first[block] || second != expected.second[block]) begin
+        $fatal(1, "FAIL job %0d SB %0d (%0d, %0d) block %0d: got K0 (%0d, %0d) K1 (%0d, %0d), expected K0 (%0d, %0d) K1 (%0d, %0d)",
+               job, sb, sx, sy, block, int'(first.x), int'(first.y), int'(second.x),
+               int'(second.y), int'(expected.first[block].x), int'(expected.first[block].y),
+               int'(expected.second[block].x), int'(expected.second[block].y));
+      end
+      if (sb == jobs[job].expect_sb &&
+          (first != jobs[job].expect_first || second != jobs[job].expect_second)) begin
+        $fatal(1, "FAIL job %0d directed SB %0d block %0d: got K0 (%0d, %0d) K1 (%0d, %0d), expected K0 (%0d, %0d) K1 (%0d, %0d)",
+               job, sb, block, int'(first.x), int'(first.y), int'(second.x), int'(second.y),
+               int'(jobs[job].expect_first.x), int'(jobs[job].expect_first.y),
+               int'(jobs[job].expect_second.x), int'(jobs[job].expect_second.y));
+      end
+      if (valid_cols <= 4 * (block & 3) || valid_rows <= 4 * (block >> 2)) begin
+        int second_x;
+        int second_y;
+        second_x = (reach_x != 0) ? 1 - reach_x : -reach_x;
+        second_y = (reach_x != 0 || reach_y == 0) ? -reach_y : 1 - reach_y;
+        if (int'(first.x) != -4 * reach_x || int'(first.y) != -4 * reach_y ||
+            int'(second.x) != 4 * second_x || int'(second.y) != 4 * second_y) begin
+          $fatal(1, "FAIL job %0d SB %0d block %0d outside the frame: got K0 (%0d, %0d) K1 (%0d, %0d)",
+                 job, sb, block, int'(first.x), int'(first.y), int'(second.x), int'(second.y));
+        end
+      end
+      if (reach_x == 0 && reach_y == 0 && (first != '0 || second != '0)) begin
+        $fatal(1, "FAIL job %0d SB %0d block %0d with one offset: got K0 (%0d, %0d) K1 (%0d, %0d)",
+               job, sb, block, int'(first.x), int'(first.y), int'(second.x), int'(second.y));
+      end
+    end
+    block_checks += NumBlocks;
+    block_ties += ties;
+    block_triples += triples;
+    block_outside += outside;
+    if (sb == jobs[job].expect_sb) block_directed++;
+    if (reach_x == 0 && reach_y == 0) block_single += NumBlocks;
+    if (reach_x == 16 && reach_y == 8) block_full_range += NumBlocks;
+  endtask
+
+  // ==========================================================================
+  // Scan length
+  // ==========================================================================
+
+  // Every scan must take as many cycles as before the block ranking was
+  // added. Measured on 14 reaches, that was 45 + 2 CX + 2 CY max(20, 2 CX + 2)
+  // cycles from start to done, 621 at full range for 561 offsets.
+  longint scan_started;
+  int     scan_reach_x;
+  int     scan_reach_y;
+  int     scans_timed = 0;
+  int     scans_full_range = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      if (dut.u_scan.start_i) begin
+        scan_started = cycle;
+        scan_reach_x = int'(dut.u_scan.start_reach_x_i);
+        scan_reach_y = int'(dut.u_scan.start_reach_y_i);
+      end
+      if (dut.u_scan.done_o) begin
+        int band;
+        int expected;
+        band     = (2 * scan_reach_x + 2 > 20) ? 2 * scan_reach_x + 2 : 20;
+        expected = 45 + 2 * scan_reach_x + 2 * scan_reach_y * band;
+        if (cycle - scan_started != longint'(expected)) begin
+          $fatal(1, "FAIL scan at CX = %0d, CY = %0d took %0d cycles, expected %0d", scan_reach_x,
+                 scan_reach_y, cycle - scan_started, expected);
+        end
+        scans_timed++;
+        if (scan_reach_x == 16 && scan_reach_y == 8) scans_full_range++;
+      end
     end
   end
 
@@ -971,6 +1194,20 @@ module tb_mme_coarse;
             ErrNone);
     add_job(29, 128, 100, 1'b1, 1'b1, 24, 12, PlaneTwoLevel, 40'h00_0110_0fc0, 0, KillNone, 0, 0,
             ErrNone);
+
+    // directed block centers on the middle SB, whose window is not clamped
+    add_job(11, 192, 192, 1'b0, 1'b1, 4, 4, PlaneDiagonal, 40'h00_0120_0000, 0, KillNone, 0, 0,
+            ErrNone);
+    expect_centers(4, 4, -4, -4, 0);
+    add_job(12, 192, 192, 1'b1, 1'b1, 12, 4, PlaneDiagonal, 40'h00_0130_0000, 0, KillNone, 0, 0,
+            ErrNone);
+    expect_centers(4, 4, -4, -4, 0);
+    add_job(13, 192, 192, 1'b0, 1'b1, 4, 12, PlaneRows, 40'h00_0140_0000, 0, KillNone, 0, 0,
+            ErrNone);
+    expect_centers(4, -4, -8, 0, -8);
+    add_job(14, 256, 192, 1'b0, 1'b1, 64, 32, PlaneDiagonal, 40'h00_0150_0000, 0, KillNone, 0, 0,
+            ErrNone);
+    expect_centers(5, 60, -32, 52, -28);
     build_sequence();
     $display("jobs %0d, tokens %0d", jobs.size(), tokens.size());
 
@@ -987,6 +1224,13 @@ module tb_mme_coarse;
     if (quad_ties == 0 || quad_column_ties == 0) $fatal(1, "FAIL no quadrant minimum was tied");
     if (quad_outside == 0) $fatal(1, "FAIL no quadrant lay outside the frame");
     if (zero_reach == 0) $fatal(1, "FAIL no SB was searched with CX = CY = 0");
+    if (block_ties == 0 || block_triples == 0) $fatal(1, "FAIL no block minimum was tied");
+    if (block_outside == 0) $fatal(1, "FAIL no block lay outside the frame");
+    if (block_single == 0 || block_full_range == 0) begin
+      $fatal(1, "FAIL no block was checked with one offset or at full range");
+    end
+    if (block_directed != 4) $fatal(1, "FAIL %0d of 4 directed SBs checked", block_directed);
+    if (scans_timed < searched) $fatal(1, "FAIL %0d scans timed for %0d SBs", scans_timed, searched);
 
     $display("tokens %0d, searched SBs checked %0d, passed through %0d", tokens_out, searched,
              passed);
@@ -996,6 +1240,11 @@ module tb_mme_coarse;
     $display("quadrants checked %0d, tied %0d, tied further left %0d, outside the frame %0d",
              quad_checks, quad_ties, quad_column_ties, quad_outside);
     $display("SBs searched with CX = CY = 0: %0d", zero_reach);
+    $display("blocks checked %0d, tied %0d, tied three or more %0d, outside the frame %0d",
+             block_checks, block_ties, block_triples, block_outside);
+    $display("blocks with one offset %0d, at full range %0d, directed SBs %0d", block_single,
+             block_full_range, block_directed);
+    $display("scans timed %0d, full range %0d at 621 cycles", scans_timed, scans_full_range);
     $display("cycles %0d", cycle);
     $display("PASS");
     $finish;
