@@ -1240,7 +1240,7 @@ module tb_mme_coarse;
     $display("quadrants checked %0d, tied %0d, tied further left %0d, outside the frame %0d",
              quad_checks, quad_ties, quad_column_ties, quad_outside);
     $display("SBs searched with CX = CY = 0: %0d", zero_reach);
-    $display("blocks checked %0d, tied %0d, tied three or more %0d, outside the frame %0d",
+    $display("blocks checked %0d, lowest sum shared by two %0d, by three or more %0d, outside the frame %0d",
              block_checks, block_ties, block_triples, block_outside);
     $display("blocks with one offset %0d, at full range %0d, directed SBs %0d", block_single,
              block_full_range, block_directed);
