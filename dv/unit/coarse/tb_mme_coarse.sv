@@ -984,12 +984,14 @@ module tb_mme_coarse;
   longint scan_started;
   int     scan_reach_x;
   int     scan_reach_y;
+  int     scans_started = 0;
   int     scans_timed = 0;
   int     scans_full_range = 0;
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
       if (dut.u_scan.start_i) begin
+        scans_started++;
         scan_started = cycle;
         scan_reach_x = int'(dut.u_scan.start_reach_x_i);
         scan_reach_y = int'(dut.u_scan.start_reach_y_i);
@@ -1140,6 +1142,52 @@ module tb_mme_coarse;
   end
 
   // ==========================================================================
+  // Block reset in mid-scan
+  // ==========================================================================
+
+  // A full-range job is reset 300 cycles into the scan of its second SB, when
+  // the rankings hold entries, and then sent again from its first SB. Reads,
+  // tokens and the predictor write in flight are dropped with the reset.
+  int reset_entries = 0;
+
+  task automatic reset_in_scan();
+    int job;
+    int first_token;
+    int scans_before;
+    add_job(20, 128, 128, 1'b1, 1'b1, 64, 32, PlaneRandom, 40'h00_0190_0000, 0, KillNone, 0, 0,
+            ErrNone);
+    job         = jobs.size() - 1;
+    first_token = tokens.size();
+    for (int sb = 0; sb < 4; sb++) tokens.push_back('{job, sb, 1'b0});
+    tokens.push_back('{job, 0, 1'b1});
+    scans_before = scans_started;
+    wait (scans_started == scans_before + 2);
+    repeat (300) @(posedge clk_i);
+    @(negedge clk_i);
+    if (!dut.u_scan.busy_o || dut.u_scan.block_first_valid_q == '0 || dut.u_scan.quad_valid_q == '0) begin
+      $fatal(1, "FAIL the reset did not land in a scan with ranked offsets");
+    end
+    reset_entries = $countones(dut.u_scan.block_first_valid_q) +
+                    $countones(dut.u_scan.block_second_valid_q);
+    rst_ni = 1'b0;
+    repeat (5) @(negedge clk_i);
+    dut_q.delete();
+    rd_bursts.delete();
+    for (int tag = 0; tag < 32; tag++) rd_tag_busy[tag] = 1'b0;
+    for (int slot = 0; slot < NumSourceSlots; slot++) slots[slot].held = 1'b0;
+    pred_pending.valid = 1'b0;
+    sink_busy          = 1'b0;
+    last_pred_done     = 1'b1;
+    in_tok_valid_i     = 1'b0;
+    in_taken           = 1'b0;
+    read_stalled       = 1'b0;
+    out_stalled        = 1'b0;
+    next_token         = first_token;
+    tokens_out         = first_token;
+    rst_ni             = 1'b1;
+  endtask
+
+  // ==========================================================================
   // Test sequence
   // ==========================================================================
 
@@ -1215,6 +1263,8 @@ module tb_mme_coarse;
     rst_ni <= 1'b1;
 
     wait (tokens_out == tokens.size());
+    reset_in_scan();
+    wait (tokens_out == tokens.size());
     repeat (300) @(posedge clk_i);
     if (dut_q.size() != 0) $fatal(1, "FAIL %0d tokens left in the unit", dut_q.size());
     if (rd_bursts.size() != 0) $fatal(1, "FAIL %0d read bursts outstanding", rd_bursts.size());
@@ -1245,6 +1295,7 @@ module tb_mme_coarse;
     $display("blocks with one offset %0d, at full range %0d, directed SBs %0d", block_single,
              block_full_range, block_directed);
     $display("scans timed %0d, full range %0d at 621 cycles", scans_timed, scans_full_range);
+    $display("reset in mid-scan with %0d block entries held, job sent again", reset_entries);
     $display("cycles %0d", cycle);
     $display("PASS");
     $finish;
