@@ -312,7 +312,7 @@ module tb_mme_result;
       part_result_t r;
       logic [63:0]  entry;
       r.valid  = ($urandom_range(0, 7) != 0);
-      r.region = 1'(p);
+      r.region = part_region_e'(2'(p));
       r.mv.x   = MvW'($urandom_range(0, 2047));
       r.mv.y   = MvW'($urandom_range(0, 2047));
       r.sad    = SadW'($urandom);
