@@ -16,12 +16,13 @@ module mme_frac
     input logic  kill_valid_i,
     input kill_t kill_i,
 
-    input  logic         in_tok_valid_i,
-    output logic         in_tok_ready_o,
-    input  sb_token_t    in_tok_i,
-    input  logic         in_part_valid_i,
-    output logic         in_part_ready_o,
-    input  part_result_t in_part_i,
+    input  logic           in_tok_valid_i,
+    output logic           in_tok_ready_o,
+    input  sb_token_t      in_tok_i,
+    input  block_centers_t in_blocks_i,
+    input  logic           in_part_valid_i,
+    output logic           in_part_ready_o,
+    input  part_result_t   in_part_i,
 
     output logic         out_tok_valid_o,
     input  logic         out_tok_ready_i,
@@ -75,6 +76,7 @@ module mme_frac
   bank_state_e bank_state_d[NumBanks];
   sb_token_t bank_tok_q[NumBanks];
   sb_token_t bank_tok_d[NumBanks];
+  block_centers_t bank_blocks_q[NumBanks];
   logic bank_parts_q[NumBanks];
   logic bank_parts_d[NumBanks];
   logic in_ptr_q;
@@ -142,13 +144,13 @@ module mme_frac
   logic [NumLanes-1:0] sad_busy;
   logic [NumLanes-1:0] upd_valid;
   logic [NumLanes-1:0][PartIdxW-1:0] upd_part;
-  logic [NumLanes-1:0] upd_region;
+  part_region_e [NumLanes-1:0] upd_region;
   best_t [NumLanes-1:0] upd_best;
   logic [NumLanes-1:0] select_busy;
   logic upd_any;
   logic [PartIdxW-1:0] upd_any_part;
   best_t upd_any_best;
-  logic upd_any_region;
+  part_region_e upd_any_region;
 
   // drain
   logic drain_read;
@@ -268,6 +270,9 @@ module mme_frac
   always_ff @(posedge clk_i) begin
     for (int b = 0; b < NumBanks; b++) begin
       bank_tok_q[b] <= bank_tok_d[b];
+    end
+    if (tok_accept) begin
+      bank_blocks_q[in_ptr_q] <= in_blocks_i;
     end
   end
 
@@ -413,6 +418,7 @@ module mme_frac
       .quarter_stop_i(run_tok.job.quarter_stop),
       .center_a_i    (run_tok.center_a),
       .center_b_i    (run_tok.center_b),
+      .blocks_i      (bank_blocks_q[run_ptr_q]),
       .done_i        (run_done),
       .killed_i      (run_tok.kill),
       .read_o        (walk_read),

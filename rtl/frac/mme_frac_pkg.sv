@@ -41,9 +41,9 @@ package mme_frac_pkg;
 
   // one entry of the per-SB partition state RAM
   typedef struct packed {
-    logic  valid;
-    logic  region;
-    best_t best;
+    logic         valid;
+    part_region_e region;
+    best_t        best;
   } part_state_t;
 
   // window placement along one axis for one partition and step
@@ -57,7 +57,7 @@ package mme_frac_pkg;
   typedef struct packed {
     logic [PartIdxW-1:0] part;
     logic [StepW-1:0]    step;
-    logic                region;
+    part_region_e        region;
     best_t               best;
     axis_geom_t          geom_x;
     axis_geom_t          geom_y;
@@ -67,7 +67,7 @@ package mme_frac_pkg;
   typedef struct packed {
     logic [PartIdxW-1:0] part;
     logic [StepW-1:0]    step;
-    logic                region;
+    part_region_e        region;
     best_t               best;
     logic                first_share;
     logic                last_block;
@@ -163,6 +163,21 @@ package mme_frac_pkg;
       2'd2:    return {index[3], index[1]};
       2'd3:    return {index[5], index[2]};
       default: return 2'd0;
+    endcase
+  endfunction
+
+  // 16x16 block k = 4 by + bx that holds a 16x16 or 8x8 partition, 0 above
+  function automatic logic [BlockW-1:0] part_block(logic [PartIdxW-1:0] part);
+    logic [5:0] index;
+    case (part_level(
+        part
+    ))
+      2'd2: return BlockW'(part - PartIdxW'(5));
+      2'd3: begin
+        index = 6'(part - PartIdxW'(21));
+        return {index[5:4], index[2:1]};
+      end
+      default: return '0;
     endcase
   endfunction
 

@@ -19,11 +19,11 @@ module mme_frac_select
     input logic      fin_valid_i,
     input part_sad_t fin_i,
 
-    output logic                 upd_valid_o,
-    output logic  [PartIdxW-1:0] upd_part_o,
-    output logic                 upd_region_o,
-    output best_t                upd_best_o,
-    output logic                 busy_o
+    output logic                        upd_valid_o,
+    output logic         [PartIdxW-1:0] upd_part_o,
+    output part_region_e                upd_region_o,
+    output best_t                       upd_best_o,
+    output logic                        busy_o
 );
 
   localparam int unsigned Stages = 5;
@@ -36,21 +36,21 @@ module mme_frac_select
     block_ctx_t            ctx;
   } stage_t;
 
-  logic        [   Stages-1:1] valid_q;
-  stage_t                      stage_q      [1:Stages-1];
-  mv_t                         cand_mv;
-  logic        [ CostSumW-1:0] csum;
-  logic        [WeightedW-1:0] weighted;
-  logic signed [      MvW+1:0] limit_x;
-  logic signed [      MvW+1:0] limit_y;
-  best_t                       cand_d;
-  best_t                       cand_q;
-  best_t                       best_q;
-  best_t                       best_in;
-  best_t                       best_d;
-  logic                        upd_valid_q;
-  logic        [ PartIdxW-1:0] upd_part_q;
-  logic                        upd_region_q;
+  logic         [   Stages-1:1] valid_q;
+  stage_t                       stage_q      [1:Stages-1];
+  mv_t                          cand_mv;
+  logic         [ CostSumW-1:0] csum;
+  logic         [WeightedW-1:0] weighted;
+  logic signed  [      MvW+1:0] limit_x;
+  logic signed  [      MvW+1:0] limit_y;
+  best_t                        cand_d;
+  best_t                        cand_q;
+  best_t                        best_q;
+  best_t                        best_in;
+  best_t                        best_d;
+  logic                         upd_valid_q;
+  logic         [ PartIdxW-1:0] upd_part_q;
+  part_region_e                 upd_region_q;
 
   // ==========================================================================
   // Candidate vector

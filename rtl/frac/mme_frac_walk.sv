@@ -14,13 +14,14 @@ module mme_frac_walk
     input logic rst_ni,
 
     // SB being searched
-    input logic       start_i,
-    input logic       abort_i,
-    input logic       quarter_stop_i,
-    input int_mv_t    center_a_i,
-    input quad_list_t center_b_i,
-    input logic       done_i,
-    input logic       killed_i,
+    input logic           start_i,
+    input logic           abort_i,
+    input logic           quarter_stop_i,
+    input int_mv_t        center_a_i,
+    input quad_list_t     center_b_i,
+    input block_centers_t blocks_i,
+    input logic           done_i,
+    input logic           killed_i,
 
     // partition state reads
     output logic                       read_o,
@@ -54,7 +55,11 @@ module mme_frac_walk
   logic        [              StepW-1:0] walk2_step_q;
   part_state_t                           walk2_state_q;
   int_mv_t                               walk2_center_b_q;
+  int_mv_t                               walk2_center_k0_q;
+  int_mv_t                               walk2_center_k1_q;
   part_work_t                            work_d;
+  logic                                  work_block;
+  logic        [                    1:0] work_level;
   logic                                  work_push;
   logic        [$clog2(WorkDepth+1)-1:0] work_count;
   logic                                  work_space;
@@ -122,6 +127,8 @@ module mme_frac_walk
     walk2_step_q <= walk1_step_q;
     walk2_state_q <= state_i;
     walk2_center_b_q <= center_b_i[part_quadrant(walk1_part_q)];
+    walk2_center_k0_q <= blocks_i.first[part_block(walk1_part_q)];
+    walk2_center_k1_q <= blocks_i.second[part_block(walk1_part_q)];
   end
 
   // ==========================================================================
@@ -129,13 +136,16 @@ module mme_frac_walk
   // ==========================================================================
 
   // window placement of the partition's neighbours, per axis
-  function automatic axis_geom_t axis_geom(
-      logic signed [MvW-1:0] component, logic signed [IntMvW-1:0] center, logic [StepW-1:0] step);
+  function automatic axis_geom_t axis_geom(logic signed [MvW-1:0] component,
+                                           logic signed [IntMvW-1:0] center, logic [StepW-1:0] step,
+                                           logic block_region);
     axis_geom_t            geom;
     logic signed [MvW-1:0] low;
+    logic signed [MvW-1:0] margin;
     logic        [    3:0] moved;
     low       = move(component, -2'sd1, step) >>> 3;
-    geom.base = WinOriginW'(low - MvW'(center) + MvW'(5));
+    margin    = block_region ? MvW'(BlockMargin - 3) : MvW'(5);
+    geom.base = WinOriginW'(low - MvW'(center) + margin);
     for (int d = 0; d < 3; d++) begin
       // the integer offset is 0 or 1, so its low bit decides
       moved          = 4'(move(component, 2'(d - 1), step));
@@ -145,15 +155,24 @@ module mme_frac_walk
     return geom;
   endfunction
 
+  assign work_block = (walk2_state_q.region == PartRegionK0)
+                   || (walk2_state_q.region == PartRegionK1);
+  assign work_level = part_level(walk2_part_q);
+
   always_comb begin
     int_mv_t center;
-    center        = walk2_state_q.region ? walk2_center_b_q : center_a_i;
+    case (walk2_state_q.region)
+      PartRegionB:  center = walk2_center_b_q;
+      PartRegionK0: center = walk2_center_k0_q;
+      PartRegionK1: center = walk2_center_k1_q;
+      default:      center = center_a_i;
+    endcase
     work_d.part   = walk2_part_q;
     work_d.step   = walk2_step_q;
     work_d.region = walk2_state_q.region;
     work_d.best   = walk2_state_q.best;
-    work_d.geom_x = axis_geom(walk2_state_q.best.mv.x, center.x, walk2_step_q);
-    work_d.geom_y = axis_geom(walk2_state_q.best.mv.y, center.y, walk2_step_q);
+    work_d.geom_x = axis_geom(walk2_state_q.best.mv.x, center.x, walk2_step_q, work_block);
+    work_d.geom_y = axis_geom(walk2_state_q.best.mv.y, center.y, walk2_step_q, work_block);
   end
 
   assign work_push = walk2_valid_q && walk2_state_q.valid && !abort_i;
@@ -180,5 +199,10 @@ module mme_frac_walk
 
   `MME_ASSERT(a_done_clean, done_i && !killed_i |-> (pending_q == '0), clk_i, rst_ni)
   `MME_ASSERT(a_work_space, work_push |-> work_space, clk_i, rst_ni)
+
+  // the 64x64 reads only region A, and a 32x32 never a block region
+  `MME_ASSERT(a_code_64, work_push && (work_level == 2'd0) |-> (work_d.region == PartRegionA),
+              clk_i, rst_ni)
+  `MME_ASSERT(a_code_32, work_push && (work_level == 2'd1) |-> !work_block, clk_i, rst_ni)
 
 endmodule

@@ -54,9 +54,11 @@ module mme_frac_window
   localparam int unsigned LastGroup = RegionGroups - 1;
   localparam int unsigned WinLimit = RegionSize - WinSize;
   localparam int unsigned QuadWinLimit = QuadRegionSize - WinSize;
+  localparam int unsigned BlockWinLimit = BlockRegionSize - WinSize;
+  localparam int unsigned BlockRowLimit = BlockRegionSize - PortRows;
 
   typedef struct packed {
-    logic                  region;
+    part_region_e          region;
     logic [RegionRowW-1:0] col;
     logic [RegionRowW-1:0] row;
     logic [2:0]            block_x;
@@ -87,6 +89,11 @@ module mme_frac_window
   logic signed    [WinOriginW+1:0]                           origin_row;
   logic signed    [WinOriginW+1:0]                           origin_limit;
   logic                                                      lane_toggle_q;
+  logic                                                      block_read;
+  logic                                                      block_second;
+  logic                                                      block_request;
+  logic           [    BlockW-1:0]                           block_own;
+  logic           [           1:0]                           block_level;
 
   // read requests and load pipeline
   logic                                                      reg_rd_valid_q;
@@ -163,13 +170,27 @@ module mme_frac_window
       end
     endcase
 
-    // A quadrant region starts at its own quadrant, so a block is placed by
-    // its position inside the quadrant there.
-    local_x = work_i.region ? {1'b0, block_x[1:0]} : block_x;
-    local_y = work_i.region ? {1'b0, block_y[1:0]} : block_y;
+    // A quadrant or block region starts at its own quadrant or 16x16 block,
+    // so a block is placed by its position inside that area there.
+    case (work_i.region)
+      PartRegionA: begin
+        local_x      = block_x;
+        local_y      = block_y;
+        origin_limit = (WinOriginW + 2)'(WinLimit);
+      end
+      PartRegionB: begin
+        local_x      = {1'b0, block_x[1:0]};
+        local_y      = {1'b0, block_y[1:0]};
+        origin_limit = (WinOriginW + 2)'(QuadWinLimit);
+      end
+      default: begin
+        local_x      = {2'b00, block_x[0]};
+        local_y      = {2'b00, block_y[0]};
+        origin_limit = (WinOriginW + 2)'(BlockWinLimit);
+      end
+    endcase
 
     // window origin in region coordinates, clamped to the last 16 columns
-    origin_limit = work_i.region ? (WinOriginW + 2)'(QuadWinLimit) : (WinOriginW + 2)'(WinLimit);
     origin_col = (WinOriginW + 2)'({local_x, 3'b000}) + (WinOriginW + 2)'(work_i.geom_x.base);
     origin_row = (WinOriginW + 2)'({local_y, 3'b000}) + (WinOriginW + 2)'(work_i.geom_y.base);
     delta_x = (origin_col > origin_limit);
@@ -269,11 +290,20 @@ module mme_frac_window
 
   always_ff @(posedge clk_i) begin
     reg_rd_q.slot   <= region_slot_i;
-    reg_rd_q.region <= block_q.region ? quad_region(block_q.block_x, block_q.block_y) : RegionA;
     reg_rd_q.pair   <= 1'b0;
-    reg_rd_q.row    <= block_q.row + RegionRowW'({group_q, 2'b00});
-    src_rd_q.slot   <= src_slot_i;
-    src_rd_q.row    <= {block_q.block_y, 3'b000} + 6'({group_q, 2'b00});
+    reg_rd_q.second <= (block_q.region == PartRegionK1);
+    reg_rd_q.block  <= '0;
+    case (block_q.region)
+      PartRegionA: reg_rd_q.region <= RegionA;
+      PartRegionB: reg_rd_q.region <= quad_region(block_q.block_x, block_q.block_y);
+      default: begin
+        reg_rd_q.region <= RegionK;
+        reg_rd_q.block  <= {block_q.block_y[2:1], block_q.block_x[2:1]};
+      end
+    endcase
+    reg_rd_q.row  <= block_q.row + RegionRowW'({group_q, 2'b00});
+    src_rd_q.slot <= src_slot_i;
+    src_rd_q.row  <= {block_q.block_y, 3'b000} + 6'({group_q, 2'b00});
   end
 
   assign reg_rd_valid_o = reg_rd_valid_q;
@@ -458,5 +488,23 @@ module mme_frac_window
   `MME_ASSERT(a_origin_y, load_block |-> (origin_row >= 0) && (origin_row <= origin_limit + 1),
               clk_i, rst_ni)
   `MME_ASSERT(a_work_known, work_valid_i |-> !$isunknown(work_i.part), clk_i, rst_ni)
+
+  // The block of a block region read is checked against the partition index,
+  // because the request takes it from the 8x8 block position instead.
+  assign block_read = block_valid_q
+                   && ((block_q.region == PartRegionK0) || (block_q.region == PartRegionK1));
+  assign block_second = (block_q.region == PartRegionK1);
+  assign block_own = part_block(block_q.ctx.part);
+  assign block_level = part_level(block_q.ctx.part);
+  assign block_request = reg_rd_valid_q && (reg_rd_q.region == RegionK);
+
+  `MME_ASSERT(a_block_read_own,
+              block_read |=> (reg_rd_q.region == RegionK) && (reg_rd_q.block == $past(block_own)),
+              clk_i, rst_ni)
+  `MME_ASSERT(a_block_read_second, block_read |=> (reg_rd_q.second == $past(block_second)), clk_i,
+              rst_ni)
+  `MME_ASSERT(a_block_read_row, block_request |-> (reg_rd_q.row <= RegionRowW'(BlockRowLimit)),
+              clk_i, rst_ni)
+  `MME_ASSERT(a_block_read_level, block_read |-> (block_level >= 2'd2), clk_i, rst_ni)
 
 endmodule

@@ -41,6 +41,7 @@ module tb_mme_frac;
   logic                   in_tok_valid;
   logic                   in_tok_ready;
   sb_token_t              in_tok;
+  block_centers_t         in_blocks;
   logic                   in_part_valid;
   logic                   in_part_ready;
   part_result_t           in_part;
@@ -75,6 +76,7 @@ module tb_mme_frac;
     .in_tok_valid_i      (in_tok_valid),
     .in_tok_ready_o      (in_tok_ready),
     .in_tok_i            (in_tok),
+    .in_blocks_i         (in_blocks),
     .in_part_valid_i     (in_part_valid),
     .in_part_ready_o     (in_part_ready),
     .in_part_i           (in_part),
@@ -228,8 +230,10 @@ module tb_mme_frac;
 
   // region A, then B0 to B3 in their first 48 rows and columns
   localparam int unsigned NumRegions = 1 + NumQuads;
+  localparam int unsigned KSize      = BlockRegionSize;
 
   int unsigned region_mem [2][NumRegions][80][80];
+  int unsigned block_mem  [2][BlockCenters][NumBlocks][KSize][KSize];
   int unsigned source_mem [4][64][64];
   bit          region_busy [2];
   bit          source_busy [4];
@@ -244,9 +248,19 @@ module tb_mme_frac;
     reg_rd_q       <= reg_rd;
     src_rd_valid_q <= src_rd_valid;
     src_rd_q       <= src_rd;
-    // Samples past the 48 columns of a quadrant region carry no meaning, so
-    // they are driven with noise.
-    if (reg_rd_valid_q) begin
+    // Samples past the 48 columns of a quadrant region or the 26 of a block
+    // region carry no meaning, so they are driven with noise.
+    if (reg_rd_valid_q && reg_rd_q.region == RegionK) begin
+      for (int r = 0; r < 4; r++) begin
+        for (int c = 0; c < 80; c++) begin
+          int row;
+          row = int'(reg_rd_q.row) + r;
+          reg_rd_data[r][c] <= (row < KSize && c < KSize)
+                             ? SampleW'(block_mem[reg_rd_q.slot][reg_rd_q.second][reg_rd_q.block][row][c])
+                             : SampleW'($urandom);
+        end
+      end
+    end else if (reg_rd_valid_q) begin
       for (int r = 0; r < 4; r++) begin
         for (int c = 0; c < 80; c++) begin
           int row;
@@ -280,17 +294,38 @@ module tb_mme_frac;
     if (rst_n && src_rd_valid && !source_busy[src_rd.slot]) begin
       $fatal(1, "FAIL source read of released slot %0d", src_rd.slot);
     end
-    if (rst_n && reg_rd_valid && (int'(reg_rd.region) >= NumRegions || reg_rd.pair)) begin
+    if (rst_n && reg_rd_valid
+        && ((int'(reg_rd.region) >= NumRegions && reg_rd.region != RegionK) || reg_rd.pair)) begin
       $fatal(1, "FAIL region read of region %0d pair %0d", reg_rd.region, reg_rd.pair);
     end
+    if (rst_n && reg_rd_valid && reg_rd.region != RegionK && (reg_rd.second || reg_rd.block != '0)) begin
+      $fatal(1, "FAIL region read of region %0d names block %0d second %0d", reg_rd.region,
+             reg_rd.block, reg_rd.second);
+    end
     if (rst_n && reg_rd_valid
-        && (int'(reg_rd.row) > ((reg_rd.region == RegionA) ? 76 : 44))) begin
+        && (int'(reg_rd.row) > ((reg_rd.region == RegionA) ? 76
+                              : (reg_rd.region == RegionK) ? KSize - 4 : 44))) begin
       $fatal(1, "FAIL region read past region %0d at row %0d", reg_rd.region, reg_rd.row);
     end
   end
 
-  // Region A starts at SB + A - 8, region Bq at SB + 32 (q & 1, q >> 1) + Bq - 8.
-  function automatic void fill_region(int slot, int sx, int sy, int_mv_t ca, quad_list_t cb);
+  // Region A starts at SB + A - 8, region Bq at SB + 32 (q & 1, q >> 1) + Bq - 8,
+  // block region (k, n) at SB + 16 (k & 3, k >> 2) + K(k) - 5.
+  function automatic void fill_region(int slot, int sx, int sy, int_mv_t ca, quad_list_t cb,
+                                      block_centers_t kb);
+    for (int n = 0; n < BlockCenters; n++) begin
+      for (int k = 0; k < NumBlocks; k++) begin
+        int_mv_t center;
+        int      left;
+        int      top;
+        center = (n == 0) ? kb.first[k] : kb.second[k];
+        left   = 64 * sx + 16 * (k % 4) + int'(center.x) - BlockMargin;
+        top    = 64 * sy + 16 * (k / 4) + int'(center.y) - BlockMargin;
+        for (int r = 0; r < KSize; r++) begin
+          for (int c = 0; c < KSize; c++) block_mem[slot][n][k][r][c] = ref_at(left + c, top + r);
+        end
+      end
+    end
     for (int k = 0; k < NumRegions; k++) begin
       int_mv_t center;
       int      left;
@@ -601,6 +636,25 @@ module tb_mme_frac;
   end
 
   // ==========================================================================
+  // Block region window edges
+  // ==========================================================================
+
+  // windows of block regions at origin 0 and clamped at 10, columns then rows
+  int unsigned block_edges [4];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      block_edges <= '{default: 0};
+    end else if (u_dut.u_window.load_block
+                 && u_dut.u_window.work_i.region inside {PartRegionK0, PartRegionK1}) begin
+      if (u_dut.u_window.origin_col == 0) block_edges[0] <= block_edges[0] + 1;
+      if (u_dut.u_window.origin_col > 10) block_edges[1] <= block_edges[1] + 1;
+      if (u_dut.u_window.origin_row == 0) block_edges[2] <= block_edges[2] + 1;
+      if (u_dut.u_window.origin_row > 10) block_edges[3] <= block_edges[3] + 1;
+    end
+  end
+
+  // ==========================================================================
   // Output backpressure
   // ==========================================================================
 
@@ -628,6 +682,14 @@ module tb_mme_frac;
   int unsigned        corner_percent;
   int unsigned        quad_parts [NumQuads];
   int unsigned        quad_corners [NumQuads];
+
+  // block centers of send_sb and how often 16x16 and 8x8 partitions start
+  // within one pel of them
+  bit                 fixed_blocks;
+  block_centers_t     fixed_k;
+  int unsigned        block_percent;
+  int unsigned        block_parts [BlockCenters];
+  int unsigned        block_corners [BlockCenters];
 
   function automatic int pick(int low, int high);
     return low + int'($urandom_range(high - low));
@@ -743,11 +805,11 @@ module tb_mme_frac;
   endfunction
 
   // a square corner with corner_percent, else an edge or any point of it
-  function automatic int pick_int(int center, int range);
+  function automatic int pick_int(int center, int radius, int range);
     int low;
     int high;
-    low  = clamp_range(center - 4, range);
-    high = clamp_range(center + 4, range);
+    low  = clamp_range(center - radius, range);
+    high = clamp_range(center + radius, range);
     if ($urandom_range(99) < corner_percent) return ($urandom_range(1) == 0) ? low : high;
     case ($urandom_range(3))
       0: return low;
@@ -801,9 +863,15 @@ module tb_mme_frac;
     in_part_valid = 1'b0;
   endtask
 
+  function automatic bit in_square(int x, int y, int_mv_t center, int radius);
+    return x >= int'(center.x) - radius && x <= int'(center.x) + radius
+        && y >= int'(center.y) - radius && y <= int'(center.y) + radius;
+  endfunction
+
   // one SB token of the current job, with its partitions when searched
   task automatic send_sb(int sx, int sy, bit killed);
     sb_token_t    tok;
+    block_centers_t blocks;
     part_result_t given [NumParts];
     bit           beats;
     int           id;
@@ -828,6 +896,15 @@ module tb_mme_frac;
       if (fixed_centers) tok.center_b[q] = fixed_b[q];
       else if ($urandom_range(5) == 0) tok.center_b[q] = tok.center_a;
       else tok.center_b[q] = pick_quad_center(tok.center_a, tok.center_b, q);
+    end
+    for (int k = 0; k < NumBlocks; k++) begin
+      if (fixed_blocks) begin
+        blocks.first[k]  = fixed_k.first[k];
+        blocks.second[k] = fixed_k.second[k];
+      end else begin
+        blocks.first[k]  = pick_center();
+        blocks.second[k] = ($urandom_range(5) == 0) ? blocks.first[k] : pick_center();
+      end
     end
     tok.region_slot = 1'($urandom);
     beats           = job.search_en && !killed;
@@ -854,7 +931,7 @@ module tb_mme_frac;
         if (region_slot < 0) @(negedge clk);
       end
       tok.region_slot = 1'(region_slot);
-      fill_region(region_slot, sx, sy, tok.center_a, tok.center_b);
+      fill_region(region_slot, sx, sy, tok.center_a, tok.center_b, blocks);
       region_alloc[region_slot] = region_alloc[region_slot] + 1;
     end
 
@@ -867,23 +944,46 @@ module tb_mme_frac;
       if (64 * sx + px < frame_w && 64 * sy + py < frame_h) begin
         int_mv_t center;
         int      q;
+        int      k;
+        int      radius;
         int      ix;
         int      iy;
-        q              = px / 32 + 2 * (py / 32);
-        center         = ((p != 0) && ($urandom_range(99) < quad_percent)) ? tok.center_b[q]
-                                                                           : tok.center_a;
-        ix             = pick_int(int'(center.x), int'(job.range_x));
-        iy             = pick_int(int'(center.y), int'(job.range_y));
+        q      = px / 32 + 2 * (py / 32);
+        k      = px / 16 + 4 * (py / 16);
+        center = tok.center_a;
+        radius = 4;
+        if (p >= 5 && $urandom_range(99) < block_percent) begin
+          center = ($urandom_range(1) == 0) ? blocks.first[k] : blocks.second[k];
+          radius = 1;
+        end else if (p != 0 && $urandom_range(99) < quad_percent) begin
+          center = tok.center_b[q];
+        end
+        ix             = pick_int(int'(center.x), radius, int'(job.range_x));
+        iy             = pick_int(int'(center.y), radius, int'(job.range_y));
         given[p].valid = 1'b1;
 
-        // region bit as refinement sets it: 0 within +-4 of A
-        given[p].region = (ix > int'(tok.center_a.x) + 4) || (ix < int'(tok.center_a.x) - 4)
-                       || (iy > int'(tok.center_a.y) + 4) || (iy < int'(tok.center_a.y) - 4);
-        if (given[p].region && beats) begin
+        // code as refinement sets it: the first of A, Bq, K0 and K1 whose
+        // square holds the vector
+        if (in_square(ix, iy, tok.center_a, 4)) given[p].region = PartRegionA;
+        else if (in_square(ix, iy, tok.center_b[q], 4)) given[p].region = PartRegionB;
+        else if (in_square(ix, iy, blocks.first[k], 1)) given[p].region = PartRegionK0;
+        else given[p].region = PartRegionK1;
+        if (given[p].region == PartRegionB && beats) begin
           quad_parts[q]++;
           if ((ix - int'(center.x)) * (ix - int'(center.x)) == 16
               && (iy - int'(center.y)) * (iy - int'(center.y)) == 16) begin
             quad_corners[q]++;
+          end
+        end
+        if (given[p].region inside {PartRegionK0, PartRegionK1} && beats) begin
+          int      n;
+          int_mv_t code_center;
+          n           = (given[p].region == PartRegionK1) ? 1 : 0;
+          code_center = (n == 1) ? blocks.second[k] : blocks.first[k];
+          block_parts[n]++;
+          if ((ix - int'(code_center.x)) * (ix - int'(code_center.x)) == 1
+              && (iy - int'(code_center.y)) * (iy - int'(code_center.y)) == 1) begin
+            block_corners[n]++;
           end
         end
         given[p].mv.x   = MvW'(8 * ix);
@@ -896,6 +996,7 @@ module tb_mme_frac;
       expected[id][p] = beats ? reference_search(tok, p, given[p]) : given[p];
     end
 
+    in_blocks = blocks;
     send_token(tok, beats, id);
     if (beats) begin
       for (int p = 0; p < NumParts; p++) send_beat(given[p]);
@@ -1047,6 +1148,57 @@ module tb_mme_frac;
     corner_percent = 20;
   endtask
 
+  // Every 16x16 and 8x8 partition starts within one pel of a block center, at
+  // a corner of its square more often than not. A and the Bq lie apart from
+  // most block centers, which sit at the range corners, overlap each other or
+  // coincide, and SBs at the frame edges clamp the block regions.
+  task automatic block_regions(bit bd10, int family, int first_sb);
+    int sb_x [5];
+    int sb_y [5];
+    new_frames(200, 150, bd10, 0);
+    new_job(6, 1'b1, 1'b0, family, bd10, 200, 150, 64, 32, 150, 1);
+    ready_percent  = 100;
+    gap_percent    = 0;
+    quad_percent   = 0;
+    block_percent  = 100;
+    corner_percent = 60;
+    fixed_centers  = 1'b1;
+    fixed_blocks   = 1'b1;
+    fixed_a        = '{x: 0, y: 0};
+    fixed_b        = '{'{x: -60, y: 28}, '{x: 60, y: 28}, '{x: -60, y: -28}, '{x: 60, y: -28}};
+    for (int k = 0; k < NumBlocks; k++) begin
+      int x;
+      int y;
+      x = ((k * 37) % 113) - 56;
+      y = ((k * 23) % 57) - 28;
+      case (k)
+        0:  begin x = 64;  y = 32;  end
+        5:  begin x = -64; y = -32; end
+        10: begin x = 64;  y = -32; end
+        15: begin x = -64; y = 32;  end
+        default: ;
+      endcase
+      fixed_k.first[k] = '{x: IntMvW'(x), y: IntMvW'(y)};
+      case (k % 4)
+        0: fixed_k.second[k] = fixed_k.first[k];
+        1: fixed_k.second[k] = '{x: IntMvW'(clamp_range(x + 2, 64)),
+                                 y: IntMvW'(clamp_range(y - 1, 32))};
+        default: fixed_k.second[k] = '{x: IntMvW'(clamp_range(-y - 9, 64)),
+                                       y: IntMvW'(clamp_range(x / 2 + 3, 32))};
+      endcase
+    end
+    sb_x = '{0, 3, 1, 3, 0};
+    sb_y = '{0, 2, 1, 0, 2};
+    for (int i = first_sb; i < 5; i++) send_sb(sb_x[i], sb_y[i], 1'b0);
+    send_job_end();
+    drain();
+    fixed_centers  = 1'b0;
+    fixed_blocks   = 1'b0;
+    quad_percent   = 50;
+    block_percent  = 30;
+    corner_percent = 20;
+  endtask
+
   real full_per_sb;
   real quarter_per_sb;
 
@@ -1067,6 +1219,12 @@ module tb_mme_frac;
     fixed_centers  = 1'b0;
     fixed_a        = '0;
     fixed_b        = '0;
+    fixed_blocks   = 1'b0;
+    fixed_k        = '0;
+    block_percent  = 30;
+    block_parts    = '{default: 0};
+    block_corners  = '{default: 0};
+    in_blocks      = '0;
     quad_percent   = 50;
     corner_percent = 20;
     quad_parts     = '{default: 0};
@@ -1088,6 +1246,8 @@ module tb_mme_frac;
 
     kill_in_search();
     quadrant_regions();
+    block_regions(1'b1, 1, 0);
+    block_regions(1'b0, 3, 2);
     for (int j = 0; j < 40; j++) random_job(j);
     drain();
     wait_cycles(7000);
@@ -1112,6 +1272,18 @@ module tb_mme_frac;
       if (quad_parts[q] == 0 || quad_corners[q] == 0) begin
         $fatal(1, "FAIL quadrant %0d region never read at a square corner", q);
       end
+    end
+    for (int n = 0; n < BlockCenters; n++) begin
+      $display("block center K%0d: %0d partitions from its regions, %0d of them at a square corner",
+               n, block_parts[n], block_corners[n]);
+      if (block_parts[n] == 0 || block_corners[n] == 0) begin
+        $fatal(1, "FAIL block regions of K%0d never read at a square corner", n);
+      end
+    end
+    $display("block region windows: columns %0d at origin 0, %0d clamped at 10; rows %0d at origin 0, %0d clamped at 10",
+             block_edges[0], block_edges[1], block_edges[2], block_edges[3]);
+    foreach (block_edges[e]) begin
+      if (block_edges[e] == 0) $fatal(1, "FAIL block region window edge %0d never reached", e);
     end
     $display("PASS");
     $finish;
