@@ -1,5 +1,5 @@
 // ============================================================================
-// mme_intref.sv : integer refinement around A and the quadrant centers
+// mme_intref.sv : integer refinement around A, Bq and block centers
 // ============================================================================
 
 `include "mme_assert.svh"
@@ -14,19 +14,21 @@ module mme_intref
     input kill_t kill_i,
 
     // tokens from coarse search
-    input  logic       in_tok_valid_i,
-    output logic       in_tok_ready_o,
-    input  sb_token_t  in_tok_i,
-    input  cand_list_t in_cands_i,
-    input  quad_list_t in_quads_i,
+    input  logic           in_tok_valid_i,
+    output logic           in_tok_ready_o,
+    input  sb_token_t      in_tok_i,
+    input  cand_list_t     in_cands_i,
+    input  quad_list_t     in_quads_i,
+    input  block_centers_t in_blocks_i,
 
     // tokens and results to fractional search
-    output logic         out_tok_valid_o,
-    input  logic         out_tok_ready_i,
-    output sb_token_t    out_tok_o,
-    output logic         out_part_valid_o,
-    input  logic         out_part_ready_i,
-    output part_result_t out_part_o,
+    output logic           out_tok_valid_o,
+    input  logic           out_tok_ready_i,
+    output sb_token_t      out_tok_o,
+    output block_centers_t out_blocks_o,
+    output logic           out_part_valid_o,
+    input  logic           out_part_ready_i,
+    output part_result_t   out_part_o,
 
     // reference cache
     output logic                            win_req_valid_o,
@@ -38,7 +40,9 @@ module mme_intref
     output logic                            copy_req_valid_o,
     input  logic                            copy_req_ready_i,
     output copy_req_t                       copy_req_o,
-    input  logic                            copy_done_i,
+    input  logic                            copy_ab_done_i,
+    input  logic                            copy_block_done_i,
+    output logic                            copy_abort_o,
     output logic                            part_done_valid_o,
     output logic           [PartitionW-1:0] part_done_o,
     output logic                            reg_rd_valid_o,
@@ -68,6 +72,7 @@ module mme_intref
     StCopyReq,
     StCopy,
     StSearch,
+    StBlock,
     StDrain,
     StHandoff
   } state_e;
@@ -97,18 +102,19 @@ module mme_intref
   // Held token
   // ==========================================================================
 
-  state_e                  state_q;
-  state_e                  state_d;
-  sb_token_t               tok_q;
-  sb_token_t               tok_now;
-  cand_list_t              cands_q;
-  quad_list_t              quads_q;
-  logic       [CountW-1:0] cols_in_q;
-  logic       [CountW-1:0] rows_in_q;
-  logic                    killed;
-  logic                    pass_token;
-  logic                    in_fire;
-  sb_token_t               in_tok_killed;
+  state_e                      state_q;
+  state_e                      state_d;
+  sb_token_t                   tok_q;
+  sb_token_t                   tok_now;
+  cand_list_t                  cands_q;
+  quad_list_t                  quads_q;
+  block_centers_t              blocks_q;
+  logic           [CountW-1:0] cols_in_q;
+  logic           [CountW-1:0] rows_in_q;
+  logic                        killed;
+  logic                        pass_token;
+  logic                        in_fire;
+  sb_token_t                   in_tok_killed;
 
   assign tok_now = apply_kill(tok_q, kill_valid_i, kill_i);
   assign killed = tok_now.kill;
@@ -147,6 +153,7 @@ module mme_intref
   int_mv_t                    position_q;
   logic       [RowGroupW-1:0] group_q;
   logic                       first_q;
+  logic                       second_q;
   int_mv_t                    center_a_q;
   quad_list_t                 center_b_q;
   bound_t     [          2:0] low_x;
@@ -154,30 +161,39 @@ module mme_intref
   bound_t     [          2:0] low_y;
   bound_t     [          2:0] high_y;
   logic       [          1:0] quad_row_live;
-  logic       [          1:0] window;
-  logic                       next_quad_row;
-  logic                       cand_end;
   logic                       check_last;
-  logic                       group_last;
-  logic                       row_last;
-  logic                       column_last;
   logic                       scan_last;
+  logic                       block_last;
+  logic                       issue_check;
+  logic                       issue_search;
+  logic                       issue_block;
 
-  // A check of a quadrant candidate reads the 32 rows of its quadrant only.
-  assign cand_end      = (cand_q < CheckIdxW'(NumCands)) ?
-                         (check_row_q == CheckRowW'(SbSize - 1)) :
-                         (check_row_q[CheckRowW-2:0] == '1);
-  assign check_last = cand_end && (cand_q == CheckIdxW'(NumChecks - 1));
+  mme_intref_count u_count (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .window_i       (state_q == StWindow),
+      .check_i        (state_q == StCheck),
+      .copy_i         (state_q == StCopy),
+      .search_i       (state_q == StSearch),
+      .issue_block_i  (issue_block),
+      .low_x_i        (low_x),
+      .high_x_i       (high_x),
+      .low_y_i        (low_y),
+      .high_y_i       (high_y),
+      .quad_row_live_i(quad_row_live),
+      .cand_o         (cand_q),
+      .check_row_o    (check_row_q),
+      .pass_o         (pass_q),
+      .quad_row_o     (quad_row_q),
+      .position_o     (position_q),
+      .group_o        (group_q),
+      .first_o        (first_q),
+      .second_o       (second_q),
+      .check_last_o   (check_last),
+      .scan_last_o    (scan_last),
+      .block_last_o   (block_last)
+  );
 
-  // window 0 is the square of A, windows 1 and 2 the quadrant rows
-  assign window = pass_q ? {quad_row_q, !quad_row_q} : 2'b00;
-  assign group_last    = pass_q ? (group_q[RowGroupW-2:0] == '1) :
-                                  (group_q == RowGroupW'(RowGroups - 1));
-  assign column_last = (bound_t'(position_q.x) == high_x[window]);
-  assign row_last = (bound_t'(position_q.y) == high_y[window]);
-  assign next_quad_row = pass_q || !quad_row_live[0];
-  assign scan_last     = group_last && column_last && row_last &&
-                         (pass_q ? (quad_row_q || !quad_row_live[1]) : (quad_row_live == 2'b00));
 
   // ==========================================================================
   // Region slots
@@ -187,8 +203,11 @@ module mme_intref
   logic            next_slot_q;
   logic            slot_q;
   logic            copied_q;
+  logic            copy_open_q;
   logic            part_released_q;
   logic            copy_fire;
+  logic            block_ready;
+  logic            drain_done;
   logic            handoff_want;
   logic            handoff_fire;
   logic            emit_ready;
@@ -197,7 +216,9 @@ module mme_intref
   sb_token_t       handoff_tok;
 
   assign copy_fire    = copy_req_valid_o && copy_req_ready_i;
-  assign handoff_want = (state_q == StHandoff) || (state_q == StDrain && !pipe_busy);
+  assign block_ready  = !copy_open_q || copy_block_done_i;
+  assign drain_done   = !pipe_busy && !copy_open_q;
+  assign handoff_want = (state_q == StHandoff) || (state_q == StDrain && drain_done);
   assign handoff_fire = handoff_want && emit_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -266,19 +287,28 @@ module mme_intref
         end
       end
       StCopy: begin
-        if (copy_done_i) begin
-          state_d = killed ? StDrain : StSearch;
+        if (killed) begin
+          state_d = StDrain;
+        end else if (copy_ab_done_i) begin
+          state_d = StSearch;
         end
       end
       StSearch: begin
         if (killed) begin
           state_d = StDrain;
         end else if (scan_last) begin
+          state_d = StBlock;
+        end
+      end
+      StBlock: begin
+        if (killed) begin
+          state_d = StDrain;
+        end else if (block_ready && block_last) begin
           state_d = StDrain;
         end
       end
       StDrain: begin
-        if (!pipe_busy) begin
+        if (drain_done) begin
           state_d = emit_ready ? StIdle : StHandoff;
         end
       end
@@ -295,13 +325,8 @@ module mme_intref
     if (!rst_ni) begin
       state_q         <= StIdle;
       copied_q        <= 1'b0;
+      copy_open_q     <= 1'b0;
       part_released_q <= 1'b0;
-      cand_q          <= '0;
-      check_row_q     <= '0;
-      pass_q          <= 1'b0;
-      quad_row_q      <= 1'b0;
-      group_q         <= '0;
-      first_q         <= 1'b0;
     end else begin
       state_q <= state_d;
 
@@ -309,66 +334,13 @@ module mme_intref
         copied_q        <= 1'b0;
         part_released_q <= 1'b0;
       end
-      if (state_q == StCopy && copy_done_i) begin
-        copied_q        <= 1'b1;
+      if (copy_fire) begin
+        copied_q    <= 1'b1;
+        copy_open_q <= 1'b1;
+      end
+      if (copy_open_q && copy_block_done_i) begin
+        copy_open_q     <= 1'b0;
         part_released_q <= 1'b1;
-      end
-
-      // candidate rows: five SB candidates of 64 rows, then Q0 and Q1 on
-      // rows 0 to 31 and Q2 and Q3 on rows 32 to 63
-      if (state_q == StWindow) begin
-        cand_q      <= '0;
-        check_row_q <= '0;
-      end else if (state_q == StCheck) begin
-        check_row_q <= check_row_q + CheckRowW'(1);
-        if (cand_end) begin
-          cand_q <= cand_q + CheckIdxW'(1);
-          if (cand_q == CheckIdxW'(NumCands)) begin
-            check_row_q <= '0;
-          end else if (cand_q == CheckIdxW'(NumCands + 2)) begin
-            check_row_q <= CheckRowW'(SbSize / 2);
-          end
-        end
-      end
-
-      // search positions: 16 row groups around A, then 8 per quadrant row
-      if (state_q == StCopy) begin
-        pass_q     <= 1'b0;
-        quad_row_q <= 1'b0;
-        group_q    <= '0;
-        first_q    <= 1'b1;
-      end else if (state_q == StSearch) begin
-        group_q <= group_q + RowGroupW'(1);
-        if (group_last) begin
-          first_q <= 1'b0;
-          if (pass_q) begin
-            group_q <= {quad_row_q, 3'b000};
-          end
-          if (column_last && row_last) begin
-            pass_q     <= 1'b1;
-            quad_row_q <= next_quad_row;
-            group_q    <= {next_quad_row, 3'b000};
-          end
-        end
-      end
-    end
-  end
-
-  // Position within the clipped window, a vector around A and an offset
-  // from both centers in a quadrant row.
-  always_ff @(posedge clk_i) begin
-    if (state_q == StCopy) begin
-      position_q.x <= IntMvW'(low_x[0]);
-      position_q.y <= IntMvW'(low_y[0]);
-    end else if (state_q == StSearch && group_last) begin
-      if (!column_last) begin
-        position_q.x <= position_q.x + IntMvW'(1);
-      end else if (!row_last) begin
-        position_q.x <= IntMvW'(low_x[window]);
-        position_q.y <= position_q.y + IntMvW'(1);
-      end else begin
-        position_q.x <= IntMvW'(low_x[{next_quad_row, !next_quad_row}]);
-        position_q.y <= IntMvW'(low_y[{next_quad_row, !next_quad_row}]);
       end
     end
   end
@@ -379,6 +351,7 @@ module mme_intref
       tok_q     <= in_tok_killed;
       cands_q   <= in_cands_i;
       quads_q   <= in_quads_i;
+      blocks_q  <= in_blocks_i;
       cols_in_q <= count_inside(in_tok_i.job.width, in_tok_i.sb_x);
       rows_in_q <= count_inside(in_tok_i.job.height, in_tok_i.sb_y);
     end else begin
@@ -397,11 +370,11 @@ module mme_intref
   // Read issue
   // ==========================================================================
 
-  logic issue_check;
-  logic issue_search;
-
+  // The first block read leaves in the cycle after copy_block_done_i at the
+  // earliest, and the regions it reads are written by then.
   assign issue_check  = (state_q == StCheck) && !killed;
   assign issue_search = (state_q == StSearch) && !killed;
+  assign issue_block  = (state_q == StBlock) && !killed && block_ready;
 
   mme_intref_scan u_scan (
       .clk_i          (clk_i),
@@ -417,8 +390,11 @@ module mme_intref
       .quads_i        (quads_q),
       .center_a_i     (center_a_q),
       .center_b_i     (center_b_q),
+      .blocks_i       (blocks_q),
+      .load_blocks_i  (state_q == StCopy),
       .issue_check_i  (issue_check),
       .issue_search_i (issue_search),
+      .issue_block_i  (issue_block),
       .cand_i         (cand_q),
       .check_row_i    (check_row_q),
       .pass_i         (pass_q),
@@ -426,6 +402,7 @@ module mme_intref
       .position_i     (position_q),
       .group_i        (group_q),
       .first_i        (first_q),
+      .second_i       (second_q),
       .low_x_o        (low_x),
       .high_x_o       (high_x),
       .low_y_o        (low_y),
@@ -445,19 +422,19 @@ module mme_intref
   // Datapath
   // ==========================================================================
 
-  logic [1:0][ CostSumW-1:0] cost_sum;
-  logic [1:0][CostTermW-1:0] cost_term;
+  logic [NumQuarters-1:0][ CostSumW-1:0] cost_sum;
+  logic [NumQuarters-1:0][CostTermW-1:0] cost_term;
 
-  for (genvar h = 0; h < 2; h++) begin : g_cost
+  for (genvar b = 0; b < NumQuarters; b++) begin : g_cost
     mme_intref_cost u_cost (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .valid_i    (issue_valid_q),
-        .vec_i      (issue_meta_q.vec[h]),
+        .vec_i      (issue_meta_q.vec[b]),
         .table_i    (tok_q.job.cost),
         .lambda_i   (tok_q.job.lambda),
-        .cost_sum_o (cost_sum[h]),
-        .cost_term_o(cost_term[h])
+        .cost_sum_o (cost_sum[b]),
+        .cost_term_o(cost_term[b])
     );
   end
 
@@ -584,21 +561,26 @@ module mme_intref
   assign copy_req_o.slot      = slot_q;
   assign copy_req_o.center_a  = center_a_q;
   assign copy_req_o.center_b  = center_b_q;
+  assign copy_req_o.blocks    = blocks_q;
   assign copy_req_o.sb_x      = tok_q.sb_x;
   assign copy_req_o.sb_y      = tok_q.sb_y;
   assign copy_req_o.width     = tok_q.job.width;
   assign copy_req_o.height    = tok_q.job.height;
 
-  // The partition is released once per SB token, at copy_done when a copy
-  // was made and at the handoff otherwise.
+  // The abort drops in the cycle of copy_block_done_i, because the engine
+  // takes no abort once the pulse is out.
+  assign copy_abort_o         = copy_open_q && killed && !copy_block_done_i;
+
+  // The partition is released once per SB token, after copy_block_done_i
+  // when a copy was accepted and at the handoff otherwise.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       part_done_valid_o <= 1'b0;
       pred_wr_valid_o   <= 1'b0;
     end else begin
-      part_done_valid_o <= (state_q == StCopy && copy_done_i) ||
+      part_done_valid_o <= (copy_open_q && copy_block_done_i) ||
                            (handoff_fire && tok_q.kind == TokSb && !part_released_q);
-      pred_wr_valid_o <= (state_q == StDrain) && !pipe_busy && copied_q && !killed;
+      pred_wr_valid_o <= (state_q == StDrain) && drain_done && copied_q && !killed;
     end
   end
 
@@ -632,10 +614,12 @@ module mme_intref
       .load_valid_i    (handoff_want),
       .load_ready_o    (emit_ready),
       .load_tok_i      (handoff_tok),
+      .load_blocks_i   (blocks_q),
       .load_results_i  (results),
       .out_tok_valid_o (out_tok_valid_o),
       .out_tok_ready_i (out_tok_ready_i),
       .out_tok_o       (out_tok_o),
+      .out_blocks_o    (out_blocks_o),
       .out_part_valid_o(out_part_valid_o),
       .out_part_ready_i(out_part_ready_i),
       .out_part_o      (out_part_o),
@@ -647,8 +631,47 @@ module mme_intref
   // Checks
   // ==========================================================================
 
+  logic ab_done_q;
+  logic block_started_q;
+  logic search_issued_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ab_done_q       <= 1'b0;
+      block_started_q <= 1'b0;
+      search_issued_q <= 1'b0;
+    end else begin
+      if (copy_fire) begin
+        ab_done_q <= 1'b0;
+      end else if (copy_ab_done_i) begin
+        ab_done_q <= 1'b1;
+      end
+      if (in_fire) begin
+        block_started_q <= 1'b0;
+      end else if (issue_block) begin
+        block_started_q <= 1'b1;
+      end
+      search_issued_q <= issue_search;
+    end
+  end
+
   `MME_ASSERT_HANDSHAKE(a_copy_req, copy_req_valid_o, copy_req_ready_i, copy_req_o, clk_i, rst_ni)
-  `MME_ASSERT(a_copy_done_expected, !copy_done_i || state_q == StCopy, clk_i, rst_ni)
+  `MME_ASSERT(a_ab_done_expected, !copy_ab_done_i || (copy_open_q && !ab_done_q), clk_i, rst_ni)
+  `MME_ASSERT(a_abort_in_copy, !copy_abort_o || copy_open_q, clk_i, rst_ni)
+  `MME_ASSERT(a_abort_killed, !copy_abort_o || killed, clk_i, rst_ni)
+  `MME_ASSERT(a_no_handoff_in_copy, !handoff_fire || !copy_open_q, clk_i, rst_ni)
+  // verilog_format: off
+  `MME_ASSERT(a_block_done_expected, !copy_block_done_i ||
+              (copy_open_q && (ab_done_q || copy_ab_done_i)), clk_i, rst_ni)
+  `MME_ASSERT(a_request_live, !(copy_req_valid_o && !$past(copy_req_valid_o)) || !tok_q.kill,
+              clk_i, rst_ni)
+  `MME_ASSERT(a_block_after_copy, !issue_block || !copy_open_q || copy_block_done_i,
+              clk_i, rst_ni)
+  `MME_ASSERT(a_first_block_read, !(issue_block && !block_started_q) ||
+              copy_block_done_i || search_issued_q, clk_i, rst_ni)
+  `MME_ASSERT(a_block_read_prompt, !(state_q == StBlock && !killed && block_ready) ||
+              issue_block, clk_i, rst_ni)
+  // verilog_format: on
   `MME_ASSERT(a_copy_slot_free, !copy_req_valid_o || !slot_busy_q[slot_q], clk_i, rst_ni)
   `MME_ASSERT(a_free_busy_slot, !region_free_valid_i || slot_busy_q[region_free_i], clk_i, rst_ni)
   // verilog_format: off

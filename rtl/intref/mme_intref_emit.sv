@@ -13,17 +13,19 @@ module mme_intref_emit
     input logic  kill_valid_i,
     input kill_t kill_i,
 
-    input  logic                        load_valid_i,
-    output logic                        load_ready_o,
-    input  sb_token_t                   load_tok_i,
-    input  part_result_t [NumParts-1:0] load_results_i,
+    input  logic                          load_valid_i,
+    output logic                          load_ready_o,
+    input  sb_token_t                     load_tok_i,
+    input  block_centers_t                load_blocks_i,
+    input  part_result_t   [NumParts-1:0] load_results_i,
 
-    output logic         out_tok_valid_o,
-    input  logic         out_tok_ready_i,
-    output sb_token_t    out_tok_o,
-    output logic         out_part_valid_o,
-    input  logic         out_part_ready_i,
-    output part_result_t out_part_o,
+    output logic           out_tok_valid_o,
+    input  logic           out_tok_ready_i,
+    output sb_token_t      out_tok_o,
+    output block_centers_t out_blocks_o,
+    output logic           out_part_valid_o,
+    input  logic           out_part_ready_i,
+    output part_result_t   out_part_o,
 
     output logic release_valid_o,
     output logic release_slot_o
@@ -45,17 +47,18 @@ module mme_intref_emit
   // State
   // ==========================================================================
 
-  emit_state_e                 state_q;
-  sb_token_t                   tok_q;
-  sb_token_t                   tok_killed;
-  part_result_t [NumParts-1:0] bank_q;
-  logic         [PartIdxW-1:0] beats_left_q;
-  logic                        release_valid_q;
-  logic                        release_slot_q;
-  logic                        tok_fire;
-  logic                        part_fire;
-  logic                        load_fire;
-  logic                        lost_beats;
+  emit_state_e                   state_q;
+  sb_token_t                     tok_q;
+  sb_token_t                     tok_killed;
+  block_centers_t                blocks_q;
+  part_result_t   [NumParts-1:0] bank_q;
+  logic           [PartIdxW-1:0] beats_left_q;
+  logic                          release_valid_q;
+  logic                          release_slot_q;
+  logic                          tok_fire;
+  logic                          part_fire;
+  logic                          load_fire;
+  logic                          lost_beats;
 
   assign load_ready_o = (state_q == EmitIdle);
   assign load_fire    = load_valid_i && load_ready_o;
@@ -119,7 +122,8 @@ module mme_intref_emit
     end
 
     if (load_fire && has_beats(load_tok_i)) begin
-      bank_q <= load_results_i;
+      blocks_q <= load_blocks_i;
+      bank_q   <= load_results_i;
     end else if (part_fire) begin
       for (int p = 0; p < NumParts - 1; p++) begin
         bank_q[p] <= bank_q[p+1];
@@ -129,6 +133,7 @@ module mme_intref_emit
 
   assign out_tok_valid_o  = (state_q == EmitToken);
   assign out_tok_o        = tok_q;
+  assign out_blocks_o     = blocks_q;
   assign out_part_valid_o = (state_q == EmitBeats);
   assign out_part_o       = bank_q[0];
   assign release_valid_o  = release_valid_q;
@@ -147,6 +152,7 @@ module mme_intref_emit
   end
 
   `MME_ASSERT_HANDSHAKE(a_out_tok, out_tok_valid_o, out_tok_ready_i, tok_fixed, clk_i, rst_ni)
+  `MME_ASSERT_HANDSHAKE(a_out_blocks, out_tok_valid_o, out_tok_ready_i, out_blocks_o, clk_i, rst_ni)
   `MME_ASSERT_HANDSHAKE(a_out_part, out_part_valid_o, out_part_ready_i, out_part_o, clk_i, rst_ni)
   `MME_ASSERT(a_beats_bound, beats_left_q <= PartIdxW'(NumParts), clk_i, rst_ni)
   `MME_ASSERT(a_one_channel, !(out_tok_valid_o && out_part_valid_o), clk_i, rst_ni)

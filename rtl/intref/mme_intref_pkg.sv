@@ -27,6 +27,9 @@ package mme_intref_pkg;
   localparam int unsigned CostShift = 8;
   localparam int unsigned CostTermW = LambdaW + CostSumW - CostShift;
   localparam int unsigned BoundW = IntMvW + 1;
+  localparam int unsigned NumQuarters = 4;
+  localparam int unsigned QuarterW = $clog2(NumQuarters);
+  localparam int unsigned BlockRowW = BlockW - QuarterW;
 
   // signed bounds wide enough for a center plus or minus the radius
   typedef logic signed [BoundW-1:0] bound_t;
@@ -46,23 +49,24 @@ package mme_intref_pkg;
   // Pipeline tag
   // ==========================================================================
 
-  // Travels with every read through the datapath. Index 0 of the per-half
-  // fields belongs to the left 32 columns and index 1 to the right ones,
-  // which differ only in a quadrant pass. The cost fields are filled from
-  // the third stage on.
+  // Travels with every read through the datapath. Index b of the per-quarter
+  // fields belongs to array columns 16 b to 16 b + 15. The quarters of a half
+  // differ only in a block pass, and the halves in a quadrant pass. The cost
+  // fields are filled from the third stage on.
   typedef struct packed {
-    logic                      check;
-    logic                      first;
-    logic                      last;
-    logic                      quad;
-    logic [CheckRowW-1:0]      row;
-    logic [CheckIdxW-1:0]      cand;
-    logic [1:0]                live;
-    logic [1:0]                near_a;
-    int_mv_t [1:0]             vec;
-    logic [ShiftW-1:0]         shift;
-    logic [1:0][CostSumW-1:0]  cost_sum;
-    logic [1:0][CostTermW-1:0] cost_term;
+    logic                                  check;
+    logic                                  first;
+    logic                                  last;
+    logic                                  quad;
+    logic                                  block;
+    logic [CheckRowW-1:0]                  row;
+    logic [CheckIdxW-1:0]                  cand;
+    logic [NumQuarters-1:0]                live;
+    part_region_e [NumQuarters-1:0]        region;
+    int_mv_t [NumQuarters-1:0]             vec;
+    logic [NumQuarters-1:0][ShiftW-1:0]    shift;
+    logic [NumQuarters-1:0][CostSumW-1:0]  cost_sum;
+    logic [NumQuarters-1:0][CostTermW-1:0] cost_term;
   } meta_t;
 
   // ==========================================================================

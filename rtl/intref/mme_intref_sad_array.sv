@@ -11,21 +11,21 @@ module mme_intref_sad_array
     localparam int unsigned Groups = SbSize / 4,
     localparam int unsigned Sum4W  = SampleW + 2
 ) (
-    input  logic                                                   clk_i,
-    input  logic                                                   rst_ni,
-    input  logic                                                   valid_i,
-    input  meta_t                                                  meta_i,
-    input  logic          [         1:0][ CostSumW-1:0]            cost_sum_i,
-    input  logic          [         1:0][CostTermW-1:0]            cost_term_i,
-    input  sample_row64_t                                          cand_row_i,
-    input  region_rows_t                                           ref_rows_i,
-    input  source_rows_t                                           src_rows_i,
-    input  logic          [  CountW-1:0]                           cols_in_i,
-    input  logic          [  CountW-1:0]                           rows_in_i,
-    output logic                                                   valid_o,
-    output meta_t                                                  meta_o,
-    output logic          [PortRows-1:0][   Groups-1:0][Sum4W-1:0] sum4_o,
-    output logic                                                   busy_o
+    input  logic                                                      clk_i,
+    input  logic                                                      rst_ni,
+    input  logic                                                      valid_i,
+    input  meta_t                                                     meta_i,
+    input  logic          [NumQuarters-1:0][ CostSumW-1:0]            cost_sum_i,
+    input  logic          [NumQuarters-1:0][CostTermW-1:0]            cost_term_i,
+    input  sample_row64_t                                             cand_row_i,
+    input  region_rows_t                                              ref_rows_i,
+    input  source_rows_t                                              src_rows_i,
+    input  logic          [     CountW-1:0]                           cols_in_i,
+    input  logic          [     CountW-1:0]                           rows_in_i,
+    output logic                                                      valid_o,
+    output meta_t                                                     meta_o,
+    output logic          [   PortRows-1:0][   Groups-1:0][Sum4W-1:0] sum4_o,
+    output logic                                                      busy_o
 );
 
   // ==========================================================================
@@ -75,6 +75,7 @@ module mme_intref_sad_array
       localparam int unsigned BaseA = RegionMargin - SearchRadius;
       localparam int unsigned BasePair = (c < SbSize / 2) ? BaseA - PairColFirst :
                                                             BaseA + PairColFirst;
+      localparam int unsigned Quarter = c / (SbSize / NumQuarters);
       logic [SampleW-1:0] source;
       logic [SampleW-1:0] shifted;
 
@@ -82,7 +83,7 @@ module mme_intref_sad_array
       always_comb begin
         shifted = '0;
         for (int step = 0; step < ShiftSteps; step++) begin
-          if (meta_2_q.shift == ShiftW'(step)) begin
+          if (meta_2_q.shift[Quarter] == ShiftW'(step)) begin
             shifted = meta_2_q.quad ? ref_rows_i[j][BasePair+step+c] : ref_rows_i[j][BaseA+step+c];
           end
         end
@@ -151,8 +152,13 @@ module mme_intref_sad_array
   // Checks
   // ==========================================================================
 
-  `MME_ASSERT(a_shift_range, !valid_2_q || meta_2_q.check || meta_2_q.shift < ShiftW'(ShiftSteps),
+  // verilog_format: off
+  `MME_ASSERT(a_shift_range, !valid_2_q || meta_2_q.check ||
+              (meta_2_q.shift[0] < ShiftW'(ShiftSteps) && meta_2_q.shift[1] < ShiftW'(ShiftSteps) &&
+               meta_2_q.shift[2] < ShiftW'(ShiftSteps) && meta_2_q.shift[3] < ShiftW'(ShiftSteps)),
               clk_i, rst_ni)
+  `MME_ASSERT(a_block_plain, !valid_2_q || !(meta_2_q.block && meta_2_q.quad), clk_i, rst_ni)
+  // verilog_format: on
   `MME_ASSERT(a_cols_range, !valid_2_q || (cols_in_i != '0 && cols_in_i <= CountW'(SbSize)), clk_i,
               rst_ni)
 

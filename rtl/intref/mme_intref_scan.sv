@@ -12,21 +12,24 @@ module mme_intref_scan
     input logic rst_ni,
 
     // held token
-    input logic       [ PartitionW-1:0] partition_i,
-    input logic       [SourceSlotW-1:0] src_slot_i,
-    input logic                         region_slot_i,
-    input logic       [     SbColW-1:0] sb_x_i,
-    input logic       [     SbRowW-1:0] sb_y_i,
-    input logic       [    RangeXW-1:0] range_x_i,
-    input logic       [    RangeYW-1:0] range_y_i,
-    input cand_list_t                   cands_i,
-    input quad_list_t                   quads_i,
-    input int_mv_t                      center_a_i,
-    input quad_list_t                   center_b_i,
+    input logic           [ PartitionW-1:0] partition_i,
+    input logic           [SourceSlotW-1:0] src_slot_i,
+    input logic                             region_slot_i,
+    input logic           [     SbColW-1:0] sb_x_i,
+    input logic           [     SbRowW-1:0] sb_y_i,
+    input logic           [    RangeXW-1:0] range_x_i,
+    input logic           [    RangeYW-1:0] range_y_i,
+    input cand_list_t                       cands_i,
+    input quad_list_t                       quads_i,
+    input int_mv_t                          center_a_i,
+    input quad_list_t                       center_b_i,
+    input block_centers_t                   blocks_i,
+    input logic                             load_blocks_i,
 
     // scan counters
     input logic                    issue_check_i,
     input logic                    issue_search_i,
+    input logic                    issue_block_i,
     input logic    [CheckIdxW-1:0] cand_i,
     input logic    [CheckRowW-1:0] check_row_i,
     input logic                    pass_i,
@@ -34,6 +37,7 @@ module mme_intref_scan
     input int_mv_t                 position_i,
     input logic    [RowGroupW-1:0] group_i,
     input logic                    first_i,
+    input logic                    second_i,
 
     // windows: 0 around A in vectors, 1 and 2 per quadrant row in offsets
     output bound_t [2:0] low_x_o,
@@ -145,15 +149,16 @@ module mme_intref_scan
   // Position decode
   // ==========================================================================
 
-  int_mv_t                  cand_vec;
-  logic                     check_first;
-  logic                     check_last;
-  bound_t                   offset_x;
-  bound_t                   offset_y;
-  int_mv_t [           1:0] half_vec;
-  logic    [           1:0] half_live;
-  logic    [           1:0] half_near_a;
-  logic    [RegionRowW-1:0] region_row;
+  int_mv_t                       cand_vec;
+  logic                          check_first;
+  logic                          check_last;
+  bound_t                        offset_x;
+  bound_t                        offset_y;
+  int_mv_t      [           1:0] half_vec;
+  logic         [           1:0] half_live;
+  part_region_e [           1:0] half_region;
+  logic         [RegionRowW-1:0] region_row;
+  logic         [RegionRowW-1:0] block_region_row;
 
   always_comb begin
     if (cand_i < CheckIdxW'(NumCands)) begin
@@ -194,12 +199,12 @@ module mme_intref_scan
         half_live[h]   = quad_active_q[quad] &&
                          step_x >= quad_low_x_q[quad] && step_x <= quad_high_x_q[quad] &&
                          step_y >= quad_low_y_q[quad] && step_y <= quad_high_y_q[quad];
-        half_near_a[h] = within_radius(from_a_x_q[quad] + step_x) &&
-            within_radius(from_a_y_q[quad] + step_y);
+        half_region[h] = (within_radius(from_a_x_q[quad] + step_x) &&
+                          within_radius(from_a_y_q[quad] + step_y)) ? PartRegionA : PartRegionB;
       end else begin
         half_vec[h]    = position_i;
         half_live[h]   = 1'b1;
-        half_near_a[h] = 1'b1;
+        half_region[h] = PartRegionA;
       end
     end
   end
@@ -208,7 +213,38 @@ module mme_intref_scan
   logic [RowGroupW-1:0] region_group;
 
   assign region_group = pass_i ? {1'b0, group_i[RowGroupW-2:0]} : group_i;
-  assign region_row   = RegionRowW'({region_group, 2'b00}) + RegionRowW'(offset_y);
+  assign region_row = RegionRowW'({region_group, 2'b00}) + RegionRowW'(offset_y);
+
+  // a block region starts 5 rows above its block
+  assign block_region_row = RegionRowW'({group_i[QuarterW-1:0], 2'b00}) +
+                            RegionRowW'(BlockMargin) + RegionRowW'(position_i.y);
+
+  // ==========================================================================
+  // Block pass decode
+  // ==========================================================================
+
+  int_mv_t      [NumQuarters-1:0]             block_vec;
+  logic         [NumQuarters-1:0]             block_live;
+  part_region_e [NumQuarters-1:0]             block_region;
+  logic         [NumQuarters-1:0][ShiftW-1:0] block_shift;
+
+  mme_intref_block u_block (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .load_i     (load_blocks_i),
+      .blocks_i   (blocks_i),
+      .center_a_i (center_a_i),
+      .center_b_i (center_b_i),
+      .range_x_i  (range_x_i),
+      .range_y_i  (range_y_i),
+      .second_i   (second_i),
+      .block_row_i(group_i[RowGroupW-1:QuarterW]),
+      .step_i     (position_i),
+      .vec_o      (block_vec),
+      .live_o     (block_live),
+      .region_o   (block_region),
+      .shift_o    (block_shift)
+  );
 
   // ==========================================================================
   // Read issue
@@ -222,29 +258,36 @@ module mme_intref_scan
       src_rd_valid_o  <= 1'b0;
       issue_meta_o    <= '0;
     end else begin
-      issue_valid_o   <= issue_check_i || issue_search_i;
+      issue_valid_o   <= issue_check_i || issue_search_i || issue_block_i;
       cand_rd_valid_o <= issue_check_i;
-      reg_rd_valid_o  <= issue_search_i;
-      src_rd_valid_o  <= issue_check_i || issue_search_i;
+      reg_rd_valid_o  <= issue_search_i || issue_block_i;
+      src_rd_valid_o  <= issue_check_i || issue_search_i || issue_block_i;
       if (issue_check_i) begin
-        issue_meta_o        <= '0;
-        issue_meta_o.check  <= 1'b1;
-        issue_meta_o.first  <= check_first;
-        issue_meta_o.last   <= check_last;
-        issue_meta_o.row    <= check_row_i;
-        issue_meta_o.cand   <= cand_i;
-        issue_meta_o.live   <= 2'b11;
-        issue_meta_o.near_a <= 2'b11;
-        issue_meta_o.vec    <= {cand_vec, cand_vec};
+        issue_meta_o       <= '0;
+        issue_meta_o.check <= 1'b1;
+        issue_meta_o.first <= check_first;
+        issue_meta_o.last  <= check_last;
+        issue_meta_o.row   <= check_row_i;
+        issue_meta_o.cand  <= cand_i;
+        issue_meta_o.live  <= '1;
+        issue_meta_o.vec   <= {NumQuarters{cand_vec}};
       end else if (issue_search_i) begin
         issue_meta_o        <= '0;
         issue_meta_o.first  <= first_i;
         issue_meta_o.quad   <= pass_i;
         issue_meta_o.row    <= CheckRowW'(group_i);
-        issue_meta_o.live   <= half_live;
-        issue_meta_o.near_a <= half_near_a;
-        issue_meta_o.vec    <= half_vec;
-        issue_meta_o.shift  <= ShiftW'(offset_x);
+        issue_meta_o.live   <= {{2{half_live[1]}}, {2{half_live[0]}}};
+        issue_meta_o.region <= {{2{half_region[1]}}, {2{half_region[0]}}};
+        issue_meta_o.vec    <= {{2{half_vec[1]}}, {2{half_vec[0]}}};
+        issue_meta_o.shift  <= {NumQuarters{ShiftW'(offset_x)}};
+      end else if (issue_block_i) begin
+        issue_meta_o        <= '0;
+        issue_meta_o.block  <= 1'b1;
+        issue_meta_o.row    <= CheckRowW'(group_i);
+        issue_meta_o.live   <= block_live;
+        issue_meta_o.region <= block_region;
+        issue_meta_o.vec    <= block_vec;
+        issue_meta_o.shift  <= block_shift;
       end
     end
   end
@@ -255,11 +298,21 @@ module mme_intref_scan
     cand_rd_o.y         <= FrameCoordW'({sb_y_i, 6'b0}) + FrameCoordW'(cand_vec.y) +
                            FrameCoordW'(check_row_i);
     reg_rd_o.slot <= region_slot_i;
-    reg_rd_o.region <= !pass_i ? RegionA : (quad_row_i ? RegionB2 : RegionB0);
-    reg_rd_o.pair <= pass_i;
-    reg_rd_o.row <= region_row;
+    if (issue_block_i) begin
+      reg_rd_o.region <= RegionKRow;
+      reg_rd_o.pair   <= 1'b0;
+      reg_rd_o.second <= second_i;
+      reg_rd_o.block  <= {group_i[RowGroupW-1:QuarterW], QuarterW'(0)};
+      reg_rd_o.row    <= block_region_row;
+    end else begin
+      reg_rd_o.region <= !pass_i ? RegionA : (quad_row_i ? RegionB2 : RegionB0);
+      reg_rd_o.pair   <= pass_i;
+      reg_rd_o.second <= 1'b0;
+      reg_rd_o.block  <= '0;
+      reg_rd_o.row    <= region_row;
+    end
     src_rd_o.slot <= src_slot_i;
-    src_rd_o.row <= issue_check_i ? check_row_i : {group_i, 2'b00};
+    src_rd_o.row  <= issue_check_i ? check_row_i : {group_i, 2'b00};
   end
 
   // ==========================================================================
@@ -274,5 +327,11 @@ module mme_intref_scan
               clk_i, rst_ni)
   `MME_ASSERT(a_quad_row_live, !(issue_search_i && pass_i) || quad_row_live_o[quad_row_i], clk_i,
               rst_ni)
+  `MME_ASSERT(a_one_issue, $onehot0({issue_check_i, issue_search_i, issue_block_i}), clk_i, rst_ni)
+  // verilog_format: off
+  `MME_ASSERT(a_block_step, !issue_block_i ||
+              (position_i.x >= -1 && position_i.x <= 1 && position_i.y >= -1 && position_i.y <= 1),
+              clk_i, rst_ni)
+  // verilog_format: on
 
 endmodule

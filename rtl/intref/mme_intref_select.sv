@@ -78,7 +78,7 @@ module mme_intref_select
       j8_valid_q  <= sad8_valid_i;
       j16_valid_q <= sad16_valid_i;
       j32_valid_q <= sad32_valid_i;
-      j64_valid_q <= sad64_valid_i && !sad64_meta_i.quad;
+      j64_valid_q <= sad64_valid_i && !sad64_meta_i.quad && !sad64_meta_i.block;
     end
   end
 
@@ -87,21 +87,21 @@ module mme_intref_select
     j8_meta_q <= sad8_meta_i;
     j8_sad_q  <= sad8_i;
     for (int b = 0; b < BlockCols; b++) begin
-      j8_q[b] <= CostW'(sad8_i[b]) + CostW'(sad8_meta_i.cost_term[b/(BlockCols/2)]);
+      j8_q[b] <= CostW'(sad8_i[b]) + CostW'(sad8_meta_i.cost_term[b/2]);
     end
 
     j16_row_q  <= sad16_row_i;
     j16_meta_q <= sad16_meta_i;
     j16_sad_q  <= sad16_i;
     for (int q = 0; q < 4; q++) begin
-      j16_q[q] <= CostW'(sad16_i[q]) + CostW'(sad16_meta_i.cost_term[q/2]);
+      j16_q[q] <= CostW'(sad16_i[q]) + CostW'(sad16_meta_i.cost_term[q]);
     end
 
     j32_row_q  <= sad32_row_i;
     j32_meta_q <= sad32_meta_i;
     j32_sad_q  <= sad32_i;
     for (int h = 0; h < 2; h++) begin
-      j32_q[h] <= CostW'(sad32_i[h]) + CostW'(sad32_meta_i.cost_term[h]);
+      j32_q[h] <= CostW'(sad32_i[h]) + CostW'(sad32_meta_i.cost_term[2*h]);
     end
 
     j64_meta_q <= sad64_meta_i;
@@ -114,36 +114,37 @@ module mme_intref_select
   // ==========================================================================
 
   // Equal keys mean equal vectors, so a tie keeps the entry already held.
-  // Each half of the array takes the vector, cost and range check of its own
-  // quadrant, and the 64x64 partition sees the pass around A only.
+  // Each quarter of the array takes the vector, cost, range check and region
+  // code of its own block or quadrant. The 64x64 partition sees the pass
+  // around A only, and the 32x32 partitions ignore the block passes.
 
-  key_t [ NumParts-1:0]           best_key;
-  logic [ NumParts-1:0]           best_region;
-  logic [ NumParts-1:0][SadW-1:0] best_sad;
+  key_t         [ NumParts-1:0]           best_key;
+  part_region_e [ NumParts-1:0]           best_region;
+  logic         [ NumParts-1:0][SadW-1:0] best_sad;
 
   // 8x8
-  key_t [BlockCols-1:0]           key8;
+  key_t         [BlockCols-1:0]           key8;
 
   for (genvar b = 0; b < BlockCols; b++) begin : g_key8
-    localparam int unsigned Half = b / (BlockCols / 2);
-    assign key8[b] = make_key(j8_q[b], j8_meta_q.cost_sum[Half], j8_meta_q.vec[Half]);
+    localparam int unsigned Quarter = b / 2;
+    assign key8[b] = make_key(j8_q[b], j8_meta_q.cost_sum[Quarter], j8_meta_q.vec[Quarter]);
   end
 
   for (genvar p = 0; p < BlockCols * BlockCols; p++) begin : g_part8
     localparam int unsigned Part = Part8Base + p;
-    localparam int unsigned Half = (p % BlockCols) / (BlockCols / 2);
-    logic             take;
-    key_t             key_q;
-    logic             region_q;
-    logic [Sad8W-1:0] sad_q;
+    localparam int unsigned Quarter = (p % BlockCols) / 2;
+    logic                     take;
+    key_t                     key_q;
+    part_region_e             region_q;
+    logic         [Sad8W-1:0] sad_q;
 
-    assign take = j8_valid_q && (j8_row_q == 3'(p / BlockCols)) && j8_meta_q.live[Half] &&
+    assign take = j8_valid_q && (j8_row_q == 3'(p / BlockCols)) && j8_meta_q.live[Quarter] &&
                   (j8_meta_q.first || key8[p % BlockCols] < key_q);
 
     always_ff @(posedge clk_i) begin
       if (take) begin
         key_q    <= key8[p % BlockCols];
-        region_q <= !j8_meta_q.near_a[Half];
+        region_q <= j8_meta_q.region[Quarter];
         sad_q    <= j8_sad_q[p % BlockCols];
       end
     end
@@ -157,24 +158,24 @@ module mme_intref_select
   key_t [3:0] key16;
 
   for (genvar q = 0; q < 4; q++) begin : g_key16
-    assign key16[q] = make_key(j16_q[q], j16_meta_q.cost_sum[q/2], j16_meta_q.vec[q/2]);
+    assign key16[q] = make_key(j16_q[q], j16_meta_q.cost_sum[q], j16_meta_q.vec[q]);
   end
 
   for (genvar p = 0; p < 16; p++) begin : g_part16
     localparam int unsigned Part = Part16Base + p;
-    localparam int unsigned Half = (p % 4) / 2;
-    logic              take;
-    key_t              key_q;
-    logic              region_q;
-    logic [Sad16W-1:0] sad_q;
+    localparam int unsigned Quarter = p % 4;
+    logic                      take;
+    key_t                      key_q;
+    part_region_e              region_q;
+    logic         [Sad16W-1:0] sad_q;
 
-    assign take = j16_valid_q && (j16_row_q == 2'(p / 4)) && j16_meta_q.live[Half] &&
+    assign take = j16_valid_q && (j16_row_q == 2'(p / 4)) && j16_meta_q.live[Quarter] &&
                   (j16_meta_q.first || key16[p % 4] < key_q);
 
     always_ff @(posedge clk_i) begin
       if (take) begin
         key_q    <= key16[p % 4];
-        region_q <= !j16_meta_q.near_a[Half];
+        region_q <= j16_meta_q.region[Quarter];
         sad_q    <= j16_sad_q[p % 4];
       end
     end
@@ -188,24 +189,24 @@ module mme_intref_select
   key_t [1:0] key32;
 
   for (genvar h = 0; h < 2; h++) begin : g_key32
-    assign key32[h] = make_key(j32_q[h], j32_meta_q.cost_sum[h], j32_meta_q.vec[h]);
+    assign key32[h] = make_key(j32_q[h], j32_meta_q.cost_sum[2*h], j32_meta_q.vec[2*h]);
   end
 
   for (genvar p = 0; p < 4; p++) begin : g_part32
     localparam int unsigned Part = Part32Base + p;
-    localparam int unsigned Half = p % 2;
-    logic              take;
-    key_t              key_q;
-    logic              region_q;
-    logic [Sad32W-1:0] sad_q;
+    localparam int unsigned Quarter = 2 * (p % 2);
+    logic                      take;
+    key_t                      key_q;
+    part_region_e              region_q;
+    logic         [Sad32W-1:0] sad_q;
 
-    assign take = j32_valid_q && (j32_row_q == 1'(p / 2)) && j32_meta_q.live[Half] &&
-                  (j32_meta_q.first || key32[p % 2] < key_q);
+    assign take = j32_valid_q && (j32_row_q == 1'(p / 2)) && j32_meta_q.live[Quarter] &&
+                  !j32_meta_q.block && (j32_meta_q.first || key32[p % 2] < key_q);
 
     always_ff @(posedge clk_i) begin
       if (take) begin
         key_q    <= key32[p % 2];
-        region_q <= !j32_meta_q.near_a[Half];
+        region_q <= j32_meta_q.region[Quarter];
         sad_q    <= j32_sad_q[p % 2];
       end
     end
@@ -232,7 +233,7 @@ module mme_intref_select
   end
 
   assign best_key[0]    = key64_q;
-  assign best_region[0] = 1'b0;
+  assign best_region[0] = PartRegionA;
   assign best_sad[0]    = sad64_q;
 
   // ==========================================================================
@@ -287,8 +288,13 @@ module mme_intref_select
   // Checks
   // ==========================================================================
 
-  `MME_ASSERT(a_first_whole, !(j8_valid_q && j8_meta_q.first) || j8_meta_q.live == 2'b11, clk_i,
+  `MME_ASSERT(a_first_whole, !(j8_valid_q && j8_meta_q.first) || j8_meta_q.live == '1, clk_i,
               rst_ni)
   `MME_ASSERT(a_quad_no_first, !(j8_valid_q && j8_meta_q.quad) || !j8_meta_q.first, clk_i, rst_ni)
+  `MME_ASSERT(a_block_no_first, !(j8_valid_q && j8_meta_q.block) || !j8_meta_q.first, clk_i, rst_ni)
+  // verilog_format: off
+  `MME_ASSERT(a_large_region, !(j32_valid_q && j32_meta_q.live[0] && !j32_meta_q.block) ||
+              j32_meta_q.region[0] inside {PartRegionA, PartRegionB}, clk_i, rst_ni)
+  // verilog_format: on
 
 endmodule

@@ -11,15 +11,24 @@ module tb_mme_intref;
 
   import mme_pkg::*;
 
-  localparam int NumJobs       = 19;
+  localparam int NumJobs       = 45;
   localparam int MaxW          = 320;
   localparam int MaxH          = 200;
   localparam int CopyCycles    = 272;
-  localparam int Watchdog      = 600000;
+  localparam int BlockCopy     = 835;
+  localparam int BlockScan     = 288;
+  localparam int Watchdog      = 1500000;
   localparam int StallLimit    = 30000;
   localparam int Parts         = 85;
   localparam int MeasureJob    = 7;
   localparam int ResetCycle    = 20000;
+  localparam int MotionJob     = 19;
+  localparam int CornerJob     = 20;
+  localparam int WaitKillJob   = 21;
+  localparam int ScanKillJob   = 22;
+  localparam int ProbeJob      = 23;
+  localparam int SweepFirst    = 24;
+  localparam int SweepCases    = 21;
 
   logic clk;
   logic rst_n;
@@ -38,9 +47,11 @@ module tb_mme_intref;
   sb_token_t      in_tok;
   cand_list_t     in_cands;
   quad_list_t     in_quads;
+  block_centers_t in_blocks;
   logic           out_tok_valid;
   logic           out_tok_ready;
   sb_token_t      out_tok;
+  block_centers_t out_blocks;
   logic           out_part_valid;
   logic           out_part_ready;
   part_result_t   out_part;
@@ -53,7 +64,9 @@ module tb_mme_intref;
   logic           copy_req_valid;
   logic           copy_req_ready;
   copy_req_t      copy_req;
-  logic           copy_done;
+  logic           copy_ab_done;
+  logic           copy_block_done;
+  logic           copy_abort;
   logic           part_done_valid;
   logic [PartitionW-1:0] part_done;
   logic           reg_rd_valid;
@@ -77,9 +90,11 @@ module tb_mme_intref;
     .in_tok_i           (in_tok),
     .in_cands_i         (in_cands),
     .in_quads_i         (in_quads),
+    .in_blocks_i        (in_blocks),
     .out_tok_valid_o    (out_tok_valid),
     .out_tok_ready_i    (out_tok_ready),
     .out_tok_o          (out_tok),
+    .out_blocks_o       (out_blocks),
     .out_part_valid_o   (out_part_valid),
     .out_part_ready_i   (out_part_ready),
     .out_part_o         (out_part),
@@ -92,7 +107,9 @@ module tb_mme_intref;
     .copy_req_valid_o   (copy_req_valid),
     .copy_req_ready_i   (copy_req_ready),
     .copy_req_o         (copy_req),
-    .copy_done_i        (copy_done),
+    .copy_ab_done_i     (copy_ab_done),
+    .copy_block_done_i  (copy_block_done),
+    .copy_abort_o       (copy_abort),
     .part_done_valid_o  (part_done_valid),
     .part_done_o        (part_done),
     .reg_rd_valid_o     (reg_rd_valid),
@@ -116,7 +133,8 @@ module tb_mme_intref;
     FrameShifted,
     FrameFlat,
     FramePattern,
-    FrameSmooth
+    FrameSmooth,
+    FrameMotion
   } frame_kind_e;
 
   typedef struct {
@@ -135,6 +153,8 @@ module tb_mme_intref;
     int          cand_limit_y;
     bit          cand_edges;
     bit          quad_edges;
+    bit          corners;
+    bit          fixed_copy;
     int          win_delay;
     int          stall_percent;
     int          frac_busy;
@@ -143,11 +163,12 @@ module tb_mme_intref;
   } job_t;
 
   typedef struct {
-    sb_token_t  tok;
-    cand_list_t cands;
-    quad_list_t quads;
-    int         job;
-    int         id;
+    sb_token_t      tok;
+    cand_list_t     cands;
+    quad_list_t     quads;
+    block_centers_t blocks;
+    int             job;
+    int             id;
   } entry_t;
 
 
@@ -163,7 +184,9 @@ module tb_mme_intref;
   // Besides the results, the reference counts the cases that the test must
   // reach: a quadrant center equal to A, a chosen Bq that occurs more than
   // once in its list, a quadrant-row offset in range for one quadrant only,
-  // and results with either region bit that come from a square of Bq.
+  // results with either region code that come from a square of Bq, block
+  // positions outside the range, blocks with K1 = K0, results with codes K0
+  // and K1, and results of code A or B that a block square also holds.
   typedef struct {
     part_result_t results [Parts];
     int           ax;
@@ -176,6 +199,11 @@ module tb_mme_intref;
     int           split_clip;
     int           region_b;
     int           region_a_from_b;
+    int           block_clipped;
+    int           block_same;
+    int           region_k0;
+    int           region_k1;
+    int           block_tie;
   } expect_t;
 
 
@@ -195,6 +223,9 @@ module tb_mme_intref;
     shortint unsigned ref_mem [NumJobs][MaxH][MaxW];
     shortint unsigned src_mem [NumJobs][MaxH][MaxW];
     shortint unsigned region_mem [2][5][RegionSize][RegionSize];
+    shortint unsigned block_mem [2][2][16][BlockRegionSize][BlockRegionSize];
+    int               motion_x [NumJobs][16][32];
+    int               motion_y [NumJobs][16][32];
     shortint unsigned source_mem [4][64][64];
 
     function automatic int rand_range(int low, int high);
@@ -283,6 +314,18 @@ module tb_mme_intref;
       return ax - bx <= 4 && bx - ax <= 4 && ay - by <= 4 && by - ay <= 4;
     endfunction
 
+    function bit adjacent(int ax, int ay, int_mv_t center);
+      return ax - int'(center.x) <= 1 && int'(center.x) - ax <= 1 &&
+             ay - int'(center.y) <= 1 && int'(center.y) - ay <= 1;
+    endfunction
+
+    // 16x16 block of a 16x16 or 8x8 partition, -1 for the larger ones
+    function int part_block(int p);
+      if (p < 5) return -1;
+      if (p < 21) return p - 5;
+      return 4 * ((p - 21) / 16) + ((p - 21) % 8) / 2;
+    endfunction
+
     // quadrant of a partition, -1 for the 64x64
     function int part_quad(int p);
       if (p == 0) return -1;
@@ -338,6 +381,18 @@ module tb_mme_intref;
       end
     endfunction
 
+    // the 16x16 partition of block k and its four 8x8 partitions
+    function void offer_block(int j, int sx, int sy, int ix, int iy, int k);
+      int sad8 [8][8];
+      block_sads(j, sx, sy, ix, iy, 16 * (k / 4), 16 * (k % 4), 16, sad8);
+      for (int p = 5; p < Parts; p++) begin
+        score_t candidate;
+        if (part_block(p) != k) continue;
+        candidate = score(j, ix, iy, part_sad(p, sad8));
+        if (better(candidate, best[p])) best[p] = candidate;
+      end
+    endfunction
+
     function expect_t compute_expected(entry_t e);
       expect_t ex;
       score_t  whole [5];
@@ -357,6 +412,11 @@ module tb_mme_intref;
       ex.split_clip      = 0;
       ex.region_b        = 0;
       ex.region_a_from_b = 0;
+      ex.block_clipped   = 0;
+      ex.block_same      = 0;
+      ex.region_k0       = 0;
+      ex.region_k1       = 0;
+      ex.block_tie       = 0;
 
       // SB candidates on the 64x64 and on each quadrant, Qq on its quadrant
       for (int k = 0; k < 5; k++) begin
@@ -436,6 +496,24 @@ module tb_mme_intref;
         end
       end
 
+      // block squares of K0 and K1 on the 16x16 and 8x8 partitions of a block
+      for (int k = 0; k < 16; k++) begin
+        if (e.blocks.first[k] == e.blocks.second[k]) ex.block_same++;
+        for (int n = 0; n < 2; n++) begin
+          int_mv_t center;
+          center = (n == 0) ? e.blocks.first[k] : e.blocks.second[k];
+          for (int dy = -1; dy <= 1; dy++) begin
+            for (int dx = -1; dx <= 1; dx++) begin
+              if (!in_job_range(j, int'(center.x) + dx, int'(center.y) + dy)) begin
+                ex.block_clipped++;
+                continue;
+              end
+              offer_block(j, sx, sy, int'(center.x) + dx, int'(center.y) + dy, k);
+            end
+          end
+        end
+      end
+
       // partition entries
       for (int p = 0; p < Parts; p++) begin
         int size;
@@ -463,11 +541,26 @@ module tb_mme_intref;
           ex.results[p].mv.x   = MvW'(8 * best[p].x);
           ex.results[p].mv.y   = MvW'(8 * best[p].y);
           ex.results[p].sad    = SadW'(best[p].sad);
-          ex.results[p].region = !near(best[p].x, best[p].y, ex.ax, ex.ay);
+          if (near(best[p].x, best[p].y, ex.ax, ex.ay)) begin
+            ex.results[p].region = PartRegionA;
+          end else if (near(best[p].x, best[p].y, ex.bx[part_quad(p)], ex.by[part_quad(p)])) begin
+            ex.results[p].region = PartRegionB;
+          end else if (p >= 5 && adjacent(best[p].x, best[p].y, e.blocks.first[part_block(p)])) begin
+            ex.results[p].region = PartRegionK0;
+          end else begin
+            ex.results[p].region = PartRegionK1;
+          end
           if (p != 0 && near(best[p].x, best[p].y, ex.bx[part_quad(p)], ex.by[part_quad(p)]) &&
               !(ex.bx[part_quad(p)] == ex.ax && ex.by[part_quad(p)] == ex.ay)) begin
-            if (ex.results[p].region) ex.region_b++;
+            if (ex.results[p].region == PartRegionB) ex.region_b++;
             else ex.region_a_from_b++;
+          end
+          if (ex.results[p].region == PartRegionK0) ex.region_k0++;
+          if (ex.results[p].region == PartRegionK1) ex.region_k1++;
+          if (p >= 5 && ex.results[p].region inside {PartRegionA, PartRegionB} &&
+              (adjacent(best[p].x, best[p].y, e.blocks.first[part_block(p)]) ||
+               adjacent(best[p].x, best[p].y, e.blocks.second[part_block(p)]))) begin
+            ex.block_tie++;
           end
         end
       end
@@ -512,6 +605,44 @@ module tb_mme_intref;
         end
       end
 
+      // Moving quadrants: every 32x32 quadrant of the frame moves by its own
+      // vector, and one 16x16 block in each quadrant by another.
+      if (jobs[j].frame == FrameMotion) begin
+        for (int qy = 0; qy < 8; qy++) begin
+          for (int qx = 0; qx < 16; qx++) begin
+            int quad_x;
+            int quad_y;
+            int odd;
+            quad_x = rand_range(-jobs[j].range_x, jobs[j].range_x);
+            quad_y = rand_range(-jobs[j].range_y, jobs[j].range_y);
+            odd    = rand_range(1, 3);
+            for (int b = 0; b < 4; b++) begin
+              motion_x[j][2 * qy + b / 2][2 * qx + b % 2] = quad_x;
+              motion_y[j][2 * qy + b / 2][2 * qx + b % 2] = quad_y;
+              if (b == odd) begin
+                motion_x[j][2 * qy + b / 2][2 * qx + b % 2] =
+                    rand_range(-jobs[j].range_x, jobs[j].range_x);
+                motion_y[j][2 * qy + b / 2][2 * qx + b % 2] =
+                    rand_range(-jobs[j].range_y, jobs[j].range_y);
+              end
+            end
+          end
+        end
+        for (int y = 0; y < jobs[j].height; y++) begin
+          for (int x = 0; x < jobs[j].width; x++) begin
+            ref_mem[j][y][x] = shortint'((x * 11 + y * 5 + (x * y) % 37 + rand_range(0, 300)) %
+                                         1024);
+          end
+        end
+        for (int y = 0; y < jobs[j].height; y++) begin
+          for (int x = 0; x < jobs[j].width; x++) begin
+            src_mem[j][y][x] = shortint'(clamp(ref_sample(j, x + motion_x[j][y / 16][x / 16],
+                                                          y + motion_y[j][y / 16][x / 16]) +
+                                               rand_range(-3, 3), 0, 1023));
+          end
+        end
+      end
+
       // shifted frames: the source is the reference moved by a fixed vector
       if (jobs[j].frame == FrameShifted) begin
         for (int y = 0; y < jobs[j].height; y++) begin
@@ -538,11 +669,18 @@ module tb_mme_intref;
     // A region B row carries 48 samples, and the rest is filled with noise
     // so that a read past them shows. A pair read returns columns 4 to 43 of
     // two neighbouring regions.
-    function region_rows_t region_rows_at(int slot, int region, bit pair, int row);
+    // A block row read carries columns 4 to 21 of each of the four block
+    // regions of the row in lanes 4 + 18 bx on, and noise in the rest.
+    function region_rows_t region_rows_at(int slot, int region, bit pair, bit second, int block,
+                                          int row);
       region_rows_t rows;
       for (int r = 0; r < 4; r++) begin
         for (int c = 0; c < RegionSize; c++) begin
-          if (pair) begin
+          if (region == int'(RegionKRow)) begin
+            rows[r][c] = (c >= 4 && c < 4 + 4 * 18) ?
+                SampleW'(block_mem[slot][second][block + (c - 4) / 18][row + r][4 + (c - 4) % 18]) :
+                SampleW'($urandom_range(1023));
+          end else if (pair) begin
             rows[r][c] = (c < PairCols) ?
                 SampleW'(region_mem[slot][region][row + r][PairColFirst + c]) :
                 SampleW'(region_mem[slot][region + 1][row + r][PairColFirst + c - PairCols]);
@@ -594,6 +732,34 @@ module tb_mme_intref;
                 shortint'(ref_sample(j, 64 * int'(req.sb_x) + left + int'(mid.x) - 8 + c,
                                      64 * int'(req.sb_y) + top + int'(mid.y) - 8 + r)) :
                 16'hffff;
+          end
+        end
+      end
+    endtask
+
+    // block regions of K0 and K1, 26 samples square with a margin of 5
+    task copy_blocks(input int j, input copy_req_t req);
+      for (int n = 0; n < 2; n++) begin
+        for (int k = 0; k < 16; k++) begin
+          int_mv_t mid;
+          mid = (n == 0) ? req.blocks.first[k] : req.blocks.second[k];
+          for (int r = 0; r < BlockRegionSize; r++) begin
+            for (int c = 0; c < BlockRegionSize; c++) begin
+              block_mem[req.slot][n][k][r][c] = shortint'(ref_sample(j,
+                  64 * int'(req.sb_x) + 16 * (k % 4) + int'(mid.x) - BlockMargin + c,
+                  64 * int'(req.sb_y) + 16 * (k / 4) + int'(mid.y) - BlockMargin + r));
+            end
+          end
+        end
+      end
+    endtask
+
+    // an aborted block copy leaves the regions of the slot unusable
+    task spoil_blocks(input int slot);
+      for (int n = 0; n < 2; n++) begin
+        for (int k = 0; k < 16; k++) begin
+          for (int r = 0; r < BlockRegionSize; r++) begin
+            for (int c = 0; c < BlockRegionSize; c++) block_mem[slot][n][k][r][c] = 16'hffff;
           end
         end
       end
@@ -745,10 +911,78 @@ module tb_mme_intref;
           e.quads[3].y = IntMvW'(-world.jobs[j].range_y);
         end
 
+        // block centers on the coarse grid, some equal, some on the range
+        // limits or off the grid, some on a candidate of A or Bq or near one
+        for (int k = 0; k < 16; k++) begin
+          int_mv_t first;
+          int_mv_t second;
+          int      quad;
+          quad     = 2 * (k / 8) + (k % 4) / 2;
+          first.x  = IntMvW'(4 * rand_range(-coarse_x, coarse_x));
+          first.y  = IntMvW'(4 * rand_range(-coarse_y, coarse_y));
+          second.x = IntMvW'(4 * rand_range(-coarse_x, coarse_x));
+          second.y = IntMvW'(4 * rand_range(-coarse_y, coarse_y));
+          unique case ($urandom_range(9))
+            0: second = first;
+            1: first = e.cands[$urandom_range(4)];
+            2: second = e.quads[quad];
+            3: begin
+              first.x = IntMvW'(world.clamp(int'(e.cands[0].x) + rand_range(-5, 5),
+                                            -world.jobs[j].range_x, world.jobs[j].range_x));
+              first.y = IntMvW'(world.clamp(int'(e.cands[0].y) + rand_range(-5, 5),
+                                            -world.jobs[j].range_y, world.jobs[j].range_y));
+            end
+            4: begin
+              first.x = IntMvW'(($urandom_range(1) == 0 ? 4 : -4) * (world.jobs[j].range_x / 4));
+              first.y = IntMvW'(($urandom_range(1) == 0 ? 4 : -4) * (world.jobs[j].range_y / 4));
+            end
+            5: second = random_vector(world.jobs[j].range_x, world.jobs[j].range_y);
+            default: ;
+          endcase
+          if (world.jobs[j].frame == FrameMotion) begin
+            int_mv_t moved;
+            moved.x = IntMvW'(world.motion_x[j][4 * sy + k / 4][4 * sx + k % 4]);
+            moved.y = IntMvW'(world.motion_y[j][4 * sy + k / 4][4 * sx + k % 4]);
+            if ($urandom_range(1) == 0) first = moved;
+            else second = moved;
+          end
+          if (coarse_x == 0 && coarse_y == 0) begin
+            first  = '0;
+            second = '0;
+          end
+          e.blocks.first[k]  = first;
+          e.blocks.second[k] = second;
+        end
+        if (world.jobs[j].frame == FrameMotion) begin
+          for (int q = 0; q < 4; q++) begin
+            e.quads[q].x = IntMvW'(world.motion_x[j][4 * sy + 2 * (q / 2)][4 * sx + 2 * (q % 2)]);
+            e.quads[q].y = IntMvW'(world.motion_y[j][4 * sy + 2 * (q / 2)][4 * sx + 2 * (q % 2)]);
+          end
+        end
+
+        // A and every quadrant candidate at one corner of the range, or the
+        // quadrant candidates one grid step inside it
+        if (world.jobs[j].corners) begin
+          int_mv_t corner;
+          int      index;
+          index    = sy * cols + sx;
+          corner.x = IntMvW'((index % 2 == 0) ? world.jobs[j].range_x : -world.jobs[j].range_x);
+          corner.y = IntMvW'((index % 4 < 2) ? world.jobs[j].range_y : -world.jobs[j].range_y);
+          for (int k = 0; k < 5; k++) e.cands[k] = corner;
+          for (int q = 0; q < 4; q++) begin
+            e.quads[q] = corner;
+            if (index >= 4) begin
+              e.quads[q].x = corner.x - IntMvW'((index % 2 == 0) ? 4 : -4);
+              e.quads[q].y = corner.y - IntMvW'((index % 4 < 2) ? 4 : -4);
+            end
+          end
+        end
+
         // every SB candidate at zero, so a quadrant whose own candidate is
         // zero too has no center other than A (never in the throughput job,
         // which must scan both quadrant rows, or in the job killed in them)
-        if (j != MeasureJob && j != 14 && $urandom_range(7) == 0) begin
+        if (j != MeasureJob && j != 14 && !world.jobs[j].corners && !world.jobs[j].fixed_copy &&
+            $urandom_range(7) == 0) begin
           e.cands = '0;
           for (int q = 0; q < 4; q++) begin
             if ($urandom_range(1) == 0) e.quads[q] = '0;
@@ -768,6 +1002,7 @@ module tb_mme_intref;
     e.tok            = tok;
     e.cands          = '0;
     e.quads          = '0;
+    e.blocks         = '0;
     e.job            = j;
     e.id             = id;
     pending.push_back(e);
@@ -792,6 +1027,8 @@ module tb_mme_intref;
     world.jobs[j].cand_limit_y  = range_y;
     world.jobs[j].cand_edges    = 1'b0;
     world.jobs[j].quad_edges    = 1'b0;
+    world.jobs[j].corners       = 1'b0;
+    world.jobs[j].fixed_copy    = 1'b0;
     world.jobs[j].win_delay     = 40;
     world.jobs[j].stall_percent = 30;
     world.jobs[j].frac_busy     = 0;
@@ -841,6 +1078,7 @@ module tb_mme_intref;
   bit  part_released;
   int  copy_slot [int];
   bit  copy_finished [int];
+  bit  block_finished [int];
   int  part_done_count [int];
   bit  pred_seen [int];
 
@@ -854,7 +1092,8 @@ module tb_mme_intref;
                     world.cand_row_at(current_job, int'(cand_rd.x), int'(cand_rd.y)) : '0;
     reg_pipe     <= (rst_n && reg_rd_valid) ?
                     world.region_rows_at(int'(reg_rd.slot), int'(reg_rd.region), reg_rd.pair,
-                                         int'(reg_rd.row)) : '0;
+                                         reg_rd.second, int'(reg_rd.block), int'(reg_rd.row)) :
+                    '0;
     src_pipe     <= (rst_n && src_rd_valid) ?
                     world.source_rows_at(int'(src_rd.slot), int'(src_rd.row)) : '0;
     cand_rd_data <= cand_pipe;
@@ -878,30 +1117,68 @@ module tb_mme_intref;
     end
   end
 
-  // region copy
-  int        copy_timer;
+  // Copy engine: copy_ab_done CopyCycles after the acceptance (a little later
+  // at random outside the measured jobs) and copy_block_done BlockCopy
+  // cycles after it. The last read of a phase comes 3 cycles before its
+  // pulse. copy_abort while reads remain stops the copy at once and gives the
+  // pulses still owed in one cycle 1 to 3 cycles later, and it is ignored
+  // while no read remains.
   copy_req_t copy_held;
   int        copy_id;
+  int        copy_job;
+  bit        copy_busy;
+  bit        copy_ab_sent;
+  bit        copy_stopped;
+  int        copy_now;
+  int        copy_ab_at;
+  int        copy_block_at;
+  int        copy_aborts;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      copy_req_ready <= 1'b0;
-      copy_done      <= 1'b0;
-      copy_timer     <= 0;
+      copy_req_ready  <= 1'b0;
+      copy_ab_done    <= 1'b0;
+      copy_block_done <= 1'b0;
+      copy_busy       = 1'b0;
+      copy_now        = 0;
     end else begin
-      copy_done      <= 1'b0;
-      copy_req_ready <= ($urandom_range(3) != 0) && copy_timer == 0;
+      bit fixed;
+      copy_now++;
+      fixed = world.jobs[current_job].fixed_copy;
       if (copy_req_valid && copy_req_ready) begin
-        copy_held  <= copy_req;
-        copy_id    <= current_id;
-        copy_timer <= CopyCycles + ((current_job == MeasureJob) ? 0 : rand_range(0, 30));
-      end else if (copy_timer == 1) begin
-        world.copy_regions(current_job, copy_held);
-        copy_done  <= 1'b1;
-        copy_timer <= 0;
-      end else if (copy_timer > 1) begin
-        copy_timer <= copy_timer - 1;
+        if (copy_busy) fail("copy request accepted while the engine is busy");
+        copy_busy     = 1'b1;
+        copy_ab_sent  = 1'b0;
+        copy_stopped  = 1'b0;
+        copy_held     = copy_req;
+        copy_id       = current_id;
+        copy_job      = current_job;
+        copy_ab_at    = copy_now + CopyCycles + (fixed ? 0 : rand_range(0, 30));
+        copy_block_at = copy_ab_at + BlockCopy;
+      end else if (copy_busy && copy_abort && !copy_stopped) begin
+        if (!copy_ab_sent && copy_now <= copy_ab_at - 3) begin
+          copy_ab_at    = copy_now + rand_range(1, 3);
+          copy_block_at = copy_ab_at;
+          copy_stopped  = 1'b1;
+          copy_aborts++;
+        end else if (copy_ab_sent && copy_now > copy_ab_at && copy_now <= copy_block_at - 3) begin
+          copy_block_at = copy_now + rand_range(1, 3);
+          copy_stopped  = 1'b1;
+          copy_aborts++;
+        end
       end
+      copy_ab_done    <= copy_busy && !copy_ab_sent && copy_now + 1 == copy_ab_at;
+      copy_block_done <= copy_busy && copy_now + 1 == copy_block_at;
+      if (copy_busy && !copy_ab_sent && copy_now + 1 == copy_ab_at) begin
+        copy_ab_sent = 1'b1;
+        if (!copy_stopped) world.copy_regions(copy_job, copy_held);
+      end
+      if (copy_busy && copy_now + 1 == copy_block_at) begin
+        copy_busy = 1'b0;
+        if (!copy_stopped) world.copy_blocks(copy_job, copy_held);
+        else world.spoil_blocks(int'(copy_held.slot));
+      end
+      copy_req_ready <= !copy_busy && (fixed || $urandom_range(3) != 0);
     end
   end
 
@@ -964,6 +1241,7 @@ module tb_mme_intref;
         in_tok       <= e.tok;
         in_cands     <= e.cands;
         in_quads     <= e.quads;
+        in_blocks    <= e.blocks;
         in_entry     <= e;
         if (e.tok.kind == TokSb) world.fill_source_slot(e);
       end else begin
@@ -1021,6 +1299,44 @@ module tb_mme_intref;
   int      quad_kill_id;
   kill_t   quad_kill;
   int      accept_kills;
+  int      wait_kill_id;
+  kill_t   wait_kill;
+  int      scan_kill_id;
+  kill_t   scan_kill;
+
+  // copy handshakes and block reads, per token id
+  bit      tb_copy_open;
+  int      tb_copy_id;
+  bit      copy_req_seen;
+  int      token_in_cycle [int];
+  int      copy_accept_cycle [int];
+  int      ab_done_cycle [int];
+  int      block_done_cycle [int];
+  int      last_search_read [int];
+  int      first_block_read [int];
+  int      block_reads [int];
+  int      abort_cycles [int];
+  int      kill_cycle [int];
+  int      release_due [int];
+  int      wait_total;
+  int      wait_max;
+  int      wait_count;
+  int      release_max;
+  int      block_clipped;
+  int      block_same;
+  int      region_k0;
+  int      region_k1;
+  int      block_tie;
+  string   wait_report [$];
+
+  // kill sweep: the probe's event cycles from its token accept, then one
+  // kill per sweep job at an offset from one event
+  int      probe_offset [3];
+  int      probe_id;
+  int      part_done_at [int];
+  int      sweep_event [int];
+  int      sweep_offset [int];
+  string   event_names [3] = '{"request acceptance", "copy_ab_done", "copy_block_done"};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1034,8 +1350,46 @@ module tb_mme_intref;
       frac_timer  = 0;
       current_id  = -1;
       slot_state  = '{SlotFree, SlotFree};
+      tb_copy_open = 1'b0;
+      copy_req_seen = 1'b0;
+      release_due.delete();
     end else begin
+      bit copy_killed;
       cycle++;
+
+      // The copy runs from its acceptance to copy_block_done_i, and the abort
+      // is high exactly while its token is killed within that span.
+      copy_killed = 1'b0;
+      if (tb_copy_open) begin
+        int at;
+        at = -1;
+        foreach (inflight[k]) if (inflight[k].id == tb_copy_id) at = k;
+        if (at < 0) fail($sformatf("token %0d left before copy_block_done", tb_copy_id));
+        copy_killed = inflight[at].tok.kill || (kill_valid && kill_hits(inflight[at].tok, kill));
+      end
+      if (copy_abort != (tb_copy_open && copy_killed && !copy_block_done)) begin
+        fail($sformatf("copy_abort %0d with copy %0s, token %0s, copy_block_done %0d", copy_abort,
+                       tb_copy_open ? "running" : "idle", copy_killed ? "killed" : "live",
+                       copy_block_done));
+      end
+      if (copy_abort) abort_cycles[tb_copy_id]++;
+      if (u_dut.handoff_fire && tb_copy_open) fail("handoff of a token whose copy runs");
+      if (copy_ab_done) begin
+        if (!tb_copy_open || ab_done_cycle.exists(tb_copy_id)) fail("copy_ab_done unexpected");
+        ab_done_cycle[tb_copy_id] = cycle;
+        copy_finished[tb_copy_id] = 1'b1;
+      end
+      if (copy_block_done) begin
+        if (!tb_copy_open || !ab_done_cycle.exists(tb_copy_id)) fail("copy_block_done unexpected");
+        block_done_cycle[tb_copy_id] = cycle;
+        block_finished[tb_copy_id]   = 1'b1;
+        tb_copy_open = 1'b0;
+        if (tb_copy_id == probe_id) probe_offset[2] = cycle - token_in_cycle[tb_copy_id];
+      end
+      if (copy_req_valid && !copy_req_seen && inflight[$].tok.kill) begin
+        fail("copy request raised for a killed token");
+      end
+      copy_req_seen = copy_req_valid && !copy_req_ready;
 
       // where the throughput job spends its cycles
       if (current_job == MeasureJob && measure_accepts.size() < measure_total) begin
@@ -1047,12 +1401,25 @@ module tb_mme_intref;
         if (current_id < 0) fail("part_done with no token held");
         if (part_done != inflight[$].tok.partition) fail("part_done names the wrong partition");
         part_done_count[current_id]++;
+        part_done_at[current_id] = cycle;
         part_released = 1'b1;
         if (part_done_count[current_id] > 1) begin
           fail($sformatf("token %0d released twice", current_id));
         end
-        if (copy_slot.exists(current_id) && !copy_finished[current_id]) begin
-          fail("partition released before copy_done");
+        if (copy_slot.exists(current_id) &&
+            (!block_done_cycle.exists(current_id) || block_done_cycle[current_id] != cycle - 1)) begin
+          fail("part_done of a copied token other than in the cycle after copy_block_done");
+        end
+        if (release_due.exists(current_id)) begin
+          if (cycle - kill_cycle[current_id] > release_max) begin
+            release_max = cycle - kill_cycle[current_id];
+          end
+          release_due.delete(current_id);
+        end
+      end
+      foreach (release_due[id]) begin
+        if (cycle > release_due[id]) begin
+          fail($sformatf("token %0d: no part_done within 8 cycles of a kill during its copy", id));
         end
       end
 
@@ -1078,7 +1445,25 @@ module tb_mme_intref;
           fail("reg_rd before the region copy finished");
         end
         if (reg_rd.slot != 1'(copy_slot[current_id])) fail("reg_rd slot");
-        if (reg_rd.region == RegionA) begin
+        if (reg_rd.region == RegionKRow) begin
+          if (!block_finished.exists(current_id) || block_done_cycle[current_id] >= cycle) begin
+            fail("block read before copy_block_done");
+          end
+          if (reg_rd.pair || reg_rd.block[1:0] != 2'b00) fail("block read fields");
+          if (int'(reg_rd.row) > BlockRegionSize - 4) fail("block read row past 22");
+          if (!first_block_read.exists(current_id)) begin
+            int later;
+            first_block_read[current_id] = cycle;
+            later = last_search_read[current_id] > block_done_cycle[current_id] ?
+                    last_search_read[current_id] : block_done_cycle[current_id];
+            if (cycle != later + 1) begin
+              fail($sformatf({"token %0d: first block read in cycle %0d, last search read %0d, ",
+                              "copy_block_done %0d"}, current_id, cycle,
+                             last_search_read[current_id], block_done_cycle[current_id]));
+            end
+          end
+          block_reads[current_id]++;
+        end else if (reg_rd.region == RegionA) begin
           if (reg_rd.pair) fail("pair read of region A");
           if (int'(reg_rd.row) + 3 >= RegionSize) fail("reg_rd row past region A");
         end else begin
@@ -1086,6 +1471,10 @@ module tb_mme_intref;
             fail("quadrant read other than a pair read of B0 or B2");
           end
           if (int'(reg_rd.row) + 3 >= QuadRegionSize) fail("reg_rd row past a region B");
+        end
+        if (reg_rd.region != RegionKRow) begin
+          if (first_block_read.exists(current_id)) fail("search read after a block read");
+          last_search_read[current_id] = cycle;
         end
       end
 
@@ -1104,11 +1493,21 @@ module tb_mme_intref;
         if (!inflight[$].tok.kill) begin
           check_centers("copy_req", current_id, copy_req.center_a, copy_req.center_b);
         end
-        copy_slot[current_id]     = int'(copy_req.slot);
-        copy_finished[current_id] = 1'b0;
-        slot_state[copy_req.slot] = SlotCopied;
+        if (copy_req.blocks != inflight[$].blocks) fail("copy_req block centers");
+        copy_slot[current_id]         = int'(copy_req.slot);
+        copy_finished[current_id]     = 1'b0;
+        block_finished[current_id]    = 1'b0;
+        copy_accept_cycle[current_id] = cycle;
+        slot_state[copy_req.slot]     = SlotCopied;
+        tb_copy_open                  = 1'b1;
+        tb_copy_id                    = current_id;
+        if (current_id == probe_id) begin
+          probe_offset[0] = cycle - token_in_cycle[current_id];
+        end
       end
-      if (copy_done) copy_finished[copy_id] = 1'b1;
+      if (copy_ab_done && tb_copy_id == probe_id) begin
+        probe_offset[1] = cycle - token_in_cycle[tb_copy_id];
+      end
 
       // slot release by fractional search
       if (region_free_valid) begin
@@ -1194,8 +1593,28 @@ module tb_mme_intref;
           fail($sformatf("token %0d left with %0d partition releases", e.id,
                          part_done_count[e.id]));
         end
+        if (copy_slot.exists(e.id) && !block_finished[e.id]) begin
+          fail($sformatf("token %0d left before copy_block_done", e.id));
+        end
         if (searched(want)) begin
+          int block_wait;
           if (!expected.exists(e.id)) fail("no expected results");
+          if (out_blocks != e.blocks) fail($sformatf("token %0d out_blocks differ", e.id));
+          if (!block_reads.exists(e.id) || block_reads[e.id] != BlockScan) begin
+            fail($sformatf("token %0d made %0d block reads", e.id,
+                           block_reads.exists(e.id) ? block_reads[e.id] : 0));
+          end
+          block_wait = first_block_read[e.id] - last_search_read[e.id] - 1;
+          wait_total += block_wait;
+          wait_count++;
+          if (block_wait > wait_max) wait_max = block_wait;
+          if (e.job inside {CornerJob, 16, WaitKillJob}) begin
+            wait_report.push_back($sformatf(
+                "intref: job %0d SB (%0d,%0d) range %0dx%0d, A (%0d,%0d), search reads %0d, block wait %0d",
+                e.job, int'(want.sb_x), int'(want.sb_y), world.jobs[e.job].range_x,
+                world.jobs[e.job].range_y, expected[e.id].ax, expected[e.id].ay,
+                last_search_read[e.id] - ab_done_cycle[e.id], block_wait));
+          end
           beats_left = Parts;
           beat_index = 0;
           beats_id   = e.id;
@@ -1212,11 +1631,21 @@ module tb_mme_intref;
         for (int k = 0; k < inflight.size(); k++) begin
           if (searched(inflight[k].tok) && kill_hits(inflight[k].tok, kill)) begin
             if (inflight[k].id == current_id && u_dut.state_q != u_dut.StIdle) begin
-              kill_phase[(u_dut.state_q == u_dut.StSearch && u_dut.pass_q) ?
-                         "quadrant rows" : u_dut.state_q.name()]++;
+              string phase;
+              phase = u_dut.state_q.name();
+              if (u_dut.state_q == u_dut.StSearch && u_dut.pass_q) phase = "quadrant rows";
+              if (u_dut.state_q == u_dut.StBlock) begin
+                phase = u_dut.copy_open_q ? "block wait" : "block scan";
+              end
+              kill_phase[phase]++;
             end else begin
               kill_phase["output"]++;
             end
+          end
+          if (inflight[k].tok.kind == TokSb && !inflight[k].tok.kill &&
+              kill_hits(inflight[k].tok, kill) && !kill_cycle.exists(inflight[k].id)) begin
+            kill_cycle[inflight[k].id] = cycle;
+            if (tb_copy_open && inflight[k].id == tb_copy_id) release_due[tb_copy_id] = cycle + 8;
           end
         end
         for (int k = 0; k < inflight.size(); k++) begin
@@ -1234,7 +1663,9 @@ module tb_mme_intref;
         entry_t e;
         e = in_entry;
         if (in_tok != e.tok) fail("driver token mismatch");
+        if (tb_copy_open) fail("token accepted while the copy of the one before runs");
         if (kill_valid) e.tok = killed_copy(e.tok, kill);
+        token_in_cycle[e.id] = cycle;
         inflight.push_back(e);
         current_id     = e.id;
         current_job    = e.job;
@@ -1248,6 +1679,17 @@ module tb_mme_intref;
           split_clip      += expected[e.id].split_clip;
           region_b        += expected[e.id].region_b;
           region_a_from_b += expected[e.id].region_a_from_b;
+          block_clipped   += expected[e.id].block_clipped;
+          block_same      += expected[e.id].block_same;
+          region_k0       += expected[e.id].region_k0;
+          region_k1       += expected[e.id].region_k1;
+          block_tie       += expected[e.id].block_tie;
+        end
+        if (sweep_event.exists(e.id)) begin
+          if (probe_offset[sweep_event[e.id]] < 0) fail("the probe SB gave no copy timing");
+          kill_due.push_back(cycle + probe_offset[sweep_event[e.id]] + sweep_offset[e.id] - 1);
+          kill_due_value.push_back(make_kill(world.jobs[e.job].session, world.jobs[e.job].seq,
+                                             world.jobs[e.job].seq, ErrAborted));
         end
         if (e.job == MeasureJob && e.tok.kind == TokSb) begin
           measure_accepts.push_back(cycle);
@@ -1278,6 +1720,18 @@ module tb_mme_intref;
         kill         <= quad_kill;
         quad_kill_id = -1;
         accept_kill_now = 1'b1;
+      end else if (current_id == wait_kill_id && u_dut.state_q == u_dut.StBlock &&
+                   u_dut.copy_open_q && cycle > last_search_read[current_id] + 100) begin
+        kill_valid   <= 1'b1;
+        kill         <= wait_kill;
+        wait_kill_id = -1;
+        accept_kill_now = 1'b1;
+      end else if (current_id == scan_kill_id && block_reads.exists(current_id) &&
+                   block_reads[current_id] == 150) begin
+        kill_valid   <= 1'b1;
+        kill         <= scan_kill;
+        scan_kill_id = -1;
+        accept_kill_now = 1'b1;
       end
       for (int k = 0; k < kill_due.size() && !accept_kill_now; k++) begin
         if (kill_due[k] <= cycle) begin
@@ -1285,6 +1739,7 @@ module tb_mme_intref;
           kill       <= kill_due_value[k];
           kill_due.delete(k);
           kill_due_value.delete(k);
+          accept_kill_now = 1'b1;
           break;
         end
       end
@@ -1314,8 +1769,9 @@ module tb_mme_intref;
     // window wait, check, copy, search around A, quadrant rows (taken when
     // they start), output hold
     automatic int kill_delays [6] = '{1, 150, 620, 1100, 0, 4500};
-    automatic string required_phases [6] = '{"StWindow", "StCheck", "StCopy", "StSearch",
-                                             "quadrant rows", "output"};
+    automatic string required_phases [8] = '{"StWindow", "StCheck", "StCopy", "StSearch",
+                                             "quadrant rows", "block wait", "block scan",
+                                             "output"};
 
     rst_n           = 1'b0;
     kill_valid      = 1'b0;
@@ -1344,6 +1800,22 @@ module tb_mme_intref;
     region_a_from_b = 0;
     accept_kill_id  = -1;
     quad_kill_id    = -1;
+    wait_kill_id    = -1;
+    scan_kill_id    = -1;
+    probe_id        = -1;
+    in_blocks       = '0;
+    tb_copy_open    = 1'b0;
+    wait_total      = 0;
+    wait_max        = 0;
+    wait_count      = 0;
+    release_max     = 0;
+    block_clipped   = 0;
+    block_same      = 0;
+    region_k0       = 0;
+    region_k1       = 0;
+    block_tie       = 0;
+    copy_aborts     = 0;
+    probe_offset    = '{-1000, -1000, -1000};
     accept_kills    = 0;
     slot_state      = '{SlotFree, SlotFree};
 
@@ -1392,6 +1864,24 @@ module tb_mme_intref;
     // 18: the second SB waits at the input and is killed as it is taken
     setup_job(18, 6, 79, 128, 64, 8, 4, FrameNoise);
     world.jobs[18].ungated = 1'b1;
+    // 19: moving quadrants with one block of each on its own vector
+    setup_job(MotionJob, 8, 40, 192, 128, 32, 16, FrameMotion);
+    // 20: A and the quadrant candidates at the corners of the full range
+    setup_job(CornerJob, 8, 41, 256, 128, 64, 32, FrameSmooth);
+    world.jobs[CornerJob].corners = 1'b1;
+    world.jobs[CornerJob].fixed_copy = 1'b1;
+    // 21: range 0, the second SB killed while its block scans wait
+    setup_job(WaitKillJob, 10, 60, 128, 64, 0, 0, FrameNoise);
+    // 22: the second SB killed in its block scans
+    setup_job(ScanKillJob, 10, 61, 128, 64, 12, 6, FrameNoise);
+    // 23 to 44: the probe, then one SB per kill of the sweep, on fixed timing
+    for (int j = ProbeJob; j < SweepFirst + SweepCases; j++) begin
+      setup_job(j, 9, 100 + j, 64, 64, 8, 4, FrameNoise);
+      world.jobs[j].fixed_copy    = 1'b1;
+      world.jobs[j].win_delay     = 0;
+      world.jobs[j].stall_percent = 0;
+    end
+    world.jobs[MeasureJob].fixed_copy = 1'b1;
 
     for (int j = 0; j < NumJobs; j++) world.fill_frames(j);
 
@@ -1418,6 +1908,19 @@ module tb_mme_intref;
       if (j == 18) begin
         accept_kill_id = first_id + 1;
         accept_kill    = make_kill(6, 79, 79, ErrAborted);
+      end
+      if (j == WaitKillJob) begin
+        wait_kill_id = first_id + 1;
+        wait_kill    = make_kill(10, 60, 60, ErrReadError);
+      end
+      if (j == ScanKillJob) begin
+        scan_kill_id = first_id + 1;
+        scan_kill    = make_kill(10, 61, 61, ErrAborted);
+      end
+      if (j == ProbeJob) probe_id = first_id;
+      if (j >= SweepFirst) begin
+        sweep_event[first_id]  = (j - SweepFirst) / 7;
+        sweep_offset[first_id] = (j - SweepFirst) % 7 - 3;
       end
       if (j == 9) begin
         // a kill for an older job of the same session leaves this one alone
@@ -1458,6 +1961,55 @@ module tb_mme_intref;
     foreach (state_cycles[name]) begin
       $display("intref: throughput job, %s %0.1f cycles per SB", name,
                real'(state_cycles[name]) / real'(measure_accepts.size() - 1));
+    end
+    $display("intref: blocks with K1 = K0 %0d, block positions outside the range %0d",
+             block_same, block_clipped);
+    $display("intref: results of code K0 %0d, K1 %0d, code A or B inside a block square %0d",
+             region_k0, region_k1, block_tie);
+    if (block_same == 0) fail("no block had K1 = K0");
+    if (block_clipped == 0) fail("no block square was clipped by the range");
+    if (region_k0 == 0 || region_k1 == 0) fail("region codes K0 and K1 not both reached");
+    if (block_tie == 0) fail("no block vector tied with a vector of A or Bq");
+    $display("intref: block wait over %0d SBs, total %0d cycles, maximum %0d, mean %0.1f",
+             wait_count, wait_total, wait_max, real'(wait_total) / real'(wait_count));
+    foreach (wait_report[k]) $display("%s", wait_report[k]);
+    $display("intref: copies stopped by copy_abort %0d, longest kill to part_done in a copy %0d cycles",
+             copy_aborts, release_max);
+    foreach (sweep_event[sweep_id]) begin
+      int predicted;
+      int offset;
+      string outcome;
+      predicted = token_in_cycle[sweep_id] + probe_offset[sweep_event[sweep_id]];
+      if (!kill_cycle.exists(sweep_id)) fail($sformatf("sweep token %0d was not killed", sweep_id));
+      offset = kill_cycle[sweep_id] - predicted;
+      if (offset != sweep_offset[sweep_id]) begin
+        fail($sformatf("sweep token %0d killed at %0d from %s, planned %0d", sweep_id, offset,
+                       event_names[sweep_event[sweep_id]], sweep_offset[sweep_id]));
+      end
+      if (sweep_event[sweep_id] == 0 && (sweep_offset[sweep_id] < 0) == copy_accept_cycle.exists(sweep_id)) begin
+        fail($sformatf("sweep token %0d: copy request %0s", sweep_id,
+                       copy_accept_cycle.exists(sweep_id) ? "accepted after the kill" : "not accepted"));
+      end
+      if (sweep_event[sweep_id] == 1 && sweep_offset[sweep_id] >= -2 && ab_done_cycle[sweep_id] != predicted) begin
+        fail($sformatf("sweep token %0d: copy_ab_done moved", sweep_id));
+      end
+      if (sweep_event[sweep_id] == 2 && sweep_offset[sweep_id] >= -2 && block_done_cycle[sweep_id] != predicted) begin
+        fail($sformatf("sweep token %0d: copy_block_done moved", sweep_id));
+      end
+      if (sweep_event[sweep_id] == 2 && sweep_offset[sweep_id] >= 0 && abort_cycles.exists(sweep_id)) begin
+        fail($sformatf("sweep token %0d: copy_abort after copy_block_done", sweep_id));
+      end
+      if (copy_accept_cycle.exists(sweep_id)) begin
+        outcome = $sformatf({"accepted, copy_abort %0d cycles, copy_ab_done %0d and ",
+                             "copy_block_done %0d cycles after the kill"},
+                            abort_cycles.exists(sweep_id) ? abort_cycles[sweep_id] : 0,
+                            ab_done_cycle[sweep_id] - kill_cycle[sweep_id], block_done_cycle[sweep_id] - kill_cycle[sweep_id]);
+      end else begin
+        outcome = "no copy request";
+      end
+      $display("intref: kill at %s %0d: %s, part_done %0d cycles after the kill",
+               event_names[sweep_event[sweep_id]], sweep_offset[sweep_id], outcome,
+               part_done_at[sweep_id] - kill_cycle[sweep_id]);
     end
     foreach (kill_phase[name]) $display("intref: kills landing in %s: %0d", name, kill_phase[name]);
     foreach (required_phases[k]) begin

@@ -80,7 +80,7 @@ proved equivalent while listed so, or survives while waived.
 | 2 | common | rtl/common/mme_ctrl_pkg.sv:109 | control | `if (kill_valid && kill_hits(kill, token.job.session, token.job.job_seq)) begin` | `if (kill_valid \|\| kill_hits(kill, token.job.session, token.job.job_seq)) begin` | test-common | killed by a new test |
 | 3 | desc | rtl/desc/mme_desc.sv:195 | datapath | `found   = 1'b0;` | `found   = 1'b1;` | test-desc | killed |
 | 4 | frac | rtl/frac/mme_frac_window.sv:306 | datapath | `load_q[s].block_x <= load_q[s-1].block_x;` | `load_q[s].block_x <= load_q[s+1].block_x;` | test-frac | waived, see section 5 |
-| 6 | intref | rtl/intref/mme_intref.sv:282 | control | `state_d = emit_ready ? StIdle : StHandoff;` | `state_d = emit_ready ? StHandoff : StIdle;` | test-intref | killed |
+| 6 | intref | rtl/intref/mme_intref.sv:312 | control | `state_d = emit_ready ? StIdle : StHandoff;` | `state_d = emit_ready ? StHandoff : StIdle;` | test-intref | killed |
 | 7 | refcache | rtl/refcache/mme_refcache.sv:161 | datapath | `if (PartitionW'(part) == assigned) begin` | `if (PartitionW'(part) != assigned) begin` | test-refcache | killed by a new test |
 | 8 | regs | rtl/regs/mme_regs.sv:440 | datapath | `perf_sb_q     <= perf_sb_q + 32'(perf_sb_i);` | `perf_sb_q     <= perf_sb_q - 32'(perf_sb_i);` | test-regs | killed |
 | 9 | result | rtl/result/mme_result.sv:139 | control | `assign part_we               = part_fire && (part_idx_q[1:0] == 2'd3 \|\| part_last);` | `assign part_we               = part_fire && (part_idx_q[1:0] != 2'd3 \|\| part_last);` | test-result | killed |
@@ -91,7 +91,7 @@ proved equivalent while listed so, or survives while waived.
 | 14 | desc | rtl/desc/mme_desc_issue.sv:249 | datapath | `iss_accepted_q <= iss_accepted_q + QuantumW'(1);` | `iss_accepted_q <= iss_accepted_q - QuantumW'(1);` | test-desc | killed |
 | 15 | frac | rtl/frac/mme_frac.sv:193 | control | `assign out_tok_valid_o = (bank_state_q[out_ptr_q] == BankDone);` | `assign out_tok_valid_o = (bank_state_q[out_ptr_q] != BankDone);` | test-frac | killed |
 | 16 | interp | rtl/interp/mme_interp_lane.sv:134 | datapath | `assign rsp_o.tag   = control_q[Latency-1].tag;` | `assign rsp_o.tag   = control_q[Latency+1].tag;` | test-interp | killed |
-| 17 | intref | rtl/intref/mme_intref.sv:314 | datapath | `part_released_q <= 1'b1;` | `part_released_q <= 1'b0;` | test-intref | killed |
+| 17 | intref | rtl/intref/mme_intref.sv:343 | datapath | `part_released_q <= 1'b1;` | `part_released_q <= 1'b0;` | test-intref | killed |
 | 18 | refcache | rtl/refcache/mme_refcache_copy.sv:62 | datapath | `assign sb_col = coord_t'({copy_req_i.sb_x, 6'b0}) - coord_t'(RegionMargin);` | `assign sb_col = coord_t'({copy_req_i.sb_x, 6'b0}) + coord_t'(RegionMargin);` | test-refcache | killed |
 | 19 | regs | rtl/regs/mme_regs.sv:407 | datapath | `pslverr_q <= !mapped \|\| (write_q && write_error);` | `pslverr_q <= !mapped && (write_q && write_error);` | test-regs | killed |
 | 20 | result | rtl/result/mme_result.sv:138 | control | `assign part_last             = part_idx_q == PartIdxW'(NumParts - 1);` | `assign part_last             = part_idx_q == PartIdxW'(NumParts + 1);` | test-result | killed |
@@ -102,7 +102,7 @@ proved equivalent while listed so, or survives while waived.
 | 25 | desc | rtl/desc/mme_desc_fetch.sv:208 | datapath | `assign row_bytes = bd10 ? {width_field[14:0], 1'b0} : width_field;` | `assign row_bytes = bd10 ? width_field : {width_field[14:0], 1'b0};` | test-desc | killed |
 | 26 | frac | rtl/frac/mme_frac.sv:382 | control | `end else if (drain_read && (out_ptr_q == 1'(b))) begin` | `end else if (drain_read && (out_ptr_q != 1'(b))) begin` | test-frac | killed |
 | 27 | interp | rtl/interp/mme_interp_lane.sv:61 | control | `if (valid_q[s-1]) begin` | `if (valid_q[s+1]) begin` | test-interp | killed |
-| 28 | intref | rtl/intref/mme_intref.sv:347 | control | `if (column_last && row_last) begin` | `if (column_last \|\| row_last) begin` | test-intref | killed |
+| 28 | intref | rtl/intref/mme_intref_count.sv:125 | control | `if (column_last && row_last) begin` | `if (column_last \|\| row_last) begin` | test-intref | killed |
 | 29 | refcache | rtl/refcache/mme_refcache_fill.sv:327 | control | `unit_total_q <= UnitCntW'(unit_last - unit_first + StripW'(1));` | `unit_total_q <= UnitCntW'(unit_last + unit_first + StripW'(1));` | test-refcache | killed |
 | 30 | regs | rtl/regs/mme_regs.sv:496 | control | `cfg_q[s].windows[win].read_en           <= wdata_q[8];` | `cfg_q[s].windows[win].read_en           <= wdata_q[9];` | test-regs | killed by a new test |
 | 31 | axi_port | rtl/axi_port/mme_axi_fault.sv:130 | datapath | `) \|\| ((source_fault_i[j].job_seq == source_fault_i[k].job_seq) && (j < k)))) begin` | `) \|\| ((source_fault_i[j].job_seq == source_fault_i[k].job_seq) \|\| (j < k)))) begin` | test-axi_port | killed by a new test |
