@@ -194,7 +194,6 @@ module mme_intref
       .block_last_o   (block_last)
   );
 
-
   // ==========================================================================
   // Region slots
   // ==========================================================================
@@ -391,7 +390,7 @@ module mme_intref
       .center_a_i     (center_a_q),
       .center_b_i     (center_b_q),
       .blocks_i       (blocks_q),
-      .load_blocks_i  (state_q == StCopy),
+      .load_blocks_i  (copy_fire),
       .issue_check_i  (issue_check),
       .issue_search_i (issue_search),
       .issue_block_i  (issue_block),

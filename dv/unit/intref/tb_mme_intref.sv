@@ -1545,10 +1545,10 @@ module tb_mme_intref;
         if (out_part != expected[beats_id].results[beat_index]) begin
           fail($sformatf({"token %0d partition %0d: got v%0d r%0d (%0d,%0d) sad %0d, ",
                           "expected v%0d r%0d (%0d,%0d) sad %0d"},
-                         beats_id, beat_index, out_part.valid, out_part.region,
+                         beats_id, beat_index, out_part.valid, int'(out_part.region),
                          int'($signed(out_part.mv.x)), int'($signed(out_part.mv.y)), out_part.sad,
                          expected[beats_id].results[beat_index].valid,
-                         expected[beats_id].results[beat_index].region,
+                         int'(expected[beats_id].results[beat_index].region),
                          int'($signed(expected[beats_id].results[beat_index].mv.x)),
                          int'($signed(expected[beats_id].results[beat_index].mv.y)),
                          expected[beats_id].results[beat_index].sad));
