@@ -1608,13 +1608,11 @@ module tb_mme_intref;
           wait_total += block_wait;
           wait_count++;
           if (block_wait > wait_max) wait_max = block_wait;
-          if (e.job inside {CornerJob, 16, WaitKillJob}) begin
-            wait_report.push_back($sformatf(
-                "intref: job %0d SB (%0d,%0d) range %0dx%0d, A (%0d,%0d), search reads %0d, block wait %0d",
-                e.job, int'(want.sb_x), int'(want.sb_y), world.jobs[e.job].range_x,
-                world.jobs[e.job].range_y, expected[e.id].ax, expected[e.id].ay,
-                last_search_read[e.id] - ab_done_cycle[e.id], block_wait));
-          end
+          wait_report.push_back($sformatf(
+              "intref: job %0d SB (%0d,%0d) range %0dx%0d, A (%0d,%0d), last search read %0d after copy_ab_done, block wait %0d",
+              e.job, int'(want.sb_x), int'(want.sb_y), world.jobs[e.job].range_x,
+              world.jobs[e.job].range_y, expected[e.id].ax, expected[e.id].ay,
+              last_search_read[e.id] - ab_done_cycle[e.id], block_wait));
           beats_left = Parts;
           beat_index = 0;
           beats_id   = e.id;

@@ -80,7 +80,7 @@ proved equivalent while listed so, or survives while waived.
 | 2 | common | rtl/common/mme_ctrl_pkg.sv:109 | control | `if (kill_valid && kill_hits(kill, token.job.session, token.job.job_seq)) begin` | `if (kill_valid \|\| kill_hits(kill, token.job.session, token.job.job_seq)) begin` | test-common | killed by a new test |
 | 3 | desc | rtl/desc/mme_desc.sv:195 | datapath | `found   = 1'b0;` | `found   = 1'b1;` | test-desc | killed |
 | 4 | frac | rtl/frac/mme_frac_window.sv:306 | datapath | `load_q[s].block_x <= load_q[s-1].block_x;` | `load_q[s].block_x <= load_q[s+1].block_x;` | test-frac | waived, see section 5 |
-| 6 | intref | rtl/intref/mme_intref.sv:312 | control | `state_d = emit_ready ? StIdle : StHandoff;` | `state_d = emit_ready ? StHandoff : StIdle;` | test-intref | killed |
+| 6 | intref | rtl/intref/mme_intref.sv:311 | control | `state_d = emit_ready ? StIdle : StHandoff;` | `state_d = emit_ready ? StHandoff : StIdle;` | test-intref | killed |
 | 7 | refcache | rtl/refcache/mme_refcache.sv:161 | datapath | `if (PartitionW'(part) == assigned) begin` | `if (PartitionW'(part) != assigned) begin` | test-refcache | killed by a new test |
 | 8 | regs | rtl/regs/mme_regs.sv:440 | datapath | `perf_sb_q     <= perf_sb_q + 32'(perf_sb_i);` | `perf_sb_q     <= perf_sb_q - 32'(perf_sb_i);` | test-regs | killed |
 | 9 | result | rtl/result/mme_result.sv:139 | control | `assign part_we               = part_fire && (part_idx_q[1:0] == 2'd3 \|\| part_last);` | `assign part_we               = part_fire && (part_idx_q[1:0] != 2'd3 \|\| part_last);` | test-result | killed |
@@ -91,7 +91,7 @@ proved equivalent while listed so, or survives while waived.
 | 14 | desc | rtl/desc/mme_desc_issue.sv:249 | datapath | `iss_accepted_q <= iss_accepted_q + QuantumW'(1);` | `iss_accepted_q <= iss_accepted_q - QuantumW'(1);` | test-desc | killed |
 | 15 | frac | rtl/frac/mme_frac.sv:193 | control | `assign out_tok_valid_o = (bank_state_q[out_ptr_q] == BankDone);` | `assign out_tok_valid_o = (bank_state_q[out_ptr_q] != BankDone);` | test-frac | killed |
 | 16 | interp | rtl/interp/mme_interp_lane.sv:134 | datapath | `assign rsp_o.tag   = control_q[Latency-1].tag;` | `assign rsp_o.tag   = control_q[Latency+1].tag;` | test-interp | killed |
-| 17 | intref | rtl/intref/mme_intref.sv:343 | datapath | `part_released_q <= 1'b1;` | `part_released_q <= 1'b0;` | test-intref | killed |
+| 17 | intref | rtl/intref/mme_intref.sv:342 | datapath | `part_released_q <= 1'b1;` | `part_released_q <= 1'b0;` | test-intref | killed |
 | 18 | refcache | rtl/refcache/mme_refcache_copy.sv:62 | datapath | `assign sb_col = coord_t'({copy_req_i.sb_x, 6'b0}) - coord_t'(RegionMargin);` | `assign sb_col = coord_t'({copy_req_i.sb_x, 6'b0}) + coord_t'(RegionMargin);` | test-refcache | killed |
 | 19 | regs | rtl/regs/mme_regs.sv:407 | datapath | `pslverr_q <= !mapped \|\| (write_q && write_error);` | `pslverr_q <= !mapped && (write_q && write_error);` | test-regs | killed |
 | 20 | result | rtl/result/mme_result.sv:138 | control | `assign part_last             = part_idx_q == PartIdxW'(NumParts - 1);` | `assign part_last             = part_idx_q == PartIdxW'(NumParts + 1);` | test-result | killed |
