@@ -1121,8 +1121,8 @@ module tb_mme_intref;
   // at random outside the measured jobs) and copy_block_done BlockCopy
   // cycles after it. The last read of a phase comes 3 cycles before its
   // pulse. copy_abort while reads remain stops the copy at once and gives the
-  // pulses still owed in one cycle 1 to 3 cycles later, and it is ignored
-  // while no read remains.
+  // pulses still owed 1 to 3 cycles later, both in one cycle when it stops
+  // the reads of A and Bq, and it is ignored after the last block read.
   copy_req_t copy_held;
   int        copy_id;
   int        copy_job;
@@ -1155,17 +1155,17 @@ module tb_mme_intref;
         copy_job      = current_job;
         copy_ab_at    = copy_now + CopyCycles + (fixed ? 0 : rand_range(0, 30));
         copy_block_at = copy_ab_at + BlockCopy;
-      end else if (copy_busy && copy_abort && !copy_stopped) begin
+      end else if (copy_busy && copy_abort && !copy_stopped && copy_now <= copy_block_at - 3) begin
+        int stop;
+        stop = copy_now + rand_range(1, 3);
         if (!copy_ab_sent && copy_now <= copy_ab_at - 3) begin
-          copy_ab_at    = copy_now + rand_range(1, 3);
-          copy_block_at = copy_ab_at;
-          copy_stopped  = 1'b1;
-          copy_aborts++;
-        end else if (copy_ab_sent && copy_now > copy_ab_at && copy_now <= copy_block_at - 3) begin
-          copy_block_at = copy_now + rand_range(1, 3);
-          copy_stopped  = 1'b1;
-          copy_aborts++;
+          copy_ab_at    = stop;
+          copy_block_at = stop;
+        end else begin
+          copy_block_at = (!copy_ab_sent && stop < copy_ab_at) ? copy_ab_at : stop;
         end
+        copy_stopped = 1'b1;
+        copy_aborts++;
       end
       copy_ab_done    <= copy_busy && !copy_ab_sent && copy_now + 1 == copy_ab_at;
       copy_block_done <= copy_busy && copy_now + 1 == copy_block_at;
