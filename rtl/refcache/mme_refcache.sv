@@ -40,7 +40,9 @@ module mme_refcache
     input  logic      copy_req_valid_i,
     output logic      copy_req_ready_o,
     input  copy_req_t copy_req_i,
-    output logic      copy_done_o,
+    output logic      copy_ab_done_o,
+    output logic      copy_block_done_o,
+    input  logic      copy_abort_i,
 
     input logic                  part_done_valid_i,
     input logic [PartitionW-1:0] part_done_i,
@@ -303,7 +305,7 @@ module mme_refcache
   logic       [     PartRowW-1:0]                 rd_row;
   logic       [   RingStrips-1:0]                 rd_mask;
   strip_row_t [NumPartitions-1:0][RingStrips-1:0] rd_data;
-  logic                                           copy_done;
+  logic                                           copy_block_done;
   logic       [   PartitionW-1:0]                 copy_part;
 
   for (genvar part = 0; part < NumPartitions; part++) begin : g_part
@@ -316,33 +318,33 @@ module mme_refcache
     end
 
     mme_refcache_part u_part (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .invalidate_i  (claim_new && (assigned == PartitionW'(part))),
-        .check_valid_i (check_valid[part]),
-        .check_i       (check),
-        .todo_o        (todo[part]),
-        .free_o        (free[part]),
-        .claim_valid_i (claim_valid[part]),
-        .claim_mask_i  (claim_mask),
-        .issue_valid_i (issue_valid[part]),
-        .issue_mask_i  (issue_mask),
-        .filled_valid_i(filled_valid[part]),
-        .filled_mask_i (filled_mask),
-        .beat_write_i  (beat_write && beat_valid[part]),
-        .beat_row_i    (beat_row),
-        .beat_lane_i   (lanes),
-        .copy_done_i   (copy_done && (copy_part == PartitionW'(part))),
-        .part_done_i   (part_done_valid_i && (part_done_i == PartitionW'(part))),
-        .win_valid_i   (win_valid_q && (win_q.partition == PartitionW'(part))),
-        .win_i         (win_q),
-        .win_ok_o      (win_ok[part]),
-        .ctx_o         (ctx[part]),
-        .rd_valid_i    (rd_valid[part]),
-        .rd_row_i      (rd_row),
-        .rd_mask_i     (rd_mask),
-        .rd_data_o     (rd_data[part]),
-        .busy_o        (part_busy[part])
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .invalidate_i     (claim_new && (assigned == PartitionW'(part))),
+        .check_valid_i    (check_valid[part]),
+        .check_i          (check),
+        .todo_o           (todo[part]),
+        .free_o           (free[part]),
+        .claim_valid_i    (claim_valid[part]),
+        .claim_mask_i     (claim_mask),
+        .issue_valid_i    (issue_valid[part]),
+        .issue_mask_i     (issue_mask),
+        .filled_valid_i   (filled_valid[part]),
+        .filled_mask_i    (filled_mask),
+        .beat_write_i     (beat_write && beat_valid[part]),
+        .beat_row_i       (beat_row),
+        .beat_lane_i      (lanes),
+        .copy_block_done_i(copy_block_done && (copy_part == PartitionW'(part))),
+        .part_done_i      (part_done_valid_i && (part_done_i == PartitionW'(part))),
+        .win_valid_i      (win_valid_q && (win_q.partition == PartitionW'(part))),
+        .win_i            (win_q),
+        .win_ok_o         (win_ok[part]),
+        .ctx_o            (ctx[part]),
+        .rd_valid_i       (rd_valid[part]),
+        .rd_row_i         (rd_row),
+        .rd_mask_i        (rd_mask),
+        .rd_data_o        (rd_data[part]),
+        .busy_o           (part_busy[part])
     );
   end
 
@@ -361,7 +363,7 @@ module mme_refcache
   assign cand_req.partition = cand_rd_i.partition;
   assign cand_req.x         = cand_rd_i.x;
   assign cand_req.y         = cand_rd_i.y;
-  assign cand_req.narrow    = 1'b0;
+  assign cand_req.span      = SpanRegion;
   assign cand_req.last_col  = cand_ctx.last_col;
   assign cand_req.last_row  = cand_ctx.last_row;
   assign cand_req.base_row  = cand_ctx.base_row;
@@ -390,55 +392,100 @@ module mme_refcache
   region_sel_e                  region_wr_region;
   logic        [RegionRowW-1:0] region_wr_row;
   read_row_t                    region_wr_data;
+  logic                         block_wr_valid;
+  logic                         block_wr_slot;
+  logic        [           1:0] block_wr_bank;
+  logic        [BlockAddrW-1:0] block_wr_addr;
+  block_word_t                  block_wr_data;
 
   mme_refcache_copy u_copy (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .copy_req_valid_i(copy_req_valid_i),
-      .copy_req_ready_o(copy_req_ready_o),
-      .copy_req_i      (copy_req_i),
-      .copy_done_o     (copy_done),
-      .done_part_o     (copy_part),
-      .rd_valid_o      (copy_rd_valid),
-      .rd_o            (copy_rd),
-      .rd_grant_i      (!cand_rd_valid_i),
-      .rd_data_i       (read_data),
-      .wr_valid_o      (region_wr_valid),
-      .wr_slot_o       (region_wr_slot),
-      .wr_region_o     (region_wr_region),
-      .wr_row_o        (region_wr_row),
-      .wr_data_o       (region_wr_data)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .copy_req_valid_i (copy_req_valid_i),
+      .copy_req_ready_o (copy_req_ready_o),
+      .copy_req_i       (copy_req_i),
+      .copy_abort_i     (copy_abort_i),
+      .copy_ab_done_o   (copy_ab_done_o),
+      .copy_block_done_o(copy_block_done),
+      .done_part_o      (copy_part),
+      .rd_valid_o       (copy_rd_valid),
+      .rd_o             (copy_rd),
+      .rd_grant_i       (!cand_rd_valid_i),
+      .rd_data_i        (read_data),
+      .wr_valid_o       (region_wr_valid),
+      .wr_slot_o        (region_wr_slot),
+      .wr_region_o      (region_wr_region),
+      .wr_row_o         (region_wr_row),
+      .wr_data_o        (region_wr_data),
+      .block_wr_valid_o (block_wr_valid),
+      .block_wr_slot_o  (block_wr_slot),
+      .block_wr_bank_o  (block_wr_bank),
+      .block_wr_addr_o  (block_wr_addr),
+      .block_wr_data_o  (block_wr_data)
   );
 
-  assign copy_done_o = copy_done;
+  assign copy_block_done_o = copy_block_done;
 
   mme_refcache_region u_region (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .wr_valid_i (region_wr_valid),
-      .wr_slot_i  (region_wr_slot),
-      .wr_region_i(region_wr_region),
-      .wr_row_i   (region_wr_row),
-      .wr_data_i  (region_wr_data),
-      .a_valid_i  (reg_a_rd_valid_i),
-      .a_i        (reg_a_rd_i),
-      .a_data_o   (reg_a_rd_data_o),
-      .b_valid_i  (reg_b_rd_valid_i),
-      .b_i        (reg_b_rd_i),
-      .b_data_o   (reg_b_rd_data_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .wr_valid_i      (region_wr_valid),
+      .wr_slot_i       (region_wr_slot),
+      .wr_region_i     (region_wr_region),
+      .wr_row_i        (region_wr_row),
+      .wr_data_i       (region_wr_data),
+      .block_wr_valid_i(block_wr_valid),
+      .block_wr_slot_i (block_wr_slot),
+      .block_wr_bank_i (block_wr_bank),
+      .block_wr_addr_i (block_wr_addr),
+      .block_wr_data_i (block_wr_data),
+      .a_valid_i       (reg_a_rd_valid_i),
+      .a_i             (reg_a_rd_i),
+      .a_data_o        (reg_a_rd_data_o),
+      .b_valid_i       (reg_b_rd_valid_i),
+      .b_i             (reg_b_rd_i),
+      .b_data_o        (reg_b_rd_data_o)
   );
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
-  logic [NumPartitions-1:0] in_use_empty;
+  logic [NumPartitions-1:0]                in_use_empty;
+  logic [NumPartitions-1:0][UseCountW-1:0] copied_q;
+  logic [NumPartitions-1:0]                release_ok;
+  logic [NumPartitions-1:0]                settled_ok;
+
+  // Each SB token is released once, by its copy_block_done or else by its
+  // part_done. copied_q counts the copies whose part_done is still to come.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copied_q <= '0;
+    end else begin
+      for (int part = 0; part < NumPartitions; part++) begin
+        logic copied;
+        logic done;
+        logic absorbed;
+        copied   = copy_block_done && (copy_part == PartitionW'(part));
+        done     = part_done_valid_i && (part_done_i == PartitionW'(part));
+        absorbed = done && (copied || (copied_q[part] != '0));
+        copied_q[part] <= copied_q[part] + UseCountW'(copied) - UseCountW'(absorbed);
+      end
+    end
+  end
 
   always_comb begin
     for (int part = 0; part < NumPartitions; part++) begin
       in_use_empty[part] = (in_use_q[part] == '0);
+      release_ok[part]   = !(copy_block_done && (copy_part == PartitionW'(part))) ||
+                           (copied_q[part] < in_use_q[part]);
+      settled_ok[part] = !in_use_empty[part] || (copied_q[part] == '0);
     end
   end
+
+  logic copy_granted;
+
+  assign copy_granted = copy_rd_valid && !cand_rd_valid_i;
 
   // a held token may only change by a kill
   // verilog_format: off
@@ -448,6 +495,11 @@ module mme_refcache
   `MME_ASSERT(a_part_done_balanced, !part_done_valid_i || !in_use_empty[part_done_i], clk_i, rst_ni)
   `MME_ASSERT(a_cand_in_window, !cand_rd_valid_i || ((rd_mask & ~cand_ctx.window_mask) == '0),
               clk_i, rst_ni)
+  `MME_ASSERT(a_copy_in_window,
+              !copy_granted || ((rd_mask & ~ctx[copy_rd.partition].window_mask) == '0), clk_i,
+              rst_ni)
+  `MME_ASSERT(a_release_once, &release_ok, clk_i, rst_ni)
+  `MME_ASSERT(a_release_settled, &settled_ok, clk_i, rst_ni)
   `MME_ASSERT(a_claim_idle, !claim_new || (eligible[assigned] && !resident), clk_i, rst_ni)
   `MME_ASSERT_KNOWN(a_out_valid_known, out_tok_valid_o, clk_i, rst_ni)
   `MME_ASSERT_KNOWN(a_win_ready_known, win_ready_o, clk_i, rst_ni)

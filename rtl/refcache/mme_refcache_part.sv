@@ -28,7 +28,7 @@ module mme_refcache_part
     input logic       [PartRowW-1:0] beat_row_i,
     input beat_lane_t [         1:0] beat_lane_i,
 
-    input logic copy_done_i,
+    input logic copy_block_done_i,
     input logic part_done_i,
 
     input  logic      win_valid_i,
@@ -68,15 +68,16 @@ module mme_refcache_part
   // Releases
   // ==========================================================================
 
-  // A copy_done releases its SB early. The part_done of an SB that already
-  // copied is then absorbed, so each SB is released once and in order.
+  // A copy_block_done releases its SB before the SB leaves refinement. The
+  // part_done of an SB that already copied is then absorbed, so each SB is
+  // released once and in order.
   logic       [           4:0] ahead_sum;
   logic                        absorb;
   logic                        release_now;
 
-  assign ahead_sum   = 5'(ahead_q) + 5'(copy_done_i);
+  assign ahead_sum   = 5'(ahead_q) + 5'(copy_block_done_i);
   assign absorb      = part_done_i && (ahead_sum != '0);
-  assign release_now = copy_done_i || (part_done_i && (ahead_sum == '0));
+  assign release_now = copy_block_done_i || (part_done_i && (ahead_sum == '0));
 
   logic [RingStrips-1:0] released;
   logic [RingStrips-1:0] free_now;

@@ -41,6 +41,20 @@ package mme_refcache_pkg;
   localparam int unsigned HalfDepth = RegionGroups + 2 * QuadGroups;
   localparam int unsigned HalfWordW = HalfCols * SampleW;
 
+  // block banks: a word is one region row of the four blocks of a block row
+  localparam int unsigned BlockCols = 4;
+  localparam int unsigned BlockColW = $clog2(BlockCols);
+  localparam int unsigned BlockRowW = BlockW - BlockColW;
+  localparam int unsigned BlockRegionRowW = $clog2(BlockRegionSize);
+  localparam int unsigned BlockGroups = (BlockRegionSize + PortRows - 1) / PortRows;
+  localparam int unsigned BlockGroupW = $clog2(BlockGroups);
+  localparam int unsigned BlockAddrW = 1 + BlockRowW + BlockGroupW;
+  localparam int unsigned BlockDepth = 1 << BlockAddrW;
+  localparam int unsigned BlockWordW = BlockCols * BlockRegionSize * SampleW;
+  localparam int unsigned BlockRowMax = BlockRegionSize - PortRows;
+  localparam int unsigned BlockScanFirst = BlockMargin - BlockRadius;
+  localparam int unsigned BlockScanCols = SbSize / BlockCols + 2 * BlockRadius;
+
   // ==========================================================================
   // Types
   // ==========================================================================
@@ -48,6 +62,8 @@ package mme_refcache_pkg;
   typedef logic [StripCols-1:0][StoreW-1:0] strip_row_t;
   typedef logic [ReadLen-1:0][SampleW-1:0] read_row_t;
   typedef logic [HalfCols-1:0][SampleW-1:0] half_row_t;
+  typedef logic [BlockRegionSize-1:0][SampleW-1:0] block_row_t;
+  typedef block_row_t [BlockCols-1:0] block_word_t;
   typedef logic signed [FrameCoordW-1:0] coord_t;
   typedef logic signed [StripW:0] strip_t;
 
@@ -102,13 +118,19 @@ package mme_refcache_pkg;
     strip_row_t           data;
   } beat_lane_t;
 
-  // narrow reads the 48 columns of a quadrant region, so that no strip past
-  // the window is enabled while a spare strip fills
+  // Copy reads cover only the columns of their region, so that no strip past
+  // the window is enabled while a spare strip fills.
+  typedef enum logic [1:0] {
+    SpanRegion = 2'd0,
+    SpanQuad   = 2'd1,
+    SpanBlock  = 2'd2
+  } read_span_e;
+
   typedef struct packed {
     logic [PartitionW-1:0] partition;
     coord_t                x;
     coord_t                y;
-    logic                  narrow;
+    read_span_e            span;
     logic [LastColW-1:0]   last_col;
     logic [LastRowW-1:0]   last_row;
     coord_t                base_row;

@@ -39,7 +39,14 @@ module mme_refcache_read
 
   assign last_col = coord_t'({2'b00, req_i.last_col});
   assign last_row = coord_t'({2'b00, req_i.last_row});
-  assign x_end    = req_i.x + coord_t'(req_i.narrow ? QuadReadLen - 1 : ReadLen - 1);
+
+  always_comb begin
+    case (req_i.span)
+      SpanQuad:  x_end = req_i.x + coord_t'(QuadReadLen - 1);
+      SpanBlock: x_end = req_i.x + coord_t'(BlockRegionSize - 1);
+      default:   x_end = req_i.x + coord_t'(ReadLen - 1);
+    endcase
+  end
 
   always_comb begin
     if (req_i.y < 0) begin

@@ -17,6 +17,12 @@ module mme_refcache_region
     input logic        [RegionRowW-1:0] wr_row_i,
     input read_row_t                    wr_data_i,
 
+    input logic                         block_wr_valid_i,
+    input logic                         block_wr_slot_i,
+    input logic        [           1:0] block_wr_bank_i,
+    input logic        [BlockAddrW-1:0] block_wr_addr_i,
+    input block_word_t                  block_wr_data_i,
+
     input  logic           a_valid_i,
     input  region_rd_req_t a_i,
     output region_rows_t   a_data_o,
@@ -29,12 +35,22 @@ module mme_refcache_region
   localparam int unsigned HalfAddrW = $clog2(HalfDepth);
   localparam int unsigned GroupW = RegionRowW - 1;
 
-  typedef enum logic [1:0] {
-    FormA     = 2'd0,
-    FormLeft  = 2'd1,
-    FormRight = 2'd2,
-    FormPair  = 2'd3
+  typedef enum logic [2:0] {
+    FormA     = 3'd0,
+    FormLeft  = 3'd1,
+    FormRight = 3'd2,
+    FormPair  = 3'd3,
+    FormK     = 3'd4,
+    FormKRow  = 3'd5
   } form_e;
+
+  function automatic logic block_region(region_sel_e region);
+    return (region == RegionK) || (region == RegionKRow);
+  endfunction
+
+  function automatic logic block_form(form_e form);
+    return (form == FormK) || (form == FormKRow);
+  endfunction
 
   // Region A takes words 0 to 19 of both halves. B0 and B2 sit in the left
   // half and B1 and B3 in the right half at the same words, so a pair read
@@ -59,7 +75,11 @@ module mme_refcache_region
   endfunction
 
   function automatic form_e read_form(region_rd_req_t request);
-    if (request.region == RegionA) begin
+    if (request.region == RegionK) begin
+      return FormK;
+    end else if (request.region == RegionKRow) begin
+      return FormKRow;
+    end else if (request.region == RegionA) begin
       return FormA;
     end else if (request.pair) begin
       return FormPair;
@@ -114,8 +134,8 @@ module mme_refcache_region
       logic        [ HalfAddrW-1:0] addr;
 
       assign write = wr_valid_i && (wr_slot_i == slot[0]) && (wr_row_i[1:0] == bank[1:0]);
-      assign read_a = a_valid_i && (a_i.slot == slot[0]);
-      assign read_b = b_valid_i && (b_i.slot == slot[0]);
+      assign read_a = a_valid_i && (a_i.slot == slot[0]) && !block_region(a_i.region);
+      assign read_b = b_valid_i && (b_i.slot == slot[0]) && !block_region(b_i.region);
       assign reader_region = read_a ? a_i.region : b_i.region;
       assign reader_row = read_a ? a_i.row : b_i.row;
       // bank k holds row r + ((k - r) mod 4) of the rows r .. r+3
@@ -155,40 +175,89 @@ module mme_refcache_region
   end
 
   // ==========================================================================
+  // Block banks: slot by region row mod 4
+  // ==========================================================================
+
+  block_word_t block_data[NumRegionSlots][PortRows];
+
+  for (genvar slot = 0; slot < NumRegionSlots; slot++) begin : g_block_slot
+    for (genvar bank = 0; bank < PortRows; bank++) begin : g_block_bank
+      logic                            write;
+      logic                            read_a;
+      logic                            read_b;
+      region_rd_req_t                  reader;
+      logic           [ BlockGroupW:0] read_group;
+      logic           [BlockAddrW-1:0] addr;
+
+      assign write = block_wr_valid_i && (block_wr_slot_i == slot[0]) &&
+                     (block_wr_bank_i == bank[1:0]);
+      assign read_a = a_valid_i && (a_i.slot == slot[0]) && block_region(a_i.region);
+      assign read_b = b_valid_i && (b_i.slot == slot[0]) && block_region(b_i.region);
+      assign reader = read_a ? a_i : b_i;
+      assign read_group = (BlockGroupW + 1)'((reader.row + RegionRowW'(PortRows - 1 - bank)) >> 2);
+      // verilog_format: off
+      assign addr = write ? block_wr_addr_i :
+                            {reader.second, reader.block[BlockW-1:BlockColW],
+                             read_group[BlockGroupW-1:0]};
+      // verilog_format: on
+
+      mme_ram_sp #(
+          .Depth(BlockDepth),
+          .Width(BlockWordW)
+      ) u_block (
+          .clk_i  (clk_i),
+          .req_i  (write || read_a || read_b),
+          .we_i   (write),
+          .addr_i (addr),
+          .wdata_i(block_wr_data_i),
+          .rdata_o(block_data[slot][bank])
+      );
+
+      `MME_ASSERT(a_block_no_read_while_write, !(write && (read_a || read_b)), clk_i, rst_ni)
+    end
+  end
+
+  // ==========================================================================
   // Row order and sample layout for each port
   // ==========================================================================
 
-  logic        a_slot_q;
-  logic  [1:0] a_phase_q;
-  form_e       a_form_q;
-  logic        a_valid_q;
-  logic        b_slot_q;
-  logic  [1:0] b_phase_q;
-  form_e       b_form_q;
-  logic        b_valid_q;
+  logic                  a_slot_q;
+  logic  [          1:0] a_phase_q;
+  form_e                 a_form_q;
+  logic  [BlockColW-1:0] a_column_q;
+  logic                  a_valid_q;
+  logic                  b_slot_q;
+  logic  [          1:0] b_phase_q;
+  form_e                 b_form_q;
+  logic  [BlockColW-1:0] b_column_q;
+  logic                  b_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      a_slot_q  <= 1'b0;
-      a_phase_q <= '0;
-      a_form_q  <= FormA;
-      a_valid_q <= 1'b0;
-      b_slot_q  <= 1'b0;
-      b_phase_q <= '0;
-      b_form_q  <= FormA;
-      b_valid_q <= 1'b0;
+      a_slot_q   <= 1'b0;
+      a_phase_q  <= '0;
+      a_form_q   <= FormA;
+      a_column_q <= '0;
+      a_valid_q  <= 1'b0;
+      b_slot_q   <= 1'b0;
+      b_phase_q  <= '0;
+      b_form_q   <= FormA;
+      b_column_q <= '0;
+      b_valid_q  <= 1'b0;
     end else begin
       a_valid_q <= a_valid_i;
       b_valid_q <= b_valid_i;
       if (a_valid_i) begin
-        a_slot_q  <= a_i.slot;
-        a_phase_q <= a_i.row[1:0];
-        a_form_q  <= read_form(a_i);
+        a_slot_q   <= a_i.slot;
+        a_phase_q  <= a_i.row[1:0];
+        a_form_q   <= read_form(a_i);
+        a_column_q <= a_i.block[BlockColW-1:0];
       end
       if (b_valid_i) begin
-        b_slot_q  <= b_i.slot;
-        b_phase_q <= b_i.row[1:0];
-        b_form_q  <= read_form(b_i);
+        b_slot_q   <= b_i.slot;
+        b_phase_q  <= b_i.row[1:0];
+        b_form_q   <= read_form(b_i);
+        b_column_q <= b_i.block[BlockColW-1:0];
       end
     end
   end
@@ -218,26 +287,55 @@ module mme_refcache_region
     return rows;
   endfunction
 
-  half_row_t [PortRows-1:0] a_left;
-  half_row_t [PortRows-1:0] a_right;
-  half_row_t [PortRows-1:0] b_left;
-  half_row_t [PortRows-1:0] b_right;
+  // RegionK puts the 26 columns of one block in lanes 0 to 25. RegionKRow
+  // puts columns 4 to 21 of block column bx in lanes 4 + 18 bx on, and the
+  // lanes left over take the nearest outer columns, which costs no select.
+  function automatic region_rows_t arrange_block(block_word_t [PortRows-1:0] words, form_e form,
+                                                 logic [BlockColW-1:0] column);
+    region_rows_t rows;
+    for (int offset = 0; offset < PortRows; offset++) begin
+      for (int lane = 0; lane < RegionSize; lane++) begin
+        if ((form == FormK) && (lane < BlockRegionSize)) begin
+          rows[offset][lane] = words[offset][column][lane];
+        end else if (lane < BlockScanFirst) begin
+          rows[offset][lane] = words[offset][0][lane];
+        end else if (lane >= BlockScanFirst + BlockCols * BlockScanCols) begin
+          rows[offset][lane] = words[offset][BlockCols-1][lane-(BlockCols-1)*BlockScanCols];
+        end else begin
+          rows[offset][lane] = words[offset][(lane-BlockScanFirst)/BlockScanCols]
+              [BlockScanFirst+(lane-BlockScanFirst)%BlockScanCols];
+        end
+      end
+    end
+    return rows;
+  endfunction
+
+  half_row_t   [PortRows-1:0] a_left;
+  half_row_t   [PortRows-1:0] a_right;
+  block_word_t [PortRows-1:0] a_block;
+  half_row_t   [PortRows-1:0] b_left;
+  half_row_t   [PortRows-1:0] b_right;
+  block_word_t [PortRows-1:0] b_block;
 
   always_comb begin
     for (int offset = 0; offset < PortRows; offset++) begin
       a_left[offset]  = left_data[a_slot_q][2'(a_phase_q+2'(offset))];
       a_right[offset] = right_data[a_slot_q][2'(a_phase_q+2'(offset))];
+      a_block[offset] = block_data[a_slot_q][2'(a_phase_q+2'(offset))];
       b_left[offset]  = left_data[b_slot_q][2'(b_phase_q+2'(offset))];
       b_right[offset] = right_data[b_slot_q][2'(b_phase_q+2'(offset))];
+      b_block[offset] = block_data[b_slot_q][2'(b_phase_q+2'(offset))];
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (a_valid_q) begin
-      a_data_o <= arrange(a_left, a_right, a_form_q);
+      a_data_o <= block_form(a_form_q) ? arrange_block(a_block, a_form_q, a_column_q) :
+          arrange(a_left, a_right, a_form_q);
     end
     if (b_valid_q) begin
-      b_data_o <= arrange(b_left, b_right, b_form_q);
+      b_data_o <= block_form(b_form_q) ? arrange_block(b_block, b_form_q, b_column_q) :
+          arrange(b_left, b_right, b_form_q);
     end
   end
 
@@ -253,5 +351,18 @@ module mme_refcache_region
               !(b_valid_i && b_i.pair) || (b_i.region == RegionB0) || (b_i.region == RegionB2),
               clk_i, rst_ni)
   `MME_ASSERT(a_write_region, !wr_valid_i || (wr_region_i <= RegionB3), clk_i, rst_ni)
+  `MME_ASSERT(a_block_row_a, !(a_valid_i && block_region(a_i.region
+              )) || (a_i.row <= RegionRowW'(BlockRowMax)), clk_i, rst_ni)
+  `MME_ASSERT(a_block_row_b, !(b_valid_i && block_region(b_i.region
+              )) || (b_i.row <= RegionRowW'(BlockRowMax)), clk_i, rst_ni)
+  `MME_ASSERT(a_block_row_start_a,
+              !(a_valid_i && (a_i.region == RegionKRow)) || (a_i.block[BlockColW-1:0] == '0),
+              clk_i, rst_ni)
+  `MME_ASSERT(a_block_row_start_b,
+              !(b_valid_i && (b_i.region == RegionKRow)) || (b_i.block[BlockColW-1:0] == '0),
+              clk_i, rst_ni)
+  `MME_ASSERT(a_block_write_row,
+              !block_wr_valid_i || (block_wr_addr_i[BlockGroupW-1:0] < BlockGroupW'(BlockGroups)),
+              clk_i, rst_ni)
 
 endmodule

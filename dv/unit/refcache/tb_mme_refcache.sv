@@ -34,6 +34,11 @@ module tb_mme_refcache;
 
   logic clk_i = 1'b0;
   logic rst_ni;
+  logic rst_start;
+  bit   mid_reset = 1'b0;
+
+  // the block reset of the mid-copy case comes from the refinement model
+  assign rst_ni = rst_start && !mid_reset;
 
   always #5 clk_i = ~clk_i;
 
@@ -60,7 +65,9 @@ module tb_mme_refcache;
   logic                             copy_req_valid_i;
   logic                             copy_req_ready_o;
   copy_req_t                        copy_req_i;
-  logic                             copy_done_o;
+  logic                             copy_ab_done_o;
+  logic                             copy_block_done_o;
+  logic                             copy_abort_i;
   logic                             part_done_valid_i;
   logic           [ PartitionW-1:0] part_done_i;
   logic                             reg_a_rd_valid_i;
@@ -96,7 +103,9 @@ module tb_mme_refcache;
       .copy_req_valid_i (copy_req_valid_i),
       .copy_req_ready_o (copy_req_ready_o),
       .copy_req_i       (copy_req_i),
-      .copy_done_o      (copy_done_o),
+      .copy_ab_done_o   (copy_ab_done_o),
+      .copy_block_done_o(copy_block_done_o),
+      .copy_abort_i     (copy_abort_i),
       .part_done_valid_i(part_done_valid_i),
       .part_done_i      (part_done_i),
       .reg_a_rd_valid_i (reg_a_rd_valid_i),
@@ -186,6 +195,10 @@ module tb_mme_refcache;
   int        back_to_back_first;
   int        lru_first;
   int        lru_token_first;
+  int        abort_first;
+  int        abort_token_first;
+  int        reset_first;
+  int        reset_token_first;
   bit        pipe_idle = 1'b0;
 
   function automatic void add_job(int session, int frame, bit search_en, bit slow, int fault_burst);
@@ -326,8 +339,22 @@ module tb_mme_refcache;
     // one-SB jobs sent one at a time, so every partition is free at each
     // choice and the victim is the least recently used one
     lru_token_first = tokens.size();
-    for (int index = lru_first; index < jobs.size(); index++) begin
+    for (int index = lru_first; index < abort_first; index++) begin
       tokens.push_back(make_token(index, 0, 1'b0));
+      tokens.push_back(make_token(index, 0, 1'b1));
+    end
+
+    // one SB for each directed copy_abort cycle, in order
+    abort_token_first = tokens.size();
+    for (int sb = 0; sb < jobs[abort_first].sb_cols * jobs[abort_first].sb_rows; sb++) begin
+      tokens.push_back(make_token(abort_first, sb, 1'b0));
+    end
+    tokens.push_back(make_token(abort_first, 0, 1'b1));
+
+    // a block reset in the copy of one SB, then the next job's SB, one at a time
+    reset_token_first = tokens.size();
+    for (int index = reset_first; index < jobs.size(); index++) begin
+      tokens.push_back(make_token(index, 6, 1'b0));
       tokens.push_back(make_token(index, 0, 1'b1));
     end
   endtask
@@ -381,7 +408,7 @@ module tb_mme_refcache;
     foreach (tokens[index]) begin
       sb_token_t token;
       token = tokens[index];
-      if (index >= lru_token_first) begin
+      if ((index >= lru_token_first && index < abort_token_first) || index >= reset_token_first) begin
         wait (pipe_idle);
         repeat (20) @(negedge clk_i);
       end
@@ -399,6 +426,7 @@ module tb_mme_refcache;
         end
         @(negedge clk_i);
       end
+      token_in_cycle[sb_key(token.job.session, token.job.job_seq, token.sb_x, token.sb_y)] = cycle;
       @(negedge clk_i);
       in_tok_valid_i = 1'b0;
       tokens_sent++;
@@ -481,7 +509,10 @@ module tb_mme_refcache;
         if (token.kind == TokSb && token.job.search_en && !token.kill) begin
           int part;
           part = token.partition;
-          if (tokens_seen >= lru_token_first) check_replacement(token);
+          if (tokens_seen >= lru_token_first && tokens_seen < abort_token_first) begin
+            check_replacement(token);
+          end
+          sb_part[sb_key(token.job.session, token.job.job_seq, token.sb_x, token.sb_y)] = part;
           part_used[part] = cycle;
           if (part_count[part] != 0 && part_session[part] != token.job.session) begin
             $fatal(1, "FAIL partition %0d shared by sessions %0d and %0d", part,
@@ -677,9 +708,17 @@ module tb_mme_refcache;
   } cand_check_t;
 
   // Regions 0 (A) and 1 to 4 (B0 to B3) of a slot. Read forms 0 to 4 read
-  // one region, and forms 5 and 6 are the pair reads of B0|B1 and B2|B3.
+  // one region, forms 5 and 6 are the pair reads of B0|B1 and B2|B3, form 7
+  // reads one block region and form 8 the four block regions of a block row.
   localparam int NumRegionsTb = 5;
-  localparam int NumForms = 7;
+  localparam int NumForms = 9;
+  localparam int FormBlock = 7;
+  localparam int FormBlockRow = 8;
+  localparam int BlockRowsTb = 23;
+  localparam int RegionReads = 272;
+  localparam int BlockReads = 832;
+  localparam int AbDoneAt = 275;
+  localparam int BlockDoneAt = 1107;
 
   typedef struct {
     int job;
@@ -687,6 +726,10 @@ module tb_mme_refcache;
     int sb_y;
     int center_x[NumRegionsTb];
     int center_y[NumRegionsTb];
+    int block_x[2][NumBlocks];
+    int block_y[2][NumBlocks];
+    bit ab_ok;
+    bit block_ok;
   } slot_info_t;
 
   typedef struct {
@@ -694,6 +737,8 @@ module tb_mme_refcache;
     slot_info_t info;
     int         form;
     int         row;
+    int         block;
+    int         second;
   } region_check_t;
 
   int            cand_job;
@@ -714,13 +759,18 @@ module tb_mme_refcache;
            !killed[jobs[job_index].session][jobs[job_index].seq];
   endfunction
 
+  function automatic bit form_is_block(int form);
+    return form >= FormBlock;
+  endfunction
+
   function automatic int form_region(int form);
+    if (form_is_block(form)) return form == FormBlock ? RegionK : RegionKRow;
     if (form < NumRegionsTb) return form;
     return (form == NumRegionsTb) ? 1 : 3;
   endfunction
 
   function automatic bit form_pair(int form);
-    return form >= NumRegionsTb;
+    return form >= NumRegionsTb && !form_is_block(form);
   endfunction
 
   function automatic int region_size(int region);
@@ -729,6 +779,8 @@ module tb_mme_refcache;
 
   function automatic string form_name(int form);
     if (form == 0) return "A";
+    if (form == FormBlock) return "K";
+    if (form == FormBlockRow) return "K row";
     if (form_pair(form)) return $sformatf("B%0d|B%0d", form_region(form) - 1, form_region(form));
     return $sformatf("B%0d", form - 1);
   endfunction
@@ -744,6 +796,15 @@ module tb_mme_refcache;
     return 64 * info.sb_y + 32 * ((region - 1) / 2) + info.center_y[region] - 8;
   endfunction
 
+  // first frame sample of block region (block, second), before clamping
+  function automatic int block_x(slot_info_t info, int block, int second);
+    return 64 * info.sb_x + 16 * (block % 4) + info.block_x[second][block] - BlockMargin;
+  endfunction
+
+  function automatic int block_y(slot_info_t info, int block, int second);
+    return 64 * info.sb_y + 16 * (block / 4) + info.block_y[second][block] - BlockMargin;
+  endfunction
+
   // a row past the region reads the row of the same bank in its last group
   function automatic int region_row(int region, int row);
     int size;
@@ -756,9 +817,49 @@ module tb_mme_refcache;
                       region_y(info, region) + region_row(region, row));
   endfunction
 
+  function automatic int block_sample(slot_info_t info, int block, int second, int row, int col);
+    return ref_sample(jobs[info.job].frame, block_x(info, block, second) + col,
+                      block_y(info, block, second) + row);
+  endfunction
+
+  task automatic check_block(int port, region_check_t check, region_rows_t data);
+    for (int offset = 0; offset < PortRows; offset++) begin
+      int row;
+      row = check.row + offset;
+      for (int lane = 0; lane < RegionSize; lane++) begin
+        int block;
+        int col;
+        int expected;
+        if (check.form == FormBlock) begin
+          if (lane >= BlockRegionSize) continue;
+          block = check.block;
+          col   = lane;
+        end else begin
+          if (lane < 4 || lane >= 4 + 4 * 18) continue;
+          block = 4 * (check.block / 4) + (lane - 4) / 18;
+          col   = 4 + (lane - 4) % 18;
+        end
+        expected = block_sample(check.info, block, check.second, row, col);
+        if (int'(data[offset][lane]) != expected) begin
+          $fatal(1,
+                 "FAIL block port %s %s block %0d second %0d row %0d lane %0d: got %0d expected %0d (job %0d sb %0d,%0d)",
+                 port ? "B" : "A", form_name(check.form), check.block, check.second, row, lane,
+                 data[offset][lane], expected, check.info.job, check.info.sb_x, check.info.sb_y);
+        end
+      end
+      region_rows_checked++;
+    end
+    form_checked[port][check.form]++;
+  endtask
+
   task automatic check_region(int port, region_check_t check, region_rows_t data);
     int cols;
     if (!check.valid || !job_usable(check.info.job)) return;
+    if (form_is_block(check.form)) begin
+      if (check.info.block_ok) check_block(port, check, data);
+      return;
+    end
+    if (!check.info.ab_ok) return;
     cols = (check.form == 0 || form_pair(check.form)) ? RegionSize : QuadRegionSize;
     for (int offset = 0; offset < PortRows; offset++) begin
       int row;
@@ -814,11 +915,228 @@ module tb_mme_refcache;
     a_pipe[0].form     = region_a_form;
     a_pipe[0].valid    = rst_ni && reg_a_rd_valid_i;
     a_pipe[0].row      = int'(reg_a_rd_i.row);
+    a_pipe[0].block    = int'(reg_a_rd_i.block);
+    a_pipe[0].second   = int'(reg_a_rd_i.second);
     b_pipe[1]          = b_pipe[0];
     b_pipe[0].info     = region_b_info;
     b_pipe[0].form     = region_b_form;
     b_pipe[0].valid    = rst_ni && reg_b_rd_valid_i;
     b_pipe[0].row      = int'(reg_b_rd_i.row);
+    b_pipe[0].block    = int'(reg_b_rd_i.block);
+    b_pipe[0].second   = int'(reg_b_rd_i.second);
+  end
+
+  // ==========================================================================
+  // Copy monitor: reads, writes, pulses and abort outcomes
+  // ==========================================================================
+
+  // The engine's read grants and bank writes are taken from DUT internals
+  // for counting only, never for expected data.
+  typedef struct {
+    longint accept;
+    longint abort_at;
+    longint ab_done;
+    longint block_done;
+    longint last_region_read;
+    longint last_block_read;
+    int     part;
+    int     slot;
+    int     region_reads;
+    int     block_reads;
+    int     region_writes;
+    int     block_writes;
+    int     reads_in_abort;
+    int     cand_reads;
+    int     writes_after_done;
+  } copy_rec_t;
+
+  copy_rec_t copy_rec;
+  copy_rec_t last_copy;
+  bit        copy_active = 1'b0;
+  int        copies_requested = 0;
+  int        copies_finished = 0;
+  int        copies_reset = 0;
+  int        ab_done_count = 0;
+  int        copy_part_tb = 0;
+  int        aborts_region = 0;
+  int        aborts_block = 0;
+  int        aborts_ignored = 0;
+  int        complete_copies = 0;
+  bit        frac_active = 1'b0;
+  int        frac_slot_now = 0;
+  bit        b_throughout = 1'b0;
+  int        b_throughout_copies = 0;
+  longint    copy_rows_beside_a = 0;
+  longint    copy_rows_beside_b = 0;
+  longint    block_words_beside_b = 0;
+  longint    copy_key = 0;
+  longint    release_cycle[longint];
+
+  // outcome of a copy by the rules of the abort handshake
+  task automatic check_copy(copy_rec_t rec);
+    longint exp_ab;
+    longint exp_block;
+    int     exp_region;
+    int     exp_blocks;
+    int     reads;
+    if (rec.reads_in_abort != 0) $fatal(1, "FAIL %0d copy reads with copy_abort high", rec.reads_in_abort);
+    if (rec.writes_after_done != 0) $fatal(1, "FAIL copy writes after copy_block_done");
+    reads = (rec.abort_at < 0) ? RegionReads + BlockReads : int'(rec.abort_at - rec.accept - 1);
+    if (reads >= RegionReads + BlockReads) begin
+      exp_region = RegionReads;
+      exp_blocks = BlockReads;
+      exp_ab     = rec.accept + AbDoneAt;
+      exp_block  = rec.accept + BlockDoneAt;
+      if (rec.abort_at >= 0) aborts_ignored++;
+      complete_copies++;
+    end else if (reads >= RegionReads) begin
+      exp_region = RegionReads;
+      exp_blocks = reads - RegionReads;
+      exp_ab     = rec.accept + AbDoneAt;
+      exp_block  = rec.abort_at + 3;
+      aborts_block++;
+    end else begin
+      exp_region = reads;
+      exp_blocks = 0;
+      exp_ab     = rec.abort_at + 3;
+      exp_block  = rec.abort_at + 3;
+      aborts_region++;
+    end
+    if (rec.region_reads != exp_region || rec.block_reads != exp_blocks) begin
+      $fatal(1, "FAIL copy accepted at %0d, abort at %0d: %0d and %0d reads, expected %0d and %0d",
+             rec.accept, rec.abort_at, rec.region_reads, rec.block_reads, exp_region, exp_blocks);
+    end
+    if (rec.region_writes != rec.region_reads || rec.block_writes != rec.block_reads / 4) begin
+      $fatal(1, "FAIL copy accepted at %0d: %0d region rows and %0d block words written for %0d and %0d reads",
+             rec.accept, rec.region_writes, rec.block_writes, rec.region_reads, rec.block_reads);
+    end
+    // the cycle figures hold when no candidate read took the read path
+    if (rec.cand_reads == 0 && (rec.ab_done != exp_ab || rec.block_done != exp_block)) begin
+      $fatal(1, "FAIL copy accepted at %0d, abort at %0d: pulses at +%0d and +%0d, expected +%0d and +%0d",
+             rec.accept, rec.abort_at, rec.ab_done - rec.accept, rec.block_done - rec.accept,
+             exp_ab - rec.accept, exp_block - rec.accept);
+    end
+    if (rec.abort_at >= 0 && reads < RegionReads + BlockReads && rec.block_done > rec.abort_at + 3) begin
+      $fatal(1, "FAIL copy_block_done %0d cycles after copy_abort", rec.block_done - rec.abort_at);
+    end
+  endtask
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      copy_active = 1'b0;
+    end else begin
+      if (copy_req_valid_i && copy_req_ready_o) begin
+        if (copy_active) $fatal(1, "FAIL copy request accepted while a copy runs");
+        copy_rec.accept            = cycle;
+        copy_rec.abort_at          = -1;
+        copy_rec.ab_done           = -1;
+        copy_rec.block_done        = -1;
+        copy_rec.last_region_read  = -1;
+        copy_rec.last_block_read   = -1;
+        copy_rec.part              = int'(copy_req_i.partition);
+        copy_rec.slot              = int'(copy_req_i.slot);
+        copy_rec.region_reads      = 0;
+        copy_rec.block_reads       = 0;
+        copy_rec.region_writes     = 0;
+        copy_rec.block_writes      = 0;
+        copy_rec.reads_in_abort    = 0;
+        copy_rec.cand_reads        = 0;
+        copy_rec.writes_after_done = 0;
+        copy_part_tb               = copy_rec.part;
+        copy_active                = 1'b1;
+        b_throughout = frac_active && (frac_slot_now != copy_rec.slot);
+      end else if (copy_active) begin
+        if (copy_abort_i && copy_rec.abort_at < 0) copy_rec.abort_at = cycle;
+        if (dut.u_copy.read_go) begin
+          if (copy_abort_i) copy_rec.reads_in_abort++;
+          if (dut.u_copy.phase_q == dut.u_copy.PhaseRegion) begin
+            copy_rec.region_reads++;
+            copy_rec.last_region_read = cycle;
+          end else begin
+            copy_rec.block_reads++;
+            copy_rec.last_block_read = cycle;
+          end
+        end
+        if (cand_rd_valid_i) copy_rec.cand_reads++;
+        if (!frac_active || frac_slot_now == copy_rec.slot) b_throughout = 1'b0;
+      end
+      if (copy_active) begin
+        if (dut.region_wr_valid) copy_rec.region_writes++;
+        if (dut.block_wr_valid) copy_rec.block_writes++;
+        if (dut.region_wr_valid && reg_a_rd_valid_i) copy_rows_beside_a++;
+        if (dut.region_wr_valid && reg_b_rd_valid_i) copy_rows_beside_b++;
+        if (dut.block_wr_valid && reg_b_rd_valid_i) block_words_beside_b++;
+      end else if (dut.region_wr_valid || dut.block_wr_valid) begin
+        $fatal(1, "FAIL region write with no copy");
+      end
+      if (copy_ab_done_o) begin
+        if (!copy_active || copy_rec.ab_done >= 0) $fatal(1, "FAIL copy_ab_done without its request");
+        copy_rec.ab_done = cycle;
+        ab_done_count++;
+      end
+      if (copy_block_done_o) begin
+        if (!copy_active || copy_rec.ab_done < 0) begin
+          $fatal(1, "FAIL copy_block_done without its request or before copy_ab_done");
+        end
+        copy_rec.block_done = cycle;
+        release_cycle[copy_key] = cycle;
+        check_copy(copy_rec);
+        if (b_throughout) b_throughout_copies++;
+        last_copy = copy_rec;
+        copy_active = 1'b0;
+        copies_finished++;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Release count of each partition
+  // ==========================================================================
+
+  // A copied SB advances its partition's count at copy_block_done, any other
+  // SB at its part_done, and the part_done of a copied SB changes nothing.
+  bit part_done_copied = 1'b0;
+  int release_pending  [NumPartitions];
+  int release_last     [NumPartitions];
+  int releases_at_copy = 0;
+  int releases_at_done = 0;
+  int absorbed_dones = 0;
+
+  function automatic int release_count(int part);
+    case (part)
+      0: return int'(dut.g_part[0].u_part.release_count_q);
+      1: return int'(dut.g_part[1].u_part.release_count_q);
+      2: return int'(dut.g_part[2].u_part.release_count_q);
+      default: return int'(dut.g_part[3].u_part.release_count_q);
+    endcase
+  endfunction
+
+  always @(posedge clk_i) begin
+    for (int part = 0; part < NumPartitions; part++) begin
+      if (!rst_ni) begin
+        release_pending[part] = 0;
+        release_last[part]    = 0;
+        continue;
+      end
+      if (release_count(part) != (release_last[part] + release_pending[part]) % 256) begin
+        $fatal(1, "FAIL partition %0d release count %0d, expected %0d", part, release_count(part),
+               (release_last[part] + release_pending[part]) % 256);
+      end
+      release_last[part]    = release_count(part);
+      release_pending[part] = 0;
+      if (copy_block_done_o && copy_part_tb == part) begin
+        release_pending[part]++;
+        releases_at_copy++;
+      end
+      if (part_done_valid_i && int'(part_done_i) == part) begin
+        if (part_done_copied) begin
+          absorbed_dones++;
+        end else begin
+          release_pending[part]++;
+          releases_at_done++;
+        end
+      end
+    end
   end
 
   // ==========================================================================
@@ -831,22 +1149,32 @@ module tb_mme_refcache;
   int         frac_slot_q             [$];
   int         tokens_done = 0;
   int         sbs_searched = 0;
-  int         copies_requested = 0;
-  int         copies_finished = 0;
   int         back_to_back_copies = 0;
   int         edge_copies = 0;
+  int         block_edges             [4];
+  int         block_limits = 0;
   longint     lead_last               [longint];
   longint     lead_first              [longint];
   longint     win_wait                [longint];
+  longint     token_in_cycle          [longint];
+  int         sb_part                 [longint];
 
-  longint     copy_rows_beside_a = 0;
-  longint     copy_rows_beside_b = 0;
+  // abort plans: none, random, relative to acceptance, copy_ab_done or
+  // copy_block_done, while no request is held, and a block reset
+  typedef enum int {
+    PlanNone,
+    PlanRandom,
+    PlanAccept,
+    PlanAb,
+    PlanBlock,
+    PlanIdle,
+    PlanReset
+  } plan_e;
 
-  always @(posedge clk_i) begin
-    if (rst_ni && copy_done_o) copies_finished++;
-    if (rst_ni && dut.region_wr_valid && reg_a_rd_valid_i) copy_rows_beside_a++;
-    if (rst_ni && dut.region_wr_valid && reg_b_rd_valid_i) copy_rows_beside_b++;
-  end
+  typedef struct {
+    plan_e kind;
+    int    offset;
+  } plan_t;
 
   function automatic int pick_center(int range);
     int choice;
@@ -856,18 +1184,31 @@ module tb_mme_refcache;
     return $urandom_range(2 * range) - range;
   endfunction
 
-  // centers A and B0 to B3, some B equal to A as when every candidate is A
+  // centers A, B0 to B3 and the block centers, some B equal to A and some
+  // K1 equal to K0 as when a coarse scan has a single offset
   function automatic slot_info_t new_slot_info(int job_index, sb_token_t token);
     slot_info_t info;
-    info.job  = job_index;
-    info.sb_x = token.sb_x;
-    info.sb_y = token.sb_y;
+    info.job      = job_index;
+    info.sb_x     = token.sb_x;
+    info.sb_y     = token.sb_y;
+    info.ab_ok    = 1'b1;
+    info.block_ok = 1'b1;
     for (int region = 0; region < NumRegionsTb; region++) begin
       info.center_x[region] = pick_center(64);
       info.center_y[region] = pick_center(32);
       if (region != 0 && $urandom_range(7) == 0) begin
         info.center_x[region] = info.center_x[0];
         info.center_y[region] = info.center_y[0];
+      end
+    end
+    for (int second = 0; second < 2; second++) begin
+      for (int block = 0; block < NumBlocks; block++) begin
+        info.block_x[second][block] = pick_center(64);
+        info.block_y[second][block] = pick_center(32);
+        if (second == 1 && $urandom_range(7) == 0) begin
+          info.block_x[1][block] = info.block_x[0][block];
+          info.block_y[1][block] = info.block_y[0][block];
+        end
       end
     end
     return info;
@@ -887,8 +1228,46 @@ module tb_mme_refcache;
     return 1'b0;
   endfunction
 
-  task automatic request_copy(int slot, slot_info_t info, sb_token_t token);
-    copy_req_valid_i      = 1'b1;
+  // block regions past the left, right, top and bottom frame edges, and
+  // centers at the range limits
+  function automatic void count_block_edges(slot_info_t info);
+    frame_t frame;
+    bit     edges[4];
+    frame = frames[jobs[info.job].frame];
+    for (int edge_index = 0; edge_index < 4; edge_index++) edges[edge_index] = 1'b0;
+    for (int second = 0; second < 2; second++) begin
+      for (int block = 0; block < NumBlocks; block++) begin
+        if (block_x(info, block, second) < 0) edges[0] = 1'b1;
+        if (block_x(info, block, second) + BlockRegionSize > frame.width) edges[1] = 1'b1;
+        if (block_y(info, block, second) < 0) edges[2] = 1'b1;
+        if (block_y(info, block, second) + BlockRegionSize > frame.height) edges[3] = 1'b1;
+        if (info.block_x[second][block] == 64 || info.block_x[second][block] == -64 ||
+            info.block_y[second][block] == 32 || info.block_y[second][block] == -32) begin
+          block_limits++;
+        end
+      end
+    end
+    for (int edge_index = 0; edge_index < 4; edge_index++) begin
+      if (edges[edge_index]) block_edges[edge_index]++;
+    end
+  endfunction
+
+  // Holds copy_abort from its planned cycle until copy_block_done, or for
+  // three cycles when it rises after that pulse.
+  task automatic drive_abort(longint rise, int copy_index);
+    while (cycle < rise) @(negedge clk_i);
+    copy_abort_i = 1'b1;
+    if (copies_finished > copy_index) begin
+      repeat (3) @(negedge clk_i);
+    end else begin
+      while (copies_finished <= copy_index && rst_ni) @(negedge clk_i);
+    end
+    copy_abort_i = 1'b0;
+  endtask
+
+  task automatic request_copy(int slot, slot_info_t info, sb_token_t token, plan_t plan);
+    longint accept;
+    int     copy_index;
     copy_req_i.partition  = token.partition;
     copy_req_i.slot       = slot[0];
     copy_req_i.center_a.x = 8'(info.center_x[0]);
@@ -897,31 +1276,67 @@ module tb_mme_refcache;
       copy_req_i.center_b[quad].x = 8'(info.center_x[quad+1]);
       copy_req_i.center_b[quad].y = 8'(info.center_y[quad+1]);
     end
+    for (int block = 0; block < NumBlocks; block++) begin
+      copy_req_i.blocks.first[block].x  = 8'(info.block_x[0][block]);
+      copy_req_i.blocks.first[block].y  = 8'(info.block_y[0][block]);
+      copy_req_i.blocks.second[block].x = 8'(info.block_x[1][block]);
+      copy_req_i.blocks.second[block].y = 8'(info.block_y[1][block]);
+    end
     copy_req_i.sb_x   = token.sb_x;
     copy_req_i.sb_y   = token.sb_y;
     copy_req_i.width  = token.job.width;
     copy_req_i.height = token.job.height;
+
+    // an abort with no request held, dropped before the request
+    if (plan.kind == PlanIdle) begin
+      copy_abort_i = 1'b1;
+      repeat (4) @(negedge clk_i);
+      copy_abort_i = 1'b0;
+      repeat (2) @(negedge clk_i);
+    end
+    if (plan.kind == PlanAccept && plan.offset < 0) begin
+      copy_abort_i = 1'b1;
+      repeat (-plan.offset) @(negedge clk_i);
+    end
+
+    copy_req_valid_i = 1'b1;
     while (!copy_req_ready_o) @(negedge clk_i);
+    accept     = cycle;
+    copy_index = copies_requested;
+    copy_key   = sb_key(token.job.session, token.job.job_seq, token.sb_x, token.sb_y);
+    copies_requested++;
+    case (plan.kind)
+      PlanRandom: fork drive_abort(accept + 1 + $urandom_range(BlockDoneAt + 2), copy_index); join_none
+      PlanAccept: fork drive_abort(accept + plan.offset, copy_index); join_none
+      PlanAb:     fork drive_abort(accept + AbDoneAt + plan.offset, copy_index); join_none
+      PlanBlock:  fork drive_abort(accept + BlockDoneAt + plan.offset, copy_index); join_none
+      default: ;
+    endcase
     @(negedge clk_i);
     copy_req_valid_i = 1'b0;
-    copies_requested++;
     if (slot_clamped(info)) edge_copies++;
+    count_block_edges(info);
+  endtask
+
+  task automatic wait_ab_done(int copy_index);
+    while (ab_done_count + copies_reset <= copy_index) @(negedge clk_i);
   endtask
 
   task automatic wait_copies();
-    while (copies_finished != copies_requested) @(negedge clk_i);
+    while (copies_finished + copies_reset != copies_requested) @(negedge clk_i);
   endtask
 
   // port A: every form from every row start to a few rows past the region,
   // then one start far past it
-  task automatic sweep_slot(int slot, slot_info_t info);
-    for (int form = 0; form < NumForms; form++) begin
+  task automatic sweep_regions(int slot, slot_info_t info);
+    for (int form = 0; form < FormBlock; form++) begin
       int size;
       size = region_size(form_region(form));
       for (int read = 0; read <= size + PortRows + 2; read++) begin
         int row;
         row = (read <= size + PortRows + 1) ? read : $urandom_range((1 << RegionRowW) - 1, size);
         reg_a_rd_valid_i   = 1'b1;
+        reg_a_rd_i         = '0;
         reg_a_rd_i.slot    = slot[0];
         reg_a_rd_i.region  = region_sel_e'(form_region(form));
         reg_a_rd_i.pair    = form_pair(form);
@@ -929,6 +1344,43 @@ module tb_mme_refcache;
         region_a_info      = info;
         region_a_form      = form;
         @(negedge clk_i);
+      end
+    end
+    reg_a_rd_valid_i = 1'b0;
+  endtask
+
+  // port A: every block row in both forms from every row start, and every
+  // block region from row starts that cover its 26 rows
+  task automatic sweep_blocks(int slot, slot_info_t info);
+    for (int second = 0; second < 2; second++) begin
+      for (int block_row = 0; block_row < 4; block_row++) begin
+        for (int row = 0; row < BlockRowsTb; row++) begin
+          reg_a_rd_valid_i  = 1'b1;
+          reg_a_rd_i        = '0;
+          reg_a_rd_i.slot   = slot[0];
+          reg_a_rd_i.region = RegionKRow;
+          reg_a_rd_i.second = second[0];
+          reg_a_rd_i.block  = BlockW'(4 * block_row);
+          reg_a_rd_i.row    = RegionRowW'(row);
+          region_a_info     = info;
+          region_a_form     = FormBlockRow;
+          @(negedge clk_i);
+        end
+      end
+      for (int block = 0; block < NumBlocks; block++) begin
+        for (int read = 0; read < 8; read++) begin
+          reg_a_rd_valid_i  = 1'b1;
+          reg_a_rd_i        = '0;
+          reg_a_rd_i.slot   = slot[0];
+          reg_a_rd_i.region = RegionK;
+          reg_a_rd_i.second = second[0];
+          reg_a_rd_i.block  = BlockW'(block);
+          reg_a_rd_i.row    = RegionRowW'((read < 6) ? 4 * read : ((read == 6) ? BlockRowsTb - 1 :
+                                                                   $urandom_range(BlockRowsTb - 1)));
+          region_a_info     = info;
+          region_a_form     = FormBlock;
+          @(negedge clk_i);
+        end
       end
     end
     reg_a_rd_valid_i = 1'b0;
@@ -974,18 +1426,108 @@ module tb_mme_refcache;
     return !killed[token.job.session][token.job.job_seq];
   endfunction
 
+  function automatic bit plain_job(int job_index);
+    return job_index < abort_first;
+  endfunction
+
   // a searched SB of another partition that can be copied straight after
   function automatic bit pair_candidate(sb_token_t next, sb_token_t token);
     return (next.kind == TokSb) && !next.kill && next.job.search_en && token_live(next) &&
-           (next.partition != token.partition) && !jobs[token_job(next)].slow;
+           (next.partition != token.partition) && !jobs[token_job(next)].slow &&
+           plain_job(token_job(next));
   endfunction
 
-  task automatic release_token(sb_token_t token, bit counted);
+  // directed aborts by SB of the abort job, random ones elsewhere
+  function automatic plan_t choose_plan(int job_index, sb_token_t token);
+    plan_t plan;
+    plan.kind   = PlanNone;
+    plan.offset = 0;
+    if (job_index == abort_first) begin
+      if (token.sb_index < 21) begin
+        plan.kind   = (token.sb_index < 7) ? PlanAccept : ((token.sb_index < 14) ? PlanAb : PlanBlock);
+        plan.offset = token.sb_index % 7 - 3;
+      end else if (token.sb_index < 24) begin
+        plan.kind = PlanIdle;
+      end
+    end else if (job_index == reset_first) begin
+      plan.kind = PlanReset;
+    end else if (plain_job(job_index) && $urandom_range(7) == 0) begin
+      plan.kind = PlanRandom;
+    end
+    return plan;
+  endfunction
+
+  task automatic release_token(sb_token_t token, bit counted, bit copied);
     part_done_valid_i = 1'b1;
     part_done_i       = token.partition;
+    part_done_copied  = copied;
     if (counted) part_count[token.partition]--;
+    if (!copied) begin
+      release_cycle[sb_key(token.job.session, token.job.job_seq, token.sb_x, token.sb_y)] = cycle;
+    end
     in_flight--;
     tokens_done++;
+  endtask
+
+  // The block reset clears the DUT, so the bench forgets the partitions and
+  // the copy in flight as well.
+  task automatic block_reset(longint at);
+    while (cycle < at) @(negedge clk_i);
+    if (bursts.size() != 0) $fatal(1, "FAIL fill bursts outstanding at the block reset");
+    mid_reset = 1'b1;
+    repeat (3) @(negedge clk_i);
+    for (int part = 0; part < NumPartitions; part++) begin
+      part_session[part] = -1;
+      part_count[part]   = 0;
+    end
+    for (int session = 0; session < NumSessions; session++) last_part_of[session] = -1;
+    copies_reset++;
+    mid_reset = 1'b0;
+    repeat (2) @(negedge clk_i);
+  endtask
+
+  int     directed_seen = 0;
+  int     resets_done = 0;
+  longint reset_offset = 0;
+
+  // one region copy of a single SB with its checks on port A
+  task automatic copy_one(int slot, int job_index, sb_token_t token, output bit copied);
+    plan_t      plan;
+    slot_info_t info;
+    int         copy_index;
+    plan   = choose_plan(job_index, token);
+    info   = new_slot_info(job_index, token);
+    copied = 1'b1;
+    if (plan.kind == PlanReset) begin
+      while (frac_active || frac_q.size() != 0) @(negedge clk_i);
+    end
+    copy_index = copies_requested;
+    request_copy(slot, info, token, plan);
+    if (plan.kind == PlanReset) begin
+      reset_offset = 1 + $urandom_range(BlockDoneAt - 10);
+      block_reset(copy_rec.accept + reset_offset);
+      resets_done++;
+      copied = 1'b0;
+      return;
+    end
+    wait_ab_done(copy_index);
+    @(negedge clk_i);
+    info.ab_ok = (copy_rec.region_writes == RegionReads);
+    if (info.ab_ok) sweep_regions(slot, info);
+    wait_copies();
+    info.block_ok = (last_copy.block_writes == BlockReads / 4);
+    info.ab_ok    = (last_copy.region_writes == RegionReads);
+    if (info.block_ok) sweep_blocks(slot, info);
+    if (plan.kind != PlanNone && plan.kind != PlanRandom) begin
+      $display("directed %s %0d: pulses at +%0d and +%0d, %0d and %0d reads",
+               plan.kind.name(), plan.offset, last_copy.ab_done - last_copy.accept,
+               last_copy.block_done - last_copy.accept, last_copy.region_reads,
+               last_copy.block_reads);
+      directed_seen++;
+    end
+    slot_info[slot] = info;
+    frac_q.push_back(info);
+    frac_slot_q.push_back(slot);
   endtask
 
   initial begin
@@ -996,6 +1538,7 @@ module tb_mme_refcache;
     cand_rd_i         = '0;
     copy_req_valid_i  = 1'b0;
     copy_req_i        = '0;
+    copy_abort_i      = 1'b0;
     part_done_valid_i = 1'b0;
     part_done_i       = '0;
     reg_a_rd_valid_i  = 1'b0;
@@ -1011,6 +1554,7 @@ module tb_mme_refcache;
       bit        second_counted;
       bit        paired;
       bit        second_live;
+      bit        copied;
       int        job_index;
       int        second_job;
       int        other;
@@ -1029,21 +1573,22 @@ module tb_mme_refcache;
       end
       if (token.kill || !token.job.search_en || !token_live(token)) begin
         repeat ($urandom_range(6, 1)) @(negedge clk_i);
-        release_token(token, counted);
+        release_token(token, counted, 1'b0);
         continue;
       end
 
       start       = cycle;
       paired      = 1'b0;
       second_live = 1'b0;
+      copied      = 1'b0;
       open_window(token, job_index);
 
       if (token_live(token)) begin
         // Every other SB, when the next token is a searched SB of another
         // partition, both SBs are copied back to back into the two slots and
         // port A sweeps the first slot while the second copy writes.
-        paired = (sbs_searched % 2 == 1) && !jobs[job_index].slow && (pipe_q.size() != 0) &&
-                 pair_candidate(pipe_q[0], token);
+        paired = (sbs_searched % 2 == 1) && !jobs[job_index].slow && plain_job(job_index) &&
+                 (pipe_q.size() != 0) && pair_candidate(pipe_q[0], token);
         if (paired) begin
           second         = pipe_q.pop_front();
           second_counted = pipe_counted_q.pop_front();
@@ -1057,26 +1602,36 @@ module tb_mme_refcache;
         other = 1 - region_slot;
         while (slot_busy[region_slot] || (second_live && slot_busy[other])) @(negedge clk_i);
         slot_busy[region_slot] = 1'b1;
-        slot_info[region_slot] = new_slot_info(job_index, token);
-        request_copy(region_slot, slot_info[region_slot], token);
         if (second_live) begin
-          slot_busy[other] = 1'b1;
-          slot_info[other] = new_slot_info(second_job, second);
-          request_copy(other, slot_info[other], second);
-          sweep_slot(region_slot, slot_info[region_slot]);
+          plan_t none;
+          none.kind              = PlanNone;
+          none.offset            = 0;
+          slot_busy[other]       = 1'b1;
+          slot_info[region_slot] = new_slot_info(job_index, token);
+          slot_info[other]       = new_slot_info(second_job, second);
+          request_copy(region_slot, slot_info[region_slot], token, none);
+          request_copy(other, slot_info[other], second, none);
+          sweep_regions(region_slot, slot_info[region_slot]);
+          sweep_blocks(region_slot, slot_info[region_slot]);
           wait_copies();
-          sweep_slot(other, slot_info[other]);
+          sweep_regions(other, slot_info[other]);
+          sweep_blocks(other, slot_info[other]);
           frac_q.push_back(slot_info[region_slot]);
           frac_slot_q.push_back(region_slot);
           frac_q.push_back(slot_info[other]);
           frac_slot_q.push_back(other);
           back_to_back_copies++;
           sbs_searched += 2;
+          copied = 1'b1;
         end else begin
-          wait_copies();
-          sweep_slot(region_slot, slot_info[region_slot]);
-          frac_q.push_back(slot_info[region_slot]);
-          frac_slot_q.push_back(region_slot);
+          copy_one(region_slot, job_index, token, copied);
+          if (!copied) begin
+            // the block reset took the token, its partition and the slot
+            slot_busy[region_slot] = 1'b0;
+            in_flight--;
+            tokens_done++;
+            continue;
+          end
           region_slot = other;
           sbs_searched++;
         end
@@ -1087,10 +1642,10 @@ module tb_mme_refcache;
       end else begin
         repeat ($urandom_range(100)) @(negedge clk_i);
       end
-      release_token(token, counted);
+      release_token(token, counted, copied);
       if (paired) begin
         @(negedge clk_i);
-        release_token(second, second_counted);
+        release_token(second, second_counted, second_live);
       end
     end
   end
@@ -1112,25 +1667,41 @@ module tb_mme_refcache;
       int         length;
       @(negedge clk_i);
       if (frac_q.size() == 0) continue;
-      info   = frac_q.pop_front();
-      slot   = frac_slot_q.pop_front();
-      length = jobs[info.job].slow ? 2000 : $urandom_range(400, 100);
+      info          = frac_q.pop_front();
+      slot          = frac_slot_q.pop_front();
+      frac_active   = 1'b1;
+      frac_slot_now = slot;
+      if (jobs[info.job].slow) begin
+        length = 2000;
+      end else begin
+        length = ($urandom_range(2) == 0) ? 1300 : $urandom_range(400, 100);
+      end
       for (int step = 0; step < length; step++) begin
         int form;
-        int size;
-        form              = $urandom_range(NumForms - 1);
-        size              = region_size(form_region(form));
-        reg_b_rd_valid_i  = ($urandom_range(1) == 0);
-        reg_b_rd_i.slot   = slot[0];
-        reg_b_rd_i.region = region_sel_e'(form_region(form));
-        reg_b_rd_i.pair   = form_pair(form);
-        reg_b_rd_i.row    = RegionRowW'(($urandom_range(7) == 0) ?
-            $urandom_range((1 << RegionRowW) - 1) : $urandom_range(size - 1));
-        region_b_info     = info;
-        region_b_form     = form;
+        reg_b_rd_valid_i = ($urandom_range(1) == 0);
+        reg_b_rd_i       = '0;
+        reg_b_rd_i.slot  = slot[0];
+        form             = $urandom_range(NumForms - 1);
+        if (form_is_block(form)) begin
+          reg_b_rd_i.region = region_sel_e'(form_region(form));
+          reg_b_rd_i.second = 1'($urandom_range(1));
+          reg_b_rd_i.block  = BlockW'((form == FormBlock) ? $urandom_range(NumBlocks - 1) :
+                                                            4 * $urandom_range(3));
+          reg_b_rd_i.row    = RegionRowW'($urandom_range(BlockRowsTb - 1));
+        end else begin
+          int size;
+          size              = region_size(form_region(form));
+          reg_b_rd_i.region = region_sel_e'(form_region(form));
+          reg_b_rd_i.pair   = form_pair(form);
+          reg_b_rd_i.row    = RegionRowW'(($urandom_range(7) == 0) ?
+              $urandom_range((1 << RegionRowW) - 1) : $urandom_range(size - 1));
+        end
+        region_b_info = info;
+        region_b_form = form;
         @(negedge clk_i);
       end
       reg_b_rd_valid_i = 1'b0;
+      frac_active      = 1'b0;
       slot_busy[slot]  = 1'b0;
     end
   end
@@ -1146,6 +1717,57 @@ module tb_mme_refcache;
 
   // four sessions fill the partitions, then hits and misses rotate them
   int lru_sessions[] = '{14, 15, 16, 17, 14, 18, 15, 16, 14, 17};
+
+  // The next SB of a job in the same row and partition needs more new strips
+  // than the ring holds spare, so its fill ends only after the release of the
+  // SB before it. Checked where its token arrived before that release.
+  int     fill_wait_checked = 0;
+  longint fill_wait_total = 0;
+
+  function automatic int strips_in_frame(int first, int last, int width);
+    int count;
+    count = 0;
+    for (int strip = first; strip <= last; strip++) begin
+      if (strip >= 0 && 16 * strip < width) count++;
+    end
+    return count;
+  endfunction
+
+  task automatic check_fill_waits();
+    foreach (jobs[job_index]) begin
+      job_t   job;
+      frame_t frame;
+      job   = jobs[job_index];
+      frame = frames[job.frame];
+      if (!job.search_en || !job_usable(job_index)) continue;
+      for (int sb_y = 0; sb_y < job.sb_rows; sb_y++) begin
+        for (int sb_x = 0; sb_x + 1 < job.sb_cols; sb_x++) begin
+          longint key;
+          longint next;
+          int     held;
+          int     fresh;
+          key  = sb_key(job.session, job.seq, sb_x, sb_y);
+          next = sb_key(job.session, job.seq, sb_x + 1, sb_y);
+          if (!release_cycle.exists(key) || !fill_stats.exists(next) ||
+              !token_in_cycle.exists(next) || !sb_part.exists(key) || !sb_part.exists(next)) begin
+            continue;
+          end
+          if (sb_part[key] != sb_part[next] || token_in_cycle[next] >= release_cycle[key]) continue;
+          held  = strips_in_frame(4 * sb_x - 5, 4 * sb_x + 8, frame.width);
+          fresh = strips_in_frame(4 * sb_x + 9, 4 * sb_x + 12, frame.width);
+          if (fresh <= 16 - held) continue;
+          if (fill_stats[next].last_issue <= release_cycle[key]) begin
+            $fatal(1, "FAIL job %0d sb %0d,%0d filled at %0d before the release of the SB before it at %0d",
+                   job_index, sb_x + 1, sb_y, fill_stats[next].last_issue, release_cycle[key]);
+          end
+          fill_wait_checked++;
+          fill_wait_total += fill_stats[next].last_issue - release_cycle[key];
+        end
+      end
+    end
+    $display("fills that waited for a release: %0d, last fill issue on average %0d cycles after it",
+             fill_wait_checked, fill_wait_checked ? fill_wait_total / fill_wait_checked : 0);
+  endtask
 
   task automatic report();
     int     steady_count = 0;
@@ -1231,6 +1853,18 @@ module tb_mme_refcache;
                form_checked[1][form]);
     end
     $display("region rows past the end checked %0d", past_end_checked);
+    $display("copies %0d complete, %0d aborted in A and Bq, %0d aborted in the block copy, %0d aborts ignored",
+             complete_copies, aborts_region, aborts_block, aborts_ignored);
+    $display("directed abort cases %0d, block resets in a copy %0d (at +%0d)", directed_seen,
+             resets_done, reset_offset);
+    $display("copies with port B on the other slot throughout %0d, block words written beside port B %0d",
+             b_throughout_copies, block_words_beside_b);
+    $display("copies with block regions past the left, right, top, bottom edge: %0d %0d %0d %0d",
+             block_edges[0], block_edges[1], block_edges[2], block_edges[3]);
+    $display("block centers at a range limit %0d", block_limits);
+    $display("releases at copy_block_done %0d, at part_done %0d, part_done absorbed %0d",
+             releases_at_copy, releases_at_done, absorbed_dones);
+    check_fill_waits();
   endtask
 
   initial begin
@@ -1292,12 +1926,17 @@ module tb_mme_refcache;
     add_job(12, 4, 1'b1, 1'b0, -1);
     lru_first = jobs.size();
     foreach (lru_sessions[index]) add_job(lru_sessions[index], 5, 1'b1, 1'b0, -1);
+    abort_first = jobs.size();
+    add_job(19, 7, 1'b1, 1'b0, -1);
+    reset_first = jobs.size();
+    add_job(20, 8, 1'b1, 1'b0, -1);
+    add_job(20, 8, 1'b1, 1'b0, -1);
     build_sequence();
     $display("jobs %0d, tokens %0d", jobs.size(), tokens.size());
 
-    rst_ni = 1'b0;
+    rst_start = 1'b0;
     repeat (5) @(posedge clk_i);
-    rst_ni <= 1'b1;
+    rst_start <= 1'b1;
 
     wait (tokens_done == tokens.size());
     repeat (200) @(posedge clk_i);
@@ -1318,6 +1957,15 @@ module tb_mme_refcache;
         copy_rows_beside_a == 0 || copy_rows_beside_b == 0) begin
       $fatal(1, "FAIL region coverage: %0d back-to-back copies, %0d at an edge, %0d rows past the end",
              back_to_back_copies, edge_copies, past_end_checked);
+    end
+    if (aborts_region == 0 || aborts_block == 0 || aborts_ignored == 0 || directed_seen != 24 ||
+        resets_done != 1 || b_throughout_copies == 0 || block_words_beside_b == 0 ||
+        block_limits == 0 || releases_at_copy == 0 || releases_at_done == 0 ||
+        absorbed_dones == 0 || fill_wait_checked == 0) begin
+      $fatal(1, "FAIL block copy coverage, see the counts above");
+    end
+    for (int edge_index = 0; edge_index < 4; edge_index++) begin
+      if (block_edges[edge_index] == 0) $fatal(1, "FAIL no block region past frame edge %0d", edge_index);
     end
     $display("PASS");
     $finish;

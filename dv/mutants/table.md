@@ -81,7 +81,7 @@ proved equivalent while listed so, or survives while waived.
 | 3 | desc | rtl/desc/mme_desc.sv:195 | datapath | `found   = 1'b0;` | `found   = 1'b1;` | test-desc | killed |
 | 4 | frac | rtl/frac/mme_frac_window.sv:306 | datapath | `load_q[s].block_x <= load_q[s-1].block_x;` | `load_q[s].block_x <= load_q[s+1].block_x;` | test-frac | waived, see section 5 |
 | 6 | intref | rtl/intref/mme_intref.sv:282 | control | `state_d = emit_ready ? StIdle : StHandoff;` | `state_d = emit_ready ? StHandoff : StIdle;` | test-intref | killed |
-| 7 | refcache | rtl/refcache/mme_refcache.sv:161 | datapath | `if (PartitionW'(part) == assigned) begin` | `if (PartitionW'(part) != assigned) begin` | test-refcache | killed by a new test |
+| 7 | refcache | rtl/refcache/mme_refcache.sv:163 | datapath | `if (PartitionW'(part) == assigned) begin` | `if (PartitionW'(part) != assigned) begin` | test-refcache | killed by a new test |
 | 8 | regs | rtl/regs/mme_regs.sv:440 | datapath | `perf_sb_q     <= perf_sb_q + 32'(perf_sb_i);` | `perf_sb_q     <= perf_sb_q - 32'(perf_sb_i);` | test-regs | killed |
 | 9 | result | rtl/result/mme_result.sv:139 | control | `assign part_we               = part_fire && (part_idx_q[1:0] == 2'd3 \|\| part_last);` | `assign part_we               = part_fire && (part_idx_q[1:0] != 2'd3 \|\| part_last);` | test-result | killed |
 | 10 | sched | rtl/sched/mme_sched_pick.sv:92 | datapath | `live_after[i]   = 1'b0;` | `live_after[i]   = 1'b1;` | test-sched | equivalent, eqy |
@@ -92,7 +92,7 @@ proved equivalent while listed so, or survives while waived.
 | 15 | frac | rtl/frac/mme_frac.sv:193 | control | `assign out_tok_valid_o = (bank_state_q[out_ptr_q] == BankDone);` | `assign out_tok_valid_o = (bank_state_q[out_ptr_q] != BankDone);` | test-frac | killed |
 | 16 | interp | rtl/interp/mme_interp_lane.sv:134 | datapath | `assign rsp_o.tag   = control_q[Latency-1].tag;` | `assign rsp_o.tag   = control_q[Latency+1].tag;` | test-interp | killed |
 | 17 | intref | rtl/intref/mme_intref.sv:314 | datapath | `part_released_q <= 1'b1;` | `part_released_q <= 1'b0;` | test-intref | killed |
-| 18 | refcache | rtl/refcache/mme_refcache_copy.sv:62 | datapath | `assign sb_col = coord_t'({copy_req_i.sb_x, 6'b0}) - coord_t'(RegionMargin);` | `assign sb_col = coord_t'({copy_req_i.sb_x, 6'b0}) + coord_t'(RegionMargin);` | test-refcache | killed |
+| 18 | refcache | rtl/refcache/mme_refcache_copy.sv:127 | datapath | `assign sb_col = coord_t'({copy_req_i.sb_x, 6'b0}) - coord_t'(RegionMargin);` | `assign sb_col = coord_t'({copy_req_i.sb_x, 6'b0}) + coord_t'(RegionMargin);` | test-refcache | killed |
 | 19 | regs | rtl/regs/mme_regs.sv:407 | datapath | `pslverr_q <= !mapped \|\| (write_q && write_error);` | `pslverr_q <= !mapped && (write_q && write_error);` | test-regs | killed |
 | 20 | result | rtl/result/mme_result.sv:138 | control | `assign part_last             = part_idx_q == PartIdxW'(NumParts - 1);` | `assign part_last             = part_idx_q == PartIdxW'(NumParts + 1);` | test-result | killed |
 | 21 | sched | rtl/sched/mme_sched.sv:572 | control | `if ((end_count_q == '0) \|\| (deficit_q[granted_session_q] <= deficit_t'(end_count_q))) begin` | `if ((end_count_q == '1) \|\| (deficit_q[granted_session_q] <= deficit_t'(end_count_q))) begin` | test-sched | killed by a new test |
