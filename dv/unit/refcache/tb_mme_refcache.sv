@@ -135,11 +135,19 @@ module tb_mme_refcache;
     bit     bd10;
   } frame_t;
 
-  frame_t       frames[$];
-  logic   [7:0] mem   [longint];
+  frame_t       frames     [$];
+  logic   [7:0] mem        [longint];
+
+  // every sample of a frame once more, unpacked from memory, so that the
+  // read checkers need no memory lookup
+  int           plane      [$][];
+  int           plane_width[$];
+  int           plane_last [$][2];
 
   function automatic void add_frame(longint addr, int width, int height, bit bd10, int stride);
     frame_t frame;
+    int     samples[];
+    int     last   [2];
     frame.addr   = addr;
     frame.width  = width;
     frame.height = height;
@@ -151,6 +159,20 @@ module tb_mme_refcache;
         mem[addr+longint'(row)*stride+col] = 8'($urandom);
       end
     end
+    samples = new[width * height];
+    for (int row = 0; row < height; row++) begin
+      for (int col = 0; col < width; col++) begin
+        longint sample_addr;
+        sample_addr = addr + longint'(row) * stride + (bd10 ? 2 * col : col);
+        samples[row*width+col] = bd10 ? int'({mem[sample_addr+1][1:0], mem[sample_addr]}) :
+                                        int'(mem[sample_addr]);
+      end
+    end
+    plane.push_back(samples);
+    plane_width.push_back(width);
+    last[0] = width - 1;
+    last[1] = height - 1;
+    plane_last.push_back(last);
   endfunction
 
   function automatic int clamp(int value, int low, int high);
@@ -159,15 +181,8 @@ module tb_mme_refcache;
 
   // R(x, y) with the edge replicated for any distance
   function automatic int ref_sample(int frame_index, int x, int y);
-    frame_t frame;
-    longint addr;
-    frame = frames[frame_index];
-    addr  = frame.addr + longint'(clamp(y, 0, frame.height - 1)) * frame.stride;
-    if (frame.bd10) begin
-      addr += 2 * clamp(x, 0, frame.width - 1);
-      return {mem[addr+1][1:0], mem[addr]};
-    end
-    return int'(mem[addr+clamp(x, 0, frame.width-1)]);
+    return plane[frame_index][clamp(y, 0, plane_last[frame_index][1]) * plane_width[frame_index] +
+                              clamp(x, 0, plane_last[frame_index][0])];
   endfunction
 
   // ==========================================================================
@@ -1101,6 +1116,7 @@ module tb_mme_refcache;
   int releases_at_copy = 0;
   int releases_at_done = 0;
   int absorbed_dones = 0;
+  int quick_dones = 0;
 
   function automatic int release_count(int part);
     case (part)
@@ -1131,6 +1147,7 @@ module tb_mme_refcache;
       if (part_done_valid_i && int'(part_done_i) == part) begin
         if (part_done_copied) begin
           absorbed_dones++;
+          if (cycle == last_copy.block_done + 1) quick_dones++;
         end else begin
           release_pending[part]++;
           releases_at_done++;
@@ -1449,8 +1466,9 @@ module tb_mme_refcache;
       end else if (token.sb_index < 24) begin
         plan.kind = PlanIdle;
       end
-    end else if (job_index == reset_first) begin
-      plan.kind = PlanReset;
+    end else if (job_index == reset_first || job_index == reset_first + 2) begin
+      plan.kind   = PlanReset;
+      plan.offset = job_index - reset_first;
     end else if (plain_job(job_index) && $urandom_range(7) == 0) begin
       plan.kind = PlanRandom;
     end
@@ -1491,21 +1509,26 @@ module tb_mme_refcache;
   longint reset_offset = 0;
 
   // one region copy of a single SB with its checks on port A
-  task automatic copy_one(int slot, int job_index, sb_token_t token, output bit copied);
+  task automatic copy_one(int slot, int job_index, sb_token_t token, output bit copied,
+                          output bit stopped);
     plan_t      plan;
     slot_info_t info;
     int         copy_index;
     plan   = choose_plan(job_index, token);
     info   = new_slot_info(job_index, token);
-    copied = 1'b1;
+    copied  = 1'b1;
+    stopped = 1'b0;
     if (plan.kind == PlanReset) begin
       while (frac_active || frac_q.size() != 0) @(negedge clk_i);
     end
     copy_index = copies_requested;
     request_copy(slot, info, token, plan);
     if (plan.kind == PlanReset) begin
-      reset_offset = 1 + $urandom_range(BlockDoneAt - 10);
+      // the first reset lands in the copy of A and Bq, the second in the block copy
+      reset_offset = (plan.offset == 0) ? 1 + $urandom_range(RegionReads - 2) :
+                                          RegionReads + 2 + $urandom_range(BlockReads - 8);
       block_reset(copy_rec.accept + reset_offset);
+      $display("block reset at +%0d of a copy", reset_offset);
       resets_done++;
       copied = 1'b0;
       return;
@@ -1517,6 +1540,7 @@ module tb_mme_refcache;
     wait_copies();
     info.block_ok = (last_copy.block_writes == BlockReads / 4);
     info.ab_ok    = (last_copy.region_writes == RegionReads);
+    stopped = !info.block_ok;
     if (info.block_ok) sweep_blocks(slot, info);
     if (plan.kind != PlanNone && plan.kind != PlanRandom) begin
       $display("directed %s %0d: pulses at +%0d and +%0d, %0d and %0d reads",
@@ -1555,6 +1579,7 @@ module tb_mme_refcache;
       bit        paired;
       bit        second_live;
       bit        copied;
+      bit        stopped;
       int        job_index;
       int        second_job;
       int        other;
@@ -1581,6 +1606,7 @@ module tb_mme_refcache;
       paired      = 1'b0;
       second_live = 1'b0;
       copied      = 1'b0;
+      stopped     = 1'b0;
       open_window(token, job_index);
 
       if (token_live(token)) begin
@@ -1624,7 +1650,7 @@ module tb_mme_refcache;
           sbs_searched += 2;
           copied = 1'b1;
         end else begin
-          copy_one(region_slot, job_index, token, copied);
+          copy_one(region_slot, job_index, token, copied, stopped);
           if (!copied) begin
             // the block reset took the token, its partition and the slot
             slot_busy[region_slot] = 1'b0;
@@ -1637,9 +1663,11 @@ module tb_mme_refcache;
         end
       end
 
+      // A stopped copy sends its part_done in the cycle after copy_block_done,
+      // as refinement does for a killed SB.
       if (jobs[job_index].slow) begin
         while (cycle - start < SlowPeriod) @(negedge clk_i);
-      end else begin
+      end else if (!stopped) begin
         repeat ($urandom_range(100)) @(negedge clk_i);
       end
       release_token(token, counted, copied);
@@ -1855,15 +1883,14 @@ module tb_mme_refcache;
     $display("region rows past the end checked %0d", past_end_checked);
     $display("copies %0d complete, %0d aborted in A and Bq, %0d aborted in the block copy, %0d aborts ignored",
              complete_copies, aborts_region, aborts_block, aborts_ignored);
-    $display("directed abort cases %0d, block resets in a copy %0d (at +%0d)", directed_seen,
-             resets_done, reset_offset);
+    $display("directed abort cases %0d, block resets in a copy %0d", directed_seen, resets_done);
     $display("copies with port B on the other slot throughout %0d, block words written beside port B %0d",
              b_throughout_copies, block_words_beside_b);
     $display("copies with block regions past the left, right, top, bottom edge: %0d %0d %0d %0d",
              block_edges[0], block_edges[1], block_edges[2], block_edges[3]);
     $display("block centers at a range limit %0d", block_limits);
-    $display("releases at copy_block_done %0d, at part_done %0d, part_done absorbed %0d",
-             releases_at_copy, releases_at_done, absorbed_dones);
+    $display("releases at copy_block_done %0d, at part_done %0d, part_done absorbed %0d (%0d in the next cycle)",
+             releases_at_copy, releases_at_done, absorbed_dones, quick_dones);
     check_fill_waits();
   endtask
 
@@ -1929,8 +1956,7 @@ module tb_mme_refcache;
     abort_first = jobs.size();
     add_job(19, 7, 1'b1, 1'b0, -1);
     reset_first = jobs.size();
-    add_job(20, 8, 1'b1, 1'b0, -1);
-    add_job(20, 8, 1'b1, 1'b0, -1);
+    for (int index = 0; index < 4; index++) add_job(20, 8, 1'b1, 1'b0, -1);
     build_sequence();
     $display("jobs %0d, tokens %0d", jobs.size(), tokens.size());
 
@@ -1959,9 +1985,9 @@ module tb_mme_refcache;
              back_to_back_copies, edge_copies, past_end_checked);
     end
     if (aborts_region == 0 || aborts_block == 0 || aborts_ignored == 0 || directed_seen != 24 ||
-        resets_done != 1 || b_throughout_copies == 0 || block_words_beside_b == 0 ||
+        resets_done != 2 || b_throughout_copies == 0 || block_words_beside_b == 0 ||
         block_limits == 0 || releases_at_copy == 0 || releases_at_done == 0 ||
-        absorbed_dones == 0 || fill_wait_checked == 0) begin
+        absorbed_dones == 0 || quick_dones == 0 || fill_wait_checked == 0) begin
       $fatal(1, "FAIL block copy coverage, see the counts above");
     end
     for (int edge_index = 0; edge_index < 4; edge_index++) begin
