@@ -1036,6 +1036,24 @@ module tb_mme_refcache;
     end
   endtask
 
+  // a pulse that has not come by its last allowed cycle fails at once
+  task automatic overdue_pulses();
+    longint reads;
+    if (copy_rec.abort_at >= 0) begin
+      reads = copy_rec.abort_at - copy_rec.accept - 1;
+      if (reads < RegionReads + BlockReads && cycle > copy_rec.abort_at + 3 && !copy_block_done_o) begin
+        $fatal(1, "FAIL no copy_block_done within 3 cycles of copy_abort at %0d", copy_rec.abort_at);
+      end
+      if (reads < RegionReads && cycle > copy_rec.abort_at + 3 && copy_rec.ab_done < 0 &&
+          !copy_ab_done_o) begin
+        $fatal(1, "FAIL no copy_ab_done within 3 cycles of copy_abort at %0d", copy_rec.abort_at);
+      end
+    end
+    if (copy_rec.cand_reads == 0 && cycle > copy_rec.accept + BlockDoneAt && !copy_block_done_o) begin
+      $fatal(1, "FAIL no copy_block_done %0d cycles after the request", BlockDoneAt);
+    end
+  endtask
+
   always @(posedge clk_i) begin
     if (!rst_ni) begin
       copy_active = 1'b0;
@@ -1074,6 +1092,7 @@ module tb_mme_refcache;
         end
         if (cand_rd_valid_i) copy_rec.cand_reads++;
         if (!frac_active || frac_slot_now == copy_rec.slot) b_throughout = 1'b0;
+        overdue_pulses();
       end
       if (copy_active) begin
         if (dut.region_wr_valid) copy_rec.region_writes++;
