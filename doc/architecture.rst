@@ -408,6 +408,16 @@ Faults reach the descriptor engine from the AXI port as ``fault_t`` records
 and as commands from the registers. A fault on a job that is not yet killed,
 or an abort, produces a kill broadcast, a one-cycle pulse of ``kill_t``.
 
+The engine takes a fault into a register of its own and acts on it in the
+next cycle, so the lookup of the faulting session's slots starts at a flop.
+A command takes the cycle's kill, and a fault waits in the register while a
+command is given. A completion issued by the result writer in the cycle of a
+command or a fault counts as issued, as it does at the AXI port. The result
+writer holds back a completion that the kill of the same cycle covers, so
+the completion notice arrives late in the cycle. The engine therefore works
+out each kill both without and with a completion of the session's oldest job
+and picks one with the notice just before its registers.
+
 The engine has a slot for each of a session's four admitted jobs, indexed by
 the sequence number modulo 4, with the job's parameters, a killed bit and
 the code its job-end takes. A kill sets the bit of every slot it covers, and
@@ -429,8 +439,9 @@ then takes a fault as follows.
 
 A write fault can reach the engine after its job's completion, because the
 port's pending slots drain in turn over the sessions. Descriptor fetch waits
-while the port holds a fault of the session, so the job's slot is not
-admitted again before that fault has been taken.
+while the port or the engine's fault register holds a fault of the session,
+so the job's slot is not admitted again before that fault has been taken. A
+session reset also ends only when neither holds a fault of the session.
 
 .. code-block:: text
 

@@ -76,7 +76,7 @@ module mme_desc
   desc_sess_t sess_d[NumSessions];
 
   // ==========================================================================
-  // Session status
+  // Job slots
   // ==========================================================================
 
   // Only the kill fields of the session are read here.
@@ -111,15 +111,53 @@ module mme_desc
     return slots;
   endfunction
 
+  // ==========================================================================
+  // Fault register
+  // ==========================================================================
+
+  // The fault is taken from the AXI port into a register of its own, so the
+  // slot lookup of the faulting session starts at a flop. A command has the
+  // kill of its cycle, so a fault waits here while a command is given.
+  logic                     fault_valid_q;
+  fault_t                   fault_q;
+  logic                     fault_fire;
+  logic   [NumSessions-1:0] fault_wait;
+
+  assign fault_ready_o = !fault_valid_q || !cmd_valid_i;
+  assign fault_fire    = fault_valid_q && !cmd_valid_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_valid_q <= 1'b0;
+      fault_q       <= '0;
+    end else if (fault_ready_o) begin
+      fault_valid_q <= fault_valid_i;
+      if (fault_valid_i) begin
+        fault_q <= fault_i;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NumSessions; s++) begin
+      fault_wait[s] = fault_valid_q && fault_q.session == SessionW'(s);
+    end
+  end
+
+  // ==========================================================================
+  // Session status
+  // ==========================================================================
+
   logic [NumSessions-1:0] unissued;
   logic [NumSessions-1:0] issue_blocked;
   logic [NumSessions-1:0] flush_cond;
   logic [NumSessions-1:0] runnable;
   logic [NumSessions-1:0] need_fetch;
 
-  // A fetch waits while the AXI port holds a fault of the session. A write
-  // fault reported after its job's completion then still finds the job in
-  // its slot, because the next job of that slot is not yet admitted.
+  // A fetch waits while the AXI port or the fault register holds a fault of
+  // the session. A write fault reported after its job's completion then still
+  // finds the job in its slot, because the next job of that slot is not yet
+  // admitted.
   always_comb begin
     for (int s = 0; s < NumSessions; s++) begin
       unissued[s] = (sess_q[s].issue_seq != sess_q[s].next_seq);
@@ -129,7 +167,7 @@ module mme_desc
       runnable[s]      = (sess_q[s].state == SessRunning) && unissued[s] && !issue_blocked[s] &&
                          (sess_q[s].sbs_left != '0);
       need_fetch[s]    = (sess_q[s].state == SessRunning) && !quiesce_i && !sess_q[s].bad &&
-                         (sess_q[s].head != tail_i[s]) && !fault_pending_i[s] &&
+                         (sess_q[s].head != tail_i[s]) && !fault_pending_i[s] && !fault_wait[s] &&
                          (JobSeqW'(sess_q[s].next_seq - sess_q[s].issue_seq) < JobSeqW'(2)) &&
                          (JobSeqW'(sess_q[s].next_seq - sess_q[s].done_seq) < JobSeqW'(JobWindow));
     end
@@ -184,7 +222,6 @@ module mme_desc
   logic                   fail_valid;
   logic [   SessionW-1:0] fail_session;
   err_e                   fail_code;
-  logic                   fault_fire;
 
   // round robin from the pointer
   always_comb begin
@@ -233,8 +270,8 @@ module mme_desc
   // read response, so only other faults discard the fetch.
   assign fetch_discard = fetch_busy && (sess_q[fetch_session].state != SessRunning ||
                                         (cmd_valid_i && cmd_i.session == fetch_session) ||
-                                        (fault_fire && fault_i.session == fetch_session &&
-                                         fault_i.job_seq != sess_q[fetch_session].next_seq));
+                                        (fault_fire && fault_q.session == fetch_session &&
+                                         fault_q.job_seq != sess_q[fetch_session].next_seq));
 
   mme_desc_fetch u_fetch (
       .clk_i            (clk_i),
@@ -271,83 +308,116 @@ module mme_desc
 
   desc_sess_t                 cmd_sess;
   desc_sess_t                 fault_sess;
-  logic       [  JobSeqW-1:0] cmd_done;
-  logic       [  JobSeqW-1:0] fault_done;
+  desc_sess_t                 kill_sess;
+  logic       [ SessionW-1:0] kill_session;
   logic                       cmd_abort;
   logic                       cmd_reset;
   logic                       cmd_resume;
   logic                       fault_ignore;
   logic                       fault_held;
   logic                       fault_killed;
-  logic                       fault_live;
-  logic                       fault_late;
+  logic       [          1:0] fault_halt_choice;
+  logic       [          1:0] kill_valid_choice;
+  kill_t      [          1:0] kill_choice;
+  logic       [JobWindow-1:0] cover_choice      [2];
+  err_e       [JobWindow-1:0] code_choice       [2];
+  logic                       done_now;
+  logic                       fault_halt;
   logic       [JobWindow-1:0] kill_cover;
+  err_e       [JobWindow-1:0] kill_codes;
   logic                       kill_valid_d;
   kill_t                      kill_d;
   logic                       kill_valid_q;
   kill_t                      kill_q;
 
-  assign fault_ready_o = !cmd_valid_i;
-  assign fault_fire    = fault_valid_i && fault_ready_o;
+  assign cmd_sess     = sess_q[cmd_i.session];
+  assign fault_sess   = sess_q[fault_q.session];
+  assign kill_session = cmd_valid_i ? cmd_i.session : fault_q.session;
+  assign kill_sess    = sess_q[kill_session];
 
-  assign cmd_sess   = sess_q[cmd_i.session];
-  assign fault_sess = sess_q[fault_i.session];
-
-  // a completion issued in this same cycle already counts as issued
-  assign cmd_done   = cmd_sess.done_seq +
-                      JobSeqW'(job_done_valid_i && job_done_i.session == cmd_i.session);
-  assign fault_done = fault_sess.done_seq +
-                      JobSeqW'(job_done_valid_i && job_done_i.session == fault_i.session);
-
-  assign cmd_abort  = cmd_valid_i && cmd_i.cmd == CmdAbort && cmd_sess.state == SessRunning;
-  assign cmd_reset  = cmd_valid_i && cmd_i.cmd == CmdReset && cmd_sess.state != SessResetting;
-  assign cmd_resume = cmd_valid_i && cmd_i.cmd == CmdResume && cmd_sess.state == SessHalted;
+  assign cmd_abort    = cmd_valid_i && cmd_i.cmd == CmdAbort && cmd_sess.state == SessRunning;
+  assign cmd_reset    = cmd_valid_i && cmd_i.cmd == CmdReset && cmd_sess.state != SessResetting;
+  assign cmd_resume   = cmd_valid_i && cmd_i.cmd == CmdResume && cmd_sess.state == SessHalted;
 
   // A fault of a killed job, a read fault of a job whose completion has been
   // issued, and a fault of a job no longer in its slot change nothing. The
   // fetch of the next descriptor carries next_seq, which no slot holds, and
   // its fault is taken from the read response instead.
   assign fault_ignore = fault_sess.state == SessIdle || fault_sess.state == SessResetting;
-  assign fault_held   = slot_holds(fault_sess.next_seq, fault_i.job_seq);
-  assign fault_killed = fault_held && job_killed(fault_sess, fault_i.job_seq);
+  assign fault_held   = slot_holds(fault_sess.next_seq, fault_q.job_seq);
+  assign fault_killed = fault_held && job_killed(fault_sess, fault_q.job_seq);
 
-  // verilog_format: off
-  assign fault_live   = fault_fire && !fault_ignore && !fault_i.completion && !fault_killed &&
-                        fault_done != fault_sess.next_seq &&
-                        seq_in_range(fault_i.job_seq, fault_done,
-                                     fault_sess.next_seq - JobSeqW'(1));
-  // verilog_format: on
-  // A completion write fault halts the session and flushes the later jobs,
-  // also for a killed job. A record or averaged write fault that reaches the
-  // engine after its job's completion does the same unless the job was
-  // killed, and the job's own completion already carries the code.
-  assign fault_late   = fault_fire && !fault_ignore && !fault_live &&
-                        (fault_i.completion || (fault_i.write && fault_held && !fault_killed));
-
+  // Every kill is worked out twice, without and with a completion of the
+  // session's oldest job in this cycle, because that completion counts as
+  // issued. The completion notice arrives late from the result writer, so it
+  // only picks one of the two at the registers.
   always_comb begin
-    kill_valid_d = 1'b0;
-    kill_d       = '0;
-    if (cmd_abort || cmd_reset) begin
-      kill_valid_d     = (cmd_done != cmd_sess.next_seq);
-      kill_d.session   = cmd_i.session;
-      kill_d.seq_first = cmd_done;
-      kill_d.seq_last  = cmd_sess.next_seq - JobSeqW'(1);
-      kill_d.code      = cmd_abort ? ErrAborted : ErrSessionReset;
-    end else if (fault_live) begin
-      kill_valid_d     = 1'b1;
-      kill_d.session   = fault_i.session;
-      kill_d.seq_first = fault_i.job_seq;
-      kill_d.seq_last  = fault_sess.next_seq - JobSeqW'(1);
-      kill_d.code      = fault_i.code;
-    end else if (fault_late) begin
-      // a late write fault halts the session and flushes later jobs
-      kill_valid_d     = (fault_done != fault_sess.next_seq);
-      kill_d.session   = fault_i.session;
-      kill_d.seq_first = fault_done;
-      kill_d.seq_last  = fault_sess.next_seq - JobSeqW'(1);
-      kill_d.code      = ErrFlushed;
+    for (int c = 0; c < 2; c++) begin
+      logic [JobSeqW-1:0] cmd_done;
+      logic [JobSeqW-1:0] fault_done;
+      logic               fault_live;
+      logic               fault_late;
+
+      cmd_done   = cmd_sess.done_seq + JobSeqW'(c);
+      fault_done = fault_sess.done_seq + JobSeqW'(c);
+
+      // verilog_format: off
+      fault_live = fault_fire && !fault_ignore && !fault_q.completion && !fault_killed &&
+                   fault_done != fault_sess.next_seq &&
+                   seq_in_range(fault_q.job_seq, fault_done, fault_sess.next_seq - JobSeqW'(1));
+      // verilog_format: on
+      // A completion write fault halts the session and flushes the later
+      // jobs, also for a killed job. A record or averaged write fault that
+      // reaches the engine after its job's completion does the same unless
+      // the job was killed, and the job's own completion already carries the
+      // code.
+      fault_late = fault_fire && !fault_ignore && !fault_live &&
+                   (fault_q.completion || (fault_q.write && fault_held && !fault_killed));
+      fault_halt_choice[c] = fault_live || fault_late;
+
+      kill_valid_choice[c] = 1'b0;
+      kill_choice[c]       = '0;
+      if (cmd_abort || cmd_reset) begin
+        kill_valid_choice[c]     = (cmd_done != cmd_sess.next_seq);
+        kill_choice[c].session   = cmd_i.session;
+        kill_choice[c].seq_first = cmd_done;
+        kill_choice[c].seq_last  = cmd_sess.next_seq - JobSeqW'(1);
+        kill_choice[c].code      = cmd_abort ? ErrAborted : ErrSessionReset;
+      end else if (fault_live) begin
+        kill_valid_choice[c]     = 1'b1;
+        kill_choice[c].session   = fault_q.session;
+        kill_choice[c].seq_first = fault_q.job_seq;
+        kill_choice[c].seq_last  = fault_sess.next_seq - JobSeqW'(1);
+        kill_choice[c].code      = fault_q.code;
+      end else if (fault_late) begin
+        kill_valid_choice[c]     = (fault_done != fault_sess.next_seq);
+        kill_choice[c].session   = fault_q.session;
+        kill_choice[c].seq_first = fault_done;
+        kill_choice[c].seq_last  = fault_sess.next_seq - JobSeqW'(1);
+        kill_choice[c].code      = ErrFlushed;
+      end
+
+      // job slots the kill reaches and the code each takes
+      cover_choice[c] = kill_slots(kill_sess.next_seq, kill_choice[c].seq_first) &
+          {JobWindow{kill_valid_choice[c]}};
+      for (int i = 0; i < JobWindow; i++) begin
+        code_choice[c][i] = killed_status(
+          ErrNone,
+          kill_sess.next_seq - JobSeqW'(slot_age(
+            kill_sess.next_seq, i
+          )) - JobSeqW'(1),
+          kill_choice[c]
+        );
+      end
     end
   end
+
+  assign done_now     = job_done_valid_i && job_done_i.session == kill_session;
+  assign kill_valid_d = kill_valid_choice[done_now];
+  assign kill_d       = kill_choice[done_now];
+  assign kill_cover   = cover_choice[done_now];
+  assign kill_codes   = code_choice[done_now];
+  assign fault_halt   = fault_halt_choice[done_now];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -360,12 +430,7 @@ module mme_desc
   end
 
   assign kill_valid_o = kill_valid_q;
-  assign kill_o = kill_q;
-
-  // job slots the kill reaches, with the session's slots before this cycle
-  assign kill_cover = kill_slots(
-      sess_q[kill_d.session].next_seq, kill_d.seq_first
-  ) & {JobWindow{kill_valid_d}};
+  assign kill_o       = kill_q;
 
   // ==========================================================================
   // Token issue
@@ -434,7 +499,7 @@ module mme_desc
       logic pending_next;
 
       here_cmd = cmd_valid_i && cmd_i.session == SessionW'(s);
-      here_fault = fault_fire && fault_i.session == SessionW'(s);
+      here_fault = fault_fire && fault_q.session == SessionW'(s);
       here_admit = admit_valid && admit_job.session == SessionW'(s);
       here_token = out_valid && out_tok.job.session == SessionW'(s);
       here_fetch = fetch_busy && fetch_session == SessionW'(s);
@@ -495,10 +560,10 @@ module mme_desc
       end
 
       // faults
-      if (here_fault && (fault_live || fault_late)) begin
+      if (here_fault && fault_halt) begin
         if (sess_d[s].state == SessRunning) begin
           sess_d[s].state = SessHalted;
-          sess_d[s].error = fault_i.code;
+          sess_d[s].error = fault_q.code;
         end
       end
 
@@ -516,17 +581,11 @@ module mme_desc
       end
 
       // killed job slots, each with the code its job-end takes
-      if (kill_d.session == SessionW'(s)) begin
+      if (kill_session == SessionW'(s)) begin
         for (int i = 0; i < JobWindow; i++) begin
           if (kill_cover[i] && !sess_q[s].killed[i]) begin
-            sess_d[s].killed[i] = 1'b1;
-            sess_d[s].kill_code[i] = killed_status(
-              ErrNone,
-              sess_q[s].next_seq - JobSeqW'(slot_age(
-                sess_q[s].next_seq, i
-              )) - JobSeqW'(1),
-              kill_d
-            );
+            sess_d[s].killed[i]    = 1'b1;
+            sess_d[s].kill_code[i] = kill_codes[i];
           end
         end
       end
@@ -547,7 +606,7 @@ module mme_desc
         end
         SessResetting: begin
           if (!unissued[s] && sess_q[s].tokens == '0 && !here_fetch && !here_token &&
-              !sess_busy_i[s]) begin
+              !sess_busy_i[s] && !fault_wait[s]) begin
             reset_done[s]       = 1'b1;
             sess_d[s].state     = SessIdle;
             sess_d[s].error     = ErrNone;
@@ -575,7 +634,12 @@ module mme_desc
   logic [NumSessions-1:0]               clear_q;
   logic [NumSessions-1:0][QuantumW-1:0] avail_q;
   logic [  TotalTokW-1:0]               total_q;
+  logic                                 empty_d;
   logic                                 empty_q;
+
+  // A fault in the fault register still counts as work in flight.
+  assign empty_d = (total_q == '0) && !fetch_busy && !pick_valid_q && !out_valid && iss_idle &&
+                   !fault_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -605,7 +669,7 @@ module mme_desc
       reset_done_q <= reset_done;
       clear_q      <= reset_start;
       total_q      <= total_q + TotalTokW'(tok_fire) - TotalTokW'(retire_valid_i);
-      empty_q      <= (total_q == '0) && !fetch_busy && !pick_valid_q && !out_valid && iss_idle;
+      empty_q      <= empty_d;
     end
   end
 
@@ -640,5 +704,10 @@ module mme_desc
               < JobSeqW'(JobWindow), clk_i, rst_ni)
   // verilog_format: on
   `MME_ASSERT_KNOWN(a_kill_known, kill_valid_o, clk_i, rst_ni)
+  `MME_ASSERT_KNOWN(a_fault_known, fault_valid_q, clk_i, rst_ni)
+  `MME_ASSERT(a_fault_held, fault_valid_q && cmd_valid_i |=> fault_valid_q && $stable(fault_q),
+              clk_i, rst_ni)
+  // kill of the event's own session
+  `MME_ASSERT(a_kill_session, kill_valid_d |-> kill_d.session == kill_session, clk_i, rst_ni)
 
 endmodule

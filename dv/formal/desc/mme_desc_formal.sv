@@ -437,7 +437,8 @@ module mme_desc_formal
   // One job, any session and sequence number held from the first cycle, is
   // watched from a kill that covers it until its sequence number is
   // admitted again. No read or record write fault of it may make a kill,
-  // whenever it arrives.
+  // whenever it arrives. The engine takes a fault from its fault register,
+  // so the fault is watched there.
   logic [1:0]   watch_session_q;
   seq_t         watch_seq_q;
   logic         watch_killed_q;
@@ -461,8 +462,9 @@ module mme_desc_formal
       watch_fault_q  <= 1'b0;
     end else begin
       watch_killed_q <= watch_live;
-      watch_fault_q  <= fault_valid_i && fault_ready && watch_live && !fault_completion_i &&
-                        (fault_session_i == watch_session_i) && (fault_seq_i == watch_seq_i);
+      watch_fault_q  <= u_dut.fault_fire && watch_live && !u_dut.fault_q.completion &&
+                        (u_dut.fault_q.session == SessionW'(watch_session_i)) &&
+                        (u_dut.fault_q.job_seq == watch_seq_i);
     end
   end
 
@@ -599,6 +601,7 @@ module mme_desc_formal
         assert (u_dut.u_issue.qend_q.count <= granted_q.count);
       end
       if (u_dut.kill_valid_q) assert (u_dut.kill_q.session < SessionW'(NumActive));
+      if (u_dut.fault_valid_q) assert (u_dut.fault_q.session < SessionW'(NumActive));
 `endif
     end
   end

@@ -285,6 +285,7 @@ module tb_mme_desc;
   cpl_log_t cpls [NumSessions][$];
   kill_t    kills[$];
   logic [NumSessions-1:0] hold;
+  logic [NumSessions-1:0] hold_end;
   int       hold_from [NumSessions];
   int       exp_job   [NumSessions];
   int       exp_sb    [NumSessions];
@@ -395,7 +396,8 @@ module tb_mme_desc;
       else tok_ready <= tok_ready_random ? ($urandom_range(0, 3) != 0) : 1'b1;
 
       if (flight.size() != 0 && flight[0].due <= cycle && !hold[flight[0].token.job.session] &&
-          !held_job(flight[0].token)) begin
+          !held_job(flight[0].token) &&
+          !(hold_end[flight[0].token.job.session] && flight[0].token.kind == TokJobEnd)) begin
         sb_token_t t;
         t = flight[0].token;
         void'(flight.pop_front());
@@ -513,6 +515,7 @@ module tb_mme_desc;
     fault_pending = '0;
     sched_mask  = '0;
     hold        = '0;
+    hold_end    = '0;
     cycle       = 0;
     tok_ready_random = 1'b1;
     tok_stop    = 1'b0;
@@ -821,6 +824,7 @@ module tb_mme_desc;
     late_fault_reset();
     flush_rotation();
     early_quantum_end();
+    completion_beside_kill();
 
     tick(50);
     if (!pipe_empty) $fatal(1, "pipe not empty at the end");
@@ -1049,6 +1053,124 @@ module tb_mme_desc;
   endtask
 
   // ==========================================================================
+  // Completion in the cycle of a kill
+  // ==========================================================================
+
+  // The job-end of session s waits at the head of the stand-in pipeline until
+  // it is due, then leaves, so its completion is issued in the cycle after
+  // this task returns, at a negedge.
+  task automatic release_end(int s, int seq);
+    hold_end[s] = 1'b1;
+    do @(negedge clk);
+    while (!(flight.size() != 0 && flight[0].token.kind == TokJobEnd &&
+             int'(flight[0].token.job.session) == s && int'(flight[0].token.job.job_seq) == seq &&
+             flight[0].due <= cycle));
+    hold_end[s] = 1'b0;
+  endtask
+
+  // A completion issued in the cycle of an ABORT or of a fault of the same
+  // job counts as issued. ABORT then applies to the next job, a record write
+  // fault halts the session and flushes the next job, and a read fault
+  // changes nothing. A fault also waits in the engine's register while a
+  // command is given.
+  task automatic completion_beside_kill();
+    int s;
+    s = 14;
+    hold_end[s] = 1'b1;
+
+    // ABORT
+    for (int i = 0; i < 2; i++) put_desc(s, i, make_desc(64, 64, 0, 'hA00 + i));
+    ring(s, 2);
+    wait (head[s] == 16'd2);
+    release_end(s, 0);
+    @(negedge clk);
+    cmd_valid = 1'b1;
+    cmd       = '{session: SessionW'(s), cmd: CmdAbort};
+    if (!done_valid) $fatal(1, "completion not beside the ABORT");
+    @(negedge clk);
+    cmd_valid = 1'b0;
+    tick(4);
+    expect_kill(s, 1, 1, ErrAborted);
+    if (u_dut.sess_q[s].killed[0]) $fatal(1, "completed job killed by the ABORT");
+    tick(200);
+    expect_cpl(s, 0, ErrNone);
+    expect_cpl(s, 1, ErrAborted);
+    if (state[s] != SessHalted || error[s] != ErrAborted) $fatal(1, "state after the ABORT");
+    send_cmd(s, CmdResume);
+    wait_state(s, SessIdle, 100);
+
+    // record write fault
+    hold_end[s] = 1'b1;
+    for (int i = 2; i < 4; i++) put_desc(s, i, make_desc(64, 64, 0, 'hA00 + i));
+    ring(s, 4);
+    wait (head[s] == 16'd4);
+    tick(2);
+    release_end(s, 2);
+    fault_valid = 1'b1;
+    fault       = '{session: SessionW'(s), job_seq: JobSeqW'(2), code: ErrWriteError, write: 1'b1,
+                    completion: 1'b0};
+    @(negedge clk);
+    fault_valid = 1'b0;
+    if (!done_valid || !u_dut.fault_fire) $fatal(1, "completion not beside the write fault");
+    tick(4);
+    expect_kill(s, 3, 3, ErrFlushed);
+    if (u_dut.sess_q[s].killed[2]) $fatal(1, "completed job killed by its write fault");
+    tick(200);
+    expect_cpl(s, 2, ErrNone);
+    expect_cpl(s, 3, ErrFlushed);
+    if (state[s] != SessHalted || error[s] != ErrWriteError) $fatal(1, "state after the write fault");
+    send_cmd(s, CmdResume);
+    wait_state(s, SessIdle, 100);
+
+    // read fault
+    hold_end[s] = 1'b1;
+    for (int i = 4; i < 6; i++) put_desc(s, i, make_desc(64, 64, 0, 'hA00 + i));
+    ring(s, 6);
+    wait (head[s] == 16'd6);
+    tick(2);
+    release_end(s, 4);
+    fault_valid = 1'b1;
+    fault       = '{session: SessionW'(s), job_seq: JobSeqW'(4), code: ErrReadError, write: 1'b0,
+                    completion: 1'b0};
+    @(negedge clk);
+    fault_valid = 1'b0;
+    if (!done_valid || !u_dut.fault_fire) $fatal(1, "completion not beside the read fault");
+    tick(4);
+    if (kills.size() != 0 || state[s] != SessRunning) $fatal(1, "read fault of a completed job acted");
+    hold_end[s] = 1'b0;
+    wait_state(s, SessIdle, 500);
+    expect_cpl(s, 4, ErrNone);
+    expect_cpl(s, 5, ErrNone);
+
+    // fault held by a command of another session
+    hold_end[s] = 1'b1;
+    for (int i = 6; i < 8; i++) put_desc(s, i, make_desc(64, 64, 0, 'hA00 + i));
+    ring(s, 8);
+    wait (head[s] == 16'd8);
+    @(negedge clk);
+    fault_valid = 1'b1;
+    fault       = '{session: SessionW'(s), job_seq: JobSeqW'(6), code: ErrReadError, write: 1'b0,
+                    completion: 1'b0};
+    cmd_valid   = 1'b1;
+    cmd         = '{session: SessionW'(s + 1), cmd: CmdResume};
+    @(negedge clk);
+    fault_valid = 1'b0;
+    if (fault_ready || u_dut.fault_fire) $fatal(1, "fault taken beside a command");
+    @(negedge clk);
+    cmd_valid = 1'b0;
+    if (kills.size() != 0) $fatal(1, "fault acted before the command cycle ended");
+    tick(4);
+    expect_kill(s, 6, 7, ErrReadError);
+    hold_end[s] = 1'b0;
+    tick(200);
+    expect_cpl(s, 6, ErrReadError);
+    expect_cpl(s, 7, ErrFlushed);
+    send_cmd(s, CmdResume);
+    wait_state(s, SessIdle, 100);
+    $display("completion beside a kill: done");
+  endtask
+
+  // ==========================================================================
   // Killed job faults and flush wait
   // ==========================================================================
 
@@ -1079,10 +1201,17 @@ module tb_mme_desc;
     end
   end
 
+  // The engine takes a fault one cycle after the port hands it over, from its
+  // own fault register, so the check follows the fault there.
+  fault_t fault_taken;
+
+  assign fault_taken = u_dut.fault_q;
+
   always_comb begin
-    fault_of_killed = fault_valid && fault_ready && !fault.completion &&
-                      (killed_jobs[fault.session][fault.job_seq] ||
-                       (kill_valid && kill_covers(kill, int'(fault.session), fault.job_seq)));
+    fault_of_killed = u_dut.fault_fire && !fault_taken.completion &&
+                      (killed_jobs[fault_taken.session][fault_taken.job_seq] ||
+                       (kill_valid && kill_covers(kill, int'(fault_taken.session),
+                                                  fault_taken.job_seq)));
   end
 
   a_killed_fault_no_kill :
