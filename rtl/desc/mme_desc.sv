@@ -115,23 +115,30 @@ module mme_desc
   // Fault register
   // ==========================================================================
 
-  // The fault is taken from the AXI port into a register of its own, so the
+  // A fault is taken from the AXI port into a register of its own, so the
   // slot lookup of the faulting session starts at a flop. A command has the
   // kill of its cycle, so a fault waits here while a command is given.
+  //
+  // A completion write fault needs no slot lookup and is taken at once when
+  // the register is empty. The write response that raises it also lets the
+  // result writer issue the next job's completion three cycles later, and
+  // the kill that flushes that job must reach the result writer first.
   logic                     fault_valid_q;
   fault_t                   fault_q;
   logic                     fault_fire;
+  logic                     direct_fire;
   logic   [NumSessions-1:0] fault_wait;
 
   assign fault_ready_o = !fault_valid_q || !cmd_valid_i;
   assign fault_fire    = fault_valid_q && !cmd_valid_i;
+  assign direct_fire   = fault_valid_i && fault_i.completion && !fault_valid_q && !cmd_valid_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fault_valid_q <= 1'b0;
       fault_q       <= '0;
     end else if (fault_ready_o) begin
-      fault_valid_q <= fault_valid_i;
+      fault_valid_q <= fault_valid_i && !direct_fire;
       if (fault_valid_i) begin
         fault_q <= fault_i;
       end
@@ -271,7 +278,8 @@ module mme_desc
   assign fetch_discard = fetch_busy && (sess_q[fetch_session].state != SessRunning ||
                                         (cmd_valid_i && cmd_i.session == fetch_session) ||
                                         (fault_fire && fault_q.session == fetch_session &&
-                                         fault_q.job_seq != sess_q[fetch_session].next_seq));
+                                         fault_q.job_seq != sess_q[fetch_session].next_seq) ||
+                                        (direct_fire && fault_i.session == fetch_session));
 
   mme_desc_fetch u_fetch (
       .clk_i            (clk_i),
@@ -308,7 +316,9 @@ module mme_desc
 
   desc_sess_t                 cmd_sess;
   desc_sess_t                 fault_sess;
+  desc_sess_t                 direct_sess;
   desc_sess_t                 kill_sess;
+  logic       [ SessionW-1:0] fault_session;
   logic       [ SessionW-1:0] kill_session;
   logic                       cmd_abort;
   logic                       cmd_reset;
@@ -316,6 +326,7 @@ module mme_desc
   logic                       fault_ignore;
   logic                       fault_held;
   logic                       fault_killed;
+  logic                       direct_ignore;
   logic       [          1:0] fault_halt_choice;
   logic       [          1:0] kill_valid_choice;
   kill_t      [          1:0] kill_choice;
@@ -330,22 +341,25 @@ module mme_desc
   logic                       kill_valid_q;
   kill_t                      kill_q;
 
-  assign cmd_sess     = sess_q[cmd_i.session];
-  assign fault_sess   = sess_q[fault_q.session];
-  assign kill_session = cmd_valid_i ? cmd_i.session : fault_q.session;
-  assign kill_sess    = sess_q[kill_session];
+  assign cmd_sess      = sess_q[cmd_i.session];
+  assign fault_sess    = sess_q[fault_q.session];
+  assign direct_sess   = sess_q[fault_i.session];
+  assign fault_session = fault_valid_q ? fault_q.session : fault_i.session;
+  assign kill_session  = cmd_valid_i ? cmd_i.session : fault_session;
+  assign kill_sess     = sess_q[kill_session];
 
-  assign cmd_abort    = cmd_valid_i && cmd_i.cmd == CmdAbort && cmd_sess.state == SessRunning;
-  assign cmd_reset    = cmd_valid_i && cmd_i.cmd == CmdReset && cmd_sess.state != SessResetting;
-  assign cmd_resume   = cmd_valid_i && cmd_i.cmd == CmdResume && cmd_sess.state == SessHalted;
+  assign cmd_abort     = cmd_valid_i && cmd_i.cmd == CmdAbort && cmd_sess.state == SessRunning;
+  assign cmd_reset     = cmd_valid_i && cmd_i.cmd == CmdReset && cmd_sess.state != SessResetting;
+  assign cmd_resume    = cmd_valid_i && cmd_i.cmd == CmdResume && cmd_sess.state == SessHalted;
 
   // A fault of a killed job, a read fault of a job whose completion has been
   // issued, and a fault of a job no longer in its slot change nothing. The
   // fetch of the next descriptor carries next_seq, which no slot holds, and
   // its fault is taken from the read response instead.
-  assign fault_ignore = fault_sess.state == SessIdle || fault_sess.state == SessResetting;
-  assign fault_held   = slot_holds(fault_sess.next_seq, fault_q.job_seq);
-  assign fault_killed = fault_held && job_killed(fault_sess, fault_q.job_seq);
+  assign fault_ignore  = fault_sess.state == SessIdle || fault_sess.state == SessResetting;
+  assign fault_held    = slot_holds(fault_sess.next_seq, fault_q.job_seq);
+  assign fault_killed  = fault_held && job_killed(fault_sess, fault_q.job_seq);
+  assign direct_ignore = direct_sess.state == SessIdle || direct_sess.state == SessResetting;
 
   // Every kill is worked out twice, without and with a completion of the
   // session's oldest job in this cycle, because that completion counts as
@@ -355,11 +369,14 @@ module mme_desc
     for (int c = 0; c < 2; c++) begin
       logic [JobSeqW-1:0] cmd_done;
       logic [JobSeqW-1:0] fault_done;
+      logic [JobSeqW-1:0] direct_done;
       logic               fault_live;
       logic               fault_late;
+      logic               direct_late;
 
-      cmd_done   = cmd_sess.done_seq + JobSeqW'(c);
-      fault_done = fault_sess.done_seq + JobSeqW'(c);
+      cmd_done    = cmd_sess.done_seq + JobSeqW'(c);
+      fault_done  = fault_sess.done_seq + JobSeqW'(c);
+      direct_done = direct_sess.done_seq + JobSeqW'(c);
 
       // verilog_format: off
       fault_live = fault_fire && !fault_ignore && !fault_q.completion && !fault_killed &&
@@ -373,7 +390,8 @@ module mme_desc
       // code.
       fault_late = fault_fire && !fault_ignore && !fault_live &&
                    (fault_q.completion || (fault_q.write && fault_held && !fault_killed));
-      fault_halt_choice[c] = fault_live || fault_late;
+      direct_late = direct_fire && !direct_ignore;
+      fault_halt_choice[c] = fault_live || fault_late || direct_late;
 
       kill_valid_choice[c] = 1'b0;
       kill_choice[c]       = '0;
@@ -394,6 +412,12 @@ module mme_desc
         kill_choice[c].session   = fault_q.session;
         kill_choice[c].seq_first = fault_done;
         kill_choice[c].seq_last  = fault_sess.next_seq - JobSeqW'(1);
+        kill_choice[c].code      = ErrFlushed;
+      end else if (direct_late) begin
+        kill_valid_choice[c]     = (direct_done != direct_sess.next_seq);
+        kill_choice[c].session   = fault_i.session;
+        kill_choice[c].seq_first = direct_done;
+        kill_choice[c].seq_last  = direct_sess.next_seq - JobSeqW'(1);
         kill_choice[c].code      = ErrFlushed;
       end
 
@@ -493,6 +517,7 @@ module mme_desc
     for (int s = 0; s < NumSessions; s++) begin
       logic here_cmd;
       logic here_fault;
+      logic here_direct;
       logic here_admit;
       logic here_token;
       logic here_fetch;
@@ -500,6 +525,7 @@ module mme_desc
 
       here_cmd = cmd_valid_i && cmd_i.session == SessionW'(s);
       here_fault = fault_fire && fault_q.session == SessionW'(s);
+      here_direct = direct_fire && fault_i.session == SessionW'(s);
       here_admit = admit_valid && admit_job.session == SessionW'(s);
       here_token = out_valid && out_tok.job.session == SessionW'(s);
       here_fetch = fetch_busy && fetch_session == SessionW'(s);
@@ -541,7 +567,8 @@ module mme_desc
       end
 
       // admission
-      if (here_admit && sess_q[s].state == SessRunning && !here_cmd && !here_fault) begin
+      if (here_admit && sess_q[s].state == SessRunning && !here_cmd && !here_fault &&
+          !here_direct) begin
         sess_d[s].head                                       = sess_q[s].head + RingIdxW'(1);
         sess_d[s].next_seq                                   = sess_q[s].next_seq + JobSeqW'(1);
         sess_d[s].bad                                        = admit_bad;
@@ -560,10 +587,10 @@ module mme_desc
       end
 
       // faults
-      if (here_fault && fault_halt) begin
+      if ((here_fault || here_direct) && fault_halt) begin
         if (sess_d[s].state == SessRunning) begin
           sess_d[s].state = SessHalted;
-          sess_d[s].error = fault_q.code;
+          sess_d[s].error = here_direct ? fault_i.code : fault_q.code;
         end
       end
 

@@ -1167,6 +1167,35 @@ module tb_mme_desc;
     expect_cpl(s, 7, ErrFlushed);
     send_cmd(s, CmdResume);
     wait_state(s, SessIdle, 100);
+
+    // A completion write fault with the fault register empty makes its kill
+    // in the next cycle, as the write response that raised it lets the next
+    // completion be issued.
+    hold_end[s] = 1'b1;
+    for (int i = 8; i < 10; i++) put_desc(s, i, make_desc(64, 64, 0, 'hA00 + i));
+    ring(s, 10);
+    wait (head[s] == 16'd10);
+    release_end(s, 8);
+    @(negedge clk);
+    hold_end[s] = 1'b1;
+    tick(2);
+    @(negedge clk);
+    fault_valid = 1'b1;
+    fault       = '{session: SessionW'(s), job_seq: JobSeqW'(8), code: ErrWriteError, write: 1'b1,
+                    completion: 1'b1};
+    @(negedge clk);
+    fault_valid = 1'b0;
+    if (!kill_valid) $fatal(1, "completion write fault took more than a cycle");
+    tick(2);
+    expect_kill(s, 9, 9, ErrFlushed);
+    hold_end[s] = 1'b0;
+    tick(200);
+    expect_cpl(s, 8, ErrNone);
+    expect_cpl(s, 9, ErrFlushed);
+    if (state[s] != SessHalted || error[s] != ErrWriteError)
+      $fatal(1, "state after the completion write fault");
+    send_cmd(s, CmdResume);
+    wait_state(s, SessIdle, 100);
     $display("completion beside a kill: done");
   endtask
 
