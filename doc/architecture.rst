@@ -411,12 +411,17 @@ or an abort, produces a kill broadcast, a one-cycle pulse of ``kill_t``.
 The engine takes a fault into a register of its own and acts on it in the
 next cycle, so the lookup of the faulting session's slots starts at a flop.
 A command takes the cycle's kill, and a fault waits in the register while a
-command is given. A completion issued by the result writer in the cycle of a
-command or a fault counts as issued, as it does at the AXI port. The result
-writer holds back a completion that the kill of the same cycle covers, so
-the completion notice arrives late in the cycle. The engine therefore works
-out each kill both without and with a completion of the session's oldest job
-and picks one with the notice just before its registers.
+command is given. A completion write fault needs no slot lookup and is taken
+straight from the port when the register is empty. The write response that
+raises it also lets the result writer issue the next job's completion three
+cycles later, and the kill that flushes that job must arrive first.
+
+A completion issued by the result writer in the cycle of a command or a
+fault counts as issued, as it does at the AXI port. The result writer holds
+back a completion that the kill of the same cycle covers, so the completion
+notice arrives late in the cycle. The engine therefore works out each kill
+both without and with a completion of the session's oldest job and picks one
+with the notice just before its registers.
 
 The engine has a slot for each of a session's four admitted jobs, indexed by
 the sequence number modulo 4, with the job's parameters, a killed bit and
