@@ -811,7 +811,7 @@ interpolator busy with the other session (``cg_abort`` bins
 ``aborted_x_other``, ``reset_x_other`` and ``fault_x_other``). A case that
 stops on ``$fatal`` leaves no data file, so a failing case adds no bins.
 
-5.5 Kill state and flush order
+5.7 Kill state and flush order
 ------------------------------
 
 The rules of section 9.2 of ``interface.rst`` on faults of killed jobs, and
@@ -898,3 +898,193 @@ The case ``write_fault_mid_record`` injects SLVERR on beat 12 of one record
 and DECERR on beat 20 of another, each in its own session, so the faulted
 record is partly written. The record in ``read_write_responses`` still takes
 DECERR on every beat.
+
+5.8 Kills around the region copy
+--------------------------------
+
+Integer refinement copies the regions of its SB from the window partition in
+two phases, regions A and B0 to B3 and then the block regions, and the
+partition is released when the copy ends (``architecture.rst`` section
+11.5.2). Four short cases kill an SB in each phase and before its copy
+request, and refill a partition freed by kills. They are written from the
+unit design of that section, whose rules are not yet in the specification.
+
+The copy probe (``dv/tb/tb_mme_copy_probe.sv``) is instantiated in
+``tb_mme_top`` and watches nets of ``mme_top`` through the hierarchy: the copy
+request and its pulses, ``copy_abort``, ``part_done``, the kill pulses of the
+descriptor engine, the window check of integer refinement, ``resident`` and
+the SB tokens that leave the reference cache and integer refinement. It
+reads no signal inside a unit. The token whose window check passed last is
+taken as the token in integer refinement until it is handed on, and a copy
+request is matched to it by partition and SB. The probe checks the rules
+below in every case. Each finding is printed, and it fails the run only in a
+case that arms the probe with ``copycheck``, which the four cases do.
+
+* A request is accepted only when no copy runs, and every accepted request
+  gets exactly one ``copy_ab_done`` and then one ``copy_block_done``, both
+  possibly in one cycle.
+* ``copy_block_done`` comes at most 8 cycles after a kill pulse that covers
+  the token of a running copy. A token killed before its copy request gets no
+  request afterwards, and a ``part_done`` naming its partition comes before
+  the next window check.
+* ``copy_abort`` is high only from the cycle after an acceptance to the cycle
+  before ``copy_block_done``, and only for a killed token.
+* A copied token is not handed on before its ``copy_block_done``.
+* At ``copyend`` no copy runs, the request and ``copy_abort`` are low, and
+  every partition has had one ``part_done`` for each SB token that left the
+  reference cache carrying it, so no partition is in use.
+
+The probe also prints every window wait of the first SB after a partition
+assignment, seen as the session's ``resident`` bit rising, with the terms of
+the bound below. The following table gives the script commands that read
+the probe.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 60
+
+   * - Command
+     - Fields
+     - Effect
+   * - ``copycheck``
+     - On
+     - Arms the probe, so that its findings fail the run
+   * - ``copywait``
+     - Session, count, time-out
+     - Waits until the session's copies have given the count of
+       ``copy_ab_done``, and fails after the time-out
+   * - ``copyreqwait``
+     - Session, count, time-out
+     - The same for accepted copy requests
+   * - ``winwait``
+     - Session, count, time-out
+     - The same for passed window checks
+   * - ``killarm``
+     - Session
+     - Records the next kill pulse of the session. The first one after reset
+       is recorded without it.
+   * - ``killphase``
+     - Session, phase, own
+     - Fails unless the recorded kill met the copy engine in the phase (0 no
+       copy, 1 A and B0 to B3, 2 block regions) and covered the token in
+       integer refinement exactly when own is 1. A covered token must have
+       been released, within 8 cycles when its copy ran.
+   * - ``moved``
+     - Session
+     - Fails unless an SB token of another session has carried, after the
+       recorded kill, the partition of the session's last SB token before it
+   * - ``partkeep``
+     - Session
+     - Fails if the SB tokens of the session not killed at the reference
+       cache have carried more than one partition since reset
+   * - ``order``
+     - Count, up to five sessions
+     - Fails unless the first SB tokens after reset left the reference cache
+       for these sessions in this order
+   * - ``refill``
+     - Session
+     - Fails unless the session's first window check after its last
+       partition assignment came after kills and ended within the bound
+       below
+   * - ``copyend``
+     - None
+     - The end checks above
+
+The refill bound is taken from the beat counts of ``architecture.rst``
+section 11.5.2. A window wait after kills fails the run when the window check
+ends more than L + 2,016 + B + S + 16 cycles after the session's ``resident``
+bit rises. The terms are given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Term
+     - Meaning
+   * - L
+     - The largest read latency of the memory model at the check
+   * - 2,016
+     - The beats of a full 10-bit refill, 14 strips of one beat on 144 rows
+   * - B
+     - Read beats that the R channel carried in between, less the first
+       2,016 beats of window fills in the session's own windows
+   * - S
+     - Cycles in between in which the memory model held back a read beat
+       that was due, by its random stall
+   * - 16
+     - The issue of the first fill read and the window check
+
+The R channel carries at most one beat a cycle. Once the partition is
+assigned, the first fill read is issued within a few cycles and its data is
+due at most L cycles later. From then on every cycle carries a fill beat of
+the refill, another beat (B) or a held beat (S), as long as the fill keeps
+enough reads outstanding to cover the latency. The reset value of OUT_MIN
+allows this, because 32 bursts of one 14-beat fill row return 448 beats in
+400 cycles. The last fill beat therefore lands by the bound, and the window
+check passes then. The architecture's bound has no S term, because it
+assumes a slave that returns a due beat in every cycle. The memory model
+holds a due beat back in about one cycle in five, and S adds those cycles
+back, so the case keeps its random backpressure. A fill that reads fewer
+than 2,016 beats, at a frame edge or at 8 bits, only makes the bound looser.
+
+The cases are given in the following table. Besides the checks in the
+table, the completions and records of every job are compared with the model,
+as in every case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 44 34
+
+   * - Case
+     - Stimulus
+     - Checks
+   * - ``abort_during_block_copy``
+     - Session 2 runs a full-range job of 3 SBs alone, and after a global
+       reset again beside session 1's full-range job of 3 SBs and a second
+       job. ABORT of session 1 is written 300 cycles after
+       ``copy_ab_done`` of its first SB, in its block copy of about 835
+       cycles. Sessions 3, 4 and 5 then run a full-range job of one SB
+       each.
+     - ABORTED and FLUSHED (``killphase 1 2 1``, release within 8 cycles),
+       session 2's records and completion byte-identical to its run alone
+       (``snap`` and ``same``), session 1's partition taken by another
+       session (``moved``) whose records equal the model, ``copyend``
+   * - ``reset_during_ab_copy``
+     - As above, with RESET of session 1 written 100 cycles after its first
+       copy request is accepted, in the copy of A and B0 to B3 of about 275
+       cycles
+     - IDLE with HEAD and CPL_COUNT at 0 and no completion in either slot
+       (fenced), ``killphase 1 1 1``, and the same release, isolation and
+       end checks
+   * - ``fault_before_copy_request``
+     - Session 1 runs a full-range job of 4 SBs and a second job. The first
+       source row of SB 1 takes SLVERR, held by the memory until SB 0 has
+       passed its window check and released 100 cycles later, in the 448
+       cycles of its candidate checks. After RESUME a full-range job of 4
+       SBs runs.
+     - READ_ERROR and FLUSHED, ``killphase 1 0 1`` (no copy request and a
+       ``part_done`` of the killed SB's partition), the resumed job equal to
+       the model, the session on one partition throughout (``partkeep``),
+       ``copyend``
+   * - ``aborts_before_refill``
+     - Sessions 1 to 5 are rung with ENABLE at 0 and granted in session
+       order once every job is admitted, at a fixed read latency of 400
+       cycles. Sessions 1 and 5 run 10-bit full-range jobs of 2 SBs, and
+       sessions 2, 3 and 4 one SB each. Sessions 2 to 4 are aborted 600
+       cycles after ``copy_ab_done`` of session 1's first SB, late in its
+       block copy, while session 5's first SB waits for a partition.
+     - ABORTED for sessions 2 to 4 (``killphase`` with phase 2 and own 0),
+       the grant order (``order 5 1 2 3 4 5``), session 5's window wait
+       printed and within the refill bound (``refill 5``), the records of
+       sessions 1 and 5 equal to the model, ``copyend``
+
+The architecture estimates session 5's wait at about 1,070 cycles beside the
+other reads. The probe prints every wait after an assignment and marks the
+ones without a kill, but such a wait does not fail a run. The first SB of a
+session that takes a partition on an idle engine always waits for its fill,
+and the architecture gives no condition that tells that wait from one behind
+searched SBs, which its rule means.
+
+The model's expected records follow the search of the specification. The
+cases match the design's records only once the model follows the block rule
+of ``architecture.rst`` section 11.5.6, as the other cases do.

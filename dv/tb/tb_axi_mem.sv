@@ -113,6 +113,12 @@ module tb_axi_mem #(
   longint reread_beats [NumSessions];
   longint refills      [NumSessions];
 
+  // Read data beats of window fills by session, and cycles in which the random
+  // stall held back a read beat that was due. They never clear, so a monitor
+  // takes differences between two cycles.
+  longint fill_data   [NumSessions];
+  longint read_stalls = 0;
+
   // completion order
   logic [AddrW-1:0] cpl_base    [NumSessions];
   int unsigned      cpl_entries [NumSessions];
@@ -409,6 +415,18 @@ module tb_axi_mem #(
     return candidates[$urandom_range(candidates.size() - 1, 0)];
   endfunction
 
+  // the same choice as pick_read, without a random draw
+  function automatic bit read_due();
+    bit seen[logic [IdW-1:0]];
+    for (int i = 0; i < reads.size(); i++) begin
+      if (!seen.exists(reads[i].id)) begin
+        seen[reads[i].id] = 1'b1;
+        if (reads[i].due <= cycle) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   int read_slot;
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -498,6 +516,12 @@ module tb_axi_mem #(
       // data
       if (rvalid_o && rready_i) begin
         read_beats++;
+        if (rid_o[IdW-1-:3] == 3'd2) begin
+          int window;
+          int session;
+          session = owner(reads[read_slot].addr, 1'b0, window);
+          if (session >= 0) fill_data[session]++;
+        end
         if (axi_trace && rlast_o) begin
           $display("R  cycle %0d client %0d tag %0d addr %h resp %0d", cycle, rid_o[IdW-1-:3],
                    rid_o[IdW-4:0], reads[read_slot].addr, rresp_o);
@@ -509,6 +533,7 @@ module tb_axi_mem #(
         int slot;
         slot = -1;
         if ($urandom_range(99, 0) >= stall_pct) slot = pick_read();
+        else if (read_due()) read_stalls++;
         rvalid_o <= slot >= 0;
         if (slot >= 0) begin
           rid_o     <= reads[slot].id;

@@ -185,6 +185,42 @@ module tb_mme_top;
     .rready_i  (m_axi_rready)
   );
 
+  // window fill data of each session, packed for the copy probe
+  logic [NumSessions-1:0][63:0] fill_data;
+
+  for (genvar s = 0; s < NumSessions; s++) begin : g_fill
+    assign fill_data[s] = 64'(memory.fill_data[s]);
+  end
+
+  tb_mme_copy_probe copy_probe (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .copy_req_valid_i  (dut.copy_req_valid),
+    .copy_req_ready_i  (dut.copy_req_ready),
+    .copy_req_i        (dut.copy_req),
+    .copy_ab_done_i    (dut.copy_ab_done),
+    .copy_block_done_i (dut.copy_block_done),
+    .copy_abort_i      (dut.copy_abort),
+    .part_done_valid_i (dut.part_done_valid),
+    .part_done_i       (dut.part_done),
+    .kill_valid_i      (dut.kill_valid),
+    .kill_i            (dut.kill),
+    .win_req_valid_i   (dut.win_req_valid),
+    .win_req_i         (dut.win_req),
+    .win_ready_i       (dut.win_ready),
+    .resident_i        (dut.resident),
+    .cache_tok_valid_i (dut.cache_tok_valid),
+    .cache_tok_ready_i (dut.cache_tok_ready),
+    .cache_tok_i       (dut.cache_tok),
+    .intref_tok_valid_i(dut.intref_tok_valid),
+    .intref_tok_ready_i(dut.intref_tok_ready),
+    .intref_tok_i      (dut.intref_tok),
+    .read_beats_i      (memory.read_beats),
+    .read_stalls_i     (memory.read_stalls),
+    .fill_data_i       (fill_data),
+    .latency_max_i     (memory.latency_max)
+  );
+
   // ==========================================================================
   // Port assertions
   // ==========================================================================
@@ -794,6 +830,12 @@ module tb_mme_top;
     end
   endtask
 
+  function automatic int probe_count(string command, int session);
+    if (command == "copywait") return copy_probe.ab_done_count[session];
+    if (command == "copyreqwait") return copy_probe.accepted_count[session];
+    return copy_probe.window_count[session];
+  endfunction
+
   initial begin
     string        test;
     string        root;
@@ -1027,6 +1069,54 @@ module tb_mme_top;
           end
         end
 
+        // region copies and partitions seen by the copy probe
+        "copycheck": begin
+          fields(command, 1, v);
+          copy_probe.armed = v[0] != 0;
+        end
+        "copywait", "copyreqwait", "winwait": begin
+          longint start;
+          fields(command, 3, v);
+          start = cycles;
+          while (probe_count(command, int'(v[0])) < int'(v[1]) && cycles - start <= v[2]) begin
+            @(posedge clk_i);
+          end
+          if (probe_count(command, int'(v[0])) < int'(v[1])) begin
+            $display("FAIL %s: session %0d reached %0d of %0d in %0d cycles", command, v[0],
+                     probe_count(command, int'(v[0])), v[1], v[2]);
+            memory.hold_report();
+            $fatal(1);
+          end
+          $display("%s: session %0d reached %0d at cycle %0d", command, v[0], v[1], cycles);
+        end
+        "killarm": begin
+          fields(command, 1, v);
+          copy_probe.arm_kill(int'(v[0]));
+        end
+        "killphase": begin
+          fields(command, 3, v);
+          copy_probe.check_kill(int'(v[0]), int'(v[1]), v[2] != 0);
+        end
+        "moved": begin
+          fields(command, 1, v);
+          copy_probe.check_moved(int'(v[0]));
+        end
+        "partkeep": begin
+          fields(command, 1, v);
+          copy_probe.check_kept(int'(v[0]));
+        end
+        "order": begin
+          int expected [5];
+          fields(command, 6, v);
+          for (int k = 0; k < 5; k++) expected[k] = int'(v[k+1]);
+          copy_probe.check_order(int'(v[0]), expected);
+        end
+        "refill": begin
+          fields(command, 1, v);
+          copy_probe.check_refill(int'(v[0]));
+        end
+        "copyend": copy_probe.check_end();
+
         "watch", "watchr": begin
           fields(command, 2, v);
           memory.watch_low   = v[0];
@@ -1210,7 +1300,7 @@ module tb_mme_top;
     end
     check_expected();
     check_ranges();
-    fail_count += memory.errors + irq_failures;
+    fail_count += memory.errors + irq_failures + copy_probe.failures;
     $display("%0d cycles, %0d read beats, %0d write beats", cycles, memory.read_beats,
              memory.write_beats);
     if (fail_count != 0) begin

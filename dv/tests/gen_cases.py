@@ -2478,6 +2478,216 @@ def case_open_quantum_kill_busy():
 
 
 # =============================================================================
+# Kills around the region copy of integer refinement
+# =============================================================================
+
+COPY_TIMEOUT = 0x40000
+
+
+def copy_kill_case(name, seed, command, delay):
+    """Session 2 searches a full-range job alone, and then again beside session 1, whose
+    first job is killed by ABORT or RESET a fixed delay after the acceptance or the
+    copy_ab_done of its first copy. Sessions 3 to 5 then run a job each, so that one of
+    them takes session 1's partition."""
+    case = Case(name, seed)
+    rng = case.rng
+    killed, kept, later = 1, 2, (3, 4, 5)
+    for session in (killed, kept) + later:
+        case.add_session(session)
+    ref = smooth(rng, 64, 192, 8)
+    small = smooth(rng, 64, 64, 8)
+    kept_job = case.make_job(kept, shifted(rng, ref, 9, -5, 8), ref, lam=16)
+    case.put_job(kept, kept_job)
+    killed_jobs = [case.make_job(killed, shifted(rng, ref, -7, 4, 8), ref, lam=16),
+                   case.make_job(killed, shifted(rng, small, 3, 2, 8), small, range_x=16,
+                                 range_y=8, lam=16)]
+    for job in killed_jobs:
+        case.put_job(killed, job)
+    later_jobs = {}
+    for session in later:
+        later_jobs[session] = case.make_job(session, shifted(rng, small, session - 4, 3, 8),
+                                            small, lam=16)
+        case.put_job(session, later_jobs[session])
+    written = [case.record_area(kept_job),
+               (case.cpl_addr(kept, 0), case.cpl_addr(kept, 0) + 31)]
+    case.emit("copycheck", 1)
+
+    # session 2 alone
+    case.enable()
+    case.ring(kept)
+    case.wait_completions(kept, 1)
+    for low, high in written:
+        case.emit("snap", low, high)
+
+    # both sessions from a global reset, session 1 killed in its first copy
+    case.emit("reset")
+    case.emit("reload")
+    for session in (killed, kept) + later:
+        case.program(session)
+    case.enable()
+    case.ring(killed)
+    case.ring(kept)
+    case.emit("pollge", reg(killed, "HEAD"), 2, 0x10000)
+    if command == CMD_ABORT:
+        case.emit("copywait", killed, 1, COPY_TIMEOUT)
+    else:
+        case.emit("copyreqwait", killed, 1, COPY_TIMEOUT)
+    case.emit("wait", delay)
+    case.apbw(reg(killed, "CMD"), command)
+    if command == CMD_ABORT:
+        case.wait_state(killed, HALTED, timeout=0x20000)
+        case.wait_completions(killed, 2, timeout=0x40000)
+        case.check_status(killed, HALTED, model.ABORTED)
+        case.emit("killphase", killed, 2, 1)
+        case.expect_killed(killed, 0, killed_jobs[0], model.ABORTED)
+        case.expect.put(case.cpl_addr(killed, 1),
+                        model.completion_image(model.FLUSHED, 0, killed_jobs[1].tag, 1))
+    else:
+        case.wait_state(killed, IDLE, timeout=0x20000)
+        case.apbr(reg(killed, "HEAD"), 0)
+        case.apbr(reg(killed, "CPL_COUNT"), 0)
+        case.check_status(killed, IDLE)
+        case.emit("killphase", killed, 1, 1)
+        slots = case.cpl_addr(killed, 0), case.cpl_addr(killed, 1) + 31
+        case.emit("fence", *slots)
+        case.expect_untouched(slots[0], 64)
+        for index, job in enumerate(killed_jobs):
+            job.cost = case.sessions[killed].cost
+            model.run_job(case.memory, case.expect, job, index, optional=True)
+
+    # three more sessions, so that the partitions change hands
+    for session in later:
+        case.ring(session)
+    for session in (kept,) + later:
+        case.wait_completions(session, 1, timeout=0x80000)
+        case.wait_state(session, IDLE, timeout=0x10000)
+    case.emit("moved", killed)
+    if command == CMD_ABORT:
+        case.apbw(reg(killed, "CMD"), CMD_RESUME)
+        case.wait_state(killed, IDLE, timeout=0x10000)
+    case.emit("copyend")
+    for low, high in written:
+        case.emit("same", low, high)
+    for session in (kept,) + later:
+        case.expect_jobs(session, 0, 1)
+    return case
+
+
+def case_abort_during_block_copy():
+    """ABORT of session 1 about 300 cycles after copy_ab_done of its first SB, in the block
+    copy, which lasts about 835 cycles."""
+    return copy_kill_case("abort_during_block_copy", 61, CMD_ABORT, 300)
+
+
+def case_reset_during_ab_copy():
+    """RESET of session 1 about 100 cycles after its first copy request is accepted, in the
+    copy of A and B0 to B3, which lasts about 275 cycles."""
+    return copy_kill_case("reset_during_ab_copy", 62, CMD_RESET, 100)
+
+
+def case_fault_before_copy_request():
+    """SLVERR on the first source row of SB 1 of session 1's job, held by the memory until
+    SB 0 has passed its window check, so that the fault kills SB 0 in its candidate checks,
+    before its copy request. The session is resumed and runs a full-range job on the
+    partition it kept."""
+    case = Case("fault_before_copy_request", 63)
+    rng = case.rng
+    session = 1
+    case.add_session(session)
+    ref = smooth(rng, 64, 256, 8)
+    small = smooth(rng, 64, 64, 8)
+    faulted = case.make_job(session, shifted(rng, ref, 6, -3, 8), ref, lam=16)
+    flushed = case.make_job(session, shifted(rng, small, 2, 1, 8), small, range_x=16,
+                            range_y=8, lam=16)
+    for job in (faulted, flushed):
+        case.put_job(session, job)
+    row = faulted.src_addr + 64 * faulted.bps
+    case.emit("inject", row, SLVERR)
+    case.emit("hold", 0, 1, row, row + 63, 0)
+    case.emit("copycheck", 1)
+    case.enable()
+    case.ring(session)
+    case.emit("pollge", reg(session, "HEAD"), 2, 0x10000)
+    case.emit("holdwait", 0, 1, COPY_TIMEOUT)
+    case.emit("winwait", session, 1, COPY_TIMEOUT)
+    case.emit("wait", 100)
+    case.emit("release", 0)
+    case.wait_state(session, HALTED, timeout=0x20000)
+    case.wait_completions(session, 2, timeout=0x40000)
+    case.check_status(session, HALTED, model.READ_ERROR)
+    case.emit("killphase", session, 0, 1)
+    case.expect_killed(session, 0, faulted, model.READ_ERROR)
+    case.expect.put(case.cpl_addr(session, 1),
+                    model.completion_image(model.FLUSHED, 0, flushed.tag, 1))
+
+    # resumed, the next job runs whole
+    resumed = case.make_job(session, shifted(rng, ref, -8, 5, 8), ref, lam=16)
+    index = case.put_job(session, resumed)
+    case.ring(session)
+    case.apbw(reg(session, "CMD"), CMD_RESUME)
+    case.wait_completions(session, index + 1, timeout=0x80000)
+    case.wait_state(session, IDLE, timeout=0x10000)
+    case.check_status(session, IDLE, model.READ_ERROR)
+    case.emit("partkeep", session)
+    case.emit("copyend")
+    case.expect_jobs(session, index, index + 1)
+    return case
+
+
+def case_aborts_before_refill():
+    """Sessions 1 and 5 search 10-bit full-range jobs at a read latency of 400 cycles, and
+    sessions 2 to 4 one SB each, granted in the order 1, 2, 3, 4, 5, so that session 5's
+    first SB waits for a window partition. Sessions 2 to 4 are aborted late in the block
+    copy of session 1's first SB, and session 5 takes the partition that copy frees. Its
+    window wait is checked against the refill bound."""
+    case = Case("aborts_before_refill", 64)
+    rng = case.rng
+    searched, aborted, waiting = 1, (2, 3, 4), 5
+    sessions = (searched,) + aborted + (waiting,)
+    for session in sessions:
+        case.add_session(session)
+    ref = smooth(rng, 64, 128, 10)
+    small = smooth(rng, 64, 64, 10)
+    jobs = {searched: case.make_job(searched, shifted(rng, ref, 11, -6, 10), ref, bd10=1,
+                                    lam=16),
+            waiting: case.make_job(waiting, shifted(rng, ref, -9, 7, 10), ref, bd10=1,
+                                   lam=16, family=1)}
+    for session in aborted:
+        jobs[session] = case.make_job(session, shifted(rng, small, session - 3, 2, 10), small,
+                                      bd10=1, lam=16)
+    for session in sessions:
+        case.put_job(session, jobs[session])
+    case.emit("latency", 400, 400, 2, 30)
+    case.emit("copycheck", 1)
+
+    # every job admitted before the first grant
+    for session in sessions:
+        case.ring(session)
+    for session in sessions:
+        case.emit("pollge", reg(session, "HEAD"), 1, 0x10000)
+    case.enable()
+    case.emit("copywait", searched, 1, COPY_TIMEOUT)
+    case.emit("wait", 600)
+    for session in aborted:
+        case.apbw(reg(session, "CMD"), CMD_ABORT)
+    for session in aborted:
+        case.wait_state(session, HALTED, timeout=0x20000)
+        case.wait_completions(session, 1, timeout=0x40000)
+        case.check_status(session, HALTED, model.ABORTED)
+        case.emit("killphase", session, 2, 0)
+        case.expect_killed(session, 0, jobs[session], model.ABORTED)
+    for session in (searched, waiting):
+        case.wait_completions(session, 1, timeout=0x80000)
+        case.wait_state(session, IDLE, timeout=0x10000)
+    case.emit("order", 5, *sessions)
+    case.emit("refill", waiting)
+    case.emit("copyend")
+    for session in (searched, waiting):
+        case.expect_jobs(session, 0, 1)
+    return case
+
+
+# =============================================================================
 # Ties decided by the vertical component
 # =============================================================================
 
@@ -2924,7 +3134,11 @@ CASES = {"smoke": case_smoke, "perf_single_session": case_perf_single_session,
          "late_fault_killed_job": case_late_fault_killed_job,
          "late_fault_two_resumes": case_late_fault_two_resumes,
          "open_quantum_kill": case_open_quantum_kill,
-         "open_quantum_kill_busy": case_open_quantum_kill_busy}
+         "open_quantum_kill_busy": case_open_quantum_kill_busy,
+         "abort_during_block_copy": case_abort_during_block_copy,
+         "reset_during_ab_copy": case_reset_during_ab_copy,
+         "fault_before_copy_request": case_fault_before_copy_request,
+         "aborts_before_refill": case_aborts_before_refill}
 
 
 def main():
