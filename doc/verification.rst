@@ -932,7 +932,12 @@ case that arms the probe with ``copycheck``, which the four cases do.
 * A copied token is not handed on before its ``copy_block_done``.
 * At ``copyend`` no copy runs, the request and ``copy_abort`` are low, and
   every partition has had one ``part_done`` for each SB token that left the
-  reference cache carrying it, so no partition is in use.
+  reference cache carrying it, so no partition is in use. A token already
+  killed when it leaves the cache may carry no partition, so its
+  ``part_done`` is allowed and not required, and a strip pinned by such a
+  token is not seen by this count. In the two cases whose sessions 3 to 5
+  take a partition each after the kill, a partition left in use would also
+  stop one of them.
 
 The probe also prints every window wait of the first SB after a partition
 assignment, seen as the session's ``resident`` bit rising, with the terms of

@@ -69,6 +69,7 @@ module tb_mme_copy_probe
 
   // partitions
   int     tokens_out     [Partitions];
+  int     tokens_killed  [Partitions];
   int     parts_done     [Partitions];
   int     last_part      [Sessions];
   int     part_changes   [Sessions];
@@ -159,7 +160,8 @@ module tb_mme_copy_probe
       kills_since_check = 0;
       token_order.delete();
       for (int p = 0; p < Partitions; p++) begin
-        tokens_out[p] = 0;
+        tokens_out[p]    = 0;
+        tokens_killed[p] = 0;
         parts_done[p] = 0;
       end
       for (int s = 0; s < Sessions; s++) begin
@@ -287,8 +289,9 @@ module tb_mme_copy_probe
         int part;
         session = int'(cache_tok_i.job.session);
         part    = int'(cache_tok_i.partition);
-        tokens_out[part]++;
         if (token_order.size() < 16) token_order.push_back(session);
+        if (cache_tok_i.kill) tokens_killed[part]++;
+        else tokens_out[part]++;
         if (!cache_tok_i.kill) begin
           if (last_part[session] >= 0 && last_part[session] != part) part_changes[session]++;
           last_part[session] = part;
@@ -460,12 +463,14 @@ module tb_mme_copy_probe
       report($sformatf("copy engine not idle at the end (open %0b, request %0b, abort %0b)",
                        copy_open, copy_req_valid_i, copy_abort_i));
     end
+    // A token killed before it leaves the cache may carry no partition, so
+    // its part_done is allowed and not required.
     for (int p = 0; p < Partitions; p++) begin
-      $display("copy probe: partition %0d, %0d SB tokens passed on, %0d part_done", p,
-               tokens_out[p], parts_done[p]);
-      if (tokens_out[p] != parts_done[p]) begin
-        report($sformatf("partition %0d in use at the end: %0d SB tokens passed on, %0d part_done",
-                         p, tokens_out[p], parts_done[p]));
+      $display("copy probe: partition %0d, %0d SB tokens passed on, %0d of them killed, %0d part_done",
+               p, tokens_out[p] + tokens_killed[p], tokens_killed[p], parts_done[p]);
+      if (parts_done[p] < tokens_out[p] || parts_done[p] > tokens_out[p] + tokens_killed[p]) begin
+        report($sformatf("partition %0d in use at the end: %0d SB tokens passed on, %0d of them killed, %0d part_done",
+                         p, tokens_out[p] + tokens_killed[p], tokens_killed[p], parts_done[p]));
       end
     end
   endtask
