@@ -52,7 +52,7 @@ module tb_mme_copy_probe
   bit     armed    = 1'b0;
   int     failures = 0;
   int     reports  = 0;
-  longint cycle    = 0;
+  longint cycle;
 
   int     accepted_count [Sessions];
   int     ab_done_count  [Sessions];
@@ -360,14 +360,14 @@ module tb_mme_copy_probe
           beats  = read_beats_i - assign_beats[session];
           stalls = read_stalls_i - assign_stalls[session];
           fill   = longint'(fill_data_i[session]) - assign_fill[session];
-          other  = beats - (fill < RefillBeats ? fill : longint'(RefillBeats));
+          other  = beats - (fill < longint'(RefillBeats) ? fill : longint'(RefillBeats));
           assign_open[session]    = 1'b0;
           refill_seen[session]    = 1'b1;
           refill_killed[session]  = assign_killed[session];
           refill_wait[session]    = cycle - win_start;
           refill_elapsed[session] = cycle - assign_cycle[session];
-          refill_bound[session]   = longint'(latency_max_i) + RefillBeats + other + stalls +
-                                    RefillSlack;
+          refill_bound[session]   = longint'(latency_max_i) + longint'(RefillBeats) + other +
+                                    stalls + longint'(RefillSlack);
           $display("window wait: session %0d SB (%0d, %0d) partition %0d waited %0d cycles, %0d cycles after the assignment, bound %0d (L %0d, refill %0d, other beats %0d, stalls %0d, slack %0d), fill beats %0d, %0s",
                    session, win_req_i.sb_x, win_req_i.sb_y, win_req_i.partition,
                    refill_wait[session], refill_elapsed[session], refill_bound[session],
