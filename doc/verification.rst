@@ -906,8 +906,9 @@ Integer refinement copies the regions of its SB from the window partition in
 two phases, regions A and B0 to B3 and then the block regions, and the
 partition is released when the copy ends (``architecture.rst`` section
 11.5.2). Four short cases kill an SB in each phase and before its copy
-request, and refill a partition freed by kills. They are written from the
-unit design of that section, whose rules are not yet in the specification.
+request, and refill a partition freed by kills. The copy rules that they
+check are those of that section, because the copy is not seen at the ports
+of the block.
 
 The copy probe (``dv/tb/tb_mme_copy_probe.sv``) is instantiated in
 ``tb_mme_top`` and watches nets of ``mme_top`` through the hierarchy: the copy
@@ -1089,7 +1090,3 @@ ones without a kill, but such a wait does not fail a run. The first SB of a
 session that takes a partition on an idle engine always waits for its fill,
 and the architecture gives no condition that tells that wait from one behind
 searched SBs, which its rule means.
-
-The model's expected records follow the search of the specification. The
-cases match the design's records only once the model follows the block rule
-of ``architecture.rst`` section 11.5.6, as the other cases do.
