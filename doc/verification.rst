@@ -999,7 +999,9 @@ the probe.
 The refill bound is taken from the beat counts of ``architecture.rst``
 section 11.5.2. A window wait after kills fails the run when the window check
 ends more than L + 2,016 + B + S + 16 cycles after the session's ``resident``
-bit rises. The terms are given below.
+bit rises. A check that passes within 3 cycles of its request, the cycles of
+the window check itself, found the window filled and is not a wait, whenever
+the SB arrived. The terms are given below.
 
 .. list-table::
    :header-rows: 1
@@ -1084,8 +1086,47 @@ as in every case.
        printed and within the refill bound (``refill 5``), the records of
        sessions 1 and 5 equal to the model, ``copyend``
 
-The architecture estimates session 5's wait at about 1,070 cycles beside the
-other reads. The probe prints every wait after an assignment and marks the
+The four cases and ``smoke`` were run one at a time on the design that
+joins the block rule of coarse search, the reference cache, integer
+refinement and fractional search, on the coverage build with seed 1,
+through ``make test-top-<case>``. Every one passed, and the four took 27,
+27, 13 and 16 s of wall time, the build not included. The following table
+gives what the probe recorded.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 20 16
+
+   * - Case
+     - Kill met
+     - Partition released
+     - Cycles
+   * - ``abort_during_block_copy``
+     - The block copy of session 1's SB
+     - 3 cycles after the kill, taken by session 5
+     - 54,408
+   * - ``reset_during_ab_copy``
+     - The copy of A and B0 to B3 of session 1's SB
+     - 3 cycles after the kill, taken by session 5
+     - 54,075
+   * - ``fault_before_copy_request``
+     - Session 1's SB before its copy request
+     - By ``part_done`` 8 cycles after the kill
+     - 23,275
+   * - ``aborts_before_refill``
+     - Session 1's block copy, for each of sessions 2 to 4
+     - Not covered by the kills
+     - 29,735
+
+``aborts_before_refill`` does not reach a window wait on this design.
+Session 5's first SB passed its window check in 2 cycles, 7,892 cycles after
+its partition was assigned, so the bound was not applied. Its refill is 512
+beats, because the first SB of a job lies at the frame corner and needs 104
+rows of at most 9 strips, 936 beats at most at 10 bits. The architecture
+estimates the wait at about 1,070 cycles for a refill of 2,016 beats, which
+only an SB away from the top and left edges needs, so a case that waits must
+refill an interior SB behind kills. Every window check of the four cases
+passed in 2 cycles. The probe prints every wait after an assignment and marks the
 ones without a kill, but such a wait does not fail a run. The first SB of a
 session that takes a partition on an idle engine always waits for its fill,
 and the architecture gives no condition that tells that wait from one behind
