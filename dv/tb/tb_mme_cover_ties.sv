@@ -3,10 +3,10 @@
 // ============================================================================
 
 // For every searched SB that reaches the result writer, the coarse ranking,
-// the choice of center A and of the quadrant centers, each partition's integer
-// choice and its fractional steps are computed again from the planes in the
-// testbench memory, and every tie that the order of the specification has to
-// break is sampled with the key that breaks it.
+// the block centers, the choice of center A and of the quadrant centers, each
+// partition's integer choice and its fractional steps are computed again from
+// the planes in the testbench memory, and every tie that the order of the
+// specification has to break is sampled with the key that breaks it.
 /* verilator lint_off BLKSEQ */
 module tb_mme_cover_ties
   import mme_pkg::*;
@@ -19,13 +19,14 @@ module tb_mme_cover_ties
 );
 
   // reference margins: range, one pel of fraction, then the filter reach
-  localparam int WinLeft   = 72;
-  localparam int WinTop    = 40;
-  localparam int WinWidth  = 208;
-  localparam int WinHeight = 144;
-  localparam int AvgLeft   = 16;
-  localparam int AvgTop    = 8;
-  localparam int MaxSet    = 5 * 81;
+  localparam int WinLeft    = 72;
+  localparam int WinTop     = 40;
+  localparam int WinWidth   = 208;
+  localparam int WinHeight  = 144;
+  localparam int AvgLeft    = 16;
+  localparam int AvgTop     = 8;
+  localparam int BlockReach = 1;
+  localparam int MaxSet     = 5 * 81 + 2 * int'(NumBlocks) * 9;
 
   typedef enum int {
     StageCoarseFirst,
@@ -34,7 +35,14 @@ module tb_mme_cover_ties
     StageCandidate,
     StageQuadrantCenter,
     StagePartition,
-    StageFraction
+    StageFraction,
+    StageBlockFirst,
+    StageBlockSecond,
+    StageBlockOutside,
+    StageBlockPartition,
+    StageBlockWithA,
+    StageBlockWithB,
+    StageBlockBoth
   } stage_e;
 
   typedef enum int {
@@ -86,6 +94,27 @@ module tb_mme_cover_ties
       bins half    = {4};
       bins quarter = {2};
       bins eighth  = {1};
+    }
+    cp_block_first     : coverpoint decide iff (stage == StageBlockFirst) {
+      bins by_dy = {DecideY};
+      bins by_dx = {DecideX};
+    }
+    cp_block_second    : coverpoint decide iff (stage == StageBlockSecond) {
+      bins by_dy = {DecideY};
+      bins by_dx = {DecideX};
+    }
+    cp_block_partition : coverpoint decide iff (stage == StageBlockPartition) {
+      bins by_cost = {DecideCost};
+      bins by_vy   = {DecideY};
+      bins by_vx   = {DecideX};
+    }
+    cp_block_outside   : coverpoint stage {
+      bins raster = {StageBlockOutside};
+    }
+    cp_block_same      : coverpoint stage {
+      bins with_a    = {StageBlockWithA};
+      bins with_b    = {StageBlockWithB};
+      bins k0_and_k1 = {StageBlockBoth};
     }
   endgroup
 
@@ -231,16 +260,28 @@ module tb_mme_cover_ties
   // Coarse search
   // ==========================================================================
 
-  int     coarse_x [2];
-  int     coarse_y [2];
-  int     quad_x   [4];
-  int     quad_y   [4];
-  longint csad     [2*AvgTop+1][2*AvgLeft+1];
-  longint qsad     [4][2*AvgTop+1][2*AvgLeft+1];
+  int     coarse_x  [2];
+  int     coarse_y  [2];
+  int     quad_x    [4];
+  int     quad_y    [4];
+  longint csad      [2*AvgTop+1][2*AvgLeft+1];
+  longint qsad      [4][2*AvgTop+1][2*AvgLeft+1];
+  longint bsad      [NumBlocks][2*AvgTop+1][2*AvgLeft+1];
+  bit     block_in  [NumBlocks];
 
-  // first offset in the order of the sum, dy and dx, skipping two offsets;
-  // quad -1 ranks by CSAD, 0 to 3 by that quadrant's QSAD
-  task automatic coarse_pick(int quad, int reach_x, int reach_y, int skip_x, int skip_y,
+  // K0 and K1 of every block, in full pel
+  int     block_x   [2][NumBlocks];
+  int     block_y   [2][NumBlocks];
+
+  // ranking -1 is CSAD, 0 to 3 the QSAD of that quadrant, 4 + k the BSAD of block k
+  function automatic longint coarse_sum(int ranking, int dx, int dy);
+    if (ranking < 0) return csad[dy+AvgTop][dx+AvgLeft];
+    if (ranking < 4) return qsad[ranking][dy+AvgTop][dx+AvgLeft];
+    return bsad[ranking-4][dy+AvgTop][dx+AvgLeft];
+  endfunction
+
+  // first offset in the order of the sum, dy and dx, skipping two offsets
+  task automatic coarse_pick(int ranking, int reach_x, int reach_y, int skip_x, int skip_y,
                              int other_x, int other_y, output longint best, output int best_x,
                              output int best_y);
     best   = -1;
@@ -250,7 +291,7 @@ module tb_mme_cover_ties
       for (int dx = -reach_x; dx <= reach_x; dx++) begin
         longint sum;
         if (dx == skip_x && dy == skip_y || dx == other_x && dy == other_y) continue;
-        sum = quad < 0 ? csad[dy+AvgTop][dx+AvgLeft] : qsad[quad][dy+AvgTop][dx+AvgLeft];
+        sum = coarse_sum(ranking, dx, dy);
         if (best < 0 || sum < best) begin
           best   = sum;
           best_x = dx;
@@ -274,15 +315,22 @@ module tb_mme_cover_ties
     int     third_y;
     reach_x = int'(job.range_x) >> 2;
     reach_y = int'(job.range_y) >> 2;
+    for (int k = 0; k < int'(NumBlocks); k++) begin
+      block_in[k] = avg_in[4*(k/4)][4*(k%4)];
+    end
     for (int dy = -reach_y; dy <= reach_y; dy++) begin
       for (int dx = -reach_x; dx <= reach_x; dx++) begin
         for (int q = 0; q < 4; q++) qsad[q][dy+AvgTop][dx+AvgLeft] = 0;
+        for (int k = 0; k < int'(NumBlocks); k++) bsad[k][dy+AvgTop][dx+AvgLeft] = 0;
         for (int j = 0; j < 16; j++) begin
           for (int i = 0; i < 16; i++) begin
             int diff;
+            int magnitude;
             if (!avg_in[j][i]) continue;
-            diff = average[j][i] - ref_avg[j+dy+AvgTop][i+dx+AvgLeft];
-            qsad[2*(j/8)+i/8][dy+AvgTop][dx+AvgLeft] += longint'(diff < 0 ? -diff : diff);
+            diff      = average[j][i] - ref_avg[j+dy+AvgTop][i+dx+AvgLeft];
+            magnitude = diff < 0 ? -diff : diff;
+            qsad[2*(j/8)+i/8][dy+AvgTop][dx+AvgLeft] += longint'(magnitude);
+            bsad[4*(j/4)+i/4][dy+AvgTop][dx+AvgLeft] += longint'(magnitude);
           end
         end
         csad[dy+AvgTop][dx+AvgLeft] = qsad[0][dy+AvgTop][dx+AvgLeft] +
@@ -317,6 +365,30 @@ module tb_mme_cover_ties
       quad_x[q] = 4 * first_x;
       quad_y[q] = 4 * first_y;
     end
+
+    // Block ranks one to three. A block outside the averaged frame has every
+    // sum 0, so its whole ranking is raster order and is sampled on its own.
+    for (int k = 0; k < int'(NumBlocks); k++) begin
+      coarse_pick(4 + k, reach_x, reach_y, 99, 99, 99, 99, first, first_x, first_y);
+      coarse_pick(4 + k, reach_x, reach_y, first_x, first_y, 99, 99, second, second_x,
+                  second_y);
+      coarse_pick(4 + k, reach_x, reach_y, first_x, first_y, second_x, second_y, third,
+                  third_x, third_y);
+      if (!block_in[k]) begin
+        note_tie(StageBlockOutside, DecideX, 2, 0);
+      end else begin
+        if (second >= 0 && second == first) begin
+          note_tie(StageBlockFirst, second_y != first_y ? DecideY : DecideX, 2, 0);
+        end
+        if (third >= 0 && third == second) begin
+          note_tie(StageBlockSecond, third_y != second_y ? DecideY : DecideX, 2, 0);
+        end
+      end
+      block_x[0][k] = 4 * first_x;
+      block_y[0][k] = 4 * first_y;
+      block_x[1][k] = second < 0 ? block_x[0][k] : 4 * second_x;
+      block_y[1][k] = second < 0 ? block_y[0][k] : 4 * second_y;
+    end
   endtask
 
   // ==========================================================================
@@ -327,8 +399,9 @@ module tb_mme_cover_ties
   int     set_y    [MaxSet];
   bit     set_in_a [MaxSet];
   bit     set_in_b [MaxSet][4];
+  bit     set_in_k [MaxSet][2][NumBlocks];
   longint set_sad  [MaxSet][NumParts];
-  int     block    [8][8];
+  int     sum8     [8][8];
 
   // center A, then B of quadrants 0 to 3, in full pel
   int     center_x [5];
@@ -354,16 +427,16 @@ module tb_mme_cover_ties
             sum += diff < 0 ? -diff : diff;
           end
         end
-        block[by][bx] = sum;
+        sum8[by][bx] = sum;
       end
     end
     for (int p = 0; p < int'(NumParts); p++) set_sad[index][p] = 0;
     for (int by = 0; by < 8; by++) begin
       for (int bx = 0; bx < 8; bx++) begin
-        set_sad[index][0]                         += longint'(block[by][bx]);
-        set_sad[index][1 + 2 * (by / 4) + bx / 4] += longint'(block[by][bx]);
-        set_sad[index][5 + 4 * (by / 2) + bx / 2] += longint'(block[by][bx]);
-        set_sad[index][21 + 8 * by + bx]          += longint'(block[by][bx]);
+        set_sad[index][0]                         += longint'(sum8[by][bx]);
+        set_sad[index][1 + 2 * (by / 4) + bx / 4] += longint'(sum8[by][bx]);
+        set_sad[index][5 + 4 * (by / 2) + bx / 2] += longint'(sum8[by][bx]);
+        set_sad[index][21 + 8 * by + bx]          += longint'(sum8[by][bx]);
       end
     end
   endtask
@@ -393,6 +466,22 @@ module tb_mme_cover_ties
     return 2 * (part_top(p) / 32) + part_left(p) / 32;
   endfunction
 
+  // 16x16 block of a 16x16 or 8x8 partition, -1 for the larger ones
+  function automatic int part_block(int p);
+    if (part_size(p) < 2) return -1;
+    return 4 * (part_top(p) / 16) + part_left(p) / 16;
+  endfunction
+
+  // squares of partition p that hold vector v: bit 0 A, 1 Bq, 2 K0, 3 K1
+  function automatic logic [3:0] squares_of(int v, int p);
+    int q;
+    int k;
+    q = part_quad(p);
+    k = part_block(p);
+    return {k >= 0 && set_in_k[v][1][k], k >= 0 && set_in_k[v][0][k], q >= 0 && set_in_b[v][q],
+            set_in_a[v]};
+  endfunction
+
   // index of vector (ix, iy) in the set, added when new
   function automatic int set_index(int ix, int iy, ref int count);
     for (int v = 0; v < count; v++) begin
@@ -402,6 +491,10 @@ module tb_mme_cover_ties
     set_y[count]    = iy;
     set_in_a[count] = 1'b0;
     for (int q = 0; q < 4; q++) set_in_b[count][q] = 1'b0;
+    for (int k = 0; k < int'(NumBlocks); k++) begin
+      set_in_k[count][0][k] = 1'b0;
+      set_in_k[count][1][k] = 1'b0;
+    end
     count++;
     return count - 1;
   endfunction
@@ -516,11 +609,30 @@ module tb_mme_cover_ties
         end
       end
     end
+
+    // block squares of K0 and K1 of every block, within the range
+    for (int k = 0; k < int'(NumBlocks); k++) begin
+      for (int place = 0; place < 2; place++) begin
+        int c_x;
+        int c_y;
+        c_x = block_x[place][k];
+        c_y = block_y[place][k];
+        for (int iy = c_y - BlockReach; iy <= c_y + BlockReach; iy++) begin
+          for (int ix = c_x - BlockReach; ix <= c_x + BlockReach; ix++) begin
+            int v;
+            if (ix < -range_x || ix > range_x || iy < -range_y || iy > range_y) continue;
+            v = set_index(ix, iy, count);
+            set_in_k[v][place][k] = 1'b1;
+          end
+        end
+      end
+    end
     for (int v = 0; v < count; v++) partition_sads(v, set_x[v], set_y[v]);
 
     // every valid partition: best and runner-up of its evaluated set
     for (int p = 0; p < int'(NumParts); p++) begin
-      int     q;
+      logic [3:0] best_in;
+      logic [3:0] next_in;
       int     best;
       int     next;
       longint best_j;
@@ -530,14 +642,13 @@ module tb_mme_cover_ties
       best_y[p]   = 0;
       best_sad[p] = 0;
       if (!valid[p]) continue;
-      q      = part_quad(p);
       best   = -1;
       next   = -1;
       best_j = 0;
       next_j = 0;
       for (int v = 0; v < count; v++) begin
         longint jv;
-        if (!set_in_a[v] && (q < 0 || !set_in_b[v][q])) continue;
+        if (squares_of(v, p) == 4'b0000) continue;
         jv = j_of(job, set_sad[v][p], 8 * set_x[v], 8 * set_y[v]);
         if (best < 0 || precedes(job, jv, 8 * set_x[v], 8 * set_y[v], best_j, 8 * set_x[best],
                                  8 * set_y[best])) begin
@@ -551,9 +662,23 @@ module tb_mme_cover_ties
           next_j = jv;
         end
       end
+      best_in = squares_of(best, p);
+      next_in = next < 0 ? 4'b0000 : squares_of(next, p);
       if (next >= 0 && next_j == best_j) begin
         note_tie(StagePartition, decider(job, 8 * set_x[best], 8 * set_y[best], 8 * set_x[next],
                                          8 * set_y[next]), part_size(p), 0);
+        if (best_in[1:0] == 2'b00 || next_in[1:0] == 2'b00) begin
+          note_tie(StageBlockPartition, decider(job, 8 * set_x[best], 8 * set_y[best],
+                                                8 * set_x[next], 8 * set_y[next]), part_size(p),
+                   0);
+        end
+      end
+
+      // a chosen block vector that another square holds as well
+      if (best_in[3:2] != 2'b00) begin
+        if (best_in[0]) note_tie(StageBlockWithA, DecideCost, part_size(p), 0);
+        else if (best_in[1]) note_tie(StageBlockWithB, DecideCost, part_size(p), 0);
+        if (best_in[3:2] == 2'b11) note_tie(StageBlockBoth, DecideCost, part_size(p), 0);
       end
       best_x[p]   = 8 * set_x[best];
       best_y[p]   = 8 * set_y[best];
@@ -714,17 +839,21 @@ module tb_mme_cover_ties
   localparam int RecordWords = 96;
 
   typedef struct {
-    longint      addr;
-    longint      key;
-    int          sb_x;
-    int          sb_y;
-    logic [31:0] tag;
-    int          center_x [5];
-    int          center_y [5];
-    int          token_x  [5];
-    int          token_y  [5];
-    logic [63:0] entries  [NumParts];
-    logic [63:0] earlier  [RecordWords];
+    longint         addr;
+    longint         key;
+    int             sb_x;
+    int             sb_y;
+    logic [31:0]    tag;
+    int             center_x      [5];
+    int             center_y      [5];
+    int             token_x       [5];
+    int             token_y       [5];
+    int             block_x       [2][NumBlocks];
+    int             block_y       [2][NumBlocks];
+    bit             handed;
+    block_centers_t handed_blocks;
+    logic [63:0]    entries       [NumParts];
+    logic [63:0]    earlier       [RecordWords];
   } recomputed_t;
 
   recomputed_t recomputed [$];
@@ -738,6 +867,28 @@ module tb_mme_cover_ties
   function automatic longint sb_key(sb_token_t token, int index);
     return (longint'({token.job.session, token.job.job_seq}) << SbIdxW) + longint'(index);
   endfunction
+
+  // K0 and K1 of every block as coarse search hands its token on, by SB.
+  // They leave the unit beside the token and never reach the records.
+  block_centers_t coarse_blocks  [longint];
+  logic           coarse_valid;
+  logic           coarse_ready;
+  sb_token_t      coarse_token;
+  block_centers_t coarse_centers;
+
+  assign coarse_valid   = $root.tb_mme_top.dut.coarse_tok_valid;
+  assign coarse_ready   = $root.tb_mme_top.dut.coarse_tok_ready;
+  assign coarse_token   = $root.tb_mme_top.dut.coarse_tok;
+  assign coarse_centers = $root.tb_mme_top.dut.coarse_blocks;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coarse_blocks.delete();
+    end else if (coarse_valid && coarse_ready && coarse_token.kind == TokSb &&
+                 !coarse_token.kill && coarse_token.job.search_en) begin
+      coarse_blocks[sb_key(coarse_token, int'(coarse_token.sb_index))] = coarse_centers;
+    end
+  end
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -793,6 +944,10 @@ module tb_mme_cover_ties
           entry.token_x[1+q] = int'(tok_i.center_b[q].x);
           entry.token_y[1+q] = int'(tok_i.center_b[q].y);
         end
+        entry.block_x = block_x;
+        entry.block_y = block_y;
+        entry.handed  = coarse_blocks.exists(entry.key);
+        if (entry.handed) entry.handed_blocks = coarse_blocks[entry.key];
         for (int p = 0; p < int'(NumParts); p++) begin
           entry.entries[p] = valid[p] ? {1'b1, 9'd0, 22'(best_sad[p]), 16'(best_y[p]),
                                          16'(best_x[p])} : 64'd0;
@@ -824,20 +979,46 @@ module tb_mme_cover_ties
     return $sformatf("valid %0d mv (%0d, %0d) sad %0d", entry[63], mv_x, mv_y, sad);
   endfunction
 
+  // 1 when K0 and K1 of block k from coarse search equal the recomputation
+  function automatic bit block_equal(recomputed_t sb, int k);
+    return sb.handed && int'(sb.handed_blocks.first[k].x) == sb.block_x[0][k] &&
+        int'(sb.handed_blocks.first[k].y) == sb.block_y[0][k] &&
+        int'(sb.handed_blocks.second[k].x) == sb.block_x[1][k] &&
+        int'(sb.handed_blocks.second[k].y) == sb.block_y[1][k];
+  endfunction
+
+  function automatic bit blocks_equal(recomputed_t sb);
+    for (int k = 0; k < int'(NumBlocks); k++) begin
+      if (!block_equal(sb, k)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   function automatic void report_difference(recomputed_t sb, logic [63:0] seen[RecordWords],
-                                            logic [63:0] expected[RecordWords]);
-    $display("FAIL cover ties: record at %010h, session %0d SB (%0d, %0d) tag %08h, differs from its recomputation",
-             sb.addr, sb.key >> (SbIdxW + JobSeqW), sb.sb_x, sb.sb_y, sb.tag);
+                                            logic [63:0] expected[RecordWords], bit record_wrong);
+    $display("FAIL cover ties: record at %010h, session %0d SB (%0d, %0d) tag %08h, %s differ from its recomputation",
+             sb.addr, sb.key >> (SbIdxW + JobSeqW), sb.sb_x, sb.sb_y, sb.tag,
+             record_wrong ? string'("record beats") : string'("block centers only"));
+    if (!sb.handed) begin
+      $display("FAIL cover ties:   no block centers were seen leaving coarse search");
+    end
+    for (int k = 0; k < int'(NumBlocks); k++) begin
+      if (!sb.handed || block_equal(sb, k)) continue;
+      $display("FAIL cover ties:   block %0d K0 recomputed (%0d, %0d), coarse (%0d, %0d), K1 recomputed (%0d, %0d), coarse (%0d, %0d)",
+               k, sb.block_x[0][k], sb.block_y[0][k], int'(sb.handed_blocks.first[k].x),
+               int'(sb.handed_blocks.first[k].y), sb.block_x[1][k], sb.block_y[1][k],
+               int'(sb.handed_blocks.second[k].x), int'(sb.handed_blocks.second[k].y));
+    end
     for (int c = 0; c < 5; c++) begin
       $display("FAIL cover ties:   center %s recomputed (%0d, %0d), token (%0d, %0d)",
                c == 0 ? "A" : $sformatf("B%0d", c - 1), sb.center_x[c], sb.center_y[c],
                sb.token_x[c], sb.token_y[c]);
     end
-    if (seen[0] != expected[0]) begin
+    if (record_wrong && seen[0] != expected[0]) begin
       $display("FAIL cover ties:   header %016h, recomputed %016h", seen[0], expected[0]);
     end
     for (int p = 0; p < int'(NumParts); p++) begin
-      if (seen[4+p] == expected[4+p]) continue;
+      if (!record_wrong || seen[4+p] == expected[4+p]) continue;
       $display("FAIL cover ties:   partition %0d record %s, recomputed %s", p,
                entry_text(seen[4+p]), entry_text(expected[4+p]));
     end
@@ -879,9 +1060,9 @@ module tb_mme_cover_ties
         if (unchanged) open = 1'b1;
         else wrong = 1'b1;
       end
-      if (wrong) begin
+      if (wrong || !blocks_equal(recomputed[i])) begin
         differ++;
-        report_difference(recomputed[i], seen, expected);
+        report_difference(recomputed[i], seen, expected, wrong);
       end else if (open) begin
         unwritten++;
       end else begin
