@@ -311,24 +311,37 @@ internal signal that is read. The groups are listed in the following table.
    * - ``cg_tie``
      - ``mme_result``
      - Ties that the order of section 6.5 has to break. Two offsets with
-       equal CSAD for the first and for the second coarse candidate, and
-       two with equal QSAD for a quadrant candidate (decided by dy or dx).
-       Two of the five candidates with equal 64×64 J for center A, and two
-       of the six with equal 32×32 J for a quadrant center. A partition
-       whose best vector of its evaluated set has the same J as the next,
-       with the partition size. A fractional step whose best vector has
-       the same J as the next, with the step (half, quarter, eighth). The
-       last four are decided by C, vy or vx.
+       equal CSAD for the first and for the second coarse candidate, two
+       with equal QSAD for a quadrant candidate, and two with equal BSAD
+       for K0 and for K1 of a block inside the averaged frame (decided by
+       dy or dx). A block outside the averaged frame, whose centers come
+       from raster order. Two of the five candidates with equal 64×64 J
+       for center A, and two of the six with equal 32×32 J for a quadrant
+       center. A partition whose best vector of its evaluated set has the
+       same J as the next, with the partition size, and a 16×16 or 8×8
+       partition where one of those two vectors lies only in a block
+       square. A fractional step whose best vector has the same J as the
+       next, with the step (half, quarter, eighth). These five are decided
+       by C, vy or vx. A 16×16 or 8×8 partition whose chosen vector lies
+       in a block square and also in the square of A, in the square of Bq
+       but not of A, or in both block squares of its block.
 
 ``cg_tie`` takes each searched SB as it enters the result writer and
-computes again, from the planes in the testbench memory, its coarse
-ranking, its quadrant candidates, center A and the four quadrant centers by
-the per-quadrant rule of section 6.6, every partition's integer choice over
-the square of A, or of A and its quadrant's center, and the fractional steps
-of section 6.7 with the interpolation of section 6.8. LEFT and ABOVE come
-from this computation for the earlier SBs of the job. Ties are found
-between the chosen vector and the next in the order, and in the candidate
-rankings between neighbours in the order.
+computes it again from the planes in the testbench memory. It computes the
+coarse ranking, the quadrant candidates, the block sums and the block
+centers K0 and K1 of section 6.3, center A and the four quadrant centers,
+every partition's integer choice over its evaluated set of section 6.6, and
+the fractional steps of section 6.7 with the interpolation of section 6.8.
+LEFT and ABOVE come from this computation for the earlier SBs of the job.
+Ties are found between the chosen vector and the next in the order, and in
+the rankings between neighbours in the order.
+
+The block centers never reach memory, and two offsets that tie for the
+first place of a block give the same evaluated set in either order. The
+monitor therefore also reads the top's nets between coarse search and
+integer refinement (``coarse_tok_valid``, ``coarse_tok_ready``,
+``coarse_tok`` and ``coarse_blocks``) and keeps K0 and K1 of every SB that
+coarse search hands on.
 
 The computed record of each SB is compared with memory at the end of the
 run, one 32-byte beat at a time. The record area is read as the token enters
@@ -336,11 +349,46 @@ the result writer, before any of its beats can be written, so a beat that
 still holds that content was not written. A beat that was written and
 differs from the computation prints a FAIL line with the SB, the centers of
 the computation and of the token, and every partition that differs, so the
-case fails. The ties of an SB are held until then and sampled only when its
-whole record equals the computation. An SB whose record the firewall
-refused, a write error cut short or a kill stopped therefore adds no bin.
-The monitor prints how many SBs it computed, how many equal their record,
-how many differ and how many records were not written in full.
+case fails. Block centers from coarse search that differ from the
+computation, or that were not seen for the SB, fail the case in the same
+way, with a line for each block that differs. The ties of an SB are held
+until then and sampled only when its whole record and its block centers
+equal the computation. An SB whose record the firewall refused, a write
+error cut short or a kill stopped therefore adds no bin. The monitor prints
+how many SBs it computed, how many equal their record, how many differ and
+how many records were not written in full.
+
+The bins of the block rule are reached by the short cases in the following
+table. The cases were found with the model's records and block centers and
+have not yet been run on a design that searches by the block rule, so
+section 5.2 names none of these bins.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Bins
+     - Short cases that reach them
+   * - ``cp_block_first.by_dy``, ``cp_block_second.by_dy``
+     - ``quad_ties``, ``candidate_ties_vy``, ``quad_motion``
+   * - ``cp_block_first.by_dx``, ``cp_block_second.by_dx``
+     - ``quad_ties``, ``candidate_ties_vy``, ``uniform_motion``,
+       ``quad_motion``, ``small_range_quarter_stop``
+   * - ``cp_block_outside.raster``
+     - ``smoke``, ``quad_ties``, ``small_range_quarter_stop``
+   * - ``cp_block_partition.by_cost``
+     - ``quad_ties``
+   * - ``cp_block_partition.by_vy``
+     - ``quad_ties``, ``candidate_ties_vy``, ``quad_motion``
+   * - ``cp_block_partition.by_vx``
+     - ``quad_motion``
+   * - ``cp_block_same.with_a``
+     - ``quad_ties``, ``candidate_ties_vy``, ``uniform_motion``,
+       ``quad_motion``, ``small_range_quarter_stop``
+   * - ``cp_block_same.with_b``
+     - ``quad_ties``, ``candidate_ties_vy``, ``quad_motion``
+   * - ``cp_block_same.k0_and_k1``
+     - ``small_range_quarter_stop`` (RANGE_X and RANGE_Y below 4)
 
 4.2 Bins left out
 -----------------
@@ -632,9 +680,9 @@ fifth session waiting for a window partition, and in an earlier try with
 quanta of one SB whose source rows the memory held, the abort and the reset
 met no open quantum. Why the source unit took every SB of those quanta at
 once was not examined, because the bodies of the units are not read for
-the plan. ``cg_tie``'s own computation
-equalled the record in memory for every SB it computed in the three runs
-on the coverage build (1, 32 and 12 SBs).
+the plan. ``cg_tie``'s own computation,
+then by the quadrant rule, equalled the record in memory for every SB it
+computed in the three runs on the coverage build (1, 32 and 12 SBs).
 
 Seven more short cases were added for the holes that section 5.2 listed
 before them. They are short cases of ``make test`` as well, and every one
