@@ -375,13 +375,15 @@ section 5.2 names none of these bins.
      - ``quad_ties``, ``candidate_ties_vy``, ``uniform_motion``,
        ``quad_motion``, ``small_range_quarter_stop``
    * - ``cp_block_outside.raster``
-     - ``smoke``, ``quad_ties``, ``small_range_quarter_stop``
+     - ``smoke``, ``quad_ties``, ``small_range_quarter_stop``, ``corners``,
+       ``narrow_frame_w48``, ``range_limit_edges``
    * - ``cp_block_partition.by_cost``
      - ``quad_ties``
    * - ``cp_block_partition.by_vy``
      - ``quad_ties``, ``candidate_ties_vy``, ``quad_motion``
    * - ``cp_block_partition.by_vx``
-     - ``quad_motion``
+     - ``quad_motion``, ``corners``, ``edge_vectors``,
+       ``range_limit_edges``, ``small_frames_back_to_back``
    * - ``cp_block_same.with_a``
      - ``quad_ties``, ``candidate_ties_vy``, ``uniform_motion``,
        ``quad_motion``, ``small_range_quarter_stop``
