@@ -16,7 +16,9 @@ architecture was then fixed. Rows 12 to 15 come from a second pass over the
 fixed architecture, and rows 16 to 19 from grant-by-grant checking of the
 scheduler and review of the fault path in later work, and rows 20 to 24
 from a later review of the kill state, the flush path and the checks of the
-testbench. The fixes are part of ``interface.rst`` and ``architecture.rst``.
+testbench. Rows 25 and 26 come from the search quality target and the
+timing of the whole top. The fixes are part of ``interface.rst`` and
+``architecture.rst``.
 
 The table below gives each failing case, its severity, the fix and the test
 or run that covers it.
@@ -284,14 +286,43 @@ or run that covers it.
        a job that completes with WINDOW_FAULT or WRITE_ERROR.
      - Top-level test write_fault_mid_record, the record check cases of
        the model self-test
+   * - 25
+     - Three testsrc2 jobs of use case 4 stay 6.0% to 8.4% above the
+       exhaustive search, because their 16×16 and 8×8 partitions whose best
+       vector lies more than 4 samples from A and from Bq are never
+       evaluated.
+     - High
+     - The specified search adds two centers per 16×16 block, the two best
+       offsets of the block's own coarse sum, each searched at ±1 for the
+       block's 16×16 and 8×8 partitions (``interface.rst`` sections 6.3 and
+       6.6, ``architecture.rst`` section 11.5). The block regions are
+       copied into RAMs of their own while the ±4 scans run.
+     - ``make quality`` and ``make accept``, the block checks of
+       ``make test-coarse``, ``test-refcache``, ``test-intref`` and
+       ``test-frac``, the cases of ``verification.rst`` section 5.8
+   * - 26
+     - An ABORT or a fault in the cycle of the oldest job's completion must
+       see that completion (R7), and the descriptor engine computed its kill
+       after the result writer's combinational kill-to-completion path, so
+       the whole top missed the clock by 324 ps, and the fault lookup of
+       ``mme_desc`` alone missed by 119 ps.
+     - Medium
+     - The engine computes each kill with and without a completion of the
+       session's oldest job and selects by the completion notice just
+       before its registers. Faults pass through a register of the engine,
+       except a completion write fault that finds it empty, and the fetch
+       hold covers the registered fault.
+     - ``make test-desc`` (completion beside a kill), the desc proofs,
+       ``make synth UNIT=desc`` and ``make synth``
 
 2 Review of the block center rule
 =================================
 
 The trial rule of ``architecture.rst`` section 11.2 (two centers per 16×16
 block at ±1) was reviewed against the requirements and that section alone,
-before any change to the specification or the RTL. Nothing below has been
-simulated, because the rule is in the model only. The table below gives each
+before any change to the specification or the RTL, so nothing below was
+simulated when it was written. The rule has since been built, and
+``architecture.rst`` section 11.5.9 gives what was measured on the RTL. The table below gives each
 failing case, its severity, the fix to make before the rule is adopted and
 the test or run that would cover it.
 
@@ -370,7 +401,7 @@ Sections 11.2 to 11.5 of ``architecture.rst``, which design the rule with two
 centers per 16×16 block at ±1, were reviewed against the requirements and
 those sections alone, and nothing was simulated, so each failing case in the
 table below is worked from the figures of the plan. The fix column gives the
-change made to section 11.5, which has not been simulated either.
+change made to section 11.5, which was then built.
 
 .. list-table::
    :header-rows: 1
@@ -480,7 +511,8 @@ Every test named as passing in section 1 runs in ``make test``, or in
 ``make fairness`` and ``make isolation`` where the row names a fair-sharing
 or isolation case, and passes on the design. The refill count of row 10 is
 an estimate from window-fill beats fetched again, because no register
-counts refills. The rows of section 2 stay open until the block center rule
-is put into the specification and the RTL, and ``doc/known_issues.rst``
-lists them. The rows of section 3 are fixed in the plan only, and their
-tests are not yet written.
+counts refills. The block center rule is now in the specification and the
+RTL. The fixes of sections 2 and 3 are built as ``architecture.rst`` section
+11.5 gives them, and the tests that their rows name are written and pass,
+with the exceptions that section 11.5.9 of that document and
+``doc/known_issues.rst`` list.
