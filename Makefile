@@ -471,40 +471,63 @@ $(addprefix pnr-,$(LINT_UNITS)): pnr-%: flow-home
 # ============================================================================
 
 # gl-top runs the smoke case once for each unit of GL_UNITS, with the netlist
-# that make synth wrote in place of that unit's RTL. For Verilator, yosys maps
-# each ASAP7 cell to the function of its Liberty description, and the RAM
-# macros take syn/fakeram_models.sv. Synthesis flattens unpacked array ports
-# into vectors, so the netlists of GL_ADAPTED units are renamed and sit behind
-# an adapter in dv/gl that keeps the RTL's ports. Verilator takes at most
-# 40,000 tokens on a line, so wide port assignments are broken into lines.
+# that make synth wrote in place of that unit's RTL. dv/gl/gl_model.py writes
+# each ASAP7 cell of the netlist as its Liberty function over the nets on its
+# pins, because Verilator needed about 16 kB per cell instance, 7 kB per cell
+# this way. The RAM macros take syn/fakeram_models.sv. Synthesis flattens
+# unpacked array ports into vectors, so the netlists of GL_ADAPTED units are
+# renamed and sit behind an adapter in dv/gl that keeps the RTL's ports.
+# Verilator ends before the C++ compiler starts, so that their peaks do not
+# add up, and the C++ is compiled unoptimized because the smoke case is short.
 # gl-reset runs dv/gl/tb_gl_reset.sv in Icarus on each netlist of
-# GL_RESET_UNITS with the platform's cell models, starting from X. A missing
-# netlist fails. Neither target is part of CI.
-GL_UNITS       ?= $(UNITS)
-GL_RESET_UNITS ?= $(UNITS)
-GL_ADAPTED     := sched axi_port
-GL_BUILD       := $(BUILD)/gl
-GL_NETLIST      = $(BUILD)/syn/$(1)/results/asap7/mme_$(1)/base/1_2_yosys.v
-GL_STDCELL      = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+# GL_RESET_UNITS from X with the platform's cell models. The units of
+# GL_RESET_FUNCTION take the function model instead, because the platform's
+# models of mme_interp need about 7 GB in Icarus.
+# gl runs both on every unit, and a missing netlist fails. None of these
+# targets is part of CI.
+GL_UNITS          ?= $(UNITS)
+GL_RESET_UNITS    ?= $(UNITS)
+GL_RESET_FUNCTION ?= interp
+GL_ADAPTED        := sched axi_port
+GL_BUILD          := $(BUILD)/gl
+GL_NETLIST         = $(BUILD)/syn/$(1)/results/asap7/mme_$(1)/base/1_2_yosys.v
+GL_STDCELL         = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GL_LIBS            = $(foreach l,$(SYN_CELLS),$(SYN_LIB_DIR)/asap7sc7p5t_$(l))
+GL_SIM             = $(GL_BUILD)/top-$(1)/obj/Vtb_mme_top
 # top-level sources with the netlist of one unit
-GL_RTL          = -f $(COMMON_F) $(foreach u,$(filter-out $(1),$(UNITS)),-f rtl/$(u)/$(u).f) \
-                  $(filter %_pkg.sv,$(shell cat rtl/$(1)/$(1).f)) -f rtl/top/top.f $(GL_BUILD)/mme_$(1)_gl.v \
-                  $(if $(filter $(1),$(GL_ADAPTED)),dv/gl/mme_$(1)_adapter.sv) syn/fakeram_models.sv
+GL_RTL             = -f $(COMMON_F) $(foreach u,$(filter-out $(1),$(UNITS)),-f rtl/$(u)/$(u).f) \
+                     $(filter %_pkg.sv,$(shell cat rtl/$(1)/$(1).f)) -f rtl/top/top.f $(GL_BUILD)/mme_$(1)_gl.v \
+                     $(if $(filter $(1),$(GL_ADAPTED)),dv/gl/mme_$(1)_adapter.sv) syn/fakeram_models.sv
+GL_SOURCE          = $(TOP_SOURCE) $(GL_BUILD)/mme_$(1)_gl.v $(wildcard dv/gl/*.sv) syn/fakeram_models.sv
+GL_VERILATOR      := $(subst --binary,--cc --exe --main,$(VERILATOR_SIM))
 
-.PHONY: gl gl-top gl-reset $(addprefix gl-top-,$(UNITS)) $(addprefix gl-reset-,$(UNITS))
+.PHONY: gl gl-top gl-reset $(addprefix gl-top-,$(UNITS)) $(addprefix gl-reset-,$(UNITS)) \
+        $(addprefix gl-netlist-,$(UNITS))
 
-gl: gl-top gl-reset
+gl:
+	@status=0; \
+	$(MAKE) --no-print-directory gl-top GL_UNITS="$(UNITS)" || status=1; \
+	$(MAKE) --no-print-directory gl-reset GL_RESET_UNITS="$(UNITS)" || status=1; \
+	test $$status -eq 0 && echo "gl: $(words $(UNITS)) units pass gl-top and gl-reset"
+
+$(addprefix gl-netlist-,$(UNITS)): gl-netlist-%: flow-home
+	@test -f $(call GL_NETLIST,$*) || { echo "FAIL gl-$*: no netlist of mme_$*, run make synth UNIT=$*"; exit 1; }
+	@echo "netlist of mme_$*: $$(md5sum < $(call GL_NETLIST,$*) | cut -c1-12), written $$(date -u -r $(call GL_NETLIST,$*) '+%F %T')"
 
 # each model is made again when make synth writes its netlist again
-$(foreach u,$(UNITS),$(eval $(GL_BUILD)/mme_$(u)_gl.v: $(call GL_NETLIST,$(u)) | flow-home))
+$(foreach u,$(UNITS),$(eval $(GL_BUILD)/mme_$(u)_gl.v: $(wildcard $(call GL_NETLIST,$(u))) dv/gl/gl_model.py))
 
 $(GL_BUILD)/mme_%_gl.v:
 	@mkdir -p $(GL_BUILD)
-	$(YOSYS) -q -l $(GL_BUILD)/mme_$*_gl.log -p "$(foreach l,$(SYN_CELLS),read_liberty -ignore_miss_func $(SYN_LIB_DIR)/asap7sc7p5t_$(l);) \
-	  read_liberty -lib $(foreach m,$(SYN_MACROS),$(SYN_LIB_DIR)/$(m).lib); read_verilog $(call GL_NETLIST,$*); \
-	  hierarchy -check -top mme_$*; flatten; opt_clean; \
-	  $(if $(filter $*,$(GL_ADAPTED)),rename mme_$* mme_$*_netlist;) write_verilog -noattr $@.tmp"
-	sed 's/ , / ,\n    /g' $@.tmp > $@ && rm $@.tmp
+	$(PYTHON) dv/gl/gl_model.py $(if $(filter $*,$(GL_ADAPTED)),--rename mme_$*=mme_$*_netlist) \
+	  $(call GL_NETLIST,$*) $(GL_LIBS) > $@.tmp && mv $@.tmp $@
+
+$(GL_BUILD)/top-%/obj/Vtb_mme_top: $(GL_BUILD)/mme_%_gl.v $(TOP_SOURCE) $(wildcard dv/gl/*.sv) dv/gl/gl.vlt | runtime
+	@mkdir -p $(GL_BUILD)/top-$*
+	$(GL_VERILATOR) dv/gl/gl.vlt $(RUNTIME_OBJS) -j $(JOBS) $(call GL_RTL,$*) -f dv/tb/tb.f --top-module tb_mme_top \
+	  -Mdir $(GL_BUILD)/top-$*/obj > $(GL_BUILD)/top-$*/build.log 2>&1 || { tail -n 40 $(GL_BUILD)/top-$*/build.log; exit 1; }
+	$(MAKE) -C $(GL_BUILD)/top-$*/obj -f Vtb_mme_top.mk -j $(JOBS) OPT_FAST=-O0 OPT_SLOW=-O0 \
+	  VM_GLOBAL_FAST= VM_GLOBAL_SLOW= >> $(GL_BUILD)/top-$*/build.log 2>&1 || { tail -n 40 $(GL_BUILD)/top-$*/build.log; exit 1; }
 
 # every unit is run even when an earlier one failed
 gl-top:
@@ -513,20 +536,22 @@ gl-top:
 	    && echo "PASS gl-top-$$u" || { status=1; echo "FAIL gl-top-$$u (log $(GL_BUILD)/top-$$u.log)"; }; \
 	done; test $$status -eq 0
 
-$(addprefix gl-top-,$(UNITS)): gl-top-%: $(GL_BUILD)/mme_%_gl.v
+$(addprefix gl-top-,$(UNITS)): gl-top-%: gl-netlist-%
+	$(MAKE) --no-print-directory COVERAGE=0 $(call GL_SIM,$*)
 	$(MAKE) --no-print-directory test-top-smoke COVERAGE=0 TOP_BUILD=$(GL_BUILD)/top-$* TOP_RTL="$(call GL_RTL,$*)" \
-	  TOP_SOURCE="$(TOP_SOURCE) $(GL_BUILD)/mme_$*_gl.v $(wildcard dv/gl/*.sv) syn/fakeram_models.sv"
+	  TOP_SOURCE="$(call GL_SOURCE,$*)"
 
 gl-reset:
 	@status=0; for u in $(GL_RESET_UNITS); do \
 	  $(MAKE) --no-print-directory gl-reset-$$u || status=1; \
 	done; test $$status -eq 0
 
-$(addprefix gl-reset-,$(UNITS)): gl-reset-%: flow-home
-	@test -f $(call GL_NETLIST,$*) || { echo "FAIL gl-reset-$*: no netlist of mme_$*, run make synth UNIT=$*"; exit 1; }
+$(addprefix gl-reset-,$(UNITS)): gl-reset-%: gl-netlist-%
 	@mkdir -p $(GL_BUILD)
+	$(if $(filter $*,$(GL_RESET_FUNCTION)),$(MAKE) --no-print-directory $(GL_BUILD)/mme_$*_gl.v)
 	iverilog -g2012 -DGL_$(shell echo $* | tr a-z A-Z) -s tb_gl_reset -o $(GL_BUILD)/reset_$*.vvp dv/gl/tb_gl_reset.sv \
-	  $(call GL_NETLIST,$*) syn/fakeram_models.sv $(wildcard $(GL_STDCELL)/*RVT*.v) $(GL_STDCELL)/empty.v \
+	  $(if $(filter $*,$(GL_RESET_FUNCTION)),$(GL_BUILD)/mme_$*_gl.v, \
+	    $(call GL_NETLIST,$*) $(wildcard $(GL_STDCELL)/*RVT*.v) $(GL_STDCELL)/empty.v) syn/fakeram_models.sv \
 	  > $(GL_BUILD)/reset_$*.log 2>&1 || { tail -n 20 $(GL_BUILD)/reset_$*.log; exit 1; }
 	vvp -n $(GL_BUILD)/reset_$*.vvp | tee -a $(GL_BUILD)/reset_$*.log
 	@grep -q '^PASS' $(GL_BUILD)/reset_$*.log && ! grep -q '^FAIL' $(GL_BUILD)/reset_$*.log
