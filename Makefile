@@ -479,6 +479,9 @@ $(addprefix pnr-,$(LINT_UNITS)): pnr-%: flow-home
 # renamed and sit behind an adapter in dv/gl that keeps the RTL's ports.
 # Verilator ends before the C++ compiler starts, so that their peaks do not
 # add up, and the C++ is compiled unoptimized because the smoke case is short.
+# The model of each unit of GL_FOLD also writes every unnamed net with one
+# driver and one reader into the reader's expression, which takes the build
+# of mme_interp from about 5.5 to under 4 GB.
 # gl-reset runs dv/gl/tb_gl_reset.sv in Icarus on each netlist of
 # GL_RESET_UNITS from X with the platform's cell models. The units of
 # GL_RESET_FUNCTION take the function model instead, because the platform's
@@ -488,6 +491,7 @@ $(addprefix pnr-,$(LINT_UNITS)): pnr-%: flow-home
 GL_UNITS          ?= $(UNITS)
 GL_RESET_UNITS    ?= $(UNITS)
 GL_RESET_FUNCTION ?= interp
+GL_FOLD           ?= interp
 GL_ADAPTED        := sched axi_port
 GL_BUILD          := $(BUILD)/gl
 GL_NETLIST         = $(BUILD)/syn/$(1)/results/asap7/mme_$(1)/base/1_2_yosys.v
@@ -519,7 +523,8 @@ $(foreach u,$(UNITS),$(eval $(GL_BUILD)/mme_$(u)_gl.v: $(wildcard $(call GL_NETL
 
 $(GL_BUILD)/mme_%_gl.v:
 	@mkdir -p $(GL_BUILD)
-	$(PYTHON) dv/gl/gl_model.py $(if $(filter $*,$(GL_ADAPTED)),--rename mme_$*=mme_$*_netlist) \
+	$(PYTHON) dv/gl/gl_model.py $(if $(filter $*,$(GL_FOLD)),--fold) \
+	  $(if $(filter $*,$(GL_ADAPTED)),--rename mme_$*=mme_$*_netlist) \
 	  $(call GL_NETLIST,$*) $(GL_LIBS) > $@.tmp && mv $@.tmp $@
 
 $(GL_BUILD)/top-%/obj/Vtb_mme_top: $(GL_BUILD)/mme_%_gl.v $(TOP_SOURCE) $(wildcard dv/gl/*.sv) dv/gl/gl.vlt | runtime

@@ -4,13 +4,16 @@
 # ============================================================================
 """Write a unit netlist with each standard cell replaced by its function.
 
-Usage: gl_model.py [--rename OLD=NEW] NETLIST LIB [LIB ...] > model.v
+Usage: gl_model.py [--fold] [--rename OLD=NEW] NETLIST LIB [LIB ...] > model.v
 
 Every instance of a Liberty cell becomes one continuous assignment per output
 with the cell's function over the nets on its pins, and every flop one always
 block. Verilator would inline a cell module the same way, but only after it
-has stored every instance and pin, which took most of its memory.
-Instances of other modules and RAM macros are kept as they are.
+has stored every instance and pin, which took most of its memory. Instances
+of other modules and RAM macros are kept as they are.
+
+With --fold, an unnamed net that one combinational cell drives and one cell
+reads is written into the reader's expression and not declared.
 """
 
 import gzip
@@ -19,6 +22,8 @@ import sys
 
 TOKEN = re.compile(r"\s*(?:([A-Za-z_][A-Za-z0-9_]*)|([01])|([!*+^()&|]))")
 PIN = re.compile(r"\s*\.(\w+)\((.*)\),?\s*$")
+UNNAMED = re.compile(r"(?<![\w\\$.])_\d+_(?!\w)")
+SCALAR = re.compile(r"\s*wire (_\d+_);\s*$")
 
 
 class Cell:
@@ -26,28 +31,6 @@ class Cell:
         self.name = name
         self.pins = {}
         self.flop = None
-
-
-def expression(text, pins):
-    """Liberty function to a Verilog expression over the values in pins."""
-    out = []
-    position = 0
-    text = text.strip()
-    while position < len(text):
-        match = TOKEN.match(text, position)
-        if not match:
-            raise ValueError(f"function '{text}' not parsed")
-        name, constant, operator = match.groups()
-        if name:
-            if name not in pins:
-                raise ValueError(f"function '{text}' names unknown pin {name}")
-            out.append(pins[name])
-        elif constant:
-            out.append("1'b" + constant)
-        else:
-            out.append({"!": "~", "*": "&", "+": "|"}.get(operator, operator))
-        position = match.end()
-    return "".join(out)
 
 
 def read_library(text, cells):
@@ -75,56 +58,157 @@ def read_library(text, cells):
                 cell.flop[match.group(1)] = match.group(2)
 
 
-def edge(text, nets):
-    """Event and condition of a flop clock, clear or preset of the form X or !X."""
-    text = text.strip()
-    if text.startswith("!") and text[1:] in nets:
-        return f"negedge {nets[text[1:]]}", f"~{nets[text[1:]]}"
-    if text in nets:
-        return f"posedge {nets[text]}", nets[text]
-    raise ValueError(f"flop condition '{text}' not supported")
-
-
-def instance(cell, name, connections, serial):
-    nets = {pin: net.strip() + " " for pin, net in connections.items() if net.strip()}
-    lines = []
-
-    # flop state
+def single_reads(cell):
+    """Input pins that the cell's functions read exactly once, never on an edge."""
+    functions = [f for d, f in cell.pins.values() if d == "output" and f]
+    edges = set()
     if cell.flop:
-        state, state_n = cell.flop["state"]
-        register = f"gl_state_{serial}"
-        nets[state], nets[state_n] = register, f"~{register}"
-        clock = edge(cell.flop["clocked_on"], nets)[0]
-        events, branches = [clock], []
-        for key, value in (("clear", "1'b0"), ("preset", "1'b1")):
+        functions.append(cell.flop["next_state"])
+        for key in ("clocked_on", "clear", "preset"):
             if key in cell.flop:
-                event, condition = edge(cell.flop[key], nets)
-                events.append(event)
-                branches.append((condition, value))
-        lines.append(f"  reg {register};")
-        lines.append(f"  always @({' or '.join(events)})")
-        prefix = "    "
-        for condition, value in branches:
-            lines.append(f"{prefix}if ({condition}) {register} <= {value};")
-            prefix = "    else "
-        lines.append(f"{prefix}{register} <= {expression(cell.flop['next_state'], nets)};")
+                edges.add(cell.flop[key].strip().lstrip("!"))
+    reads = {}
+    for function in functions:
+        for name in re.findall(r"[A-Za-z_]\w*", function):
+            reads[name] = reads.get(name, 0) + 1
+    return {pin for pin, count in reads.items() if count == 1 and pin not in edges}
 
-    # outputs
-    for pin, (direction, function) in cell.pins.items():
-        if direction == "output" and pin in nets:
-            if function is None:
-                raise ValueError(f"output {pin} of {name} has no function")
-            lines.append(f"  assign {nets[pin]} = {expression(function, nets)};")
-    return lines
+
+class Module:
+    """One netlist module, written with its cells as functions."""
+
+    def __init__(self, cells, fold):
+        self.cells = cells
+        self.fold = fold
+        self.lines = []
+        self.instances = []
+        self.folded = {}
+
+    def expression(self, text, nets):
+        out = []
+        position = 0
+        text = text.strip()
+        while position < len(text):
+            match = TOKEN.match(text, position)
+            if not match:
+                raise ValueError(f"function '{text}' not parsed")
+            name, constant, operator = match.groups()
+            if name:
+                if name not in nets:
+                    raise ValueError(f"function '{text}' names unknown pin {name}")
+                out.append(self.net(nets[name]))
+            elif constant:
+                out.append("1'b" + constant)
+            else:
+                out.append({"!": "~", "*": "&", "+": "|"}.get(operator, operator))
+            position = match.end()
+        return "".join(out)
+
+    def net(self, name):
+        if name.strip() in self.folded:
+            return "(" + self.function(self.folded.pop(name.strip())) + ")"
+        return name
+
+    def function(self, instance):
+        cell, _, nets = instance
+        (pin,) = [p for p, (d, _) in cell.pins.items() if d == "output"]
+        return self.expression(cell.pins[pin][1], nets)
+
+    def choose_folds(self):
+        """Unnamed scalar nets with one combinational driver and one cell reader."""
+        uses = {}
+        for line in self.lines:
+            if isinstance(line, str) and not SCALAR.match(line):
+                for name in UNNAMED.findall(line):
+                    uses[name] = uses.get(name, 0) + 2
+        drivers = {}
+        for instance in self.instances:
+            cell, _, nets = instance
+            outputs = [p for p, (d, _) in cell.pins.items() if d == "output"]
+            once = single_reads(cell)
+            for pin, net in nets.items():
+                name = net.strip()
+                uses[name] = uses.get(name, 0) + (1 if pin in once or pin in outputs else 2)
+                if not cell.flop and outputs == [pin]:
+                    drivers[name] = instance
+        declared = {m.group(1) for line in self.lines if isinstance(line, str) for m in [SCALAR.match(line)] if m}
+        return {n: i for n, i in drivers.items() if n in declared and uses.get(n) == 2}
+
+    def write(self, out):
+        if self.fold:
+            self.folded = self.choose_folds()
+        # readers first take what they fold, so that every folded net is used once
+        kept = set(self.folded)
+        body = []
+        for serial, line in enumerate(self.lines):
+            if isinstance(line, str):
+                match = SCALAR.match(line)
+                if not (match and match.group(1) in kept):
+                    body.append(line.replace(" , ", " ,\n    "))
+            elif line[2].get(self.output_pin(line), "").strip() not in kept:
+                body.append(self.instance(line, serial))
+        if self.folded:
+            raise ValueError(f"{len(self.folded)} folded nets without a reader")
+        out.write("".join(body))
+
+    def output_pin(self, instance):
+        outputs = [p for p, (d, _) in instance[0].pins.items() if d == "output"]
+        return outputs[0] if len(outputs) == 1 and not instance[0].flop else None
+
+    def instance(self, instance, serial):
+        cell, name, connections = instance
+        nets = {pin: net.strip() + " " for pin, net in connections.items() if net.strip()}
+        lines = []
+
+        # flop state
+        if cell.flop:
+            state, state_n = cell.flop["state"]
+            register = f"gl_state_{serial}"
+            nets[state], nets[state_n] = register, f"~{register}"
+            events, branches = [self.edge(cell.flop["clocked_on"], nets)[0]], []
+            for key, value in (("clear", "1'b0"), ("preset", "1'b1")):
+                if key in cell.flop:
+                    event, condition = self.edge(cell.flop[key], nets)
+                    events.append(event)
+                    branches.append((condition, value))
+            lines.append(f"  reg {register};")
+            lines.append(f"  always @({' or '.join(events)})")
+            prefix = "    "
+            for condition, value in branches:
+                lines.append(f"{prefix}if ({condition}) {register} <= {value};")
+                prefix = "    else "
+            lines.append(f"{prefix}{register} <= {self.expression(cell.flop['next_state'], nets)};")
+
+        # outputs
+        for pin, (direction, function) in cell.pins.items():
+            if direction == "output" and pin in nets:
+                if function is None:
+                    raise ValueError(f"output {pin} of {name} has no function")
+                lines.append(f"  assign {nets[pin]} = {self.expression(function, nets)};")
+        return "\n".join(lines) + "\n"
+
+    @staticmethod
+    def edge(text, nets):
+        """Event and condition of a flop clock, clear or preset of the form X or !X."""
+        text = text.strip()
+        if text.startswith("!") and text[1:] in nets:
+            return f"negedge {nets[text[1:]]}", f"~{nets[text[1:]]}"
+        if text in nets:
+            return f"posedge {nets[text]}", nets[text]
+        raise ValueError(f"flop condition '{text}' not supported")
 
 
 def main():
     args = sys.argv[1:]
     renames = {}
-    while args and args[0] == "--rename":
-        old, new = args[1].split("=")
-        renames[old] = new
-        args = args[2:]
+    fold = False
+    while args and args[0] in ("--rename", "--fold"):
+        if args[0] == "--fold":
+            fold, args = True, args[1:]
+        else:
+            old, new = args[1].split("=")
+            renames[old] = new
+            args = args[2:]
     cells = {}
     for path in args[1:]:
         opener = gzip.open if path.endswith(".gz") else open
@@ -133,19 +217,15 @@ def main():
 
     out = sys.stdout
     out.write(f"// model of {args[0].split('/')[-1]} written by dv/gl/gl_model.py\n")
-    serial = 0
+    module = Module(cells, fold)
     current = None
     with open(args[0]) as netlist:
         for line in netlist:
             # cell instance
             if current is not None:
                 if line.strip() == ");":
-                    try:
-                        out.write("\n".join(instance(cells[current[0]], current[1], current[2], serial)))
-                    except ValueError as error:
-                        sys.exit(f"gl_model.py: {current[0]} {current[1]}: {error}")
-                    out.write("\n")
-                    serial += 1
+                    module.lines.append(current)
+                    module.instances.append(current)
                     current = None
                 elif match := PIN.match(line):
                     current[2][match.group(1)] = match.group(2)
@@ -154,19 +234,25 @@ def main():
                 continue
             words = line.split()
             if len(words) == 3 and words[0] in cells and words[2] == "(":
-                current = (words[0], words[1], {})
+                current = (cells[words[0]], words[1], {})
                 continue
             if words[:1] == ["(*"]:
                 continue
 
-            # everything else, with long concatenations broken into lines
+            # module boundaries and every other line
             if words[:1] == ["module"]:
                 name = words[1].split("(")[0]
                 if name in renames:
                     line = line.replace(name, renames[name], 1)
-            out.write(line.replace(" , ", " ,\n    "))
-    if current is not None:
-        sys.exit(f"gl_model.py: netlist ends inside {current[1]}")
+            module.lines.append(line)
+            if words[:1] == ["endmodule"]:
+                try:
+                    module.write(out)
+                except ValueError as error:
+                    sys.exit(f"gl_model.py: {error}")
+                module = Module(cells, fold)
+    if current is not None or module.lines:
+        sys.exit("gl_model.py: netlist ends inside a module")
 
 
 if __name__ == "__main__":
