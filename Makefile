@@ -480,8 +480,8 @@ $(addprefix pnr-,$(LINT_UNITS)): pnr-%: flow-home
 # Verilator ends before the C++ compiler starts, so that their peaks do not
 # add up, and the C++ is compiled unoptimized because the smoke case is short.
 # The model of each unit of GL_FOLD also writes every unnamed net with one
-# driver and one reader into the reader's expression, which takes the build
-# of mme_interp from about 5.5 to under 4 GB.
+# driver and one reader into the reader's expression, which leaves 56% of the
+# nets and statements of mme_interp.
 # gl-reset runs dv/gl/tb_gl_reset.sv in Icarus on each netlist of
 # GL_RESET_UNITS from X with the platform's cell models. The units of
 # GL_RESET_FUNCTION take the function model instead, because the platform's

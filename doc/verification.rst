@@ -898,3 +898,147 @@ The case ``write_fault_mid_record`` injects SLVERR on beat 12 of one record
 and DECERR on beat 20 of another, each in its own session, so the faulted
 record is partly written. The record in ``read_write_responses`` still takes
 DECERR on every beat.
+
+5.8 Gate-level simulation
+-------------------------
+
+``make gl`` runs two checks on the netlist that ``make synth UNIT=<unit>``
+leaves for each unit. It fails when any unit has no netlist or when either
+check of any unit fails. Neither check is part of ``make ci``.
+
+``make gl-top`` builds the top-level testbench with one unit's netlist in
+place of its RTL and runs the ``smoke`` case, once for each unit. The case
+passes only when the records equal the reference model and every grant
+agrees with the scheduling reference. ``dv/gl/gl_model.py`` writes the
+netlist with every standard cell replaced by the function of its slow-corner
+Liberty description over the nets on its pins, as one continuous assignment
+per output and one always block per flop with its clear and preset. The RAM
+macros take ``syn/fakeram_models.sv``. Verilator needed about 16 kB per cell
+when it read the cells as module instances and about 7 kB in this form. For
+``mme_interp`` the model also writes each unnamed net with one driver and one
+reader into the reader's expression, which leaves 404,000 of its 722,000
+nets. Verilator simulates two states, so this check covers the function of
+the netlist and not its unknown values. The netlists of ``mme_sched`` and
+``mme_axi_port`` sit behind the port adapters of ``dv/gl``, because synthesis
+flattens their unpacked array ports into vectors. A netlist has no
+parameters, and ``dv/gl/gl.vlt`` waives the interpolator latency that
+``mme_top`` gives ``mme_frac``, which equals the default that the netlist was
+synthesized with.
+
+``make gl-reset`` runs ``dv/gl/tb_gl_reset.sv`` in Icarus on each unit's
+netlist alone. Every register and the reset start unknown and every other
+input is held at zero. The check fails when any valid, ready, done or
+interrupt output or any AXI or APB handshake output is unknown in one of the
+32 cycles after reset. The netlists take the platform's Verilog cell models,
+except ``mme_interp``, which takes the function model of ``make gl-top``
+because the platform's models need about 7 GB in Icarus. The function model
+evaluates each cell as the sum of products of its Liberty function, so an
+unknown input can leave an output unknown where the cell itself would not
+(a multiplexer with an unknown select and equal data), and the check is the
+stricter for it.
+
+The following table gives the result of each unit with the time its netlist
+was written. Build memory is the sum over every process of the build,
+sampled each second, on a machine shared with two layouts, and the build
+time includes Verilator, the C++ compiler and the ``smoke`` run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 12 12 12 12 22
+
+   * - Unit
+     - Netlist written (UTC)
+     - ``gl-top``
+     - Build memory
+     - Build and run
+     - ``gl-reset``
+     - Make targets
+   * - ``axi_port``
+     - 2026-12-21 10:34
+     - pass
+     - 1.99 GB
+     - 5 min 35 s
+     - pass
+     - ``make gl-top-axi_port``, ``make gl-reset-axi_port``
+   * - ``coarse``
+     - 2026-12-21 06:41
+     - pass
+     - 2.72 GB
+     - 8 min 52 s
+     - pass
+     - ``make gl-top-coarse``, ``make gl-reset-coarse``
+   * - ``desc``
+     - 2026-12-21 07:07
+     - not run
+     -
+     -
+     - pass
+     - ``make gl-top-desc``, ``make gl-reset-desc``
+   * - ``frac``
+     - 2026-12-21 06:52
+     - pass
+     - 2.52 GB
+     - 4 min 2 s
+     - pass
+     - ``make gl-top-frac``, ``make gl-reset-frac``
+   * - ``interp``
+     - 2026-12-21 06:10
+     - stopped
+     - over 5.53 GB
+     -
+     - stopped
+     - ``make gl-top-interp``, ``make gl-reset-interp``
+   * - ``intref``
+     - 2026-12-21 06:25
+     - pass
+     - 2.59 GB
+     - 5 min 36 s
+     - pass
+     - ``make gl-top-intref``, ``make gl-reset-intref``
+   * - ``refcache``
+     - 2026-12-21 05:42
+     - stopped
+     - over 2.75 GB
+     -
+     - pass
+     - ``make gl-top-refcache``, ``make gl-reset-refcache``
+   * - ``regs``
+     - 2026-12-21 05:12
+     - not run
+     -
+     -
+     - pass
+     - ``make gl-top-regs``, ``make gl-reset-regs``
+   * - ``result``
+     - 2026-12-21 05:01
+     - not run
+     -
+     -
+     - pass
+     - ``make gl-top-result``, ``make gl-reset-result``
+   * - ``sched``
+     - 2026-12-21 04:58
+     - not run
+     -
+     -
+     - pass
+     - ``make gl-top-sched``, ``make gl-reset-sched``
+   * - ``source``
+     - 2026-12-21 07:01
+     - pass
+     - 2.59 GB
+     - 9 min 44 s
+     - pass
+     - ``make gl-top-source``, ``make gl-reset-source``
+
+The builds with the netlists of ``mme_refcache`` and ``mme_interp`` and the
+Icarus build of the ``mme_interp`` reset check were stopped because less than
+3 GB of the machine's memory was left, not by a failure of their own, so
+``make gl`` as a whole has not passed. The ``mme_interp`` build had reached
+5.53 GB in Verilator after 14 minutes, and its reset check 5.11 GB in the
+Icarus compiler with the function model. The
+``gl-top`` runs of ``mme_desc``, ``mme_regs``, ``mme_result`` and
+``mme_sched`` passed with an earlier model that flattened each cell through
+Yosys and have not been run with this one. The netlists of the datapath
+units must be made again with ``make synth UNIT=<unit>`` whenever their RTL
+changes, and ``make gl`` takes whatever netlist is on hand.
