@@ -997,9 +997,9 @@ time includes Verilator, the C++ compiler and the ``smoke`` run.
      - ``make gl-top-intref``, ``make gl-reset-intref``
    * - ``refcache``
      - 2026-12-21 05:42
-     - stopped
-     - over 2.75 GB
-     -
+     - pass
+     - 3.28 GB
+     - 14 min 47 s
      - pass
      - ``make gl-top-refcache``, ``make gl-reset-refcache``
    * - ``regs``
@@ -1031,10 +1031,10 @@ time includes Verilator, the C++ compiler and the ``smoke`` run.
      - pass
      - ``make gl-top-source``, ``make gl-reset-source``
 
-The builds with the netlists of ``mme_refcache`` and ``mme_interp`` and the
-Icarus build of the ``mme_interp`` reset check were stopped because less than
-3 GB of the machine's memory was left, not by a failure of their own, so
-``make gl`` as a whole has not passed. The ``mme_interp`` build had reached
+The build with the netlist of ``mme_interp`` and the Icarus build of its
+reset check were stopped because less than 3 GB of the machine's memory was
+left, not by a failure of their own, so ``make gl`` as a whole has not
+passed. The ``mme_interp`` build had reached
 5.53 GB in Verilator after 14 minutes, and its reset check 5.11 GB in the
 Icarus compiler with the function model. The
 ``gl-top`` runs of ``mme_desc``, ``mme_regs``, ``mme_result`` and
