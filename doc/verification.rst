@@ -1011,9 +1011,9 @@ time includes Verilator, the C++ compiler and the ``smoke`` run.
      - ``make gl-top-regs``, ``make gl-reset-regs``
    * - ``result``
      - 2026-12-21 05:01
-     - not run
-     -
-     -
+     - pass
+     - 1.72 GB
+     - 3 min 22 s
      - pass
      - ``make gl-top-result``, ``make gl-reset-result``
    * - ``sched``
@@ -1037,8 +1037,8 @@ left, not by a failure of their own, so ``make gl`` as a whole has not
 passed. The ``mme_interp`` build had reached
 5.53 GB in Verilator after 14 minutes, and its reset check 5.11 GB in the
 Icarus compiler with the function model. The
-``gl-top`` runs of ``mme_desc``, ``mme_regs``, ``mme_result`` and
-``mme_sched`` passed with an earlier model that flattened each cell through
+``gl-top`` runs of ``mme_desc``, ``mme_regs`` and ``mme_sched`` passed with
+an earlier model that flattened each cell through
 Yosys and have not been run with this one. The netlists of the datapath
 units must be made again with ``make synth UNIT=<unit>`` whenever their RTL
 changes, and ``make gl`` takes whatever netlist is on hand.
