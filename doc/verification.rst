@@ -1034,11 +1034,10 @@ time includes Verilator, the C++ compiler and the ``smoke`` run.
 The build with the netlist of ``mme_interp`` and the Icarus build of its
 reset check were stopped because less than 3 GB of the machine's memory was
 left, not by a failure of their own, so ``make gl`` as a whole has not
-passed. The ``mme_interp`` build had reached
-5.53 GB in Verilator after 14 minutes, and its reset check 5.11 GB in the
-Icarus compiler with the function model. The
-``gl-top`` runs of ``mme_desc``, ``mme_regs`` and ``mme_sched`` passed with
-an earlier model that flattened each cell through
+passed. The ``mme_interp`` build had reached 5.53 GB in Verilator after
+14 minutes, and its reset check 5.11 GB in the Icarus compiler with the
+function model. The ``gl-top`` runs of ``mme_desc``, ``mme_regs`` and
+``mme_sched`` passed with an earlier model that flattened each cell through
 Yosys and have not been run with this one. The netlists of the datapath
 units must be made again with ``make synth UNIT=<unit>`` whenever their RTL
 changes, and ``make gl`` takes whatever netlist is on hand.
