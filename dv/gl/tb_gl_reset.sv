@@ -139,7 +139,7 @@ module tb_gl_reset;
       .quantum_end_i      ('0)
   );
 `elsif GL_REFCACHE
-  localparam int unsigned NumControl = Sessions + 6;
+  localparam int unsigned NumControl = Sessions + 7;
   wire [NumControl-1:0] control;
 
   mme_refcache dut (
@@ -158,7 +158,7 @@ module tb_gl_reset;
       .rd_req_o         (),
       .rd_rsp_valid_i   (1'b0),
       .rd_rsp_i         ('0),
-      .resident_o       (control[Sessions+5:6]),
+      .resident_o       (control[Sessions+6:7]),
       .win_req_valid_i  (1'b0),
       .win_req_i        ('0),
       .win_ready_o      (control[3]),
@@ -168,7 +168,9 @@ module tb_gl_reset;
       .copy_req_valid_i (1'b0),
       .copy_req_ready_o (control[4]),
       .copy_req_i       ('0),
-      .copy_done_o      (control[5]),
+      .copy_ab_done_o   (control[5]),
+      .copy_block_done_o(control[6]),
+      .copy_abort_i     (1'b0),
       .part_done_valid_i(1'b0),
       .part_done_i      ('0),
       .reg_a_rd_valid_i (1'b0),
@@ -233,6 +235,7 @@ module tb_gl_reset;
       .out_tok_o      (),
       .out_cands_o    (),
       .out_quads_o    (),
+      .out_blocks_o   (),
       .kill_valid_i   (1'b0),
       .kill_i         ('0),
       .rd_req_valid_o (control[2]),
@@ -247,7 +250,7 @@ module tb_gl_reset;
       .pred_wr_i      ('0)
   );
 `elsif GL_INTREF
-  localparam int unsigned NumControl = 10;
+  localparam int unsigned NumControl = 11;
   wire [NumControl-1:0] control;
 
   mme_intref dut (
@@ -260,9 +263,11 @@ module tb_gl_reset;
       .in_tok_i           ('0),
       .in_cands_i         ('0),
       .in_quads_i         ('0),
+      .in_blocks_i        ('0),
       .out_tok_valid_o    (control[1]),
       .out_tok_ready_i    (1'b0),
       .out_tok_o          (),
+      .out_blocks_o       (),
       .out_part_valid_o   (control[2]),
       .out_part_ready_i   (1'b0),
       .out_part_o         (),
@@ -275,7 +280,9 @@ module tb_gl_reset;
       .copy_req_valid_o   (control[5]),
       .copy_req_ready_i   (1'b0),
       .copy_req_o         (),
-      .copy_done_i        (1'b0),
+      .copy_ab_done_i     (1'b0),
+      .copy_block_done_i  (1'b0),
+      .copy_abort_o       (control[10]),
       .part_done_valid_o  (control[6]),
       .part_done_o        (),
       .reg_rd_valid_o     (control[7]),
@@ -301,6 +308,7 @@ module tb_gl_reset;
       .in_tok_valid_i     (1'b0),
       .in_tok_ready_o     (control[0]),
       .in_tok_i           ('0),
+      .in_blocks_i        ('0),
       .in_part_valid_i    (1'b0),
       .in_part_ready_o    (control[1]),
       .in_part_i          ('0),
