@@ -777,10 +777,11 @@ strip outside the window is read while a spare strip fills.
 
 Integer refinement then takes 448 + 272 + 2,592 = 3,312 cycles per SB. The
 copy is not hidden, because it starts only when the checks have chosen the
-centers. ``make test-intref`` measures 3,339.1 cycles at full range, and the
-pipeline is now bound by integer refinement rather than by fractional
-search. ``make accept`` measures 3,262.6 cycles per SB-reference against the
-limit of 4,387.
+centers. ``make test-intref`` measured 3,339.1 cycles at full range with
+the quadrant centers, and the pipeline is bound by integer refinement rather
+than by fractional search. With the block centers of section 11.5 it
+measures 3,626.0 cycles, and ``make accept`` measures 3,522.2 cycles per
+SB-reference against the limit of 4,387.
 
 11.1 Interfaces between the stages
 ----------------------------------
@@ -1469,8 +1470,8 @@ follows, whatever the kill code (ABORT, a fault or a session reset).
   the same cycle.
 * The engine issues no read in a cycle in which ``copy_abort`` is high. Every
   read is one row, so the copy ends at a row boundary, and the engine writes
-  the rows already read before its pulses, at most 3 cycles after
-  ``copy_abort`` rises.
+  the rows of A and Bq and the whole block words already read before its
+  pulses, at most 3 cycles after ``copy_abort`` rises.
 * The engine ignores ``copy_abort`` while it holds no request and after it
   has issued its last block read. A late abort therefore changes neither the
   writes nor the pulses of the copy.
@@ -1860,7 +1861,7 @@ counts of this section.
    :widths: 34 24 22 20
 
    * - Figure
-     - Today
+     - Quadrant rule
      - With the rule
      - Basis
    * - Integer refinement per SB at full range
@@ -2137,3 +2138,67 @@ findings of its section 2 are settled in this design as given below.
    * - 6
      - The specification text names the tie rule (lower dy, then lower dx)
        and renames the averaged planes AS and AR (section 11.5.6).
+
+11.5.9 Measured figures and departures
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The four units were built as this section designs them. The table below
+gives the figures measured on the RTL against the estimates above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 22 38
+
+   * - Figure
+     - Estimate
+     - Measured
+   * - Coarse scan cycles per SB
+     - unchanged
+     - unchanged, 621 at full range (``make test-coarse``)
+   * - Integer refinement per SB at full range
+     - about 3,627
+     - 3,626.0, of which 288 block scan cycles (``make test-intref``)
+   * - Block wait, A and Bq at one corner of the full range
+     - 35
+     - 434 when Bq equals A, 0 when Bq lies one coarse step inside
+       (``make test-intref``)
+   * - Block wait, RANGE_X = RANGE_Y = 0
+     - 803
+     - 818 (``make test-intref``)
+   * - Partition release after a kill during a copy
+     - at most 6 cycles
+     - at most 4 cycles (``make test-intref``), 3 cycles in the top-level
+       cases (``verification.rst`` section 5.8)
+   * - Fractional search per SB, full and quarter stop
+     - unchanged
+     - 3,112 and 2,088 (``make test-frac``)
+   * - Per SB-reference, acceptance jobs
+     - about 3,551
+     - 3,522.2 (``make accept``)
+   * - Reference cache macros
+     - 136
+     - 136 (``make synth UNIT=refcache``)
+   * - Search quality, acceptance jobs
+     - within 4% (model, 3.84% at worst)
+     - 3.84% at worst, every job within 4% (``make quality``)
+
+A quadrant Bq whose square is clipped to 5 × 5 at a corner of the range
+equals A, so its quadrant rows are not scanned and the ±4 scans are shorter
+than the estimate assumed. That is why the corner wait exceeds the estimate.
+
+The RTL departs from the design above in two points, neither of which
+changes a result.
+
+* Integer refinement computes the region code of a block pass from the
+  per-block differences K − A, K − Bq and K1 − K0, as section 11.5.3 gives.
+  A block pass can only replace a held entry with a strictly lower key,
+  and every vector of an earlier square was already evaluated with the same
+  key, so a block-pass winner always lies outside the squares scanned
+  before it and its code is that of its own pass. The differences (1,440
+  flops) are kept as designed, and their removal is left to a later
+  review.
+* An abort that stops the block copy within a bank word drops the one to
+  three region rows held in the assembly register, because the block
+  macros have no write mask. Only whole words and the rows of A and Bq read
+  before the abort are written. The dropped rows belong to a killed SB,
+  whose regions are never read.

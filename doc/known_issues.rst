@@ -19,9 +19,8 @@ The test runner reads lines of the form ``known-failing: test-<name>`` in
 this file and reports such a test as a known failure instead of failing the
 run, and ``make formal`` reads ``known-failing: formal-<task>`` the same
 way. No such line is present: every test in ``make test`` and every task of
-``make formal`` passes. ``make quality`` fails and ``make synth`` of the
-whole top misses the clock, as section 3.1 gives, and ``make gl`` does not
-pass as a whole (section 3.2).
+``make formal`` passes. ``make gl`` does not pass as a whole, and most units
+have no routed layout (section 3.2).
 
 2 Checks and measured figures
 =============================
@@ -40,7 +39,7 @@ The following table lists what ``make ci`` runs.
        ``lint/waivers.vlt``
    * - ``make test``
      - Every unit testbench, the fractional search against the interpolator
-       RTL, the reference model self-test, and the 48 short top-level cases,
+       RTL, the reference model self-test, and the 52 short top-level cases,
        side by side, with the top-level simulator built beside the unit
        tests. Each simulator is built once with line and cover group
        coverage, the unit testbenches with toggle coverage too, and every
@@ -75,7 +74,7 @@ the requirements.
        640×360 8-bit and 10-bit sequences, one and three references, every
        family, read latency 100 to 400 cycles, random backpressure)
      - at most 4,387
-     - 3,262.6, every record equal to the model's
+     - 3,522.2, every record equal to the model's
      - ``make accept``
    * - Read beats per SB, same run
      - none given
@@ -83,7 +82,8 @@ the requirements.
      - ``make accept``
    * - Search quality, use case 4, on the RTL's records of the same run
      - within 4% of the exhaustive search
-     - 3 of 8 jobs miss (section 3.1)
+     - every job within, at 3.84% at worst (testsrc2 3.52%, 3.84%, 2.21%,
+       3.35%, mandelbrot 0.18%, 0.57%, 0.58%, 0.44%)
      - ``make quality``
    * - VoD shares and live share, use case 2 (2,000 SB searches, three
        load cases, every grant checked against the scheduling rules)
@@ -102,9 +102,9 @@ the requirements.
        each of 8 faults, no beat outside its windows
      - ``make isolation``
    * - Integer refinement cycles per SB, full range
-     - about 3,072 in the plan, 3,312 with the quadrant centers
-       (``doc/architecture.rst`` section 11)
-     - 3,339.1
+     - about 3,072 in the plan, about 3,627 with the quadrant and block
+       centers (``doc/architecture.rst`` section 11.5)
+     - 3,626.0
      - ``make test-intref``
    * - Fractional search cycles per SB, full and quarter stop
      - 3,226 and 2,150 (3,072 and 2,048 plus 5%)
@@ -112,12 +112,12 @@ the requirements.
      - ``make test-frac``
    * - Worst setup slack after synthesis, slow corner, per unit
      - 0 or more at 1,876 ps
-     - every unit meets but ``mme_desc`` (−118.7 ps), table in the README
+     - every unit meets, table in the README
      - ``make synth UNIT=<unit>``
    * - Worst setup slack of the whole ``mme_top``, slow corner, before
        placement
      - 0 or more at 1,876 ps
-     - −324.0 ps, on a path between units (section 3.1)
+     - +204.1 ps, and +218.8 ps on the worst path between units
      - ``make synth``
    * - Line and branch coverage of ``rtl/``
      - 90% each
@@ -149,57 +149,14 @@ the requirements.
    * - Target
      - Best figure
      - Reason
-   * - Search quality: mean SAD of the chosen vectors within 4% of the
-       exhaustive ±64 × ±32 search with eighth-pel refinement (use case 4).
-       ``make quality`` fails.
-     - ``make quality`` on the RTL's records of the acceptance run: testsrc2
-       jobs 6.04% (8 bit, frame 3 from 2), 6.35% (10 bit, 3 from 2) and
-       8.43% (10 bit, 3 from 0) miss; testsrc2 3.71% and the four
-       mandelbrot jobs 0.28%, 0.69%, 0.93% and 0.54% pass
-     - Two rules were built and measured. Two whole-SB centers (the first
-       design and three variants of it, ``doc/architecture.rst`` section 11)
-       left the testsrc2 jobs at 6.3% to 25.3%. The second center chosen per
-       32×32 quadrant, now in the specification and the RTL, brings them to
-       the figures given here. Uncorrelated partitions (the noise area of
-       testsrc2) hold 25% to 33% of the excess of the three jobs that miss,
-       1.5 to 2.8 points (section 11.3), so no job is held above 4% by noise
-       alone. A third rule, with centers per 16×16 block, has been measured
-       in the model only (``make quality-rules``, sections 11.2 and 11.4).
-       One center per block at ±2 or ±3 still leaves testsrc2 10-bit frame 3
-       from 2 at 4.23% or 4.15%. Two centers per block at ±1 bring all eight
-       jobs within 4% (3.84% at worst) for an estimated 3,551 cycles per
-       SB-reference with the block copy overlapped. That rule is in neither
-       the specification nor the RTL. Its unit design is written in
-       ``doc/architecture.rst`` section 11.5 (block region RAMs of their
-       own, the copy after that of A and Bq, the partition release and the
-       abort rules), was reviewed against the requirements
-       (``doc/design_review.rst`` section 3, four findings) and fixed on
-       paper. None of it has been built or simulated.
    * - Integer refinement at about 3,072 cycles per SB in the plan
-     - 3,339.1 cycles (``make test-intref``)
+     - 3,626.0 cycles (``make test-intref``)
      - The 272-row region copy of the five regions cannot start before the
-       checks choose the centers, so it is not hidden, and the four
-       quadrant checks add 128 cycles. The pipeline is now bound by integer
-       refinement. The block-level target of 4,387 cycles per
-       SB-reference is met.
-   * - Timing of the whole ``mme_top`` at 1,876 ps (``make synth``)
-     - −324.0 ps before placement, 60 of 76,055 load pins between units
-       below zero
-     - The path starts at the ``kill_o`` register of ``mme_desc``, runs
-       through the result writer's combinational path from its kill input
-       to ``job_done_valid_o`` (about 575 ps) and through the descriptor
-       engine's completion logic (about 1,340 ps) to its session state. A
-       register on the result writer's completion output to the descriptor
-       engine and the AXI port would cut it, and delays every completion
-       notice by one cycle. It has not been made.
-   * - Timing of ``mme_desc`` alone at 1,876 ps (``make synth UNIT=desc``)
-     - −118.7 ps before placement
-     - The killed bits per job slot put a lookup of the faulting session's
-       slots on the path from ``fault_i`` (input budget 375 ps) to the
-       session state, 33 levels. In the top the fault comes from a register
-       of the AXI port and no such path is below zero, but the unit misses
-       on its own budget. A register stage on the fault input, with the
-       fetch hold covering the registered fault, would cut it.
+       checks choose the centers, so it is not hidden, the four quadrant
+       checks add 128 cycles and the block scans of the block center rule
+       add 288. The pipeline is bound by integer refinement. The block-level
+       target of 4,387 cycles per SB-reference is met (3,522.2,
+       ``make accept``).
 
 3.2 Checks not finished
 -----------------------
@@ -268,44 +225,41 @@ the requirements.
        every full netlist would take about 9 to 10 GB, and on a link of
        three units the interface netlists gave the same worst paths between
        units as the full ones. Reset paths through the asynchronous clear
-       arcs are not timed before placement. Section 3.1 gives the two
-       misses.
+       arcs are not timed before placement. The unit netlists of the whole
+       top's last run come from the RTL of this design.
    * - Layout (``make pnr``)
-     - Only ``mme_sched`` at 4 sessions has a clean routed layout
-       (``make pnr UNIT=sched SESSIONS=4``). ``mme_regs`` at 4 sessions was
-       stopped by the out-of-memory killer in its detailed route after about
-       three hours, at 7.0 GB of the router, with 2,649 violations left at
-       the last pass, and the first run of ``mme_result`` at 4 sessions the
-       same way at 5.9 GB. The second run of ``mme_result`` and the runs of
-       ``mme_desc`` and ``mme_axi_port`` at 4 sessions, of
-       ``mme_interp_line`` (one of the 46 lines of ``mme_interp``) and of
-       ``mme_refcache_part`` (one of the four partitions) were stopped
-       before their detailed route ended, when the builds that shared the
-       machine needed its memory. The first run of ``mme_interp_line`` was
-       also stopped in detailed routing, at 5.5 GB. The first run of ``mme_refcache_part`` failed in detailed
-       placement, because the macro placer set its RAMs against the die
-       edge with no room for ten output buffers, and its RAMs now keep
-       10 um of space around them. Detailed routing took 3.7 to 5.9 GB even
-       for builds of 7,000 to 15,000 cells. ``mme_result`` at 32 sessions
-       was stopped twice for lack of memory in detailed routing (8.5 and 9.3
-       GB of the router), so it is listed with its best figures (clock tree
+     - Three builds have clean routed layouts: ``mme_sched``, ``mme_regs``
+       and ``mme_result``, each at 4 sessions (table in the README). The
+       ``mme_result`` layout was built before the block center rule widened
+       the region field of the partition results that the result writer
+       takes by one bit. The writer does not read that field, and its
+       synthesis gives the same cells and slack with the new field. The
+       layouts of ``mme_desc`` and ``mme_axi_port`` at 4 sessions were
+       running when this was written. The first run of ``mme_desc`` on this
+       RTL was stopped by the out-of-memory killer in detailed routing
+       beside a test run, and was started again. ``mme_interp_line`` (one
+       of the 46 lines of ``mme_interp``) and ``mme_refcache_part`` (one of
+       the four partitions) were stopped before the end of their detailed
+       route in earlier runs and have not been run again, and
+       ``mme_refcache_part`` has since changed. Detailed routing took 4.5
+       to 8.3 GB even for builds of 9,000 to 22,000 cells, so at most two
+       layouts fit beside the test runs. ``mme_result`` at 32 sessions was
+       stopped twice for lack of memory in detailed routing (8.5 and 9.3 GB
+       of the router), so it is listed with its best figures (clock tree
        and global route met setup and hold, +242.5 ps setup on estimated
        wires) and laid out at 4 sessions. ``mme_sched`` and ``mme_desc`` at
        32 sessions need about 15 to 18 GB and three hours each and were not
        run. ``mme_frac_sad`` (27,080 cells, one per lane) and
        ``mme_intref_sad_tree`` (10,313 cells) were synthesized alone and not
-       laid out. ``mme_intref_sad_array`` (73,514 cells) and
-       ``mme_coarse_scan`` (155,736 cells) hold their whole SAD arrays in
-       one module, so neither unit has a repeated module small enough to lay
-       out until a row of the array or a band of the scan becomes a module
-       of its own. ``mme_source`` has no session or slot parameter that
-       shrinks its logic, and its largest modules, ``mme_source_avg``
-       (56,668 cells) and ``mme_source_store`` (48,855 cells, 96 macros),
-       were synthesized alone and not laid out. Every module synthesized
-       alone meets the clock at the slow corner before placement (table in
-       the README). Port budgets are given from one register's clock pin,
-       and the flow's hold repair covers the skew between that register and
-       the others.
+       laid out. ``mme_intref_sad_array`` and ``mme_coarse_scan`` (165,335
+       cells) hold their whole SAD arrays in one module, so neither unit has
+       a repeated module small enough to lay out until a row of the array or
+       a band of the scan becomes a module of its own. ``mme_source`` has no
+       session or slot parameter that shrinks its logic, and its largest
+       modules, ``mme_source_avg`` (56,668 cells) and ``mme_source_store``
+       (48,855 cells, 96 macros), were synthesized alone and not laid out.
+       Port budgets are given from one register's clock pin, and the flow's
+       hold repair covers the skew between that register and the others.
    * - CI wall time
      - ``.ci/run`` took 30 min 8 s on eight cores beside three fair-sharing
        runs, against the aim of about 20 minutes (lint 72 s, test 921 s,
@@ -316,17 +270,24 @@ the requirements.
        since. The eight-core run alone has not been measured.
    * - Gate-level simulation (``make gl``)
      - ``make gl-reset`` runs ``dv/gl/tb_gl_reset.sv`` in Icarus on each
-       unit's netlist from X and checks that every valid, ready, done and
-       interrupt output and every AXI and APB handshake output is known
-       after reset. It passes for ten units. ``mme_interp`` has not been
-       run, because its netlist needs about 7 GB in Icarus. ``make gl-top``
-       runs the smoke case with one unit's netlist in place of its RTL, and
-       passes for ``mme_sched`` (behind a port adapter, with the scheduling
-       reference on), ``mme_result``, ``mme_regs`` and ``mme_desc``. The
-       Verilator builds with the ``mme_refcache`` and ``mme_intref``
-       netlists passed 7.4 and 4.9 GB and were stopped, and the other
-       datapath units and ``mme_axi_port`` have not been run, so
-       ``make gl`` as a whole does not pass. Routed netlists have not been
+       unit's netlist from X, and passed for every unit but ``mme_interp``,
+       whose Icarus build was stopped at 5.11 GB when the machine ran short
+       of memory. ``make gl-top`` runs the smoke case with one unit's
+       netlist, written by ``dv/gl/gl_model.py`` as the Liberty functions of
+       its cells, in place of its RTL. It passed for ``mme_axi_port``,
+       ``mme_coarse``, ``mme_frac``, ``mme_intref``, ``mme_refcache``,
+       ``mme_result`` and ``mme_source``. The ``mme_interp`` build was
+       stopped at 5.53 GB in Verilator for the same reason, and ``mme_desc``,
+       ``mme_regs`` and ``mme_sched`` passed only with the earlier model, in
+       which each cell was an instance of the platform's cell model. These
+       runs took the netlists of the units before the block center rule and
+       the descriptor engine change of this design, so the netlists of
+       ``mme_coarse``, ``mme_refcache``, ``mme_intref``, ``mme_frac``,
+       ``mme_desc`` and ``mme_result`` have to be run again, and the reset
+       check's port lists of the changed units have only been checked by a
+       Verilator lint. ``make gl`` as a whole does not pass. The function
+       model is two-state in Verilator, so ``gl-top`` checks the function of
+       a netlist and not its unknown values. Routed netlists have not been
        simulated.
    * - Elaboration of the whole flattened design
      - Lowering the whole flattened design for the check passed 5 GB, so
@@ -411,8 +372,58 @@ the requirements.
        macros.
    * - Result writer kill path
      - The worst path of ``mme_result`` runs combinationally from the kill
-       input to ``job_done_valid_o`` (+627.7 ps on its own), and in the top
-       it closes the path of section 3.1 that misses by 324.0 ps.
+       input to ``job_done_valid_o`` (+627.7 ps on its own). The descriptor
+       engine now selects between kills computed with and without a
+       completion only at its registers, and an OpenSTA query of the whole
+       top gave +528.9 ps for the path through both units.
+   * - Late completion write fault
+     - A completion write fault must reach the result writer as a kill
+       before the next job's completion of the session is issued, three
+       cycles after the write response, or that completion is written with
+       its own code instead of FLUSHED (``interface.rst`` section 7.5). It
+       is late when the AXI port's fault drain serves another session first,
+       when a command is given in that cycle or when the descriptor engine's
+       fault register holds another fault. No test covers these cases. The
+       result writer sees the completion's error response itself and could
+       hold the next completion on it.
+   * - ABORT and a fault of the same job
+     - A command takes the descriptor engine's kill of its cycle, and a
+       fault in the same cycle waits one cycle in the engine's register. An
+       ABORT and a fault of the same job therefore never meet in one cycle,
+       and the ABORT is taken first, while rule R8 of ``interface.rst``
+       gives the fault precedence on the same job. No test reaches the case.
+   * - Block-pass region code
+     - Integer refinement derives the region code of a block-pass winner
+       from per-block differences (1,440 flops), but a block pass can only
+       win with a vector outside every square scanned before it, so the
+       code always equals the pass's own code. A fault that swaps the A and
+       B priority of that decode passes ``make test-intref``
+       (``architecture.rst`` section 11.5.9).
+   * - Copy abort path
+     - ``copy_abort`` of ``mme_intref`` is combinational from the kill
+       broadcast and ``copy_block_done``, as the handshake requires, and
+       drives the read issue of the reference cache's copy engine. The
+       whole top meets the period with it (``make synth``), and it is not
+       registered.
+   * - Window wait behind kills
+     - ``aborts_before_refill`` passes but produces no window wait, because
+       the first SB of a job fills at most 936 beats at 10 bits, so the
+       refill bound of ``verification.rst`` section 5.8 is not exercised by
+       a wait. The rule that a window wait without a kill fails a run is not
+       checked, because a session's first SB on an idle engine always waits
+       for its fill. The copy probe's end check cannot see a strip pinned by
+       a token that was already killed when it left the reference cache.
+   * - Block rule tests
+     - The unit tests of coarse search, integer refinement and fractional
+       search compare with their testbench's own model of the block rule,
+       and the model self-test compares with a brute-force search on frames
+       of at most 72×70 samples. The full acceptance jobs are compared with
+       the model in the top-level runs only. The fractional search test makes
+       its own region codes, and two ``cg_tie`` bins of the block rule
+       (``cp_block_partition.by_cost`` and ``cp_block_same.k0_and_k1``) are
+       reached by one short case each. The integer refinement test places
+       its kill sweep from the timing of one probe SB and fails if that
+       timing drifts.
    * - Sequence-number distance
      - A job is recognized by its 8-bit sequence number, so a transfer
        answered after 256 later jobs of its session have been admitted is

@@ -66,10 +66,12 @@ specification of everything seen at the ports.
   bandwidth settings, and an interrupt line.
 - Hierarchical search: 4×4-averaged coarse scan over ±RANGE_X/4 × ±RANGE_Y/4
   (up to ±64 × ±32 full pel) that also keeps the best offset of each 32×32
-  quadrant, left, above and zero predictors, ±4 integer refinement around
-  one center for the SB and one more for each quadrant, with all 85
-  partitions from one SAD tree, and half, quarter and eighth-pel steps with
-  an optional quarter-pel stop.
+  quadrant and the two best offsets of each 16×16 block, left, above and
+  zero predictors, ±4 integer refinement around one center for the SB and
+  one more for each quadrant, ±1 around the two block centers for each
+  block's 16×16 and 8×8 partitions, with all 85 partitions from one SAD
+  tree, and half, quarter and eighth-pel steps with an optional quarter-pel
+  stop.
 - Interpolation with the regular, sharp, smooth and bilinear families, all
   eight phases, 8-bit and 10-bit samples, each pass rounded by 7 bits and
   clamped. Each line of 15 samples computes its multiples once and shares
@@ -101,7 +103,7 @@ make ci
 `make ci` runs `make lint` (the Verible format check, then Verilator -Wall and
 slang on every unit and on the top), `make test` (every unit testbench, the
 fractional search against the interpolator RTL, the model self-test and the
-48 short top-level cases, fixed seeds, random initial state, assertions on,
+52 short top-level cases, fixed seeds, random initial state, assertions on,
 every scheduler grant checked against a reference of the scheduling rules,
 each simulator built once with line and cover group coverage and the unit
 testbenches with toggle coverage too), `make elab` (Yosys elaboration of each
@@ -125,7 +127,7 @@ Single runs:
 | `make fairness` | use case 2: eight weighted VoD sessions and one live session, four cases, every grant checked against the scheduling rules | by hand, about 16 minutes per case |
 | `make isolation` | use case 3: a rogue session beside healthy ones, and an abort swept over two SB periods | by hand, about 5 minutes |
 | `make quality` | use case 4: mean SAD of the acceptance run's records against the exhaustive search, one line per job | by hand, after `make accept` |
-| `make quality-rules` | search quality of the specified rule and four trial block center rules in the model alone, with the excess on uncorrelated partitions | by hand, about 6.5 minutes (4.5 with the exhaustive results kept) |
+| `make quality-rules` | search quality in the model alone of the specified rule, the quadrant rule that it replaced and four trial block center rules (the trial with two centers at ±1 must equal the specified rule), with the excess on uncorrelated partitions | by hand, about 12 minutes (8 with the exhaustive results kept) |
 | `make coverage-report` | line, branch and toggle figures and cover bins of the last `make test` and of any long case run after it | part of `make ci`, about 8 s |
 | `make coverage` | `make test`, then `make coverage-report` | by hand |
 | `make formal` | SymbiYosys proofs at four sessions: scheduler bounds, VoD bound lemmas at every WEIGHT and grant progress, quantum ends, quantum progress, token order, faults of killed jobs and the flush order lemmas on the descriptor engine, completion issue and progress on the result writer, and two bounded checks | part of `make ci` as `make formal-ci`; fails on an undecided proof |
@@ -142,11 +144,11 @@ measured, with the checks that are not finished.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Cycles per SB-reference, use case 1 | at most 4,387 | 3,262.6 | `make accept` |
+| Cycles per SB-reference, use case 1 | at most 4,387 | 3,522.2 | `make accept` |
 | Records equal to the reference model, use case 1 | all | all 480 SB records | `make accept` |
 | Read beats per SB, use case 1 | none | 713.9 | `make accept` |
-| Search quality, use case 4, testsrc2 jobs | within 4% | 6.04%, 6.35%, 3.71%, 8.43% (three miss) | `make quality` |
-| Search quality, use case 4, mandelbrot jobs | within 4% | 0.28%, 0.69%, 0.93%, 0.54% | `make quality` |
+| Search quality, use case 4, testsrc2 jobs | within 4% | 3.52%, 3.84%, 2.21%, 3.35% | `make quality` |
+| Search quality, use case 4, mandelbrot jobs | within 4% | 0.18%, 0.57%, 0.58%, 0.44% | `make quality` |
 | Fair sharing: VoD shares, weights 1, 1, 2, 2, 4, 4, 8, 8, three load cases | within 3% of the weighted share | within 0.3% of the weighted share above the live cap, within 1.5% of it below | `make fairness` |
 | Fair sharing: grants against the scheduling rules | none | none in 2,097 grants of the four cases | `make fairness` |
 | Fair sharing: live session above its cap, full range and short jobs | up to its cap | 504 of 2,000 SB searches (cap 508) | `make fairness` |
@@ -158,7 +160,7 @@ measured, with the checks that are not finished.
 | Line and branch coverage of rtl/ | 90% | 98.7%, 99.1% | `make coverage-report` |
 | Cover group bins, testbench and bound | all | 540 of 540 | `make coverage-report` |
 | Mutants | all killed but two waived and the equivalent | 30 of 33 killed, rows 4 and 12 waived, row 10 equivalent | `make mutants-ci` |
-| Search quality in the model, two block centers at ±1 (trial rule, not in the RTL) | within 4% | 3.52%, 3.84%, 2.21%, 3.35% testsrc2; 0.18%, 0.57%, 0.58%, 0.44% mandelbrot | `make quality-rules` |
+| Search quality in the model, the quadrant rule that the block rule replaced | within 4% | 6.04%, 6.35%, 3.71%, 8.43% testsrc2; 0.28%, 0.69%, 0.93%, 0.54% mandelbrot | `make quality-rules` |
 | Proofs at four sessions | all proved | every task passes | `make formal` |
 | `.ci/run` wall time | 20 min on 8 cores, 60 min on 2 | 30 min 8 s on eight cores beside three fair-sharing runs (lint 72 s, test 921 s, elab 183 s, coverage-report 19 s, mutants-ci 455 s, formal-ci 157 s); two cores not measured with the cases of this design (43 min 48 s before them) | `.ci/run` |
 
@@ -169,20 +171,18 @@ wall time and peak memory of the run on a shared, loaded machine.
 | Unit | Worst setup slack, WC | Cells | Flops | Macros | Run time | Peak memory | Make target |
 |---|---|---|---|---|---|---|---|
 | mme_sched | +635.4 ps | 57,900 | 5,344 | 0 | 7 min 47 s | 0.53 GB | `make synth UNIT=sched` |
-| mme_desc | −118.7 ps | 52,692 | 5,447 | 8 | 7 min 57 s | 0.58 GB | `make synth UNIT=desc` |
+| mme_desc | +152.9 ps | 51,582 | 5,467 | 8 | 9 min 24 s | 0.57 GB | `make synth UNIT=desc` |
 | mme_axi_port | +73.8 ps | 89,588 | 7,102 | 0 | about 10 min | not recorded | `make synth UNIT=axi_port` |
 | mme_result | +627.7 ps | 19,257 | 3,407 | 4 | 3 min 56 s | 0.40 GB | `make synth UNIT=result` |
 | mme_regs | +218.9 ps | 84,877 | 13,350 | 4 | 8 min 38 s | 0.65 GB | `make synth UNIT=regs` |
-| mme_refcache | +367.9 ps | 262,120 | 15,543 | 96 | 21 min 12 s | 1.48 GB | `make synth UNIT=refcache` |
-| mme_intref | +622.5 ps | 161,869 | 17,602 | 0 | 17 min 9 s | 1.15 GB | `make synth UNIT=intref` |
-| mme_coarse | +366.5 ps | 176,697 | 22,526 | 13 | 14 min 17 s | 1.02 GB | `make synth UNIT=coarse` |
-| mme_frac | +503.6 ps | 159,656 | 29,399 | 4 | 11 min 55 s | 0.94 GB | `make synth UNIT=frac` |
+| mme_refcache | +372.1 ps | 364,456 | 16,936 | 136 | 25 min 27 s | 1.91 GB | `make synth UNIT=refcache` |
+| mme_intref | +532.6 ps | 184,743 | 21,364 | 0 | 17 min 9 s | 1.27 GB | `make synth UNIT=intref` |
+| mme_coarse | +363.7 ps | 186,571 | 24,094 | 13 | 15 min 3 s | 1.09 GB | `make synth UNIT=coarse` |
+| mme_frac | +497.9 ps | 163,694 | 30,509 | 4 | 11 min 42 s | 0.96 GB | `make synth UNIT=frac` |
 | mme_source | +505.3 ps | 147,569 | 17,131 | 99 | 7 min 47 s | 1.04 GB | `make synth UNIT=source` |
 | mme_interp | +488.3 ps | 719,922 | 31,576 | 0 | 88 min 41 s | 3.28 GB | `make synth UNIT=interp` |
 
-mme_desc misses on its own since the killed bits per job slot put a lookup
-of the faulting session's slots on the path from `fault_i` to the session
-state (doc/known_issues.rst). The figures are taken without the flow's
+Every unit meets the period. The figures are taken without the flow's
 buffering, so every write enable, address and data of a register-file macro
 comes straight from a register of the unit.
 
@@ -195,26 +195,28 @@ run. The following table gives the result.
 
 | Build | Worst setup slack, WC | Worst slack between units | Cells | Flops | Macros | Run time | Peak memory | Make target |
 |---|---|---|---|---|---|---|---|---|
-| mme_top | −324.0 ps | −324.0 ps | 1,932,717 | 168,429 | 228 | 2 min 14 s | 2.24 GB | `make synth` |
+| mme_top | +204.1 ps | +218.8 ps | 2,070,165 | 176,282 | 268 | 3 min 21 s | 2.26 GB | `make synth` |
 
-The top misses on one path between units, from the `kill_o` register of
-mme_desc through the result writer's combinational path from its kill input
-to `job_done_valid_o` and back into the descriptor engine's session state.
-60 of 76,055 load pins between units are below zero, all on that path.
+The worst path of the top lies inside mme_desc, and the worst path between
+units runs from the descriptor fetch's session register through mme_axi_port
+into the window state of mme_coarse. None of the 77,461 load pins between
+units is below zero.
 
 The following table gives the module builds, each synthesized alone from its
 unit's file list with `MODULE=<name>`, where the unit is too large to lay out
-whole.
+whole. The rows marked before the block rule were synthesized from
+the module as it was before the block center rule changed it, and have not
+been built again.
 
 | Build | Worst setup slack, WC | Cells | Flops | Macros | Make target |
 |---|---|---|---|---|---|
 | mme_interp_line of mme_interp (46 per unit) | +492.9 ps | 15,294 | 576 | 0 | `make synth UNIT=interp MODULE=interp_line` |
 | mme_frac_sad of mme_frac (one per lane) | +707.8 ps | 27,080 | 5,324 | 0 | `make synth UNIT=frac MODULE=frac_sad` |
-| mme_frac_select of mme_frac (one per lane) | +624.9 ps | 2,731 | 683 | 0 | `make synth UNIT=frac MODULE=frac_select` |
-| mme_intref_sad_array of mme_intref | +514.0 ps | 73,514 | 3,652 | 0 | `make synth UNIT=intref MODULE=intref_sad_array` |
+| mme_frac_select of mme_frac (one per lane), before the block rule | +624.9 ps | 2,731 | 683 | 0 | `make synth UNIT=frac MODULE=frac_select` |
+| mme_intref_sad_array of mme_intref, before the block rule | +514.0 ps | 73,514 | 3,652 | 0 | `make synth UNIT=intref MODULE=intref_sad_array` |
 | mme_intref_sad_tree of mme_intref | +545.8 ps | 10,313 | 1,404 | 0 | `make synth UNIT=intref MODULE=intref_sad_tree` |
-| mme_coarse_scan of mme_coarse | +332.6 ps | 155,736 | 19,804 | 0 | `make synth UNIT=coarse MODULE=coarse_scan` |
-| mme_refcache_part of mme_refcache (4 per unit) | +516.1 ps | 15,852 | 865 | 16 | `make synth UNIT=refcache MODULE=refcache_part` |
+| mme_coarse_scan of mme_coarse | +364.6 ps | 165,335 | 20,860 | 0 | `make synth UNIT=coarse MODULE=coarse_scan` |
+| mme_refcache_part of mme_refcache (4 per unit), before the block rule | +516.1 ps | 15,852 | 865 | 16 | `make synth UNIT=refcache MODULE=refcache_part` |
 | mme_source_avg of mme_source | +502.1 ps | 56,668 | 5,779 | 0 | `make synth UNIT=source MODULE=source_avg` |
 | mme_source_store of mme_source | +1,144.0 ps | 48,855 | 5,364 | 96 | `make synth UNIT=source MODULE=source_store` |
 | mme_source_bank of mme_source (8 in the store) | +1,282.8 ps | 676 | 669 | 12 | `make synth UNIT=source MODULE=source_bank` |
@@ -227,22 +229,26 @@ each corner. `SESSIONS=4` builds a unit with 4 sessions instead of 32.
 | Build | Standard cells | Cell area | Utilization | Setup WC | Setup BC | Hold WC | Hold BC | Router violations | Unrouted nets | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|
 | mme_sched at 4 sessions | 8,677 | 1,156.6 um2 | 26.8% | +1,058.4 ps | +1,257.6 ps | +33.1 ps | +33.9 ps | 0 | 0 | `make pnr UNIT=sched SESSIONS=4` |
+| mme_regs at 4 sessions | 21,666 | 2,961.0 um2 | 44.4% | +877.3 ps | +1,154.9 ps | +20.3 ps | +29.4 ps | 0 | 0 | `make pnr UNIT=regs SESSIONS=4` |
+| mme_result at 4 sessions | 17,360 | 2,427.0 um2 | 12.9% | +928.4 ps | +1,182.8 ps | +45.3 ps | +46.7 ps | 0 | 0 | `make pnr UNIT=result SESSIONS=4` |
 
-Only mme_sched at 4 sessions has a finished, clean layout (2 h 5 min, 3.7 GB
-peak). The layouts of mme_regs and mme_result at 4 sessions were stopped by
-the out-of-memory killer in detailed routing (7.0 and 5.9 GB), those of
-mme_desc and mme_axi_port at 4 sessions, mme_interp_line and
-mme_refcache_part were stopped before their detailed route ended, and
-mme_result at 32 sessions was stopped twice for lack of memory in detailed
-routing. doc/known_issues.rst says what was laid out and
-what was not.
+The mme_sched layout took 2 h 5 min with a 3.7 GB peak. The mme_regs and
+mme_result layouts were resumed from their global route, and their detailed
+route took 1 h 46 min at 7.6 GB and 1 h 32 min at 8.3 GB. The mme_result
+layout was built before the block center rule widened the region field of
+the partition results by one bit, which the result writer does not read.
+The other units have no finished layout yet, and doc/known_issues.rst says
+what was laid out and what was not.
 
 `make gl-reset` runs dv/gl/tb_gl_reset.sv in Icarus on each unit's netlist
 from X and checks that every valid, ready, done and interrupt output and
-every AXI and APB handshake output is known after reset. It passes for
-the ten other units, and mme_interp's netlist has not been run. `make gl-top`
-runs the smoke case with one unit's netlist in place of its RTL, and passes
-for mme_sched, mme_result, mme_regs and mme_desc. mme_sched and
-mme_axi_port netlists sit behind port adapters in dv/gl, because synthesis
-flattens their unpacked array ports. `make gl` as a whole does not pass yet
-(doc/known_issues.rst).
+every AXI and APB handshake output is known after reset. It passed for ten
+units, and the run of mme_interp was stopped for lack of memory. `make
+gl-top` runs the smoke case with one unit's netlist, written by
+dv/gl/gl_model.py as the Liberty functions of its cells, in place of its
+RTL. It passed for mme_axi_port, mme_coarse, mme_frac, mme_intref,
+mme_refcache, mme_result and mme_source. mme_sched and mme_axi_port netlists
+sit behind port adapters in dv/gl, because synthesis flattens their
+unpacked array ports. These runs took netlists from before the changes of
+this design to six units, and `make gl` as a whole does not pass yet
+(doc/known_issues.rst, doc/verification.rst section 5.9).
