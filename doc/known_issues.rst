@@ -121,11 +121,11 @@ the requirements.
      - ``make synth``
    * - Line and branch coverage of ``rtl/``
      - 90% each
-     - 98.7% and 99.1%
+     - 98.7% and 99.2%
      - ``make coverage-report``
    * - Cover bins of the verification plan
      - every bin
-     - 540 of 540
+     - 551 of 551
      - ``make coverage-report``
    * - Mutants killed
      - all but at most two waived and the proved equivalent
@@ -194,8 +194,8 @@ the requirements.
        between the two units and the record writer are in no proof. The
        tasks run in ``make ci``.
    * - Coverage (``make coverage-report``)
-     - Lines 98.7%, branches 99.1% and cover bins 540 of 540, toggles
-       88.4% of the unit testbenches. The top-level simulator is built
+     - Lines 98.7%, branches 99.2% and cover bins 551 of 551, toggles
+       89.2% of the unit testbenches. The top-level simulator is built
        without toggle coverage, because it made the top-level cases about 20
        times slower. ``mme_interp_pkg.sv`` is excluded, because its
        functions run only at elaboration to build a constant select table,

@@ -474,30 +474,29 @@ the figures over ``rtl/``.
      - Figure
    * - Source lines
      - 90%
-     - 4,331 of 4,386
+     - 4,671 of 4,731
      - 98.7%
    * - Branches
      - 90%
-     - 1,346 of 1,358
-     - 99.1%
+     - 1,404 of 1,416
+     - 99.2%
    * - Line blocks
      - none
-     - 897 of 922
-     - 97.3%
+     - 979 of 1,005
+     - 97.4%
    * - Toggles, unit testbenches
      - none
-     - 118,955 of 134,956
-     - 88.1%
+     - 131,710 of 147,636
+     - 89.2%
    * - Cover group bins
      - every bin
-     - 540 of 540
+     - 551 of 551
      - 100.0%
 
 Both goals for lines and branches are met, by every unit on its own as
 well. Every cover bin is hit, with the three read burst bins of 16 beats
-removed (section 4.2). The line and branch figures equal those measured
-before the last seven cases of section 5.4 were added, because these cases
-reach no further line or branch.
+removed (section 4.2). The figures are those of ``make test`` with the
+block center rule in the RTL and the four cases of section 5.8.
 
 The following table gives each unit's figures.
 

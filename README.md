@@ -157,8 +157,8 @@ measured, with the checks that are not finished.
 | Partition refills, full range (estimate from re-fetched window beats) | none | 789, 306.9 fill beats per SB | `make fairness` |
 | Isolation: other sessions' records, throughput | identical, within 5% | byte-identical, 1.00% slower | `make isolation` |
 | Live start behind the slowest allowed neighbour | at most 40,000 cycles | 31,602 cycles | `make fairness` |
-| Line and branch coverage of rtl/ | 90% | 98.7%, 99.1% | `make coverage-report` |
-| Cover group bins, testbench and bound | all | 540 of 540 | `make coverage-report` |
+| Line and branch coverage of rtl/ | 90% | 98.7%, 99.2% | `make coverage-report` |
+| Cover group bins, testbench and bound | all | 551 of 551 | `make coverage-report` |
 | Mutants | all killed but two waived and the equivalent | 30 of 33 killed, rows 4 and 12 waived, row 10 equivalent | `make mutants-ci` |
 | Search quality in the model, the quadrant rule that the block rule replaced | within 4% | 6.04%, 6.35%, 3.71%, 8.43% testsrc2; 0.28%, 0.69%, 0.93%, 0.54% mandelbrot | `make quality-rules` |
 | Proofs at four sessions | all proved | every task passes | `make formal` |
