@@ -90,16 +90,20 @@ the requirements.
      - each VoD share within 3%, live up to its cap
      - every VoD share within 0.3% of its weighted share above the live cap
        and within 1.5% of it below the cap, live 504 (cap 508) above the
-       cap and 344 of 344 below it, no grant against the rules
+       cap and 344 of 344 below it, no grant against the rules, before the
+       block center rule (not yet measured on this design)
      - ``make fairness``
    * - Live start after a doorbell, under the condition of the bound
      - at most 40,000 cycles
-     - 34,521 cycles, and 31,602 behind the slowest allowed neighbour
+     - 34,521 cycles, and 31,602 behind the slowest allowed neighbour, before
+       the block center rule (not yet measured on this design, estimated
+       about 37,500 in ``architecture.rst`` section 11.5.5)
      - ``make fairness``
    * - Other sessions beside the rogue, use case 3
      - records identical, throughput within 5%
      - byte-identical, 1.00% slower, rogue halted with the right code after
-       each of 8 faults, no beat outside its windows
+       each of 8 faults, no beat outside its windows, before the block
+       center rule (not yet measured on this design)
      - ``make isolation``
    * - Integer refinement cycles per SB, full range
      - about 3,072 in the plan, about 3,627 with the quadrant and block
@@ -283,9 +287,11 @@ the requirements.
        runs took the netlists of the units before the block center rule and
        the descriptor engine change of this design, so the netlists of
        ``mme_coarse``, ``mme_refcache``, ``mme_intref``, ``mme_frac``,
-       ``mme_desc`` and ``mme_result`` have to be run again, and the reset
-       check's port lists of the changed units have only been checked by a
-       Verilator lint. ``make gl`` as a whole does not pass. The function
+       ``mme_desc`` and ``mme_result`` have to be run again in ``gl-top``.
+       ``gl-reset`` passed again on the new netlists of ``mme_result``,
+       ``mme_desc``, ``mme_coarse``, ``mme_frac`` and ``mme_intref``, and
+       its run on the new ``mme_refcache`` netlist had not ended when this
+       was written. ``make gl`` as a whole does not pass. The function
        model is two-state in Verilator, so ``gl-top`` checks the function of
        a netlist and not its unknown values. Routed netlists have not been
        simulated.

@@ -139,7 +139,10 @@ Single runs:
 ## Measured results
 
 The following figures were measured on this design unless the row says
-otherwise. doc/known_issues.rst lists every target that is missed or not yet
+otherwise. The fair-sharing and isolation figures (`make fairness`, `make
+isolation`) were measured on the design before the block center rule, which
+adds 288 cycles of integer refinement per SB, and their runs on this design
+had not ended when this table was written. doc/known_issues.rst lists every target that is missed or not yet
 measured, with the checks that are not finished.
 
 | Figure | Target | Measured | Make target |
