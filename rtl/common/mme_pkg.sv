@@ -202,7 +202,7 @@ package mme_pkg;
 
   // Block centers
   localparam int unsigned NumBlocks = 16;
-  localparam int unsigned BlockW = $clog2(NumBlocks);
+  localparam int unsigned BlockNumW = $clog2(NumBlocks);
   localparam int unsigned BlockCenters = 2;
   localparam int unsigned BlockRadius = 1;
   localparam int unsigned BlockMargin = 5;
@@ -373,7 +373,7 @@ package mme_pkg;
     region_sel_e           region;
     logic                  pair;
     logic                  second;
-    logic [BlockW-1:0]     block;
+    logic [BlockNumW-1:0]  block;
     logic [RegionRowW-1:0] row;
   } region_rd_req_t;
 

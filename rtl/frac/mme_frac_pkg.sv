@@ -167,12 +167,12 @@ package mme_frac_pkg;
   endfunction
 
   // 16x16 block k = 4 by + bx that holds a 16x16 or 8x8 partition, 0 above
-  function automatic logic [BlockW-1:0] part_block(logic [PartIdxW-1:0] part);
+  function automatic logic [BlockNumW-1:0] part_block(logic [PartIdxW-1:0] part);
     logic [5:0] index;
     case (part_level(
         part
     ))
-      2'd2: return BlockW'(part - PartIdxW'(5));
+      2'd2: return BlockNumW'(part - PartIdxW'(5));
       2'd3: begin
         index = 6'(part - PartIdxW'(21));
         return {index[5:4], index[2:1]};

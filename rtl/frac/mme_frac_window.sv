@@ -92,7 +92,7 @@ module mme_frac_window
   logic                                                      block_read;
   logic                                                      block_second;
   logic                                                      block_request;
-  logic           [    BlockW-1:0]                           block_own;
+  logic           [ BlockNumW-1:0]                           block_own;
   logic           [           1:0]                           block_level;
 
   // read requests and load pipeline

@@ -101,13 +101,13 @@ module mme_intref_block
   assign limit_y = bound_t'(range_y_i);
 
   for (genvar b = 0; b < NumQuarters; b++) begin : g_quarter
-    logic    [BlockW-1:0] block;
-    int_mv_t              center;
-    bound_t               x;
-    bound_t               y;
-    logic                 near_a;
-    logic                 near_b;
-    logic                 near_first;
+    logic    [BlockNumW-1:0] block;
+    int_mv_t                 center;
+    bound_t                  x;
+    bound_t                  y;
+    logic                    near_a;
+    logic                    near_b;
+    logic                    near_first;
 
     assign block = {block_row_i, QuarterW'(b)};
     assign center = second_i ? blocks_i.second[block] : blocks_i.first[block];

@@ -29,7 +29,7 @@ package mme_intref_pkg;
   localparam int unsigned BoundW = IntMvW + 1;
   localparam int unsigned NumQuarters = 4;
   localparam int unsigned QuarterW = $clog2(NumQuarters);
-  localparam int unsigned BlockRowW = BlockW - QuarterW;
+  localparam int unsigned BlockRowW = BlockNumW - QuarterW;
 
   // signed bounds wide enough for a center plus or minus the radius
   typedef logic signed [BoundW-1:0] bound_t;

@@ -44,7 +44,7 @@ package mme_refcache_pkg;
   // block banks: a word is one region row of the four blocks of a block row
   localparam int unsigned BlockCols = 4;
   localparam int unsigned BlockColW = $clog2(BlockCols);
-  localparam int unsigned BlockRowW = BlockW - BlockColW;
+  localparam int unsigned BlockRowW = BlockNumW - BlockColW;
   localparam int unsigned BlockRegionRowW = $clog2(BlockRegionSize);
   localparam int unsigned BlockGroups = (BlockRegionSize + PortRows - 1) / PortRows;
   localparam int unsigned BlockGroupW = $clog2(BlockGroups);

@@ -197,7 +197,7 @@ module mme_refcache_region
       assign read_group = (BlockGroupW + 1)'((reader.row + RegionRowW'(PortRows - 1 - bank)) >> 2);
       // verilog_format: off
       assign addr = write ? block_wr_addr_i :
-                            {reader.second, reader.block[BlockW-1:BlockColW],
+                            {reader.second, reader.block[BlockNumW-1:BlockColW],
                              read_group[BlockGroupW-1:0]};
       // verilog_format: on
 

@@ -1396,7 +1396,7 @@ module tb_mme_refcache;
           reg_a_rd_i.slot   = slot[0];
           reg_a_rd_i.region = RegionKRow;
           reg_a_rd_i.second = second[0];
-          reg_a_rd_i.block  = BlockW'(4 * block_row);
+          reg_a_rd_i.block  = BlockNumW'(4 * block_row);
           reg_a_rd_i.row    = RegionRowW'(row);
           region_a_info     = info;
           region_a_form     = FormBlockRow;
@@ -1410,7 +1410,7 @@ module tb_mme_refcache;
           reg_a_rd_i.slot   = slot[0];
           reg_a_rd_i.region = RegionK;
           reg_a_rd_i.second = second[0];
-          reg_a_rd_i.block  = BlockW'(block);
+          reg_a_rd_i.block  = BlockNumW'(block);
           reg_a_rd_i.row    = RegionRowW'((read < 6) ? 4 * read : ((read == 6) ? BlockRowsTb - 1 :
                                                                    $urandom_range(BlockRowsTb - 1)));
           region_a_info     = info;
@@ -1732,7 +1732,7 @@ module tb_mme_refcache;
         if (form_is_block(form)) begin
           reg_b_rd_i.region = region_sel_e'(form_region(form));
           reg_b_rd_i.second = 1'($urandom_range(1));
-          reg_b_rd_i.block  = BlockW'((form == FormBlock) ? $urandom_range(NumBlocks - 1) :
+          reg_b_rd_i.block  = BlockNumW'((form == FormBlock) ? $urandom_range(NumBlocks - 1) :
                                                             4 * $urandom_range(3));
           reg_b_rd_i.row    = RegionRowW'($urandom_range(BlockRowsTb - 1));
         end else begin
