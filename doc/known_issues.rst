@@ -91,19 +91,22 @@ the requirements.
      - every VoD share within 0.3% of its weighted share above the live cap
        and within 1.5% of it below the cap, live 504 (cap 508) above the
        cap and 344 of 344 below it, no grant against the rules, before the
-       block center rule (not yet measured on this design)
+       block center rule. On this design ``fair_share_short_jobs`` gave
+       every VoD share within 0.3% of its weighted share and the live
+       session 504 SB searches (cap 508), but was stopped during its record
+       check, and the other two load cases were stopped before their end.
      - ``make fairness``
    * - Live start after a doorbell, under the condition of the bound
      - at most 40,000 cycles
-     - 34,521 cycles, and 31,602 behind the slowest allowed neighbour, before
-       the block center rule (not yet measured on this design, estimated
-       about 37,500 in ``architecture.rst`` section 11.5.5)
+     - 35,347 cycles behind the slowest allowed neighbour
+       (``live_start_slow_pipeline``, 31,602 before the block center rule),
+       and 25,582 in ``fair_share_short_jobs`` (stopped, see above)
      - ``make fairness``
    * - Other sessions beside the rogue, use case 3
      - records identical, throughput within 5%
      - byte-identical, 1.00% slower, rogue halted with the right code after
-       each of 8 faults, no beat outside its windows, before the block
-       center rule (not yet measured on this design)
+       each of 8 faults, no beat outside its windows, 0.97% slower on this
+       design, and ``abort_during_other_sb`` passes
      - ``make isolation``
    * - Integer refinement cycles per SB, full range
      - about 3,072 in the plan, about 3,627 with the quadrant and block
@@ -241,7 +244,9 @@ the requirements.
        layouts of ``mme_desc`` and ``mme_axi_port`` at 4 sessions were
        running when this was written. The first run of ``mme_desc`` on this
        RTL was stopped by the out-of-memory killer in detailed routing
-       beside a test run, and was started again. ``mme_interp_line`` (one
+       beside a test run, and both were stopped once more when the shell
+       that held them was restarted, so their third runs were in detailed
+       routing. ``mme_interp_line`` (one
        of the 46 lines of ``mme_interp``) and ``mme_refcache_part`` (one of
        the four partitions) were stopped before the end of their detailed
        route in earlier runs and have not been run again, and
@@ -290,8 +295,8 @@ the requirements.
        ``mme_desc`` and ``mme_result`` have to be run again in ``gl-top``.
        ``gl-reset`` passed again on the new netlists of ``mme_result``,
        ``mme_desc``, ``mme_coarse``, ``mme_frac`` and ``mme_intref``, and
-       its run on the new ``mme_refcache`` netlist had not ended when this
-       was written. ``make gl`` as a whole does not pass. The function
+       its run on the new ``mme_refcache`` netlist was stopped before its
+       end and has not been repeated. ``make gl`` as a whole does not pass. The function
        model is two-state in Verilator, so ``gl-top`` checks the function of
        a netlist and not its unknown values. Routed netlists have not been
        simulated.

@@ -139,10 +139,10 @@ Single runs:
 ## Measured results
 
 The following figures were measured on this design unless the row says
-otherwise. The fair-sharing and isolation figures (`make fairness`, `make
-isolation`) were measured on the design before the block center rule, which
-adds 288 cycles of integer refinement per SB, and their runs on this design
-had not ended when this table was written. doc/known_issues.rst lists every target that is missed or not yet
+otherwise. The block center rule adds 288 cycles of integer refinement per
+SB. Of `make fairness`, only `live_start_slow_pipeline` has been run to its
+end on this design, and the fair-sharing rows marked as earlier were
+measured on the design before the rule. doc/known_issues.rst lists every target that is missed or not yet
 measured, with the checks that are not finished.
 
 | Figure | Target | Measured | Make target |
@@ -152,14 +152,14 @@ measured, with the checks that are not finished.
 | Read beats per SB, use case 1 | none | 713.9 | `make accept` |
 | Search quality, use case 4, testsrc2 jobs | within 4% | 3.52%, 3.84%, 2.21%, 3.35% | `make quality` |
 | Search quality, use case 4, mandelbrot jobs | within 4% | 0.18%, 0.57%, 0.58%, 0.44% | `make quality` |
-| Fair sharing: VoD shares, weights 1, 1, 2, 2, 4, 4, 8, 8, three load cases | within 3% of the weighted share | within 0.3% of the weighted share above the live cap, within 1.5% of it below | `make fairness` |
-| Fair sharing: grants against the scheduling rules | none | none in 2,097 grants of the four cases | `make fairness` |
-| Fair sharing: live session above its cap, full range and short jobs | up to its cap | 504 of 2,000 SB searches (cap 508) | `make fairness` |
-| Fair sharing: live session below its cap | all of its demand | 344 of 344 | `make fairness` |
-| Live start after a doorbell, under the condition of the bound | at most 40,000 cycles | 34,521 cycles | `make fairness` |
-| Partition refills, full range (estimate from re-fetched window beats) | none | 789, 306.9 fill beats per SB | `make fairness` |
-| Isolation: other sessions' records, throughput | identical, within 5% | byte-identical, 1.00% slower | `make isolation` |
-| Live start behind the slowest allowed neighbour | at most 40,000 cycles | 31,602 cycles | `make fairness` |
+| Fair sharing: VoD shares, weights 1, 1, 2, 2, 4, 4, 8, 8, three load cases | within 3% of the weighted share | earlier: within 0.3% of the weighted share above the live cap, within 1.5% of it below | `make fairness` |
+| Fair sharing: grants against the scheduling rules | none | earlier: none in 2,097 grants of the four cases | `make fairness` |
+| Fair sharing: live session above its cap, full range and short jobs | up to its cap | earlier: 504 of 2,000 SB searches (cap 508) | `make fairness` |
+| Fair sharing: live session below its cap | all of its demand | earlier: 344 of 344 | `make fairness` |
+| Live start after a doorbell, under the condition of the bound | at most 40,000 cycles | earlier: 34,521 cycles | `make fairness` |
+| Partition refills, full range (estimate from re-fetched window beats) | none | earlier: 789, 306.9 fill beats per SB | `make fairness` |
+| Isolation: other sessions' records, throughput | identical, within 5% | byte-identical, 0.97% slower, and the abort swept over two SB periods passes | `make isolation` |
+| Live start behind the slowest allowed neighbour | at most 40,000 cycles | 35,347 cycles | `make test-top-live_start_slow_pipeline` |
 | Line and branch coverage of rtl/ | 90% | 98.7%, 99.2% | `make coverage-report` |
 | Cover group bins, testbench and bound | all | 551 of 551 | `make coverage-report` |
 | Mutants | all killed but two waived and the equivalent | 30 of 33 killed, rows 4 and 12 waived, row 10 equivalent | `make mutants-ci` |
