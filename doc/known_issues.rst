@@ -241,12 +241,12 @@ the requirements.
        the region field of the partition results that the result writer
        takes by one bit. The writer does not read that field, and its
        synthesis gives the same cells and slack with the new field. The
-       layouts of ``mme_desc`` and ``mme_axi_port`` at 4 sessions were
-       running when this was written. The first run of ``mme_desc`` on this
-       RTL was stopped by the out-of-memory killer in detailed routing
-       beside a test run, and both were stopped once more when the shell
-       that held them was restarted, so their third runs were in detailed
-       routing. ``mme_interp_line`` (one
+       layouts of ``mme_desc`` and ``mme_axi_port`` at 4 sessions have not
+       finished. The first run of ``mme_desc`` on this RTL was stopped by
+       the out-of-memory killer in detailed routing beside a test run, both
+       were stopped once more when the shell that held them was restarted,
+       and their next runs were stopped in detailed routing to give the
+       machine to the final CI run. ``mme_interp_line`` (one
        of the 46 lines of ``mme_interp``) and ``mme_refcache_part`` (one of
        the four partitions) were stopped before the end of their detailed
        route in earlier runs and have not been run again, and
