@@ -276,7 +276,11 @@ the requirements.
        Its peak memory was not recorded. The run on two cores took 43 min 48
        s before the thirteen short cases of this design were added, which
        take about three minutes of simulator CPU, and has not been measured
-       since. The eight-core run alone has not been measured.
+       since. The eight-core run alone has not been measured. The run on
+       this design, on eight cores beside two layouts and three fair-sharing
+       runs for its first hour, took lint 98 s, test 4,420 s, elab 232 s and
+       coverage-report 24 s, and its mutant and proof stages had not ended
+       when this was written.
    * - Gate-level simulation (``make gl``)
      - ``make gl-reset`` runs ``dv/gl/tb_gl_reset.sv`` in Icarus on each
        unit's netlist from X, and passed for every unit but ``mme_interp``,
