@@ -111,9 +111,10 @@ export PLACE_PINS_ARGS      ?= $(if $(MME_SESSIONS)$(MME_MODULE),,-min_distance 
 # thousand ports, and the layout figures come from timing.tcl, so it is off.
 export SKIP_REPORT_METRICS  ?= 1
 
-# The strip RAMs of one reference cache partition fill most of its core, and
-# the macro placer sets them against the die edge. At a 2 um halo the output
-# buffers of the pins between two RAMs found no site, so that build keeps
-# 10 um clear around each RAM.
+# The strip RAMs of one reference cache partition, and the twelve RAMs of one
+# source bank, fill most of their cores, and the macro placer sets them
+# against the die edge. At a 2 um halo the output buffers of the pins between
+# two RAMs found no site, so these builds keep 10 um clear around each RAM.
 MME_HALO_refcache_part := 10 10
+MME_HALO_source_bank   := 10 10
 export MACRO_PLACE_HALO     = $(or $(MME_HALO_$(MME_DESIGN:mme_%=%)),2 2)
