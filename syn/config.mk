@@ -98,6 +98,9 @@ export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(MME_BC_LIBS)
 # spacing of two tracks the die would need four times the area.
 MME_UTILIZATION_sched  := 25
 MME_UTILIZATION_result := 12
+# A source bank is nearly all RAM, and its 10 um RAM halos (below) do not fit
+# the die of the default utilization.
+MME_UTILIZATION_source_bank := 25
 
 export CORE_UTILIZATION     ?= $(or $(MME_UTILIZATION_$(MME_DESIGN:mme_%=%)),40)
 export PLACE_DENSITY        ?= 0.60
