@@ -98,8 +98,8 @@ export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(MME_BC_LIBS)
 # spacing of two tracks the die would need four times the area.
 MME_UTILIZATION_sched  := 25
 MME_UTILIZATION_result := 12
-# A source bank is nearly all RAM, and its 10 um RAM halos (below) do not fit
-# the die of the default utilization.
+# A source bank is nearly all RAM, and its RAM halos (below) do not fit the
+# die of the default utilization.
 MME_UTILIZATION_source_bank := 25
 
 export CORE_UTILIZATION     ?= $(or $(MME_UTILIZATION_$(MME_DESIGN:mme_%=%)),40)
@@ -117,7 +117,9 @@ export SKIP_REPORT_METRICS  ?= 1
 # The strip RAMs of one reference cache partition, and the twelve RAMs of one
 # source bank, fill most of their cores, and the macro placer sets them
 # against the die edge. At a 2 um halo the output buffers of the pins between
-# two RAMs found no site, so these builds keep 10 um clear around each RAM.
+# two RAMs found no site, so these builds keep more room clear around each
+# RAM. The 8 um wide register files of a source bank leave no room for their
+# cells at 10 um.
 MME_HALO_refcache_part := 10 10
-MME_HALO_source_bank   := 10 10
+MME_HALO_source_bank   := 4 4
 export MACRO_PLACE_HALO     = $(or $(MME_HALO_$(MME_DESIGN:mme_%=%)),2 2)
