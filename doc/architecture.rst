@@ -414,7 +414,18 @@ A command takes the cycle's kill, and a fault waits in the register while a
 command is given. A completion write fault needs no slot lookup and is taken
 straight from the port when the register is empty. The write response that
 raises it also lets the result writer issue the next job's completion three
-cycles later, and the kill that flushes that job must arrive first.
+cycles later, and the kill that flushes that job must arrive first. The
+result writer therefore holds a job-end that no kill has reached while the
+AXI port reports a fault of its session as pending (``fault_pending``), and
+for as long after as the engine's register may still hold that fault, which
+is while ``fault_ready`` stays low. The kill then reaches the job-end before
+its completion is issued, however long the port's drain, a command or
+another fault in the register delays it. The hold ends once the fault has
+left the register, whether or not it made a kill, so no job-end waits for a
+kill that never comes. The engine makes none when every admitted job of the
+session already had its completion issued. Other sessions' job-ends are not
+held, but a job-end held in the token stage delays the tokens behind it, as
+a job-end waiting for its session's write responses does.
 
 A completion issued by the result writer in the cycle of a command or a
 fault counts as issued, as it does at the AXI port. The result writer holds
@@ -473,8 +484,9 @@ The result writer writes one record per searched SB and counts the write
 responses of each job. The source unit passes an SB token on only when the SB
 is complete in its slot and its averaged writeback has its write response, so
 the result writer sees every averaged write of a job completed before the
-job-end token. When the job-end token arrives and every write of the job has
-its response, it writes the completion, and after that write's response it
+job-end token. When the job-end token arrives, every write of the job has
+its response and no fault of the session is on its way to the engine, it
+writes the completion, and after that write's response it
 signals the registers, which advance CPL_COUNT and set IRQ_PENDING. It
 signals the descriptor engine as well.
 

@@ -2044,9 +2044,10 @@ Two progress properties go with them. On the descriptor engine, with the
 token stream always ready, a quantum whose grant was taken ends within 13
 cycles, and every granted SB is issued unless the job-end is sent or the
 session stops issuing. On the result writer, while a job-end is held with the
-completion base port ready and no record write pending, the job-end leaves
-within 8 cycles with its completion issued, unless its session is being
-reset. The job-end of a job that is killed or reset before its SBs are issued
+completion base port ready, no record write pending and no fault of its
+session held in the AXI port or in the descriptor engine's fault register,
+the job-end leaves within 8 cycles with its completion issued, unless its
+session is being reset. The job-end of a job that is killed or reset before its SBs are issued
 leaves through the flush path, which is served before grants and in round
 robin over the sessions. With the token stream always ready, k-induction
 proves on the descriptor engine that no grant is taken while a flush waits,
@@ -2090,8 +2091,9 @@ following table.
        with its completion issued, or, while its session is RESETTING, with
        or without one.
    * - Result writer inputs
-     - Tokens, kills, partition results and session states take any value
-       in any cycle.
+     - Tokens, kills, partition results, session states, the AXI port's
+       pending faults and the engine's fault ready take any value in any
+       cycle.
    * - Result writer inputs, RESET check
      - Error codes are valid and record writes fail only with WINDOW_FAULT
        or WRITE_ERROR. A session enters RESETTING together with a kill of

@@ -354,6 +354,8 @@ module tb_gl_reset;
       .rst_ni               (rst_n),
       .kill_valid_i         (1'b0),
       .kill_i               ('0),
+      .fault_pending_i      ('0),
+      .fault_ready_i        (1'b1),
       .in_tok_valid_i       (1'b0),
       .in_tok_ready_o       (control[0]),
       .in_tok_i             ('0),

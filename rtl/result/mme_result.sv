@@ -14,6 +14,10 @@ module mme_result
     input logic  kill_valid_i,
     input kill_t kill_i,
 
+    // faults on their way to the descriptor engine
+    input logic [NumSessions-1:0] fault_pending_i,
+    input logic                   fault_ready_i,
+
     // tokens and partition results from fractional search
     input  logic         in_tok_valid_i,
     output logic         in_tok_ready_o,
@@ -171,6 +175,15 @@ module mme_result
   end
   assign end_silent = end_status == ErrSessionReset || sess_resetting_i[session];
 
+  // A job-end waits while the AXI port or the descriptor engine's fault
+  // register may hold a fault of its session, so that the fault's kill reaches
+  // it before its completion is issued. The engine's register keeps a fault
+  // for as long as fault_ready_i is low.
+  logic [NumSessions-1:0] fault_wait_q;
+  logic                   fault_hold;
+
+  assign fault_hold = (fault_pending_i[session] || fault_wait_q[session]) && !tok_q.kill;
+
   always_comb begin
     cpl_req                    = '0;
     cpl_req.addr               = cpl_addr_q;
@@ -206,13 +219,15 @@ module mme_result
       retire_q         <= 1'b0;
       retire_session_q <= '0;
       perf_q           <= 1'b0;
+      fault_wait_q     <= '0;
       for (int s = 0; s < NumSessions; s++) begin
         werr_q[s]  <= ErrNone;
         count_q[s] <= '0;
       end
     end else begin
-      retire_q <= 1'b0;
-      perf_q   <= 1'b0;
+      retire_q     <= 1'b0;
+      perf_q       <= 1'b0;
+      fault_wait_q <= fault_pending_i | (fault_wait_q & {NumSessions{!fault_ready_i}});
 
       if (tok_state_q != TokIdle) begin
         tok_q <= tok_killed;
@@ -274,7 +289,7 @@ module mme_result
         TokEndWait: begin
           if (end_wait_q != 2'(EndWaitCycles)) begin
             end_wait_q <= end_wait_q + 2'd1;
-          end else if (!pending && cpl_base_ok_q) begin
+          end else if (!pending && cpl_base_ok_q && (end_silent || !fault_hold)) begin
             if (end_silent) begin
               werr_q[session]  <= ErrNone;
               count_q[session] <= '0;

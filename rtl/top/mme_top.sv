@@ -587,6 +587,8 @@ module mme_top
       .rst_ni               (rst_n),
       .kill_valid_i         (kill_valid),
       .kill_i               (kill),
+      .fault_pending_i      (fault_pending),
+      .fault_ready_i        (fault_ready),
       .in_tok_valid_i       (frac_tok_valid),
       .in_tok_ready_o       (frac_tok_ready),
       .in_tok_i             (frac_tok),

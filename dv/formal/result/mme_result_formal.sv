@@ -10,6 +10,8 @@ module mme_result_formal
   input  logic                        rst_ni,
   input  logic                        kill_valid_i,
   input  kill_t                       kill_i,
+  input  logic [NumSessions-1:0]      fault_pending_i,
+  input  logic                        fault_ready_i,
   input  logic                        in_tok_valid_i,
   input  sb_token_t                   in_tok_i,
   input  logic                        in_part_valid_i,
@@ -51,6 +53,8 @@ module mme_result_formal
     .rst_ni               (rst_ni),
     .kill_valid_i         (kill_valid_i),
     .kill_i               (kill_i),
+    .fault_pending_i      (fault_pending_i),
+    .fault_ready_i        (fault_ready_i),
     .in_tok_valid_i       (in_tok_valid_i),
     .in_tok_ready_o       (in_tok_ready),
     .in_tok_i             (in_tok_i),
@@ -160,9 +164,10 @@ module mme_result_formal
   // ==========================================================================
 
 `ifdef PROGRESS
-  // While a job-end is held, the completion base port is ready and the
-  // record writer has no write of the job pending and takes a completion at
-  // once. The job-end then leaves within EndBound cycles, with its
+  // While a job-end is held, the completion base port is ready, the record
+  // writer has no write of the job pending and takes a completion at once,
+  // and no fault of the session waits in the AXI port or the descriptor
+  // engine. The job-end then leaves within EndBound cycles, with its
   // completion issued unless its session is being reset.
   localparam int unsigned EndBound = 8;
   localparam int unsigned AgeW     = 4;
@@ -175,6 +180,8 @@ module mme_result_formal
       assume (cpl_base_rd_ready_i);
       assume (!u_dut.pending);
       assume (u_dut.cpl_req_ready);
+      assume (!fault_pending_i[held_session_q]);
+      assume (fault_ready_i);
     end
   end
 
@@ -199,6 +206,7 @@ module mme_result_formal
       if (retire_valid && held_end_q) assert (issued_q || silent_seen_q);
 
       // the wait, the base read and at most two kills keep step with the age
+      if (held_q && held_end_q && (end_age_q != '0)) assert (!u_dut.fault_wait_q[held_session_q]);
       if (u_dut.tok_state_q == 3'd3) begin
         assert (end_age_q <= AgeW'(3));
         assert (end_age_q == AgeW'(u_dut.end_wait_q));

@@ -22,6 +22,8 @@ module tb_mme_result;
 
   logic                         kill_valid;
   kill_t                        kill;
+  logic      [NumSessions-1:0]  fault_pending;
+  logic                         fault_ready;
   logic                         tok_valid;
   logic                         tok_ready;
   sb_token_t                    tok;
@@ -55,6 +57,8 @@ module tb_mme_result;
     .rst_ni               (rst_n),
     .kill_valid_i         (kill_valid),
     .kill_i               (kill),
+    .fault_pending_i      (fault_pending),
+    .fault_ready_i        (fault_ready),
     .in_tok_valid_i       (tok_valid),
     .in_tok_ready_o       (tok_ready),
     .in_tok_i             (tok),
@@ -99,6 +103,7 @@ module tb_mme_result;
     int                 due;
     err_e               err;
     int                 session;
+    logic               cpl;
   } b_t;
 
   logic [7:0]          mem [logic [AxiAddrW-1:0]];
@@ -113,6 +118,7 @@ module tb_mme_result;
   int                  cycle;
   int                  bursts;
   int                  splits;
+  int                  cpl_errors;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -135,6 +141,7 @@ module tb_mme_result;
       wr_rsp       <= '0;
       aw_queue.delete();
       b_pending.delete();
+      cpl_errors <= 0;
     end else begin
       wr_rsp_valid <= 1'b0;
 
@@ -176,6 +183,7 @@ module tb_mme_result;
           resp.tag     = aw_queue[0].req.tag;
           resp.due     = cycle + int'($urandom_range(b_min, b_max));
           resp.session = int'(aw_queue[0].req.session);
+          resp.cpl     = (aw_queue[0].req.addr >= CplRegion);
           resp.err     = (aw_queue[0].req.addr >= err_lo && aw_queue[0].req.addr < err_hi) ?
                          ErrWriteError : ErrNone;
           b_pending.push_back(resp);
@@ -192,6 +200,7 @@ module tb_mme_result;
           wr_rsp_valid <= 1'b1;
           wr_rsp.tag   <= b_pending[pick].tag;
           wr_rsp.err   <= b_pending[pick].err;
+          if (b_pending[pick].cpl && b_pending[pick].err != ErrNone) cpl_errors <= cpl_errors + 1;
           open_writes[b_pending[pick].session]--;
           b_pending.delete(pick);
         end
@@ -251,6 +260,9 @@ module tb_mme_result;
   int       cpl_events;
   int       done_events;
   int       done_seq [NumSessions];
+  int       done_cycle [NumSessions];
+  int       end_fires [NumSessions];
+  int       end_cycle [NumSessions];
   int       reset_waits;
 
   always @(posedge clk) begin
@@ -266,7 +278,12 @@ module tb_mme_result;
           $fatal(1, "job done session %0d seq %0d, expected %0d", done.session, done.job_seq,
                  done_seq[done.session]);
         done_seq[done.session]++;
+        done_cycle[done.session] = cycle;
         done_events++;
+      end
+      if (tok_valid && tok_ready && tok.kind == TokJobEnd) begin
+        end_fires[tok.job.session]++;
+        end_cycle[tok.job.session] = cycle;
       end
     end
   end
@@ -419,10 +436,15 @@ module tb_mme_result;
     job_params_t job_a;
     job_params_t job_b;
     job_params_t job_c;
+    int          late_sessions[4];
+    int          late_drains[4];
+    int          late_stalls[4];
 
     rst_n      = 1'b0;
     kill_valid = 1'b0;
     kill       = '0;
+    fault_pending = '0;
+    fault_ready   = 1'b1;
     resetting  = '0;
     cfg        = '0;
     err_lo     = '0;
@@ -436,6 +458,7 @@ module tb_mme_result;
       cfg[s].ring_log2 = RingLog2W'(2);
       open_writes[s]   = 0;
       done_seq[s]      = 0;
+      end_fires[s]     = 0;
     end
     tick(3);
     rst_n = 1'b1;
@@ -551,6 +574,66 @@ module tb_mme_result;
     wait_drained();
     check_memory();
 
+    // Completion write fault passed on late. The fault waits drain cycles in
+    // the AXI port and stall cycles in the descriptor engine's fault register,
+    // and its kill flushes the next job of the session. That job's job-end
+    // waits in the token stage meanwhile, and the job-end of session 0 ahead
+    // of it completes at once. The last round has no later job at the fault,
+    // so no kill comes, and the job rung afterwards completes with OK.
+    b_min = 20;
+    b_max = 30;
+    late_sessions = '{7, 8, 29, 30};
+    late_drains   = '{24, 4, 12, 10};
+    late_stalls   = '{0, 20, 8, 3};
+    for (int round = 0; round < 4; round++) begin
+      int s;
+      int seen;
+      s = late_sessions[round];
+      job_a = job_of(s, 0, 0, 64, 64, 1'b0, 40'h00_A000_0000, 'hA0 + round);
+      job_b = job_of(s, 1, 1, 64, 64, 1'b0, 40'h00_A100_0000, 'hB0 + round);
+      job_c = job_of(0, round, round, 64, 64, 1'b0, 40'h00_A200_0000, 'hC0 + round);
+      err_lo = cpl_addr(s, 0);
+      err_hi = cpl_addr(s, 0) + 40'd32;
+      seen   = cpl_errors;
+      send_end(job_a, ErrNone, 0, ErrNone, 1'b1);
+      wait (cpl_errors != seen);
+      if (round < 3) begin
+        send_end(job_c, ErrNone, 0, ErrNone, 1'b1);
+        send_end(job_b, ErrNone, 0, ErrFlushed, 1'b1);
+      end
+      @(negedge clk);
+      @(negedge clk);
+      fault_pending[s] = 1'b1;
+      repeat (late_drains[round]) @(negedge clk);
+      fault_pending[s] = 1'b0;
+      if (late_stalls[round] != 0) begin
+        fault_ready = 1'b0;
+        repeat (late_stalls[round]) @(negedge clk);
+        fault_ready = 1'b1;
+        @(negedge clk);
+      end
+      if (round < 3) begin
+        if (end_fires[s] != 2)
+          $fatal(1, "session %0d: next job-end not in the token stage before the kill", s);
+        if (done_seq[s] != 1)
+          $fatal(1, "session %0d: completion of seq 1 issued before the kill of the fault", s);
+        if (done_seq[0] != round + 1 || done_cycle[0] - end_cycle[0] > 16)
+          $fatal(1, "session 0 completion held behind the fault of session %0d", s);
+        kill_valid = 1'b1;
+        kill = '{session: SessionW'(s), seq_first: JobSeqW'(1), seq_last: JobSeqW'(1),
+                 code: ErrFlushed};
+        @(negedge clk);
+        kill_valid = 1'b0;
+      end else begin
+        send_end(job_b, ErrNone, 0, ErrNone, 1'b1);
+      end
+      wait_drained();
+      err_lo = '0;
+      err_hi = '0;
+      check_memory();
+    end
+    $display("late completion fault: 4 rounds");
+
     if (cpl_events != exp_cpls.size() || done_events != exp_cpls.size())
       $fatal(1, "%0d completion events and %0d job done events for %0d completions", cpl_events,
              done_events, exp_cpls.size());
@@ -566,16 +649,17 @@ module tb_mme_result;
   // ==========================================================================
 
   // The bound of the progress proof: a job-end leaves within EndBound + 1
-  // cycles while the base port is ready and the writer has nothing pending
-  // and takes the completion, with its completion issued unless its session
-  // is being reset.
+  // cycles while the base port is ready, the writer has nothing pending and
+  // takes the completion, and no fault of the session is on its way to the
+  // descriptor engine, with its completion issued unless its session is being
+  // reset.
   localparam int EndBound = 8;
 
   logic end_fire;
   logic end_env;
 
   assign end_fire = tok_valid && tok_ready && (tok.kind == TokJobEnd);
-  assign end_env  = cpl_base_ready && !u_dut.pending && u_dut.cpl_req_ready;
+  assign end_env  = cpl_base_ready && !u_dut.pending && u_dut.cpl_req_ready && !u_dut.fault_hold;
 
   a_end_progress :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -83,7 +83,7 @@ proved equivalent while listed so, or survives while waived.
 | 6 | intref | rtl/intref/mme_intref.sv:311 | control | `state_d = emit_ready ? StIdle : StHandoff;` | `state_d = emit_ready ? StHandoff : StIdle;` | test-intref | killed |
 | 7 | refcache | rtl/refcache/mme_refcache.sv:163 | datapath | `if (PartitionW'(part) == assigned) begin` | `if (PartitionW'(part) != assigned) begin` | test-refcache | killed by a new test |
 | 8 | regs | rtl/regs/mme_regs.sv:440 | datapath | `perf_sb_q     <= perf_sb_q + 32'(perf_sb_i);` | `perf_sb_q     <= perf_sb_q - 32'(perf_sb_i);` | test-regs | killed |
-| 9 | result | rtl/result/mme_result.sv:139 | control | `assign part_we               = part_fire && (part_idx_q[1:0] == 2'd3 \|\| part_last);` | `assign part_we               = part_fire && (part_idx_q[1:0] != 2'd3 \|\| part_last);` | test-result | killed |
+| 9 | result | rtl/result/mme_result.sv:143 | control | `assign part_we               = part_fire && (part_idx_q[1:0] == 2'd3 \|\| part_last);` | `assign part_we               = part_fire && (part_idx_q[1:0] != 2'd3 \|\| part_last);` | test-result | killed |
 | 10 | sched | rtl/sched/mme_sched_pick.sv:92 | datapath | `live_after[i]   = 1'b0;` | `live_after[i]   = 1'b1;` | test-sched | equivalent, eqy |
 | 11 | source | rtl/source/mme_source_store.sv:115 | control | `read_enable = 1'b1;` | `read_enable = 1'b0;` | test-source | killed |
 | 12 | axi_port | rtl/axi_port/mme_axi_wr.sv:136 | datapath | `picked_client = '0;` | `picked_client = '1;` | test-axi_port | waived, see section 5 |
@@ -94,7 +94,7 @@ proved equivalent while listed so, or survives while waived.
 | 17 | intref | rtl/intref/mme_intref.sv:342 | datapath | `part_released_q <= 1'b1;` | `part_released_q <= 1'b0;` | test-intref | killed |
 | 18 | refcache | rtl/refcache/mme_refcache_copy.sv:127 | datapath | `assign sb_col = coord_t'({copy_req_i.sb_x, 6'b0}) - coord_t'(RegionMargin);` | `assign sb_col = coord_t'({copy_req_i.sb_x, 6'b0}) + coord_t'(RegionMargin);` | test-refcache | killed |
 | 19 | regs | rtl/regs/mme_regs.sv:407 | datapath | `pslverr_q <= !mapped \|\| (write_q && write_error);` | `pslverr_q <= !mapped && (write_q && write_error);` | test-regs | killed |
-| 20 | result | rtl/result/mme_result.sv:138 | control | `assign part_last             = part_idx_q == PartIdxW'(NumParts - 1);` | `assign part_last             = part_idx_q == PartIdxW'(NumParts + 1);` | test-result | killed |
+| 20 | result | rtl/result/mme_result.sv:142 | control | `assign part_last             = part_idx_q == PartIdxW'(NumParts - 1);` | `assign part_last             = part_idx_q == PartIdxW'(NumParts + 1);` | test-result | killed |
 | 21 | sched | rtl/sched/mme_sched.sv:572 | control | `if ((end_count_q == '0) \|\| (deficit_q[granted_session_q] <= deficit_t'(end_count_q))) begin` | `if ((end_count_q == '1) \|\| (deficit_q[granted_session_q] <= deficit_t'(end_count_q))) begin` | test-sched | killed by a new test |
 | 22 | source | rtl/source/mme_source_avg.sv:138 | datapath | `+ (job_q.bd10 ? AxiAddrW'({sb_x_q, 5'd0}) : AxiAddrW'({sb_x_q, 4'd0}));` | `+ (job_q.bd10 ? AxiAddrW'({sb_x_q, 4'd0}) : AxiAddrW'({sb_x_q, 5'd0}));` | test-source | killed |
 | 23 | axi_port | rtl/axi_port/mme_axi_rd.sv:509 | datapath | `rd_rsp_o[c].err   = beat_error_q ? ErrReadError : ErrNone;` | `rd_rsp_o[c].err   = beat_error_q ? ErrNone : ErrReadError;` | test-axi_port | killed |
