@@ -1,5 +1,6 @@
 rtl/intref/mme_intref_pkg.sv
 rtl/intref/mme_intref_cost.sv
+rtl/intref/mme_intref_sad_row.sv
 rtl/intref/mme_intref_sad_array.sv
 rtl/intref/mme_intref_sad_tree.sv
 rtl/intref/mme_intref_select.sv
