@@ -892,6 +892,19 @@ AXI port on their own, as the following table shows.
      - A session's first SB waits at the engine's output while the pipeline
        takes no token, and ABORT ends the quantum with 0 SBs within 10
        cycles, before the killed SB leaves.
+   * - ``make test-desc``, ABORT beside a fault
+     - Session 15 takes an ABORT and a fault together (rule R8). A fault of
+       the ABORT's first job, given in the same cycle or one cycle ahead from
+       the fault register, and also when the oldest job's completion is
+       issued in the ABORT's cycle, halts the session with its own code, its
+       job takes the code and the later ones FLUSHED. A fault of a later job
+       leaves the ABORT first. A completion write fault, or a record write
+       fault that reaches the engine after its job's completion, of a job
+       older than the ABORT's first job goes first and flushes the rest. A
+       fault one cycle after the ABORT finds its job aborted, a RESUME beside
+       a fault of a killed job takes effect, and a RESET beside a fault of
+       the same job wins. Each case checks the kill broadcast, that there is
+       no second one, ERROR and the completion codes.
    * - ``make test-desc``, assertions
      - ``a_killed_fault_no_kill`` checks in every cycle that a read or
        record write fault of a job that a kill has covered, until its

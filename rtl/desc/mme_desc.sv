@@ -112,26 +112,58 @@ module mme_desc
   endfunction
 
   // ==========================================================================
-  // Fault register
+  // Command and fault registers
   // ==========================================================================
 
-  // A fault is taken from the AXI port into a register of its own, so the
-  // slot lookup of the faulting session starts at a flop. A command has the
-  // kill of its cycle, so a fault waits here while a command is given.
+  // A command takes effect one cycle after it arrives, from a register of its
+  // own, so the order against a fault of its session is settled at flops. A
+  // fault of the session that is in the fault register, or is taken into it
+  // in the arrival cycle, meets the command and waits for that cycle. An
+  // ABORT then goes first only when its first job is older than the fault's,
+  // and a RESUME never goes first. A command that does not go first is held
+  // one cycle while the fault is taken. A RESET always goes first (R10).
+  //
+  // The registers give at least four cycles between commands, so a held
+  // command is never overrun.
   //
   // A completion write fault needs no slot lookup and is taken at once when
   // the register is empty. The write response that raises it also lets the
   // result writer issue the next job's completion three cycles later, and
   // the kill that flushes that job must reach the result writer first.
-  logic                     fault_valid_q;
-  fault_t                   fault_q;
-  logic                     fault_fire;
-  logic                     direct_fire;
-  logic   [NumSessions-1:0] fault_wait;
+  logic                        cmd_valid_q;
+  sess_cmd_t                   cmd_q;
+  logic                        meet_q;
+  logic      [            1:0] first_q;
+  logic                        meet_reg;
+  logic                        meet_port;
+  logic                        meet_d;
+  logic      [            1:0] first_d;
+  logic                        arrive_wait;
+  logic                        direct_wait;
+  logic      [            1:0] cmd_take_choice;
+  logic      [            1:0] fault_fire_choice;
+  logic                        cmd_take;
+  logic                        fault_valid_q;
+  fault_t                      fault_q;
+  logic                        fault_fire;
+  logic                        fault_fire_any;
+  logic                        direct_fire;
+  logic      [NumSessions-1:0] fault_wait;
 
-  assign fault_ready_o = !fault_valid_q || !cmd_valid_i;
-  assign fault_fire    = fault_valid_q && !cmd_valid_i;
-  assign direct_fire   = fault_valid_i && fault_i.completion && !fault_valid_q && !cmd_valid_i;
+  assign arrive_wait = cmd_valid_i && cmd_i.session == fault_q.session;
+  assign direct_wait = cmd_valid_q || (cmd_valid_i && cmd_i.session == fault_i.session);
+
+  // one choice without and one with a completion in this cycle
+  always_comb begin
+    for (int c = 0; c < 2; c++) begin
+      cmd_take_choice[c]   = cmd_valid_q && !(meet_q && first_q[c]);
+      fault_fire_choice[c] = fault_valid_q && !arrive_wait && !cmd_take_choice[c];
+    end
+  end
+
+  assign fault_fire_any = fault_fire_choice[0] || fault_fire_choice[1];
+  assign fault_ready_o  = !fault_valid_q || (fault_fire_choice[0] && fault_fire_choice[1]);
+  assign direct_fire    = fault_valid_i && fault_i.completion && !fault_valid_q && !direct_wait;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -142,6 +174,8 @@ module mme_desc
       if (fault_valid_i) begin
         fault_q <= fault_i;
       end
+    end else if (fault_fire) begin
+      fault_valid_q <= 1'b0;
     end
   end
 
@@ -276,8 +310,8 @@ module mme_desc
   // The fetch's own fault (it carries next_seq) halts the session through the
   // read response, so only other faults discard the fetch.
   assign fetch_discard = fetch_busy && (sess_q[fetch_session].state != SessRunning ||
-                                        (cmd_valid_i && cmd_i.session == fetch_session) ||
-                                        (fault_fire && fault_q.session == fetch_session &&
+                                        (cmd_valid_q && cmd_q.session == fetch_session) ||
+                                        (fault_fire_any && fault_q.session == fetch_session &&
                                          fault_q.job_seq != sess_q[fetch_session].next_seq) ||
                                         (direct_fire && fault_i.session == fetch_session));
 
@@ -320,6 +354,7 @@ module mme_desc
   desc_sess_t                 kill_sess;
   logic       [ SessionW-1:0] fault_session;
   logic       [ SessionW-1:0] kill_session;
+  logic       [          1:0] cmd_abort_choice;
   logic                       cmd_abort;
   logic                       cmd_reset;
   logic                       cmd_resume;
@@ -341,16 +376,23 @@ module mme_desc
   logic                       kill_valid_q;
   kill_t                      kill_q;
 
-  assign cmd_sess      = sess_q[cmd_i.session];
+  assign cmd_sess      = sess_q[cmd_q.session];
   assign fault_sess    = sess_q[fault_q.session];
   assign direct_sess   = sess_q[fault_i.session];
   assign fault_session = fault_valid_q ? fault_q.session : fault_i.session;
-  assign kill_session  = cmd_valid_i ? cmd_i.session : fault_session;
+  assign kill_session  = cmd_valid_q ? cmd_q.session : fault_session;
   assign kill_sess     = sess_q[kill_session];
 
-  assign cmd_abort     = cmd_valid_i && cmd_i.cmd == CmdAbort && cmd_sess.state == SessRunning;
-  assign cmd_reset     = cmd_valid_i && cmd_i.cmd == CmdReset && cmd_sess.state != SessResetting;
-  assign cmd_resume    = cmd_valid_i && cmd_i.cmd == CmdResume && cmd_sess.state == SessHalted;
+  // RESET and RESUME are never held, so only ABORT has two choices.
+  always_comb begin
+    for (int c = 0; c < 2; c++) begin
+      cmd_abort_choice[c] = cmd_take_choice[c] && cmd_q.cmd == CmdAbort &&
+                            cmd_sess.state == SessRunning;
+    end
+  end
+
+  assign cmd_reset  = cmd_valid_q && cmd_q.cmd == CmdReset && cmd_sess.state != SessResetting;
+  assign cmd_resume = cmd_take && cmd_q.cmd == CmdResume && cmd_sess.state == SessHalted;
 
   // A fault of a killed job, a read fault of a job whose completion has been
   // issued, and a fault of a job no longer in its slot change nothing. The
@@ -379,7 +421,7 @@ module mme_desc
       direct_done = direct_sess.done_seq + JobSeqW'(c);
 
       // verilog_format: off
-      fault_live = fault_fire && !fault_ignore && !fault_q.completion && !fault_killed &&
+      fault_live = fault_fire_choice[c] && !fault_ignore && !fault_q.completion && !fault_killed &&
                    fault_done != fault_sess.next_seq &&
                    seq_in_range(fault_q.job_seq, fault_done, fault_sess.next_seq - JobSeqW'(1));
       // verilog_format: on
@@ -388,19 +430,19 @@ module mme_desc
       // reaches the engine after its job's completion does the same unless
       // the job was killed, and the job's own completion already carries the
       // code.
-      fault_late = fault_fire && !fault_ignore && !fault_live &&
+      fault_late = fault_fire_choice[c] && !fault_ignore && !fault_live &&
                    (fault_q.completion || (fault_q.write && fault_held && !fault_killed));
       direct_late = direct_fire && !direct_ignore;
       fault_halt_choice[c] = fault_live || fault_late || direct_late;
 
       kill_valid_choice[c] = 1'b0;
       kill_choice[c]       = '0;
-      if (cmd_abort || cmd_reset) begin
+      if (cmd_abort_choice[c] || cmd_reset) begin
         kill_valid_choice[c]     = (cmd_done != cmd_sess.next_seq);
-        kill_choice[c].session   = cmd_i.session;
+        kill_choice[c].session   = cmd_q.session;
         kill_choice[c].seq_first = cmd_done;
         kill_choice[c].seq_last  = cmd_sess.next_seq - JobSeqW'(1);
-        kill_choice[c].code      = cmd_abort ? ErrAborted : ErrSessionReset;
+        kill_choice[c].code      = cmd_reset ? ErrSessionReset : ErrAborted;
       end else if (fault_live) begin
         kill_valid_choice[c]     = 1'b1;
         kill_choice[c].session   = fault_q.session;
@@ -442,6 +484,60 @@ module mme_desc
   assign kill_cover   = cover_choice[done_now];
   assign kill_codes   = code_choice[done_now];
   assign fault_halt   = fault_halt_choice[done_now];
+  assign cmd_take     = cmd_take_choice[done_now];
+  assign cmd_abort    = cmd_abort_choice[done_now];
+  assign fault_fire   = fault_fire_choice[done_now];
+
+  // ==========================================================================
+  // Order of a command and a fault that meet
+  // ==========================================================================
+
+  // The fault goes first unless its job is one that the ABORT, given one
+  // cycle later, kills after its own first job. That first job is worked out
+  // for no, one and two completions of the session by then.
+  always_comb begin
+    logic [JobSeqW-1:0] meet_seq;
+    logic [JobSeqW-1:0] meet_done;
+    logic [JobSeqW-1:0] meet_next;
+    logic [JobSeqW-1:0] offset;
+    logic [JobSeqW-1:0] span;
+    logic [        2:0] younger;
+    logic               arrive_done;
+
+    meet_reg  = fault_valid_q && fault_q.session == cmd_i.session;
+    meet_port = !meet_reg && fault_valid_i && fault_i.session == cmd_i.session && fault_ready_o;
+    meet_d    = cmd_valid_i && cmd_i.cmd != CmdReset && (meet_reg || meet_port);
+
+    meet_seq  = meet_reg ? fault_q.job_seq : fault_i.job_seq;
+    meet_done = meet_reg ? fault_sess.done_seq : direct_sess.done_seq;
+    meet_next = meet_reg ? fault_sess.next_seq : direct_sess.next_seq;
+    offset    = meet_seq - meet_done;
+    span      = meet_next - meet_done;
+    for (int b = 0; b < 3; b++) begin
+      younger[b] = offset > JobSeqW'(b) && offset < span;
+    end
+
+    arrive_done = job_done_valid_i && job_done_i.session == cmd_i.session;
+    for (int c = 0; c < 2; c++) begin
+      first_d[c] = cmd_i.cmd != CmdAbort || !younger[int'(arrive_done)+c];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_valid_q <= 1'b0;
+      cmd_q       <= '{cmd: CmdNone, default: '0};
+      meet_q      <= 1'b0;
+      first_q     <= '0;
+    end else if (!cmd_valid_q || cmd_take) begin
+      cmd_valid_q <= cmd_valid_i;
+      cmd_q       <= cmd_i;
+      meet_q      <= meet_d;
+      first_q     <= first_d;
+    end else begin
+      meet_q <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -523,8 +619,8 @@ module mme_desc
       logic here_fetch;
       logic pending_next;
 
-      here_cmd = cmd_valid_i && cmd_i.session == SessionW'(s);
-      here_fault = fault_fire && fault_q.session == SessionW'(s);
+      here_cmd = cmd_valid_q && cmd_q.session == SessionW'(s);
+      here_fault = fault_fire_any && fault_q.session == SessionW'(s);
       here_direct = direct_fire && fault_i.session == SessionW'(s);
       here_admit = admit_valid && admit_job.session == SessionW'(s);
       here_token = out_valid && out_tok.job.session == SessionW'(s);
@@ -664,9 +760,9 @@ module mme_desc
   logic                                 empty_d;
   logic                                 empty_q;
 
-  // A fault in the fault register still counts as work in flight.
+  // A fault or a command in its register still counts as work in flight.
   assign empty_d = (total_q == '0) && !fetch_busy && !pick_valid_q && !out_valid && iss_idle &&
-                   !fault_valid_q;
+                   !fault_valid_q && !cmd_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -732,8 +828,16 @@ module mme_desc
   // verilog_format: on
   `MME_ASSERT_KNOWN(a_kill_known, kill_valid_o, clk_i, rst_ni)
   `MME_ASSERT_KNOWN(a_fault_known, fault_valid_q, clk_i, rst_ni)
-  `MME_ASSERT(a_fault_held, fault_valid_q && cmd_valid_i |=> fault_valid_q && $stable(fault_q),
+  `MME_ASSERT(a_fault_held, fault_valid_q && !fault_fire |=> fault_valid_q && $stable(fault_q),
               clk_i, rst_ni)
+  `MME_ASSERT(a_fault_waits, fault_valid_q && arrive_wait |-> !fault_fire, clk_i, rst_ni)
+  `MME_ASSERT(a_cmd_not_overrun, cmd_valid_i |-> !cmd_valid_q || !meet_q, clk_i, rst_ni)
+  `MME_ASSERT(a_meet_held,
+              meet_q |-> cmd_valid_q && fault_valid_q && fault_q.session == cmd_q.session, clk_i,
+              rst_ni)
+  `MME_ASSERT(a_hold_once, cmd_valid_q && !cmd_take |=> cmd_valid_q && !meet_q && $stable(cmd_q),
+              clk_i, rst_ni)
+  `MME_ASSERT(a_reset_first, meet_q |-> cmd_q.cmd != CmdReset, clk_i, rst_ni)
   // kill of the event's own session
   `MME_ASSERT(a_kill_session, kill_valid_d |-> kill_d.session == kill_session, clk_i, rst_ni)
 

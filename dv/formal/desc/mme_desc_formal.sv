@@ -164,6 +164,18 @@ module mme_desc_formal
     assume (rst_ni == !init_q);
   end
 
+  // The registers give commands at least four cycles apart. The engine needs
+  // only one free cycle after a command.
+  logic cmd_prev_q = 1'b0;
+
+  always @(posedge clk_i) begin
+    cmd_prev_q <= cmd_valid_i;
+  end
+
+  always @(*) begin
+    if (cmd_prev_q) assume (!cmd_valid_i);
+  end
+
   // ==========================================================================
   // Abstract scheduler
   // ==========================================================================
@@ -601,6 +613,13 @@ module mme_desc_formal
         assert (u_dut.u_issue.qend_q.count <= granted_q.count);
       end
       if (u_dut.kill_valid_q) assert (u_dut.kill_q.session < SessionW'(NumActive));
+      assert (u_dut.cmd_q.session < SessionW'(NumActive));
+      if (!cmd_prev_q) assert (!u_dut.meet_q);
+      if (u_dut.meet_q) begin
+        assert (u_dut.cmd_valid_q && u_dut.fault_valid_q);
+        assert (u_dut.fault_q.session == u_dut.cmd_q.session);
+        assert (u_dut.cmd_q.cmd != CmdReset);
+      end
       if (u_dut.fault_valid_q) assert (u_dut.fault_q.session < SessionW'(NumActive));
 `endif
     end

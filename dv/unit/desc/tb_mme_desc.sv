@@ -825,6 +825,7 @@ module tb_mme_desc;
     flush_rotation();
     early_quantum_end();
     completion_beside_kill();
+    abort_meets_fault();
 
     tick(50);
     if (!pipe_empty) $fatal(1, "pipe not empty at the end");
@@ -1197,6 +1198,181 @@ module tb_mme_desc;
     send_cmd(s, CmdResume);
     wait_state(s, SessIdle, 100);
     $display("completion beside a kill: done");
+  endtask
+
+  // ==========================================================================
+  // ABORT and a fault of the same session
+  // ==========================================================================
+
+  // A fault and a command of session s reach the engine with the fault lead
+  // cycles ahead (negative: behind). The fault must be taken when given.
+  task automatic fault_beside_cmd(int s, sess_cmd_e c, int seq, err_e code, logic write,
+                                  logic completion, int lead);
+    fault_t f;
+    f = '{session: SessionW'(s), job_seq: JobSeqW'(seq), code: code, write: write,
+          completion: completion};
+    @(negedge clk);
+    if (lead >= 0) begin
+      if (!fault_ready) $fatal(1, "fault register busy");
+      fault_valid = 1'b1;
+      fault       = f;
+    end
+    if (lead <= 0) begin
+      cmd_valid = 1'b1;
+      cmd       = '{session: SessionW'(s), cmd: c};
+    end
+    @(negedge clk);
+    fault_valid = 1'b0;
+    cmd_valid   = 1'b0;
+    if (lead != 0) begin
+      if (lead > 0) begin
+        cmd_valid = 1'b1;
+        cmd       = '{session: SessionW'(s), cmd: c};
+      end else begin
+        if (!fault_ready) $fatal(1, "fault register busy");
+        fault_valid = 1'b1;
+        fault       = f;
+      end
+      @(negedge clk);
+      fault_valid = 1'b0;
+      cmd_valid   = 1'b0;
+    end
+  endtask
+
+  task automatic expect_halt(int s, int first, int last, err_e code, err_e halt_code,
+                             string what);
+    tick(10);
+    expect_kill(s, first, last, code);
+    if (kills.size() != 0) $fatal(1, "%s: second kill", what);
+    if (state[s] != SessHalted || error[s] != halt_code)
+      $fatal(1, "%s: state %0d ERROR %0d, expected ERROR %0d", what, state[s], error[s], halt_code);
+  endtask
+
+  task automatic admit_held(int s, int base, int jobs, int held_from);
+    for (int i = 0; i < jobs; i++) put_desc(s, base + i, make_desc(64, 64, 0, 'hD00 + base + i));
+    hold_from[s] = held_from;
+    ring(s, base + jobs);
+    wait (head[s] == RingIdxW'(base + jobs) && exp_job[s] == base + jobs);
+    tick(4);
+  endtask
+
+  task automatic release_jobs(int s, int jobs);
+    hold_from[s] = -1;
+    hold_end[s]  = 1'b0;
+    wait (cpls[s].size() == jobs);
+  endtask
+
+  // Session 15 takes an ABORT and a fault together. On the same job the fault
+  // goes first, also from the fault register and when the oldest job's
+  // completion is issued in the ABORT's cycle. A fault of a later job goes
+  // after the ABORT and changes nothing. A fault of a job whose completion has
+  // been issued goes first. A fault one cycle after the ABORT does not meet
+  // it, and a RESET still wins over a fault.
+  task automatic abort_meets_fault();
+    int s;
+    s = 15;
+
+    // same job, same cycle, then a RESUME beside a fault of a killed job
+    admit_held(s, 0, 2, 0);
+    fault_beside_cmd(s, CmdAbort, 0, ErrReadError, 1'b0, 1'b0, 0);
+    expect_halt(s, 0, 1, ErrReadError, ErrReadError, "same job, same cycle");
+    fault_beside_cmd(s, CmdResume, 1, ErrWindowFault, 1'b0, 1'b0, 0);
+    wait_state(s, SessRunning, 10);
+    tick(10);
+    if (kills.size() != 0 || error[s] != ErrReadError) $fatal(1, "fault of a killed job at RESUME");
+    release_jobs(s, 2);
+    expect_cpl(s, 0, ErrReadError);
+    expect_cpl(s, 1, ErrFlushed);
+    wait_state(s, SessIdle, 100);
+
+    // same job, fault in the register
+    admit_held(s, 2, 2, 2);
+    fault_beside_cmd(s, CmdAbort, 2, ErrWindowFault, 1'b0, 1'b0, 1);
+    expect_halt(s, 2, 3, ErrWindowFault, ErrWindowFault, "same job, fault in the register");
+    release_jobs(s, 2);
+    expect_cpl(s, 2, ErrWindowFault);
+    expect_cpl(s, 3, ErrFlushed);
+    send_cmd(s, CmdResume);
+    wait_state(s, SessIdle, 100);
+
+    // later job, same cycle and from the register
+    for (int lead = 0; lead < 2; lead++) begin
+      int base;
+      base = 4 + 3 * lead;
+      admit_held(s, base, 3, base);
+      fault_beside_cmd(s, CmdAbort, base + 1, ErrReadError, 1'b0, 1'b0, lead);
+      expect_halt(s, base, base + 2, ErrAborted, ErrAborted, "later job");
+      release_jobs(s, 3);
+      expect_cpl(s, base, ErrAborted);
+      expect_cpl(s, base + 1, ErrFlushed);
+      expect_cpl(s, base + 2, ErrFlushed);
+      send_cmd(s, CmdResume);
+      wait_state(s, SessIdle, 100);
+    end
+
+    // completed job: a completion write fault in the same cycle, and a record
+    // write fault that reaches the engine after the completion, from the
+    // register and in the same cycle
+    for (int round = 0; round < 3; round++) begin
+      int base;
+      base = 10 + 3 * round;
+      admit_held(s, base, 3, base + 1);
+      wait (cpls[s].size() == 1);
+      expect_cpl(s, base, ErrNone);
+      fault_beside_cmd(s, CmdAbort, base, ErrWriteError, 1'b1, round == 0, round == 1 ? 1 : 0);
+      expect_halt(s, base + 1, base + 2, ErrFlushed, ErrWriteError, "completed job");
+      release_jobs(s, 2);
+      expect_cpl(s, base + 1, ErrFlushed);
+      expect_cpl(s, base + 2, ErrFlushed);
+      send_cmd(s, CmdResume);
+      wait_state(s, SessIdle, 100);
+    end
+
+    // The oldest job completes in the ABORT's cycle, so the ABORT's first job
+    // is the faulting one.
+    hold_end[s] = 1'b1;
+    admit_held(s, 19, 3, 20);
+    release_end(s, 19);
+    @(negedge clk);
+    fault_valid = 1'b1;
+    fault       = '{session: SessionW'(s), job_seq: JobSeqW'(20), code: ErrReadError, write: 1'b0,
+                    completion: 1'b0};
+    cmd_valid   = 1'b1;
+    cmd         = '{session: SessionW'(s), cmd: CmdAbort};
+    if (!done_valid || int'(done.job_seq) != 19) $fatal(1, "completion not beside the ABORT");
+    @(negedge clk);
+    fault_valid = 1'b0;
+    cmd_valid   = 1'b0;
+    expect_halt(s, 20, 21, ErrReadError, ErrReadError, "completion in the ABORT's cycle");
+    release_jobs(s, 3);
+    expect_cpl(s, 19, ErrNone);
+    expect_cpl(s, 20, ErrReadError);
+    expect_cpl(s, 21, ErrFlushed);
+    send_cmd(s, CmdResume);
+    wait_state(s, SessIdle, 100);
+
+    // fault one cycle after the ABORT
+    admit_held(s, 22, 2, 22);
+    fault_beside_cmd(s, CmdAbort, 22, ErrReadError, 1'b0, 1'b0, -1);
+    expect_halt(s, 22, 23, ErrAborted, ErrAborted, "fault after the ABORT");
+    release_jobs(s, 2);
+    expect_cpl(s, 22, ErrAborted);
+    expect_cpl(s, 23, ErrFlushed);
+    send_cmd(s, CmdResume);
+    wait_state(s, SessIdle, 100);
+
+    // RESET and a fault of the same job
+    admit_held(s, 24, 2, 24);
+    fault_beside_cmd(s, CmdReset, 24, ErrReadError, 1'b0, 1'b0, 0);
+    // TAIL reads 0 after the reset, as the registers clear it
+    ring(s, 0);
+    tick(10);
+    expect_kill(s, 24, 25, ErrSessionReset);
+    if (kills.size() != 0) $fatal(1, "fault beside RESET made a kill");
+    hold_from[s] = -1;
+    wait_state(s, SessIdle, 500);
+    if (cpls[s].size() != 0 || error[s] != ErrNone) $fatal(1, "state after RESET beside a fault");
+    $display("ABORT and a fault of the same session: done");
   endtask
 
   // ==========================================================================
