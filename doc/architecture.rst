@@ -410,11 +410,46 @@ or an abort, produces a kill broadcast, a one-cycle pulse of ``kill_t``.
 
 The engine takes a fault into a register of its own and acts on it in the
 next cycle, so the lookup of the faulting session's slots starts at a flop.
-A command takes the cycle's kill, and a fault waits in the register while a
-command is given. A completion write fault needs no slot lookup and is taken
-straight from the port when the register is empty. The write response that
-raises it also lets the result writer issue the next job's completion three
-cycles later, and the kill that flushes that job must arrive first.
+A command is likewise registered and takes effect in the cycle after it
+arrives. It then takes that cycle's kill, and a fault in the register waits.
+A completion write fault needs no slot lookup and is taken straight from the
+port when the register is empty and no command is pending or, for its own
+session, arriving. The write response that raises it also lets the result
+writer issue the next job's completion three cycles later, and the kill that
+flushes that job must arrive first.
+
+A fault of a session meets a command of the same session when it is in the
+fault register in the command's arrival cycle or is taken into it in that
+cycle. The fault then waits for the arrival cycle, and the order of the two
+is settled at flops from the fault's sequence number and the session's
+completed and admitted jobs. The order is given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Command
+     - Order against a fault that meets it
+   * - ABORT
+     - The ABORT goes first when the fault's job is admitted and younger than
+       the oldest job without an issued completion, which is the ABORT's
+       first job (rule R8). The fault then finds its job killed. Otherwise the
+       fault goes first and the ABORT is held one cycle, so a fault of the
+       ABORT's first job or of a job whose completion has been issued halts
+       the session with its own code, and the ABORT is then ignored.
+   * - RESUME
+     - The fault goes first and the RESUME is held one cycle.
+   * - RESET
+     - The RESET goes first and the fault is ignored (rule R10).
+
+The first job of a held ABORT is worked out for zero, one and two
+completions of the session by the cycle it takes effect, and the completion
+notice of that cycle picks one, as for a kill. A fault that arrives after the
+command's arrival cycle does not meet it and is taken after it. Only one
+fault meets a command, because the fault register holds one. A second fault
+of the session that waits at the port in the arrival cycle is taken after
+the command. The registers give commands at least four cycles apart, and a
+held command needs one free cycle after its arrival.
 
 A completion issued by the result writer in the cycle of a command or a
 fault counts as issued, as it does at the AXI port. The result writer holds
