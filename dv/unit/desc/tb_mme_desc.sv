@@ -1266,7 +1266,8 @@ module tb_mme_desc;
   // goes first, also from the fault register and when the oldest job's
   // completion is issued in the ABORT's cycle. A fault of a later job goes
   // after the ABORT and changes nothing. A fault of a job whose completion has
-  // been issued goes first. A fault one cycle after the ABORT does not meet
+  // been issued goes first, also when the oldest job completes in the cycle
+  // the ABORT takes effect. A fault one cycle after the ABORT does not meet
   // it, and a RESET still wins over a fault.
   task automatic abort_meets_fault();
     int s;
@@ -1351,23 +1352,45 @@ module tb_mme_desc;
     send_cmd(s, CmdResume);
     wait_state(s, SessIdle, 100);
 
+    // The oldest job completes in the cycle after the ABORT's, in which the
+    // engine orders the two.
+    hold_end[s] = 1'b1;
+    admit_held(s, 22, 3, 23);
+    release_end(s, 22);
+    fault_valid = 1'b1;
+    fault       = '{session: SessionW'(s), job_seq: JobSeqW'(23), code: ErrWindowFault, write: 1'b0,
+                    completion: 1'b0};
+    cmd_valid   = 1'b1;
+    cmd         = '{session: SessionW'(s), cmd: CmdAbort};
+    @(negedge clk);
+    fault_valid = 1'b0;
+    cmd_valid   = 1'b0;
+    if (!done_valid || int'(done.job_seq) != 22) $fatal(1, "completion not after the ABORT");
+    expect_halt(s, 23, 24, ErrWindowFault, ErrWindowFault, "completion after the ABORT's cycle");
+    release_jobs(s, 3);
+    expect_cpl(s, 22, ErrNone);
+    expect_cpl(s, 23, ErrWindowFault);
+    expect_cpl(s, 24, ErrFlushed);
+    send_cmd(s, CmdResume);
+    wait_state(s, SessIdle, 100);
+
     // fault one cycle after the ABORT
-    admit_held(s, 22, 2, 22);
-    fault_beside_cmd(s, CmdAbort, 22, ErrReadError, 1'b0, 1'b0, -1);
-    expect_halt(s, 22, 23, ErrAborted, ErrAborted, "fault after the ABORT");
+    admit_held(s, 25, 2, 25);
+    fault_beside_cmd(s, CmdAbort, 25, ErrReadError, 1'b0, 1'b0, -1);
+    expect_halt(s, 25, 26, ErrAborted, ErrAborted, "fault after the ABORT");
     release_jobs(s, 2);
-    expect_cpl(s, 22, ErrAborted);
-    expect_cpl(s, 23, ErrFlushed);
+    expect_cpl(s, 25, ErrAborted);
+    expect_cpl(s, 26, ErrFlushed);
     send_cmd(s, CmdResume);
     wait_state(s, SessIdle, 100);
 
     // RESET and a fault of the same job
-    admit_held(s, 24, 2, 24);
-    fault_beside_cmd(s, CmdReset, 24, ErrReadError, 1'b0, 1'b0, 0);
+    admit_held(s, 27, 2, 27);
+    fault_beside_cmd(s, CmdReset, 27, ErrReadError, 1'b0, 1'b0, 0);
     // TAIL reads 0 after the reset, as the registers clear it
     ring(s, 0);
     tick(10);
-    expect_kill(s, 24, 25, ErrSessionReset);
+    expect_kill(s, 27, 28, ErrSessionReset);
     if (kills.size() != 0) $fatal(1, "fault beside RESET made a kill");
     hold_from[s] = -1;
     wait_state(s, SessIdle, 500);
