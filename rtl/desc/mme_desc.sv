@@ -383,7 +383,8 @@ module mme_desc
   assign kill_session  = cmd_valid_q ? cmd_q.session : fault_session;
   assign kill_sess     = sess_q[kill_session];
 
-  // RESET and RESUME are never held, so only ABORT has two choices.
+  // RESET is never held and a RESUME is held in both choices, so only ABORT
+  // has two.
   always_comb begin
     for (int c = 0; c < 2; c++) begin
       cmd_abort_choice[c] = cmd_take_choice[c] && cmd_q.cmd == CmdAbort &&
