@@ -108,7 +108,7 @@ proved equivalent while listed so, or survives while waived.
 | 31 | axi_port | rtl/axi_port/mme_axi_fault.sv:130 | datapath | `) \|\| ((source_fault_i[j].job_seq == source_fault_i[k].job_seq) && (j < k)))) begin` | `) \|\| ((source_fault_i[j].job_seq == source_fault_i[k].job_seq) \|\| (j < k)))) begin` | test-axi_port | killed by a new test |
 | 32 | coarse | rtl/coarse/mme_coarse_scan.sv:275 | control | `band_ready_q     <= '0;` | `band_ready_q     <= '1;` | test-coarse | killed |
 | 33 | common | rtl/common/mme_reset_sync.sv:23 | datapath | `assign rst_no = sync_q[Stages-1];` | `assign rst_no = sync_q[Stages+1];` | test-common | killed |
-| 34 | desc | rtl/desc/mme_desc.sv:450 | control | `kill_choice[c].seq_last  = fault_sess.next_seq - JobSeqW'(1);` | `kill_choice[c].seq_last  = fault_sess.next_seq + JobSeqW'(1);` | test-desc | killed |
+| 34 | desc | rtl/desc/mme_desc.sv:451 | control | `kill_choice[c].seq_last  = fault_sess.next_seq - JobSeqW'(1);` | `kill_choice[c].seq_last  = fault_sess.next_seq + JobSeqW'(1);` | test-desc | killed |
 
 ## 5 Survivors
 
