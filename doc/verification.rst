@@ -1322,3 +1322,71 @@ function model. The ``gl-top`` runs of ``mme_desc``, ``mme_regs`` and
 Yosys and have not been run with this one. The netlists of the datapath
 units must be made again with ``make synth UNIT=<unit>`` whenever their RTL
 changes, and ``make gl`` takes whatever netlist is on hand.
+
+5.10 Races at exact cycles
+--------------------------
+
+Two short cases place an error response and a racing event at chosen cycles
+of each other. The memory model holds the response as in section 5.5, and the
+``releaseat`` command hands it over in a given cycle, ahead of the random
+stall and of every other due beat or response. The ``apbwat`` command starts
+an APB write so that its access phase (``apb_penable_i`` high) falls in a
+given cycle. Both count from an origin set by ``race``. In the cycle count of
+the memory model, an offset of 0 puts the first access-phase edge of the
+write on the same rising edge as the handshake of the first beat of the read
+response, or of the write response. Where the two events take effect inside
+the block is not seen at its ports, so each case sweeps the offset across the
+latencies of the ports. ``racewait`` fails the run when a response left the
+memory in another cycle than the one given. ``outcome`` reads the session's
+ERROR and the code of one completion in memory and fails unless the pair is
+one of the two given.
+
+Both cases wait for HEAD to cover every job of a round before the race, so
+they rely on the engine fetching ahead, which the specification allows but
+does not require.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 44 32
+
+   * - Case
+     - Stimulus
+     - Checks
+   * - ``abort_fault_same_job``
+     - Rounds of three jobs of one SB, all admitted. Job k's first source row
+       (session 0) or first record burst (session 1) takes SLVERR, held by
+       the memory. ABORT is written with its access phase 10 cycles before to
+       10 cycles after the response, once for each offset, and also while the
+       response is still held and after the session has halted. RESUME ends
+       each round.
+     - Rule R8 of ``interface.rst``: ERROR and job k's code are both ABORTED or
+       both the fault's code at every offset, exactly ABORTED when the ABORT
+       comes before the release, exactly the fault's code when it comes after
+       the halt. Jobs k + 1 and k + 2 FLUSHED, HEAD and CPL_COUNT at k + 3,
+       IRQ_PENDING.ERROR set.
+   * - ``completion_write_fault_race``
+     - Rounds of three jobs of one SB. Job k's completion write takes SLVERR,
+       held by the memory until every record of job k + 1 has been written.
+       The response then meets, in turn: nothing, another session's read
+       error response at offsets −2 to 2, another session's completion write
+       error response at −2, −1, 1 and 2, and ABORT, RESUME and RESET of the
+       same session at −4 to 4 and ABORT and RESET of another session at −1
+       to 1.
+     - Section 7.5, the Completion row, and R7, R8, R10, R12 and R16: CPL_COUNT
+       and HEAD at k + 3, WRITE_ERROR, job k + 1 FLUSHED with RECORDS 1 and its
+       record exact, job k + 2 FLUSHED. With ABORT of the same session, job
+       k + 1 and ERROR either ABORTED or FLUSHED and WRITE_ERROR. With RESET of
+       the same session, IDLE with HEAD, CPL_COUNT and ERROR at 0 and job
+       k + 1 either FLUSHED or without a completion. The other session's own
+       outcome in every round.
+
+Two responses on the B channel cannot share a cycle, so the nearest that
+``completion_write_fault_race`` places two completion write errors of
+different sessions is one cycle apart. A read and a write error response do
+meet in one cycle at offset 0. The slot of job k itself is not checked,
+because its content is undefined.
+
+The completion order monitor of the memory model accepts, after a session
+reset, completions in the slots that follow the old ring position until the
+first completion of the new ring. A completion issued before RESET is still
+written (section 9.4), and the monitor used to fail it.

@@ -123,6 +123,7 @@ module tb_axi_mem #(
   logic [AddrW-1:0] cpl_base    [NumSessions];
   int unsigned      cpl_entries [NumSessions];
   int unsigned      cpl_next    [NumSessions];
+  int               cpl_stale   [NumSessions] = '{default: -1};
   longint           cpl_last    [NumSessions];
 
   // injected errors by beat address
@@ -161,6 +162,13 @@ module tb_axi_mem #(
   int     hold_held     [NumHolds];
   bit     hold_free_rd  [NumHolds];
   bit     hold_free_wr  [NumHolds];
+
+  // A hold released at a cycle sends its first read beat or write response in
+  // exactly that cycle, ahead of the random stall and of every other due beat,
+  // and keeps the cycle of that handshake.
+  longint hold_at_rd    [NumHolds] = '{default: -1};
+  longint hold_at_wr    [NumHolds] = '{default: -1};
+  longint hold_seen     [NumHolds] = '{default: -1};
 
   // ==========================================================================
   // Storage
@@ -226,6 +234,9 @@ module tb_axi_mem #(
     hold_caught[number]  = 0;
     hold_free_rd[number] = 1'b0;
     hold_free_wr[number] = 1'b0;
+    hold_at_rd[number]   = -1;
+    hold_at_wr[number]   = -1;
+    hold_seen[number]    = -1;
   endtask
 
   // The clocked processes move the held transactions, so that no queue is
@@ -234,6 +245,16 @@ module tb_axi_mem #(
     hold_armed[number]   = 1'b0;
     hold_free_rd[number] = 1'b1;
     hold_free_wr[number] = 1'b1;
+    hold_at_rd[number]   = -1;
+    hold_at_wr[number]   = -1;
+  endtask
+
+  // the handshake falls in the cycle after the response is due
+  task automatic hold_release_at(int number, longint handshake);
+    hold_release(number);
+    hold_at_rd[number] = handshake - 1;
+    hold_at_wr[number] = handshake - 1;
+    hold_seen[number]  = -1;
   endtask
 
   function automatic int hold_match(longint addr, int kind);
@@ -353,6 +374,15 @@ module tb_axi_mem #(
     for (int s = 0; s < NumSessions; s++) begin
       if (cpl_entries[s] != 0 && addr >= longint'(cpl_base[s]) &&
           addr < longint'(cpl_base[s]) + 32 * longint'(cpl_entries[s])) begin
+        // A completion issued before a session reset is still written to
+        // the slot that follows the old ring position.
+        if (cpl_stale[s] >= 0 && (addr - longint'(cpl_base[s])) / 32 ==
+            longint'(cpl_stale[s]) % longint'(cpl_entries[s])) begin
+          cpl_stale[s]++;
+          cpl_last[s] = cycle;
+          continue;
+        end
+        cpl_stale[s] = -1;
         if ((addr - longint'(cpl_base[s])) / 32 != longint'(cpl_next[s]) % longint'(cpl_entries[s])) begin
           $display("FAIL session %0d completion written to slot %0d, expected slot %0d", s,
                    (addr - longint'(cpl_base[s])) / 32, cpl_next[s] % cpl_entries[s]);
@@ -389,6 +419,7 @@ module tb_axi_mem #(
     longint           due;
     logic [1:0]       resp;
     int               hold;
+    int               exact;
   } read_txn_t;
 
   read_txn_t reads [$];
@@ -413,6 +444,18 @@ module tb_axi_mem #(
     end
     if (candidates.size() == 0) return -1;
     return candidates[$urandom_range(candidates.size() - 1, 0)];
+  endfunction
+
+  // a due transaction of a hold released at a cycle, first of its ID
+  function automatic int pick_exact_read();
+    bit seen[logic [IdW-1:0]];
+    for (int i = 0; i < reads.size(); i++) begin
+      if (!seen.exists(reads[i].id)) begin
+        seen[reads[i].id] = 1'b1;
+        if (reads[i].exact >= 0 && reads[i].due <= cycle) return i;
+      end
+    end
+    return -1;
   endfunction
 
   // the same choice as pick_read, without a random draw
@@ -449,12 +492,15 @@ module tb_axi_mem #(
         if (hold_free_rd[h]) begin
           foreach (reads[i]) begin
             if (reads[i].hold == h) begin
-              reads[i].due  = cycle + longint'($urandom_range(8, 1));
-              reads[i].hold = -1;
+              reads[i].due   = hold_at_rd[h] >= 0 ? hold_at_rd[h] :
+                               cycle + longint'($urandom_range(8, 1));
+              reads[i].exact = hold_at_rd[h] >= 0 ? h : -1;
+              reads[i].hold  = -1;
               hold_held[h]--;
             end
           end
           hold_free_rd[h] = 1'b0;
+          hold_at_rd[h]   = -1;
         end
       end
 
@@ -487,8 +533,9 @@ module tb_axi_mem #(
         txn.len  = int'(arlen_i);
         txn.beat = 0;
         txn.due  = cycle + longint'($urandom_range(latency_max, latency_min));
-        txn.resp = read_response(txn.addr, txn.len);
-        txn.hold = hold_match(txn.addr, 1);
+        txn.resp  = read_response(txn.addr, txn.len);
+        txn.hold  = hold_match(txn.addr, 1);
+        txn.exact = -1;
         if (txn.hold >= 0) begin
           txn.due = hold_due(txn.hold);
           hold_caught[txn.hold]++;
@@ -526,14 +573,19 @@ module tb_axi_mem #(
           $display("R  cycle %0d client %0d tag %0d addr %h resp %0d", cycle, rid_o[IdW-1-:3],
                    rid_o[IdW-4:0], reads[read_slot].addr, rresp_o);
         end
+        if (reads[read_slot].exact >= 0 && reads[read_slot].beat == 0) begin
+          hold_seen[reads[read_slot].exact] = cycle;
+        end
         if (reads[read_slot].beat == reads[read_slot].len) reads.delete(read_slot);
         else reads[read_slot].beat++;
       end
       if (!rvalid_o || rready_i) begin
         int slot;
-        slot = -1;
-        if ($urandom_range(99, 0) >= stall_pct) slot = pick_read();
-        else if (read_due()) read_stalls++;
+        slot = pick_exact_read();
+        if (slot < 0) begin
+          if ($urandom_range(99, 0) >= stall_pct) slot = pick_read();
+          else if (read_due()) read_stalls++;
+        end
         rvalid_o <= slot >= 0;
         if (slot >= 0) begin
           rid_o     <= reads[slot].id;
@@ -570,6 +622,7 @@ module tb_axi_mem #(
     longint         due;
     longint         addr;
     int             hold;
+    int             exact;
   } write_rsp_t;
 
   write_txn_t  writes [$];
@@ -612,12 +665,15 @@ module tb_axi_mem #(
         if (hold_free_wr[h]) begin
           foreach (rsps[i]) begin
             if (rsps[i].hold == h) begin
-              rsps[i].due  = cycle + longint'($urandom_range(8, 1));
-              rsps[i].hold = -1;
+              rsps[i].due   = hold_at_wr[h] >= 0 ? hold_at_wr[h] :
+                              cycle + longint'($urandom_range(8, 1));
+              rsps[i].exact = hold_at_wr[h] >= 0 ? h : -1;
+              rsps[i].hold  = -1;
               hold_held[h]--;
             end
           end
           hold_free_wr[h] = 1'b0;
+          hold_at_wr[h]   = -1;
         end
       end
       foreach (rsps[i]) begin
@@ -684,8 +740,9 @@ module tb_axi_mem #(
           rsp.id   = writes[0].id;
           rsp.resp = writes[0].resp;
           rsp.due  = cycle + longint'($urandom_range(wlatency_max, wlatency_min));
-          rsp.addr = writes[0].addr;
-          rsp.hold = hold_match(rsp.addr, 2);
+          rsp.addr  = writes[0].addr;
+          rsp.hold  = hold_match(rsp.addr, 2);
+          rsp.exact = -1;
           if (rsp.hold >= 0) begin
             rsp.due = hold_due(rsp.hold);
             hold_caught[rsp.hold]++;
@@ -709,12 +766,14 @@ module tb_axi_mem #(
           $display("B  cycle %0d client %0d tag %0d addr %h resp %0d", cycle, bid_o[IdW-1-:3],
                    bid_o[IdW-4:0], rsps[rsp_slot].addr, bresp_o);
         end
+        if (rsps[rsp_slot].exact >= 0) hold_seen[rsps[rsp_slot].exact] = cycle;
         rsps.delete(rsp_slot);
       end
       if (!bvalid_o || bready_i) begin
         int slot;
         slot = -1;
-        if ($urandom_range(99, 0) >= stall_pct) begin
+        foreach (rsps[i]) if (slot < 0 && rsps[i].exact >= 0 && rsps[i].due <= cycle) slot = i;
+        if (slot < 0 && $urandom_range(99, 0) >= stall_pct) begin
           int ready[$];
           ready.delete();
           foreach (rsps[i]) if (rsps[i].due <= cycle) ready.push_back(i);

@@ -349,7 +349,12 @@ module tb_mme_top;
         RegRingLog2: memory.cpl_entries[session] = 1 << ((data[3:0] >= 1 && data[3:0] <= 10) ?
                                                          data[3:0] : 1);
         RegDoorbell: doorbell_cycle[session] = cycles;
-        RegCmd:      if (data[1]) memory.cpl_next[session] = 0;
+        RegCmd: begin
+          if (data[1]) begin
+            memory.cpl_stale[session] = int'(memory.cpl_next[session]);
+            memory.cpl_next[session]  = 0;
+          end
+        end
         default: ;
       endcase
     end
@@ -817,7 +822,8 @@ module tb_mme_top;
   // Script
   // ==========================================================================
 
-  int script_fd;
+  int     script_fd;
+  longint race_origin = 0;
 
   // read the fields of one script command, and stop on a short line
   task automatic fields(string command, int count, output longint value [6]);
@@ -1029,6 +1035,69 @@ module tb_mme_top;
             fail_count++;
           end
         end
+
+        // Race commands place events at cycles counted from an origin, in the
+        // memory's cycle count, which the block's port sampling follows.
+        "race": begin
+          fields(command, 1, v);
+          race_origin = memory.cycle + v[0];
+        end
+        "releaseat": begin
+          fields(command, 2, v);
+          if (race_origin + v[1] - 1 <= memory.cycle + 2) begin
+            $display("FAIL releaseat: cycle %0d of the race has passed", v[1]);
+            $fatal(1);
+          end
+          memory.hold_release_at(int'(v[0]), race_origin + v[1]);
+        end
+        "apbwat": begin
+          longint ready;
+          fields(command, 3, v);
+          @(negedge clk_i);
+          if (memory.cycle > race_origin + v[0] - 1) begin
+            $display("FAIL apbwat: cycle %0d of the race has passed", v[0]);
+            $fatal(1);
+          end
+          while (memory.cycle < race_origin + v[0] - 1) @(negedge clk_i);
+          apb_write(16'(v[1]), 32'(v[2]), 1'b0);
+          ready = memory.cycle - race_origin - 1;
+          $display("race: APB write %h = %h in its access phase at cycle %0d, PREADY at %0d",
+                   v[1], v[2], v[0], ready);
+        end
+        "racewait": begin
+          longint start;
+          fields(command, 3, v);
+          start = cycles;
+          while (memory.hold_seen[v[0]] < 0 && cycles - start <= v[2]) @(posedge clk_i);
+          $display("race: hold %0d response at cycle %0d, placed at %0d", v[0],
+                   memory.hold_seen[v[0]] - race_origin, v[1]);
+          if (memory.hold_seen[v[0]] != race_origin + v[1]) begin
+            $display("FAIL race: hold %0d response not at its cycle", v[0]);
+            fail_count++;
+          end
+        end
+
+        // session ERROR and the code of one completion, one of two pairs
+        "outcome": begin
+          logic [31:0]  data;
+          logic [255:0] beat;
+          bit           slverr;
+          int           error;
+          int           code;
+          fields(command, 6, v);
+          apb_access(1'b0, 16'(SessionBase + 'h100 * v[0] + 'hC4), '0, data, slverr);
+          beat  = memory.peek(v[1]);
+          error = int'(data[11:8]);
+          code  = int'(beat[7:0]);
+          $display("session %0d outcome: ERROR %0d, completion %h code %0d", v[0], error, v[1],
+                   code);
+          if (!((error == v[2] && code == v[3]) || (error == v[4] && code == v[5]))) begin
+            $display("FAIL session %0d: ERROR %0d with code %0d, allowed %0d with %0d or %0d with %0d",
+                     v[0], error, code, v[2], v[3], v[4], v[5]);
+            fail_count++;
+          end
+        end
+
         "axitrace": begin
           fields(command, 1, v);
           memory.axi_trace  = v[0][0];

@@ -3083,6 +3083,306 @@ def case_live_full_grant_wide_rows():
     return case
 
 
+# =============================================================================
+# Races placed at exact cycles
+# =============================================================================
+
+# The race command sets an origin RACE_LEAD cycles ahead. The held error response
+# is handed over RACE_AT cycles after the origin, and a racing APB write or second
+# response is placed at RACE_AT plus its offset.
+RACE_LEAD = 0x40
+RACE_AT = 0x20
+RACE_WAIT = 0x40000
+ABORT_SWEEP = range(-10, 11)
+COMMAND_SWEEP = range(-4, 5)
+
+
+def race_frame(case):
+    return smooth(case.rng, 16, 64, 8)
+
+
+def race_job(case, session, ref, shift):
+    src = shifted(case.rng, ref, shift, 1, 8)
+    return case.make_job(session, src, ref, range_x=16, range_y=8, lam=16)
+
+
+def expect_code_free(case, session, index, job):
+    """Completion of a job whose code the outcome command checks, RECORDS left free."""
+    care = np.full(model.CPL_BYTES, 0xFF, dtype=np.uint8)
+    care[0] = 0
+    care[4:8] = 0
+    case.expect.put(case.cpl_addr(session, index),
+                    model.completion_image(model.OK, 0, job.tag, index), care=care)
+
+
+def outcome(case, session, index, first, second=None):
+    """ERROR and the code of one job, each pair given as (ERROR, code)."""
+    second = first if second is None else second
+    case.emit("outcome", session, case.cpl_addr(session, index), *first, *second)
+
+
+def abort_fault_round(case, session, ref, kind, at):
+    """Jobs k to k + 2 of one SB, all admitted. Job k's first source row (read) or first
+    record burst (write) takes SLVERR, which the memory holds. ABORT is written at an
+    offset from the cycle of the released response, or before the release, or after the
+    fault has halted the session."""
+    jobs = [race_job(case, session, ref, 3 - 2 * n) for n in range(3)]
+    indices = [case.put_job(session, job) for job in jobs]
+    lead = jobs[0]
+    if kind == "read":
+        case.emit("inject", lead.src_addr, SLVERR)
+        case.emit("hold", 0, 1, lead.src_addr, lead.src_addr + 63, 0)
+        fault = model.READ_ERROR
+    else:
+        case.emit("injectw", lead.record_addr, SLVERR)
+        case.emit("hold", 0, 2, lead.record_addr, lead.record_addr + 31, 0)
+        fault = model.WRITE_ERROR
+    case.ring(session)
+    case.emit("holdwait", 0, 1, RACE_WAIT)
+    case.emit("pollge", reg(session, "HEAD"), indices[-1] + 1, RACE_WAIT)
+
+    command = reg(session, "CMD")
+    if at == "before":
+        case.apbw(command, CMD_ABORT)
+        case.wait_state(session, HALTED, timeout=RACE_WAIT)
+        case.emit("release", 0)
+        case.emit("wait", 0x100)
+        allowed = [(model.ABORTED, model.ABORTED)]
+    elif at == "after":
+        case.emit("release", 0)
+        case.wait_state(session, HALTED, timeout=RACE_WAIT)
+        case.apbw(command, CMD_ABORT)
+        allowed = [(fault, fault)]
+    else:
+        case.emit("race", RACE_LEAD)
+        case.emit("releaseat", 0, RACE_AT)
+        case.emit("apbwat", RACE_AT + at, command, CMD_ABORT)
+        case.emit("racewait", 0, RACE_AT, RACE_WAIT)
+        allowed = [(model.ABORTED, model.ABORTED), (fault, fault)]
+
+    # one halt, job k with the halting code, the rest flushed
+    case.wait_state(session, HALTED, timeout=RACE_WAIT)
+    case.wait_completions(session, indices[-1] + 1, timeout=RACE_WAIT)
+    case.apbr(reg(session, "HEAD"), indices[-1] + 1)
+    case.apbr(reg(session, "CPL_COUNT"), indices[-1] + 1)
+    case.apbr(reg(session, "IRQ_PENDING"), 2, 2)
+    outcome(case, session, indices[0], *allowed)
+    expect_code_free(case, session, indices[0], lead)
+    for index, job in zip(indices[1:], jobs[1:]):
+        case.expect_killed(session, index, job, model.FLUSHED)
+    case.apbw(reg(session, "IRQ_PENDING"), 3)
+    case.apbw(command, CMD_RESUME)
+    case.wait_state(session, IDLE, timeout=RACE_WAIT)
+
+
+def case_abort_fault_same_job():
+    """Rule R8 on one job: ABORT and an error response of the oldest unfinished job, a
+    read in session 0 and a record write in session 1, with the ABORT's access phase
+    swept from 10 cycles before to 10 cycles after the response."""
+    case = Case("abort_fault_same_job", 61)
+    ref = race_frame(case)
+    for session in (0, 1):
+        case.add_session(session, ring_log2=7)
+    case.enable()
+    for session, kind in ((0, "read"), (1, "write")):
+        for at in ["before"] + list(ABORT_SWEEP) + ["after"]:
+            abort_fault_round(case, session, ref, kind, at)
+    return case
+
+
+def held_completion(case, session, ref, hold):
+    """Jobs k to k + 2 of one SB. Job k's completion write takes SLVERR, held by the
+    memory, and every record of job k + 1 is written while job k + 1 waits for it."""
+    jobs = [race_job(case, session, ref, 2 - 2 * n) for n in range(3)]
+    indices = [case.put_job(session, job) for job in jobs]
+    slot = case.cpl_addr(session, indices[0])
+    case.emit("injectw", slot, SLVERR)
+    case.emit("hold", hold, 2, slot, slot + 31, 0)
+    case.emit("watch", *case.record_area(jobs[1]))
+    case.ring(session)
+    case.emit("holdwait", hold, 1, RACE_WAIT)
+    case.emit("waitwatch", 1, RACE_WAIT)
+    case.emit("pollge", reg(session, "HEAD"), indices[-1] + 1, RACE_WAIT)
+    return jobs, indices
+
+
+def expect_completion_fault(case, session, jobs, indices, state=HALTED):
+    """Job k counted with its slot undefined, job k + 1 flushed with its record, and job
+    k + 2 flushed."""
+    case.wait_completions(session, indices[-1] + 1, timeout=RACE_WAIT)
+    case.wait_state(session, state, timeout=RACE_WAIT)
+    case.apbr(reg(session, "HEAD"), indices[-1] + 1)
+    case.apbr(reg(session, "CPL_COUNT"), indices[-1] + 1)
+    case.check_status(session, state, model.WRITE_ERROR)
+    for job in jobs:
+        job.cost = case.sessions[session].cost
+    model.run_job(case.memory, case.expect, jobs[1], indices[1])
+    case.expect.put(case.cpl_addr(session, indices[1]),
+                    model.completion_image(model.FLUSHED, 1, jobs[1].tag, indices[1]))
+    case.expect_killed(session, indices[2], jobs[2], model.FLUSHED)
+
+
+def resume_idle(case, session):
+    case.apbw(reg(session, "IRQ_PENDING"), 3)
+    case.apbw(reg(session, "CMD"), CMD_RESUME)
+    case.wait_state(session, IDLE, timeout=RACE_WAIT)
+
+
+def held_read(case, session, ref, hold, fail):
+    """One job of one SB with its first source row held, with or without SLVERR."""
+    job = race_job(case, session, ref, 1)
+    index = case.put_job(session, job)
+    if fail:
+        case.emit("inject", job.src_addr, SLVERR)
+    case.emit("hold", hold, 1, job.src_addr, job.src_addr + 63, 0)
+    case.ring(session)
+    case.emit("holdwait", hold, 1, RACE_WAIT)
+    return job, index
+
+
+def completion_race_round(case, ref, kind, at, primary, other=None):
+    """One completion write fault of the primary session with job k + 1 done, and the
+    racing event of the round at an offset from its response."""
+    if kind == "read_other":
+        other_job, other_index = held_read(case, other, ref, 1, True)
+        follower = race_job(case, other, ref, -1)
+        follower_index = case.put_job(other, follower)
+        case.ring(other)
+        case.emit("pollge", reg(other, "HEAD"), follower_index + 1, RACE_WAIT)
+    elif kind == "write_other":
+        other_jobs, other_indices = held_completion(case, other, ref, 1)
+    elif kind in ("abort_other", "reset_other"):
+        other_job, other_index = held_read(case, other, ref, 1, False)
+    jobs, indices = held_completion(case, primary, ref, 0)
+    case.emit("wait", 0x200)
+
+    case.emit("race", RACE_LEAD)
+    case.emit("releaseat", 0, RACE_AT)
+    command = {"abort_same": (primary, CMD_ABORT), "resume_same": (primary, CMD_RESUME),
+               "reset_same": (primary, CMD_RESET), "abort_other": (other, CMD_ABORT),
+               "reset_other": (other, CMD_RESET)}.get(kind)
+    if kind in ("read_other", "write_other"):
+        case.emit("releaseat", 1, RACE_AT + at)
+    if command is not None:
+        case.emit("apbwat", RACE_AT + at, reg(command[0], "CMD"), command[1])
+    case.emit("racewait", 0, RACE_AT, RACE_WAIT)
+    if kind in ("read_other", "write_other"):
+        case.emit("racewait", 1, RACE_AT + at, RACE_WAIT)
+
+    # primary session
+    if kind == "abort_same":
+        # ABORT and the fault both reach job k + 1 first, so either goes first
+        case.wait_completions(primary, indices[-1] + 1, timeout=RACE_WAIT)
+        case.wait_state(primary, HALTED, timeout=RACE_WAIT)
+        case.apbr(reg(primary, "CPL_COUNT"), indices[-1] + 1)
+        outcome(case, primary, indices[1], (model.ABORTED, model.ABORTED),
+                (model.WRITE_ERROR, model.FLUSHED))
+        for job in jobs:
+            job.cost = case.sessions[primary].cost
+        model.run_job(case.memory, case.expect, jobs[1], indices[1])
+        care = np.full(model.CPL_BYTES, 0xFF, dtype=np.uint8)
+        care[0] = 0
+        case.expect.put(case.cpl_addr(primary, indices[1]),
+                        model.completion_image(model.OK, 1, jobs[1].tag, indices[1]), care=care)
+        case.expect_killed(primary, indices[2], jobs[2], model.FLUSHED)
+        resume_idle(case, primary)
+    elif kind == "reset_same":
+        # job k + 1 may be flushed before the reset, never completed otherwise
+        case.wait_state(primary, IDLE, timeout=RACE_WAIT)
+        case.apbr(reg(primary, "HEAD"), 0)
+        case.apbr(reg(primary, "CPL_COUNT"), 0)
+        case.check_status(primary, IDLE, 0)
+        for job in jobs:
+            job.cost = case.sessions[primary].cost
+        model.run_job(case.memory, case.expect, jobs[1], indices[1])
+        case.expect.put(case.cpl_addr(primary, indices[1]),
+                        model.completion_image(model.FLUSHED, 1, jobs[1].tag, indices[1]),
+                        optional=True)
+        model.run_job(case.memory, case.expect, jobs[2], indices[2], optional=True)
+        care = np.full(model.CPL_BYTES, 0xFF, dtype=np.uint8)
+        care[4:8] = 0
+        case.expect.put(case.cpl_addr(primary, indices[2]),
+                        model.completion_image(model.FLUSHED, 0, jobs[2].tag, indices[2]),
+                        care=care, optional=True)
+    elif kind == "resume_same":
+        # RESUME before the fault is ignored, after it the session runs out to IDLE
+        case.wait_completions(primary, indices[-1] + 1, timeout=RACE_WAIT)
+        case.apbw(reg(primary, "CMD"), CMD_RESUME)
+        expect_completion_fault(case, primary, jobs, indices, state=IDLE)
+    else:
+        expect_completion_fault(case, primary, jobs, indices)
+        resume_idle(case, primary)
+
+    # other session
+    if kind == "read_other":
+        case.wait_state(other, HALTED, timeout=RACE_WAIT)
+        case.wait_completions(other, follower_index + 1, timeout=RACE_WAIT)
+        case.check_status(other, HALTED, model.READ_ERROR)
+        case.expect_code(other, other_index, other_job, model.READ_ERROR)
+        case.expect_killed(other, follower_index, follower, model.FLUSHED)
+        resume_idle(case, other)
+    elif kind == "write_other":
+        expect_completion_fault(case, other, other_jobs, other_indices)
+        resume_idle(case, other)
+    elif kind == "abort_other":
+        case.wait_state(other, HALTED, timeout=RACE_WAIT)
+        case.emit("release", 1)
+        case.wait_completions(other, other_index + 1, timeout=RACE_WAIT)
+        case.check_status(other, HALTED, model.ABORTED)
+        case.expect_killed(other, other_index, other_job, model.ABORTED)
+        resume_idle(case, other)
+    elif kind == "reset_other":
+        case.emit("wait", 0x100)
+        case.check_status(other, RESETTING, 0)
+        case.emit("release", 1)
+        case.wait_state(other, IDLE, timeout=RACE_WAIT)
+        case.apbr(reg(other, "HEAD"), 0)
+        case.apbr(reg(other, "CPL_COUNT"), 0)
+        case.expect_untouched(case.cpl_addr(other, other_index), model.CPL_BYTES)
+
+
+def case_completion_write_fault_race():
+    """A completion write takes SLVERR while the next job of its session is done and
+    waits for it. The response meets another session's read or completion write fault,
+    and ABORT, RESUME and RESET of the same session or of another one, at offsets from
+    its cycle."""
+    case = Case("completion_write_fault_race", 62)
+    ref = race_frame(case)
+    rounds = [("alone", 0)]
+    rounds += [("read_other", at) for at in (-2, -1, 0, 1, 2)]
+    rounds += [("write_other", at) for at in (-2, -1, 1, 2)]
+    rounds += [(kind, at) for kind in ("abort_same", "resume_same", "reset_same")
+               for at in COMMAND_SWEEP]
+    rounds += [(kind, at) for kind in ("abort_other", "reset_other") for at in (-1, 0, 1)]
+
+    # one session for each kind of round, resumed between rounds, except where a
+    # session reset would restart its ring
+    sessions = iter(range(32))
+    shared = {}
+    for kind, _ in rounds:
+        if kind not in shared:
+            shared[kind] = next(sessions)
+            if kind in ("read_other", "write_other", "abort_other", "reset_other"):
+                shared[kind] = (shared[kind], next(sessions))
+    plan = []
+    for kind, at in rounds:
+        primary = shared[kind]
+        other = None
+        if isinstance(primary, tuple):
+            primary, other = primary
+        if kind == "reset_same":
+            primary = next(sessions)
+        if kind == "reset_other":
+            other = next(sessions)
+        plan.append((kind, at, primary, other))
+    for session in sorted({s for _, _, p, o in plan for s in (p, o) if s is not None}):
+        case.add_session(session, ring_log2=6)
+    case.enable()
+    for kind, at, primary, other in plan:
+        completion_race_round(case, ref, kind, at, primary, other)
+    return case
+
+
 CASES = {"smoke": case_smoke, "perf_single_session": case_perf_single_session,
          "corners": case_corners, "fault": case_fault, "isolation": case_isolation,
          "fair_share_full_range": case_fair_share_full_range,
@@ -3138,7 +3438,9 @@ CASES = {"smoke": case_smoke, "perf_single_session": case_perf_single_session,
          "abort_during_block_copy": case_abort_during_block_copy,
          "reset_during_ab_copy": case_reset_during_ab_copy,
          "fault_before_copy_request": case_fault_before_copy_request,
-         "aborts_before_refill": case_aborts_before_refill}
+         "aborts_before_refill": case_aborts_before_refill,
+         "abort_fault_same_job": case_abort_fault_same_job,
+         "completion_write_fault_race": case_completion_write_fault_race}
 
 
 def main():
