@@ -238,13 +238,15 @@ TOP_SHORT  := smoke corners fault reset_with_memory_traffic reset_quiesce_traffi
               late_fault_killed_job late_fault_two_resumes open_quantum_kill \
               open_quantum_kill_busy reset_own_sb_in_interp abort_during_block_copy \
               reset_during_ab_copy fault_before_copy_request aborts_before_refill \
-              abort_fault_same_job completion_write_fault_race
+              abort_fault_same_job
 FAIRNESS   := fair_share_full_range fair_share_short_jobs fair_share_live_below_cap \
               live_start_slow_pipeline
 ISOLATION  := isolation abort_during_other_sb
-TOP_LONG   := perf_single_session $(FAIRNESS) $(ISOLATION)
+# races at exact cycles that take too long for the short list
+RACES      := completion_write_fault_race
+TOP_LONG   := perf_single_session $(FAIRNESS) $(ISOLATION) $(RACES)
 # cases whose every grant is checked against the scheduling rules
-SCHED_CHECK := $(TOP_SHORT) $(FAIRNESS)
+SCHED_CHECK := $(TOP_SHORT) $(FAIRNESS) $(RACES)
 TOP_CYCLES ?= 1500000
 TOP_SOURCE := $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/*/*.f dv/tb/*.sv dv/tb/*.f) dv/unit/sched/tb_mme_sched_ref.sv
 TOP_MODEL  := dv/tests/gen_cases.py $(wildcard dv/model/*.py)

@@ -1368,10 +1368,10 @@ does not require.
      - Rounds of three jobs of one SB. Job k's completion write takes SLVERR,
        held by the memory until every record of job k + 1 has been written.
        The response then meets, in turn: nothing, another session's read
-       error response at offsets −2 to 2, another session's completion write
-       error response at −2, −1, 1 and 2, and ABORT, RESUME and RESET of the
-       same session at −4 to 4 and ABORT and RESET of another session at −1
-       to 1.
+       error response at offsets −2 to 2, the completion write error
+       response of another session's single job at −2, −1, 1 and 2, and
+       ABORT, RESUME and RESET of the same session at −4 to 4 and ABORT and
+       RESET of another session at −1 to 1.
      - Section 7.5, the Completion row, and R7, R8, R10, R12 and R16: CPL_COUNT
        and HEAD at k + 3, WRITE_ERROR, job k + 1 FLUSHED with RECORDS 1 and its
        record exact, job k + 2 FLUSHED. With ABORT of the same session, job
@@ -1380,11 +1380,55 @@ does not require.
        k + 1 either FLUSHED or without a completion. The other session's own
        outcome in every round.
 
+Both cases were run once on the present design through ``make
+test-top-<case> JOBS=2 COVERAGE=0``, with seed 1 and the scheduling reference
+on, on a shared machine at a load average of about 30. The coverage build of
+the top-level simulator was stopped by the out-of-memory killer while it
+compiled, so neither case has run on it. The following table gives the
+results.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 14 50
+
+   * - Case
+     - Cycles
+     - Time
+     - Result
+   * - ``abort_fault_same_job``
+     - 192,016
+     - 108 s wall, 52 s CPU
+     - Fails. Read sweep: ABORTED with ABORTED at offsets −10 to 3, READ_ERROR
+       with READ_ERROR at 4 to 10. Write sweep: ABORTED with ABORTED at −10 to
+       0, WRITE_ERROR with WRITE_ERROR at 2 to 10, and at 1 ERROR ABORTED
+       with job k WRITE_ERROR and job k + 1 ABORTED instead of FLUSHED.
+   * - ``completion_write_fault_race``
+     - 515,683
+     - 253 s wall, 152 s CPU
+     - Fails. Job k + 1 completes with OK instead of FLUSHED, while ERROR
+       reads WRITE_ERROR and CPL_COUNT 3, with another session's read error 2
+       and 1 cycles before the completion write error, with RESUME of the same
+       session at 0, and with ABORT and with RESET of another session at 0.
+       Every other round passed.
+
+Both times include the model check, and the second also includes the case
+generation. ``abort_fault_same_job`` is one of the short cases.
+``completion_write_fault_race`` takes more than a minute of simulation, so it
+runs only through its own target and no aggregate target runs it.
+
 Two responses on the B channel cannot share a cycle, so the nearest that
 ``completion_write_fault_race`` places two completion write errors of
 different sessions is one cycle apart. A read and a write error response do
 meet in one cycle at offset 0. The slot of job k itself is not checked,
 because its content is undefined.
+
+The other session of the read and write error rounds is set up after the
+first, because a held read of one session stopped the SBs of another session
+behind it in the pipeline, and a job-end that waited for the held completion
+response of its own session stopped the completions of another session. Each
+stop lasted until the time-out of 262,144 cycles in an earlier form of the
+case. A held response is outside the read latency of the memory model, so
+neither stop breaks a bound of the specification.
 
 The completion order monitor of the memory model accepts, after a session
 reset, completions in the slots that follow the old ring position until the

@@ -3190,18 +3190,21 @@ def case_abort_fault_same_job():
     return case
 
 
-def held_completion(case, session, ref, hold):
+def held_completion(case, session, ref, hold, count=3):
     """Jobs k to k + 2 of one SB. Job k's completion write takes SLVERR, held by the
-    memory, and every record of job k + 1 is written while job k + 1 waits for it."""
-    jobs = [race_job(case, session, ref, 2 - 2 * n) for n in range(3)]
+    memory, and every record of job k + 1 is written while job k + 1 waits for it. With
+    a count of 1 only job k is rung."""
+    jobs = [race_job(case, session, ref, 2 - 2 * n) for n in range(count)]
     indices = [case.put_job(session, job) for job in jobs]
     slot = case.cpl_addr(session, indices[0])
     case.emit("injectw", slot, SLVERR)
     case.emit("hold", hold, 2, slot, slot + 31, 0)
-    case.emit("watch", *case.record_area(jobs[1]))
+    if count > 1:
+        case.emit("watch", *case.record_area(jobs[1]))
     case.ring(session)
     case.emit("holdwait", hold, 1, RACE_WAIT)
-    case.emit("waitwatch", 1, RACE_WAIT)
+    if count > 1:
+        case.emit("waitwatch", 1, RACE_WAIT)
     case.emit("pollge", reg(session, "HEAD"), indices[-1] + 1, RACE_WAIT)
     return jobs, indices
 
@@ -3242,18 +3245,21 @@ def held_read(case, session, ref, hold, fail):
 
 def completion_race_round(case, ref, kind, at, primary, other=None):
     """One completion write fault of the primary session with job k + 1 done, and the
-    racing event of the round at an offset from its response."""
+    racing event of the round at an offset from its response. The other session's held
+    read is set up last, because its SB holds up the SBs behind it in the pipeline, and
+    its held completion has no job behind it, because a job-end that waits for it holds
+    up the completions of every other session."""
+    if kind == "write_other":
+        other_jobs, other_indices = held_completion(case, other, ref, 1, count=1)
+    jobs, indices = held_completion(case, primary, ref, 0)
     if kind == "read_other":
         other_job, other_index = held_read(case, other, ref, 1, True)
         follower = race_job(case, other, ref, -1)
         follower_index = case.put_job(other, follower)
         case.ring(other)
         case.emit("pollge", reg(other, "HEAD"), follower_index + 1, RACE_WAIT)
-    elif kind == "write_other":
-        other_jobs, other_indices = held_completion(case, other, ref, 1)
     elif kind in ("abort_other", "reset_other"):
         other_job, other_index = held_read(case, other, ref, 1, False)
-    jobs, indices = held_completion(case, primary, ref, 0)
     case.emit("wait", 0x200)
 
     case.emit("race", RACE_LEAD)
@@ -3322,7 +3328,13 @@ def completion_race_round(case, ref, kind, at, primary, other=None):
         case.expect_killed(other, follower_index, follower, model.FLUSHED)
         resume_idle(case, other)
     elif kind == "write_other":
-        expect_completion_fault(case, other, other_jobs, other_indices)
+        case.wait_state(other, HALTED, timeout=RACE_WAIT)
+        case.wait_completions(other, other_indices[0] + 1, timeout=RACE_WAIT)
+        case.apbr(reg(other, "HEAD"), other_indices[0] + 1)
+        case.apbr(reg(other, "CPL_COUNT"), other_indices[0] + 1)
+        case.check_status(other, HALTED, model.WRITE_ERROR)
+        other_jobs[0].cost = case.sessions[other].cost
+        model.run_job(case.memory, case.expect, other_jobs[0], other_indices[0])
         resume_idle(case, other)
     elif kind == "abort_other":
         case.wait_state(other, HALTED, timeout=RACE_WAIT)
