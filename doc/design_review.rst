@@ -17,7 +17,8 @@ fixed architecture, and rows 16 to 19 from grant-by-grant checking of the
 scheduler and review of the fault path in later work, and rows 20 to 24
 from a later review of the kill state, the flush path and the checks of the
 testbench. Rows 25 and 26 come from the search quality target and the
-timing of the whole top. The fixes are part of ``interface.rst`` and
+timing of the whole top, and rows 27 and 28 from top-level cases that place
+a fault and a racing event at exact cycles. The fixes are part of ``interface.rst`` and
 ``architecture.rst``.
 
 The table below gives each failing case, its severity, the fix and the test
@@ -314,6 +315,33 @@ or run that covers it.
        hold covers the registered fault.
      - ``make test-desc`` (completion beside a kill), the desc proofs,
        ``make synth UNIT=desc`` and ``make synth``
+   * - 27
+     - A completion write of job k takes SLVERR while job k + 1 is ready to
+       complete. The kill that flushes job k + 1 reaches the result writer
+       late when the AXI port drains another session's fault first, a
+       command is given or the engine's fault register is busy, and job
+       k + 1 completes OK after the session has halted.
+     - High
+     - The result writer holds a job-end that no kill has reached while the
+       port or the engine's fault register may hold a fault of its session,
+       and releases it once the fault has left the register, with or
+       without a kill.
+     - ``make test-result`` (kill delayed after a completion write error),
+       the result writer proofs, ``make
+       test-top-completion_write_fault_race``
+   * - 28
+     - An ABORT and a record write fault of the same job meet in the
+       descriptor engine one cycle apart. The ABORT is taken first, then the
+       fault kills the job again, so job k completes WRITE_ERROR, job k + 1
+       ABORTED and ERROR reads ABORTED, against rule R8.
+     - Medium
+     - Commands are registered in the engine. A fault in the fault register
+       or taken into it in the command's arrival cycle meets the command,
+       and the order is settled at flops: the fault goes first unless its
+       job is younger than the ABORT's first job, and RESET always goes
+       first.
+     - ``make test-desc`` (ABORT meets a fault), the desc proofs, ``make
+       test-top-abort_fault_same_job``
 
 2 Review of the block center rule
 =================================

@@ -235,40 +235,41 @@ the requirements.
        arcs are not timed before placement. The unit netlists of the whole
        top's last run come from the RTL of this design.
    * - Layout (``make pnr``)
-     - Three builds have clean routed layouts: ``mme_sched``, ``mme_regs``
-       and ``mme_result``, each at 4 sessions (table in the README). The
-       ``mme_result`` layout was built before the block center rule widened
-       the region field of the partition results that the result writer
-       takes by one bit. The writer does not read that field, and its
-       synthesis gives the same cells and slack with the new field. The
-       layouts of ``mme_desc`` and ``mme_axi_port`` at 4 sessions have not
-       finished. The first run of ``mme_desc`` on this RTL was stopped by
-       the out-of-memory killer in detailed routing beside a test run, both
-       were stopped once more when the shell that held them was restarted,
-       and their next runs were stopped in detailed routing to give the
-       machine to the final CI run. ``mme_interp_line`` (one
-       of the 46 lines of ``mme_interp``) and ``mme_refcache_part`` (one of
-       the four partitions) were stopped before the end of their detailed
-       route in earlier runs and have not been run again, and
-       ``mme_refcache_part`` has since changed. Detailed routing took 4.5
-       to 8.3 GB even for builds of 9,000 to 22,000 cells, so at most two
-       layouts fit beside the test runs. ``mme_result`` at 32 sessions was
-       stopped twice for lack of memory in detailed routing (8.5 and 9.3 GB
-       of the router), so it is listed with its best figures (clock tree
+     - @@LAYOUT_DONE@@ The ``mme_result`` layout was built before the block
+       center rule widened the region field of the partition results (which
+       the writer does not read) and before the writer held a job-end for a
+       pending fault of its session (32 flops and 223 cells more in
+       synthesis), so it is not a layout of the present RTL.
+       @@LAYOUT_DESC@@
+       ``mme_refcache_part`` (one of the four partitions),
+       ``mme_frac_sad`` (one per lane), ``mme_intref_sad_row`` (one of the
+       four rows of the integer SAD array, a module of its own since this
+       design) and ``mme_source_bank`` (one of the eight banks of the source
+       store) each ended global routing and its timing repair with no setup
+       or hold violation left on estimated wires, and each was stopped in the
+       first pass of detailed routing, because six detailed routes of 4 to
+       5.5 GB each did not fit in memory beside the CI run. For
+       ``mme_refcache_part`` this is the second run stopped in detailed
+       routing. The source bank needed a 4 um RAM halo at 25% utilization,
+       because at the defaults the detailed placer found no site for the
+       output buffers between its RAMs and at a 10 um halo the macro placer
+       found no room for its cells. ``mme_coarse`` has no layout. Its SAD
+       array was split into 16 instances of a row module of 4,020 cells to
+       be laid out, but with the rows kept as modules the unit missed the
+       period by 227.3 ps in synthesis, because the row inputs come from
+       logic of the scan that synthesis neither buffered nor merged across
+       the boundary. A second build that flattened the rows into the scan
+       for the unit was stopped by the out-of-memory killer, so the split is
+       not in the RTL. Detailed routing took 4 to 5.5 GB per build, even for
+       a source bank of 676 cells and 12 RAMs. ``mme_result`` at 32 sessions
+       was stopped twice for lack of memory in detailed routing (8.5 and 9.3
+       GB of the router), so it is listed with its best figures (clock tree
        and global route met setup and hold, +242.5 ps setup on estimated
        wires) and laid out at 4 sessions. ``mme_sched`` and ``mme_desc`` at
        32 sessions need about 15 to 18 GB and three hours each and were not
-       run. ``mme_frac_sad`` (27,080 cells, one per lane) and
-       ``mme_intref_sad_tree`` (10,313 cells) were synthesized alone and not
-       laid out. ``mme_intref_sad_array`` and ``mme_coarse_scan`` (165,335
-       cells) hold their whole SAD arrays in one module, so neither unit has
-       a repeated module small enough to lay out until a row of the array or
-       a band of the scan becomes a module of its own. ``mme_source`` has no
-       session or slot parameter that shrinks its logic, and its largest
-       modules, ``mme_source_avg`` (56,668 cells) and ``mme_source_store``
-       (48,855 cells, 96 macros), were synthesized alone and not laid out.
-       Port budgets are given from one register's clock pin, and the flow's
-       hold repair covers the skew between that register and the others.
+       run. Port budgets are given from one register's clock pin, and the
+       flow's hold repair covers the skew between that register and the
+       others.
    * - CI wall time
      - ``.ci/run`` took 30 min 8 s on eight cores beside three fair-sharing
        runs, against the aim of about 20 minutes (lint 72 s, test 921 s,
@@ -391,22 +392,51 @@ the requirements.
        engine now selects between kills computed with and without a
        completion only at its registers, and an OpenSTA query of the whole
        top gave +528.9 ps for the path through both units.
-   * - Late completion write fault
-     - A completion write fault must reach the result writer as a kill
-       before the next job's completion of the session is issued, three
-       cycles after the write response, or that completion is written with
-       its own code instead of FLUSHED (``interface.rst`` section 7.5). It
-       is late when the AXI port's fault drain serves another session first,
-       when a command is given in that cycle or when the descriptor engine's
-       fault register holds another fault. No test covers these cases. The
-       result writer sees the completion's error response itself and could
-       hold the next completion on it.
-   * - ABORT and a fault of the same job
-     - A command takes the descriptor engine's kill of its cycle, and a
-       fault in the same cycle waits one cycle in the engine's register. An
-       ABORT and a fault of the same job therefore never meet in one cycle,
-       and the ABORT is taken first, while rule R8 of ``interface.rst``
-       gives the fault precedence on the same job. No test reaches the case.
+   * - Job-end held for a pending fault
+     - The result writer holds a job-end that no kill has reached while the
+       AXI port or the descriptor engine's fault register may hold a fault
+       of its session, so that a late completion write fault still flushes
+       the next job (``interface.rst`` section 7.5). Record, averaged-write
+       and read faults of the session hold it too. Tokens of other sessions
+       behind the held job-end in the token stage wait with it. The wait is
+       bounded by the port's drain and by commands and has not been
+       measured. No assertion across the two units checks that the engine's
+       register either acts on the fault or keeps its ready low.
+   * - Two faults of one session beside a command
+     - The descriptor engine orders a command against one fault of its
+       session, the one in its fault register or taken into it in the
+       command's arrival cycle (``architecture.rst`` section 8). A second
+       fault of the session that waits at the AXI port in that cycle is
+       taken after the command. Rule R8 therefore does not hold for it when
+       it belongs to a job older than the ABORT's first job and the register
+       holds a younger job's fault. No test reaches the case.
+   * - RESUME beside a fault of a running job
+     - Section 10.1 of ``interface.rst`` has no rule for a RESUME that meets
+       a fault of a job that was not killed (a job admitted before the halt
+       that is still running). The descriptor engine takes the fault first
+       and holds the RESUME one cycle.
+   * - Late completion fault of an idle session
+     - Found by reading the descriptor engine, not by a test: a session can
+       pass from RUNNING to IDLE before the engine takes a late completion
+       write fault of its last job, and the engine's test for IDLE does not
+       look at pending faults. The fault would then be dropped, and the
+       session would not halt with WRITE_ERROR as section 7.5 requires.
+   * - Faults of two jobs out of job order
+     - Found by reading, not by a test: the first kill of a session keeps
+       its code. When a record write fault of job k+1 is taken before a
+       completion write fault of job k, job k+1 completes with WRITE_ERROR
+       instead of FLUSHED, and a BAD_DESCRIPTOR job-end keeps its code in
+       the same way. Section 7.5 asks that faults raised close together take
+       effect in job order.
+   * - Stalls behind a held response
+     - Found while building ``completion_write_fault_race``: a read of one
+       session whose response the memory model held stopped another
+       session's SBs behind it in the pipeline, and a job-end waiting for
+       its own held completion response stopped another session's
+       completion writes, each until the case's time-out. A response held
+       past the read latency of the requirements is outside every bound of
+       the specification, so no rule is broken, but one session's slow
+       memory answers delay the others (``verification.rst`` section 5.10).
    * - Block-pass region code
      - Integer refinement derives the region code of a block-pass winner
        from per-block differences (1,440 flops), but a block pass can only

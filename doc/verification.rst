@@ -1393,39 +1393,40 @@ does not require.
        k + 1 either FLUSHED or without a completion. The other session's own
        outcome in every round.
 
-Both cases were run once on the present design through ``make
-test-top-<case> JOBS=2 COVERAGE=0``, with seed 1 and the scheduling reference
-on, on a shared machine at a load average of about 30. The coverage build of
-the top-level simulator was stopped by the out-of-memory killer while it
-compiled, so neither case has run on it. The following table gives the
-results.
+Both cases were first run through ``make test-top-<case> JOBS=2
+COVERAGE=0``, with seed 1 and the scheduling reference on, on the design
+before the descriptor engine ordered a command against a meeting fault and
+before the result writer held a job-end for a pending fault of its session.
+Both failed there. ``abort_fault_same_job`` gave, in the write sweep at
+offset 1, ERROR ABORTED with job k WRITE_ERROR and job k + 1 ABORTED instead
+of FLUSHED. ``completion_write_fault_race`` gave job k + 1 OK instead of
+FLUSHED, while ERROR read WRITE_ERROR, with another session's read error 2
+and 1 cycles before the completion write error, with RESUME of the same
+session at 0, and with ABORT and with RESET of another session at 0. Both
+pass on the present design, run the same way. The following table gives
+those runs.
 
 .. list-table::
    :header-rows: 1
    :widths: 24 12 14 50
 
    * - Case
-     - Cycles
+     - Simulated time
      - Time
      - Result
    * - ``abort_fault_same_job``
-     - 192,016
-     - 108 s wall, 52 s CPU
-     - Fails. Read sweep: ABORTED with ABORTED at offsets −10 to 3, READ_ERROR
-       with READ_ERROR at 4 to 10. Write sweep: ABORTED with ABORTED at −10 to
-       0, WRITE_ERROR with WRITE_ERROR at 2 to 10, and at 1 ERROR ABORTED
-       with job k WRITE_ERROR and job k + 1 ABORTED instead of FLUSHED.
+     - 384 us
+     - 67 s simulator wall, 48 s CPU
+     - Passes. Read sweep: ABORTED with ABORTED while the response is held
+       and at offsets −10 to 0, READ_ERROR with READ_ERROR at 1 to 10 and
+       after the halt. Write sweep: ABORTED with ABORTED while held and at
+       −10 to −1, WRITE_ERROR with WRITE_ERROR at 0 to 10 and after the halt.
    * - ``completion_write_fault_race``
-     - 515,683
-     - 253 s wall, 152 s CPU
-     - Fails. Job k + 1 completes with OK instead of FLUSHED, while ERROR
-       reads WRITE_ERROR and CPL_COUNT 3, with another session's read error 2
-       and 1 cycles before the completion write error, with RESUME of the same
-       session at 0, and with ABORT and with RESET of another session at 0.
-       Every other round passed.
+     - 1 ms
+     - 218 s simulator wall, 139 s CPU
+     - Passes in every round.
 
-Both times include the model check, and the second also includes the case
-generation. ``abort_fault_same_job`` is one of the short cases.
+``abort_fault_same_job`` is one of the short cases.
 ``completion_write_fault_race`` takes more than a minute of simulation, so it
 runs only through its own target and no aggregate target runs it.
 

@@ -103,7 +103,7 @@ make ci
 `make ci` runs `make lint` (the Verible format check, then Verilator -Wall and
 slang on every unit and on the top), `make test` (every unit testbench, the
 fractional search against the interpolator RTL, the model self-test and the
-52 short top-level cases, fixed seeds, random initial state, assertions on,
+53 short top-level cases, fixed seeds, random initial state, assertions on,
 every scheduler grant checked against a reference of the scheduling rules,
 each simulator built once with line and cover group coverage and the unit
 testbenches with toggle coverage too), `make elab` (Yosys elaboration of each
@@ -123,6 +123,7 @@ Single runs:
 | `make test-<unit>` | one unit testbench, for example `make test-interp` | part of `make ci` |
 | `make test-top-<case>` | one top-level case, for example `make test-top-smoke` | short cases in `make ci` |
 | `make mutants-ci` | the deliberate test bugs of dv/mutants/table.md | part of `make ci` |
+| `make test-top-completion_write_fault_race` | a completion write error placed at exact cycles beside faults and commands of its own and other sessions | by hand, about 4 minutes |
 | `make accept` | use case 1: 640×360 sequences, cycles per SB-reference | by hand, about 7 minutes |
 | `make fairness` | use case 2: eight weighted VoD sessions and one live session, four cases, every grant checked against the scheduling rules | by hand, about 16 minutes per case |
 | `make isolation` | use case 3: a rogue session beside healthy ones, and an abort swept over two SB periods | by hand, about 5 minutes |
@@ -169,21 +170,23 @@ measured, with the checks that are not finished.
 
 The following table gives the synthesis of each unit at the slow corner of
 ASAP7, against the 1,876 ps period of 533 MHz, before placement, with the
-wall time and peak memory of the run on a shared, loaded machine.
+wall time and peak memory of the run. All runs shared the machine with
+layouts and test builds at a load average of 30 to 60, so their times are
+long.
 
 | Unit | Worst setup slack, WC | Cells | Flops | Macros | Run time | Peak memory | Make target |
 |---|---|---|---|---|---|---|---|
-| mme_sched | +635.4 ps | 57,900 | 5,344 | 0 | 7 min 47 s | 0.53 GB | `make synth UNIT=sched` |
-| mme_desc | +152.9 ps | 51,582 | 5,467 | 8 | 9 min 24 s | 0.57 GB | `make synth UNIT=desc` |
-| mme_axi_port | +73.8 ps | 89,588 | 7,102 | 0 | about 10 min | not recorded | `make synth UNIT=axi_port` |
-| mme_result | +627.7 ps | 19,257 | 3,407 | 4 | 3 min 56 s | 0.40 GB | `make synth UNIT=result` |
-| mme_regs | +218.9 ps | 84,877 | 13,350 | 4 | 8 min 38 s | 0.65 GB | `make synth UNIT=regs` |
-| mme_refcache | +372.1 ps | 364,456 | 16,936 | 136 | 25 min 27 s | 1.91 GB | `make synth UNIT=refcache` |
-| mme_intref | +532.6 ps | 184,743 | 21,364 | 0 | 17 min 9 s | 1.27 GB | `make synth UNIT=intref` |
-| mme_coarse | +363.7 ps | 186,571 | 24,094 | 13 | 15 min 3 s | 1.09 GB | `make synth UNIT=coarse` |
-| mme_frac | +497.9 ps | 163,694 | 30,509 | 4 | 11 min 42 s | 0.96 GB | `make synth UNIT=frac` |
-| mme_source | +505.3 ps | 147,569 | 17,131 | 99 | 7 min 47 s | 1.04 GB | `make synth UNIT=source` |
-| mme_interp | +488.3 ps | 719,922 | 31,576 | 0 | 88 min 41 s | 3.28 GB | `make synth UNIT=interp` |
+| mme_sched | +635.4 ps | 57,900 | 5,344 | 0 | 20 min 53 s | 0.51 GB | `make synth UNIT=sched` |
+| mme_desc | +141.2 ps | 51,859 | 5,478 | 8 | not recorded | not recorded | `make synth UNIT=desc` |
+| mme_axi_port | +73.8 ps | 89,588 | 7,102 | 0 | 23 min 3 s | 0.73 GB | `make synth UNIT=axi_port` |
+| mme_result | +637.4 ps | 19,480 | 3,439 | 4 | about 25 min | not recorded | `make synth UNIT=result` |
+| mme_regs | +218.9 ps | 84,877 | 13,350 | 4 | 52 min 48 s | 0.73 GB | `make synth UNIT=regs` |
+| mme_refcache | +372.1 ps | 364,456 | 16,936 | 136 | 96 min 49 s | 1.80 GB | `make synth UNIT=refcache` |
+| mme_intref | +578.9 ps | 188,384 | 21,364 | 0 | 81 min 10 s | not recorded | `make synth UNIT=intref` |
+| mme_coarse | +363.7 ps | 186,571 | 24,094 | 13 | 78 min 30 s | 1.01 GB | `make synth UNIT=coarse` |
+| mme_frac | +497.9 ps | 163,694 | 30,509 | 4 | 56 min 37 s | 0.87 GB | `make synth UNIT=frac` |
+| mme_source | +505.3 ps | 147,569 | 17,131 | 99 | 27 min 29 s | 0.99 GB | `make synth UNIT=source` |
+| mme_interp | @@INTERP_ROW@@ | `make synth UNIT=interp` |
 
 Every unit meets the period. The figures are taken without the flow's
 buffering, so every write enable, address and data of a register-file macro
@@ -216,7 +219,8 @@ been built again.
 | mme_interp_line of mme_interp (46 per unit) | +492.9 ps | 15,294 | 576 | 0 | `make synth UNIT=interp MODULE=interp_line` |
 | mme_frac_sad of mme_frac (one per lane) | +707.8 ps | 27,080 | 5,324 | 0 | `make synth UNIT=frac MODULE=frac_sad` |
 | mme_frac_select of mme_frac (one per lane), before the block rule | +624.9 ps | 2,731 | 683 | 0 | `make synth UNIT=frac MODULE=frac_select` |
-| mme_intref_sad_array of mme_intref, before the block rule | +514.0 ps | 73,514 | 3,652 | 0 | `make synth UNIT=intref MODULE=intref_sad_array` |
+| mme_intref_sad_array of mme_intref | +641.7 ps | 75,143 | 3,968 | 0 | `make synth UNIT=intref MODULE=intref_sad_array` |
+| mme_intref_sad_row of mme_intref (4 in the array) | +549.5 ps | 18,441 | 832 | 0 | `make synth UNIT=intref MODULE=intref_sad_row` |
 | mme_intref_sad_tree of mme_intref | +545.8 ps | 10,313 | 1,404 | 0 | `make synth UNIT=intref MODULE=intref_sad_tree` |
 | mme_coarse_scan of mme_coarse | +364.6 ps | 165,335 | 20,860 | 0 | `make synth UNIT=coarse MODULE=coarse_scan` |
 | mme_refcache_part of mme_refcache (4 per unit), before the block rule | +516.1 ps | 15,852 | 865 | 16 | `make synth UNIT=refcache MODULE=refcache_part` |
@@ -238,10 +242,14 @@ each corner. `SESSIONS=4` builds a unit with 4 sessions instead of 32.
 The mme_sched layout took 2 h 5 min with a 3.7 GB peak. The mme_regs and
 mme_result layouts were resumed from their global route, and their detailed
 route took 1 h 46 min at 7.6 GB and 1 h 32 min at 8.3 GB. The mme_result
-layout was built before the block center rule widened the region field of
-the partition results by one bit, which the result writer does not read.
-The other units have no finished layout yet, and doc/known_issues.rst says
-what was laid out and what was not.
+layout was built before the result writer held a job-end for a pending fault
+of its session and before the block center rule widened the region field of
+the partition results, so it is not a layout of the present RTL.
+@@LAYOUT_NEW@@ The layouts of mme_refcache_part, mme_frac_sad,
+mme_intref_sad_row and mme_source_bank ended global routing with no setup or
+hold violation on estimated wires and were stopped in detailed routing for
+lack of memory, and mme_coarse has no layout. doc/known_issues.rst gives
+what was laid out, at which size, and what was not.
 
 `make gl-reset` runs dv/gl/tb_gl_reset.sv in Icarus on each unit's netlist
 from X and checks that every valid, ready, done and interrupt output and
