@@ -1219,106 +1219,140 @@ unknown input can leave an output unknown where the cell itself would not
 stricter for it.
 
 The following table gives the result of each unit with the time its netlist
-was written. Build memory is the sum over every process of the build,
-sampled each second, on a machine shared with two layouts, and the build
-time includes Verilator, the C++ compiler and the ``smoke`` run.
+was written. Memory is the peak of the sum over every process of a run,
+sampled every two seconds, on a machine shared with several layouts and
+syntheses. The ``gl-top`` time includes Verilator, the C++ compiler and the
+``smoke`` run, and the ``gl-reset`` time includes the Icarus compiler.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 16 12 12 12 12 22
+   :widths: 10 14 8 9 10 8 9 9 23
 
    * - Unit
      - Netlist written (UTC)
      - ``gl-top``
-     - Build memory
-     - Build and run
+     - Memory
+     - Time
      - ``gl-reset``
+     - Memory
+     - Time
      - Make targets
    * - ``axi_port``
-     - 2026-12-21 10:34
+     - 2026-12-21 15:09
      - pass
-     - 1.99 GB
-     - 5 min 35 s
+     - 2.39 GB
+     - 12 min 0 s
      - pass
+     - 0.94 GB
+     - 58 s
      - ``make gl-top-axi_port``, ``make gl-reset-axi_port``
    * - ``coarse``
-     - 2026-12-21 06:41
+     - 2026-12-21 16:02
+     - not run
+     -
+     -
      - pass
-     - 2.72 GB
-     - 8 min 52 s
-     - pass
+     - 2.53 GB
+     - 2 min 9 s
      - ``make gl-top-coarse``, ``make gl-reset-coarse``
    * - ``desc``
-     - 2026-12-21 07:07
-     - not run
-     -
-     -
+     - 2026-12-21 15:06
      - pass
+     - 2.14 GB
+     - 12 min 2 s
+     - pass
+     - 0.67 GB
+     - 41 s
      - ``make gl-top-desc``, ``make gl-reset-desc``
    * - ``frac``
-     - 2026-12-21 06:52
+     - 2026-12-21 15:27
+     - not run
+     -
+     -
      - pass
-     - 2.52 GB
-     - 4 min 2 s
-     - pass
+     - 1.70 GB
+     - 1 min 28 s
      - ``make gl-top-frac``, ``make gl-reset-frac``
    * - ``interp``
-     - 2026-12-21 06:10
-     - stopped
-     - over 5.53 GB
+     - none
+     - not run
      -
-     - stopped
+     -
+     - not run
+     -
+     -
      - ``make gl-top-interp``, ``make gl-reset-interp``
    * - ``intref``
-     - 2026-12-21 06:25
+     - 2026-12-21 16:14
+     - not run
+     -
+     -
      - pass
-     - 2.59 GB
-     - 5 min 36 s
-     - pass
+     - 2.01 GB
+     - 1 min 13 s
      - ``make gl-top-intref``, ``make gl-reset-intref``
    * - ``refcache``
-     - 2026-12-21 05:42
+     - 2026-12-21 16:27
+     - not run
+     -
+     -
      - pass
-     - 3.28 GB
-     - 14 min 47 s
-     - pass
+     - 3.81 GB
+     - 2 min 37 s
      - ``make gl-top-refcache``, ``make gl-reset-refcache``
    * - ``regs``
-     - 2026-12-21 05:12
-     - not run
-     -
-     -
+     - 2026-12-21 15:17
      - pass
+     - 2.09 GB
+     - 13 min 38 s
+     - pass
+     - 1.20 GB
+     - 1 min 48 s
      - ``make gl-top-regs``, ``make gl-reset-regs``
    * - ``result``
-     - 2026-12-21 05:01
+     - 2026-12-21 14:58
      - pass
-     - 1.72 GB
-     - 3 min 22 s
+     - 1.96 GB
+     - 19 min 38 s
      - pass
+     - 0.26 GB
+     - 34 s
      - ``make gl-top-result``, ``make gl-reset-result``
    * - ``sched``
-     - 2026-12-21 04:58
-     - not run
-     -
-     -
+     - 2026-12-21 15:09
      - pass
+     - 2.37 GB
+     - 13 min 41 s
+     - pass
+     - 0.77 GB
+     - 12 min 46 s
      - ``make gl-top-sched``, ``make gl-reset-sched``
    * - ``source``
-     - 2026-12-21 07:01
+     - 2026-12-21 15:18
+     - stopped
+     - 2.79 GB
+     -
      - pass
-     - 2.59 GB
-     - 9 min 44 s
-     - pass
+     - 1.86 GB
+     - 1 min 57 s
      - ``make gl-top-source``, ``make gl-reset-source``
 
-The build with the netlist of ``mme_interp`` and the Icarus build of its
-reset check were stopped because less than 3 GB of the machine's memory was
-left, not by a failure of their own, so ``make gl`` as a whole has not
-passed. The ``mme_interp`` build had reached 5.53 GB in Verilator after
-14 minutes, and its reset check 5.11 GB in the Icarus compiler with the
-function model. The ``gl-top`` runs of ``mme_desc``, ``mme_regs`` and
-``mme_sched`` passed with an earlier model that flattened each cell through
-Yosys and have not been run with this one. The netlists of the datapath
-units must be made again with ``make synth UNIT=<unit>`` whenever their RTL
-changes, and ``make gl`` takes whatever netlist is on hand.
+A run that the out-of-memory killer stopped gives no result and was started
+again when memory was free. The first ``gl-top`` build of ``mme_sched`` was
+stopped that way in Verilator and passed when it was run again. The
+``gl-top`` build of ``mme_regs`` was stopped in the C++ compiler and resumed,
+so its time is the sum of both parts and its memory the larger peak. The
+``gl-reset`` figures of ``mme_regs`` and ``mme_sched`` are the largest
+single process as ``/usr/bin/time`` reports it. The reset check of
+``mme_sched`` took 12 minutes because the machine had a load average of
+about 60 at the time.
+
+The ``gl-top`` run of ``mme_source`` was stopped by the out-of-memory
+killer in its ``smoke`` simulation, 44 minutes after it started and before
+the case printed a result, and has not been repeated. The ``gl-top`` builds of ``mme_coarse``, ``mme_frac``,
+``mme_intref`` and ``mme_refcache`` have not been run on these netlists,
+because the machine was short of memory while these runs were made. The
+synthesis of ``mme_interp`` had not finished, so neither check was run on
+it, and ``make gl`` as a whole has not been run. The netlists of the
+datapath units must be made again with ``make synth UNIT=<unit>`` whenever
+their RTL changes, and ``make gl`` takes whatever netlist is on hand.
