@@ -19,8 +19,9 @@ The test runner reads lines of the form ``known-failing: test-<name>`` in
 this file and reports such a test as a known failure instead of failing the
 run, and ``make formal`` reads ``known-failing: formal-<task>`` the same
 way. No such line is present: every test in ``make test`` and every task of
-``make formal`` passes. ``make gl`` does not pass as a whole, and most units
-have no routed layout (section 3.2).
+``make formal`` passes. ``make gl`` does not pass as a whole, most units
+have no routed layout, and the whole ``mme_top`` was not timed again on the
+netlists of the present RTL (section 3.2).
 
 2 Checks and measured figures
 =============================
@@ -39,7 +40,7 @@ The following table lists what ``make ci`` runs.
        ``lint/waivers.vlt``
    * - ``make test``
      - Every unit testbench, the fractional search against the interpolator
-       RTL, the reference model self-test, and the 52 short top-level cases,
+       RTL, the reference model self-test, and the 53 short top-level cases,
        side by side, with the top-level simulator built beside the unit
        tests. Each simulator is built once with line and cover group
        coverage, the unit testbenches with toggle coverage too, and every
@@ -222,9 +223,11 @@ the requirements.
      - Every unit is timed before placement and without the flow's
        buffering, which the timing script does not run because it did not
        finish on units with wide ports, and only at the slow corner.
-       ``mme_interp`` takes about 89 minutes of single-threaded synthesis on
-       a loaded machine, because each of its 368 filter instances is mapped
-       on its own. The whole ``mme_top`` is timed bottom-up: each unit is
+       ``mme_interp`` took about 89 minutes of single-threaded synthesis on
+       a loaded machine in an earlier build, because each of its 368 filter
+       instances is mapped on its own, and its run in this build was stopped
+       after four hours at 331 of them, on a machine at a load average of 25
+       to 60. The whole ``mme_top`` is timed bottom-up: each unit is
        synthesized alone, the top's own logic with the units as black
        boxes, and OpenSTA links an interface netlist of each unit (every
        cell on a path from an input or to an output) under the top. Paths
@@ -232,15 +235,31 @@ the requirements.
        every full netlist would take about 9 to 10 GB, and on a link of
        three units the interface netlists gave the same worst paths between
        units as the full ones. Reset paths through the asynchronous clear
-       arcs are not timed before placement. The unit netlists of the whole
-       top's last run come from the RTL of this design.
+       arcs are not timed before placement. The whole top's last run took the
+       unit netlists before the descriptor engine registered its commands,
+       the result writer held a job-end for a pending fault and the integer
+       SAD array gained its row module, and it has not been run on the
+       present netlists, because the ``mme_interp`` synthesis did not
+       finish.
    * - Layout (``make pnr``)
-     - @@LAYOUT_DONE@@ The ``mme_result`` layout was built before the block
+     - Three builds have clean routed layouts: ``mme_sched``, ``mme_regs``
+       and ``mme_result``, each at 4 sessions (table in the README). The
+       ``mme_result`` layout was built before the block
        center rule widened the region field of the partition results (which
        the writer does not read) and before the writer held a job-end for a
        pending fault of its session (32 flops and 223 cells more in
        synthesis), so it is not a layout of the present RTL.
-       @@LAYOUT_DESC@@
+       ``mme_desc`` and ``mme_axi_port`` at 4 sessions ended global routing
+       and its timing repair with no setup or hold violation on estimated
+       wires and were stopped in detailed routing, when every layout was
+       stopped to give the machine to the CI run. An earlier run of
+       ``mme_desc`` on the RTL before its command register reached the first
+       pass of detailed routing (709 violations at half of that pass) and
+       was stopped for memory. ``mme_interp_line`` (one of the 46 lines of
+       ``mme_interp``) left 4,105 violations after the first pass of
+       detailed routing, which took about 90 minutes on the loaded machine,
+       and was stopped in the second, so it is listed with those figures
+       after its second run.
        ``mme_refcache_part`` (one of the four partitions),
        ``mme_frac_sad`` (one per lane), ``mme_intref_sad_row`` (one of the
        four rows of the integer SAD array, a module of its own since this
@@ -272,39 +291,30 @@ the requirements.
        others.
    * - CI wall time
      - ``.ci/run`` took 30 min 8 s on eight cores beside three fair-sharing
-       runs, against the aim of about 20 minutes (lint 72 s, test 921 s,
-       elab 183 s, coverage-report 19 s, mutants-ci 455 s, formal-ci 157 s).
-       Its peak memory was not recorded. The run on two cores took 43 min 48
-       s before the thirteen short cases of this design were added, which
-       take about three minutes of simulator CPU, and has not been measured
-       since. The eight-core run alone has not been measured. The run on
-       this design, on eight cores beside two layouts and three fair-sharing
-       runs for its first hour, took lint 98 s, test 4,420 s, elab 232 s and
-       coverage-report 24 s, and its mutant and proof stages had not ended
-       when this was written.
+       runs in an earlier build, against the aim of about 20 minutes, and
+       the landing run of the last build took 46 min 1 s. The run on two
+       cores took 43 min 48 s before the short cases of the last two builds
+       were added and has not been measured since. The run on the present
+       RTL, started with ``JOBS=4`` beside layouts, syntheses and gate-level
+       builds at a load average of 25 to 60, passed lint in 136 s and passed
+       six unit tests in its first 85 minutes, and had not ended when this
+       was written, so its later stages have no result here.
    * - Gate-level simulation (``make gl``)
-     - ``make gl-reset`` runs ``dv/gl/tb_gl_reset.sv`` in Icarus on each
-       unit's netlist from X, and passed for every unit but ``mme_interp``,
-       whose Icarus build was stopped at 5.11 GB when the machine ran short
-       of memory. ``make gl-top`` runs the smoke case with one unit's
-       netlist, written by ``dv/gl/gl_model.py`` as the Liberty functions of
-       its cells, in place of its RTL. It passed for ``mme_axi_port``,
-       ``mme_coarse``, ``mme_frac``, ``mme_intref``, ``mme_refcache``,
-       ``mme_result`` and ``mme_source``. The ``mme_interp`` build was
-       stopped at 5.53 GB in Verilator for the same reason, and ``mme_desc``,
-       ``mme_regs`` and ``mme_sched`` passed only with the earlier model, in
-       which each cell was an instance of the platform's cell model. These
-       runs took the netlists of the units before the block center rule and
-       the descriptor engine change of this design, so the netlists of
-       ``mme_coarse``, ``mme_refcache``, ``mme_intref``, ``mme_frac``,
-       ``mme_desc`` and ``mme_result`` have to be run again in ``gl-top``.
-       ``gl-reset`` passed again on the new netlists of ``mme_result``,
-       ``mme_desc``, ``mme_coarse``, ``mme_frac`` and ``mme_intref``, and
-       its run on the new ``mme_refcache`` netlist was stopped before its
-       end and has not been repeated. ``make gl`` as a whole does not pass. The function
-       model is two-state in Verilator, so ``gl-top`` checks the function of
-       a netlist and not its unknown values. Routed netlists have not been
-       simulated.
+     - On the present RTL, ``make gl-reset`` passes for every unit but
+       ``mme_interp``, which has no netlist of this build, and ``make
+       gl-top`` passes for ``mme_axi_port``, ``mme_desc``, ``mme_regs``,
+       ``mme_result`` and ``mme_sched``. The ``gl-top`` runs of
+       ``mme_source`` and ``mme_intref`` were stopped, the first by the
+       out-of-memory killer and the second when the machine was given to the
+       CI run, and those of ``mme_coarse``, ``mme_frac`` and
+       ``mme_refcache`` were not run (``verification.rst`` section 5.9).
+       ``make gl`` as a whole does not pass. The smoke case runs one session,
+       one job and four grants, so a pass is a spot check of a netlist's
+       function. The function model is two-state in Verilator, so
+       ``gl-top`` checks the function of a netlist and not its unknown
+       values. ``gl-reset`` ignores the specify timing of the flop models
+       and holds every input at zero for 32 cycles. Routed netlists have not
+       been simulated.
    * - Elaboration of the whole flattened design
      - Lowering the whole flattened design for the check passed 5 GB, so
        each unit is checked flattened on its own, and loops that cross a

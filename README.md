@@ -166,7 +166,7 @@ measured, with the checks that are not finished.
 | Mutants | all killed but two waived and the equivalent | 30 of 33 killed, rows 4 and 12 waived, row 10 equivalent | `make mutants-ci` |
 | Search quality in the model, the quadrant rule that the block rule replaced | within 4% | 6.04%, 6.35%, 3.71%, 8.43% testsrc2; 0.28%, 0.69%, 0.93%, 0.54% mandelbrot | `make quality-rules` |
 | Proofs at four sessions | all proved | every task passes | `make formal` |
-| `.ci/run` wall time | 20 min on 8 cores, 60 min on 2 | 30 min 8 s on eight cores beside three fair-sharing runs (lint 72 s, test 921 s, elab 183 s, coverage-report 19 s, mutants-ci 455 s, formal-ci 157 s); two cores not measured with the cases of this design (43 min 48 s before them) | `.ci/run` |
+| `.ci/run` wall time | 20 min on 8 cores, 60 min on 2 | earlier builds: 30 min 8 s on eight cores beside three fair-sharing runs, 46 min 1 s in the landing run of the last build; not measured on this design, whose local run beside layouts had not ended (doc/known_issues.rst); two cores not measured with the cases of this design (43 min 48 s before them) | `.ci/run` |
 
 The following table gives the synthesis of each unit at the slow corner of
 ASAP7, against the 1,876 ps period of 533 MHz, before placement, with the
@@ -186,9 +186,12 @@ long.
 | mme_coarse | +363.7 ps | 186,571 | 24,094 | 13 | 78 min 30 s | 1.01 GB | `make synth UNIT=coarse` |
 | mme_frac | +497.9 ps | 163,694 | 30,509 | 4 | 56 min 37 s | 0.87 GB | `make synth UNIT=frac` |
 | mme_source | +505.3 ps | 147,569 | 17,131 | 99 | 27 min 29 s | 0.99 GB | `make synth UNIT=source` |
-| mme_interp | @@INTERP_ROW@@ | `make synth UNIT=interp` |
+| mme_interp | +488.3 ps | 719,922 | 31,576 | 0 | 88 min 41 s | 3.28 GB | `make synth UNIT=interp` |
 
-Every unit meets the period. The figures are taken without the flow's
+The mme_interp row comes from an earlier run on the same interpolator RTL.
+Its run in this build was stopped after four hours, at 331 of its 368
+filter instances, when the machine was given to the CI run. Every unit
+meets the period. The figures are taken without the flow's
 buffering, so every write enable, address and data of a register-file macro
 comes straight from a register of the unit.
 
@@ -203,8 +206,12 @@ run. The following table gives the result.
 |---|---|---|---|---|---|---|---|---|
 | mme_top | +204.1 ps | +218.8 ps | 2,070,165 | 176,282 | 268 | 3 min 21 s | 2.26 GB | `make synth` |
 
-The worst path of the top lies inside mme_desc, and the worst path between
-units runs from the descriptor fetch's session register through mme_axi_port
+The mme_top figures come from the unit netlists before the descriptor
+engine registered its commands, the result writer held a job-end for a
+pending fault and the integer SAD array gained its row module. They were not
+measured again, because the mme_interp synthesis of this build did not
+finish. The worst path of the top then lay inside mme_desc, and the worst path between
+units ran from the descriptor fetch's session register through mme_axi_port
 into the window state of mme_coarse. None of the 77,461 load pins between
 units is below zero.
 
@@ -245,7 +252,10 @@ route took 1 h 46 min at 7.6 GB and 1 h 32 min at 8.3 GB. The mme_result
 layout was built before the result writer held a job-end for a pending fault
 of its session and before the block center rule widened the region field of
 the partition results, so it is not a layout of the present RTL.
-@@LAYOUT_NEW@@ The layouts of mme_refcache_part, mme_frac_sad,
+The mme_desc and mme_axi_port layouts at 4 sessions ended global routing
+with no setup or hold violation on estimated wires and were stopped in
+detailed routing, and mme_interp_line was stopped in its second pass of
+detailed routing with 4,105 violations left after the first. The layouts of mme_refcache_part, mme_frac_sad,
 mme_intref_sad_row and mme_source_bank ended global routing with no setup or
 hold violation on estimated wires and were stopped in detailed routing for
 lack of memory, and mme_coarse has no layout. doc/known_issues.rst gives
@@ -253,13 +263,14 @@ what was laid out, at which size, and what was not.
 
 `make gl-reset` runs dv/gl/tb_gl_reset.sv in Icarus on each unit's netlist
 from X and checks that every valid, ready, done and interrupt output and
-every AXI and APB handshake output is known after reset. It passed for ten
-units, and the run of mme_interp was stopped for lack of memory. `make
-gl-top` runs the smoke case with one unit's netlist, written by
-dv/gl/gl_model.py as the Liberty functions of its cells, in place of its
-RTL. It passed for mme_axi_port, mme_coarse, mme_frac, mme_intref,
-mme_refcache, mme_result and mme_source. mme_sched and mme_axi_port netlists
-sit behind port adapters in dv/gl, because synthesis flattens their
-unpacked array ports. These runs took netlists from before the changes of
-this design to six units, and `make gl` as a whole does not pass yet
-(doc/known_issues.rst, doc/verification.rst section 5.9).
+every AXI and APB handshake output is known after reset. `make gl-top` runs
+the smoke case with one unit's netlist, written by dv/gl/gl_model.py as the
+Liberty functions of its cells, in place of its RTL. mme_sched and
+mme_axi_port netlists sit behind port adapters in dv/gl, because synthesis
+flattens their unpacked array ports. On the present RTL, gl-reset passes for
+every unit but mme_interp, which has no netlist of this build, and gl-top
+passes for mme_axi_port, mme_desc, mme_regs, mme_result and mme_sched. The
+gl-top runs of mme_source and mme_intref were stopped for lack of memory,
+those of mme_coarse, mme_frac and mme_refcache were not run, and `make gl` as
+a whole does not pass (doc/verification.rst section 5.9,
+doc/known_issues.rst).
