@@ -203,7 +203,7 @@ the requirements.
        tasks run in ``make ci``.
    * - Coverage (``make coverage-report``)
      - Lines 98.7%, branches 99.2% and cover bins 551 of 551, toggles
-       89.2% of the unit testbenches. The top-level simulator is built
+       88.7% of the unit testbenches. The top-level simulator is built
        without toggle coverage, because it made the top-level cases about 20
        times slower. ``mme_interp_pkg.sv`` is excluded, because its
        functions run only at elaboration to build a constant select table,
@@ -295,10 +295,12 @@ the requirements.
        the landing run of the last build took 46 min 1 s. The run on two
        cores took 43 min 48 s before the short cases of the last two builds
        were added and has not been measured since. The run on the present
-       RTL, started with ``JOBS=4`` beside layouts, syntheses and gate-level
-       builds at a load average of 25 to 60, passed lint in 136 s and passed
-       six unit tests in its first 85 minutes, and had not ended when this
-       was written, so its later stages have no result here.
+       RTL, on a clean clone with an empty HOME and ``JOBS=4``, beside
+       layouts, syntheses and gate-level builds at a load average of 25 to
+       60 for its first 90 minutes, took lint 136 s, test 5,894 s (67
+       passed, 0 failed), elab 183 s, coverage-report 20 s and mutants-ci
+       860 s (30 of 33 killed), and formal-ci 238 s (14 tasks
+       pass), 2 h 2 min in all, and passed.
    * - Gate-level simulation (``make gl``)
      - On the present RTL, ``make gl-reset`` passes for every unit but
        ``mme_interp``, which has no netlist of this build, and ``make

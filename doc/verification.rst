@@ -453,16 +453,11 @@ have no bin for them. The following table gives the reason for each.
 5 Results
 =========
 
-The figures below were measured by ``make coverage-report`` on the design
-of this landing, after every run of ``make test`` was made through its own
-target with coverage on. The top-level simulator was built once with
-``make top-build JOBS=2``, each unit testbench, ``test-frac_interp`` and the
-model self-test ran one at a time, and the 42 short top-level cases ran
-through ``make test-top-<case>``, two at a time. ``make test`` as a whole
-was not run. All 56 runs passed (12 unit testbenches, the fractional search
-against the interpolator RTL, the model self-test and 42 short top-level
-cases), and every simulation wrote its data file. The following table gives
-the figures over ``rtl/``.
+The figures below were measured by ``make coverage-report`` in a ``.ci/run``
+of the present RTL on a clean clone, after its ``make test`` (run with
+``JOBS=4``) passed all 67 runs: 12 unit testbenches, the fractional search
+against the interpolator RTL, the model self-test and the 53 short
+top-level cases. The following table gives the figures over ``rtl/``.
 
 .. list-table::
    :header-rows: 1
@@ -474,20 +469,20 @@ the figures over ``rtl/``.
      - Figure
    * - Source lines
      - 90%
-     - 4,671 of 4,731
+     - 4,712 of 4,772
      - 98.7%
    * - Branches
      - 90%
-     - 1,404 of 1,416
+     - 1,408 of 1,420
      - 99.2%
    * - Line blocks
      - none
-     - 979 of 1,005
+     - 990 of 1,016
      - 97.4%
    * - Toggles, unit testbenches
      - none
-     - 131,710 of 147,636
-     - 89.2%
+     - 125,887 of 141,862
+     - 88.7%
    * - Cover group bins
      - every bin
      - 551 of 551

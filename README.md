@@ -166,7 +166,7 @@ measured, with the checks that are not finished.
 | Mutants | all killed but two waived and the equivalent | 30 of 33 killed, rows 4 and 12 waived, row 10 equivalent | `make mutants-ci` |
 | Search quality in the model, the quadrant rule that the block rule replaced | within 4% | 6.04%, 6.35%, 3.71%, 8.43% testsrc2; 0.28%, 0.69%, 0.93%, 0.54% mandelbrot | `make quality-rules` |
 | Proofs at four sessions | all proved | every task passes | `make formal` |
-| `.ci/run` wall time | 20 min on 8 cores, 60 min on 2 | earlier builds: 30 min 8 s on eight cores beside three fair-sharing runs, 46 min 1 s in the landing run of the last build; not measured on this design, whose local run beside layouts had not ended (doc/known_issues.rst); two cores not measured with the cases of this design (43 min 48 s before them) | `.ci/run` |
+| `.ci/run` wall time | 20 min on 8 cores, 60 min on 2 | earlier builds: 30 min 8 s on eight cores beside three fair-sharing runs, 46 min 1 s in the landing run of the last build; this design with JOBS=4 beside layouts and syntheses: passed in 2 h 2 min (lint 136 s, test 5,894 s, elab 183 s, coverage-report 20 s, mutants-ci 860 s, formal-ci 238 s); two cores not measured with the cases of this design (43 min 48 s before them) | `.ci/run` |
 
 The following table gives the synthesis of each unit at the slow corner of
 ASAP7, against the 1,876 ps period of 533 MHz, before placement, with the
