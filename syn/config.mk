@@ -101,6 +101,9 @@ MME_UTILIZATION_result := 12
 # A source bank is nearly all RAM, and its RAM halos (below) do not fit the
 # die of the default utilization.
 MME_UTILIZATION_source_bank := 25
+# An interpolator line is a dense adder array, and its first detailed route at
+# 40% left 4,105 violations, so it gets more room between its cells.
+MME_UTILIZATION_interp_line := 25
 
 export CORE_UTILIZATION     ?= $(or $(MME_UTILIZATION_$(MME_DESIGN:mme_%=%)),40)
 export PLACE_DENSITY        ?= 0.60
