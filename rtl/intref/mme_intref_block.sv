@@ -14,8 +14,6 @@ module mme_intref_block
     // held token and centers
     input logic                         load_i,
     input block_centers_t               blocks_i,
-    input int_mv_t                      center_a_i,
-    input quad_list_t                   center_b_i,
     input logic           [RangeXW-1:0] range_x_i,
     input logic           [RangeYW-1:0] range_y_i,
 
@@ -30,27 +28,6 @@ module mme_intref_block
     output part_region_e [NumQuarters-1:0]             region_o,
     output logic         [NumQuarters-1:0][ShiftW-1:0] shift_o
 );
-
-  localparam bound_t Radius = bound_t'(SearchRadius);
-  localparam bound_t BlockReach = bound_t'(BlockRadius);
-
-  typedef struct packed {
-    bound_t x;
-    bound_t y;
-  } offset_t;
-
-  function automatic offset_t difference(int_mv_t to, int_mv_t from);
-    offset_t result;
-    result.x = bound_t'(to.x) - bound_t'(from.x);
-    result.y = bound_t'(to.y) - bound_t'(from.y);
-    return result;
-  endfunction
-
-  function automatic logic inside_reach(offset_t offset, int_mv_t step, bound_t reach);
-    automatic bound_t x = offset.x + bound_t'(step.x);
-    automatic bound_t y = offset.y + bound_t'(step.y);
-    return (x <= reach) && (x >= -reach) && (y <= reach) && (y >= -reach);
-  endfunction
 
   function automatic int_mv_t center_of(block_centers_t blocks, logic second, int unsigned block);
     return second ? blocks.second[block] : blocks.first[block];
@@ -70,27 +47,6 @@ module mme_intref_block
   endfunction
 
   // ==========================================================================
-  // Differences per block, taken once per SB
-  // ==========================================================================
-
-  offset_t [BlockCenters-1:0][NumBlocks-1:0] from_a_q;
-  offset_t [BlockCenters-1:0][NumBlocks-1:0] from_b_q;
-  offset_t [   NumBlocks-1:0]                from_first_q;
-
-  always_ff @(posedge clk_i) begin
-    if (load_i) begin
-      for (int k = 0; k < NumBlocks; k++) begin
-        automatic int unsigned quad = 2 * (k / 8) + (k % 4) / 2;
-        for (int n = 0; n < BlockCenters; n++) begin
-          from_a_q[n][k] <= difference(center_of(blocks_i, 1'(n), k), center_a_i);
-          from_b_q[n][k] <= difference(center_of(blocks_i, 1'(n), k), center_b_i[quad]);
-        end
-        from_first_q[k] <= difference(blocks_i.second[k], blocks_i.first[k]);
-      end
-    end
-  end
-
-  // ==========================================================================
   // Quarter decode
   // ==========================================================================
 
@@ -105,24 +61,16 @@ module mme_intref_block
     int_mv_t                 center;
     bound_t                  x;
     bound_t                  y;
-    logic                    near_a;
-    logic                    near_b;
-    logic                    near_first;
 
     assign block = {block_row_i, QuarterW'(b)};
     assign center = second_i ? blocks_i.second[block] : blocks_i.first[block];
     assign x = bound_t'(center.x) + bound_t'(step_i.x);
     assign y = bound_t'(center.y) + bound_t'(step_i.y);
 
-    assign near_a = inside_reach(from_a_q[second_i][block], step_i, Radius);
-    assign near_b = inside_reach(from_b_q[second_i][block], step_i, Radius);
-    assign near_first = !second_i || inside_reach(from_first_q[block], step_i, BlockReach);
-
     assign vec_o[b].x = IntMvW'(x);
     assign vec_o[b].y = IntMvW'(y);
     assign live_o[b] = (x <= limit_x) && (x >= -limit_x) && (y <= limit_y) && (y >= -limit_y);
-    assign region_o[b] = near_a ? PartRegionA : near_b ? PartRegionB :
-                         near_first ? PartRegionK0 : PartRegionK1;
+    assign region_o[b] = second_i ? PartRegionK1 : PartRegionK0;
 
     // lane 4 + 18 b + dx + 1 for array column 16 b, the region A select at
     // step 2 b + dx + 1

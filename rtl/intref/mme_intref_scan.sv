@@ -233,8 +233,6 @@ module mme_intref_scan
       .rst_ni     (rst_ni),
       .load_i     (load_blocks_i),
       .blocks_i   (blocks_i),
-      .center_a_i (center_a_i),
-      .center_b_i (center_b_i),
       .range_x_i  (range_x_i),
       .range_y_i  (range_y_i),
       .second_i   (second_i),
