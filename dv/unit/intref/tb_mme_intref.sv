@@ -180,30 +180,42 @@ module tb_mme_intref;
     int     sad;
   } score_t;
 
+  typedef struct {
+    int x;
+    int y;
+  } offset_t;
+
 
   // Besides the results, the reference counts the cases that the test must
   // reach: a quadrant center equal to A, a chosen Bq that occurs more than
   // once in its list, a quadrant-row offset in range for one quadrant only,
   // results with either region code that come from a square of Bq, block
   // positions outside the range, blocks with K1 = K0, results with codes K0
-  // and K1, and results of code A or B that a block square also holds.
+  // and K1, and results of code A or B that a block square also holds. It
+  // also keeps the pass that took each result and the differences K - A,
+  // K - Bq and K1 - K0 of every block.
   typedef struct {
-    part_result_t results [Parts];
-    int           ax;
-    int           ay;
-    int           bx [4];
-    int           by [4];
-    int           positions;
-    int           b_is_a;
-    int           b_repeated;
-    int           split_clip;
-    int           region_b;
-    int           region_a_from_b;
-    int           block_clipped;
-    int           block_same;
-    int           region_k0;
-    int           region_k1;
-    int           block_tie;
+    part_result_t   results [Parts];
+    part_region_e   took [Parts];
+    block_centers_t blocks;
+    offset_t        from_a [2][16];
+    offset_t        from_b [2][16];
+    offset_t        from_first [16];
+    int             ax;
+    int             ay;
+    int             bx [4];
+    int             by [4];
+    int             positions;
+    int             b_is_a;
+    int             b_repeated;
+    int             split_clip;
+    int             region_b;
+    int             region_a_from_b;
+    int             block_clipped;
+    int             block_same;
+    int             region_k0;
+    int             region_k1;
+    int             block_tie;
   } expect_t;
 
 
@@ -363,8 +375,9 @@ module tb_mme_intref;
     endfunction
 
     // every partition of one quadrant (or all 85) against one vector
-    score_t best [Parts];
-    bit     have [Parts];
+    score_t       best [Parts];
+    bit           have [Parts];
+    part_region_e took [Parts];
 
     function void offer(int j, int sx, int sy, int ix, int iy, int quad);
       int sad8 [8][8];
@@ -377,19 +390,23 @@ module tb_mme_intref;
         if (!have[p] || better(candidate, best[p])) begin
           best[p] = candidate;
           have[p] = 1'b1;
+          took[p] = (quad < 0) ? PartRegionA : PartRegionB;
         end
       end
     endfunction
 
     // the 16x16 partition of block k and its four 8x8 partitions
-    function void offer_block(int j, int sx, int sy, int ix, int iy, int k);
+    function void offer_block(int j, int sx, int sy, int ix, int iy, int k, int n);
       int sad8 [8][8];
       block_sads(j, sx, sy, ix, iy, 16 * (k / 4), 16 * (k % 4), 16, sad8);
       for (int p = 5; p < Parts; p++) begin
         score_t candidate;
         if (part_block(p) != k) continue;
         candidate = score(j, ix, iy, part_sad(p, sad8));
-        if (better(candidate, best[p])) best[p] = candidate;
+        if (better(candidate, best[p])) begin
+          best[p] = candidate;
+          took[p] = (n == 0) ? PartRegionK0 : PartRegionK1;
+        end
       end
     endfunction
 
@@ -508,10 +525,25 @@ module tb_mme_intref;
                 ex.block_clipped++;
                 continue;
               end
-              offer_block(j, sx, sy, int'(center.x) + dx, int'(center.y) + dy, k);
+              offer_block(j, sx, sy, int'(center.x) + dx, int'(center.y) + dy, k, n);
             end
           end
         end
+      end
+
+      // differences per block, as the block decode would take them
+      ex.blocks = e.blocks;
+      for (int k = 0; k < 16; k++) begin
+        int quad;
+        quad = 2 * (k / 8) + (k % 4) / 2;
+        for (int n = 0; n < 2; n++) begin
+          int_mv_t center;
+          center = (n == 0) ? e.blocks.first[k] : e.blocks.second[k];
+          ex.from_a[n][k] = '{int'(center.x) - ex.ax, int'(center.y) - ex.ay};
+          ex.from_b[n][k] = '{int'(center.x) - ex.bx[quad], int'(center.y) - ex.by[quad]};
+        end
+        ex.from_first[k] = '{int'(e.blocks.second[k].x) - int'(e.blocks.first[k].x),
+                             int'(e.blocks.second[k].y) - int'(e.blocks.first[k].y)};
       end
 
       // partition entries
@@ -536,6 +568,7 @@ module tb_mme_intref;
         px = (index % (64 / size)) * size;
         py = (index / (64 / size)) * size;
         ex.results[p] = '0;
+        ex.took[p]    = took[p];
         if (64 * sx + px < jobs[j].width && 64 * sy + py < jobs[j].height) begin
           ex.results[p].valid  = 1'b1;
           ex.results[p].mv.x   = MvW'(8 * best[p].x);
@@ -1275,6 +1308,45 @@ module tb_mme_intref;
   int      split_clip;
   int      region_b;
   int      region_a_from_b;
+  int      block_winners;
+
+  function automatic bit in_reach(offset_t difference, offset_t step, int reach);
+    return difference.x + step.x <= reach && -(difference.x + step.x) <= reach &&
+           difference.y + step.y <= reach && -(difference.y + step.y) <= reach;
+  endfunction
+
+  // A block pass replaces an entry only with a strictly lower key, and each
+  // vector of a square scanned before it was offered with the same key, so
+  // its winner lies outside those squares. The RTL therefore gives a
+  // block-pass winner the code of its own pass, and this decode from the
+  // differences of the block must agree.
+  task automatic check_block_winner(input int id, input int p, input part_region_e got);
+    part_region_e own;
+    part_region_e decoded;
+    int_mv_t      center;
+    offset_t      step;
+    int           k;
+    int           n;
+    own    = expected[id].took[p];
+    k      = world.part_block(p);
+    n      = (own == PartRegionK1) ? 1 : 0;
+    center = (n == 0) ? expected[id].blocks.first[k] : expected[id].blocks.second[k];
+    step.x = int'($signed(expected[id].results[p].mv.x)) / 8 - int'(center.x);
+    step.y = int'($signed(expected[id].results[p].mv.y)) / 8 - int'(center.y);
+    if (in_reach(expected[id].from_a[n][k], step, 4)) decoded = PartRegionA;
+    else if (in_reach(expected[id].from_b[n][k], step, 4)) decoded = PartRegionB;
+    else if (n == 0 || in_reach(expected[id].from_first[k], step, 1)) decoded = PartRegionK0;
+    else decoded = PartRegionK1;
+    if (decoded != own) begin
+      fail($sformatf("token %0d partition %0d: winner of pass %0s decodes to %0s", id, p,
+                     own.name(), decoded.name()));
+    end
+    if (got != own) begin
+      fail($sformatf("token %0d partition %0d: winner of pass %0s has code %0s", id, p,
+                     own.name(), got.name()));
+    end
+    block_winners++;
+  endtask
 
   task automatic check_centers(input string where, input int id, input int_mv_t a,
                                input quad_list_t b);
@@ -1542,6 +1614,10 @@ module tb_mme_intref;
       // partition beats
       if (out_part_valid && out_part_ready) begin
         if (beats_left == 0) fail("partition beat with no token");
+        if (expected[beats_id].results[beat_index].valid &&
+            expected[beats_id].took[beat_index] inside {PartRegionK0, PartRegionK1}) begin
+          check_block_winner(beats_id, beat_index, out_part.region);
+        end
         if (out_part != expected[beats_id].results[beat_index]) begin
           fail($sformatf({"token %0d partition %0d: got v%0d r%0d (%0d,%0d) sad %0d, ",
                           "expected v%0d r%0d (%0d,%0d) sad %0d"},
@@ -1796,6 +1872,7 @@ module tb_mme_intref;
     split_clip      = 0;
     region_b        = 0;
     region_a_from_b = 0;
+    block_winners   = 0;
     accept_kill_id  = -1;
     quad_kill_id    = -1;
     wait_kill_id    = -1;
@@ -1968,6 +2045,8 @@ module tb_mme_intref;
     if (block_clipped == 0) fail("no block square was clipped by the range");
     if (region_k0 == 0 || region_k1 == 0) fail("region codes K0 and K1 not both reached");
     if (block_tie == 0) fail("no block vector tied with a vector of A or Bq");
+    $display("intref: block-pass winners checked against their pass %0d", block_winners);
+    if (block_winners == 0) fail("no block-pass winner was checked");
     $display("intref: block wait over %0d SBs, total %0d cycles, maximum %0d, mean %0.1f",
              wait_count, wait_total, wait_max, real'(wait_total) / real'(wait_count));
     foreach (wait_report[k]) $display("%s", wait_report[k]);
