@@ -1758,8 +1758,10 @@ that evaluated it, because every square is scanned in full.
      - 3
      - otherwise
 
-The scan computes the code at issue from the differences K_n − A, K_n − Bq
-and K1 − K0 of each block, which it registers once per SB.
+A block pass replaces a held entry only with a strictly lower key, and every
+vector of a square scanned before it was already evaluated with the same
+key. A block-pass winner therefore lies outside every earlier square, and
+the scan issues a block pass with the code of its own pass, K0 or K1.
 
 The first block scan read is issued in the cycle after the later of the last
 ±4 scan read and ``copy_block_done_i``, and never before that pulse. The ±4
@@ -2077,7 +2079,9 @@ checks that each test must add are given below.
        the outcomes of section 11.5.2, with ``part_done`` within 8 cycles of
        a kill during a copy, exactly one ``part_done`` per SB token, no
        ``copy_abort`` outside a running copy, and no handoff of a copied
-       token before ``copy_block_done``.
+       token before ``copy_block_done``. Every block-pass winner must carry
+       the code of its pass (section 11.5.3), decoded from differences that
+       the testbench computes from its own model.
    * - ``make test-frac`` and ``make test-frac_interp``
      - The results equal the model's for partitions with codes K0 and K1,
        with windows at both edges of a block region (origin 0 and the clamp
@@ -2234,19 +2238,45 @@ A quadrant Bq whose square is clipped to 5 × 5 at a corner of the range
 equals A, so its quadrant rows are not scanned and the ±4 scans are shorter
 than the estimate assumed. That is why the corner wait exceeds the estimate.
 
-The RTL departs from the design above in two points, neither of which
-changes a result.
+Integer refinement no longer builds the per-block differences K − A, K − Bq
+and K1 − K0 (1,440 flops), because a block pass takes the code of its own
+pass (section 11.5.3). ``make test-intref`` decodes every block-pass winner
+from differences that the testbench computes from its own model and requires
+the code of its pass, and it fails when no winner is checked (912 winners
+with the default seed). Without the differences ``mme_intref_block`` holds
+no register, and the port budgets of ``syn/constraint.sdc`` are given from a
+register's clock pin, so the module can no longer be synthesized alone.
+Before the change it gave 16,039 cells, 1,440 flops and +402.4 ps
+(``make synth UNIT=intref MODULE=intref_block``). The table below compares
+``mme_intref_scan``, the smallest module that contains it, before and after
+the change, each measured with
+``make synth UNIT=intref MODULE=intref_scan``. The whole unit was not
+synthesized again.
 
-* Integer refinement computes the region code of a block pass from the
-  per-block differences K − A, K − Bq and K1 − K0, as section 11.5.3 gives.
-  A block pass can only replace a held entry with a strictly lower key,
-  and every vector of an earlier square was already evaluated with the same
-  key, so a block-pass winner always lies outside the squares scanned
-  before it and its code is that of its own pass. The differences (1,440
-  flops) are kept as designed, and their removal is left to a later
-  review.
-* An abort that stops the block copy within a bank word drops the one to
-  three region rows held in the assembly register, because the block
-  macros have no write mask. Only whole words and the rows of A and Bq read
-  before the abort are written. The dropped rows belong to a killed SB,
-  whose regions are never read.
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Figure
+     - Before
+     - After
+     - Saved
+   * - Cells
+     - 20,848
+     - 6,751
+     - 14,097
+   * - Flops
+     - 1,933
+     - 493
+     - 1,440
+   * - Worst setup slack, slow corner
+     - +618.3 ps
+     - +748.9 ps
+     - 130.6 ps gained
+
+The RTL departs from the design above in one point, which does not change
+a result. An abort that stops the block copy within a bank word drops the
+one to three region rows held in the assembly register, because the block
+macros have no write mask. Only whole words and the rows of A and Bq read
+before the abort are written. The dropped rows belong to a killed SB, whose
+regions are never read.
