@@ -67,10 +67,6 @@ module mme_intref_scan
     return (value > limit) ? limit : value;
   endfunction
 
-  function automatic logic within_radius(bound_t value);
-    return (value <= Radius) && (value >= -Radius);
-  endfunction
-
   // ==========================================================================
   // Window around A
   // ==========================================================================
@@ -97,8 +93,6 @@ module mme_intref_scan
   bound_t [NumQuads-1:0] quad_low_y_q;
   bound_t [NumQuads-1:0] quad_high_y_q;
   logic   [NumQuads-1:0] quad_active_q;
-  bound_t [NumQuads-1:0] from_a_x_q;
-  bound_t [NumQuads-1:0] from_a_y_q;
 
   // A quadrant whose center equals A gets no scan, because its square is
   // already searched.
@@ -111,8 +105,6 @@ module mme_intref_scan
       quad_low_y_q[q]  <= clip_low(middle_y - Radius, limit_y) - middle_y;
       quad_high_y_q[q] <= clip_high(middle_y + Radius, limit_y) - middle_y;
       quad_active_q[q] <= (center_b_i[q] != center_a_i);
-      from_a_x_q[q]    <= middle_x - bound_t'(center_a_i.x);
-      from_a_y_q[q]    <= middle_y - bound_t'(center_a_i.y);
     end
   end
 
@@ -149,16 +141,15 @@ module mme_intref_scan
   // Position decode
   // ==========================================================================
 
-  int_mv_t                       cand_vec;
-  logic                          check_first;
-  logic                          check_last;
-  bound_t                        offset_x;
-  bound_t                        offset_y;
-  int_mv_t      [           1:0] half_vec;
-  logic         [           1:0] half_live;
-  part_region_e [           1:0] half_region;
-  logic         [RegionRowW-1:0] region_row;
-  logic         [RegionRowW-1:0] block_region_row;
+  int_mv_t                  cand_vec;
+  logic                     check_first;
+  logic                     check_last;
+  bound_t                   offset_x;
+  bound_t                   offset_y;
+  int_mv_t [           1:0] half_vec;
+  logic    [           1:0] half_live;
+  logic    [RegionRowW-1:0] region_row;
+  logic    [RegionRowW-1:0] block_region_row;
 
   always_comb begin
     if (cand_i < CheckIdxW'(NumCands)) begin
@@ -199,15 +190,20 @@ module mme_intref_scan
         half_live[h]   = quad_active_q[quad] &&
                          step_x >= quad_low_x_q[quad] && step_x <= quad_high_x_q[quad] &&
                          step_y >= quad_low_y_q[quad] && step_y <= quad_high_y_q[quad];
-        half_region[h] = (within_radius(from_a_x_q[quad] + step_x) &&
-                          within_radius(from_a_y_q[quad] + step_y)) ? PartRegionA : PartRegionB;
       end else begin
-        half_vec[h]    = position_i;
-        half_live[h]   = 1'b1;
-        half_region[h] = PartRegionA;
+        half_vec[h]  = position_i;
+        half_live[h] = 1'b1;
       end
     end
   end
+
+  // The pass around A offers every vector of its square with the key that a
+  // quadrant pass would give it, and a held entry is replaced only by a
+  // strictly lower key. A quadrant-pass winner therefore lies outside the
+  // square of A and takes code B.
+  part_region_e search_region;
+
+  assign search_region = pass_i ? PartRegionB : PartRegionA;
 
   // a quadrant region starts at the quadrant's first source row
   logic [RowGroupW-1:0] region_group;
@@ -275,7 +271,7 @@ module mme_intref_scan
         issue_meta_o.quad   <= pass_i;
         issue_meta_o.row    <= CheckRowW'(group_i);
         issue_meta_o.live   <= {{2{half_live[1]}}, {2{half_live[0]}}};
-        issue_meta_o.region <= {{2{half_region[1]}}, {2{half_region[0]}}};
+        issue_meta_o.region <= {NumQuarters{search_region}};
         issue_meta_o.vec    <= {{2{half_vec[1]}}, {2{half_vec[0]}}};
         issue_meta_o.shift  <= {NumQuarters{ShiftW'(offset_x)}};
       end else if (issue_block_i) begin
