@@ -1309,6 +1309,7 @@ module tb_mme_intref;
   int      region_b;
   int      region_a_from_b;
   int      block_winners;
+  int      quad_winners;
 
   function automatic bit in_reach(offset_t difference, offset_t step, int reach);
     return difference.x + step.x <= reach && -(difference.x + step.x) <= reach &&
@@ -1346,6 +1347,24 @@ module tb_mme_intref;
                      own.name(), got.name()));
     end
     block_winners++;
+  endtask
+
+  // The pass around A offers every vector of its square before the quadrant
+  // passes, so a quadrant-pass winner must lie outside that square. The RTL
+  // gives it code B without a decode.
+  task automatic check_quad_winner(input int id, input int p, input part_region_e got);
+    offset_t from_a;
+    from_a.x = int'($signed(expected[id].results[p].mv.x)) / 8 - expected[id].ax;
+    from_a.y = int'($signed(expected[id].results[p].mv.y)) / 8 - expected[id].ay;
+    if (in_reach(from_a, '{0, 0}, 4)) begin
+      fail($sformatf("token %0d partition %0d: quadrant-pass winner at (%0d,%0d) from A", id, p,
+                     from_a.x, from_a.y));
+    end
+    if (got != PartRegionB) begin
+      fail($sformatf("token %0d partition %0d: quadrant-pass winner has code %0s", id, p,
+                     got.name()));
+    end
+    quad_winners++;
   endtask
 
   task automatic check_centers(input string where, input int id, input int_mv_t a,
@@ -1618,6 +1637,10 @@ module tb_mme_intref;
             expected[beats_id].took[beat_index] inside {PartRegionK0, PartRegionK1}) begin
           check_block_winner(beats_id, beat_index, out_part.region);
         end
+        if (expected[beats_id].results[beat_index].valid &&
+            expected[beats_id].took[beat_index] == PartRegionB) begin
+          check_quad_winner(beats_id, beat_index, out_part.region);
+        end
         if (out_part != expected[beats_id].results[beat_index]) begin
           fail($sformatf({"token %0d partition %0d: got v%0d r%0d (%0d,%0d) sad %0d, ",
                           "expected v%0d r%0d (%0d,%0d) sad %0d"},
@@ -1873,6 +1896,7 @@ module tb_mme_intref;
     region_b        = 0;
     region_a_from_b = 0;
     block_winners   = 0;
+    quad_winners    = 0;
     accept_kill_id  = -1;
     quad_kill_id    = -1;
     wait_kill_id    = -1;
@@ -2047,6 +2071,9 @@ module tb_mme_intref;
     if (block_tie == 0) fail("no block vector tied with a vector of A or Bq");
     $display("intref: block-pass winners checked against their pass %0d", block_winners);
     if (block_winners == 0) fail("no block-pass winner was checked");
+    $display("intref: quadrant-pass winners outside the square of A with code B %0d",
+             quad_winners);
+    if (quad_winners == 0) fail("no quadrant-pass winner was checked");
     $display("intref: block wait over %0d SBs, total %0d cycles, maximum %0d, mean %0.1f",
              wait_count, wait_total, wait_max, real'(wait_total) / real'(wait_count));
     foreach (wait_report[k]) $display("%s", wait_report[k]);
