@@ -1758,10 +1758,15 @@ that evaluated it, because every square is scanned in full.
      - 3
      - otherwise
 
-A block pass replaces a held entry only with a strictly lower key, and every
+A pass replaces a held entry only with a strictly lower key, and every
 vector of a square scanned before it was already evaluated with the same
-key. A block-pass winner therefore lies outside every earlier square, and
-the scan issues a block pass with the code of its own pass, K0 or K1.
+key. The winner of a pass therefore lies outside every earlier square, and
+the scan issues each pass with its own code: A for the pass around A, B for
+a quadrant pass, and K0 or K1 for a block pass. The quadrant passes follow
+the pass around A, which evaluates every vector of its square on all 85
+partitions, so a quadrant-pass vector inside that square can never replace
+the held entry. The 64×64 partition sees the pass around A only and always
+has code A.
 
 The first block scan read is issued in the cycle after the later of the last
 ±4 scan read and ``copy_block_done_i``, and never before that pulse. The ±4
@@ -2081,7 +2086,8 @@ checks that each test must add are given below.
        ``copy_abort`` outside a running copy, and no handoff of a copied
        token before ``copy_block_done``. Every block-pass winner must carry
        the code of its pass (section 11.5.3), decoded from differences that
-       the testbench computes from its own model.
+       the testbench computes from its own model, and every quadrant-pass
+       winner must lie outside the square of A and carry code B.
    * - ``make test-frac`` and ``make test-frac_interp``
      - The results equal the model's for partitions with codes K0 and K1,
        with windows at both edges of a block region (origin 0 and the clamp
@@ -2273,6 +2279,51 @@ synthesized again.
      - +618.3 ps
      - +748.9 ps
      - 130.6 ps gained
+
+The quadrant passes no longer decode their code either. ``mme_intref_scan``
+held the offset Bq − A of each quadrant (72 flops) and gave a quadrant-pass
+vector code A when it lay within ±4 of A. It now gives code B to every
+quadrant pass (section 11.5.3), and no port of the module served the decode
+alone. ``make test-intref`` checks that every quadrant-pass winner lies
+outside the square of A by the testbench's own model and carries code B at
+the unit's output, and it fails when no winner is checked (1,037 winners
+with the default seed). The table below gives ``mme_intref_scan`` before and
+after this change, each measured with
+``make synth UNIT=intref MODULE=intref_scan JOBS=2`` under
+``/usr/bin/time -v`` on a machine shared with other runs. The peak memory is
+that of the largest single process.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Figure
+     - Before
+     - After
+     - Saved
+   * - Cells
+     - 6,751
+     - 6,082
+     - 669
+   * - Flops
+     - 493
+     - 421
+     - 72
+   * - Worst setup slack, slow corner
+     - +748.9 ps
+     - +731.2 ps
+     - 17.7 ps lost
+   * - Wall time
+     - 35.4 s
+     - 27.3 s
+     -
+   * - Peak memory
+     - 311 MB
+     - 308 MB
+     -
+
+The worst path of both builds runs from the input ``group_i`` to the
+metadata register, and both meet the period of 1,876 ps.
 
 The RTL departs from the design above in one point, which does not change
 a result. An abort that stops the block copy within a bank word drops the

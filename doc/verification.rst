@@ -82,19 +82,23 @@ bandwidth buckets and a deficit of 0 (section 9.4), whatever it searched.
 Configuration registers are read in every cycle, so the timing of section
 3.5 is not checked. The unit runs set them while reset is asserted.
 
-1.2 Block-pass region codes
----------------------------
+1.2 Region codes of the search passes
+-------------------------------------
 
-Integer refinement gives a vector found by a block pass the code of its own
-pass, K0 or K1, without decoding it, because such a vector always lies
-outside the squares scanned before it (``architecture.rst`` section
-11.5.3). The integer refinement unit testbench holds this as a check in
-every run. Its model records the pass that took each partition's result and
-the differences K − A, K − Bq and K1 − K0 of every block. For each result
-that a block pass took, it decodes the code from those differences and the
-step of the vector from its center, and the run fails unless both the
-decoded code and the code at the unit's output equal the code of the pass.
-The run prints the number of winners checked and fails when it is zero.
+Integer refinement gives a vector found by a quadrant pass code B and a
+vector found by a block pass the code of its own pass, K0 or K1, without
+decoding either, because such a vector always lies outside the squares
+scanned before it (``architecture.rst`` section 11.5.3). The integer
+refinement unit testbench holds this as a check in every run. Its model
+records the pass that took each partition's result and the differences
+K − A, K − Bq and K1 − K0 of every block. For each result that a block pass
+took, it decodes the code from those differences and the step of the vector
+from its center, and the run fails unless both the decoded code and the code
+at the unit's output equal the code of the pass. For each result that a
+quadrant pass took, it takes the offset of the vector from A in its own
+model, and the run fails unless the vector lies outside the square of A and
+the code at the unit's output is B. The run prints the number of winners
+checked of each kind and fails when either is zero.
 
 2 Coverage goal
 ===============
