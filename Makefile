@@ -81,8 +81,10 @@ help:
 # Lint
 # ============================================================================
 
-# An unformatted file fails lint as well.
-lint: format-check $(addprefix lint-,$(LINT_UNITS))
+# An unformatted file fails lint as well. The checks run side by side, JOBS at
+# a time, with each one's messages kept together.
+lint:
+	@$(MAKE) --no-print-directory -k -j $(JOBS) -O format-check $(addprefix lint-,$(LINT_UNITS))
 	@echo "lint: $(words $(LINT_UNITS)) builds clean"
 
 $(addprefix lint-,$(LINT_UNITS)): lint-%:

@@ -35,9 +35,9 @@ The following table lists what ``make ci`` runs.
    * - Target
      - Content
    * - ``make lint``
-     - The Verible format check of every unit, then Verilator ``-Wall`` and
-       slang ``-Werror`` on every unit and on the top, with the waivers of
-       ``lint/waivers.vlt``
+     - The Verible format check of every unit, and Verilator ``-Wall`` and
+       slang ``-Werror`` on every unit and on the top, side by side, with the
+       waivers of ``lint/waivers.vlt``
    * - ``make test``
      - Every unit testbench, the fractional search against the interpolator
        RTL, the reference model self-test, and the 53 short top-level cases,

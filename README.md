@@ -100,18 +100,18 @@ installs the distribution packages and then runs the test command:
 make ci
 ```
 
-`make ci` runs `make lint` (the Verible format check, then Verilator -Wall and
-slang on every unit and on the top), `make test` (every unit testbench, the
-fractional search against the interpolator RTL, the model self-test and the
-53 short top-level cases, fixed seeds, random initial state, assertions on,
-every scheduler grant checked against a reference of the scheduling rules,
-each simulator built once with line and cover group coverage and the unit
-testbenches with toggle coverage too), `make elab` (Yosys elaboration of each
-unit flattened, failing on a latch, a logic loop, or an undriven or multiply
-driven net, and the whole design read for latches), `make coverage-report`
-(the coverage left by that test run, failing below 90% of the lines or
-branches of rtl/ or on a cover bin that is neither hit nor named as a hole in
-doc/verification.rst), `make mutants-ci` (every row of the mutant table
+`make ci` runs `make lint` (the Verible format check, and Verilator -Wall and
+slang on every unit and on the top, side by side), `make test` (every unit
+testbench, the fractional search against the interpolator RTL, the model
+self-test and the 53 short top-level cases, fixed seeds, random initial state,
+assertions on, every scheduler grant checked against a reference of the
+scheduling rules, each simulator built once with line and cover group coverage
+and the unit testbenches with toggle coverage too), `make elab` (Yosys
+elaboration of each unit flattened, failing on a latch, a logic loop, or an
+undriven or multiply driven net, and the whole design read for latches), `make
+coverage-report` (the coverage left by that test run, failing below 90% of the
+lines or branches of rtl/ or on a cover bin that is neither hit nor named as a
+hole in doc/verification.rst), `make mutants-ci` (every row of the mutant table
 against its unit test) and `make formal-ci` (the proofs of `make formal`, side
 by side). It prints the time of each stage. Job counts come from `nproc` and
 the memory size, so the same command serves two or eight cores.
