@@ -149,10 +149,13 @@ $(addprefix elab-,$(LINT_UNITS)): elab-%:
 # Tests
 # ============================================================================
 
-# Tests run side by side, TEST_JOBS at a time, each logging to
-# $(BUILD)/<test>.log. The top-level simulator builds alongside the unit tests,
-# and its cases run once it is built. Each simulation writes its coverage data
-# to $(COV_DATA)/<test>.dat, which make test empties first.
+# Every test of the suite and the top-level simulator build form one queue of
+# TEST_JOBS jobs, each logging to $(BUILD)/<test>.log and leaving a pass mark
+# in $(BUILD)/status. A top-level case waits for the simulator build only.
+# Make passes over a case that the queue reaches before the build has ended,
+# and starts it once every later job that is ready has started. Each
+# simulation writes its coverage data to $(COV_DATA)/<test>.dat, which make
+# test empties first.
 VARIANT_TESTS := frac_interp
 UNIT_RUNS      = $(addprefix test-,$(VARIANT_TESTS) $(UNIT_TESTS)) test-model
 TOP_RUNS       = $(if $(HAS_TOP),$(addprefix test-top-,$(TOP_SHORT)))
@@ -161,12 +164,42 @@ COV_BUILD     := $(BUILD)/cov
 COV_DATA      := $(COV_BUILD)/data
 cov_file       = $(if $(COV_FLAGS),+verilator+coverage+file+$(COV_DATA)/$(1).dat)
 
+# Queue order, longest first, from the job times of a measured make test run.
+# The simulator build leads, because every case waits for it and a long case
+# that make passes over would otherwise run last. A test missing here, such as
+# a new case, joins the end of the queue.
+TEST_ORDER   := top-build test-frac_interp test-frac test-interp test-refcache test-intref \
+                test-source test-top-slow_neighbour test-top-corners test-sched \
+                test-top-reset_with_memory_traffic test-top-kill_behind_other_session \
+                test-top-reset_quiesce_traffic test-top-fault_after_resume test-top-live_rotation \
+                test-top-abort_fault_same_job test-coarse test-top-bad_desc_after_valid test-desc \
+                test-top-quad_ties test-top-fault_mid_quantum test-top-cost_table_rewrite \
+                test-top-write_fault_mid_record test-top-uniform_motion \
+                test-top-fault_on_next_job test-top-every_session_and_mode \
+                test-top-open_quantum_kill_busy test-top-write_fault test-top-range_limit_edges \
+                test-top-live_full_grant_wide_rows test-axi_port \
+                test-top-session_reset_backpressure test-top-narrow_frame_w64 \
+                test-top-edge_vectors test-top-late_faults test-top-fault \
+                test-top-job_overlap_latency test-top-narrow_frame_w48 \
+                test-top-quad_motion_interleaved test-top-small_range_quarter_stop \
+                test-top-reset_own_sb_in_interp test-top-small_frames_back_to_back \
+                test-top-candidate_ties_vy test-top-abort_during_block_copy \
+                test-top-reset_during_ab_copy test-top-open_quantum_kill test-top-quad_motion \
+                test-model test-top-commands_every_state test-top-write_fault_after_resume \
+                test-top-completion_write_fault test-top-irq_sessions test-result \
+                test-top-desc_fetch_fault test-top-abort_own_sb_in_interp \
+                test-top-bilinear_fraction_phases test-top-avg_then_search test-regs \
+                test-top-read_write_responses test-top-fault_before_copy_request \
+                test-top-aborts_before_refill test-top-late_fault_killed_job \
+                test-top-abort_between_quanta test-common test-top-smoke test-top-stride_rules \
+                test-top-late_fault_two_resumes test-top-apb_first_cycle_after_reset
+TEST_TARGETS  = $(if $(HAS_TOP),top-build) $(TESTS)
+TEST_QUEUE    = $(filter $(TEST_TARGETS),$(TEST_ORDER)) $(filter-out $(TEST_ORDER),$(TEST_TARGETS))
+
 test: runtime
 	@rm -rf $(BUILD)/status $(COV_DATA) && mkdir -p $(BUILD)/status $(COV_DATA)
-	@printf '%s\n' $(if $(HAS_TOP),top-build) $(UNIT_RUNS) | xargs -P $(TEST_JOBS) -I{} $(MAKE) --no-print-directory run-{}
+	@$(MAKE) --no-print-directory -j $(TEST_JOBS) $(addprefix run-,$(TEST_QUEUE))
 	@$(if $(HAS_TOP),test -f $(BUILD)/status/top-build.pass || { tail -n 40 $(BUILD)/top-build.log; echo "FAIL top-build"; })
-	@$(if $(TOP_RUNS),test -f $(BUILD)/status/top-build.pass && printf '%s\n' $(TOP_RUNS) \
-	  | xargs -P $(TEST_JOBS) -I{} $(MAKE) --no-print-directory run-{} || true)
 	@pass=0; fail=0; known=0; \
 	for t in $(TESTS); do \
 	  if [ -f $(BUILD)/status/$$t.pass ]; then \
@@ -182,9 +215,18 @@ test: runtime
 	echo "test: $$pass passed, $$fail failed"; \
 	test $$fail -eq 0
 
-# one test of the suite, with its log and a pass mark
+# One job of the queue, with its log and a pass mark. A job never fails the
+# queue, so that every other job still runs. These targets must not be phony,
+# because make looks up no pattern rule for a phony target.
 run-%:
 	@$(MAKE) --no-print-directory $* > $(BUILD)/$*.log 2>&1 && touch $(BUILD)/status/$*.pass || true
+
+# A case fails without running when the top-level simulator did not build,
+# because each case would otherwise try the build again.
+run-test-top-%: run-top-build
+	@if [ -f $(BUILD)/status/top-build.pass ]; then \
+	  $(MAKE) --no-print-directory test-top-$* > $(BUILD)/test-top-$*.log 2>&1 && touch $(BUILD)/status/test-top-$*.pass; \
+	else echo "FAIL top-level simulator not built (log $(BUILD)/top-build.log)" > $(BUILD)/test-top-$*.log; fi; true
 
 # one unit testbench: test name, unit, testbench file list, extra options
 define UNIT_TEST

@@ -41,11 +41,11 @@ The following table lists what ``make ci`` runs.
    * - ``make test``
      - Every unit testbench, the fractional search against the interpolator
        RTL, the reference model self-test, and the 53 short top-level cases,
-       side by side, with the top-level simulator built beside the unit
-       tests. Each simulator is built once with line and cover group
-       coverage, the unit testbenches with toggle coverage too, and every
-       scheduler grant of the unit test and the top-level cases is checked
-       against a reference of the scheduling rules
+       in one queue led by the top-level simulator build, longest first. Each
+       case waits for the simulator build only. Each simulator is built once
+       with line and cover group coverage, the unit testbenches with toggle
+       coverage too, and every scheduler grant of the unit test and the
+       top-level cases is checked against a reference of the scheduling rules
    * - ``make elab``
      - Yosys elaboration of each unit flattened, with no latch, logic loop,
        undriven or multiply driven net, then the whole design read once
@@ -300,7 +300,10 @@ the requirements.
        60 for its first 90 minutes, took lint 136 s, test 5,894 s (67
        passed, 0 failed), elab 183 s, coverage-report 20 s and mutants-ci
        860 s (30 of 33 killed), and formal-ci 238 s (14 tasks
-       pass), 2 h 2 min in all, and passed.
+       pass), 2 h 2 min in all, and passed. Each of these runs is older than
+       the single test queue of ``make test``. The last one started the
+       top-level cases only after every unit test had ended. ``.ci/run`` has
+       not been timed with the queue.
    * - Gate-level simulation (``make gl``)
      - On the present RTL, ``make gl-reset`` passes for every unit but
        ``mme_interp``, which has no netlist of this build, and ``make

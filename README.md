@@ -116,6 +116,16 @@ against its unit test) and `make formal-ci` (the proofs of `make formal`, side
 by side). It prints the time of each stage. Job counts come from `nproc` and
 the memory size, so the same command serves two or eight cores.
 
+`make test` runs the top-level simulator build and every test as one queue of
+`TEST_JOBS` jobs, in the order of `TEST_ORDER` in the Makefile. The simulator
+build leads, and the tests follow longest first as measured in one run. A
+top-level case waits for the simulator build only and never for the unit tests.
+A case that the queue reaches before the simulator is built is passed over, and
+it starts at the next free job after the queue has started every later test
+that is ready. A test missing from `TEST_ORDER`, such as a new case, joins the
+end of the queue. When the simulator does not build, the run prints `FAIL
+top-build` and every case fails without running.
+
 Single runs:
 
 | Command | Runs | Where |
