@@ -857,15 +857,18 @@ def completion_of(actual, job):
 
 
 def faulted_records(job, status, write_errors):
-    """SB indices of the records whose write took the job's WINDOW_FAULT or WRITE_ERROR."""
-    if status not in (WINDOW_FAULT, WRITE_ERROR):
+    """SB indices of the records whose write took a WINDOW_FAULT or WRITE_ERROR, in a job
+    that completes with any code but OK. A job flushed by an older job's fault can hold
+    such a record too."""
+    if status is None or status == OK:
         return set()
     count = job.sb_cols * job.sb_rows
     beats = {addr for addr in write_errors
              if job.record_addr <= addr < job.record_addr + RECORD_BYTES * count}
-    beats.update(addr for addr in range(job.record_addr & ~31,
-                                        job.record_addr + RECORD_BYTES * count, 32)
-                 if not covered(job.windows, addr, 32, True))
+    if status in (WINDOW_FAULT, WRITE_ERROR):
+        beats.update(addr for addr in range(job.record_addr & ~31,
+                                            job.record_addr + RECORD_BYTES * count, 32)
+                     if not covered(job.windows, addr, 32, True))
     return {(addr - job.record_addr) // RECORD_BYTES for addr in beats}
 
 

@@ -1077,6 +1077,45 @@ module tb_mme_top;
           end
         end
 
+        // Back-to-back reads of a register until it shows its final value, with
+        // every earlier value equal to the one allowed on the way.
+        "pollpath": begin
+          logic [31:0] data;
+          bit          slverr;
+          longint      start;
+          fields(command, 5, v);
+          start = cycles;
+          forever begin
+            apb_access(1'b0, 16'(v[0]), '0, data, slverr);
+            if ((data & 32'(v[1])) == 32'(v[2])) break;
+            if ((data & 32'(v[1])) != 32'(v[3])) begin
+              $display("FAIL poll of %h read %h at race cycle %0d, allowed %h before %h under mask %h",
+                       v[0], data, memory.cycle - race_origin, v[3], v[2], v[1]);
+              fail_count++;
+              break;
+            end
+            if (cycles - start > v[4]) begin
+              $display("FAIL poll of %h still %h after %0d cycles, waiting for %h", v[0], data,
+                       v[4], v[2]);
+              fail_count++;
+              break;
+            end
+          end
+        end
+
+        // a register read that may take one of two values
+        "apbr2": begin
+          logic [31:0] data;
+          bit          slverr;
+          fields(command, 4, v);
+          apb_access(1'b0, 16'(v[0]), '0, data, slverr);
+          if (slverr || ((data & 32'(v[1])) != 32'(v[2]) && (data & 32'(v[1])) != 32'(v[3]))) begin
+            $display("FAIL APB read %h = %h (PSLVERR %0b), allowed %h or %h under mask %h", v[0],
+                     data, slverr, v[2], v[3], v[1]);
+            fail_count++;
+          end
+        end
+
         // session ERROR and the code of one completion, one of two pairs
         "outcome": begin
           logic [31:0]  data;
