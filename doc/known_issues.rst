@@ -11,15 +11,24 @@ Moab-ME Known Issues
 
 Every unit has RTL at full size and ``mme_top`` connects all eleven units.
 The block runs end to end, and every top-level case of ``make test`` passes
-with every record equal to the reference model's. This page is the one list
+with every record equal to the reference model's, except four cases of fault
+order that fail on the present design (section 3.3). This page is the one list
 of tests that fail, targets that are missed, features and checks that are
 not finished, and weaknesses found by review, with a reason for each.
 
 The test runner reads lines of the form ``known-failing: test-<name>`` in
 this file and reports such a test as a known failure instead of failing the
 run, and ``make formal`` reads ``known-failing: formal-<task>`` the same
-way. No such line is present: every test in ``make test`` and every task of
-``make formal`` passes. ``make gl`` does not pass as a whole, most units
+way. The four lines below name the short top-level cases that check rules
+of the specification the present design breaks (section 3.3). Every other
+test in ``make test`` and every task of ``make formal`` passes.
+
+known-failing: test-top-late_completion_fault_idle
+known-failing: test-top-fault_order_two_jobs
+known-failing: test-top-abort_two_faults
+known-failing: test-top-resume_beside_fault
+
+``make gl`` does not pass as a whole, most units
 have no routed layout, and the whole ``mme_top`` was not timed again on the
 netlists of the present RTL (section 3.2).
 
@@ -40,7 +49,7 @@ The following table lists what ``make ci`` runs.
        ``lint/waivers.vlt``
    * - ``make test``
      - Every unit testbench, the fractional search against the interpolator
-       RTL, the reference model self-test, and the 53 short top-level cases,
+       RTL, the reference model self-test, and the 57 short top-level cases,
        side by side, with the top-level simulator built beside the unit
        tests. Each simulator is built once with line and cover group
        coverage, the unit testbenches with toggle coverage too, and every
@@ -421,25 +430,41 @@ the requirements.
        fault of the session that waits at the AXI port in that cycle is
        taken after the command. Rule R8 therefore does not hold for it when
        it belongs to a job older than the ABORT's first job and the register
-       holds a younger job's fault. No test reaches the case.
+       holds a younger job's fault. ``abort_two_faults`` reaches the case:
+       with job k + 2's read error two cycles ahead of job k's completion
+       write error and ABORT in the latter's cycle, the session halts with
+       ABORTED and job k + 1 completes ABORTED instead of FLUSHED.
    * - RESUME beside a fault of a running job
      - Section 10.1 of ``interface.rst`` has no rule for a RESUME that meets
        a fault of a job that was not killed (a job admitted before the halt
        that is still running). The descriptor engine takes the fault first
-       and holds the RESUME one cycle.
+       and holds the RESUME one cycle. ``resume_beside_fault`` checks the
+       rule that is to be added: STATE and ERROR follow it in every round,
+       but job k + 1, whose read error halted the session, keeps READ_ERROR
+       instead of FLUSHED once job k's record write error is taken.
    * - Late completion fault of an idle session
-     - Found by reading the descriptor engine, not by a test: a session can
-       pass from RUNNING to IDLE before the engine takes a late completion
-       write fault of its last job, and the engine's test for IDLE does not
-       look at pending faults. The fault would then be dropped, and the
+     - Found by reading the descriptor engine, and since reached by a test:
+       a session can pass from RUNNING to IDLE before the engine takes a late
+       completion write fault of its last job, and the engine's test for IDLE
+       does not look at pending faults. The fault would then be dropped, and the
        session would not halt with WRITE_ERROR as section 7.5 requires.
+       ``late_completion_fault_idle`` shows it when another session's read
+       or record write error response, or an ABORT of another session, comes
+       two cycles before the completion write error response. STATE then
+       reads IDLE within 9 cycles of the response, ERROR stays 0 and
+       IRQ_PENDING.ERROR is not set, while CPL_COUNT counts the completion.
    * - Faults of two jobs out of job order
-     - Found by reading, not by a test: the first kill of a session keeps
-       its code. When a record write fault of job k+1 is taken before a
+     - Found by reading, and since reached by a test: the first kill of a
+       session keeps its code. When a record write fault of job k+1 is taken before a
        completion write fault of job k, job k+1 completes with WRITE_ERROR
        instead of FLUSHED, and a BAD_DESCRIPTOR job-end keeps its code in
        the same way. Section 7.5 asks that faults raised close together take
-       effect in job order.
+       effect in job order. ``fault_order_two_jobs`` shows it: job k + 1
+       completes WRITE_ERROR or READ_ERROR instead of FLUSHED when its fault
+       halted the session before job k's, and WRITE_ERROR when its record
+       write error response comes one cycle before job k's completion write
+       error response. ``abort_two_faults`` shows the same with an ABORTED
+       job and with a read error taken before job k's completion fault.
    * - Stalls behind a held response
      - Found while building ``completion_write_fault_race``: a read of one
        session whose response the memory model held stopped another

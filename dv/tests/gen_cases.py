@@ -3395,6 +3395,296 @@ def case_completion_write_fault_race():
     return case
 
 
+LONG_HOLD = 20000
+
+
+def late_completion_round(case, session, ref, held, crowd=None):
+    """The last job of a session, whose completion write takes SLVERR after the memory
+    held its response for a number of cycles, or with 0 until it is released. A crowd
+    round places an event of another session at an offset from that response: a read or
+    a record write error response, or ABORT."""
+    job = race_job(case, session, ref, 1)
+    index = case.put_job(session, job)
+    slot = case.cpl_addr(session, index)
+    case.emit("injectw", slot, SLVERR)
+    case.emit("hold", 0, 2, slot, slot + 31, held)
+    case.ring(session)
+    case.emit("holdwait", 0, 1, RACE_WAIT)
+    if crowd is not None:
+        kind, other, at = crowd
+        other_job = race_job(case, other, ref, -1)
+        other_index = case.put_job(other, other_job)
+        code = fault_hold(case, 1, other, other_index, other_job,
+                          {"abort": "read", "read": "read", "record": "record"}[kind])
+        if kind == "abort":
+            case.emit("clear", other_job.src_addr, 0)
+        case.ring(other)
+        case.emit("holdwait", 1, 1, RACE_WAIT)
+        case.emit("wait", 0x200)
+    if held == 0:
+        if crowd is None:
+            case.emit("wait", LONG_HOLD)
+        case.check_status(session, RUNNING, 0)
+        case.apbr(reg(session, "CPL_COUNT"), index)
+        case.emit("race", RACE_LEAD)
+        case.emit("releaseat", 0, RACE_AT)
+        if crowd is not None and kind != "abort":
+            case.emit("releaseat", 1, RACE_AT + at)
+
+    # RUNNING until the fault halts the session, never IDLE
+    if crowd is not None and kind == "abort":
+        case.emit("apbwat", RACE_AT + at, reg(other, "CMD"), CMD_ABORT)
+    case.emit("pollpath", reg(session, "STATUS"), 3, HALTED, RUNNING, RACE_WAIT)
+    if held == 0:
+        case.emit("racewait", 0, RACE_AT, RACE_WAIT)
+    case.wait_completions(session, index + 1, timeout=RACE_WAIT)
+    case.apbr(reg(session, "HEAD"), index + 1)
+    case.apbr(reg(session, "CPL_COUNT"), index + 1)
+    case.check_status(session, HALTED, model.WRITE_ERROR)
+    case.apbr(reg(session, "IRQ_PENDING"), 2, 2)
+    case.apbw(reg(session, "IRQ_PENDING"), 1)
+    case.emit("irq", session, 1)
+    job.cost = case.sessions[session].cost
+    model.run_job(case.memory, case.expect, job, index)
+
+    # the other session halts with its own code
+    if crowd is not None:
+        if kind == "abort":
+            case.wait_state(other, HALTED, timeout=RACE_WAIT)
+            case.emit("release", 1)
+            code = model.ABORTED
+        else:
+            case.emit("racewait", 1, RACE_AT + at, RACE_WAIT)
+        case.wait_state(other, HALTED, timeout=RACE_WAIT)
+        case.wait_completions(other, other_index + 1, timeout=RACE_WAIT)
+        case.check_status(other, HALTED, code)
+        other_job.cost = case.sessions[other].cost
+        case.expect_killed(other, other_index, other_job, code)
+        resume_idle(case, other)
+    resume_idle(case, session)
+
+
+def case_late_completion_fault_idle():
+    """Sections 7.5 and 4.2: a completion write fault of a session's last job halts the
+    session with WRITE_ERROR, with the response held 32 cycles, just past the memory's
+    longest write latency, and 20,000 cycles, and with a read or record write error
+    response or an ABORT of another session near that response. STATE is polled back
+    to back from the hold to the halt."""
+    case = Case("late_completion_fault_idle", 63)
+    ref = race_frame(case)
+    crowds = [("read", at) for at in (-2, -1, 0, 1)]
+    crowds += [("record", at) for at in (-2, -1, 1)]
+    crowds += [("abort", at) for at in (-2, -1, 0, 1)]
+    others = {"read": 30, "record": 31, "abort": 29}
+    for session in list(range(2 + len(crowds))) + sorted(others.values()):
+        case.add_session(session)
+    case.enable()
+    late_completion_round(case, 0, ref, 32)
+    late_completion_round(case, 1, ref, 0)
+    for session, (kind, at) in enumerate(crowds, 2):
+        late_completion_round(case, session, ref, 0, (kind, others[kind], at))
+    return case
+
+
+def fault_hold(case, hold, session, index, job, kind):
+    """SLVERR on one transfer of a job, held by the memory until released."""
+    if kind == "completion":
+        slot = case.cpl_addr(session, index)
+        case.emit("injectw", slot, SLVERR)
+        case.emit("hold", hold, 2, slot, slot + 31, 0)
+        return model.WRITE_ERROR
+    if kind == "record":
+        case.emit("injectw", job.record_addr, SLVERR)
+        case.emit("hold", hold, 2, job.record_addr, job.record_addr + 31, 0)
+        return model.WRITE_ERROR
+    case.emit("inject", job.src_addr, SLVERR)
+    case.emit("hold", hold, 1, job.src_addr, job.src_addr + 63, 0)
+    return model.READ_ERROR
+
+
+def held_pair(case, session, ref, kinds):
+    """Jobs k to k + 2 of one SB, all admitted, with a held fault of each kind given, in
+    job order from job k, on holds 0, 1 and so on."""
+    jobs = [race_job(case, session, ref, 2 - 2 * n) for n in range(3)]
+    indices = [case.put_job(session, job) for job in jobs]
+    codes = [fault_hold(case, hold, session, indices[number], jobs[number], kind)
+             for hold, (number, kind) in enumerate(kinds)]
+    case.ring(session)
+    for hold in range(len(kinds)):
+        case.emit("holdwait", hold, 1, RACE_WAIT)
+    case.emit("pollge", reg(session, "HEAD"), indices[-1] + 1, RACE_WAIT)
+    case.emit("wait", 0x200)
+    case.apbr(reg(session, "STATUS"), RUNNING, 3)
+    return jobs, indices, codes
+
+
+def expect_older_fault(case, session, jobs, indices, older, errors):
+    """Job k with its own fault, jobs k + 1 and k + 2 flushed, and ERROR one of the two
+    codes given."""
+    case.wait_completions(session, indices[-1] + 1, timeout=RACE_WAIT)
+    case.wait_state(session, HALTED, timeout=RACE_WAIT)
+    case.apbr(reg(session, "HEAD"), indices[-1] + 1)
+    case.apbr(reg(session, "CPL_COUNT"), indices[-1] + 1)
+    case.apbr(reg(session, "IRQ_PENDING"), 2, 2)
+    for job in jobs:
+        job.cost = case.sessions[session].cost
+    if older == "completion":
+        model.run_job(case.memory, case.expect, jobs[0], indices[0])
+    else:
+        outcome(case, session, indices[0], (errors[0], model.WRITE_ERROR),
+                (errors[1], model.WRITE_ERROR))
+        case.expect_killed(session, indices[0], jobs[0], model.WRITE_ERROR)
+    for index, job in zip(indices[1:], jobs[1:]):
+        outcome(case, session, index, (errors[0], model.FLUSHED), (errors[1], model.FLUSHED))
+        case.expect_killed(session, index, job, model.FLUSHED)
+    resume_idle(case, session)
+
+
+def fault_order_round(case, session, ref, older, younger, order):
+    """A fault of job k and a fault of job k + 1, the younger one taken first, both
+    released in one cycle, or released in consecutive cycles in either order."""
+    jobs, indices, codes = held_pair(case, session, ref, [(0, older), (1, younger)])
+    if order == "before":
+        case.emit("release", 1)
+        case.wait_state(session, HALTED, timeout=RACE_WAIT)
+        case.check_status(session, HALTED, codes[1])
+        case.emit("release", 0)
+        errors = (codes[1], codes[1])
+    else:
+        lead = {"same": (0, 0), "younger": (1, 0), "older": (0, 1)}[order]
+        case.emit("race", RACE_LEAD)
+        for hold in (0, 1):
+            case.emit("releaseat", hold, RACE_AT + lead[hold])
+        for hold in (0, 1):
+            case.emit("racewait", hold, RACE_AT + lead[hold], RACE_WAIT)
+        errors = (codes[0], codes[1]) if order == "younger" else (codes[0], codes[0])
+    expect_older_fault(case, session, jobs, indices, older, errors)
+
+
+def case_fault_order_two_jobs():
+    """Section 7.5: faults of two jobs of one session take effect in job order. A record
+    write fault of job k + 1 is taken before, or released beside, the completion write
+    fault of job k, and a source read fault of job k + 1 before or beside a record write
+    fault of job k. Job k + 1 always completes FLUSHED. ERROR keeps the first halt's code
+    when the session halted before job k's fault (rule R9), takes job k's code when both
+    responses come in one cycle or job k's comes first, and may be either when job
+    k + 1's comes one cycle ahead."""
+    case = Case("fault_order_two_jobs", 64)
+    ref = race_frame(case)
+    rounds = [("completion", "record", order) for order in ("before", "younger", "older")]
+    rounds += [("record", "read", order) for order in ("before", "same", "younger", "older")]
+    for session in range(2):
+        case.add_session(session, ring_log2=6)
+    case.enable()
+    for older, younger, order in rounds:
+        fault_order_round(case, 0 if older == "completion" else 1, ref, older, younger, order)
+    return case
+
+
+def abort_two_faults_round(case, session, ref, at, read_lead):
+    """Job k's completion write and job k + 2's first source row take SLVERR, held by the
+    memory. Job k + 1 is done and waits for job k's completion, so ABORT's first job is
+    k + 1. The read is released read_lead cycles before the write response, and ABORT is
+    written at an offset from the write response."""
+    jobs, indices, _ = held_pair(case, session, ref, [(0, "completion"), (2, "read")])
+    case.emit("race", RACE_LEAD)
+    case.emit("releaseat", 0, RACE_AT)
+    case.emit("releaseat", 1, RACE_AT - read_lead)
+    case.emit("apbwat", RACE_AT + at, reg(session, "CMD"), CMD_ABORT)
+    case.emit("racewait", 0, RACE_AT, RACE_WAIT)
+    case.emit("racewait", 1, RACE_AT - read_lead, RACE_WAIT)
+
+    # job k's fault flushes k + 1 and k + 2 in every order
+    if at == 0 and read_lead == 0:
+        errors = (model.WRITE_ERROR, model.WRITE_ERROR)
+    elif read_lead == 0:
+        errors = (model.WRITE_ERROR, model.ABORTED)
+    else:
+        errors = (model.WRITE_ERROR, model.READ_ERROR)
+    expect_older_fault(case, session, jobs, indices, "completion", errors)
+
+
+def case_abort_two_faults():
+    """Rule R8 with two faults of one session: the completion write fault of job k and a
+    read fault of job k + 2 meet an ABORT whose first job is k + 1. In the round where
+    all three fall in one cycle the fault of job k goes first, so the session halts with
+    WRITE_ERROR and jobs k + 1 and k + 2 complete FLUSHED. Around that cycle ERROR may
+    take the code of the event that arrived first, and the job codes stay the same."""
+    case = Case("abort_two_faults", 65)
+    ref = race_frame(case)
+    case.add_session(0, ring_log2=6)
+    case.enable()
+    for at, read_lead in [(0, 0), (-1, 0), (1, 0), (0, 1), (0, 2), (1, 1), (2, 2)]:
+        abort_two_faults_round(case, 0, ref, at, read_lead)
+    return case
+
+
+def resume_fault_round(case, session, ref, at):
+    """Job k + 1's source read fault halts the session with READ_ERROR while job k's
+    record write response is held with SLVERR. RESUME is written at an offset from that
+    response, or well before or after it."""
+    jobs, indices, _ = held_pair(case, session, ref, [(0, "record"), (1, "read")])
+    case.emit("release", 1)
+    case.wait_state(session, HALTED, timeout=RACE_WAIT)
+    case.check_status(session, HALTED, model.READ_ERROR)
+    command = reg(session, "CMD")
+    if at == "before":
+        case.apbw(command, CMD_RESUME)
+        case.check_status(session, RUNNING, model.READ_ERROR)
+        case.emit("wait", 0x100)
+        case.emit("release", 0)
+    elif at == "after":
+        case.emit("release", 0)
+        case.emit("wait", 0x100)
+        case.check_status(session, HALTED, model.READ_ERROR)
+        case.apbw(command, CMD_RESUME)
+    else:
+        case.emit("race", RACE_LEAD)
+        case.emit("releaseat", 0, RACE_AT)
+        case.emit("apbwat", RACE_AT + at, command, CMD_RESUME)
+        case.emit("racewait", 0, RACE_AT, RACE_WAIT)
+
+    # The fault first leaves HALTED and READ_ERROR, and RESUME then runs the session
+    # out to IDLE. RESUME first lets the fault halt the session again.
+    case.wait_completions(session, indices[-1] + 1, timeout=RACE_WAIT)
+    case.emit("wait", 0x100)
+    fault_first = IDLE | model.READ_ERROR << 8
+    resume_first = HALTED | model.WRITE_ERROR << 8
+    if at == "after" or at == 0:
+        allowed = (fault_first, fault_first)
+    elif at == "before":
+        allowed = (resume_first, resume_first)
+    else:
+        allowed = (fault_first, resume_first)
+    case.emit("apbr2", reg(session, "STATUS"), 0xF03, *allowed)
+    case.apbr(reg(session, "HEAD"), indices[-1] + 1)
+    case.apbr(reg(session, "CPL_COUNT"), indices[-1] + 1)
+    errors = tuple(code >> 8 for code in allowed)
+    outcome(case, session, indices[0], (errors[0], model.WRITE_ERROR),
+            (errors[1], model.WRITE_ERROR))
+    for job in jobs:
+        job.cost = case.sessions[session].cost
+    case.expect_killed(session, indices[0], jobs[0], model.WRITE_ERROR)
+    for index, job in zip(indices[1:], jobs[1:]):
+        outcome(case, session, index, (errors[0], model.FLUSHED), (errors[1], model.FLUSHED))
+        case.expect_killed(session, index, job, model.FLUSHED)
+    resume_idle(case, session)
+
+
+def case_resume_beside_fault():
+    """A RESUME and the record write fault of job k, admitted before the halt by job
+    k + 1 and not killed. A fault that comes first, or in the RESUME's cycle, is taken in
+    HALTED: job k completes WRITE_ERROR, jobs k + 1 and k + 2 FLUSHED, and ERROR keeps
+    READ_ERROR. A fault after the RESUME halts the session again with WRITE_ERROR."""
+    case = Case("resume_beside_fault", 66)
+    ref = race_frame(case)
+    case.add_session(0, ring_log2=6)
+    case.enable()
+    for at in ["before", -2, -1, 0, 1, 2, "after"]:
+        resume_fault_round(case, 0, ref, at)
+    return case
+
+
 CASES = {"smoke": case_smoke, "perf_single_session": case_perf_single_session,
          "corners": case_corners, "fault": case_fault, "isolation": case_isolation,
          "fair_share_full_range": case_fair_share_full_range,
@@ -3452,7 +3742,11 @@ CASES = {"smoke": case_smoke, "perf_single_session": case_perf_single_session,
          "fault_before_copy_request": case_fault_before_copy_request,
          "aborts_before_refill": case_aborts_before_refill,
          "abort_fault_same_job": case_abort_fault_same_job,
-         "completion_write_fault_race": case_completion_write_fault_race}
+         "completion_write_fault_race": case_completion_write_fault_race,
+         "late_completion_fault_idle": case_late_completion_fault_idle,
+         "fault_order_two_jobs": case_fault_order_two_jobs,
+         "abort_two_faults": case_abort_two_faults,
+         "resume_beside_fault": case_resume_beside_fault}
 
 
 def main():
