@@ -1488,3 +1488,125 @@ The completion order monitor of the memory model accepts, after a session
 reset, completions in the slots that follow the old ring position until the
 first completion of the new ring. A completion issued before RESET is still
 written (section 9.4), and the monitor used to fail it.
+
+Four more short cases check rules of fault order that the present design
+breaks (``known_issues.rst`` section 3.3). They use the commands above and two
+more. ``pollpath`` reads a register back to back until it shows its final
+value and fails when an earlier read shows anything but the one value allowed
+on the way. ``apbr2`` reads a register that may hold one of two values. Where
+the specification orders two events only when they meet in one cycle, a round
+one or two cycles off accepts either order, but the job codes are the same in
+both. Each case is listed in ``known_issues.rst`` as a known failure until the
+design is fixed. The following table describes them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 44 32
+
+   * - Case
+     - Stimulus
+     - Checks
+   * - ``late_completion_fault_idle``
+     - Rounds of one job, the last of its session, whose completion write
+       takes SLVERR. The memory holds the response 32 cycles (just past its
+       longest write latency), 20,000 cycles, and in nine more rounds until
+       a release at a fixed cycle, with another session's read error
+       response at −2 to 1, its record write error response at −2, −1 and 1,
+       or ABORT of another session at −2 to 1.
+     - Sections 4.2 and 7.5: STATE reads RUNNING at every read from the
+       hold until it reads HALTED, never IDLE. HEAD and CPL_COUNT at k + 1,
+       ERROR WRITE_ERROR, IRQ_PENDING.ERROR set and ``irq_o`` high with
+       IRQ_PENDING.DONE cleared. The other session halts with its own code.
+   * - ``fault_order_two_jobs``
+     - Rounds of three jobs of one SB. In session 0 job k's completion write
+       and job k + 1's first record burst take SLVERR. Job k + 1's response
+       is released first and the session halts, then job k's, and in two
+       more rounds the two responses come in consecutive cycles in either
+       order. In session 1 job k's first record burst and job k + 1's first
+       source row take SLVERR, with job k + 1's fault taken first, both
+       responses in one cycle, and in consecutive cycles in either order.
+     - Sections 7.5 and 9.2 and rule R9: jobs k + 1 and k + 2 FLUSHED in every
+       round, job k WRITE_ERROR in session 1, HEAD and CPL_COUNT at k + 3.
+       ERROR is WRITE_ERROR in session 0. In session 1 it is READ_ERROR when
+       job k + 1's fault halted the session first (R9), WRITE_ERROR when both
+       responses share a cycle or job k's comes first, and either when job
+       k + 1's comes one cycle ahead.
+   * - ``abort_two_faults``
+     - Rounds of three jobs of one SB. Job k's completion write and job
+       k + 2's first source row take SLVERR and are held, while job k + 1
+       waits for job k's completion, so the ABORT's first job is k + 1. The
+       pairs of ABORT offset and read lead are (0, 0), (−1, 0), (1, 0),
+       (0, 1), (0, 2), (1, 1) and (2, 2), with the ABORT's offset counted
+       from the write response and the read released that many cycles ahead
+       of it.
+     - Rule R8 and sections 7.5, 9.2 and 9.3: jobs k + 1 and k + 2 FLUSHED in
+       every round, because job k's completion fault flushes every later job
+       whatever came first. ERROR exactly WRITE_ERROR when all three meet in
+       one cycle, WRITE_ERROR or ABORTED with the ABORT one cycle off, and
+       WRITE_ERROR or READ_ERROR with the read ahead. HEAD and CPL_COUNT at
+       k + 3, IRQ_PENDING.ERROR set.
+   * - ``resume_beside_fault``
+     - Rounds of three jobs of one SB. Job k's first record burst takes
+       SLVERR and is held. Job k + 1's first source row takes SLVERR and
+       halts the session with READ_ERROR. RESUME is then written well before
+       job k's response, at −2 to 2 from it, and after it.
+     - The rule on RESUME beside a fault of a job that was not killed: job k
+       WRITE_ERROR, jobs k + 1 and k + 2 FLUSHED in every round. STATUS ends
+       IDLE with READ_ERROR when the fault comes first or in the RESUME's
+       cycle, and HALTED with WRITE_ERROR when the RESUME comes well before.
+       Either at −2, −1, 1 and 2. HEAD and CPL_COUNT at k + 3.
+
+The read error of ``fault_order_two_jobs`` and ``abort_two_faults`` uses the
+R channel, so it can share a cycle with a write response. Two write
+responses cannot, so the completion and record write errors of session 0
+come one cycle apart at the nearest. A job flushed by an older job's fault
+can hold a record whose write took an error response, and the record check
+of the model exempts such a record as it does for a job that completes with
+WINDOW_FAULT or WRITE_ERROR (section 5.5 of ``interface.rst``).
+
+The four cases were run through ``make test-top-<case> JOBS=2`` on the
+default build (line and user coverage), two at a time, with seed 1 and the
+scheduling reference on. Each fails on the present design, as the following
+table gives.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 12 52
+
+   * - Case
+     - Cycles
+     - Wall time
+     - Result on the present design
+   * - ``late_completion_fault_idle``
+     - 141,141
+     - 32 s
+     - Fails (12 errors) in the three rounds with another session's read
+       error, record write error or ABORT two cycles before the completion
+       write error response: STATE reads IDLE at cycle 40 or 41 of the race,
+       8 or 9 cycles after the response, ERROR stays 0, IRQ_PENDING.ERROR is
+       clear and ``irq_o`` low, and CPL_COUNT counts the completion. The
+       other ten rounds pass.
+   * - ``fault_order_two_jobs``
+     - 63,876
+     - 16 s
+     - Fails (6 errors). Job k + 1 completes WRITE_ERROR instead of FLUSHED
+       in session 0 when its record write error is taken first and when it
+       comes one cycle ahead, and READ_ERROR instead of FLUSHED in session 1
+       when its read error is taken first. ERROR is right in every round, and
+       the other four rounds pass.
+   * - ``abort_two_faults``
+     - 53,163
+     - 12 s
+     - Fails (7 errors). The round with all three events in one cycle
+       passes. With the ABORT one cycle ahead, job k + 1 completes ABORTED.
+       With the read two cycles ahead and the ABORT beside the write
+       response, ERROR is ABORTED and job k + 1 ABORTED. With the read two
+       cycles ahead and the ABORT two cycles after the write response, job
+       k + 2 keeps READ_ERROR. The other three rounds pass.
+   * - ``resume_beside_fault``
+     - 55,294
+     - 12 s
+     - Fails (14 errors). Job k + 1 completes READ_ERROR instead of FLUSHED
+       in all seven rounds. STATUS, ERROR and job k's WRITE_ERROR are as
+       expected: HALTED with WRITE_ERROR with the RESUME well before and at
+       −2 and −1, IDLE with READ_ERROR at 0, 1 and 2 and after.

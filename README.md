@@ -103,7 +103,7 @@ make ci
 `make ci` runs `make lint` (the Verible format check, then Verilator -Wall and
 slang on every unit and on the top), `make test` (every unit testbench, the
 fractional search against the interpolator RTL, the model self-test and the
-53 short top-level cases, fixed seeds, random initial state, assertions on,
+57 short top-level cases, fixed seeds, random initial state, assertions on,
 every scheduler grant checked against a reference of the scheduling rules,
 each simulator built once with line and cover group coverage and the unit
 testbenches with toggle coverage too), `make elab` (Yosys elaboration of each
