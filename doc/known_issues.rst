@@ -533,12 +533,11 @@ the requirements.
        pipeline takes it.
    * - Model check of records left by faults
      - The record check exempts a record only when its job completes with
-       WINDOW_FAULT or WRITE_ERROR and the record holds a beat that took an
-       error response or lies outside the session's write windows. A burst
-       refused only because it spans two windows is not seen, so its record
-       is not exempt. A record write error in a job that completes with
-       another code, or in a job killed by a session reset, gets no
-       exemption. Only the records a case expects are read, and a started
+       a code other than OK and the record holds a beat that took an error
+       response, or, with WINDOW_FAULT or WRITE_ERROR, a beat outside the
+       session's write windows. A burst refused only because it spans two
+       windows is not seen, so its record is not exempt. A record write
+       error in a job killed by a session reset gets no exemption. Only the records a case expects are read, and a started
        record that is not expected is printed as unseen, not checked.
    * - Unit test reach
      - The coarse unit test sees only 5 quadrant minima tied where a

@@ -933,9 +933,11 @@ the address of every write beat that took an error response into
 ``write_errors.txt`` beside ``actual.hex``, and the case generator writes the
 completion slot of every job and the windows of every session into
 ``slots.txt``. A record is exempt from the check only when its job's
-completion, read from the memory after the run, carries WINDOW_FAULT or
-WRITE_ERROR, the record is one of the RECORDS started, and it holds a beat
-that took an error response or lies outside the session's write windows.
+completion, read from the memory after the run, carries a code other than
+OK, the record is one of the RECORDS started, and it holds a beat that took
+an error response or, with WINDOW_FAULT or WRITE_ERROR, lies outside the
+session's write windows. A job flushed by an older job's fault can hold such
+a record.
 Each exempt record is printed. Every other record below RECORDS must be
 present and pass the range and SAD checks, and no record at or above RECORDS
 may be written. A job whose slot holds no completion of its own, because the
@@ -1559,10 +1561,9 @@ design is fixed. The following table describes them.
 The read error of ``fault_order_two_jobs`` and ``abort_two_faults`` uses the
 R channel, so it can share a cycle with a write response. Two write
 responses cannot, so the completion and record write errors of session 0
-come one cycle apart at the nearest. A job flushed by an older job's fault
-can hold a record whose write took an error response, and the record check
-of the model exempts such a record as it does for a job that completes with
-WINDOW_FAULT or WRITE_ERROR (section 5.5 of ``interface.rst``).
+come one cycle apart at the nearest. Job k + 1 of session 0 is flushed with
+a record whose write took an error response, which the model's record check
+exempts (section 5.5 of ``interface.rst``).
 
 The four cases were run through ``make test-top-<case> JOBS=2`` on the
 default build (line and user coverage), two at a time, with seed 1 and the
