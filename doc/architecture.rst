@@ -408,21 +408,97 @@ Faults reach the descriptor engine from the AXI port as ``fault_t`` records
 and as commands from the registers. A fault on a job that is not yet killed,
 or an abort, produces a kill broadcast, a one-cycle pulse of ``kill_t``.
 
-The engine takes a fault into a register of its own and acts on it in the
-next cycle, so the lookup of the faulting session's slots starts at a flop.
-A command is likewise registered and takes effect in the cycle after it
-arrives. It then takes that cycle's kill, and a fault in the register waits.
-A completion write fault needs no slot lookup and is taken straight from the
+.. code-block:: text
+
+   kill_t = { session, seq_first, seq_last, code }
+
+8.1 Kills and job-end codes
+---------------------------
+
+Every stage that holds a token of that session with a sequence number in
+``[seq_first, seq_last]`` (compared with ``mme_pkg::seq_in_range``) sets its
+kill flag, and a job-end token takes the status that
+``mme_pkg::killed_status`` gives. The descriptor engine gives the same codes
+to the job slots it serves through the flush path (section 8.3).
+
+Codes follow job order, not the order in which kills are made. A job takes
+the code of the kill with the oldest first job that reaches it, and of two
+kills with the same first job, the earlier. A kill with code FLUSHED comes
+from a completion fault, whose job is older than every job it covers. A job
+holds a code other than FLUSHED only as the first job of its kill, or as an
+invalid descriptor, so the token's status and the kill are enough to apply
+the rule, as the following table gives.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Status before
+     - Kill that reaches the job-end
+     - Status after
+   * - OK
+     - The job is ``seq_first``
+     - ``code``
+   * - OK
+     - A later job
+     - FLUSHED, or SESSION_RESET for a session reset
+   * - SESSION_RESET
+     - Any
+     - Unchanged
+   * - Any other
+     - ``code`` is SESSION_RESET
+     - Unchanged
+   * - Any other
+     - The job is ``seq_first`` and ``code`` is not FLUSHED
+     - Unchanged
+   * - Any other
+     - A later job, or ``code`` is FLUSHED
+     - FLUSHED
+
+A kill never reaches a job whose completion has been issued, because every
+kill starts at a job without an issued completion and completions leave in
+job order. The later fault therefore re-codes the job while its job-end is
+still in the pipeline, in a slot or held by the result writer (section 8.4).
+The source unit and coarse search apply the function to every job-end they
+hold, not only to those still OK. Applying one kill twice gives the same
+status, so the issue stage may apply the kill of a cycle to a job-end whose
+slot code already includes it.
+
+For a session reset the code is SESSION_RESET, and the result writer writes
+no completion for a job-end token with that status or for any job-end token
+of a session whose state is RESETTING. Every token of a reset job reaches
+the result writer before the session leaves RESETTING, so this suppresses
+exactly the completions of the killed jobs. A reset kill re-codes nothing,
+and no other kill reaches a reset job, because faults and commands other than
+RESET are ignored during RESETTING.
+
+The job-ends of admitted jobs that have no token in the pipeline yet leave
+through the flush path, which the issue stage serves before grants and in
+round robin over the sessions. An SB token that waits at the issue stage's
+output when its job is killed ends the quantum at once, uncounted, and is
+handed on afterwards. A killed SB token is passed on without computing, and
+the stage releases its slot, region slot or partition once the outstanding
+reads that target it have returned.
+
+8.2 Fault register and commands
+-------------------------------
+
+The engine takes a fault into a register of its own (``fault_valid_q``,
+``fault_q``) and acts on it in the next cycle, so the lookup of the faulting
+session's slots starts at a flop. A command is likewise registered
+(``cmd_valid_q``, ``cmd_q``) and takes effect in the cycle after it arrives.
+It then takes that cycle's kill, and a fault in the register waits. A
+completion write fault needs no slot lookup and is taken straight from the
 port when the register is empty and no command is pending or, for its own
 session, arriving. The write response that raises it also lets the result
-writer issue the next job's completion three cycles later, and the kill that
-flushes that job must arrive first.
+writer issue the next job's completion three cycles later.
 
 A fault of a session meets a command of the same session when it is in the
 fault register in the command's arrival cycle or is taken into it in that
 cycle. The fault then waits for the arrival cycle, and the order of the two
-is settled at flops from the fault's sequence number and the session's
-completed and admitted jobs. The order is given in the following table.
+is settled at flops (``meet_q``, ``first_q``) from the fault's sequence
+number and the session's completed and admitted jobs. The order is given in
+the following table.
 
 .. list-table::
    :header-rows: 1
@@ -438,51 +514,72 @@ completed and admitted jobs. The order is given in the following table.
        ABORT's first job or of a job whose completion has been issued halts
        the session with its own code, and the ABORT is then ignored.
    * - RESUME
-     - The fault goes first and the RESUME is held one cycle.
+     - The fault goes first and the RESUME is held one cycle (rule R18).
    * - RESET
      - The RESET goes first and the fault is ignored (rule R10).
 
 The first job of a held ABORT is worked out for zero, one and two
 completions of the session by the cycle it takes effect, and the completion
-notice of that cycle picks one, as for a kill. A fault that arrives after the
-command's arrival cycle does not meet it and is taken after it. Only one
-fault meets a command, because the fault register holds one. A second fault
-of the session that waits at the port in the arrival cycle is taken after
-the command. The registers give commands at least four cycles apart, and a
-held command needs one free cycle after its arrival.
+notice of that cycle picks one, as for a kill.
 
-The result writer therefore holds a job-end that no kill has reached while
-the AXI port reports a fault of its session as pending (``fault_pending``),
-and for as long after as the engine's register may still hold that fault,
-which is while ``fault_ready`` stays low. The kill then reaches the job-end
-before its completion is issued, however long the port's drain, a command or
-another fault in the register delays it. The hold ends once the fault has
-left the register, whether or not it made a kill, so no job-end waits for a
-kill that never comes. The engine makes none when every admitted job of the
-session already had its completion issued. Other sessions' job-ends are not
-held, but a job-end held in the token stage delays the tokens behind it, as
-a job-end waiting for its session's write responses does.
+The AXI port can hold two more faults of the session, one in its output
+register and one in the session's pending slot, and these are not yet in the
+engine when the command arrives. An ABORT or a RESUME that would take effect
+while the port reports a fault of its session (``fault_pending_i[s]``) waits
+in a per-session register instead (``park_valid_q[s]``, with
+``park_resume_q[s]`` for the kind) and has no effect yet. While it waits, the
+faults of the session are taken one by one as they reach the fault register.
 
-A completion issued by the result writer in the cycle of a command or a
-fault counts as issued, as it does at the AXI port. The result writer holds
-back a completion that the kill of the same cycle covers, so the completion
-notice arrives late in the cycle. The engine therefore works out each kill
-both without and with a completion of the session's oldest job and picks one
-with the notice just before its registers.
+* Beside a waiting RESUME every fault is taken as usual, which is section 9.2
+  for a HALTED session.
+* Beside a waiting ABORT a fault is taken as usual unless its job is admitted
+  and younger than the oldest job without an issued completion in that
+  cycle (worked out for both completion choices). Such a fault is dropped,
+  because the ABORT, or an older fault taken before it, kills its job.
+
+A fault of the session that halts it ends a waiting ABORT, which would then
+be ignored, and a session reset ends either command. Once neither the port
+nor the fault register holds a fault of the session, the waiting command is
+put back into the command register (``cmd_inj_q`` set) in a cycle without an
+arriving command, the lowest such session first. It then takes effect as an
+arriving command would, but never waits again, so faults raised after that
+point are taken after it. A command of the same session that arrives while
+one waits takes effect one cycle late: in its first cycle the waiting
+command takes effect in its place. The registers give commands at least four
+cycles apart, and a command is held for at most two cycles (one fault that
+met it and one waiting command), so a held command is never overrun.
+
+A waiting ABORT also keeps the session from fetching and from leaving RUNNING
+for IDLE, so an ABORT given with nothing left to do still halts the session
+(section 9.3). The first job of the ABORT is the oldest job without an issued
+completion when it takes effect. The result writer holds every job-end that
+a kill could still re-code while the port holds a fault of the session
+(section 8.4), so while the ABORT waits only a completion already past that
+hold or a FLUSHED job-end can be issued, and that is the race of rule R7.
+
+8.3 Job slots
+-------------
 
 The engine has a slot for each of a session's four admitted jobs, indexed by
 the sequence number modulo 4, with the job's parameters, a killed bit and
-the code its job-end takes. A kill sets the bit of every slot it covers, and
-only the admission of the next job into the slot clears it. The bit
-therefore outlives RESUME, later kills and the job's completion. A slot holds
-one of the four jobs before the next sequence number, so a fault is matched
-to a slot only when its sequence number is within that distance. The engine
-then takes a fault as follows.
+the code its job-end takes. A kill sets the bit of every slot it covers and
+re-codes the slot by the table of section 8.1, from the slot's own code when
+the bit was already set. Only the admission of the next job into the slot
+clears the bit. The bit therefore outlives RESUME, later kills and the job's
+completion. Each kill is worked out both without and with a completion of
+the session's oldest job in the same cycle (section 8.4), for the slot codes
+as for the kill itself. A slot holds one of the four jobs before the next
+sequence number, so a fault is matched to a slot only when its sequence
+number is within that distance. The engine then takes a fault as follows.
 
 * A fault of a job whose slot is killed is dropped, except a completion
   fault.
+* A read or write fault of a job beside a waiting ABORT is dropped when the
+  job is younger than the ABORT's first job (section 8.2).
 * A read or write fault of a job without an issued completion kills that job
-  and the later ones.
+  and the later ones, with the fault's code for the job. This holds in
+  every state but IDLE and RESETTING, and the session halts only from
+  RUNNING.
 * A completion fault, or a write fault that reaches the engine after its
   job's completion while the slot holds the job unkilled, halts the session
   and flushes the jobs without an issued completion.
@@ -495,26 +592,37 @@ while the port or the engine's fault register holds a fault of the session,
 so the job's slot is not admitted again before that fault has been taken. A
 session reset also ends only when neither holds a fault of the session.
 
-.. code-block:: text
+8.4 Completions and the result writer's hold
+--------------------------------------------
 
-   kill_t = { session, seq_first, seq_last, code }
+A completion issued by the result writer in the cycle of a command or a
+fault counts as issued, as it does at the AXI port. The result writer holds
+back a completion that the kill of the same cycle covers, so the completion
+notice arrives late in the cycle. The engine therefore works out each kill
+both without and with a completion of the session's oldest job and picks one
+with the notice just before its registers.
 
-Every stage that holds a token of that session with a sequence number in
-``[seq_first, seq_last]`` (compared with ``mme_pkg::seq_in_range``) sets its
-kill flag. A job-end token with status OK in that range takes ``code`` when
-its sequence number is ``seq_first`` and FLUSHED otherwise. For a session
-reset the code is SESSION_RESET, and the result writer writes no completion
-for a job-end token with that status or for any job-end token of a session
-whose state is RESETTING. Every token of a reset job reaches the result
-writer before the session leaves RESETTING, so this suppresses exactly the
-completions of the killed jobs. The descriptor engine gives the same codes to
-admitted jobs that have no token in the pipeline yet. Their job-ends leave
-through the flush path, which the issue stage serves before grants and in
-round robin over the sessions. An SB token that waits at the issue stage's
-output when its job is killed ends the quantum at once, uncounted, and is
-handed on afterwards. A killed SB token is passed on without computing, and the
-stage releases its slot, region slot or partition once the outstanding reads
-that target it have returned.
+The result writer holds a job-end whose status is not FLUSHED while the AXI
+port reports a fault of its session as pending (``fault_pending``), and for
+as long after as the engine's register may still hold that fault, which is
+while ``fault_ready`` stays low. This covers job-ends that no kill has
+reached, invalid descriptors, and job-ends that a kill gave its own code
+(a fault code or ABORTED), which a fault of an older job can still re-code
+to FLUSHED (section 8.1). The kill then reaches the job-end before its
+completion is issued, however long the port's drain, a command or another
+fault in the register delays it. The hold ends once the fault has left the
+register, whether or not it made a kill, so no job-end waits for a kill that
+never comes. A FLUSHED job-end is never re-coded and is not held. Other
+sessions' job-ends are not held, but a job-end held in the token stage
+delays the tokens behind it, as a job-end waiting for its session's write
+responses does.
+
+The case that needs the hold for a killed job-end is a completion write
+fault of job k that reaches the engine after a fault of job k + 1 gave job
+k + 1 its own code. The write response that raises the fault also ends the
+result writer's wait for job k's completion write, and the port raises the
+fault as pending in the cycle after the response, before the result writer
+can issue job k + 1's completion.
 
 The result writer writes one record per searched SB and counts the write
 responses of each job. The source unit passes an SB token on only when the SB
@@ -525,6 +633,51 @@ its response and no fault of the session is on its way to the engine, it
 writes the completion, and after that write's response it
 signals the registers, which advance CPL_COUNT and set IRQ_PENDING. It
 signals the descriptor engine as well.
+
+8.5 End of a session's work
+---------------------------
+
+A RUNNING session goes to IDLE when HEAD equals TAIL, CPL_COUNT equals HEAD,
+every admitted job has its completion issued, no descriptor fetch is in
+flight, and neither the AXI port (``fault_pending_i[s]``) nor the engine's
+fault register holds a fault of the session and no ABORT of it waits. A
+completion write fault of the last job therefore finds the session RUNNING,
+however late the port drains it, halts it with WRITE_ERROR or WINDOW_FAULT
+and sets IRQ_PENDING.ERROR. The port reports the fault as pending one cycle
+after the write response reaches it, and CPL_COUNT advances one cycle later
+still, so the engine never sees the last completion counted without the
+fault. A
+fault that the engine then drops, such as a read fault of a killed job that
+the port still held, only delays the change to IDLE.
+
+8.6 Cost
+--------
+
+The fault order adds the flops below to the descriptor engine. The job-order
+rule of section 8.1 and the result writer's hold add none, only the compare
+of the status in ``killed_status`` at every stage that holds a job-end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - Register
+     - Flops
+     - Use
+   * - ``park_valid_q``
+     - 32
+     - ABORT or RESUME waiting for the port's faults of the session
+   * - ``park_resume_q``
+     - 32
+     - Kind of the waiting command
+   * - ``cmd_inj_q``
+     - 1
+     - Command in the register was put back from waiting
+
+None of it adds a path from a port to a kill that the engine did not have:
+the wait decision reads ``fault_pending_i`` of the command's session, a flop
+output of the port and a 32-to-1 select, which is shorter than the path of a
+completion fault taken straight from the port.
 
 9 Reset
 =======

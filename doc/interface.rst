@@ -629,7 +629,9 @@ state leaves the state unchanged.
      - RUNNING
      - Fetching starts at HEAD.
    * - RUNNING
-     - HEAD = TAIL, CPL_COUNT = HEAD and no descriptor fetch in flight
+     - HEAD = TAIL, CPL_COUNT = HEAD, no descriptor fetch in flight, no
+       fault of the session waiting to be taken and no ABORT waiting
+       (section 10.1, R8)
      - IDLE
      -
    * - RUNNING
@@ -652,7 +654,15 @@ state leaves the state unchanged.
 
 Nothing is fetched while the session is HALTED or RESETTING. A DOORBELL
 write in HALTED is accepted under the ring check, and the descriptors it
-covers are fetched after RESUME. ERROR keeps its value through RESUME and is
+covers are fetched after RESUME.
+
+A fault of the session's last job can be taken after its completion has
+been counted, for example a completion write fault (section 7.5). The session
+then stays RUNNING until the fault is taken, with CPL_COUNT = HEAD,
+IRQ_PENDING.COMPLETION set for the last completion and IRQ_PENDING.ERROR not
+yet set. When the fault is taken, STATE becomes HALTED, ERROR takes the
+fault's code and IRQ_PENDING.ERROR is set. A fault that changes nothing
+(section 9.2) only delays the change to IDLE. ERROR keeps its value through RESUME and is
 cleared only by a session or global reset.
 
 4.3 Commands
@@ -686,6 +696,11 @@ state.
      - Ignored
      - Resumes fetching
      - Ignored
+
+An ABORT or a RESUME waits while the AXI port still holds a fault of its
+session raised before the command's write (R8, R18). A later command of the
+same session then takes effect right after it, so the order of the writes
+is kept. RESET never waits.
 
 A RESET given in IDLE passes through RESETTING and returns to IDLE as soon as
 nothing of the session is outstanding, which is at once unless reads of
@@ -1747,11 +1762,17 @@ four jobs of a session are admitted without an issued completion, so the
 limit allows at least 252 later jobs of the session to complete while a
 transfer is outstanding.
 
-Faults are taken without backpressure on any AXI channel. When faults of
-several jobs of one session are raised close together, they take effect in
-job order, not necessarily in the order the responses arrived. The fault of
-the oldest of those jobs then takes effect, and the faults of the later jobs
-change nothing, because section 9.2 kills their jobs.
+Faults are taken without backpressure on any AXI channel. A fault is raised
+in the cycle in which the AXI port accepts the last beat of the failing read
+burst or the failing write response, or in which its window check refuses
+the burst. When faults of several jobs of one session are raised close
+together, their job codes follow job order, not the order the responses
+arrived. A fault of job k gives job k its code and every later job without
+an issued completion FLUSHED (section 9.2), also a later job that a fault
+taken before it, an invalid descriptor or an ABORT had given its own code.
+The faults of the later jobs then change nothing. STATE and ERROR follow the
+order in which the faults are taken: the first one taken in RUNNING halts
+the session and sets ERROR (R9).
 
 The effect of an error response or a window fault depends on the transfer,
 as the following table shows.
@@ -1773,8 +1794,11 @@ as the following table shows.
    * - Completion
      - The completion is counted in CPL_COUNT but its memory content is
        undefined. The session halts with WRITE_ERROR or WINDOW_FAULT, and
-       every later admitted job completes with FLUSHED. This holds also
-       when the completion is that of a killed job.
+       every later admitted job completes with FLUSHED, also one that an
+       earlier fault, an invalid descriptor or an ABORT had given its own
+       code. This holds also when the completion is that of a killed job,
+       and when the session has already gone through its last completion
+       (section 4.2).
 
 7.6 Outstanding reads and bandwidth
 -----------------------------------
@@ -2108,10 +2132,14 @@ A fault is a window failure or an error response on a transfer of job k
 killed has the effects below, whatever the state of the session.
 
 * Job k completes with the fault's code.
-* Every job admitted after job k completes with FLUSHED.
+* Every job admitted after job k completes with FLUSHED. This includes a
+  later job that a fault taken earlier, an invalid descriptor or an ABORT
+  had already given its own code, because its completion has not been
+  issued (section 7.5).
 * Every job admitted before job k runs to its end and completes normally.
 * If the session is RUNNING it enters HALTED, ERROR takes the fault's code
-  and IRQ_PENDING.ERROR is set.
+  and IRQ_PENDING.ERROR is set. In any other state STATE and ERROR do not
+  change.
 
 A fault on a job that has already been killed changes nothing, whenever it
 arrives. This holds before and after RESUME, after later jobs of the session
@@ -2136,6 +2164,14 @@ counted with its own code. When no admitted job is without an issued
 completion, the session halts with ERROR = ABORTED and no completion record
 is written. A descriptor fetch in flight at the abort is discarded and HEAD
 does not count it.
+
+The oldest job without an issued completion is taken when the ABORT takes
+effect (R7, R8). After a RESUME it can be a job that an earlier halt already
+killed. That job keeps its code, so no job completes with ABORTED, and every
+later admitted job completes with FLUSHED. A job admitted before the earlier
+halt that is still running is not killed, so an ABORT whose oldest job is
+such a job gives it ABORTED and every later job, the job that halted the
+session before included, FLUSHED.
 
 After any halt the completions of the admitted jobs therefore read, in index
 order, zero or more with their own codes, one with the halting code, and
@@ -2211,21 +2247,30 @@ session's state.
        so a test writes the table before ringing the job that must use it.
    * - R7
      - ABORT while the completion of the oldest job is being issued
-     - If the completion has been issued, it is written and counted with its
-       own code, and ABORT applies to the next job, or halts the session
-       without a completion when there is none. Otherwise the job completes
-       with ABORTED.
+     - If the completion has been issued when the ABORT takes effect, it is
+       written and counted with its own code, and ABORT applies to the next
+       job, or halts the session without a completion when there is none.
+       Otherwise the job completes with ABORTED. An ABORT that waits for a
+       fault (R8) takes effect later than its write.
    * - R8
-     - ABORT and a fault of the same session in the same cycle
-     - The event whose first affected job is older goes first, and on the
-       same job the fault goes first. The first event halts the session and
-       sets ERROR. The second is ignored for ERROR, and its job codes follow
-       sections 9.2 and 9.3, so it changes no job that the first already
-       killed.
+     - ABORT and faults of the same session raised close together
+     - A fault raised before the cycle in which the APB write of CMD
+       completes either has been taken before the ABORT or is ordered
+       against it. While the AXI port still holds such a fault, the ABORT
+       waits, and every fault taken while it waits is ordered against it as
+       well. Ordered events go in this order: the event whose first
+       affected job is older goes first, and on the same job the fault goes
+       first. A fault of a job whose completion has been issued affects the
+       next job first, so it goes first. The first event halts the session
+       and sets ERROR. The second is ignored for ERROR, and its job codes
+       follow sections 9.2 and 9.3, so it changes no job that the first
+       already killed. A fault raised in the cycle of the write or later is
+       taken after the ABORT unless the ABORT waits then.
    * - R9
      - Fault on job k after the session has halted for a later job
-     - Job k completes with its fault code and ERROR keeps the first code
-       (section 9.2).
+     - Job k completes with its fault code, every later admitted job without
+       an issued completion with FLUSHED, the job that halted the session
+       included, and ERROR keeps the first code (section 9.2).
    * - R10
      - RESET and a fault of the same session in the same cycle, or a fault
        during RESETTING
@@ -2264,6 +2309,18 @@ session's state.
      - The engine's read is served first and the access takes one more wait
        state, which stays within the limit of section 3.1. The value read or
        written is unchanged.
+   * - R18
+     - RESUME and a fault of a job of the same session that was not killed
+       (a job admitted before the halt that is still running)
+     - A fault raised before the cycle in which the APB write of CMD
+       completes goes first, and section 9.2 applies to the HALTED session:
+       the job takes the fault's code, every later admitted job without an
+       issued completion, the halting job included, FLUSHED, and STATE and
+       ERROR do not change. RESUME then takes effect and the session is
+       RUNNING. While the AXI port still holds such a fault, the RESUME
+       waits. A fault raised in the cycle of the write or later finds the
+       session RUNNING and halts it again with its own code, unless the
+       RESUME waits then.
 
 10.2 Memory and pipeline races
 ------------------------------
