@@ -556,6 +556,9 @@ completion when it takes effect. The result writer holds every job-end that
 a kill could still re-code while the port holds a fault of the session
 (section 8.4), so while the ABORT waits only a completion already past that
 hold or a FLUSHED job-end can be issued, and that is the race of rule R7.
+A fault dropped beside the waiting ABORT stays dropped when the oldest job's
+completion is issued in that race, and the ABORT then gives the next job,
+which may be the dropped fault's job, ABORTED.
 
 8.3 Job slots
 -------------

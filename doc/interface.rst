@@ -2265,7 +2265,10 @@ session's state.
        and sets ERROR. The second is ignored for ERROR, and its job codes
        follow sections 9.2 and 9.3, so it changes no job that the first
        already killed. A fault raised in the cycle of the write or later is
-       taken after the ABORT unless the ABORT waits then.
+       taken after the ABORT unless the ABORT waits then. A fault ordered
+       after the ABORT changes nothing, also when the oldest job's
+       completion is then issued before the ABORT takes effect (R7) and
+       the ABORT applies to the fault's job.
    * - R9
      - Fault on job k after the session has halted for a later job
      - Job k completes with its fault code, every later admitted job without
