@@ -302,9 +302,15 @@ module tb_mme_desc;
     span   = k.seq_last - k.seq_first;
     if (token.job.session == k.session && offset <= span) begin
       token.kill = 1'b1;
+      // codes follow job order: a kill with an older first job, or a
+      // completion fault's kill, flushes a job-end that has its own code
       if (token.kind == TokJobEnd && token.status == ErrNone) begin
         token.status = (token.job.job_seq == k.seq_first || k.code == ErrSessionReset) ?
                        k.code : ErrFlushed;
+      end else if (token.kind == TokJobEnd && token.status != ErrSessionReset &&
+                   k.code != ErrSessionReset &&
+                   (token.job.job_seq != k.seq_first || k.code == ErrFlushed)) begin
+        token.status = ErrFlushed;
       end
     end
     return token;
@@ -826,6 +832,10 @@ module tb_mme_desc;
     early_quantum_end();
     completion_beside_kill();
     abort_meets_fault();
+    late_completion_fault();
+    faults_out_of_order();
+    abort_waits_for_port();
+    resume_beside_fault();
 
     tick(50);
     if (!pipe_empty) $fatal(1, "pipe not empty at the end");
@@ -1396,6 +1406,299 @@ module tb_mme_desc;
     wait_state(s, SessIdle, 500);
     if (cpls[s].size() != 0 || error[s] != ErrNone) $fatal(1, "state after RESET beside a fault");
     $display("ABORT and a fault of the same session: done");
+  endtask
+
+  // ==========================================================================
+  // Fault order
+  // ==========================================================================
+
+  // The AXI port holds a fault of session s: fault_pending is raised until the
+  // engine takes the fault from the port's output.
+  task automatic port_fault(int s, int seq, err_e code, logic write = 1'b0,
+                            logic completion = 1'b0);
+    @(negedge clk);
+    fault_pending[s] = 1'b1;
+    fault_valid      = 1'b1;
+    fault = '{session: SessionW'(s), job_seq: JobSeqW'(seq), code: code, write: write,
+              completion: completion};
+    do @(posedge clk); while (!fault_ready);
+    @(negedge clk);
+    fault_valid      = 1'b0;
+    fault_pending[s] = 1'b0;
+  endtask
+
+  task automatic expect_waiting(int s, sess_state_e st, string what);
+    tick(8);
+    if (kills.size() != 0) $fatal(1, "%s: kill while the port holds a fault", what);
+    if (state[s] != st) $fatal(1, "%s: state %0d, expected %0d", what, state[s], st);
+  endtask
+
+  // Session 16 runs one job at a time. A completion write fault of the last
+  // job is still pending at the AXI port when its completion is counted, so
+  // the session stays RUNNING until the fault is taken and then halts with
+  // WRITE_ERROR. The same holds for one cycle in the fault register, and a
+  // pending read fault of the completed job only delays IDLE.
+  task automatic late_completion_fault();
+    int s;
+    s = 16;
+    for (int round = 0; round < 3; round++) begin
+      put_desc(s, round, make_desc(64, 64, 0, 'hC00 + round));
+      hold_end[s] = 1'b1;
+      ring(s, round + 1);
+      wait (head[s] == RingIdxW'(round + 1));
+      release_end(s, round);
+      fault_pending[s] = 1'b1;
+      @(negedge clk);
+      if (!done_valid) $fatal(1, "last completion not issued");
+      expect_waiting(s, SessRunning, "last job's completion counted");
+      if (cpl_count[s] != head[s]) $fatal(1, "CPL_COUNT short of HEAD");
+      expect_cpl(s, round, ErrNone);
+      case (round)
+        0: port_fault(s, round, ErrWriteError, 1'b1, 1'b1);
+        1: begin
+          // a command of another session holds the fault in the register
+          @(negedge clk);
+          cmd_valid = 1'b1;
+          cmd       = '{session: SessionW'(s + 1), cmd: CmdResume};
+          @(negedge clk);
+          cmd_valid   = 1'b0;
+          fault_valid = 1'b1;
+          fault = '{session: SessionW'(s), job_seq: JobSeqW'(round), code: ErrWindowFault,
+                    write: 1'b1, completion: 1'b1};
+          @(negedge clk);
+          fault_valid      = 1'b0;
+          fault_pending[s] = 1'b0;
+          if (!u_dut.fault_valid_q || state[s] != SessRunning)
+            $fatal(1, "fault not held in the register beside RUNNING");
+        end
+        default: port_fault(s, round, ErrReadError);
+      endcase
+      tick(4);
+      if (kills.size() != 0) $fatal(1, "kill without a job to flush");
+      if (round < 2) begin
+        if (state[s] != SessHalted || error[s] != (round == 0 ? ErrWriteError : ErrWindowFault))
+          $fatal(1, "late completion fault: state %0d ERROR %0d", state[s], error[s]);
+        send_cmd(s, CmdResume);
+      end
+      wait_state(s, SessIdle, 100);
+    end
+    $display("late completion fault of the last job: done");
+  endtask
+
+  // Session 17 takes faults of two jobs out of job order. The older job's
+  // fault re-codes the later job to FLUSHED, in its slot on the flush path
+  // and in its job-end in flight, after a record write fault, after a
+  // completion write fault and after an invalid descriptor. ERROR keeps the
+  // first code.
+  task automatic faults_out_of_order();
+    int s;
+    s = 17;
+
+    // in the slots
+    sched_mask[s] = 1'b1;
+    for (int i = 0; i < 3; i++) put_desc(s, i, make_desc(64, 64, 0, 'hC10 + i));
+    ring(s, 3);
+    wait (head[s] == 16'd3);
+    tick(10);
+    send_fault(s, 1, ErrWriteError, 1'b1);
+    expect_halt(s, 1, 2, ErrWriteError, ErrWriteError, "later job first");
+    if (u_dut.sess_q[s].kill_code[1] != ErrWriteError) $fatal(1, "slot code of the later job");
+    send_fault(s, 0, ErrReadError);
+    expect_halt(s, 0, 2, ErrReadError, ErrWriteError, "older job second");
+    wait (cpls[s].size() == 3);
+    expect_cpl(s, 0, ErrReadError);
+    expect_cpl(s, 1, ErrFlushed);
+    expect_cpl(s, 2, ErrFlushed);
+    sched_mask[s] = 1'b0;
+    send_cmd(s, CmdResume);
+    wait_state(s, SessIdle, 100);
+
+    // job-ends in flight, completion write fault of the older job
+    for (int i = 3; i < 6; i++) put_desc(s, i, make_desc(64, 64, 0, 'hC10 + i));
+    hold_from[s] = 4;
+    ring(s, 6);
+    wait (exp_job[s] == 6 && cpls[s].size() == 1);
+    expect_cpl(s, 3, ErrNone);
+    send_fault(s, 4, ErrWriteError, 1'b1);
+    expect_halt(s, 4, 5, ErrWriteError, ErrWriteError, "record write fault first");
+    send_fault(s, 3, ErrWriteError, 1'b1, 1'b1);
+    expect_halt(s, 4, 5, ErrFlushed, ErrWriteError, "completion write fault second");
+    hold_from[s] = -1;
+    wait (cpls[s].size() == 2);
+    expect_cpl(s, 4, ErrFlushed);
+    expect_cpl(s, 5, ErrFlushed);
+    send_cmd(s, CmdResume);
+    wait_state(s, SessIdle, 100);
+
+    // invalid descriptor halts first, then a read fault of the job before it
+    begin
+      desc_words_t w;
+      w = make_desc(64, 64, 0, 'hC17);
+      w[0][31:24] = 8'h4C;
+      put_desc(s, 6, make_desc(64, 64, 0, 'hC16));
+      put_desc(s, 7, w);
+    end
+    hold_from[s] = 6;
+    ring(s, 8);
+    wait (exp_job[s] == 8);
+    wait_state(s, SessHalted, 100);
+    if (error[s] != ErrBadDescriptor) $fatal(1, "invalid descriptor did not halt");
+    send_fault(s, 6, ErrReadError);
+    expect_halt(s, 6, 7, ErrReadError, ErrBadDescriptor, "fault after an invalid descriptor");
+    hold_from[s] = -1;
+    wait (cpls[s].size() == 2);
+    expect_cpl(s, 6, ErrReadError);
+    expect_cpl(s, 7, ErrFlushed);
+    send_cmd(s, CmdResume);
+    wait_state(s, SessIdle, 100);
+    $display("faults of two jobs out of job order: done");
+  endtask
+
+  // Session 18 takes an ABORT while the AXI port still holds a fault of the
+  // session. The ABORT waits, and each fault taken meanwhile is ordered
+  // against it by rule R8: an older fault halts the session with its own
+  // code, a fault of a later job is dropped, and the ABORT takes effect once
+  // the port holds none. A RESUME of the same session given while the ABORT
+  // waits takes effect after it, and a RESET ends the wait.
+  task automatic abort_waits_for_port();
+    int s;
+    s = 18;
+
+    // same job at the port, later job in the register
+    admit_held(s, 0, 3, 0);
+    @(negedge clk);
+    fault_pending[s] = 1'b1;
+    fault_beside_cmd(s, CmdAbort, 1, ErrReadError, 1'b0, 1'b0, 1);
+    expect_waiting(s, SessRunning, "oldest job's fault at the port");
+    port_fault(s, 0, ErrWindowFault);
+    expect_halt(s, 0, 2, ErrWindowFault, ErrWindowFault, "oldest job's fault at the port");
+    release_jobs(s, 3);
+    expect_cpl(s, 0, ErrWindowFault);
+    expect_cpl(s, 1, ErrFlushed);
+    expect_cpl(s, 2, ErrFlushed);
+    send_cmd(s, CmdResume);
+    wait_state(s, SessIdle, 100);
+
+    // completion write fault at the port, later job in the register
+    admit_held(s, 3, 3, 4);
+    wait (cpls[s].size() == 1);
+    expect_cpl(s, 3, ErrNone);
+    @(negedge clk);
+    fault_pending[s] = 1'b1;
+    fault_beside_cmd(s, CmdAbort, 5, ErrReadError, 1'b0, 1'b0, 1);
+    expect_waiting(s, SessRunning, "completion fault at the port");
+    port_fault(s, 3, ErrWriteError, 1'b1, 1'b1);
+    expect_halt(s, 4, 5, ErrFlushed, ErrWriteError, "completion fault at the port");
+    release_jobs(s, 2);
+    expect_cpl(s, 4, ErrFlushed);
+    expect_cpl(s, 5, ErrFlushed);
+    send_cmd(s, CmdResume);
+    wait_state(s, SessIdle, 100);
+
+    // later job at the port
+    admit_held(s, 6, 3, 6);
+    @(negedge clk);
+    fault_pending[s] = 1'b1;
+    send_cmd(s, CmdAbort);
+    expect_waiting(s, SessRunning, "later job's fault at the port");
+    port_fault(s, 7, ErrReadError);
+    expect_halt(s, 6, 8, ErrAborted, ErrAborted, "later job's fault at the port");
+    release_jobs(s, 3);
+    expect_cpl(s, 6, ErrAborted);
+    expect_cpl(s, 7, ErrFlushed);
+    expect_cpl(s, 8, ErrFlushed);
+    send_cmd(s, CmdResume);
+    wait_state(s, SessIdle, 100);
+
+    // RESUME while the ABORT waits, then the RESUME waits for the same fault
+    admit_held(s, 9, 2, 9);
+    @(negedge clk);
+    fault_pending[s] = 1'b1;
+    send_cmd(s, CmdAbort);
+    tick(3);
+    send_cmd(s, CmdResume);
+    tick(8);
+    expect_kill(s, 9, 10, ErrAborted);
+    if (state[s] != SessHalted || error[s] != ErrAborted) $fatal(1, "ABORT before the RESUME");
+    port_fault(s, 9, ErrReadError);
+    wait_state(s, SessRunning, 10);
+    tick(4);
+    if (kills.size() != 0 || error[s] != ErrAborted) $fatal(1, "fault of an aborted job acted");
+    release_jobs(s, 2);
+    expect_cpl(s, 9, ErrAborted);
+    expect_cpl(s, 10, ErrFlushed);
+    wait_state(s, SessIdle, 100);
+
+    // RESET ends the wait
+    admit_held(s, 11, 2, 11);
+    @(negedge clk);
+    fault_pending[s] = 1'b1;
+    send_cmd(s, CmdAbort);
+    tick(3);
+    send_cmd(s, CmdReset);
+    tick(8);
+    expect_kill(s, 11, 12, ErrSessionReset);
+    if (kills.size() != 0) $fatal(1, "waiting ABORT acted after RESET");
+    ring(s, 0);
+    hold_from[s]     = -1;
+    fault_pending[s] = 1'b0;
+    wait_state(s, SessIdle, 500);
+    if (cpls[s].size() != 0 || error[s] != ErrNone) $fatal(1, "state after RESET beside an ABORT");
+    $display("ABORT waiting for the port's faults: done");
+  endtask
+
+  // Session 19 is halted by a fault of job base + 1 while job base, admitted
+  // before it, is still running. A fault of job base before the RESUME, in
+  // its cycle, from the register or held at the AXI port goes first: job base
+  // takes its code, the halting job is flushed, and STATE and ERROR stay. A
+  // fault after the RESUME halts the session again with its own code.
+  task automatic resume_beside_fault();
+    int s;
+    s = 19;
+    sched_mask[s] = 1'b1;
+    for (int when = 0; when < 5; when++) begin
+      int base;
+      base = 3 * when;
+      for (int i = 0; i < 3; i++) put_desc(s, base + i, make_desc(64, 64, 0, 'hC30 + base + i));
+      ring(s, base + 3);
+      wait (head[s] == RingIdxW'(base + 3));
+      tick(10);
+      send_fault(s, base + 1, ErrReadError);
+      expect_halt(s, base + 1, base + 2, ErrReadError, ErrReadError, "halting fault");
+      case (when)
+        0: begin
+          send_fault(s, base, ErrWriteError, 1'b1);
+          tick(2);
+          send_cmd(s, CmdResume);
+        end
+        1: fault_beside_cmd(s, CmdResume, base, ErrWriteError, 1'b1, 1'b0, 0);
+        2: fault_beside_cmd(s, CmdResume, base, ErrWriteError, 1'b1, 1'b0, 1);
+        3: fault_beside_cmd(s, CmdResume, base, ErrWriteError, 1'b1, 1'b0, -1);
+        default: begin
+          @(negedge clk);
+          fault_pending[s] = 1'b1;
+          send_cmd(s, CmdResume);
+          expect_waiting(s, SessHalted, "RESUME beside a fault at the port");
+          port_fault(s, base, ErrWriteError, 1'b1);
+        end
+      endcase
+      tick(10);
+      expect_kill(s, base, base + 2, ErrWriteError);
+      if (when == 3) begin
+        if (state[s] != SessHalted || error[s] != ErrWriteError)
+          $fatal(1, "fault after RESUME: state %0d ERROR %0d", state[s], error[s]);
+      end else if (state[s] != SessRunning || error[s] != ErrReadError) begin
+        $fatal(1, "fault %0d beside RESUME: state %0d ERROR %0d", when, state[s], error[s]);
+      end
+      wait (cpls[s].size() == 3);
+      expect_cpl(s, base, ErrWriteError);
+      expect_cpl(s, base + 1, ErrFlushed);
+      expect_cpl(s, base + 2, ErrFlushed);
+      if (when == 3) send_cmd(s, CmdResume);
+      wait_state(s, SessIdle, 100);
+    end
+    sched_mask[s] = 1'b0;
+    $display("RESUME beside a fault of a running job: done");
   endtask
 
   // ==========================================================================
