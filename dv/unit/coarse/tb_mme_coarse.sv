@@ -541,6 +541,10 @@ module tb_mme_coarse;
       if (token.kind == TokJobEnd && token.status == ErrNone) begin
         result.status = (kill.code == ErrSessionReset || token.job.job_seq == kill.seq_first) ?
             kill.code : ErrFlushed;
+      end else if (token.kind == TokJobEnd && token.status != ErrSessionReset &&
+                   kill.code != ErrSessionReset &&
+                   (token.job.job_seq != kill.seq_first || kill.code == ErrFlushed)) begin
+        result.status = ErrFlushed;
       end
     end
     return result;

@@ -145,7 +145,13 @@ module tb_mme_common;
       token             = '0;
       token.kind        = mme_pkg::tok_kind_e'($urandom_range(1));
       token.kill        = ($urandom_range(3) == 0);
-      token.status      = ($urandom_range(3) == 0) ? mme_pkg::ErrWindowFault : mme_pkg::ErrNone;
+      case ($urandom_range(7))
+        0: token.status = mme_pkg::ErrWindowFault;
+        1: token.status = mme_pkg::ErrFlushed;
+        2: token.status = mme_pkg::ErrSessionReset;
+        3: token.status = mme_pkg::ErrAborted;
+        default: token.status = mme_pkg::ErrNone;
+      endcase
       token.job.session = $bits(token.job.session)'($urandom_range(1));
       token.job.job_seq = $bits(token.job.job_seq)'($urandom());
       token.sb_index    = $bits(token.sb_index)'($urandom());
@@ -153,7 +159,12 @@ module tb_mme_common;
       kill.session      = $bits(kill.session)'($urandom_range(1));
       kill.seq_first    = token.job.job_seq - $bits(kill.seq_first)'($urandom_range(4));
       kill.seq_last     = kill.seq_first + $bits(kill.seq_last)'($urandom_range(3));
-      kill.code         = ($urandom_range(1) == 0) ? mme_pkg::ErrSessionReset : mme_pkg::ErrReadError;
+      case ($urandom_range(3))
+        0: kill.code = mme_pkg::ErrSessionReset;
+        1: kill.code = mme_pkg::ErrFlushed;
+        2: kill.code = mme_pkg::ErrAborted;
+        default: kill.code = mme_pkg::ErrReadError;
+      endcase
 
       want   = token;
       offset = token.job.job_seq - kill.seq_first;
@@ -164,8 +175,14 @@ module tb_mme_common;
         if (token.kind == mme_pkg::TokJobEnd && token.status == mme_pkg::ErrNone) begin
           want.status = (kill.code == mme_pkg::ErrSessionReset || offset == '0) ? kill.code
                                                                                  : mme_pkg::ErrFlushed;
-          status_changes++;
+        end else if (token.kind == mme_pkg::TokJobEnd && token.status != mme_pkg::ErrSessionReset &&
+                     kill.code != mme_pkg::ErrSessionReset &&
+                     (offset != '0 || kill.code == mme_pkg::ErrFlushed)) begin
+          // a job-end with its own code is flushed by a kill with an older
+          // first job
+          want.status = mme_pkg::ErrFlushed;
         end
+        if (want.status != token.status) status_changes++;
       end
 
       got = mme_ctrl_pkg::apply_kill(token, kill_valid, kill);

@@ -528,6 +528,10 @@ module tb_mme_frac;
       if (tok.kind == TokJobEnd && tok.status == ErrNone) begin
         tok.status = (tok.job.job_seq == k.seq_first || k.code == ErrSessionReset) ? k.code
                                                                                    : ErrFlushed;
+      end else if (tok.kind == TokJobEnd && tok.status != ErrSessionReset &&
+                   k.code != ErrSessionReset &&
+                   (tok.job.job_seq != k.seq_first || k.code == ErrFlushed)) begin
+        tok.status = ErrFlushed;
       end
     end
     return tok;

@@ -810,6 +810,10 @@ module tb_mme_intref;
       if (tok.kind == TokJobEnd && tok.status == ErrNone) begin
         if (k.code == ErrSessionReset || tok.job.job_seq == k.seq_first) result.status = k.code;
         else result.status = ErrFlushed;
+      end else if (tok.kind == TokJobEnd && tok.status != ErrSessionReset &&
+                   k.code != ErrSessionReset &&
+                   (tok.job.job_seq != k.seq_first || k.code == ErrFlushed)) begin
+        result.status = ErrFlushed;
       end
     end
     return result;

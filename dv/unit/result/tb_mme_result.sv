@@ -634,6 +634,57 @@ module tb_mme_result;
     end
     $display("late completion fault: 4 rounds");
 
+    // The next job-end already carries a code of its own (a record write
+    // fault or ABORT), which the completion fault's kill re-codes to
+    // FLUSHED, so it waits for the fault as well. A FLUSHED job-end is not
+    // held.
+    for (int round = 0; round < 3; round++) begin
+      int   s;
+      int   seen;
+      int   seq;
+      int   ends;
+      err_e code;
+      s    = round == 0 ? 31 : 28 + round;
+      seq  = done_seq[s];
+      ends = end_fires[s];
+      code = round == 0 ? ErrWriteError : (round == 1 ? ErrAborted : ErrFlushed);
+      job_a = job_of(s, seq, seq, 64, 64, 1'b0, 40'h00_A300_0000, 'hD0 + round);
+      job_b = job_of(s, seq + 1, seq + 1, 64, 64, 1'b0, 40'h00_A400_0000, 'hE0 + round);
+      err_lo = cpl_addr(s, seq);
+      err_hi = cpl_addr(s, seq) + 40'd32;
+      seen   = cpl_errors;
+      send_end(job_a, ErrNone, 0, ErrNone, 1'b1);
+      wait (cpl_errors != seen);
+      send_end(job_b, code, 0, ErrFlushed, 1'b1);
+      @(negedge clk);
+      @(negedge clk);
+      fault_pending[s] = 1'b1;
+      repeat (12) @(negedge clk);
+      fault_pending[s] = 1'b0;
+      fault_ready = 1'b0;
+      repeat (5) @(negedge clk);
+      fault_ready = 1'b1;
+      @(negedge clk);
+      if (end_fires[s] != ends + 2)
+        $fatal(1, "session %0d: killed job-end not in the token stage", s);
+      if (code != ErrFlushed) begin
+        if (done_seq[s] != seq + 1)
+          $fatal(1, "session %0d: job-end with code %0d issued before the fault's kill", s, code);
+        kill_valid = 1'b1;
+        kill = '{session: SessionW'(s), seq_first: JobSeqW'(seq + 1), seq_last: JobSeqW'(seq + 1),
+                 code: ErrFlushed};
+        @(negedge clk);
+        kill_valid = 1'b0;
+      end else if (done_seq[s] != seq + 2) begin
+        $fatal(1, "session %0d: FLUSHED job-end held for a fault", s);
+      end
+      wait_drained();
+      err_lo = '0;
+      err_hi = '0;
+      check_memory();
+    end
+    $display("late completion fault beside a killed job-end: 3 rounds");
+
     if (cpl_events != exp_cpls.size() || done_events != exp_cpls.size())
       $fatal(1, "%0d completion events and %0d job done events for %0d completions", cpl_events,
              done_events, exp_cpls.size());
