@@ -1494,24 +1494,25 @@ module tb_mme_desc;
     int s;
     s = 17;
 
-    // in the slots
+    // in the slots, with no SB issued, so two jobs are admitted
     sched_mask[s] = 1'b1;
     for (int i = 0; i < 3; i++) put_desc(s, i, make_desc(64, 64, 0, 'hC10 + i));
-    ring(s, 3);
-    wait (head[s] == 16'd3);
+    ring(s, 2);
+    wait (head[s] == 16'd2);
     tick(10);
     send_fault(s, 1, ErrWriteError, 1'b1);
-    expect_halt(s, 1, 2, ErrWriteError, ErrWriteError, "later job first");
+    expect_halt(s, 1, 1, ErrWriteError, ErrWriteError, "later job first");
     if (u_dut.sess_q[s].kill_code[1] != ErrWriteError) $fatal(1, "slot code of the later job");
     send_fault(s, 0, ErrReadError);
-    expect_halt(s, 0, 2, ErrReadError, ErrWriteError, "older job second");
-    wait (cpls[s].size() == 3);
+    expect_halt(s, 0, 1, ErrReadError, ErrWriteError, "older job second");
+    wait (cpls[s].size() == 2);
     expect_cpl(s, 0, ErrReadError);
     expect_cpl(s, 1, ErrFlushed);
-    expect_cpl(s, 2, ErrFlushed);
     sched_mask[s] = 1'b0;
+    ring(s, 3);
     send_cmd(s, CmdResume);
-    wait_state(s, SessIdle, 100);
+    wait_state(s, SessIdle, 1000);
+    expect_cpl(s, 2, ErrNone);
 
     // job-ends in flight, completion write fault of the older job
     for (int i = 3; i < 6; i++) put_desc(s, i, make_desc(64, 64, 0, 'hC10 + i));
@@ -1648,7 +1649,7 @@ module tb_mme_desc;
   endtask
 
   // Session 19 is halted by a fault of job base + 1 while job base, admitted
-  // before it, is still running. A fault of job base before the RESUME, in
+  // before it, is still running. No SB is issued, so two jobs are admitted. A fault of job base before the RESUME, in
   // its cycle, from the register or held at the AXI port goes first: job base
   // takes its code, the halting job is flushed, and STATE and ERROR stay. A
   // fault after the RESUME halts the session again with its own code.
@@ -1658,13 +1659,13 @@ module tb_mme_desc;
     sched_mask[s] = 1'b1;
     for (int when = 0; when < 5; when++) begin
       int base;
-      base = 3 * when;
-      for (int i = 0; i < 3; i++) put_desc(s, base + i, make_desc(64, 64, 0, 'hC30 + base + i));
-      ring(s, base + 3);
-      wait (head[s] == RingIdxW'(base + 3));
+      base = 2 * when;
+      for (int i = 0; i < 2; i++) put_desc(s, base + i, make_desc(64, 64, 0, 'hC30 + base + i));
+      ring(s, base + 2);
+      wait (head[s] == RingIdxW'(base + 2));
       tick(10);
       send_fault(s, base + 1, ErrReadError);
-      expect_halt(s, base + 1, base + 2, ErrReadError, ErrReadError, "halting fault");
+      expect_halt(s, base + 1, base + 1, ErrReadError, ErrReadError, "halting fault");
       case (when)
         0: begin
           send_fault(s, base, ErrWriteError, 1'b1);
@@ -1683,17 +1684,16 @@ module tb_mme_desc;
         end
       endcase
       tick(10);
-      expect_kill(s, base, base + 2, ErrWriteError);
+      expect_kill(s, base, base + 1, ErrWriteError);
       if (when == 3) begin
         if (state[s] != SessHalted || error[s] != ErrWriteError)
           $fatal(1, "fault after RESUME: state %0d ERROR %0d", state[s], error[s]);
       end else if (state[s] != SessRunning || error[s] != ErrReadError) begin
         $fatal(1, "fault %0d beside RESUME: state %0d ERROR %0d", when, state[s], error[s]);
       end
-      wait (cpls[s].size() == 3);
+      wait (cpls[s].size() == 2);
       expect_cpl(s, base, ErrWriteError);
       expect_cpl(s, base + 1, ErrFlushed);
-      expect_cpl(s, base + 2, ErrFlushed);
       if (when == 3) send_cmd(s, CmdResume);
       wait_state(s, SessIdle, 100);
     end
