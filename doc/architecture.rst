@@ -524,41 +524,68 @@ notice of that cycle picks one, as for a kill.
 
 The AXI port can hold two more faults of the session, one in its output
 register and one in the session's pending slot, and these are not yet in the
-engine when the command arrives. An ABORT or a RESUME that would take effect
-while the port reports a fault of its session (``fault_pending_i[s]``) waits
-in a per-session register instead (``park_valid_q[s]``, with
-``park_resume_q[s]`` for the kind) and has no effect yet. While it waits, the
-faults of the session are taken one by one as they reach the fault register.
+engine when the command arrives. A command that would act, an ABORT of a
+RUNNING session or a RESUME of a HALTED one, waits instead of taking effect
+when in its cycle the port reports a fault of its session
+(``fault_pending_i[s]``), or the fault register holds one that did not meet
+the command. An ABORT of a session in any other state, a RESUME of a session
+that is not HALTED and a command put back from waiting take effect at once,
+and a RESET never waits. Each session has a queue of waiting commands,
+``park_count_q[s]`` of them, the first of kind ``park_resume_q[s]`` and the
+later ones alternating. While commands wait, the faults of the session are
+taken one by one as they reach the fault register.
 
 * Beside a waiting RESUME every fault is taken as usual, which is section 9.2
   for a HALTED session.
-* Beside a waiting ABORT a fault is taken as usual unless its job is admitted
-  and younger than the oldest job without an issued completion in that
-  cycle (worked out for both completion choices). Such a fault is dropped,
-  because the ABORT, or an older fault taken before it, kills its job.
+* Beside a waiting ABORT of the RUNNING session a fault is taken as usual
+  unless its job is admitted and younger than the oldest job without an
+  issued completion in that cycle (worked out for both completion choices).
+  Such a fault is dropped, because the ABORT, or an older fault taken before
+  it, kills its job.
+* When a fault that makes no kill is taken beside a waiting ABORT, a dropped
+  one included, and the port reports no further fault of the session in that
+  cycle, the ABORT takes effect in the same cycle with that cycle's kill. Its
+  kill then reaches the result writer in the cycle after, when the writer's
+  hold of the session's job-ends can end at the earliest (section 8.4), so
+  the ABORT's first job is the one it had when it began to wait.
 
-A fault of the session that halts it ends a waiting ABORT, which would then
-be ignored, and a session reset ends either command. Once neither the port
-nor the fault register holds a fault of the session, the waiting command is
-put back into the command register (``cmd_inj_q`` set) in a cycle without an
-arriving command, the lowest such session first. It then takes effect as an
-arriving command would, but never waits again, so faults raised after that
-point are taken after it. A command of the same session that arrives while
-one waits takes effect one cycle late: in its first cycle the waiting
-command takes effect in its place. The registers give commands at least four
-cycles apart, and a command is held for at most two cycles (one fault that
-met it and one waiting command), so a held command is never overrun.
+An ABORT that heads the queue is removed without effect once the session
+leaves RUNNING, because a fault that went first halted it. A command
+otherwise leaves the queue when it is put back into the command register
+(``cmd_inj_q`` set), which happens once neither the port nor the fault
+register holds a fault of the session, in a cycle in which the register is
+free and no command arrives, the lowest such session first and one command
+of a session at a time. A put-back command takes effect as an arriving one
+would but never waits again, so faults raised after that point are taken
+after it. The put-back serves a waiting RESUME, the commands behind the first
+one, and an ABORT whose last fault the port drops without passing it on.
 
-A waiting ABORT also keeps the session from fetching and from leaving RUNNING
-for IDLE, so an ABORT given with nothing left to do still halts the session
-(section 9.3). The first job of the ABORT is the oldest job without an issued
-completion when it takes effect. The result writer holds every job-end that
-a kill could still re-code while the port holds a fault of the session
-(section 8.4), so while the ABORT waits only a completion already past that
-hold or a FLUSHED job-end can be issued, and that is the race of rule R7.
-A fault dropped beside the waiting ABORT stays dropped when the oldest job's
-completion is issued in that race, and the ABORT then gives the next job,
-which may be the dropped fault's job, ABORTED.
+A command of a session whose queue is not empty joins the queue behind the
+waiting ones when it would otherwise take effect, so commands take effect in
+the order of their writes. Two commands of the same kind in a row act as one,
+because the second finds the session in the state the first left. An ABORT,
+a RESUME and an ABORT in a row act as one ABORT, because no job is admitted
+between them and the second ABORT finds every job the first one killed. The
+queue therefore never holds more than RESUME, ABORT, RESUME, and a RESET
+empties it. A command in the register is held for at most one cycle (a fault
+that met it), and the registers give commands at least four cycles apart,
+so a command in the register is never overrun.
+
+A descriptor fetch in flight of the session is discarded when a command of
+the session is in the command register, which includes the cycle in which a
+command begins to wait, so the fetch can neither be admitted nor halt the
+session while the command waits. A waiting ABORT keeps the session from
+fetching and from leaving RUNNING for IDLE, so an ABORT given with nothing
+left to do still halts the session (section 9.3). The first job of the ABORT
+is the oldest job without an issued completion when it takes effect. The
+result writer holds every job-end that a kill could still re-code while the
+port holds a fault of the session (section 8.4), so while the ABORT waits,
+only a completion that was already past that hold when the ABORT arrived, or
+a FLUSHED one, can be issued. That is the race of rule R7. A put-back ABORT
+takes effect a few cycles after the hold ends, which widens that race to
+those cycles. It happens behind a waiting RESUME or when the port drops the
+ABORT's last fault, and the port drops a fault only when its job has been
+killed or, for a read, has its completion issued.
 
 8.3 Job slots
 -------------
@@ -667,19 +694,21 @@ of the status in ``killed_status`` at every stage that holds a job-end.
    * - Register
      - Flops
      - Use
-   * - ``park_valid_q``
-     - 32
-     - ABORT or RESUME waiting for the port's faults of the session
+   * - ``park_count_q``
+     - 64
+     - ABORT and RESUME commands waiting for the port's faults of the
+       session, zero to three
    * - ``park_resume_q``
      - 32
-     - Kind of the waiting command
+     - Kind of the first waiting command
    * - ``cmd_inj_q``
      - 1
      - Command in the register was put back from waiting
 
-None of it adds a path from a port to a kill that the engine did not have:
-the wait decision reads ``fault_pending_i`` of the command's session, a flop
-output of the port and a 32-to-1 select, which is shorter than the path of a
+None of it adds a path from a port to a kill that the engine did not have.
+The wait decision and the release of a waiting ABORT read
+``fault_pending_i`` of one session, the OR of a flop and a session compare in
+the port followed by a 32-to-1 select, which is shorter than the path of a
 completion fault taken straight from the port.
 
 9 Reset

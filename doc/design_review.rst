@@ -18,7 +18,9 @@ scheduler and review of the fault path in later work, and rows 20 to 24
 from a later review of the kill state, the flush path and the checks of the
 testbench. Rows 25 and 26 come from the search quality target and the
 timing of the whole top, and rows 27 and 28 from top-level cases that place
-a fault and a racing event at exact cycles. The fixes are part of ``interface.rst`` and
+a fault and a racing event at exact cycles. Rows 29 to 35 come from a review
+of the fault order of the descriptor engine (``architecture.rst`` section 8)
+before its RTL was written. The fixes are part of ``interface.rst`` and
 ``architecture.rst``.
 
 The table below gives each failing case, its severity, the fix and the test
@@ -342,6 +344,82 @@ or run that covers it.
        first.
      - ``make test-desc`` (ABORT meets a fault), the desc proofs, ``make
        test-top-abort_fault_same_job``
+   * - 29
+     - An ABORT of a RUNNING session waits for a read fault of its oldest
+       job held in the AXI port, and a RESUME of the session is written four
+       cycles later. The RESUME pushes the ABORT into effect, so the oldest
+       job completes ABORTED and the fault is dropped, against R8. With a
+       waiting RESUME and a later ABORT, the fault halts the RUNNING session
+       again and ERROR reads WRITE_ERROR instead of ABORTED.
+     - High
+     - A command of a session with waiting commands joins a per-session
+       queue behind them (``park_count_q``, ``park_resume_q``), which
+       collapses repeated kinds and ABORT, RESUME, ABORT, so it holds at
+       most three. RESET empties the queue and never waits.
+     - ``make test-desc`` (ABORT waiting for the port's faults: RESUME
+       behind a waiting ABORT, ABORT behind a waiting RESUME, RESET)
+   * - 30
+     - An ABORT written to a HALTED session, whose jobs admitted before the
+       halt still run, waits for a read fault of one of them and drops it,
+       so that job completes OK after its read failed.
+     - High
+     - Only a command that acts waits: an ABORT of a RUNNING session or a
+       RESUME of a HALTED one. Faults are dropped only beside a waiting
+       ABORT, which leaves the queue when the session leaves RUNNING. The
+       design had these conditions, and the text now states them.
+     - ``make test-desc`` (ABORT in HALTED beside a fault at the port)
+   * - 31
+     - While an ABORT waits, a fault of a younger job is dropped. The port
+       then empties, the result writer's hold of the oldest job's job-end
+       ends, and that completion is issued OK before the put-back ABORT
+       takes effect, which then gives the dropped fault's job ABORTED.
+     - Medium
+     - The ABORT takes effect in the cycle in which the last fault of its
+       session is taken from the fault register without a kill, so its
+       kill reaches the result writer when the hold can end at the
+       earliest. The first job then stays the one of the ABORT's write,
+       except for the race of R7, and R8 no longer needs an exception.
+     - ``make test-desc`` (the ABORT's kill in the cycle after the last
+       fault), ``make test-result`` (held job-ends)
+   * - 32
+     - A descriptor fetch in flight when an ABORT begins to wait returns an
+       error and halts the session, or is admitted during the wait.
+     - None
+     - No change. Every command of a session in the command register
+       discards the session's fetch in flight, so the fetch is discarded in
+       the cycle the ABORT begins to wait and neither halts the session nor
+       is admitted. No new fetch starts while a command waits. Section 8.2
+       now states it.
+     - ``make test-desc`` (abort while the fetch is in flight)
+   * - 33
+     - A record write fault of job k + 1 is taken before a read fault of job
+       k. ERROR reads WRITE_ERROR, but after the re-coding no completion
+       carries it, against the completion sequence of section 9.3.
+     - Medium
+     - ERROR keeps the first code (R9, R18), and section 9.3 now gives the
+       completion sequence with one fault code or ABORTED, that of the
+       oldest job a fault or the ABORT reached, and says when ERROR differs
+       from it.
+     - ``make test-desc`` (faults of two jobs out of job order)
+   * - 34
+     - A fault raised one cycle before a waiting ABORT is put back reaches
+       the port's pending report only after the ABORT has taken effect, so
+       it is not ordered against the ABORT as R8 promised for faults taken
+       while it waits.
+     - Low
+     - R8 and R18 now order a fault raised at or after the command's write
+       only when the command still waits two cycles after the fault is
+       raised.
+     - None, a wording fix
+   * - 35
+     - A waiting command is put back into the command register while a
+       command of another session is held there by a fault that met it.
+     - Low
+     - No change in the design: a command is put back only when the
+       register is free or its command takes effect in that cycle, and no
+       command arrives. Section 8.2 now says so, and an assertion checks
+       it.
+     - ``make test-desc`` (assertion ``a_inject_free``)
 
 2 Review of the block center rule
 =================================

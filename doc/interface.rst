@@ -697,10 +697,11 @@ state.
      - Resumes fetching
      - Ignored
 
-An ABORT or a RESUME waits while the AXI port still holds a fault of its
-session raised before the command's write (R8, R18). A later command of the
-same session then takes effect right after it, so the order of the writes
-is kept. RESET never waits.
+An ABORT given in RUNNING or a RESUME given in HALTED waits while the AXI
+port still holds a fault of its session raised before the command's write
+(R8, R18). A later ABORT or RESUME of the same session waits behind it, so
+the commands take effect in the order of their writes. A RESET never waits,
+and the commands that wait when it is given have no effect.
 
 A RESET given in IDLE passes through RESETTING and returns to IDLE as soon as
 nothing of the session is outstanding, which is at once unless reads of
@@ -2174,9 +2175,13 @@ such a job gives it ABORTED and every later job, the job that halted the
 session before included, FLUSHED.
 
 After any halt the completions of the admitted jobs therefore read, in index
-order, zero or more with their own codes, one with the halting code, and
-FLUSHED for the rest. CPL_COUNT reaches HEAD once they are written. RESUME
-may be given before that.
+order, zero or more with their own codes, at most one with a fault code or
+ABORTED, and FLUSHED for the rest. The one code is that of the oldest job
+that a fault or the ABORT reached. ERROR holds the code of the event that
+halted the session, which differs from it when faults were taken out of job
+order (section 7.5), when an older fault was taken after a RESUME (R18), or
+when the ABORT's oldest job was already killed. CPL_COUNT reaches HEAD once
+the completions are written. RESUME may be given before that.
 
 9.4 Session reset
 -----------------
@@ -2250,8 +2255,9 @@ session's state.
      - If the completion has been issued when the ABORT takes effect, it is
        written and counted with its own code, and ABORT applies to the next
        job, or halts the session without a completion when there is none.
-       Otherwise the job completes with ABORTED. An ABORT that waits for a
-       fault (R8) takes effect later than its write.
+       Otherwise the job completes with ABORTED. A completion that is being
+       issued when the ABORT is written can still be issued while the ABORT
+       waits for a fault (R8).
    * - R8
      - ABORT and faults of the same session raised close together
      - A fault raised before the cycle in which the APB write of CMD
@@ -2264,11 +2270,11 @@ session's state.
        next job first, so it goes first. The first event halts the session
        and sets ERROR. The second is ignored for ERROR, and its job codes
        follow sections 9.2 and 9.3, so it changes no job that the first
-       already killed. A fault raised in the cycle of the write or later is
-       taken after the ABORT unless the ABORT waits then. A fault ordered
-       after the ABORT changes nothing, also when the oldest job's
-       completion is then issued before the ABORT takes effect (R7) and
-       the ABORT applies to the fault's job.
+       already killed. The ABORT's first job is the oldest job without an
+       issued completion when the write completes, except for the race of
+       R7. A fault raised in the cycle of the write or later is ordered
+       against the ABORT only when the ABORT still waits two cycles after
+       the fault is raised. Otherwise it is taken after the ABORT.
    * - R9
      - Fault on job k after the session has halted for a later job
      - Job k completes with its fault code, every later admitted job without
@@ -2323,7 +2329,7 @@ session's state.
        RUNNING. While the AXI port still holds such a fault, the RESUME
        waits. A fault raised in the cycle of the write or later finds the
        session RUNNING and halts it again with its own code, unless the
-       RESUME waits then.
+       RESUME still waits two cycles after the fault is raised.
 
 10.2 Memory and pipeline races
 ------------------------------
