@@ -474,10 +474,17 @@ package mme_pkg;
   endfunction
 
   // job-end status after a kill: the faulting job takes the code, later jobs
-  // are flushed, and a session reset suppresses every completion in range
+  // are flushed, and a session reset suppresses every completion in range.
+  // Codes follow job order, so a kill with an older first job, or the FLUSHED
+  // kill of a completion fault, flushes a job-end that already has its own
+  // code. A reset re-codes nothing.
   function automatic err_e killed_status(err_e current, logic [JobSeqW-1:0] seq, kill_t kill);
-    if (current != ErrNone) return current;
-    if (kill.code == ErrSessionReset || seq == kill.seq_first) return kill.code;
+    if (current == ErrNone) begin
+      if (kill.code == ErrSessionReset || seq == kill.seq_first) return kill.code;
+      return ErrFlushed;
+    end
+    if (current == ErrSessionReset || kill.code == ErrSessionReset) return current;
+    if (seq == kill.seq_first && kill.code != ErrFlushed) return current;
     return ErrFlushed;
   endfunction
 
