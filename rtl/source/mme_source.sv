@@ -548,7 +548,7 @@ module mme_source
               seq_in_range(entry_q[entry].job.job_seq, kill_i.seq_first, kill_i.seq_last)) begin
           // verilog_format: on
             entry_q[entry].kill <= 1'b1;
-            if (entry_q[entry].kind == TokJobEnd && entry_q[entry].status == ErrNone) begin
+            if (entry_q[entry].kind == TokJobEnd) begin
               entry_q[entry].status <=
                   killed_status(entry_q[entry].status, entry_q[entry].job.job_seq, kill_i);
             end
