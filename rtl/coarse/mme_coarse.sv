@@ -336,7 +336,7 @@ module mme_coarse
               seq_in_range(token_q[entry].job.job_seq, kill_i.seq_first, kill_i.seq_last)) begin
           // verilog_format: on
             token_q[entry].kill <= 1'b1;
-            if (token_q[entry].kind == TokJobEnd && token_q[entry].status == ErrNone) begin
+            if (token_q[entry].kind == TokJobEnd) begin
               token_q[entry].status <=
                   killed_status(token_q[entry].status, token_q[entry].job.job_seq, kill_i);
             end
