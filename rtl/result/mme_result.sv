@@ -178,11 +178,13 @@ module mme_result
   // A job-end waits while the AXI port or the descriptor engine's fault
   // register may hold a fault of its session, so that the fault's kill reaches
   // it before its completion is issued. The engine's register keeps a fault
-  // for as long as fault_ready_i is low.
+  // for as long as fault_ready_i is low. A killed job-end with a code of its
+  // own waits too, because a fault of an older job re-codes it to FLUSHED.
   logic [NumSessions-1:0] fault_wait_q;
   logic                   fault_hold;
 
-  assign fault_hold = (fault_pending_i[session] || fault_wait_q[session]) && !tok_q.kill;
+  assign fault_hold = (fault_pending_i[session] || fault_wait_q[session]) &&
+                      tok_q.status != ErrFlushed;
 
   always_comb begin
     cpl_req                    = '0;
