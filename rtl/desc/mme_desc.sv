@@ -123,6 +123,13 @@ module mme_desc
   // and a RESUME never goes first. A command that does not go first is held
   // one cycle while the fault is taken. A RESET always goes first (R10).
   //
+  // An ABORT or RESUME that would act while the AXI port still holds a fault
+  // of its session waits in the session's queue instead, and later commands
+  // of the session join it. A waiting ABORT takes effect in the cycle the
+  // last fault of the session is taken without a kill, and other waiting
+  // commands are put back into the command register once the port and the
+  // fault register hold no fault of the session.
+  //
   // The registers give at least four cycles between commands, so a held
   // command is never overrun.
   //
@@ -130,25 +137,37 @@ module mme_desc
   // the register is empty. The write response that raises it also lets the
   // result writer issue the next job's completion three cycles later, and
   // the kill that flushes that job must reach the result writer first.
-  logic                        cmd_valid_q;
-  sess_cmd_t                   cmd_q;
-  logic                        meet_q;
-  logic      [            1:0] first_q;
-  logic                        meet_reg;
-  logic                        meet_port;
-  logic                        meet_d;
-  logic      [            1:0] first_d;
-  logic                        arrive_wait;
-  logic                        direct_wait;
-  logic      [            1:0] cmd_take_choice;
-  logic      [            1:0] fault_fire_choice;
-  logic                        cmd_take;
-  logic                        fault_valid_q;
-  fault_t                      fault_q;
-  logic                        fault_fire;
-  logic                        fault_fire_any;
-  logic                        direct_fire;
-  logic      [NumSessions-1:0] fault_wait;
+  logic                             cmd_valid_q;
+  sess_cmd_t                        cmd_q;
+  logic                             cmd_inj_q;
+  logic      [NumSessions-1:0][1:0] park_count_q;
+  logic      [NumSessions-1:0][1:0] park_count_d;
+  logic      [NumSessions-1:0]      park_resume_q;
+  logic      [NumSessions-1:0]      park_resume_d;
+  logic      [NumSessions-1:0]      park_abort;
+  logic      [NumSessions-1:0]      park_three;
+  logic      [NumSessions-1:0]      park_due;
+  logic                             cmd_queue;
+  logic                             cmd_park;
+  logic                             inject;
+  logic      [   SessionW-1:0]      inject_session;
+  logic                             meet_q;
+  logic      [            1:0]      first_q;
+  logic                             meet_reg;
+  logic                             meet_port;
+  logic                             meet_d;
+  logic      [            1:0]      first_d;
+  logic                             arrive_wait;
+  logic                             direct_wait;
+  logic      [            1:0]      cmd_take_choice;
+  logic      [            1:0]      fault_fire_choice;
+  logic                             cmd_take;
+  logic                             fault_valid_q;
+  fault_t                           fault_q;
+  logic                             fault_fire;
+  logic                             fault_fire_any;
+  logic                             direct_fire;
+  logic      [NumSessions-1:0]      fault_wait;
 
   assign arrive_wait = cmd_valid_i && cmd_i.session == fault_q.session;
   assign direct_wait = cmd_valid_q || (cmd_valid_i && cmd_i.session == fault_i.session);
@@ -209,6 +228,7 @@ module mme_desc
                          (sess_q[s].sbs_left != '0);
       need_fetch[s]    = (sess_q[s].state == SessRunning) && !quiesce_i && !sess_q[s].bad &&
                          (sess_q[s].head != tail_i[s]) && !fault_pending_i[s] && !fault_wait[s] &&
+                         park_count_q[s] == '0 &&
                          (JobSeqW'(sess_q[s].next_seq - sess_q[s].issue_seq) < JobSeqW'(2)) &&
                          (JobSeqW'(sess_q[s].next_seq - sess_q[s].done_seq) < JobSeqW'(JobWindow));
     end
@@ -363,6 +383,8 @@ module mme_desc
   logic                       fault_killed;
   logic                       direct_ignore;
   logic       [          1:0] fault_halt_choice;
+  logic       [          1:0] abort_now_choice;
+  logic                       abort_now;
   logic       [          1:0] kill_valid_choice;
   kill_t      [          1:0] kill_choice;
   logic       [JobWindow-1:0] cover_choice      [2];
@@ -376,32 +398,46 @@ module mme_desc
   logic                       kill_valid_q;
   kill_t                      kill_q;
 
-  assign cmd_sess      = sess_q[cmd_q.session];
-  assign fault_sess    = sess_q[fault_q.session];
-  assign direct_sess   = sess_q[fault_i.session];
+  assign cmd_sess = sess_q[cmd_q.session];
+  assign fault_sess = sess_q[fault_q.session];
+  assign direct_sess = sess_q[fault_i.session];
   assign fault_session = fault_valid_q ? fault_q.session : fault_i.session;
-  assign kill_session  = cmd_valid_q ? cmd_q.session : fault_session;
-  assign kill_sess     = sess_q[kill_session];
+  assign kill_session = cmd_valid_q ? cmd_q.session : fault_session;
+  assign kill_sess = sess_q[kill_session];
 
   // RESET is never held and a RESUME is held in both choices, so only ABORT
   // has two.
+  // A command of a session with waiting commands joins them. A command that
+  // would act waits while the port holds a fault of its session, or the
+  // fault register holds one that did not meet it, which was taken from the
+  // port while the command was held. A command put back from waiting never
+  // waits again, so faults raised after that point are taken after it.
+  assign cmd_queue = cmd_valid_q && !cmd_inj_q && cmd_q.cmd != CmdReset &&
+                     park_count_q[cmd_q.session] != '0;
+  assign cmd_park  = cmd_valid_q && !cmd_inj_q && park_count_q[cmd_q.session] == '0 &&
+                     (fault_pending_i[cmd_q.session] ||
+                      (!meet_q && fault_valid_q && fault_q.session == cmd_q.session)) &&
+                     ((cmd_q.cmd == CmdAbort && cmd_sess.state == SessRunning) ||
+                      (cmd_q.cmd == CmdResume && cmd_sess.state == SessHalted));
+
   always_comb begin
     for (int c = 0; c < 2; c++) begin
       cmd_abort_choice[c] = cmd_take_choice[c] && cmd_q.cmd == CmdAbort &&
-                            cmd_sess.state == SessRunning;
+                            cmd_sess.state == SessRunning && !cmd_park && !cmd_queue;
     end
   end
 
-  assign cmd_reset  = cmd_valid_q && cmd_q.cmd == CmdReset && cmd_sess.state != SessResetting;
-  assign cmd_resume = cmd_take && cmd_q.cmd == CmdResume && cmd_sess.state == SessHalted;
+  assign cmd_reset = cmd_valid_q && cmd_q.cmd == CmdReset && cmd_sess.state != SessResetting;
+  assign cmd_resume = cmd_take && cmd_q.cmd == CmdResume && cmd_sess.state == SessHalted &&
+                      !cmd_park && !cmd_queue;
 
   // A fault of a killed job, a read fault of a job whose completion has been
   // issued, and a fault of a job no longer in its slot change nothing. The
   // fetch of the next descriptor carries next_seq, which no slot holds, and
   // its fault is taken from the read response instead.
-  assign fault_ignore  = fault_sess.state == SessIdle || fault_sess.state == SessResetting;
-  assign fault_held    = slot_holds(fault_sess.next_seq, fault_q.job_seq);
-  assign fault_killed  = fault_held && job_killed(fault_sess, fault_q.job_seq);
+  assign fault_ignore = fault_sess.state == SessIdle || fault_sess.state == SessResetting;
+  assign fault_held = slot_holds(fault_sess.next_seq, fault_q.job_seq);
+  assign fault_killed = fault_held && job_killed(fault_sess, fault_q.job_seq);
   assign direct_ignore = direct_sess.state == SessIdle || direct_sess.state == SessResetting;
 
   // Every kill is worked out twice, without and with a completion of the
@@ -415,15 +451,22 @@ module mme_desc
       logic [JobSeqW-1:0] direct_done;
       logic               fault_live;
       logic               fault_late;
+      logic               fault_behind;
       logic               direct_late;
 
       cmd_done    = cmd_sess.done_seq + JobSeqW'(c);
       fault_done  = fault_sess.done_seq + JobSeqW'(c);
       direct_done = direct_sess.done_seq + JobSeqW'(c);
 
+      // A read or write fault of a job younger than a waiting ABORT's first
+      // job goes after the ABORT, which kills its job, so it is dropped.
       // verilog_format: off
+      fault_behind = park_abort[fault_q.session] && fault_sess.state == SessRunning &&
+                     !fault_q.completion &&
+                     fault_q.job_seq != fault_done &&
+                     seq_in_range(fault_q.job_seq, fault_done, fault_sess.next_seq - JobSeqW'(1));
       fault_live = fault_fire_choice[c] && !fault_ignore && !fault_q.completion && !fault_killed &&
-                   fault_done != fault_sess.next_seq &&
+                   !fault_behind && fault_done != fault_sess.next_seq &&
                    seq_in_range(fault_q.job_seq, fault_done, fault_sess.next_seq - JobSeqW'(1));
       // verilog_format: on
       // A completion write fault halts the session and flushes the later
@@ -431,10 +474,17 @@ module mme_desc
       // reaches the engine after its job's completion does the same unless
       // the job was killed, and the job's own completion already carries the
       // code.
-      fault_late = fault_fire_choice[c] && !fault_ignore && !fault_live &&
+      fault_late = fault_fire_choice[c] && !fault_ignore && !fault_live && !fault_behind &&
                    (fault_q.completion || (fault_q.write && fault_held && !fault_killed));
       direct_late = direct_fire && !direct_ignore;
       fault_halt_choice[c] = fault_live || fault_late || direct_late;
+
+      // A waiting ABORT takes effect with the last fault of its session that
+      // makes no kill, so its kill reaches the result writer before the hold
+      // of the session's job-ends can end.
+      abort_now_choice[c] = fault_fire_choice[c] && park_abort[fault_q.session] &&
+                            fault_sess.state == SessRunning &&
+                            !fault_pending_i[fault_q.session] && !fault_live && !fault_late;
 
       kill_valid_choice[c] = 1'b0;
       kill_choice[c]       = '0;
@@ -456,6 +506,12 @@ module mme_desc
         kill_choice[c].seq_first = fault_done;
         kill_choice[c].seq_last  = fault_sess.next_seq - JobSeqW'(1);
         kill_choice[c].code      = ErrFlushed;
+      end else if (abort_now_choice[c]) begin
+        kill_valid_choice[c]     = (fault_done != fault_sess.next_seq);
+        kill_choice[c].session   = fault_q.session;
+        kill_choice[c].seq_first = fault_done;
+        kill_choice[c].seq_last  = fault_sess.next_seq - JobSeqW'(1);
+        kill_choice[c].code      = ErrAborted;
       end else if (direct_late) begin
         kill_valid_choice[c]     = (direct_done != direct_sess.next_seq);
         kill_choice[c].session   = fault_i.session;
@@ -464,12 +520,13 @@ module mme_desc
         kill_choice[c].code      = ErrFlushed;
       end
 
-      // job slots the kill reaches and the code each takes
+      // job slots the kill reaches and the code each takes, from the slot's
+      // own code when an earlier kill reached it
       cover_choice[c] = kill_slots(kill_sess.next_seq, kill_choice[c].seq_first) &
           {JobWindow{kill_valid_choice[c]}};
       for (int i = 0; i < JobWindow; i++) begin
         code_choice[c][i] = killed_status(
-          ErrNone,
+          kill_sess.killed[i] ? kill_sess.kill_code[i] : ErrNone,
           kill_sess.next_seq - JobSeqW'(slot_age(
             kill_sess.next_seq, i
           )) - JobSeqW'(1),
@@ -486,6 +543,7 @@ module mme_desc
   assign kill_codes   = code_choice[done_now];
   assign fault_halt   = fault_halt_choice[done_now];
   assign cmd_take     = cmd_take_choice[done_now];
+  assign abort_now    = abort_now_choice[done_now];
   assign cmd_abort    = cmd_abort_choice[done_now];
   assign fault_fire   = fault_fire_choice[done_now];
 
@@ -524,15 +582,41 @@ module mme_desc
     end
   end
 
+  // waiting commands go back into the register, lowest session first
+  always_comb begin
+    for (int s = 0; s < NumSessions; s++) begin
+      park_abort[s] = park_count_q[s] != '0 && !park_resume_q[s];
+      park_three[s] = park_count_q[s] == 2'd3;
+      park_due[s] = park_count_q[s] != '0 && !fault_pending_i[s] && !fault_wait[s] &&
+                    !(cmd_valid_q && cmd_q.session == SessionW'(s));
+    end
+    inject_session = '0;
+    for (int s = NumSessions - 1; s >= 0; s--) begin
+      if (park_due[s]) begin
+        inject_session = SessionW'(s);
+      end
+    end
+  end
+
+  assign inject = park_due != '0 && !cmd_valid_i && (!cmd_valid_q || cmd_take);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cmd_valid_q <= 1'b0;
       cmd_q       <= '{cmd: CmdNone, default: '0};
+      cmd_inj_q   <= 1'b0;
       meet_q      <= 1'b0;
       first_q     <= '0;
+    end else if (inject) begin
+      cmd_valid_q <= 1'b1;
+      cmd_q.session <= inject_session;
+      cmd_q.cmd <= park_resume_q[inject_session] ? CmdResume : CmdAbort;
+      cmd_inj_q <= 1'b1;
+      meet_q <= 1'b0;
     end else if (!cmd_valid_q || cmd_take) begin
       cmd_valid_q <= cmd_valid_i;
       cmd_q       <= cmd_i;
+      cmd_inj_q   <= 1'b0;
       meet_q      <= meet_d;
       first_q     <= first_d;
     end else begin
@@ -609,6 +693,8 @@ module mme_desc
 
   logic [NumSessions-1:0] reset_done;
   logic [NumSessions-1:0] reset_start;
+  logic [NumSessions-1:0] running_state;
+  logic [NumSessions-1:0] cmd_here;
 
   always_comb begin
     for (int s = 0; s < NumSessions; s++) begin
@@ -631,6 +717,8 @@ module mme_desc
       sess_d[s] = sess_q[s];
       reset_done[s] = 1'b0;
       reset_start[s] = here_cmd && cmd_reset;
+      park_count_d[s] = park_count_q[s];
+      park_resume_d[s] = park_resume_q[s];
 
       // tokens in flight
       sess_d[s].tokens = sess_q[s].tokens +
@@ -692,7 +780,7 @@ module mme_desc
       end
 
       // commands
-      if (here_cmd && cmd_abort) begin
+      if ((here_cmd && cmd_abort) || (here_fault && abort_now)) begin
         sess_d[s].state = SessHalted;
         sess_d[s].error = ErrAborted;
       end
@@ -707,7 +795,7 @@ module mme_desc
       // killed job slots, each with the code its job-end takes
       if (kill_session == SessionW'(s)) begin
         for (int i = 0; i < JobWindow; i++) begin
-          if (kill_cover[i] && !sess_q[s].killed[i]) begin
+          if (kill_cover[i]) begin
             sess_d[s].killed[i]    = 1'b1;
             sess_d[s].kill_code[i] = kill_codes[i];
           end
@@ -722,9 +810,12 @@ module mme_desc
           end
         end
         SessRunning: begin
+          // A fault of the last job can still be on its way after its
+          // completion is counted, so it must find the session RUNNING.
           if (sess_d[s].state == SessRunning && !here_admit && !here_fetch &&
               sess_q[s].head == tail_i[s] && cpl_count_i[s] == sess_q[s].head &&
-              sess_q[s].done_seq == sess_q[s].next_seq) begin
+              sess_q[s].done_seq == sess_q[s].next_seq && !fault_pending_i[s] &&
+              !fault_wait[s] && park_count_q[s] == '0) begin
             sess_d[s].state = SessIdle;
           end
         end
@@ -747,6 +838,34 @@ module mme_desc
         default: begin
         end
       endcase
+
+      // Waiting commands alternate in kind. A repeated kind acts as one, and
+      // ABORT, RESUME, ABORT acts as one ABORT, so at most three wait.
+      if (here_cmd && cmd_take && cmd_park) begin
+        park_count_d[s]  = 2'd1;
+        park_resume_d[s] = cmd_q.cmd == CmdResume;
+      end
+      if (here_cmd && cmd_take && cmd_queue &&
+          (cmd_q.cmd == CmdResume) != (park_resume_q[s] ^ (park_count_q[s] == 2'd2))) begin
+        unique case (park_count_q[s])
+          2'd1:    park_count_d[s] = 2'd2;
+          2'd2:    park_count_d[s] = park_resume_q[s] ? 2'd3 : 2'd1;
+          default: park_count_d[s] = 2'd2;
+        endcase
+      end
+
+      // The first waiting command leaves when it is put back or, for an
+      // ABORT, when it takes effect or a fault that went first halted the
+      // session.
+      if ((inject && inject_session == SessionW'(s)) || (here_fault && abort_now) ||
+          (park_count_d[s] != '0 && !park_resume_d[s] && sess_q[s].state == SessRunning &&
+           sess_d[s].state != SessRunning)) begin
+        park_count_d[s]  = park_count_d[s] - 2'd1;
+        park_resume_d[s] = !park_resume_d[s];
+      end
+      if (here_cmd && cmd_reset) begin
+        park_count_d[s] = '0;
+      end
     end
   end
 
@@ -763,7 +882,7 @@ module mme_desc
 
   // A fault or a command in its register still counts as work in flight.
   assign empty_d = (total_q == '0) && !fetch_busy && !pick_valid_q && !out_valid && iss_idle &&
-                   !fault_valid_q && !cmd_valid_q;
+                   !fault_valid_q && !cmd_valid_q && park_count_q == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -775,11 +894,13 @@ module mme_desc
             default: '0
         };
       end
-      reset_done_q <= '0;
-      clear_q      <= '0;
-      avail_q      <= '0;
-      total_q      <= '0;
-      empty_q      <= 1'b1;
+      reset_done_q  <= '0;
+      clear_q       <= '0;
+      avail_q       <= '0;
+      park_count_q  <= '0;
+      park_resume_q <= '0;
+      total_q       <= '0;
+      empty_q       <= 1'b1;
     end else begin
       for (int s = 0; s < NumSessions; s++) begin
         sess_q[s] <= sess_d[s];
@@ -790,10 +911,12 @@ module mme_desc
           avail_q[s] <= '0;
         end
       end
-      reset_done_q <= reset_done;
-      clear_q      <= reset_start;
-      total_q      <= total_q + TotalTokW'(tok_fire) - TotalTokW'(retire_valid_i);
-      empty_q      <= empty_d;
+      reset_done_q  <= reset_done;
+      clear_q       <= reset_start;
+      park_count_q  <= park_count_d;
+      park_resume_q <= park_resume_d;
+      total_q       <= total_q + TotalTokW'(tok_fire) - TotalTokW'(retire_valid_i);
+      empty_q       <= empty_d;
     end
   end
 
@@ -803,6 +926,8 @@ module mme_desc
       state_o[s]          = sess_q[s].state;
       error_o[s]          = sess_q[s].error;
       sess_resetting_o[s] = (sess_q[s].state == SessResetting);
+      running_state[s]    = (sess_q[s].state == SessRunning);
+      cmd_here[s]         = cmd_valid_q && cmd_q.session == SessionW'(s);
       killed_o[s]         = sess_q[s].killed;
     end
   end
@@ -832,13 +957,17 @@ module mme_desc
   `MME_ASSERT(a_fault_held, fault_valid_q && !fault_fire |=> fault_valid_q && $stable(fault_q),
               clk_i, rst_ni)
   `MME_ASSERT(a_fault_waits, fault_valid_q && arrive_wait |-> !fault_fire, clk_i, rst_ni)
-  `MME_ASSERT(a_cmd_not_overrun, cmd_valid_i |-> !cmd_valid_q || !meet_q, clk_i, rst_ni)
+  `MME_ASSERT(a_cmd_not_overrun, cmd_valid_i |-> !cmd_valid_q || cmd_take, clk_i, rst_ni)
   `MME_ASSERT(a_meet_held,
               meet_q |-> cmd_valid_q && fault_valid_q && fault_q.session == cmd_q.session, clk_i,
               rst_ni)
   `MME_ASSERT(a_hold_once, cmd_valid_q && !cmd_take |=> cmd_valid_q && !meet_q && $stable(cmd_q),
               clk_i, rst_ni)
   `MME_ASSERT(a_reset_first, meet_q |-> cmd_q.cmd != CmdReset, clk_i, rst_ni)
+  `MME_ASSERT(a_inject_free, inject |-> !cmd_valid_i && (!cmd_valid_q || cmd_take), clk_i, rst_ni)
+  // a waiting ABORT heads the queue in RUNNING, or behind a RESUME put back
+  `MME_ASSERT(a_abort_waits_running, (park_abort & ~running_state & ~cmd_here) == '0, clk_i, rst_ni)
+  `MME_ASSERT(a_queue_depth, (park_three & ~park_resume_q) == '0, clk_i, rst_ni)
   // kill of the event's own session
   `MME_ASSERT(a_kill_session, kill_valid_d |-> kill_d.session == kill_session, clk_i, rst_ni)
 

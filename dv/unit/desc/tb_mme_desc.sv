@@ -1558,9 +1558,9 @@ module tb_mme_desc;
   // Session 18 takes an ABORT while the AXI port still holds a fault of the
   // session. The ABORT waits, and each fault taken meanwhile is ordered
   // against it by rule R8: an older fault halts the session with its own
-  // code, a fault of a later job is dropped, and the ABORT takes effect once
-  // the port holds none. A RESUME of the same session given while the ABORT
-  // waits takes effect after it, and a RESET ends the wait.
+  // code, a fault of a later job is dropped, and the ABORT takes effect with
+  // the last fault. A RESUME of the same session given while the ABORT waits
+  // joins it, and a RESET ends the wait.
   task automatic abort_waits_for_port();
     int s;
     s = 18;
@@ -1603,6 +1603,8 @@ module tb_mme_desc;
     send_cmd(s, CmdAbort);
     expect_waiting(s, SessRunning, "later job's fault at the port");
     port_fault(s, 7, ErrReadError);
+    tick(3);
+    if (kills.size() != 1) $fatal(1, "ABORT not taken with the last fault of its session");
     expect_halt(s, 6, 8, ErrAborted, ErrAborted, "later job's fault at the port");
     release_jobs(s, 3);
     expect_cpl(s, 6, ErrAborted);
@@ -1611,22 +1613,22 @@ module tb_mme_desc;
     send_cmd(s, CmdResume);
     wait_state(s, SessIdle, 100);
 
-    // RESUME while the ABORT waits, then the RESUME waits for the same fault
+    // RESUME behind a waiting ABORT: the oldest job's fault goes first, the
+    // ABORT then finds the session HALTED, and the RESUME takes effect
     admit_held(s, 9, 2, 9);
     @(negedge clk);
     fault_pending[s] = 1'b1;
     send_cmd(s, CmdAbort);
     tick(3);
     send_cmd(s, CmdResume);
-    tick(8);
-    expect_kill(s, 9, 10, ErrAborted);
-    if (state[s] != SessHalted || error[s] != ErrAborted) $fatal(1, "ABORT before the RESUME");
+    expect_waiting(s, SessRunning, "RESUME behind a waiting ABORT");
     port_fault(s, 9, ErrReadError);
-    wait_state(s, SessRunning, 10);
-    tick(4);
-    if (kills.size() != 0 || error[s] != ErrAborted) $fatal(1, "fault of an aborted job acted");
+    tick(10);
+    expect_kill(s, 9, 10, ErrReadError);
+    if (kills.size() != 0 || state[s] != SessRunning || error[s] != ErrReadError)
+      $fatal(1, "RESUME behind a waiting ABORT: state %0d ERROR %0d", state[s], error[s]);
     release_jobs(s, 2);
-    expect_cpl(s, 9, ErrAborted);
+    expect_cpl(s, 9, ErrReadError);
     expect_cpl(s, 10, ErrFlushed);
     wait_state(s, SessIdle, 100);
 
@@ -1649,15 +1651,18 @@ module tb_mme_desc;
   endtask
 
   // Session 19 is halted by a fault of job base + 1 while job base, admitted
-  // before it, is still running. No SB is issued, so two jobs are admitted. A fault of job base before the RESUME, in
-  // its cycle, from the register or held at the AXI port goes first: job base
-  // takes its code, the halting job is flushed, and STATE and ERROR stay. A
-  // fault after the RESUME halts the session again with its own code.
+  // before it, is still running. No SB is issued, so two jobs are admitted.
+  // A fault of job base before the RESUME, in its cycle, from the register
+  // or held at the AXI port goes first: job base takes its code, the halting
+  // job is flushed, and STATE and ERROR stay. A fault after the RESUME halts
+  // the session again with its own code. An ABORT written behind a waiting
+  // RESUME takes effect after it, and an ABORT of the HALTED session neither
+  // waits nor drops the fault.
   task automatic resume_beside_fault();
     int s;
     s = 19;
     sched_mask[s] = 1'b1;
-    for (int when = 0; when < 5; when++) begin
+    for (int when = 0; when < 7; when++) begin
       int base;
       base = 2 * when;
       for (int i = 0; i < 2; i++) put_desc(s, base + i, make_desc(64, 64, 0, 'hC30 + base + i));
@@ -1675,26 +1680,53 @@ module tb_mme_desc;
         1: fault_beside_cmd(s, CmdResume, base, ErrWriteError, 1'b1, 1'b0, 0);
         2: fault_beside_cmd(s, CmdResume, base, ErrWriteError, 1'b1, 1'b0, 1);
         3: fault_beside_cmd(s, CmdResume, base, ErrWriteError, 1'b1, 1'b0, -1);
-        default: begin
+        4: begin
           @(negedge clk);
           fault_pending[s] = 1'b1;
           send_cmd(s, CmdResume);
           expect_waiting(s, SessHalted, "RESUME beside a fault at the port");
           port_fault(s, base, ErrWriteError, 1'b1);
         end
+        5: begin
+          @(negedge clk);
+          fault_pending[s] = 1'b1;
+          send_cmd(s, CmdResume);
+          tick(3);
+          send_cmd(s, CmdAbort);
+          expect_waiting(s, SessHalted, "ABORT behind a waiting RESUME");
+          port_fault(s, base, ErrWriteError, 1'b1);
+        end
+        default: begin
+          @(negedge clk);
+          fault_pending[s] = 1'b1;
+          send_cmd(s, CmdAbort);
+          tick(4);
+          port_fault(s, base, ErrWriteError, 1'b1);
+        end
       endcase
       tick(10);
       expect_kill(s, base, base + 1, ErrWriteError);
-      if (when == 3) begin
-        if (state[s] != SessHalted || error[s] != ErrWriteError)
-          $fatal(1, "fault after RESUME: state %0d ERROR %0d", state[s], error[s]);
-      end else if (state[s] != SessRunning || error[s] != ErrReadError) begin
-        $fatal(1, "fault %0d beside RESUME: state %0d ERROR %0d", when, state[s], error[s]);
+      // the ABORT behind the RESUME kills no job that is not already killed
+      if (when == 5 && kills.size() != 0) begin
+        kill_t k;
+        k = kills.pop_front();
+        if (k.code != ErrAborted) $fatal(1, "second kill code %0d", k.code);
       end
+      if (kills.size() != 0) $fatal(1, "fault %0d beside RESUME: extra kill", when);
+      case (when)
+        3: if (state[s] != SessHalted || error[s] != ErrWriteError)
+          $fatal(1, "fault after RESUME: state %0d ERROR %0d", state[s], error[s]);
+        5: if (state[s] != SessHalted || error[s] != ErrAborted)
+          $fatal(1, "ABORT behind RESUME: state %0d ERROR %0d", state[s], error[s]);
+        6: if (state[s] != SessHalted || error[s] != ErrReadError)
+          $fatal(1, "ABORT in HALTED: state %0d ERROR %0d", state[s], error[s]);
+        default: if (state[s] != SessRunning || error[s] != ErrReadError)
+          $fatal(1, "fault %0d beside RESUME: state %0d ERROR %0d", when, state[s], error[s]);
+      endcase
       wait (cpls[s].size() == 2);
       expect_cpl(s, base, ErrWriteError);
       expect_cpl(s, base + 1, ErrFlushed);
-      if (when == 3) send_cmd(s, CmdResume);
+      if (when == 3 || when >= 5) send_cmd(s, CmdResume);
       wait_state(s, SessIdle, 100);
     end
     sched_mask[s] = 1'b0;
