@@ -548,7 +548,7 @@ module mme_desc_formal
 `ifndef SELECT_RACE
       for (int s = NumActive; s < NumSessions; s++) begin
         assert (u_dut.sess_q[s] == '0);
-        assert (!u_dut.park_valid_q[s]);
+        assert (u_dut.park_count_q[s] == '0);
       end
       for (int s = 0; s < NumActive; s++) begin
         if (reset_done[s]) assert ((head[s] == '0) && (state[s] == SessIdle));
