@@ -900,6 +900,43 @@ AXI port on their own, as the following table shows.
        a fault of a killed job takes effect, and a RESET beside a fault of
        the same job wins. Each case checks the kill broadcast, that there is
        no second one, ERROR and the completion codes.
+   * - ``make test-desc``, late completion fault
+     - Session 16 runs one job at a time, and the port's pending report is
+       raised for the last job as its completion is counted. STATE stays
+       RUNNING with CPL_COUNT at HEAD until a completion write fault is
+       taken, from the port or for one cycle from the fault register beside
+       a command of another session, and then reads HALTED with WRITE_ERROR
+       or WINDOW_FAULT. A pending read fault of the completed job only
+       delays IDLE.
+   * - ``make test-desc``, faults out of job order
+     - Session 17 takes a record write fault of job 1 and then a read fault
+       of job 0 with both jobs in their slots, a completion write fault of
+       job 3 after a record write fault of job 4 with the job-ends in
+       flight, and a read fault of job 6 after job 7's invalid descriptor
+       halted it. The later job completes FLUSHED each time, and ERROR keeps
+       the first code.
+   * - ``make test-desc``, ABORT waiting for the port
+     - Session 18 takes an ABORT while the port reports a fault of the
+       session. The ABORT waits: a fault of its first job or a completion
+       write fault of the job before goes first, a fault of a later job is
+       dropped and the ABORT's kill follows within three cycles, a RESUME
+       behind the waiting ABORT takes effect after the oldest job's fault,
+       and a RESET ends the wait.
+   * - ``make test-desc``, RESUME beside a fault
+     - Session 19 is halted by a fault of its second job while the first,
+       admitted before the halt, is not killed. A write fault of the first
+       job two cycles before the RESUME, in its cycle, from the fault
+       register or held at the port goes first (rule R18): the first job
+       takes WRITE_ERROR, the halting job FLUSHED, ERROR stays READ_ERROR and
+       the RESUME then makes the session RUNNING. A fault one cycle after
+       the RESUME halts it again with WRITE_ERROR. An ABORT behind a waiting
+       RESUME halts the session with ABORTED after it, and an ABORT of the
+       HALTED session neither waits nor drops the fault.
+   * - ``make test-result``, killed job-end beside a late fault
+     - A job-end that carries WRITE_ERROR or ABORTED waits while a fault of
+       its session is pending at the port or in the engine's register, and
+       takes FLUSHED from the completion fault's kill. A FLUSHED job-end does
+       not wait.
    * - ``make test-desc``, assertions
      - ``a_killed_fault_no_kill`` checks in every cycle that a read or
        record write fault of a job that a kill has covered, until its
