@@ -78,7 +78,7 @@ proved equivalent while listed so, or survives while waived.
 |----|------|----------|-------|----------|----------|------|--------|
 | 1 | axi_port | rtl/axi_port/mme_axi_wr.sv:423 | control | `wr_rsp_valid_o[w] = drop_send && (order_head.client == WrClientW'(w));` | `wr_rsp_valid_o[w] = drop_send && (order_head.client != WrClientW'(w));` | test-axi_port | killed |
 | 2 | common | rtl/common/mme_ctrl_pkg.sv:109 | control | `if (kill_valid && kill_hits(kill, token.job.session, token.job.job_seq)) begin` | `if (kill_valid \|\| kill_hits(kill, token.job.session, token.job.job_seq)) begin` | test-common | killed by a new test |
-| 3 | desc | rtl/desc/mme_desc.sv:273 | datapath | `found   = 1'b0;` | `found   = 1'b1;` | test-desc | killed |
+| 3 | desc | rtl/desc/mme_desc.sv:293 | datapath | `found   = 1'b0;` | `found   = 1'b1;` | test-desc | killed |
 | 4 | frac | rtl/frac/mme_frac_window.sv:336 | datapath | `load_q[s].block_x <= load_q[s-1].block_x;` | `load_q[s].block_x <= load_q[s+1].block_x;` | test-frac | waived, see section 5 |
 | 6 | intref | rtl/intref/mme_intref.sv:311 | control | `state_d = emit_ready ? StIdle : StHandoff;` | `state_d = emit_ready ? StHandoff : StIdle;` | test-intref | killed |
 | 7 | refcache | rtl/refcache/mme_refcache.sv:163 | datapath | `if (PartitionW'(part) == assigned) begin` | `if (PartitionW'(part) != assigned) begin` | test-refcache | killed by a new test |
@@ -108,7 +108,7 @@ proved equivalent while listed so, or survives while waived.
 | 31 | axi_port | rtl/axi_port/mme_axi_fault.sv:130 | datapath | `) \|\| ((source_fault_i[j].job_seq == source_fault_i[k].job_seq) && (j < k)))) begin` | `) \|\| ((source_fault_i[j].job_seq == source_fault_i[k].job_seq) \|\| (j < k)))) begin` | test-axi_port | killed by a new test |
 | 32 | coarse | rtl/coarse/mme_coarse_scan.sv:275 | control | `band_ready_q     <= '0;` | `band_ready_q     <= '1;` | test-coarse | killed |
 | 33 | common | rtl/common/mme_reset_sync.sv:23 | datapath | `assign rst_no = sync_q[Stages-1];` | `assign rst_no = sync_q[Stages+1];` | test-common | killed |
-| 34 | desc | rtl/desc/mme_desc.sv:451 | control | `kill_choice[c].seq_last  = fault_sess.next_seq - JobSeqW'(1);` | `kill_choice[c].seq_last  = fault_sess.next_seq + JobSeqW'(1);` | test-desc | killed |
+| 34 | desc | rtl/desc/mme_desc.sv:501 | control | `kill_choice[c].seq_last  = fault_sess.next_seq - JobSeqW'(1);` | `kill_choice[c].seq_last  = fault_sess.next_seq + JobSeqW'(1);` | test-desc | killed |
 
 ## 5 Survivors
 
