@@ -450,7 +450,8 @@ module mme_desc_formal
   // watched from a kill that covers it until its sequence number is
   // admitted again. No read or record write fault of it may make a kill,
   // whenever it arrives. The engine takes a fault from its fault register,
-  // so the fault is watched there.
+  // so the fault is watched there. A waiting ABORT may take effect in the
+  // cycle of such a fault, and the kill is then the ABORT's own.
   logic [1:0]   watch_session_q;
   seq_t         watch_seq_q;
   logic         watch_killed_q;
@@ -458,6 +459,7 @@ module mme_desc_formal
   logic         watch_cover;
   logic         watch_live;
   logic         watch_fault_q;
+  logic         abort_now_q;
 
   assign watch_admit = (admitted[watch_session_i] != admits_q[watch_session_i]) &&
                        (admits_q[watch_session_i] == watch_seq_i);
@@ -472,17 +474,21 @@ module mme_desc_formal
     if (!rst_ni) begin
       watch_killed_q <= 1'b0;
       watch_fault_q  <= 1'b0;
+      abort_now_q    <= 1'b0;
     end else begin
       watch_killed_q <= watch_live;
       watch_fault_q  <= u_dut.fault_fire && watch_live && !u_dut.fault_q.completion &&
+                        !u_dut.abort_now &&
                         (u_dut.fault_q.session == SessionW'(watch_session_i)) &&
                         (u_dut.fault_q.job_seq == watch_seq_i);
+      abort_now_q    <= u_dut.fault_fire && u_dut.abort_now;
     end
   end
 
   always @(posedge clk_i) begin
     if (rst_ni && !init_q) begin
       assert (!watch_fault_q || !kill_valid);
+      assert (!abort_now_q || !kill_valid || (kill.code == ErrAborted));
 
       // the engine's slot of the watched job stays killed while it holds it
       if (watch_live && (seq_t'(admitted[watch_session_i] - watch_seq_i - seq_t'(1)) < seq_t'(JobWindow)))
