@@ -205,7 +205,9 @@ module mme_result_formal
       assert (end_age_q <= AgeW'(EndBound));
       if (retire_valid && held_end_q) assert (issued_q || silent_seen_q);
 
-      // the wait, the base read and at most two kills keep step with the age
+      // The wait, the base read and at most three kills keep step with the
+      // age. A kill with any code marks the job-end, a second gives it a code
+      // and a third can only re-code it to FLUSHED.
       if (held_q && held_end_q && (end_age_q != '0)) assert (!u_dut.fault_wait_q[held_session_q]);
       if (u_dut.tok_state_q == 3'd3) begin
         assert (end_age_q <= AgeW'(3));
@@ -218,11 +220,12 @@ module mme_result_formal
         if (end_age_q >= AgeW'(2)) assert (u_dut.cpl_base_ok_q);
       end
       if (u_dut.tok_state_q == 3'd4) begin
-        assert ((end_age_q >= AgeW'(4)) && (end_age_q <= AgeW'(6)));
+        assert ((end_age_q >= AgeW'(4)) && (end_age_q <= AgeW'(7)));
         if (end_age_q >= AgeW'(5)) assert (u_dut.tok_q.kill);
-        if (end_age_q == AgeW'(6)) assert (u_dut.tok_q.status != ErrNone);
+        if (end_age_q >= AgeW'(6)) assert (u_dut.tok_q.status != ErrNone);
+        if (end_age_q == AgeW'(7)) assert (u_dut.tok_q.status == ErrFlushed);
       end
-      if (held_q && held_end_q && (u_dut.tok_state_q == 3'd0)) assert (end_age_q <= AgeW'(7));
+      if (held_q && held_end_q && (u_dut.tok_state_q == 3'd0)) assert (end_age_q <= AgeW'(8));
     end
   end
 `endif
