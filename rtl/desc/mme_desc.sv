@@ -405,8 +405,6 @@ module mme_desc
   assign kill_session = cmd_valid_q ? cmd_q.session : fault_session;
   assign kill_sess = sess_q[kill_session];
 
-  // RESET is never held and a RESUME is held in both choices, so only ABORT
-  // has two.
   // A command of a session with waiting commands joins them. A command that
   // would act waits while the port holds a fault of its session, or the
   // fault register holds one that did not meet it, which was taken from the
@@ -420,6 +418,8 @@ module mme_desc
                      ((cmd_q.cmd == CmdAbort && cmd_sess.state == SessRunning) ||
                       (cmd_q.cmd == CmdResume && cmd_sess.state == SessHalted));
 
+  // RESET is never held and a RESUME is held in both choices, so only ABORT
+  // has two.
   always_comb begin
     for (int c = 0; c < 2; c++) begin
       cmd_abort_choice[c] = cmd_take_choice[c] && cmd_q.cmd == CmdAbort &&
