@@ -2057,7 +2057,9 @@ it proves by k-induction that:
   admitted job has had its job-end
 * a read, record or averaged write fault of a job that a kill has covered
   makes no kill, from the kill until the job's sequence number is admitted
-  again, for any job of any of the four sessions (section 9.2).
+  again, for any job of any of the four sessions (section 9.2). An ABORT
+  that waits for the session's faults (R8) may take effect in the cycle of
+  such a fault, and its kill then has the code ABORTED.
 
 On the result writer, with the record writer replaced by outputs that take
 any value in any cycle, it proves by k-induction that a completion is issued

@@ -940,7 +940,8 @@ AXI port on their own, as the following table shows.
    * - ``make test-desc``, assertions
      - ``a_killed_fault_no_kill`` checks in every cycle that a read or
        record write fault of a job that a kill has covered, until its
-       sequence number is admitted again, makes no kill.
+       sequence number is admitted again, makes no kill, except in the
+       cycle in which a waiting ABORT takes effect with it.
        ``a_flush_wait`` checks the 33-cycle flush bound of section 9.1 of
        ``interface.rst`` while the token stream is ready, and
        ``a_flush_round_robin``, ``a_flush_service`` and ``a_flush_no_grant``
@@ -954,7 +955,10 @@ AXI port on their own, as the following table shows.
        fault of it was raised.
    * - ``make formal-desc-killed``
      - The property of ``a_killed_fault_no_kill`` by k-induction at depth 4,
-       with four sessions and the watched job and session free.
+       with four sessions and the watched job and session free. A kill in
+       the cycle after such a fault is allowed only when a waiting ABORT
+       takes effect with the fault, and it must then have the code
+       ABORTED.
    * - ``make formal-desc-flush``
      - With the token stream ready and four sessions, by k-induction at
        depth 4: no grant is taken while a flush waits, a waiting flush sees

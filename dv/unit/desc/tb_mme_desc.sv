@@ -1771,7 +1771,7 @@ module tb_mme_desc;
   assign fault_taken = u_dut.fault_q;
 
   always_comb begin
-    fault_of_killed = u_dut.fault_fire && !fault_taken.completion &&
+    fault_of_killed = u_dut.fault_fire && !fault_taken.completion && !u_dut.abort_now &&
                       (killed_jobs[fault_taken.session][fault_taken.job_seq] ||
                        (kill_valid && kill_covers(kill, int'(fault_taken.session),
                                                   fault_taken.job_seq)));
