@@ -1,0 +1,263 @@
+// ============================================================================
+// tb_mme_cross_check.sv : fault and completion checks across units
+// ============================================================================
+
+/* verilator lint_off BLKSEQ */
+module tb_mme_cross_check
+  import mme_pkg::*;
+  import mme_ctrl_pkg::*;
+(
+  input logic                         clk_i,
+  input logic                         rst_ni,
+
+  // descriptor engine fault input and fault register
+  input logic                         fault_valid_i,
+  input logic                         fault_ready_i,
+  input fault_t                       fault_i,
+  input logic                         fault_held_i,
+  input fault_t                       fault_q_i,
+  input logic                         fault_taken_i,
+
+  // completion issue
+  input logic                         done_valid_i,
+  input job_done_t                    done_i,
+
+  // record writes of the result writer
+  input logic                         rec_req_valid_i,
+  input logic                         rec_req_ready_i,
+  input axi_wr_req_t                  rec_req_i,
+  input logic                         rec_rsp_valid_i,
+  input axi_wr_rsp_t                  rec_rsp_i,
+
+  // averaged-plane writes of the source unit
+  input logic                         avg_req_valid_i,
+  input logic                         avg_req_ready_i,
+  input axi_wr_req_t                  avg_req_i,
+  input logic                         avg_rsp_valid_i,
+  input axi_wr_rsp_t                  avg_rsp_i,
+
+  // job-end token at the result writer
+  input logic                         end_wait_i,
+  input logic                         end_free_i,
+  input logic                         end_fault_hold_i,
+  input logic       [   SessionW-1:0] end_session_i,
+  input logic       [    JobSeqW-1:0] end_job_seq_i
+);
+
+  localparam int unsigned Jobs = NumSessions << JobSeqW;
+  localparam int unsigned Tags = 1 << AxiTagW;
+
+  typedef logic [SessionW+JobSeqW-1:0] job_t;
+
+  function automatic job_t job_of(logic [SessionW-1:0] session, logic [JobSeqW-1:0] job_seq);
+    return {session, job_seq};
+  endfunction
+
+  longint cycle;
+  int     done_count;
+  int     rec_count;
+  int     avg_count;
+  int     read_fault_count;
+
+  // ==========================================================================
+  // Write and completion ledger
+  // ==========================================================================
+
+  // Writes are counted per job from the request handshake to the response of
+  // its tag. A job's first result write after its completion is the
+  // completion write and is not counted. Half the sequence space after a
+  // completion the job's entry is cleared for the number's next use.
+  job_t   rec_tag_job  [Tags];
+  job_t   avg_tag_job  [Tags];
+  int     rec_open     [Jobs];
+  int     avg_open     [Jobs];
+  bit     issued       [Jobs];
+  bit     cpl_written  [Jobs];
+  longint issued_cycle [Jobs];
+
+  job_t   rec_req_job;
+  job_t   avg_req_job;
+  job_t   rec_rsp_job;
+  job_t   avg_rsp_job;
+  job_t   done_job;
+  job_t   fault_job;
+  logic   rec_req_fire;
+  logic   avg_req_fire;
+  int     rec_open_now;
+  int     avg_open_now;
+
+  assign rec_req_fire = rec_req_valid_i && rec_req_ready_i;
+  assign avg_req_fire = avg_req_valid_i && avg_req_ready_i;
+  assign rec_req_job  = job_of(rec_req_i.session, rec_req_i.job_seq);
+  assign avg_req_job  = job_of(avg_req_i.session, avg_req_i.job_seq);
+  assign rec_rsp_job  = rec_tag_job[rec_rsp_i.tag];
+  assign avg_rsp_job  = avg_tag_job[avg_rsp_i.tag];
+  assign done_job     = job_of(done_i.session, done_i.job_seq);
+  assign fault_job    = job_of(fault_i.session, fault_i.job_seq);
+
+  // writes of the completing job still without a response after this cycle
+  assign rec_open_now = rec_open[done_job] - int'(rec_rsp_valid_i && rec_rsp_job == done_job) +
+                        int'(rec_req_fire && rec_req_job == done_job);
+  assign avg_open_now = avg_open[done_job] - int'(avg_rsp_valid_i && avg_rsp_job == done_job) +
+                        int'(avg_req_fire && avg_req_job == done_job);
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int j = 0; j < Jobs; j++) begin
+        rec_open[j]    = 0;
+        avg_open[j]    = 0;
+        issued[j]      = 1'b0;
+        cpl_written[j] = 1'b0;
+      end
+    end else begin
+      cycle++;
+      done_count += int'(done_valid_i);
+      rec_count += int'(rec_req_fire);
+      avg_count += int'(avg_req_fire);
+      read_fault_count += int'(fault_valid_i && fault_ready_i && !fault_i.write);
+
+      // responses
+      if (rec_rsp_valid_i) rec_open[rec_rsp_job]--;
+      if (avg_rsp_valid_i) avg_open[avg_rsp_job]--;
+
+      // requests
+      if (rec_req_fire) begin
+        rec_tag_job[rec_req_i.tag] = rec_req_job;
+        if (!issued[rec_req_job]) begin
+          rec_open[rec_req_job]++;
+        end else begin
+          cpl_written[rec_req_job] = 1'b1;
+        end
+      end
+      if (avg_req_fire) begin
+        avg_tag_job[avg_req_i.tag] = avg_req_job;
+        avg_open[avg_req_job]++;
+      end
+
+      // completions issued
+      if (done_valid_i) begin
+        job_t reuse;
+        reuse               = job_of(done_i.session, done_i.job_seq + JobSeqW'(1 << (JobSeqW - 1)));
+        issued[done_job]       = 1'b1;
+        issued_cycle[done_job] = cycle;
+        issued[reuse]          = 1'b0;
+        cpl_written[reuse]     = 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Job-end hold for a pending fault
+  // ==========================================================================
+
+  // The hold of a job-end counts the cycles in which only the fault of its
+  // session keeps it at the result writer. Every other cause of its wait is
+  // outside the count.
+  int hold_cycles;
+  int hold_max;
+  int hold_session;
+  int hold_job;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_cycles = 0;
+    end else if (!end_wait_i) begin
+      hold_cycles = 0;
+    end else begin
+      if (end_free_i && end_fault_hold_i) begin
+        hold_cycles++;
+        if (hold_cycles > hold_max) begin
+          hold_max     = hold_cycles;
+          hold_session = int'(end_session_i);
+          hold_job     = int'(end_job_seq_i);
+        end
+      end
+    end
+  end
+
+  initial begin
+    hold_max     = 0;
+    hold_session = -1;
+    hold_job     = -1;
+  end
+
+  final begin
+    $display("cross checks: %0d completions, %0d result writes, %0d averaged writes, %0d read faults taken",
+             done_count, rec_count, avg_count, read_fault_count);
+    if (hold_session < 0) $display("job-end hold max 0 cycles (no job-end held)");
+    else $display("job-end hold max %0d cycles (session %0d, job %0d)", hold_max, hold_session,
+                  hold_job);
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  // The result writer lets a job-end go once fault_ready is high, so a fault
+  // in the engine's register must be acted on in every cycle that ready is.
+  a_cross_fault_register :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fault_held_i && fault_ready_i |-> fault_taken_i)
+  else $error("cross check a_cross_fault_register: cycle %0d fault of session %0d job %0d in the register not acted on with fault_ready high",
+              cycle, fault_q_i.session, fault_q_i.job_seq);
+
+  // The AXI port marks a write fault as the completion write's own when its
+  // job's completion has been issued.
+  a_cross_writes_answered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   done_valid_i |-> rec_open_now == 0 && avg_open_now == 0)
+  else $error("cross check a_cross_writes_answered: cycle %0d completion of session %0d job %0d issued with %0d record and %0d averaged writes unanswered",
+              cycle, done_i.session, done_i.job_seq, rec_open_now, avg_open_now);
+
+  a_cross_no_write_after_completion :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(avg_req_fire && issued[avg_req_job]) &&
+                   !(rec_req_fire && issued[rec_req_job] && cpl_written[rec_req_job]))
+  else $error("cross check a_cross_no_write_after_completion: cycle %0d write of a job after its completion and completion write",
+              cycle);
+
+  // The descriptor engine drops a read fault of a job whose completion has
+  // been issued, and that is only right when none arrives that late.
+  a_cross_read_fault_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   fault_valid_i && fault_ready_i && !fault_i.write |->
+                   !issued[fault_job] && !(done_valid_i && done_job == fault_job))
+  else $error("cross check a_cross_read_fault_order: cycle %0d read fault of session %0d job %0d reached the descriptor engine %0d cycles after the job's completion was issued",
+              cycle, fault_i.session, fault_i.job_seq,
+              issued[fault_job] ? cycle - issued_cycle[fault_job] : 0);
+
+endmodule
+/* verilator lint_on BLKSEQ */
+
+// Unit internals are named once below, so a renamed signal is a one-line
+// change. Gate-level builds leave the four checks out, because a unit
+// netlist keeps none of these names.
+`ifndef MME_GATE_LEVEL
+bind mme_top tb_mme_cross_check cross_check_bind (
+  .clk_i           (clk_i),
+  .rst_ni          (rst_n),
+  .fault_valid_i   (fault_valid),
+  .fault_ready_i   (fault_ready),
+  .fault_i         (fault),
+  .fault_held_i    (u_desc.fault_valid_q),
+  .fault_q_i       (u_desc.fault_q),
+  .fault_taken_i   (u_desc.fault_fire),
+  .done_valid_i    (job_done_valid),
+  .done_i          (job_done),
+  .rec_req_valid_i (wr_req_valid[WrClientResult]),
+  .rec_req_ready_i (wr_req_ready[WrClientResult]),
+  .rec_req_i       (wr_req[WrClientResult]),
+  .rec_rsp_valid_i (wr_rsp_valid[WrClientResult]),
+  .rec_rsp_i       (wr_rsp[WrClientResult]),
+  .avg_req_valid_i (wr_req_valid[WrClientAvg]),
+  .avg_req_ready_i (wr_req_ready[WrClientAvg]),
+  .avg_req_i       (wr_req[WrClientAvg]),
+  .avg_rsp_valid_i (wr_rsp_valid[WrClientAvg]),
+  .avg_rsp_i       (wr_rsp[WrClientAvg]),
+  .end_wait_i      (u_result.tok_state_q == 3'd3),
+  .end_free_i      (u_result.end_wait_q == 2'd3 && !u_result.pending && u_result.cpl_base_ok_q &&
+                    !u_result.end_silent),
+  .end_fault_hold_i(u_result.fault_hold),
+  .end_session_i   (u_result.session),
+  .end_job_seq_i   (u_result.tok_q.job.job_seq)
+);
+`endif
