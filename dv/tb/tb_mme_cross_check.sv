@@ -85,6 +85,8 @@ module tb_mme_cross_check
   logic   avg_req_fire;
   int     rec_open_now;
   int     avg_open_now;
+  logic   late_avg;
+  logic   late_write;
 
   assign rec_req_fire = rec_req_valid_i && rec_req_ready_i;
   assign avg_req_fire = avg_req_valid_i && avg_req_ready_i;
@@ -94,6 +96,10 @@ module tb_mme_cross_check
   assign avg_rsp_job  = avg_tag_job[avg_rsp_i.tag];
   assign done_job     = job_of(done_i.session, done_i.job_seq);
   assign fault_job    = job_of(fault_i.session, fault_i.job_seq);
+
+  // writes after the completion other than the completion write
+  assign late_avg     = avg_req_fire && issued[avg_req_job];
+  assign late_write   = late_avg || (rec_req_fire && issued[rec_req_job] && cpl_written[rec_req_job]);
 
   // writes of the completing job still without a response after this cycle
   assign rec_open_now = rec_open[done_job] - int'(rec_rsp_valid_i && rec_rsp_job == done_job) +
@@ -201,19 +207,21 @@ module tb_mme_cross_check
               cycle, fault_q_i.session, fault_q_i.job_seq);
 
   // The AXI port marks a write fault as the completion write's own when its
-  // job's completion has been issued.
+  // job's completion has been issued. A write of the job requested after
+  // that, other than the completion write, breaks the rule as well.
   a_cross_writes_answered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   done_valid_i |-> rec_open_now == 0 && avg_open_now == 0)
-  else $error("cross check a_cross_writes_answered: cycle %0d completion of session %0d job %0d issued with %0d record and %0d averaged writes unanswered",
-              cycle, done_i.session, done_i.job_seq, rec_open_now, avg_open_now);
-
-  a_cross_no_write_after_completion :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !(avg_req_fire && issued[avg_req_job]) &&
-                   !(rec_req_fire && issued[rec_req_job] && cpl_written[rec_req_job]))
-  else $error("cross check a_cross_no_write_after_completion: cycle %0d write of a job after its completion and completion write",
-              cycle);
+                   !(done_valid_i && (rec_open_now != 0 || avg_open_now != 0)) && !late_write)
+  else begin
+    if (late_write) begin
+      $error("cross check a_cross_writes_answered: cycle %0d %0s write of session %0d job %0d requested after the job's completion",
+             cycle, late_avg ? "averaged" : "result", late_avg ? avg_req_i.session : rec_req_i.session,
+             late_avg ? avg_req_i.job_seq : rec_req_i.job_seq);
+    end else begin
+      $error("cross check a_cross_writes_answered: cycle %0d completion of session %0d job %0d issued with %0d record and %0d averaged writes unanswered",
+             cycle, done_i.session, done_i.job_seq, rec_open_now, avg_open_now);
+    end
+  end
 
   // The descriptor engine drops a read fault of a job whose completion has
   // been issued, and that is only right when none arrives that late.
