@@ -338,6 +338,25 @@ quality-rules: $(TOP_BUILD)/cases/perf_single_session/script.txt
 	  || { echo "FAIL quality-rules: --rule spec differs from its block16 trial"; status=1; }; \
 	test $$status -eq 0
 
+# Deliberate test bugs of the cross checks, one a line in dv/tb/cross_bugs.txt.
+# Each is applied to its own copy of the sources, whose case must then fire the
+# named assertion. Not part of ci.
+CROSS_BUGS := $(BUILD)/cross-bugs
+
+.PHONY: cross-check-bugs
+cross-check-bugs:
+	@status=0; n=0; while IFS=$$'\t' read -r file old new case assertion; do \
+	  n=$$((n + 1)); copy=$(CROSS_BUGS)/$$n; rm -rf $$copy; mkdir -p $$copy; \
+	  tar -c --exclude=./$(BUILD) --exclude=./.git . | tar -x -C $$copy; \
+	  $(PYTHON) -c 'import sys; p, o, n = sys.argv[1:]; t = open(p).read(); k = t.count(o); \
+	    sys.exit(f"FAIL bug {p}: old text found {k} times") if k != 1 else open(p, "w").write(t.replace(o, n))' \
+	    $$copy/$$file "$$old" "$$new" || { status=1; continue; }; \
+	  $(MAKE) -C $$copy --no-print-directory COVERAGE=0 BUILD=build JOBS=$(JOBS) test-top-$$case \
+	    > $$copy/run.log 2>&1; \
+	  if grep -q "cross check $$assertion" $$copy/run.log; then echo "PASS bug $$n: $$assertion fired in $$case"; \
+	  else status=1; echo "FAIL bug $$n: $$assertion did not fire in $$case (log $$copy/run.log)"; fi; \
+	done < <(grep -v '^#' dv/tb/cross_bugs.txt); test $$status -eq 0
+
 # ============================================================================
 # Synthesis and layout
 # ============================================================================
@@ -513,7 +532,8 @@ GL_RTL             = -f $(COMMON_F) $(foreach u,$(filter-out $(1),$(UNITS)),-f r
                      $(filter %_pkg.sv,$(shell cat rtl/$(1)/$(1).f)) -f rtl/top/top.f $(GL_BUILD)/mme_$(1)_gl.v \
                      $(if $(filter $(1),$(GL_ADAPTED)),dv/gl/mme_$(1)_adapter.sv) syn/fakeram_models.sv
 GL_SOURCE          = $(TOP_SOURCE) $(GL_BUILD)/mme_$(1)_gl.v $(wildcard dv/gl/*.sv) syn/fakeram_models.sv
-GL_VERILATOR      := $(subst --binary,--cc --exe --main,$(VERILATOR_SIM))
+# The checks across units read unit internals that a netlist does not keep.
+GL_VERILATOR      := $(subst --binary,--cc --exe --main,$(VERILATOR_SIM)) +define+MME_GATE_LEVEL
 
 .PHONY: gl gl-top gl-reset $(addprefix gl-top-,$(UNITS)) $(addprefix gl-reset-,$(UNITS)) \
         $(addprefix gl-netlist-,$(UNITS))
