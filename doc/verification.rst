@@ -82,6 +82,68 @@ bandwidth buckets and a deficit of 0 (section 9.4), whatever it searched.
 Configuration registers are read in every cycle, so the timing of section
 3.5 is not checked. The unit runs set them while reset is asserted.
 
+1.2 Checks across units
+-----------------------
+
+The fault and completion path rests on premises that span units
+(``architecture.rst`` section 8). The top-level simulator checks them with a
+module bound to ``mme_top`` (``dv/tb/tb_mme_cross_check.sv``) in every build
+and every case. The module watches nets of ``mme_top``, and the few internal
+signals of the descriptor engine and the result writer that it needs are
+named once each in its bind statement, so a renamed signal is a one-line
+change there. A failed assertion prints ``cross check`` with its name and the
+cycle counted from reset, and fails the run. The checks are given in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 27 45 28
+
+   * - Check
+     - Rule
+     - Signals
+   * - ``a_cross_fault_register``
+     - While the descriptor engine's fault register holds a fault,
+       ``fault_ready`` is high only in a cycle in which the engine acts on
+       that fault. The result writer ends a job-end hold once ``fault_ready``
+       rises.
+     - ``fault_ready``, and ``fault_valid_q``, ``fault_q`` and
+       ``fault_fire`` of ``mme_desc``
+   * - ``a_cross_writes_answered``
+     - Every record write of the result writer and every averaged-plane write
+       of the source unit has its write response by the cycle in which its
+       job's completion is issued (``job_done_valid``), and after that the
+       job has one more result write, the completion write, and no averaged
+       write. The AXI port marks a write fault as the completion write's own
+       on this rule.
+     - Requests and responses of both write clients, matched by tag and
+       counted per session and job sequence number, and ``job_done``
+   * - ``a_cross_read_fault_order``
+     - No read fault of a job is taken by the descriptor engine
+       (``fault_valid`` and ``fault_ready``) in or after the cycle in which
+       the job's completion was issued. The engine drops such a fault.
+     - ``fault``, ``fault_valid``, ``fault_ready`` and ``job_done``
+   * - Job-end hold, measured
+     - Counts, for each job-end token, the cycles in which only the fault
+       hold of its session keeps it at the result writer, and prints
+       ``job-end hold max N cycles (session s, job q)`` at the end of the
+       run.
+     - ``tok_state_q``, ``end_wait_q``, ``pending``, ``cpl_base_ok_q``,
+       ``end_silent`` and ``fault_hold`` of ``mme_result``
+
+A write response in the cycle of the completion counts as in time, because
+the AXI port marks a write fault from the completions issued before that
+cycle. A hold cycle is one in which the token has passed its three wait
+cycles, every write of its job has its response, its completion base has
+been read and its session is not resetting, while ``fault_hold`` is high.
+That hold lasts while the AXI port reports a fault of the session as pending
+and then until ``fault_ready`` is high, so a cycle in which the engine's
+register holds a fault of another session counts as well. Each run also
+prints how many completions, result writes, averaged writes and read faults
+the checks saw. Gate-level builds define ``MME_GATE_LEVEL`` and leave the
+module unbound, because a unit netlist does not keep the internal names, so
+none of these checks runs in ``make gl-top``.
+
 2 Coverage goal
 ===============
 
@@ -1488,3 +1550,118 @@ The completion order monitor of the memory model accepts, after a session
 reset, completions in the slots that follow the old ring position until the
 first completion of the new ring. A completion issued before RESET is still
 written (section 9.4), and the monitor used to fail it.
+
+5.11 Checks across units
+------------------------
+
+The checks of section 1.2 were run on the present RTL in all 53 short
+top-level cases, each through ``make test-top-<case> JOBS=2`` with seed 1, two
+cases at a time, with line and user coverage and the scheduling reference on.
+Every case passes and no check fires. No job-end waited for a fault in 51 of
+them. ``late_faults`` held a job-end of session 1 for 2 cycles and
+``abort_fault_same_job`` one of session 1 for 3 cycles, the longest hold of
+these runs. The following table gives the cases with faults and commands.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 18 38
+
+   * - Case
+     - Result
+     - Job-end hold max
+     - Seen by the checks
+   * - ``smoke``
+     - passes
+     - 0
+     - 1 completion, 9 result and 40 averaged writes
+   * - ``fault``
+     - passes
+     - 0
+     - 6 completions, 30 result writes, 1 read fault
+   * - ``write_fault``
+     - passes
+     - 0
+     - 9 completions, 39 result and 80 averaged writes
+   * - ``completion_write_fault``
+     - passes
+     - 0
+     - 3 completions, 15 result writes
+   * - ``late_faults``
+     - passes
+     - 2 (session 1)
+     - 4 completions, 30 result writes, 1 read fault
+   * - ``late_fault_killed_job``
+     - passes
+     - 0
+     - 9 completions, 17 result writes, 2 read faults
+   * - ``late_fault_two_resumes``
+     - passes
+     - 0
+     - 6 completions, 8 result writes, 3 read faults
+   * - ``abort_fault_same_job``
+     - passes
+     - 3 (session 1)
+     - 138 completions, 184 result writes, 13 read faults
+   * - ``commands_every_state``
+     - passes
+     - 0
+     - 3 completions, 5 result writes
+   * - ``read_write_responses``
+     - passes
+     - 0
+     - 10 completions, 18 result and 48 averaged writes, 6 read faults
+   * - ``session_reset_backpressure``
+     - passes
+     - 0
+     - 2 completions, 24 result writes
+
+``completion_write_fault_race`` (``make test-top-completion_write_fault_race
+JOBS=2``) passes with the checks as well, with 131 completions, 5 read faults
+and a job-end hold of at most 3 cycles (session 1). Its next job's job-end
+waits for the held completion response of job k through the result writer's
+own write count, which is not a fault hold. The long cases of ``make
+accept``, ``make fairness`` and ``make isolation`` were not run with these
+checks, so their holds are not measured yet.
+
+Each check was shown to fire once on a broken premise. The following table
+gives the deliberate test bugs used, each a one-line change applied by ``make
+cross-check-bugs`` to its own copy of the repository and never to the design.
+The target reads them from ``dv/tb/cross_bugs.txt``, runs the case on the
+copy without coverage and fails unless the named assertion fires. The line
+numbers are those of the present RTL, and the target finds the old text
+wherever it stands.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 24 18 14 26
+
+   * - File and line
+     - Old text
+     - New text
+     - Case
+     - Assertion fired
+   * - ``rtl/desc/mme_desc.sv`` 165
+     - ``assign fault_ready_o = !fault_valid_q || (fault_fire_choice[0] &&
+       fault_fire_choice[1]);``
+     - ``assign fault_ready_o = 1'b1;``
+     - ``abort_fault_same_job``
+     - ``a_cross_fault_register`` at cycle 18,514, a fault of session 0 in
+       the register not acted on
+   * - ``rtl/result/mme_result.sv`` 292
+     - ``end else if (!pending && cpl_base_ok_q && (end_silent ||
+       !fault_hold)) begin``
+     - ``end else if (cpl_base_ok_q && (end_silent || !fault_hold)) begin``
+     - ``smoke``
+     - ``a_cross_writes_answered`` at cycle 17,931, completion of session 0
+       job 0 with 2 record writes unanswered
+   * - ``rtl/axi_port/mme_axi_fault.sv`` 81
+     - ``if (completion) return 1'b0;``
+     - ``if (completion || !write) return 1'b0;``
+     - ``read_write_responses``
+     - ``a_cross_read_fault_order`` at cycle 2,662, a read fault of session 2
+       job 0 taken 38 cycles after its completion
+
+The third bug did not fire in ``fault``, whose one read fault kills a job
+that has not completed. The clause of ``a_cross_writes_answered`` for a write
+requested after its job's completion has no deliberate bug of its own,
+because the bug of the second row trips the answered-writes clause first.
