@@ -68,6 +68,7 @@ module tb_mme_cross_check
   // completion write and is not counted. Half the sequence space after a
   // completion the job's entry is cleared for the number's next use.
   job_t   rec_tag_job  [Tags];
+  bit     rec_tag_cpl  [Tags];
   job_t   avg_tag_job  [Tags];
   int     rec_open     [Jobs];
   int     avg_open     [Jobs];
@@ -102,7 +103,8 @@ module tb_mme_cross_check
   assign late_write   = late_avg || (rec_req_fire && issued[rec_req_job] && cpl_written[rec_req_job]);
 
   // writes of the completing job still without a response after this cycle
-  assign rec_open_now = rec_open[done_job] - int'(rec_rsp_valid_i && rec_rsp_job == done_job) +
+  assign rec_open_now = rec_open[done_job] -
+                        int'(rec_rsp_valid_i && !rec_tag_cpl[rec_rsp_i.tag] && rec_rsp_job == done_job) +
                         int'(rec_req_fire && rec_req_job == done_job);
   assign avg_open_now = avg_open[done_job] - int'(avg_rsp_valid_i && avg_rsp_job == done_job) +
                         int'(avg_req_fire && avg_req_job == done_job);
@@ -123,12 +125,13 @@ module tb_mme_cross_check
       read_fault_count += int'(fault_valid_i && fault_ready_i && !fault_i.write);
 
       // responses
-      if (rec_rsp_valid_i) rec_open[rec_rsp_job]--;
+      if (rec_rsp_valid_i && !rec_tag_cpl[rec_rsp_i.tag]) rec_open[rec_rsp_job]--;
       if (avg_rsp_valid_i) avg_open[avg_rsp_job]--;
 
       // requests
       if (rec_req_fire) begin
         rec_tag_job[rec_req_i.tag] = rec_req_job;
+        rec_tag_cpl[rec_req_i.tag] = issued[rec_req_job];
         if (!issued[rec_req_job]) begin
           rec_open[rec_req_job]++;
         end else begin
@@ -222,6 +225,13 @@ module tb_mme_cross_check
              cycle, done_i.session, done_i.job_seq, rec_open_now, avg_open_now);
     end
   end
+
+  // every response matches a counted request
+  a_cross_ledger :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(rec_rsp_valid_i && !rec_tag_cpl[rec_rsp_i.tag] && rec_open[rec_rsp_job] <= 0) &&
+                   !(avg_rsp_valid_i && avg_open[avg_rsp_job] <= 0))
+  else $error("cross check a_cross_ledger: cycle %0d write response without a counted request", cycle);
 
   // The descriptor engine drops a read fault of a job whose completion has
   // been issued, and that is only right when none arrives that late.
