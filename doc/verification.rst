@@ -133,7 +133,8 @@ following table.
 
 A write response in the cycle of the completion counts as in time, because
 the AXI port marks a write fault from the completions issued before that
-cycle. A hold cycle is one in which the token has passed its three wait
+cycle. ``a_cross_ledger`` fails a run when a write response matches no
+counted request, so that a lost count cannot hide an unanswered write. A hold cycle is one in which the token has passed its three wait
 cycles, every write of its job has its response, its completion base has
 been read and its session is not resetting, while ``fault_hold`` is high.
 That hold lasts while the AXI port reports a fault of the session as pending
@@ -1665,3 +1666,4 @@ The third bug did not fire in ``fault``, whose one read fault kills a job
 that has not completed. The clause of ``a_cross_writes_answered`` for a write
 requested after its job's completion has no deliberate bug of its own,
 because the bug of the second row trips the answered-writes clause first.
+``a_cross_ledger`` checks the testbench's own counts and has none either.
