@@ -100,6 +100,69 @@ model, and the run fails unless the vector lies outside the square of A and
 the code at the unit's output is B. The run prints the number of winners
 checked of each kind and fails when either is zero.
 
+1.3 Checks across units
+-----------------------
+
+The fault and completion path rests on premises that span units
+(``architecture.rst`` section 8). The top-level simulator checks them with a
+module bound to ``mme_top`` (``dv/tb/tb_mme_cross_check.sv``) in every build
+and every case. The module watches nets of ``mme_top``, and the few internal
+signals of the descriptor engine and the result writer that it needs are
+named once each in its bind statement, so a renamed signal is a one-line
+change there. A failed assertion prints ``cross check`` with its name and the
+cycle counted from reset, and fails the run. The checks are given in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 27 45 28
+
+   * - Check
+     - Rule
+     - Signals
+   * - ``a_cross_fault_register``
+     - While the descriptor engine's fault register holds a fault,
+       ``fault_ready`` is high only in a cycle in which the engine acts on
+       that fault. The result writer ends a job-end hold once ``fault_ready``
+       rises.
+     - ``fault_ready``, and ``fault_valid_q``, ``fault_q`` and
+       ``fault_fire`` of ``mme_desc``
+   * - ``a_cross_writes_answered``
+     - Every record write of the result writer and every averaged-plane write
+       of the source unit has its write response by the cycle in which its
+       job's completion is issued (``job_done_valid``), and after that the
+       job has one more result write, the completion write, and no averaged
+       write. The AXI port marks a write fault as the completion write's own
+       on this rule.
+     - Requests and responses of both write clients, matched by tag and
+       counted per session and job sequence number, and ``job_done``
+   * - ``a_cross_read_fault_order``
+     - No read fault of a job is taken by the descriptor engine
+       (``fault_valid`` and ``fault_ready``) in or after the cycle in which
+       the job's completion was issued. The engine drops such a fault.
+     - ``fault``, ``fault_valid``, ``fault_ready`` and ``job_done``
+   * - Job-end hold, measured
+     - Counts, for each job-end token, the cycles in which only the fault
+       hold of its session keeps it at the result writer, and prints
+       ``job-end hold max N cycles (session s, job q)`` at the end of the
+       run.
+     - ``tok_state_q``, ``end_wait_q``, ``pending``, ``cpl_base_ok_q``,
+       ``end_silent`` and ``fault_hold`` of ``mme_result``
+
+A write response in the cycle of the completion counts as in time, because
+the AXI port marks a write fault from the completions issued before that
+cycle. ``a_cross_ledger`` fails a run when a write response matches no
+counted request, so that a lost count cannot hide an unanswered write. A hold cycle is one in which the token has passed its three wait
+cycles, every write of its job has its response, its completion base has
+been read and its session is not resetting, while ``fault_hold`` is high.
+That hold lasts while the AXI port reports a fault of the session as pending
+and then until ``fault_ready`` is high, so a cycle in which the engine's
+register holds a fault of another session counts as well. Each run also
+prints how many completions, result writes, averaged writes and read faults
+the checks saw. Gate-level builds define ``MME_GATE_LEVEL`` and leave the
+module unbound, because a unit netlist does not keep the internal names, so
+none of these checks runs in ``make gl-top``.
+
 2 Coverage goal
 ===============
 
@@ -918,10 +981,48 @@ AXI port on their own, as the following table shows.
        a fault of a killed job takes effect, and a RESET beside a fault of
        the same job wins. Each case checks the kill broadcast, that there is
        no second one, ERROR and the completion codes.
+   * - ``make test-desc``, late completion fault
+     - Session 16 runs one job at a time, and the port's pending report is
+       raised for the last job as its completion is counted. STATE stays
+       RUNNING with CPL_COUNT at HEAD until a completion write fault is
+       taken, from the port or for one cycle from the fault register beside
+       a command of another session, and then reads HALTED with WRITE_ERROR
+       or WINDOW_FAULT. A pending read fault of the completed job only
+       delays IDLE.
+   * - ``make test-desc``, faults out of job order
+     - Session 17 takes a record write fault of job 1 and then a read fault
+       of job 0 with both jobs in their slots, a completion write fault of
+       job 3 after a record write fault of job 4 with the job-ends in
+       flight, and a read fault of job 6 after job 7's invalid descriptor
+       halted it. The later job completes FLUSHED each time, and ERROR keeps
+       the first code.
+   * - ``make test-desc``, ABORT waiting for the port
+     - Session 18 takes an ABORT while the port reports a fault of the
+       session. The ABORT waits: a fault of its first job or a completion
+       write fault of the job before goes first, a fault of a later job is
+       dropped and the ABORT's kill follows within three cycles, a RESUME
+       behind the waiting ABORT takes effect after the oldest job's fault,
+       and a RESET ends the wait.
+   * - ``make test-desc``, RESUME beside a fault
+     - Session 19 is halted by a fault of its second job while the first,
+       admitted before the halt, is not killed. A write fault of the first
+       job two cycles before the RESUME, in its cycle, from the fault
+       register or held at the port goes first (rule R18): the first job
+       takes WRITE_ERROR, the halting job FLUSHED, ERROR stays READ_ERROR and
+       the RESUME then makes the session RUNNING. A fault one cycle after
+       the RESUME halts it again with WRITE_ERROR. An ABORT behind a waiting
+       RESUME halts the session with ABORTED after it, and an ABORT of the
+       HALTED session neither waits nor drops the fault.
+   * - ``make test-result``, killed job-end beside a late fault
+     - A job-end that carries WRITE_ERROR or ABORTED waits while a fault of
+       its session is pending at the port or in the engine's register, and
+       takes FLUSHED from the completion fault's kill. A FLUSHED job-end does
+       not wait.
    * - ``make test-desc``, assertions
      - ``a_killed_fault_no_kill`` checks in every cycle that a read or
        record write fault of a job that a kill has covered, until its
-       sequence number is admitted again, makes no kill.
+       sequence number is admitted again, makes no kill, except in the
+       cycle in which a waiting ABORT takes effect with it.
        ``a_flush_wait`` checks the 33-cycle flush bound of section 9.1 of
        ``interface.rst`` while the token stream is ready, and
        ``a_flush_round_robin``, ``a_flush_service`` and ``a_flush_no_grant``
@@ -935,7 +1036,10 @@ AXI port on their own, as the following table shows.
        fault of it was raised.
    * - ``make formal-desc-killed``
      - The property of ``a_killed_fault_no_kill`` by k-induction at depth 4,
-       with four sessions and the watched job and session free.
+       with four sessions and the watched job and session free. A kill in
+       the cycle after such a fault is allowed only when a waiting ABORT
+       takes effect with the fault, and it must then have the code
+       ABORTED.
    * - ``make formal-desc-flush``
      - With the token stream ready and four sessions, by k-induction at
        depth 4: no grant is taken while a flush waits, a waiting flush sees
@@ -951,9 +1055,11 @@ the address of every write beat that took an error response into
 ``write_errors.txt`` beside ``actual.hex``, and the case generator writes the
 completion slot of every job and the windows of every session into
 ``slots.txt``. A record is exempt from the check only when its job's
-completion, read from the memory after the run, carries WINDOW_FAULT or
-WRITE_ERROR, the record is one of the RECORDS started, and it holds a beat
-that took an error response or lies outside the session's write windows.
+completion, read from the memory after the run, carries a code other than
+OK, the record is one of the RECORDS started, and it holds a beat that took
+an error response or, with WINDOW_FAULT or WRITE_ERROR, lies outside the
+session's write windows. A job flushed by an older job's fault can hold such
+a record.
 Each exempt record is printed. Every other record below RECORDS must be
 present and pass the range and SAD checks, and no record at or above RECORDS
 may be written. A job whose slot holds no completion of its own, because the
@@ -1506,3 +1612,242 @@ The completion order monitor of the memory model accepts, after a session
 reset, completions in the slots that follow the old ring position until the
 first completion of the new ring. A completion issued before RESET is still
 written (section 9.4), and the monitor used to fail it.
+
+<<<<<<< HEAD
+Four more short cases check rules of fault order that the present design
+breaks (``known_issues.rst`` section 3.3). They use the commands above and two
+more. ``pollpath`` reads a register back to back until it shows its final
+value and fails when an earlier read shows anything but the one value allowed
+on the way. ``apbr2`` reads a register that may hold one of two values. Where
+the specification orders two events only when they meet in one cycle, a round
+one or two cycles off accepts either order, but the job codes are the same in
+both. Each case is listed in ``known_issues.rst`` as a known failure until the
+design is fixed. The following table describes them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 44 32
+
+   * - Case
+     - Stimulus
+     - Checks
+   * - ``late_completion_fault_idle``
+     - Rounds of one job, the last of its session, whose completion write
+       takes SLVERR. The memory holds the response 32 cycles (just past its
+       longest write latency), 20,000 cycles, and in nine more rounds until
+       a release at a fixed cycle, with another session's read error
+       response at −2 to 1, its record write error response at −2, −1 and 1,
+       or ABORT of another session at −2 to 1.
+     - Sections 4.2 and 7.5: STATE reads RUNNING at every read from the
+       hold until it reads HALTED, never IDLE. HEAD and CPL_COUNT at k + 1,
+       ERROR WRITE_ERROR, IRQ_PENDING.ERROR set and ``irq_o`` high with
+       IRQ_PENDING.DONE cleared. The other session halts with its own code.
+   * - ``fault_order_two_jobs``
+     - Rounds of three jobs of one SB. In session 0 job k's completion write
+       and job k + 1's first record burst take SLVERR. Job k + 1's response
+       is released first and the session halts, then job k's, and in two
+       more rounds the two responses come in consecutive cycles in either
+       order. In session 1 job k's first record burst and job k + 1's first
+       source row take SLVERR, with job k + 1's fault taken first, both
+       responses in one cycle, and in consecutive cycles in either order.
+     - Sections 7.5 and 9.2 and rule R9: jobs k + 1 and k + 2 FLUSHED in every
+       round, job k WRITE_ERROR in session 1, HEAD and CPL_COUNT at k + 3.
+       ERROR is WRITE_ERROR in session 0. In session 1 it is READ_ERROR when
+       job k + 1's fault halted the session first (R9), WRITE_ERROR when both
+       responses share a cycle or job k's comes first, and either when job
+       k + 1's comes one cycle ahead.
+   * - ``abort_two_faults``
+     - Rounds of three jobs of one SB. Job k's completion write and job
+       k + 2's first source row take SLVERR and are held, while job k + 1
+       waits for job k's completion, so the ABORT's first job is k + 1. The
+       pairs of ABORT offset and read lead are (0, 0), (−1, 0), (1, 0),
+       (0, 1), (0, 2), (1, 1) and (2, 2), with the ABORT's offset counted
+       from the write response and the read released that many cycles ahead
+       of it.
+     - Rule R8 and sections 7.5, 9.2 and 9.3: jobs k + 1 and k + 2 FLUSHED in
+       every round, because job k's completion fault flushes every later job
+       whatever came first. ERROR exactly WRITE_ERROR when all three meet in
+       one cycle, WRITE_ERROR or ABORTED with the ABORT one cycle off, and
+       WRITE_ERROR or READ_ERROR with the read ahead. HEAD and CPL_COUNT at
+       k + 3, IRQ_PENDING.ERROR set.
+   * - ``resume_beside_fault``
+     - Rounds of three jobs of one SB. Job k's first record burst takes
+       SLVERR and is held. Job k + 1's first source row takes SLVERR and
+       halts the session with READ_ERROR. RESUME is then written well before
+       job k's response, at −2 to 2 from it, and after it.
+     - The rule on RESUME beside a fault of a job that was not killed: job k
+       WRITE_ERROR, jobs k + 1 and k + 2 FLUSHED in every round. STATUS ends
+       IDLE with READ_ERROR when the fault comes first or in the RESUME's
+       cycle, and HALTED with WRITE_ERROR when the RESUME comes well before.
+       Either at −2, −1, 1 and 2. HEAD and CPL_COUNT at k + 3.
+
+The read error of ``fault_order_two_jobs`` and ``abort_two_faults`` uses the
+R channel, so it can share a cycle with a write response. Two write
+responses cannot, so the completion and record write errors of session 0
+come one cycle apart at the nearest. Job k + 1 of session 0 is flushed with
+a record whose write took an error response, which the model's record check
+exempts (section 5.5 of ``interface.rst``).
+
+The four cases were run through ``make test-top-<case> JOBS=2`` on the
+default build (line and user coverage), two at a time, with seed 1 and the
+scheduling reference on. Each fails on the present design, as the following
+table gives.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 12 52
+
+   * - Case
+     - Cycles
+     - Wall time
+     - Result on the present design
+   * - ``late_completion_fault_idle``
+     - 141,141
+     - 32 s
+     - Fails (12 errors) in the three rounds with another session's read
+       error, record write error or ABORT two cycles before the completion
+       write error response: STATE reads IDLE at cycle 40 or 41 of the race,
+       8 or 9 cycles after the response, ERROR stays 0, IRQ_PENDING.ERROR is
+       clear and ``irq_o`` low, and CPL_COUNT counts the completion. The
+       other ten rounds pass.
+   * - ``fault_order_two_jobs``
+     - 63,876
+     - 16 s
+     - Fails (6 errors). Job k + 1 completes WRITE_ERROR instead of FLUSHED
+       in session 0 when its record write error is taken first and when it
+       comes one cycle ahead, and READ_ERROR instead of FLUSHED in session 1
+       when its read error is taken first. ERROR is right in every round, and
+       the other four rounds pass.
+   * - ``abort_two_faults``
+     - 53,163
+     - 12 s
+     - Fails (7 errors). The round with all three events in one cycle
+       passes. With the ABORT one cycle ahead, job k + 1 completes ABORTED.
+       With the read two cycles ahead and the ABORT beside the write
+       response, ERROR is ABORTED and job k + 1 ABORTED. With the read two
+       cycles ahead and the ABORT two cycles after the write response, job
+       k + 2 keeps READ_ERROR. The other three rounds pass.
+   * - ``resume_beside_fault``
+     - 55,294
+     - 12 s
+     - Fails (14 errors). Job k + 1 completes READ_ERROR instead of FLUSHED
+       in all seven rounds. STATUS, ERROR and job k's WRITE_ERROR are as
+       expected: HALTED with WRITE_ERROR with the RESUME well before and at
+       −2 and −1, IDLE with READ_ERROR at 0, 1 and 2 and after.
+=======
+5.11 Checks across units
+------------------------
+
+The checks of section 1.2 were run on the present RTL in all 53 short
+top-level cases, each through ``make test-top-<case> JOBS=2`` with seed 1, two
+cases at a time, with line and user coverage and the scheduling reference on.
+Every case passes and no check fires. No job-end waited for a fault in 51 of
+them. ``late_faults`` held a job-end of session 1 for 2 cycles and
+``abort_fault_same_job`` one of session 1 for 3 cycles, the longest hold of
+these runs. The following table gives the cases with faults and commands.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 18 38
+
+   * - Case
+     - Result
+     - Job-end hold max
+     - Seen by the checks
+   * - ``smoke``
+     - passes
+     - 0
+     - 1 completion, 9 result and 40 averaged writes
+   * - ``fault``
+     - passes
+     - 0
+     - 6 completions, 30 result writes, 1 read fault
+   * - ``write_fault``
+     - passes
+     - 0
+     - 9 completions, 39 result and 80 averaged writes
+   * - ``completion_write_fault``
+     - passes
+     - 0
+     - 3 completions, 15 result writes
+   * - ``late_faults``
+     - passes
+     - 2 (session 1)
+     - 4 completions, 30 result writes, 1 read fault
+   * - ``late_fault_killed_job``
+     - passes
+     - 0
+     - 9 completions, 17 result writes, 2 read faults
+   * - ``late_fault_two_resumes``
+     - passes
+     - 0
+     - 6 completions, 8 result writes, 3 read faults
+   * - ``abort_fault_same_job``
+     - passes
+     - 3 (session 1)
+     - 138 completions, 184 result writes, 13 read faults
+   * - ``commands_every_state``
+     - passes
+     - 0
+     - 3 completions, 5 result writes
+   * - ``read_write_responses``
+     - passes
+     - 0
+     - 10 completions, 18 result and 48 averaged writes, 6 read faults
+   * - ``session_reset_backpressure``
+     - passes
+     - 0
+     - 2 completions, 24 result writes
+
+``completion_write_fault_race`` (``make test-top-completion_write_fault_race
+JOBS=2``) passes with the checks as well, with 131 completions, 5 read faults
+and a job-end hold of at most 3 cycles (session 1). Its next job's job-end
+waits for the held completion response of job k through the result writer's
+own write count, which is not a fault hold. The long cases of ``make
+accept``, ``make fairness`` and ``make isolation`` were not run with these
+checks, so their holds are not measured yet.
+
+Each check was shown to fire once on a broken premise. The following table
+gives the deliberate test bugs used, each a one-line change applied by ``make
+cross-check-bugs`` to its own copy of the repository and never to the design.
+The target reads them from ``dv/tb/cross_bugs.txt``, runs the case on the
+copy without coverage and fails unless the named assertion fires. The line
+numbers are those of the present RTL, and the target finds the old text
+wherever it stands.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 24 18 14 26
+
+   * - File and line
+     - Old text
+     - New text
+     - Case
+     - Assertion fired
+   * - ``rtl/desc/mme_desc.sv`` 165
+     - ``assign fault_ready_o = !fault_valid_q || (fault_fire_choice[0] &&
+       fault_fire_choice[1]);``
+     - ``assign fault_ready_o = 1'b1;``
+     - ``abort_fault_same_job``
+     - ``a_cross_fault_register`` at cycle 18,514, a fault of session 0 in
+       the register not acted on
+   * - ``rtl/result/mme_result.sv`` 292
+     - ``end else if (!pending && cpl_base_ok_q && (end_silent ||
+       !fault_hold)) begin``
+     - ``end else if (cpl_base_ok_q && (end_silent || !fault_hold)) begin``
+     - ``smoke``
+     - ``a_cross_writes_answered`` at cycle 17,931, completion of session 0
+       job 0 with 2 record writes unanswered
+   * - ``rtl/axi_port/mme_axi_fault.sv`` 81
+     - ``if (completion) return 1'b0;``
+     - ``if (completion || !write) return 1'b0;``
+     - ``read_write_responses``
+     - ``a_cross_read_fault_order`` at cycle 2,662, a read fault of session 2
+       job 0 taken 38 cycles after its completion
+
+The third bug did not fire in ``fault``, whose one read fault kills a job
+that has not completed. The clause of ``a_cross_writes_answered`` for a write
+requested after its job's completion has no deliberate bug of its own,
+because the bug of the second row trips the answered-writes clause first.
+``a_cross_ledger`` checks the testbench's own counts and has none either.
+>>>>>>> cross-checks
