@@ -317,8 +317,22 @@ module mme_coarse
   // Token bookkeeping
   // ==========================================================================
 
-  logic accept;
+  logic      accept;
+  sb_token_t in_token;
+
   assign accept = in_tok_valid_i && in_tok_ready_o;
+
+  // The source unit re-codes only the tokens it still holds, so a token
+  // taken in the cycle of a kill takes that kill here.
+  always_comb begin
+    in_token = in_tok_i;
+    if (kill_valid_i && kill_hits(kill_i, in_tok_i.job.session, in_tok_i.job.job_seq)) begin
+      in_token.kill = 1'b1;
+      if (in_tok_i.kind == TokJobEnd) begin
+        in_token.status = killed_status(in_tok_i.status, in_tok_i.job.job_seq, kill_i);
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -344,7 +358,7 @@ module mme_coarse
         end
       end
       if (accept) begin
-        token_q[in_ptr_q]       <= in_tok_i;
+        token_q[in_ptr_q]       <= in_token;
         token_valid_q[in_ptr_q] <= 1'b1;
         fetched_q[in_ptr_q]     <= 1'b0;
         in_ptr_q                <= !in_ptr_q;

@@ -104,7 +104,8 @@ module tb_mme_coarse;
   typedef enum int {
     KillNone,
     KillAtRead,
-    KillAtOutput
+    KillAtOutput,
+    KillAtTake
   } kill_mode_e;
 
   typedef struct {
@@ -592,6 +593,7 @@ module tb_mme_coarse;
   kill_t   kill_plan   [$];
   longint  kill_due    [$];
   bit      kill_armed  [int];
+  bit      take_armed  [int];
   int_mv_t pred_line   [longint];
   bit      pred_known  [longint];
   pred_t   pred_pending;
@@ -614,6 +616,7 @@ module tb_mme_coarse;
   int block_full_range = 0;
   int block_directed = 0;
   int pred_early = 0;
+  int take_kills = 0;
   int read_bursts = 0;
   int avg_reads = 0;
   int last_job = -1;
@@ -784,7 +787,8 @@ module tb_mme_coarse;
       // output held for the predictor of the previous SB of the same job
       if (out_tok_valid_o && dut_q.size() != 0) begin
         sb_token_t front;
-        front = dut_q[0].expected;
+        // a kill of this cycle lets the SB go without its predictor
+        front = kill_valid_i ? apply_kill(dut_q[0].expected, kill_i) : dut_q[0].expected;
         if (front.kind == TokSb && front.job.search_en && !front.kill && !out_tok_o.kill &&
             dut_q[0].job == last_job && !last_pred_done && !jobs[last_job].killed) begin
           $fatal(1, "FAIL job %0d SB %0d presented before pred_wr of SB %0d", dut_q[0].job,
@@ -1024,6 +1028,10 @@ module tb_mme_coarse;
   always @(negedge clk_i) begin
     if (rst_ni) begin
 
+      // The source unit shows a kill on its output token one cycle late, so
+      // the unit must apply the kill of the cycle in which it takes a token.
+      if (kill_valid_i && in_tok_valid_i && !in_taken) in_tok_i = apply_kill(in_tok_i, kill_i);
+
       // kill broadcast
       kill_valid_i = 1'b0;
       if (kill_plan.size() != 0 && kill_due[0] <= cycle) begin
@@ -1031,7 +1039,6 @@ module tb_mme_coarse;
         kill_i       = kill_plan.pop_front();
         void'(kill_due.pop_front());
         kill_history.push_back(kill_i);
-        if (in_tok_valid_i) in_tok_i = apply_kill(in_tok_i, kill_i);
       end
 
       // token source, each SB in a free source slot
@@ -1047,6 +1054,12 @@ module tb_mme_coarse;
         end
         if (tokens[next_token].job_end || free_slot >= 0) begin
           token = make_token(tokens[next_token]);
+
+          // job-end from the flush path with the code of its own fault
+          if (tokens[next_token].job_end && jobs[tokens[next_token].job].kill_mode == KillAtTake) begin
+            token.status = jobs[tokens[next_token].job].kill_code;
+            token.kill   = 1'b1;
+          end
           foreach (kill_history[index]) token = apply_kill(token, kill_history[index]);
           if (!tokens[next_token].job_end) begin
             int job;
@@ -1075,6 +1088,23 @@ module tb_mme_coarse;
           in_tok_i       = token;
           in_tok_valid_i = 1'b1;
           next_token++;
+        end
+      end
+
+      // A kill of an older job lands in the cycle the job-end is taken, and
+      // must re-code it to FLUSHED.
+      if (in_tok_valid_i && !kill_valid_i && in_tok_ready_o && in_tok_i.kind == TokJobEnd) begin
+        int job;
+        job = int'(in_tok_i.job.desc_index);
+        if (jobs[job].kill_mode == KillAtTake && !take_armed.exists(job)) begin
+          take_armed[job] = 1'b1;
+          kill_valid_i    = 1'b1;
+          kill_i.session   = jobs[job].session;
+          kill_i.seq_first = 8'(jobs[job].seq - 1);
+          kill_i.seq_last  = 8'(jobs[job].seq);
+          kill_i.code      = ErrWriteError;
+          kill_history.push_back(kill_i);
+          take_kills++;
         end
       end
       in_taken = 1'b0;
@@ -1246,6 +1276,10 @@ module tb_mme_coarse;
             ErrNone);
     add_job(29, 128, 100, 1'b1, 1'b1, 24, 12, PlaneTwoLevel, 40'h00_0110_0fc0, 0, KillNone, 0, 0,
             ErrNone);
+    add_job(16, 64, 64, 1'b0, 1'b1, 8, 8, PlaneRandom, 40'h00_0160_0000, 0, KillNone, 0, 0,
+            ErrNone);
+    add_job(16, 128, 64, 1'b0, 1'b1, 8, 8, PlaneRandom, 40'h00_0170_0000, 0, KillAtTake, 0, 0,
+            ErrReadError);
 
     // directed block centers on the middle SB, whose window is not clamped
     add_job(11, 192, 192, 1'b0, 1'b1, 4, 4, PlaneDiagonal, 40'h00_0120_0000, 0, KillNone, 0, 0,
@@ -1283,6 +1317,7 @@ module tb_mme_coarse;
     if (block_single == 0 || block_full_range == 0) begin
       $fatal(1, "FAIL no block was checked with one offset or at full range");
     end
+    if (take_kills != 1) $fatal(1, "FAIL %0d of 1 kills landed on a job-end being taken", take_kills);
     if (block_directed != 4) $fatal(1, "FAIL %0d of 4 directed SBs checked", block_directed);
     if (scans_timed < searched) $fatal(1, "FAIL %0d scans timed for %0d SBs", scans_timed, searched);
 
