@@ -94,6 +94,7 @@ module mme_source
   logic                           slot_available;
   logic                           needs_slot;
   logic                           push;
+  sb_token_t                      in_token;
   logic                           pop;
 
   always_comb begin
@@ -111,6 +112,18 @@ module mme_source
   assign needs_slot = (in_tok_i.kind == TokSb);
   assign in_tok_ready_o = (count_q != (QueuePtrW+1)'(QueueDepth)) && (!needs_slot || slot_available);
   assign push = in_tok_valid_i && in_tok_ready_o;
+
+  // The reference cache re-codes only the token it still holds, so a token
+  // pushed in the cycle of a kill takes that kill here.
+  always_comb begin
+    in_token = in_tok_i;
+    if (kill_valid_i && kill_hits(kill_i, in_tok_i.job.session, in_tok_i.job.job_seq)) begin
+      in_token.kill = 1'b1;
+      if (in_tok_i.kind == TokJobEnd) begin
+        in_token.status = killed_status(in_tok_i.status, in_tok_i.job.job_seq, kill_i);
+      end
+    end
+  end
 
   // ==========================================================================
   // Fetch generator
@@ -557,7 +570,7 @@ module mme_source
       end
 
       if (push) begin
-        entry_q[tail_q]          <= in_tok_i;
+        entry_q[tail_q]          <= in_token;
         entry_q[tail_q].src_slot <= needs_slot ? free_slot : '0;
         gen_done_q[tail_q]       <= 1'b0;
         avg_done_q[tail_q]       <= 1'b0;

@@ -382,6 +382,7 @@ module tb_mme_source;
   longint      kill_due       [$];
   kill_t       kill_plan      [$];
   bit          kill_armed     [int];
+  bit          take_kill      [int];
 
   int tokens_sent = 0;
   int tokens_out = 0;
@@ -394,6 +395,7 @@ module tb_mme_source;
   int split_bursts = 0;
   int mid_fetch_kills = 0;
   int full_stalls = 0;
+  int take_kills = 0;
   int clear_waits = 0;
   int avg_yields = 0;
   bit in_taken = 1'b0;
@@ -878,6 +880,10 @@ module tb_mme_source;
       b_pipe[1] = b_pipe[0];
       v_pipe[1] = v_pipe[0];
 
+      // The reference cache shows a kill on its output token one cycle late,
+      // so the unit must apply the kill of the cycle in which it takes a token.
+      if (kill_valid_i && in_tok_valid_i && !in_taken) in_tok_i = apply_kill(in_tok_i, kill_i);
+
       // kill broadcast
       kill_valid_i = 1'b0;
       if (kill_plan.size() != 0 && kill_due[0] <= cycle) begin
@@ -885,7 +891,6 @@ module tb_mme_source;
         kill_i       = kill_plan.pop_front();
         void'(kill_due.pop_front());
         kill_history.push_back(kill_i);
-        if (in_tok_valid_i) in_tok_i = apply_kill(in_tok_i, kill_i);
       end
 
       // token source
@@ -893,10 +898,35 @@ module tb_mme_source;
       if (!in_tok_valid_i && next_token < tokens.size() && $urandom_range(3) != 0) begin
         sb_token_t token;
         token = make_token(tokens[next_token]);
+
+        // job-end from the flush path with the code of its own fault
+        if (token.kind == TokJobEnd && take_kill.exists(tokens[next_token].job)) begin
+          token.status = ErrReadError;
+          token.kill   = 1'b1;
+        end
         foreach (kill_history[index]) token = apply_kill(token, kill_history[index]);
         in_tok_i       = token;
         in_tok_valid_i = 1'b1;
         next_token++;
+      end
+
+      // A kill of an older job lands in the cycle the job-end is pushed, and
+      // must re-code it to FLUSHED. A job-end needs no slot, so only a full
+      // queue holds it back.
+      if (in_tok_valid_i && !kill_valid_i && in_tok_i.kind == TokJobEnd &&
+          dut.count_q != (dut.QueuePtrW + 1)'(dut.QueueDepth)) begin
+        int job;
+        job = int'(in_tok_i.job.desc_index);
+        if (take_kill.exists(job) && take_kill[job]) begin
+          take_kill[job]   = 1'b0;
+          kill_valid_i     = 1'b1;
+          kill_i.session   = jobs[job].session;
+          kill_i.seq_first = 8'(jobs[job].seq - 1);
+          kill_i.seq_last  = 8'(jobs[job].seq);
+          kill_i.code      = ErrWriteError;
+          kill_history.push_back(kill_i);
+          take_kills++;
+        end
       end
       in_taken = 1'b0;
 
@@ -1095,6 +1125,9 @@ module tb_mme_source;
     add_job(8, 20, 130, 1'b0, 1'b1, 1'b1, 40'h00_00d0_0000, 0, 40'h00_08c0_0000, 2, 0,
             ErrAborted);
     add_job(9, 77, 77, 1'b0, 1'b1, 1'b1, 40'h00_00e0_0fe0, 0, 40'h00_08d0_0fe0, -1, 0, ErrNone);
+    add_job(10, 64, 64, 1'b0, 1'b1, 1'b1, 40'h00_00f0_0000, 0, 40'h00_08e0_0000, -1, 0, ErrNone);
+    add_job(10, 64, 64, 1'b0, 1'b1, 1'b1, 40'h00_0100_0000, 0, 40'h00_08f0_0000, -1, 0, ErrNone);
+    take_kill[jobs.size()-1] = 1'b1;
     build_sequence();
     $display("jobs %0d, tokens %0d", jobs.size(), tokens.size());
 
@@ -1116,6 +1149,7 @@ module tb_mme_source;
     if (split_bursts == 0) $fatal(1, "FAIL no SB row crossed a 4 KiB boundary");
     if (mid_fetch_kills == 0) $fatal(1, "FAIL no kill met an outstanding fetch");
     if (killed_out == 0) $fatal(1, "FAIL no killed SB token passed");
+    if (take_kills != 1) $fatal(1, "FAIL %0d of 1 kills landed on a job-end being pushed", take_kills);
     if (full_stalls == 0) $fatal(1, "FAIL the slots were never all held");
     if (clear_waits == 0) $fatal(1, "FAIL no slot clear met a read beat");
     if (avg_yields == 0) $fatal(1, "FAIL averaging never waited for port B");
