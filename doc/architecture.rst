@@ -460,9 +460,11 @@ kill starts at a job without an issued completion and completions leave in
 job order. The later fault therefore re-codes the job while its job-end is
 still in the pipeline, in a slot or held by the result writer (section 8.4).
 The source unit and coarse search apply the function to every job-end they
-hold, not only to those still OK. Applying one kill twice gives the same
-status, so the issue stage may apply the kill of a cycle to a job-end whose
-slot code already includes it.
+hold, not only to those still OK. A stage applies a kill to the tokens it
+holds, and a token that it hands on in the kill's cycle leaves without it,
+so every stage also applies the kill of the cycle to the token it takes in.
+Applying one kill twice gives the same status, so the issue stage may apply
+the kill of a cycle to a job-end whose slot code already includes it.
 
 For a session reset the code is SESSION_RESET, and the result writer writes
 no completion for a job-end token with that status or for any job-end token

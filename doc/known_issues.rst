@@ -10,23 +10,21 @@ Moab-ME Known Issues
 ========
 
 Every unit has RTL at full size and ``mme_top`` connects all eleven units.
-The block runs end to end, and every top-level case of ``make test`` passes
-with every record equal to the reference model's, except four cases of fault
-order that fail on the present design (section 3.3). This page is the one list
-of tests that fail, targets that are missed, features and checks that are
-not finished, and weaknesses found by review, with a reason for each.
+The block runs end to end with every record equal to the reference model's.
+The four short top-level cases of fault order that were listed here as known
+failures pass on the present design, since every stage applies a kill to the
+token it takes in during the kill's cycle, and their lines have been removed.
+They were run with ``make test-top-<case> JOBS=2`` together with eight more
+cases of faults and commands (``verification.rst`` section 5.10), and
+``make test`` as a whole was not run again after that change. This page is
+the one list of tests that fail, targets that are missed, features and checks
+that are not finished, and weaknesses found by review, with a reason for
+each.
 
 The test runner reads lines of the form ``known-failing: test-<name>`` in
 this file and reports such a test as a known failure instead of failing the
 run, and ``make formal`` reads ``known-failing: formal-<task>`` the same
-way. The four lines below name the short top-level cases that check rules
-of the specification the present design breaks (section 3.3). Every other
-test in ``make test`` and every task of ``make formal`` passes.
-
-known-failing: test-top-late_completion_fault_idle
-known-failing: test-top-fault_order_two_jobs
-known-failing: test-top-abort_two_faults
-known-failing: test-top-resume_beside_fault
+way. No such line is listed at present.
 
 ``make gl`` does not pass as a whole, most units
 have no routed layout, and the whole ``mme_top`` was not timed again on the
@@ -423,48 +421,20 @@ the requirements.
        bounded by the port's drain and by commands and has not been
        measured. No assertion across the two units checks that the engine's
        register either acts on the fault or keeps its ready low.
-   * - Two faults of one session beside a command
-     - The descriptor engine orders a command against one fault of its
-       session, the one in its fault register or taken into it in the
-       command's arrival cycle (``architecture.rst`` section 8). A second
-       fault of the session that waits at the AXI port in that cycle is
-       taken after the command. Rule R8 therefore does not hold for it when
-       it belongs to a job older than the ABORT's first job and the register
-       holds a younger job's fault. ``abort_two_faults`` reaches the case:
-       with job k + 2's read error two cycles ahead of job k's completion
-       write error and ABORT in the latter's cycle, the session halts with
-       ABORTED and job k + 1 completes ABORTED instead of FLUSHED.
-   * - RESUME beside a fault of a running job
-     - Section 10.1 of ``interface.rst`` has no rule for a RESUME that meets
-       a fault of a job that was not killed (a job admitted before the halt
-       that is still running). The descriptor engine takes the fault first
-       and holds the RESUME one cycle. ``resume_beside_fault`` checks the
-       rule that is to be added: STATE and ERROR follow it in every round,
-       but job k + 1, whose read error halted the session, keeps READ_ERROR
-       instead of FLUSHED once job k's record write error is taken.
-   * - Late completion fault of an idle session
-     - Found by reading the descriptor engine, and since reached by a test:
-       a session can pass from RUNNING to IDLE before the engine takes a late
-       completion write fault of its last job, and the engine's test for IDLE
-       does not look at pending faults. The fault would then be dropped, and the
-       session would not halt with WRITE_ERROR as section 7.5 requires.
-       ``late_completion_fault_idle`` shows it when another session's read
-       or record write error response, or an ABORT of another session, comes
-       two cycles before the completion write error response. STATE then
-       reads IDLE within 9 cycles of the response, ERROR stays 0 and
-       IRQ_PENDING.ERROR is not set, while CPL_COUNT counts the completion.
-   * - Faults of two jobs out of job order
-     - Found by reading, and since reached by a test: the first kill of a
-       session keeps its code. When a record write fault of job k+1 is taken before a
-       completion write fault of job k, job k+1 completes with WRITE_ERROR
-       instead of FLUSHED, and a BAD_DESCRIPTOR job-end keeps its code in
-       the same way. Section 7.5 asks that faults raised close together take
-       effect in job order. ``fault_order_two_jobs`` shows it: job k + 1
-       completes WRITE_ERROR or READ_ERROR instead of FLUSHED when its fault
-       halted the session before job k's, and WRITE_ERROR when its record
-       write error response comes one cycle before job k's completion write
-       error response. ``abort_two_faults`` shows the same with an ABORTED
-       job and with a read error taken before job k's completion fault.
+   * - Fault order
+     - The short cases ``late_completion_fault_idle``,
+       ``fault_order_two_jobs``, ``abort_two_faults`` and
+       ``resume_beside_fault`` check the rules of fault order of
+       ``interface.rst`` (sections 7.5, 9.2, 9.3 and 10.1, rules R8, R9 and
+       R18) and pass on the present design. ``fault_order_two_jobs`` failed
+       until the source unit and coarse search applied a kill to the token
+       they take in during the kill's cycle. The stage that hands the token
+       on applies the kill only to the tokens it still holds, so job k + 1's
+       job-end kept READ_ERROR when job k's record write fault was taken in
+       the cycle it left the source unit. The top-level cases were not
+       searched for one that re-codes a BAD_DESCRIPTOR job-end by a fault of
+       an older job. The added paths from the kill input to the token
+       registers of the two units were not synthesized or timed.
    * - Stalls behind a held response
      - Found while building ``completion_write_fault_race``: a read of one
        session whose response the memory model held stopped another

@@ -1609,16 +1609,13 @@ reset, completions in the slots that follow the old ring position until the
 first completion of the new ring. A completion issued before RESET is still
 written (section 9.4), and the monitor used to fail it.
 
-<<<<<<< HEAD
-Four more short cases check rules of fault order that the present design
-breaks (``known_issues.rst`` section 3.3). They use the commands above and two
+Four more short cases check rules of fault order. They use the commands above and two
 more. ``pollpath`` reads a register back to back until it shows its final
 value and fails when an earlier read shows anything but the one value allowed
 on the way. ``apbr2`` reads a register that may hold one of two values. Where
 the specification orders two events only when they meet in one cycle, a round
 one or two cycles off accepts either order, but the job codes are the same in
-both. Each case is listed in ``known_issues.rst`` as a known failure until the
-design is fixed. The following table describes them.
+both. The following table describes them.
 
 .. list-table::
    :header-rows: 1
@@ -1686,12 +1683,13 @@ exempts (section 5.5 of ``interface.rst``).
 
 The four cases were run through ``make test-top-<case> JOBS=2`` on the
 default build (line and user coverage), two at a time, with seed 1 and the
-scheduling reference on. Each fails on the present design, as the following
-table gives.
+scheduling reference on. Each passes on the present design and no check of
+``tb_mme_cross_check`` (section 5.11) fires, as the following table gives.
+The wall time is the simulator's own.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 12 12 52
+   :widths: 30 16 14 40
 
    * - Case
      - Cycles
@@ -1699,38 +1697,21 @@ table gives.
      - Result on the present design
    * - ``late_completion_fault_idle``
      - 141,141
-     - 32 s
-     - Fails (12 errors) in the three rounds with another session's read
-       error, record write error or ABORT two cycles before the completion
-       write error response: STATE reads IDLE at cycle 40 or 41 of the race,
-       8 or 9 cycles after the response, ERROR stays 0, IRQ_PENDING.ERROR is
-       clear and ``irq_o`` low, and CPL_COUNT counts the completion. The
-       other ten rounds pass.
+     - 23 s
+     - Passes, longest job-end hold 2 cycles (session 31)
    * - ``fault_order_two_jobs``
-     - 63,876
-     - 16 s
-     - Fails (6 errors). Job k + 1 completes WRITE_ERROR instead of FLUSHED
-       in session 0 when its record write error is taken first and when it
-       comes one cycle ahead, and READ_ERROR instead of FLUSHED in session 1
-       when its read error is taken first. ERROR is right in every round, and
-       the other four rounds pass.
+     - 64,271
+     - 11 s
+     - Passes, longest job-end hold 4 cycles (session 1)
    * - ``abort_two_faults``
-     - 53,163
-     - 12 s
-     - Fails (7 errors). The round with all three events in one cycle
-       passes. With the ABORT one cycle ahead, job k + 1 completes ABORTED.
-       With the read two cycles ahead and the ABORT beside the write
-       response, ERROR is ABORTED and job k + 1 ABORTED. With the read two
-       cycles ahead and the ABORT two cycles after the write response, job
-       k + 2 keeps READ_ERROR. The other three rounds pass.
+     - 53,032
+     - 10 s
+     - Passes, no job-end held
    * - ``resume_beside_fault``
      - 55,294
-     - 12 s
-     - Fails (14 errors). Job k + 1 completes READ_ERROR instead of FLUSHED
-       in all seven rounds. STATUS, ERROR and job k's WRITE_ERROR are as
-       expected: HALTED with WRITE_ERROR with the RESUME well before and at
-       −2 and −1, IDLE with READ_ERROR at 0, 1 and 2 and after.
-=======
+     - 10 s
+     - Passes, longest job-end hold 3 cycles (session 0)
+
 5.11 Checks across units
 ------------------------
 
@@ -1846,4 +1827,3 @@ that has not completed. The clause of ``a_cross_writes_answered`` for a write
 requested after its job's completion has no deliberate bug of its own,
 because the bug of the second row trips the answered-writes clause first.
 ``a_cross_ledger`` checks the testbench's own counts and has none either.
->>>>>>> cross-checks
