@@ -1104,8 +1104,11 @@ def test_record_check(rng):
     failures, notes = run(model.WRITE_ERROR, 3, middle, middle)
     check("record check partial exempt", not failures and len(notes) == 1
           and notes[0].startswith("EXEMPT") and "sb (1,0)" in notes[0], (failures[:2], notes))
-    failures, _ = run(model.READ_ERROR, 3, middle, middle)
-    check("record check partial read error", failures)
+    failures, notes = run(model.READ_ERROR, 3, middle, middle)
+    check("record check partial read error exempt", not failures and len(notes) == 1
+          and notes[0].startswith("EXEMPT") and "sb (1,0)" in notes[0], (failures[:2], notes))
+    failures, _ = run(model.READ_ERROR, 3, middle, [])
+    check("record check partial read error unanswered", failures)
     failures, _ = run(model.WRITE_ERROR, 3, middle, middle, tag=0x5B)
     check("record check partial other completion", failures)
     third = [second + model.RECORD_BYTES + 32 * beat for beat in range(16, 24)]
