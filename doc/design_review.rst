@@ -420,6 +420,59 @@ or run that covers it.
        command arrives. Section 8.2 now says so, and an assertion checks
        it.
      - ``make test-desc`` (assertion ``a_inject_free``)
+   * - 36
+     - The last job of a session takes SLVERR on its completion write while
+       the AXI port drains another session's fault first. The session
+       passes from RUNNING to IDLE before the engine takes the fault, which
+       is then dropped, so STATE reads IDLE, ERROR stays 0 and no interrupt
+       is raised, against section 7.5.
+     - High
+     - A session leaves RUNNING for IDLE only when neither the port nor the
+       engine's fault register holds a fault of it (``architecture.rst``
+       section 8.5), so the fault halts it with WRITE_ERROR.
+     - ``make test-top-late_completion_fault_idle``, ``make test-desc``
+   * - 37
+     - A record write fault of job k + 1 is taken before the completion
+       write fault of job k, or a read fault of job k + 1 before a record
+       write fault of job k. Job k + 1 keeps its own code instead of
+       FLUSHED, against the job order of section 7.5.
+     - High
+     - ``mme_pkg::killed_status`` re-codes a job-end that a kill with an
+       older first job, or the FLUSHED kill of a completion fault, reaches.
+       Every stage, including the token it takes in during the kill's cycle,
+       and the engine's job slots apply it, and the result writer holds
+       every job-end that is not FLUSHED while a fault of its session may
+       still arrive (``architecture.rst`` sections 8.1 and 8.4).
+     - ``make test-top-fault_order_two_jobs``, ``make test-desc``,
+       ``test-result``, ``test-coarse``, ``test-source``
+   * - 38
+     - Job k's completion write fault and job k + 2's read fault wait at the
+       AXI port when an ABORT arrives whose first job is k + 1. The engine
+       orders the ABORT only against the fault in its register, so job k + 1
+       completes ABORTED and ERROR reads ABORTED, against rule R8.
+     - Medium
+     - An ABORT or RESUME waits while the port holds a fault of its session
+       (rows 29 to 35), so every fault of the session is ordered against it.
+     - ``make test-top-abort_two_faults``, ``make test-desc``
+   * - 39
+     - A fault of a job admitted before a halt, not killed, meets a RESUME.
+       No rule gave the outcome, and the job whose fault halted the session
+       kept its own code.
+     - Medium
+     - Rule R18: the fault goes first, as section 9.2 gives it for a HALTED
+       session, then the RESUME takes effect. The job-order re-code of row
+       37 flushes the halting job.
+     - ``make test-top-resume_beside_fault``
+   * - 40
+     - Integer refinement decoded the region code of a block-pass or
+       quadrant-pass winner from its offsets to the centers (1,512 flops),
+       but such a winner never lies in a square scanned before it, so the
+       decode always gave the pass's own code, and a mutant that swapped
+       the A and B priority survived ``make test-intref``.
+     - Low
+     - Each pass gives its own code, and the unit testbench decodes every
+       winner from its own model and checks it against its pass.
+     - ``make test-intref``, ``make synth UNIT=intref MODULE=intref_scan``
 
 2 Review of the block center rule
 =================================

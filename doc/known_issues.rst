@@ -68,7 +68,10 @@ The following table lists what ``make ci`` runs.
      - Every task of ``make formal`` (section 3.2), one per core
 
 The following table gives the figures measured so far. Targets are those of
-the requirements.
+the requirements. The figures of ``make accept``, ``make quality``, ``make
+fairness`` and ``make isolation`` come from commit ``b0547ec``, every case run
+to its end, side by side, with the top-level simulator built without
+coverage (``COVERAGE=0``), and nothing else running beside them.
 
 .. list-table::
    :header-rows: 1
@@ -96,26 +99,29 @@ the requirements.
    * - VoD shares and live share, use case 2 (2,000 SB searches, three
        load cases, every grant checked against the scheduling rules)
      - each VoD share within 3%, live up to its cap
-     - every VoD share within 0.3% of its weighted share above the live cap
-       and within 1.5% of it below the cap, live 504 (cap 508) above the
-       cap and 344 of 344 below it, no grant against the rules, before the
-       block center rule. On this design ``fair_share_short_jobs`` gave
-       every VoD share within 0.3% of its weighted share and the live
-       session 504 SB searches (cap 508), but was stopped during its record
-       check, and the other two load cases were stopped before their end.
+     - every VoD share within 0.75% of its weighted share above the live cap
+       and within 1.80% of it below the cap (relative), live 504 (cap 508)
+       in both cases above the cap and 376 of 376 below it, no grant
+       against the rules in 2,093 grants of the four cases, every record
+       equal to the model's
      - ``make fairness``
    * - Live start after a doorbell, under the condition of the bound
      - at most 40,000 cycles
-     - 35,347 cycles behind the slowest allowed neighbour
-       (``live_start_slow_pipeline``, 31,602 before the block center rule),
-       and 25,582 in ``fair_share_short_jobs`` (stopped, see above)
+     - 37,061 cycles below the cap, 30,553 and 25,582 above it (full range
+       and short jobs), and 35,347 behind the slowest allowed neighbour
+       (``live_start_slow_pipeline``)
      - ``make fairness``
    * - Other sessions beside the rogue, use case 3
      - records identical, throughput within 5%
-     - byte-identical, 1.00% slower, rogue halted with the right code after
-       each of 8 faults, no beat outside its windows, 0.97% slower on this
-       design, and ``abort_during_other_sb`` passes
+     - byte-identical, 0.97% slower, and ``isolation`` (rogue halted with the
+       right code, no beat outside its windows) and ``abort_during_other_sb``
+       pass
      - ``make isolation``
+   * - Longest job-end hold for a pending fault only
+     - none given
+     - 0 cycles in every run of ``make fairness``, ``make isolation`` and
+       ``make accept``, 4 cycles in the short cases
+     - ``make fairness``, ``make isolation``, ``make test``
    * - Integer refinement cycles per SB, full range
      - about 3,072 in the plan, about 3,627 with the quadrant and block
        centers (``doc/architecture.rst`` section 11.5)
@@ -127,7 +133,9 @@ the requirements.
      - ``make test-frac``
    * - Worst setup slack after synthesis, slow corner, per unit
      - 0 or more at 1,876 ps
-     - every unit meets, table in the README
+     - every unit meets in its last run (table in the README). The runs of
+       ``mme_coarse``, ``mme_frac``, ``mme_intref``, ``mme_refcache`` and
+       ``mme_interp`` are older than the RTL of this build
      - ``make synth UNIT=<unit>``
    * - Worst setup slack of the whole ``mme_top``, slow corner, before
        placement
@@ -244,58 +252,65 @@ the requirements.
        units as the full ones. Reset paths through the asynchronous clear
        arcs are not timed before placement. The whole top's last run took the
        unit netlists before the descriptor engine registered its commands,
-       the result writer held a job-end for a pending fault and the integer
-       SAD array gained its row module, and it has not been run on the
-       present netlists, because the ``mme_interp`` synthesis did not
-       finish.
+       the result writer held a job-end for a pending fault, the integer SAD
+       array gained its row module and the fault order changes of this
+       build, and it has not been run on the present netlists, because no
+       ``mme_interp`` netlist of the present RTL exists and the runs of
+       ``mme_coarse``, ``mme_frac``, ``mme_intref`` and ``mme_refcache`` are
+       older than the job-order re-code of ``mme_pkg::killed_status``, which
+       each of them applies to the job-ends it holds. In this build
+       ``mme_desc`` (+109.6 ps), ``mme_result`` (+541.6 ps) and ``mme_source``
+       (+596.5 ps) were synthesized on the present RTL, and the removal of integer
+       refinement's region decodes was measured on ``mme_intref_scan``
+       alone (20,848 cells and 1,933 flops before, 6,082 and 421 after, with
+       ``make synth UNIT=intref MODULE=intref_scan``), because a whole
+       ``mme_intref`` run takes about 80 minutes and did not fit beside the
+       layouts of this build.
    * - Layout (``make pnr``)
-     - Three builds have clean routed layouts: ``mme_sched``, ``mme_regs``
-       and ``mme_result``, each at 4 sessions (table in the README). The
-       ``mme_result`` layout was built before the block
-       center rule widened the region field of the partition results (which
-       the writer does not read) and before the writer held a job-end for a
-       pending fault of its session (32 flops and 223 cells more in
-       synthesis), so it is not a layout of the present RTL.
-       ``mme_desc`` and ``mme_axi_port`` at 4 sessions ended global routing
-       and its timing repair with no setup or hold violation on estimated
-       wires and were stopped in detailed routing, when every layout was
-       stopped to give the machine to the CI run. An earlier run of
-       ``mme_desc`` on the RTL before its command register reached the first
-       pass of detailed routing (709 violations at half of that pass) and
-       was stopped for memory. ``mme_interp_line`` (one of the 46 lines of
-       ``mme_interp``) left 4,105 violations after the first pass of
-       detailed routing, which took about 90 minutes on the loaded machine,
-       and was stopped in the second, so it is listed with those figures
-       after its second run.
-       ``mme_refcache_part`` (one of the four partitions),
-       ``mme_frac_sad`` (one per lane), ``mme_intref_sad_row`` (one of the
-       four rows of the integer SAD array, a module of its own since this
-       design) and ``mme_source_bank`` (one of the eight banks of the source
-       store) each ended global routing and its timing repair with no setup
-       or hold violation left on estimated wires, and each was stopped in the
-       first pass of detailed routing, because six detailed routes of 4 to
-       5.5 GB each did not fit in memory beside the CI run. For
-       ``mme_refcache_part`` this is the second run stopped in detailed
-       routing. The source bank needed a 4 um RAM halo at 25% utilization,
-       because at the defaults the detailed placer found no site for the
-       output buffers between its RAMs and at a 10 um halo the macro placer
-       found no room for its cells. ``mme_coarse`` has no layout. Its SAD
-       array was split into 16 instances of a row module of 4,020 cells to
-       be laid out, but with the rows kept as modules the unit missed the
-       period by 227.3 ps in synthesis, because the row inputs come from
-       logic of the scan that synthesis neither buffered nor merged across
-       the boundary. A second build that flattened the rows into the scan
-       for the unit was stopped by the out-of-memory killer, so the split is
-       not in the RTL. Detailed routing took 4 to 5.5 GB per build, even for
-       a source bank of 676 cells and 12 RAMs. ``mme_result`` at 32 sessions
-       was stopped twice for lack of memory in detailed routing (8.5 and 9.3
-       GB of the router), so it is listed with its best figures (clock tree
-       and global route met setup and hold, +242.5 ps setup on estimated
-       wires) and laid out at 4 sessions. ``mme_sched`` and ``mme_desc`` at
-       32 sessions need about 15 to 18 GB and three hours each and were not
-       run. Port budgets are given from one register's clock pin, and the
-       flow's hold repair covers the skew between that register and the
-       others.
+     - Six builds have clean routed layouts (table in the README):
+       ``mme_sched``, ``mme_regs`` and ``mme_result`` at 4 sessions, and
+       ``mme_source_bank`` (one of the eight banks of the source store, 16
+       min 54 s, 5.7 GB peak) and ``mme_intref_sad_row`` (one of the four
+       rows of the integer SAD array, 55 min 21 s, 7.0 GB peak), and
+       ``mme_frac_sad`` (the SAD array of one fractional search lane), whose
+       first run was stopped by the out-of-memory killer in detailed routing
+       at 9.5 GB beside a test run after 45 min 37 s, and whose run resumed
+       from its global route took 14 min 54 s at 10.5 GB.
+       The ``mme_result`` layout was built before the block center rule
+       widened the region field of the partition results (which the writer
+       does not read), before the writer held a job-end for a pending fault
+       of its session, and before the job-order re-code, so it is not a
+       layout of the present RTL. ``mme_refcache_part`` (one of the four
+       partitions) reached 16.1 GB in the first pass of detailed routing,
+       beside another layout and test builds, and was stopped by the
+       out-of-memory killer. It is the third run of it stopped in detailed
+       routing, where earlier runs took 4 to 5.5 GB, so it needs a run alone
+       on the machine. ``mme_desc`` and ``mme_axi_port`` at 4 sessions ended
+       global routing with no setup or hold violation on estimated wires in
+       an earlier build and were stopped in detailed routing. They were not
+       run again, because the descriptor engine changed in this build.
+       ``mme_interp_line`` (one of the 46 lines of ``mme_interp``) left
+       4,105 violations after the first pass of detailed routing at 40%
+       utilization in an earlier build and was stopped in the second. Its
+       utilization is now 25% for that build alone, and it has not been run
+       since. ``mme_coarse`` has no layout. Its SAD array was split into 16
+       instances of a row module of 4,020 cells to be laid out, but with
+       the rows kept as modules the unit missed the period by 227.3 ps in
+       synthesis, because the row inputs come from logic of the scan that
+       synthesis neither buffered nor merged across the boundary, so the
+       split is not in the RTL. The source bank needed a 4 um RAM halo at
+       25% utilization, because at the defaults the detailed placer found
+       no site for the output buffers between its RAMs and at a 10 um halo
+       the macro placer found no room for its cells. ``mme_result`` at 32
+       sessions was stopped twice for lack of memory in detailed routing
+       (8.5 and 9.3 GB of the router), so it is listed with its best figures
+       (clock tree and global route met setup and hold, +242.5 ps setup on
+       estimated wires) and laid out at 4 sessions. ``mme_sched`` and
+       ``mme_desc`` at 32 sessions need about 15 to 18 GB and three hours
+       each and were not run. Port budgets are given from one register's
+       clock pin, and the flow's hold repair covers the skew between that
+       register and the others. A run stopped for memory is not counted as
+       an attempt at a layout.
    * - CI wall time
      - ``.ci/run`` took 30 min 8 s on eight cores beside three fair-sharing
        runs in an earlier build, against the aim of about 20 minutes, and
@@ -312,21 +327,27 @@ the requirements.
        top-level cases only after every unit test had ended. ``.ci/run`` has
        not been timed with the queue.
    * - Gate-level simulation (``make gl``)
-     - On the present RTL, ``make gl-reset`` passes for every unit but
-       ``mme_interp``, which has no netlist of this build, and ``make
-       gl-top`` passes for ``mme_axi_port``, ``mme_desc``, ``mme_regs``,
-       ``mme_result`` and ``mme_sched``. The ``gl-top`` runs of
-       ``mme_source`` and ``mme_intref`` were stopped, the first by the
-       out-of-memory killer and the second when the machine was given to the
-       CI run, and those of ``mme_coarse``, ``mme_frac`` and
-       ``mme_refcache`` were not run (``verification.rst`` section 5.9).
-       ``make gl`` as a whole does not pass. The smoke case runs one session,
-       one job and four grants, so a pass is a spot check of a netlist's
-       function. The function model is two-state in Verilator, so
-       ``gl-top`` checks the function of a netlist and not its unknown
-       values. ``gl-reset`` ignores the specify timing of the flop models
-       and holds every input at zero for 32 cycles. Routed netlists have not
-       been simulated.
+     - On the netlists of the present RTL of ``mme_desc`` and ``mme_result``
+       (``make synth UNIT=desc`` and ``UNIT=result`` of this build), ``make
+       gl-top`` and ``make gl-reset`` pass. ``gl-reset`` also passes on the present ``mme_source``
+       netlist. The other units
+       were last run on netlists of earlier RTL: ``gl-reset`` passed for
+       every unit but ``mme_interp``, and ``gl-top`` for ``mme_axi_port``,
+       ``mme_regs`` and ``mme_sched``, whose RTL has not changed since. The
+       RTL of ``mme_coarse``, ``mme_intref`` and ``mme_source`` changed in
+       this build, ``mme_interp`` has no netlist of its present RTL, and the
+       ``gl-top`` runs of ``mme_source`` and ``mme_intref`` were stopped in
+       an earlier build, the first by the out-of-memory killer. ``gl-top`` of
+       ``mme_coarse``, ``mme_frac``, ``mme_refcache`` and ``mme_interp`` has
+       never been run (``verification.rst`` section 5.9). ``make gl`` as a
+       whole does not pass. The smoke case runs one session, one job and
+       four grants, so a pass is a spot check of a netlist's function. The
+       function model is two-state in Verilator, so ``gl-top`` checks the
+       function of a netlist and not its unknown values. ``gl-reset``
+       ignores the specify timing of the flop models and holds every input
+       at zero for 32 cycles. Routed netlists have not been simulated. The
+       checks across units are left out of gate-level builds, because a
+       netlist keeps none of the internal names they read.
    * - Elaboration of the whole flattened design
      - Lowering the whole flattened design for the check passed 5 GB, so
        each unit is checked flattened on its own, and loops that cross a
@@ -410,34 +431,43 @@ the requirements.
        macros.
    * - Result writer kill path
      - The worst path of ``mme_result`` runs combinationally from the kill
-       input to ``job_done_valid_o`` (+627.7 ps on its own). The descriptor
-       engine now selects between kills computed with and without a
-       completion only at its registers, and an OpenSTA query of the whole
-       top gave +528.9 ps for the path through both units.
+       input to ``job_done_valid_o``, through 13 levels and the job-order
+       re-code, at +541.6 ps on its own (``make synth UNIT=result``). The
+       descriptor engine selects between kills computed with and without a
+       completion only at its registers. An OpenSTA query of the whole top
+       gave +528.9 ps for the path through both units before the job-order
+       re-code, and the whole top has not been timed since.
    * - Job-end held for a pending fault
-     - The result writer holds a job-end that no kill has reached while the
+     - The result writer holds every job-end that is not FLUSHED while the
        AXI port or the descriptor engine's fault register may hold a fault
-       of its session, so that a late completion write fault still flushes
-       the next job (``interface.rst`` section 7.5). Record, averaged-write
-       and read faults of the session hold it too. Tokens of other sessions
-       behind the held job-end in the token stage wait with it. The wait is
-       bounded by the port's drain and by commands and has not been
-       measured. No assertion across the two units checks that the engine's
-       register either acts on the fault or keeps its ready low.
+       of its session, so that a later fault of an older job can still
+       re-code it (``architecture.rst`` section 8.4). Tokens of other
+       sessions behind the held job-end in the token stage wait with it.
+       ``a_cross_fault_register`` checks in every top-level case that the
+       engine's register acts on a fault or keeps its ready low, and every
+       top-level run prints its longest hold (``verification.rst`` section
+       1.3). The longest hold was 4 cycles in the short cases
+       (``fault_order_two_jobs``) and 0 in every case of ``make accept``,
+       ``make fairness`` and ``make isolation``.
    * - Fault order
      - The short cases ``late_completion_fault_idle``,
        ``fault_order_two_jobs``, ``abort_two_faults`` and
        ``resume_beside_fault`` check the rules of fault order of
-       ``interface.rst`` (sections 7.5, 9.2, 9.3 and 10.1, rules R8, R9 and
-       R18) and pass on the present design. ``fault_order_two_jobs`` failed
-       until the source unit and coarse search applied a kill to the token
-       they take in during the kill's cycle. The stage that hands the token
-       on applies the kill only to the tokens it still holds, so job k + 1's
-       job-end kept READ_ERROR when job k's record write fault was taken in
-       the cycle it left the source unit. The top-level cases were not
-       searched for one that re-codes a BAD_DESCRIPTOR job-end by a fault of
-       an older job. The added paths from the kill input to the token
-       registers of the two units were not synthesized or timed.
+       ``interface.rst`` (sections 4.2, 7.5, 9.2, 9.3 and 10.1, rules R8, R9
+       and R18). Each failed on the design before the change and passes
+       now. ``fault_order_two_jobs`` first failed on the new engine too,
+       because the source unit and coarse search applied a kill only to the
+       tokens they held and not to the token taken in during the kill's
+       cycle. No top-level case re-codes a BAD_DESCRIPTOR job-end by a fault
+       of an older job, which only the descriptor engine's unit test does.
+       How long an ABORT or RESUME waits for the port's faults is not
+       measured. A command put back after that wait takes effect a few
+       cycles late, so the race of rule R7 is a few cycles wider for it. The
+       descriptor engine's unit test drives ``fault_pending`` apart from the
+       faults it hands the engine, which a real port does not do. The added
+       paths from the kill input to the input registers of ``mme_source``
+       and ``mme_coarse`` have not been synthesized (their rows in the
+       README are from the RTL before the change).
    * - Stalls behind a held response
      - Found while building ``completion_write_fault_race``: a read of one
        session whose response the memory model held stopped another
@@ -447,13 +477,6 @@ the requirements.
        past the read latency of the requirements is outside every bound of
        the specification, so no rule is broken, but one session's slow
        memory answers delay the others (``verification.rst`` section 5.10).
-   * - Block-pass region code
-     - Integer refinement derives the region code of a block-pass winner
-       from per-block differences (1,440 flops), but a block pass can only
-       win with a vector outside every square scanned before it, so the
-       code always equals the pass's own code. A fault that swaps the A and
-       B priority of that decode passes ``make test-intref``
-       (``architecture.rst`` section 11.5.9).
    * - Copy abort path
      - ``copy_abort`` of ``mme_intref`` is combinational from the kill
        broadcast and ``copy_block_done``, as the handshake requires, and
@@ -487,14 +510,23 @@ the requirements.
    * - Read faults of completed jobs
      - A read fault of a job whose completion has been issued is dropped,
        because a live job's reads are answered long before its completion.
-       No check bounds the AXI port's fault delay against the completion
-       path.
+       ``a_cross_read_fault_order`` fails a top-level run when the engine
+       takes such a fault, and it has not fired in any case. Found by
+       reading, not by a test: the AXI port tests a fault against the
+       killed bits and the issued completions only while the fault waits in
+       its session's pending slot, not once it sits in the port's output
+       register, so a read fault of a killed job could reach the engine
+       after the job's completion while ``fault_ready`` stays low. The
+       engine drops it by the killed bit, but the assertion would fire.
    * - Completion fault mark
      - The AXI port marks a write fault as the completion write's own when
        its job is the last one whose completion was issued. This rests on
        the result writer and the source unit having every record and
-       averaged write answered before the completion is issued, and no
-       assertion across the units checks it.
+       averaged write answered before the completion is issued, which
+       ``a_cross_writes_answered`` checks in every top-level case. Its
+       check of the writes after a completion and ``a_cross_ledger`` have
+       no deliberate test bug of their own (``verification.rst`` section
+       5.11).
    * - Descriptor fetch held by a pending fault
      - A session's descriptor fetch waits while the AXI port holds a fault
        of that session, so that a late write fault still finds its job's

@@ -1500,6 +1500,15 @@ process 1.17, 0.99, 0.62, 0.25 and 1.92 GB). The ``gl-top`` run of
 remaining runs were stopped to give the machine to the CI run, and has no
 result.
 
+The fault order changes of ``architecture.rst`` section 8 changed the RTL of
+``mme_desc``, ``mme_result``, ``mme_source``, ``mme_coarse`` and, through
+``mme_pkg::killed_status``, every unit that holds job-ends. On netlists of
+the present RTL, written by ``make synth UNIT=desc``, ``UNIT=result`` and
+``UNIT=source``, ``gl-top`` of ``mme_result`` (1 min 38 s, 1.03 GB) and
+``mme_desc`` (1 min 52 s, 1.26 GB) and ``gl-reset`` of ``mme_result``,
+``mme_desc`` and ``mme_source`` (34 s, 1.81 GB) pass. The other netlists
+have not been made again.
+
 5.10 Races at exact cycles
 --------------------------
 
@@ -1719,7 +1728,16 @@ The wall time is the simulator's own.
 5.11 Checks across units
 ------------------------
 
-The checks of section 1.2 were run on the present RTL in all 53 short
+On the present RTL the checks of section 1.3 run in every top-level case.
+In the 57 short cases of ``make test`` on commit ``29289c4`` (the RTL of
+commit ``b0547ec``) no check fired and the longest hold was 4 cycles
+(``fault_order_two_jobs``, session 1). In every case of ``make accept``,
+``make fairness`` and ``make isolation`` on commit ``b0547ec`` no check
+fired and no job-end was held for a fault. The table and the paragraphs
+below come from the first runs, on the RTL before the fault order changes
+of ``architecture.rst`` section 8.
+
+The checks were run on that earlier RTL in all 53 short
 top-level cases, each through ``make test-top-<case> JOBS=2`` with seed 1, two
 cases at a time, with line and user coverage and the scheduling reference on.
 Every case passes and no check fires. No job-end waited for a fault in 51 of
@@ -1786,15 +1804,17 @@ and a job-end hold of at most 3 cycles (session 1). Its next job's job-end
 waits for the held completion response of job k through the result writer's
 own write count, which is not a fault hold. The long cases of ``make
 accept``, ``make fairness`` and ``make isolation`` were not run with these
-checks, so their holds are not measured yet.
+checks on that RTL.
 
 Each check was shown to fire once on a broken premise. The following table
 gives the deliberate test bugs used, each a one-line change applied by ``make
 cross-check-bugs`` to its own copy of the repository and never to the design.
 The target reads them from ``dv/tb/cross_bugs.txt``, runs the case on the
 copy without coverage and fails unless the named assertion fires. The line
-numbers are those of the present RTL, and the target finds the old text
-wherever it stands.
+numbers are those of the RTL before the fault order changes, and the
+target finds the old text wherever it stands. The target was run on that
+RTL. The old text of each bug is still in the present RTL, but the target
+has not been run on it.
 
 .. list-table::
    :header-rows: 1

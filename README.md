@@ -89,6 +89,12 @@ specification of everything seen at the ports.
   bits, so RREADY and BREADY stay high outside reset. Faults kill per job,
   later jobs complete FLUSHED, flushes are served round robin, and a session
   reset waits for the session's traffic to drain.
+- Faults take effect in job order: a later fault of an older job re-codes the
+  younger jobs that an earlier kill gave their own code to FLUSHED, in every
+  stage and in the engine's job slots. An ABORT or RESUME waits while the AXI
+  port holds a fault of its session, so rule R8 covers every fault of the
+  session, and a session does not go IDLE while a fault of it may still
+  arrive.
 
 ## Running
 
@@ -133,6 +139,7 @@ Single runs:
 | `make test-<unit>` | one unit testbench, for example `make test-interp` | part of `make ci` |
 | `make test-top-<case>` | one top-level case, for example `make test-top-smoke` | short cases in `make ci` |
 | `make mutants-ci` | the deliberate test bugs of dv/mutants/table.md | part of `make ci` |
+| `make cross-check-bugs` | the deliberate test bugs of dv/tb/cross_bugs.txt, each applied to a copy, and the check across units that must fire on it | by hand, one top-level simulator build per bug |
 | `make test-top-completion_write_fault_race` | a completion write error placed at exact cycles beside faults and commands of its own and other sessions | by hand, about 4 minutes |
 | `make accept` | use case 1: 640×360 sequences, cycles per SB-reference | by hand, about 7 minutes |
 | `make fairness` | use case 2: eight weighted VoD sessions and one live session, four cases, every grant checked against the scheduling rules | by hand, about 16 minutes per case |
@@ -149,12 +156,11 @@ Single runs:
 
 ## Measured results
 
-The following figures were measured on this design unless the row says
-otherwise. The block center rule adds 288 cycles of integer refinement per
-SB. Of `make fairness`, only `live_start_slow_pipeline` has been run to its
-end on this design, and the fair-sharing rows marked as earlier were
-measured on the design before the rule. doc/known_issues.rst lists every target that is missed or not yet
-measured, with the checks that are not finished.
+The use-case figures below come from one commit of this design (named in
+doc/known_issues.rst section 2), each case run to its end with the top-level
+simulator built without coverage, and the others from the `.ci/run` of the
+landing commit. doc/known_issues.rst lists every target that is missed or not
+yet measured, with the checks that are not finished.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -163,45 +169,47 @@ measured, with the checks that are not finished.
 | Read beats per SB, use case 1 | none | 713.9 | `make accept` |
 | Search quality, use case 4, testsrc2 jobs | within 4% | 3.52%, 3.84%, 2.21%, 3.35% | `make quality` |
 | Search quality, use case 4, mandelbrot jobs | within 4% | 0.18%, 0.57%, 0.58%, 0.44% | `make quality` |
-| Fair sharing: VoD shares, weights 1, 1, 2, 2, 4, 4, 8, 8, three load cases | within 3% of the weighted share | earlier: within 0.3% of the weighted share above the live cap, within 1.5% of it below | `make fairness` |
-| Fair sharing: grants against the scheduling rules | none | earlier: none in 2,097 grants of the four cases | `make fairness` |
-| Fair sharing: live session above its cap, full range and short jobs | up to its cap | earlier: 504 of 2,000 SB searches (cap 508) | `make fairness` |
-| Fair sharing: live session below its cap | all of its demand | earlier: 344 of 344 | `make fairness` |
-| Live start after a doorbell, under the condition of the bound | at most 40,000 cycles | earlier: 34,521 cycles | `make fairness` |
-| Partition refills, full range (estimate from re-fetched window beats) | none | earlier: 789, 306.9 fill beats per SB | `make fairness` |
+| Fair sharing: VoD shares, weights 1, 1, 2, 2, 4, 4, 8, 8, three load cases | within 3% of the weighted share | within 0.75% of the weighted share above the live cap (full range and short jobs), within 1.80% below it | `make fairness` |
+| Fair sharing: grants against the scheduling rules | none | none in 2,093 grants of the four cases | `make fairness` |
+| Fair sharing: live session above its cap, full range and short jobs | up to its cap | 504 of 2,000 SB searches in each (cap 508) | `make fairness` |
+| Fair sharing: live session below its cap | all of its demand | 376 of 376 | `make fairness` |
+| Live start after a doorbell, under the condition of the bound | at most 40,000 cycles | 37,061 cycles below the cap, 30,553 full range, 25,582 short jobs | `make fairness` |
+| Live start behind the slowest allowed neighbour | at most 40,000 cycles | 35,347 cycles | `make fairness` (`live_start_slow_pipeline`) |
+| Partition refills, full range (estimate from re-fetched window beats) | none | 926, 306.9 fill beats per SB | `make fairness` |
 | Isolation: other sessions' records, throughput | identical, within 5% | byte-identical, 0.97% slower, and the abort swept over two SB periods passes | `make isolation` |
-| Live start behind the slowest allowed neighbour | at most 40,000 cycles | 35,347 cycles | `make test-top-live_start_slow_pipeline` |
-| Line and branch coverage of rtl/ | 90% | 98.7%, 99.2% | `make coverage-report` |
-| Cover group bins, testbench and bound | all | 551 of 551 | `make coverage-report` |
-| Mutants | all killed but two waived and the equivalent | 30 of 33 killed, rows 4 and 12 waived, row 10 equivalent | `make mutants-ci` |
+| Job-end held only for a pending fault, longest | none | 0 cycles in every use-case run, 4 cycles in the short cases | `make fairness`, `make isolation`, `make test` |
+| Line and branch coverage of rtl/ | 90% | earlier build: 98.7%, 99.2% | `make coverage-report` |
+| Cover group bins, testbench and bound | all | earlier build: 551 of 551 | `make coverage-report` |
+| Mutants | all killed but two waived and the equivalent | earlier build: 30 of 33 killed, rows 4 and 12 waived, row 10 equivalent | `make mutants-ci` |
 | Search quality in the model, the quadrant rule that the block rule replaced | within 4% | 6.04%, 6.35%, 3.71%, 8.43% testsrc2; 0.28%, 0.69%, 0.93%, 0.54% mandelbrot | `make quality-rules` |
-| Proofs at four sessions | all proved | every task passes | `make formal` |
-| `.ci/run` wall time | 20 min on 8 cores, 60 min on 2 | earlier builds: 30 min 8 s on eight cores beside three fair-sharing runs, 46 min 1 s in the landing run of the last build; this design with JOBS=4 beside layouts and syntheses: passed in 2 h 2 min (lint 136 s, test 5,894 s, elab 183 s, coverage-report 20 s, mutants-ci 860 s, formal-ci 238 s); two cores not measured with the cases of this design (43 min 48 s before them) | `.ci/run` |
+| Proofs at four sessions | all proved | earlier build: every task passes | `make formal` |
+| `.ci/run` wall time | 20 min on 8 cores, 60 min on 2 | not measured on this build | `.ci/run` |
 
 The following table gives the synthesis of each unit at the slow corner of
 ASAP7, against the 1,876 ps period of 533 MHz, before placement, with the
-wall time and peak memory of the run. All runs shared the machine with
-layouts and test builds at a load average of 30 to 60, so their times are
-long.
+wall time and peak memory of the run. Rows marked earlier were synthesized
+from the unit's RTL before the latest change named in the row and have not
+been built again. Earlier runs shared the machine with layouts and test
+builds at a load average of 30 to 60, so their times are long.
 
 | Unit | Worst setup slack, WC | Cells | Flops | Macros | Run time | Peak memory | Make target |
 |---|---|---|---|---|---|---|---|
 | mme_sched | +635.4 ps | 57,900 | 5,344 | 0 | 20 min 53 s | 0.51 GB | `make synth UNIT=sched` |
-| mme_desc | +141.2 ps | 51,859 | 5,478 | 8 | not recorded | not recorded | `make synth UNIT=desc` |
+| mme_desc | +109.6 ps | 55,035 | 5,575 | 8 | not recorded | not recorded | `make synth UNIT=desc` |
 | mme_axi_port | +73.8 ps | 89,588 | 7,102 | 0 | 23 min 3 s | 0.73 GB | `make synth UNIT=axi_port` |
-| mme_result | +637.4 ps | 19,480 | 3,439 | 4 | about 25 min | not recorded | `make synth UNIT=result` |
+| mme_result | +541.6 ps | 19,465 | 3,439 | 4 | 3 min 37 s | 0.40 GB | `make synth UNIT=result` |
 | mme_regs | +218.9 ps | 84,877 | 13,350 | 4 | 52 min 48 s | 0.73 GB | `make synth UNIT=regs` |
-| mme_refcache | +372.1 ps | 364,456 | 16,936 | 136 | 96 min 49 s | 1.80 GB | `make synth UNIT=refcache` |
-| mme_intref | +578.9 ps | 188,384 | 21,364 | 0 | 81 min 10 s | not recorded | `make synth UNIT=intref` |
-| mme_coarse | +363.7 ps | 186,571 | 24,094 | 13 | 78 min 30 s | 1.01 GB | `make synth UNIT=coarse` |
-| mme_frac | +497.9 ps | 163,694 | 30,509 | 4 | 56 min 37 s | 0.87 GB | `make synth UNIT=frac` |
-| mme_source | +505.3 ps | 147,569 | 17,131 | 99 | 27 min 29 s | 0.99 GB | `make synth UNIT=source` |
+| mme_refcache, earlier: before the job-order re-code | +372.1 ps | 364,456 | 16,936 | 136 | 96 min 49 s | 1.80 GB | `make synth UNIT=refcache` |
+| mme_intref, earlier: before the job-order re-code and the removal of the region decodes | +578.9 ps | 188,384 | 21,364 | 0 | 81 min 10 s | not recorded | `make synth UNIT=intref` |
+| mme_coarse, earlier: before the job-order re-code and the kill of the cycle at its input | +363.7 ps | 186,571 | 24,094 | 13 | 78 min 30 s | 1.01 GB | `make synth UNIT=coarse` |
+| mme_frac, earlier: before the job-order re-code | +497.9 ps | 163,694 | 30,509 | 4 | 56 min 37 s | 0.87 GB | `make synth UNIT=frac` |
+| mme_source | +596.5 ps | 147,975 | 17,131 | 99 | 3 min 34 s | 1.05 GB | `make synth UNIT=source` |
 | mme_interp | +488.3 ps | 719,922 | 31,576 | 0 | 88 min 41 s | 3.28 GB | `make synth UNIT=interp` |
 
 The mme_interp row comes from an earlier run on the same interpolator RTL.
 Its run in this build was stopped after four hours, at 331 of its 368
 filter instances, when the machine was given to the CI run. Every unit
-meets the period. The figures are taken without the flow's
+meets the period in its last run. The figures are taken without the flow's
 buffering, so every write enable, address and data of a register-file macro
 comes straight from a register of the unit.
 
@@ -218,9 +226,10 @@ run. The following table gives the result.
 
 The mme_top figures come from the unit netlists before the descriptor
 engine registered its commands, the result writer held a job-end for a
-pending fault and the integer SAD array gained its row module. They were not
-measured again, because the mme_interp synthesis of this build did not
-finish. The worst path of the top then lay inside mme_desc, and the worst path between
+pending fault, the integer SAD array gained its row module, and before the
+fault order changes of mme_desc, mme_result, mme_source and mme_coarse and
+the removal of integer refinement's region decodes. They were not measured
+again, because no mme_interp netlist of the present RTL exists. The worst path of the top then lay inside mme_desc, and the worst path between
 units ran from the descriptor fetch's session register through mme_axi_port
 into the window state of mme_coarse. None of the 77,461 load pins between
 units is below zero.
@@ -239,6 +248,7 @@ been built again.
 | mme_intref_sad_array of mme_intref | +641.7 ps | 75,143 | 3,968 | 0 | `make synth UNIT=intref MODULE=intref_sad_array` |
 | mme_intref_sad_row of mme_intref (4 in the array) | +549.5 ps | 18,441 | 832 | 0 | `make synth UNIT=intref MODULE=intref_sad_row` |
 | mme_intref_sad_tree of mme_intref | +545.8 ps | 10,313 | 1,404 | 0 | `make synth UNIT=intref MODULE=intref_sad_tree` |
+| mme_intref_scan of mme_intref | +731.2 ps | 6,082 | 421 | 0 | `make synth UNIT=intref MODULE=intref_scan` |
 | mme_coarse_scan of mme_coarse | +364.6 ps | 165,335 | 20,860 | 0 | `make synth UNIT=coarse MODULE=coarse_scan` |
 | mme_refcache_part of mme_refcache (4 per unit), before the block rule | +516.1 ps | 15,852 | 865 | 16 | `make synth UNIT=refcache MODULE=refcache_part` |
 | mme_source_avg of mme_source | +502.1 ps | 56,668 | 5,779 | 0 | `make synth UNIT=source MODULE=source_avg` |
@@ -255,21 +265,29 @@ each corner. `SESSIONS=4` builds a unit with 4 sessions instead of 32.
 | mme_sched at 4 sessions | 8,677 | 1,156.6 um2 | 26.8% | +1,058.4 ps | +1,257.6 ps | +33.1 ps | +33.9 ps | 0 | 0 | `make pnr UNIT=sched SESSIONS=4` |
 | mme_regs at 4 sessions | 21,666 | 2,961.0 um2 | 44.4% | +877.3 ps | +1,154.9 ps | +20.3 ps | +29.4 ps | 0 | 0 | `make pnr UNIT=regs SESSIONS=4` |
 | mme_result at 4 sessions | 17,360 | 2,427.0 um2 | 12.9% | +928.4 ps | +1,182.8 ps | +45.3 ps | +46.7 ps | 0 | 0 | `make pnr UNIT=result SESSIONS=4` |
+| mme_source_bank of mme_source | 3,619 | 575.2 um2 | 27.8% | +1,466.0 ps | +1,477.2 ps | +39.7 ps | +34.9 ps | 0 | 0 | `make pnr UNIT=source MODULE=source_bank` |
+| mme_intref_sad_row of mme_intref | 19,678 | 2,383.3 um2 | 42.8% | +194.7 ps | +784.4 ps | +69.5 ps | +49.8 ps | 0 | 0 | `make pnr UNIT=intref MODULE=intref_sad_row` |
+| mme_frac_sad of mme_frac | 28,277 | 4,330.0 um2 | 43.0% | +1,487.5 ps | +1,492.3 ps | +11.0 ps | +17.9 ps | 0 | 0 | `make pnr UNIT=frac MODULE=frac_sad` |
 
 The mme_sched layout took 2 h 5 min with a 3.7 GB peak. The mme_regs and
 mme_result layouts were resumed from their global route, and their detailed
 route took 1 h 46 min at 7.6 GB and 1 h 32 min at 8.3 GB. The mme_result
-layout was built before the result writer held a job-end for a pending fault
-of its session and before the block center rule widened the region field of
-the partition results, so it is not a layout of the present RTL.
-The mme_desc and mme_axi_port layouts at 4 sessions ended global routing
-with no setup or hold violation on estimated wires and were stopped in
-detailed routing, and mme_interp_line was stopped in its second pass of
-detailed routing with 4,105 violations left after the first. The layouts of mme_refcache_part, mme_frac_sad,
-mme_intref_sad_row and mme_source_bank ended global routing with no setup or
-hold violation on estimated wires and were stopped in detailed routing for
-lack of memory, and mme_coarse has no layout. doc/known_issues.rst gives
-what was laid out, at which size, and what was not.
+layout was built before the result writer held job-ends for a pending fault
+of their session and before the block center rule widened the region field
+of the partition results, so it is not a layout of the present RTL. The
+three module layouts are of the present RTL of their modules. The
+mme_source_bank layout took 16 min 54 s at a 5.7 GB peak, the
+mme_intref_sad_row layout 55 min 21 s at 7.0 GB, and the mme_frac_sad layout
+was resumed from its global route after the out-of-memory killer stopped its
+detailed route, which then took 14 min 54 s at 10.5 GB. The mme_refcache_part
+layout reached 16.1 GB in detailed routing beside another layout and was
+stopped by the out-of-memory killer. The mme_desc and mme_axi_port layouts
+at 4 sessions ended global routing with no setup or hold violation on
+estimated wires in an earlier build and were stopped in detailed routing,
+mme_interp_line was stopped in its second pass of detailed routing with
+4,105 violations left after the first and now builds at 25% utilization,
+and mme_coarse has no layout. doc/known_issues.rst gives what was laid out,
+at which size, and what was not.
 
 `make gl-reset` runs dv/gl/tb_gl_reset.sv in Icarus on each unit's netlist
 from X and checks that every valid, ready, done and interrupt output and
@@ -277,10 +295,12 @@ every AXI and APB handshake output is known after reset. `make gl-top` runs
 the smoke case with one unit's netlist, written by dv/gl/gl_model.py as the
 Liberty functions of its cells, in place of its RTL. mme_sched and
 mme_axi_port netlists sit behind port adapters in dv/gl, because synthesis
-flattens their unpacked array ports. On the present RTL, gl-reset passes for
-every unit but mme_interp, which has no netlist of this build, and gl-top
-passes for mme_axi_port, mme_desc, mme_regs, mme_result and mme_sched. The
-gl-top runs of mme_source and mme_intref were stopped for lack of memory,
-those of mme_coarse, mme_frac and mme_refcache were not run, and `make gl` as
-a whole does not pass (doc/verification.rst section 5.9,
+flattens their unpacked array ports. On netlists of the present RTL, gl-top
+and gl-reset pass for mme_desc and mme_result, and gl-reset for mme_source.
+On netlists of earlier RTL, gl-reset passed for every other unit but
+mme_interp, and gl-top for mme_axi_port, mme_regs and mme_sched, whose RTL
+has not changed since. The gl-top runs of mme_source and mme_intref were
+stopped for lack of memory in an earlier build, those of mme_coarse,
+mme_frac, mme_refcache and mme_interp have not been run, and `make gl` as a
+whole does not pass (doc/verification.rst section 5.9,
 doc/known_issues.rst).
