@@ -10,16 +10,11 @@ Moab-ME Known Issues
 ========
 
 Every unit has RTL at full size and ``mme_top`` connects all eleven units.
-The block runs end to end with every record equal to the reference model's.
-The four short top-level cases of fault order that were listed here as known
-failures pass on the present design, since every stage applies a kill to the
-token it takes in during the kill's cycle, and their lines have been removed.
-They were run with ``make test-top-<case> JOBS=2`` together with eight more
-cases of faults and commands (``verification.rst`` section 5.10), and
-``make test`` as a whole was not run again after that change. This page is
-the one list of tests that fail, targets that are missed, features and checks
-that are not finished, and weaknesses found by review, with a reason for
-each.
+The block runs end to end with every record equal to the reference model's,
+and every test of ``make test`` passes, the four short cases of fault order
+among them (section 3.3). This page is the one list of tests that fail,
+targets that are missed, features and checks that are not finished, and
+weaknesses found by review, with a reason for each.
 
 The test runner reads lines of the form ``known-failing: test-<name>`` in
 this file and reports such a test as a known failure instead of failing the
@@ -448,7 +443,9 @@ coverage (``COVERAGE=0``), and nothing else running beside them.
        top-level run prints its longest hold (``verification.rst`` section
        1.3). The longest hold was 4 cycles in the short cases
        (``fault_order_two_jobs``) and 0 in every case of ``make accept``,
-       ``make fairness`` and ``make isolation``.
+       ``make fairness`` and ``make isolation``. No bound of the hold
+       against the live start bound of ``interface.rst`` section 8.6 has been
+       derived, so that bound rests on the measured live starts.
    * - Fault order
      - The short cases ``late_completion_fault_idle``,
        ``fault_order_two_jobs``, ``abort_two_faults`` and
@@ -501,7 +498,11 @@ coverage (``COVERAGE=0``), and nothing else running beside them.
        (``cp_block_partition.by_cost`` and ``cp_block_same.k0_and_k1``) are
        reached by one short case each. The integer refinement test places
        its kill sweep from the timing of one probe SB and fails if that
-       timing drifts.
+       timing drifts. Integer refinement gives a winner of the quadrant and block
+       passes the code of its pass without a decode, which rests on regions
+       A, B, K0 and K1 holding the same frame samples where they overlap. The
+       unit test checks every winner's code against its pass, and the cache's
+       region contents meet refinement only in the top-level cases.
    * - Sequence-number distance
      - A job is recognized by its 8-bit sequence number, so a transfer
        answered after 256 later jobs of its session have been admitted is
