@@ -139,7 +139,7 @@ coverage (``COVERAGE=0``), and nothing else running beside them.
      - ``make synth``
    * - Line and branch coverage of ``rtl/``
      - 90% each
-     - 98.7% and 99.2%
+     - 98.7% and 99.0%
      - ``make coverage-report``
    * - Cover bins of the verification plan
      - every bin
@@ -212,8 +212,8 @@ coverage (``COVERAGE=0``), and nothing else running beside them.
        between the two units and the record writer are in no proof. The
        tasks run in ``make ci``.
    * - Coverage (``make coverage-report``)
-     - Lines 98.7%, branches 99.2% and cover bins 551 of 551, toggles
-       88.7% of the unit testbenches. The top-level simulator is built
+     - Lines 98.7%, branches 99.0% and cover bins 551 of 551, toggles
+       88.6% of the unit testbenches. The top-level simulator is built
        without toggle coverage, because it made the top-level cases about 20
        times slower. ``mme_interp_pkg.sv`` is excluded, because its
        functions run only at elaboration to build a constant select table,
@@ -307,20 +307,14 @@ coverage (``COVERAGE=0``), and nothing else running beside them.
        register and the others. A run stopped for memory is not counted as
        an attempt at a layout.
    * - CI wall time
-     - ``.ci/run`` took 30 min 8 s on eight cores beside three fair-sharing
-       runs in an earlier build, against the aim of about 20 minutes, and
-       the landing run of the last build took 46 min 1 s. The run on two
-       cores took 43 min 48 s before the short cases of the last two builds
-       were added and has not been measured since. The run on the present
-       RTL, on a clean clone with an empty HOME and ``JOBS=4``, beside
-       layouts, syntheses and gate-level builds at a load average of 25 to
-       60 for its first 90 minutes, took lint 136 s, test 5,894 s (67
-       passed, 0 failed), elab 183 s, coverage-report 20 s and mutants-ci
-       860 s (30 of 33 killed), and formal-ci 238 s (14 tasks
-       pass), 2 h 2 min in all, and passed. Each of these runs is older than
-       the single test queue of ``make test``. The last one started the
-       top-level cases only after every unit test had ended. ``.ci/run`` has
-       not been timed with the queue.
+     - ``.ci/run`` on a clean clone of this build with an empty HOME and
+       nothing else on the machine passed in 35 min 47 s on two cores
+       (``taskset -c 0,1``, job counts from ``nproc``): lint 22 s, test
+       1,166 s (71 passed, 0 failed), elab 114 s, coverage-report 9 s,
+       mutants-ci 622 s (30 of 33 killed), formal-ci 213 s (14 tasks pass),
+       with a 5.2 GB peak. On eight cores it CI8_TEXT The test stage is one
+       queue led by the top-level simulator build, longest first, and a
+       top-level case waits for that build only.
    * - Gate-level simulation (``make gl``)
      - On the netlists of the present RTL of ``mme_desc`` and ``mme_result``
        (``make synth UNIT=desc`` and ``UNIT=result`` of this build), ``make

@@ -158,8 +158,10 @@ Single runs:
 
 The use-case figures below come from one commit of this design (named in
 doc/known_issues.rst section 2), each case run to its end with the top-level
-simulator built without coverage, and the others from the `.ci/run` of the
-landing commit. doc/known_issues.rst lists every target that is missed or not
+simulator built without coverage, and the coverage, mutant, proof and CI
+figures from `.ci/run` on a clean clone of this build with an empty HOME and
+nothing else running. The model's figures of the quadrant rule come from an
+earlier run, and the model's search has not changed since. doc/known_issues.rst lists every target that is missed or not
 yet measured, with the checks that are not finished.
 
 | Figure | Target | Measured | Make target |
@@ -178,12 +180,12 @@ yet measured, with the checks that are not finished.
 | Partition refills, full range (estimate from re-fetched window beats) | none | 926, 306.9 fill beats per SB | `make fairness` |
 | Isolation: other sessions' records, throughput | identical, within 5% | byte-identical, 0.97% slower, and the abort swept over two SB periods passes | `make isolation` |
 | Job-end held only for a pending fault, longest | none | 0 cycles in every use-case run, 4 cycles in the short cases | `make fairness`, `make isolation`, `make test` |
-| Line and branch coverage of rtl/ | 90% | earlier build: 98.7%, 99.2% | `make coverage-report` |
-| Cover group bins, testbench and bound | all | earlier build: 551 of 551 | `make coverage-report` |
-| Mutants | all killed but two waived and the equivalent | earlier build: 30 of 33 killed, rows 4 and 12 waived, row 10 equivalent | `make mutants-ci` |
+| Line and branch coverage of rtl/ | 90% | 98.7%, 99.0% | `make coverage-report` |
+| Cover group bins, testbench and bound | all | 551 of 551 | `make coverage-report` |
+| Mutants | all killed but two waived and the equivalent | 30 of 33 killed, rows 4 and 12 waived, row 10 equivalent | `make mutants-ci` |
 | Search quality in the model, the quadrant rule that the block rule replaced | within 4% | 6.04%, 6.35%, 3.71%, 8.43% testsrc2; 0.28%, 0.69%, 0.93%, 0.54% mandelbrot | `make quality-rules` |
-| Proofs at four sessions | all proved | earlier build: every task passes | `make formal` |
-| `.ci/run` wall time | 20 min on 8 cores, 60 min on 2 | not measured on this build | `.ci/run` |
+| Proofs at four sessions | all proved | all 14 tasks pass | `make formal` |
+| `.ci/run` wall time | 20 min on 8 cores, 60 min on 2 | two cores (taskset -c 0,1): 35 min 47 s (lint 22 s, test 1,166 s, elab 114 s, coverage-report 9 s, mutants-ci 622 s, formal-ci 213 s), 5.2 GB peak; eight cores: CI8_FIGURE | `.ci/run` |
 
 The following table gives the synthesis of each unit at the slow corner of
 ASAP7, against the 1,876 ps period of 533 MHz, before placement, with the
