@@ -161,8 +161,9 @@ doc/known_issues.rst section 2), each case run to its end with the top-level
 simulator built without coverage, and the coverage, mutant, proof and CI
 figures from `.ci/run` on a clean clone of this build with an empty HOME and
 nothing else running. The model's figures of the quadrant rule come from an
-earlier run, and the model's search has not changed since. doc/known_issues.rst lists every target that is missed or not
-yet measured, with the checks that are not finished.
+earlier run, and the model's search has not changed since.
+doc/known_issues.rst lists every target that is missed or not yet measured,
+with the checks that are not finished.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
