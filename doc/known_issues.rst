@@ -312,7 +312,9 @@ coverage (``COVERAGE=0``), and nothing else running beside them.
        (``taskset -c 0,1``, job counts from ``nproc``): lint 22 s, test
        1,166 s (71 passed, 0 failed), elab 114 s, coverage-report 9 s,
        mutants-ci 622 s (30 of 33 killed), formal-ci 213 s (14 tasks pass),
-       with a 5.2 GB peak. On eight cores it CI8_TEXT The test stage is one
+       with a 5.2 GB peak. On eight cores it passed in 14 min 28 s (lint 20 s,
+       test 401 s, elab 76 s, coverage-report 8 s, mutants-ci 257 s,
+       formal-ci 105 s), with a 5.2 GB peak. The test stage is one
        queue led by the top-level simulator build, longest first, and a
        top-level case waits for that build only.
    * - Gate-level simulation (``make gl``)
