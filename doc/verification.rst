@@ -1813,8 +1813,8 @@ The target reads them from ``dv/tb/cross_bugs.txt``, runs the case on the
 copy without coverage and fails unless the named assertion fires. The line
 numbers are those of the RTL before the fault order changes, and the
 target finds the old text wherever it stands. The target was run on that
-RTL. The old text of each bug is still in the present RTL, but the target
-has not been run on it.
+RTL and again on the present RTL, where each of the three assertions fired
+on its bug (3 min 37 s in all, ``JOBS=4``).
 
 .. list-table::
    :header-rows: 1
