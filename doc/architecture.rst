@@ -2443,8 +2443,7 @@ Before the change it gave 16,039 cells, 1,440 flops and +402.4 ps
 (``make synth UNIT=intref MODULE=intref_block``). The table below compares
 ``mme_intref_scan``, the smallest module that contains it, before and after
 the change, each measured with
-``make synth UNIT=intref MODULE=intref_scan``. The whole unit was not
-synthesized again.
+``make synth UNIT=intref MODULE=intref_scan``.
 
 .. list-table::
    :header-rows: 1
@@ -2508,6 +2507,13 @@ that of the largest single process.
      - 311 MB
      - 308 MB
      -
+
+With both decodes removed, the whole unit gives 172,083 cells, 19,852 flops
+and +573.7 ps (``make synth UNIT=intref``), against 188,384 cells, 21,364
+flops and +578.9 ps in its last run before the change. That run also
+predates the job-order re-code of section 8.1, which the unit applies to the
+job-ends it holds, so the 16,301 cells between the two runs are not all
+from the decodes. The 1,512 flops are.
 
 The worst path of both builds runs from the input ``group_i`` to the
 metadata register, and both meet the period of 1,876 ps.

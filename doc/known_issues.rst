@@ -129,8 +129,8 @@ coverage (``COVERAGE=0``), and nothing else running beside them.
    * - Worst setup slack after synthesis, slow corner, per unit
      - 0 or more at 1,876 ps
      - every unit meets in its last run (table in the README). The runs of
-       ``mme_coarse``, ``mme_frac``, ``mme_intref``, ``mme_refcache`` and
-       ``mme_interp`` are older than the RTL of this build
+       ``mme_refcache`` and ``mme_interp`` are older than the RTL of this
+       build
      - ``make synth UNIT=<unit>``
    * - Worst setup slack of the whole ``mme_top``, slow corner, before
        placement
@@ -235,9 +235,12 @@ coverage (``COVERAGE=0``), and nothing else running beside them.
        finish on units with wide ports, and only at the slow corner.
        ``mme_interp`` took about 89 minutes of single-threaded synthesis on
        a loaded machine in an earlier build, because each of its 368 filter
-       instances is mapped on its own, and its run in this build was stopped
+       instances is mapped on its own. Its run in the last build was stopped
        after four hours at 331 of them, on a machine at a load average of 25
-       to 60. The whole ``mme_top`` is timed bottom-up: each unit is
+       to 60, and its run in this build, on a quiet machine, was stopped
+       after 11 minutes at about 70 of them, to give the machine to the CI
+       measurements. The other units took under six minutes each on a quiet
+       machine. The whole ``mme_top`` is timed bottom-up: each unit is
        synthesized alone, the top's own logic with the units as black
        boxes, and OpenSTA links an interface netlist of each unit (every
        cell on a path from an input or to an output) under the top. Paths
@@ -251,16 +254,13 @@ coverage (``COVERAGE=0``), and nothing else running beside them.
        array gained its row module and the fault order changes of this
        build, and it has not been run on the present netlists, because no
        ``mme_interp`` netlist of the present RTL exists and the runs of
-       ``mme_coarse``, ``mme_frac``, ``mme_intref`` and ``mme_refcache`` are
-       older than the job-order re-code of ``mme_pkg::killed_status``, which
-       each of them applies to the job-ends it holds. In this build
-       ``mme_desc`` (+109.6 ps), ``mme_result`` (+541.6 ps) and ``mme_source``
-       (+596.5 ps) were synthesized on the present RTL, and the removal of integer
-       refinement's region decodes was measured on ``mme_intref_scan``
-       alone (20,848 cells and 1,933 flops before, 6,082 and 421 after, with
-       ``make synth UNIT=intref MODULE=intref_scan``), because a whole
-       ``mme_intref`` run takes about 80 minutes and did not fit beside the
-       layouts of this build.
+       ``mme_refcache`` is older than the job-order re-code of
+       ``mme_pkg::killed_status``, which it applies to the job-ends it holds. In this build
+       ``mme_desc`` (+109.6 ps), ``mme_result`` (+541.6 ps), ``mme_source``
+       (+596.5 ps), ``mme_coarse`` (+336.2 ps), ``mme_intref`` (+573.7 ps,
+       1,512 flops fewer without the region decodes) and ``mme_frac``
+       (+469.4 ps) were synthesized
+       on the present RTL, each in under six minutes on a quiet machine.
    * - Layout (``make pnr``)
      - Six builds have clean routed layouts (table in the README):
        ``mme_sched``, ``mme_regs`` and ``mme_result`` at 4 sessions, and
@@ -457,10 +457,10 @@ coverage (``COVERAGE=0``), and nothing else running beside them.
        measured. A command put back after that wait takes effect a few
        cycles late, so the race of rule R7 is a few cycles wider for it. The
        descriptor engine's unit test drives ``fault_pending`` apart from the
-       faults it hands the engine, which a real port does not do. The added
-       paths from the kill input to the input registers of ``mme_source``
-       and ``mme_coarse`` have not been synthesized (their rows in the
-       README are from the RTL before the change).
+       faults it hands the engine, which a real port does not do. With the
+       kill applied to the token taken in, ``mme_source`` and ``mme_coarse``
+       meet the period in synthesis (+596.5 ps and +336.2 ps, ``make synth
+       UNIT=source`` and ``UNIT=coarse``).
    * - Stalls behind a held response
      - Found while building ``completion_write_fault_race``: a read of one
        session whose response the memory model held stopped another

@@ -203,9 +203,9 @@ builds at a load average of 30 to 60, so their times are long.
 | mme_result | +541.6 ps | 19,465 | 3,439 | 4 | 3 min 37 s | 0.40 GB | `make synth UNIT=result` |
 | mme_regs | +218.9 ps | 84,877 | 13,350 | 4 | 52 min 48 s | 0.73 GB | `make synth UNIT=regs` |
 | mme_refcache, earlier: before the job-order re-code | +372.1 ps | 364,456 | 16,936 | 136 | 96 min 49 s | 1.80 GB | `make synth UNIT=refcache` |
-| mme_intref, earlier: before the job-order re-code and the removal of the region decodes | +578.9 ps | 188,384 | 21,364 | 0 | 81 min 10 s | not recorded | `make synth UNIT=intref` |
-| mme_coarse, earlier: before the job-order re-code and the kill of the cycle at its input | +363.7 ps | 186,571 | 24,094 | 13 | 78 min 30 s | 1.01 GB | `make synth UNIT=coarse` |
-| mme_frac, earlier: before the job-order re-code | +497.9 ps | 163,694 | 30,509 | 4 | 56 min 37 s | 0.87 GB | `make synth UNIT=frac` |
+| mme_intref | +573.7 ps | 172,083 | 19,852 | 0 | 5 min 42 s | 1.20 GB | `make synth UNIT=intref` |
+| mme_coarse | +336.2 ps | 186,664 | 24,094 | 13 | 5 min 42 s | 1.10 GB | `make synth UNIT=coarse` |
+| mme_frac | +469.4 ps | 164,527 | 30,508 | 4 | 3 min 53 s | 0.97 GB | `make synth UNIT=frac` |
 | mme_source | +596.5 ps | 147,975 | 17,131 | 99 | 3 min 34 s | 1.05 GB | `make synth UNIT=source` |
 | mme_interp | +488.3 ps | 719,922 | 31,576 | 0 | 88 min 41 s | 3.28 GB | `make synth UNIT=interp` |
 
