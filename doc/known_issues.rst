@@ -320,17 +320,16 @@ coverage (``COVERAGE=0``), and nothing else running beside them.
    * - Gate-level simulation (``make gl``)
      - On the netlists of the present RTL of ``mme_desc`` and ``mme_result``
        (``make synth UNIT=desc`` and ``UNIT=result`` of this build), ``make
-       gl-top`` and ``make gl-reset`` pass. ``gl-reset`` also passes on the present ``mme_source``
-       netlist. The other units
-       were last run on netlists of earlier RTL: ``gl-reset`` passed for
-       every unit but ``mme_interp``, and ``gl-top`` for ``mme_axi_port``,
-       ``mme_regs`` and ``mme_sched``, whose RTL has not changed since. The
-       RTL of ``mme_coarse``, ``mme_intref`` and ``mme_source`` changed in
-       this build, ``mme_interp`` has no netlist of its present RTL, and the
-       ``gl-top`` runs of ``mme_source`` and ``mme_intref`` were stopped in
-       an earlier build, the first by the out-of-memory killer. ``gl-top`` of
-       ``mme_coarse``, ``mme_frac``, ``mme_refcache`` and ``mme_interp`` has
-       never been run (``verification.rst`` section 5.9). ``make gl`` as a
+       gl-top`` and ``make gl-reset`` pass, and ``gl-reset`` also passes on
+       the present netlists of ``mme_source``, ``mme_coarse``,
+       ``mme_intref`` and ``mme_frac``. On netlists of earlier RTL,
+       ``gl-reset`` passed for every other unit but ``mme_interp``, and
+       ``gl-top`` for ``mme_axi_port``, ``mme_regs`` and ``mme_sched``,
+       whose RTL has not changed since. ``gl-top`` has not been run on the
+       present netlists of ``mme_source``, ``mme_coarse``, ``mme_intref`` and
+       ``mme_frac``, nor on a recent netlist of ``mme_refcache``, whose
+       present RTL has no netlist, and ``mme_interp`` has no netlist of its
+       present RTL (``verification.rst`` section 5.9). ``make gl`` as a
        whole does not pass. The smoke case runs one session, one job and
        four grants, so a pass is a spot check of a netlist's function. The
        function model is two-state in Verilator, so ``gl-top`` checks the

@@ -299,10 +299,10 @@ the smoke case with one unit's netlist, written by dv/gl/gl_model.py as the
 Liberty functions of its cells, in place of its RTL. mme_sched and
 mme_axi_port netlists sit behind port adapters in dv/gl, because synthesis
 flattens their unpacked array ports. On netlists of the present RTL, gl-top
-and gl-reset pass for mme_desc and mme_result, and gl-reset for mme_source.
-On netlists of earlier RTL, gl-reset passed for every other unit but
-mme_interp, and gl-top for mme_axi_port, mme_regs and mme_sched, whose RTL
-has not changed since. The gl-top runs of mme_source and mme_intref were
+and gl-reset pass for mme_desc and mme_result, and gl-reset for mme_source,
+mme_coarse, mme_intref and mme_frac. On netlists of earlier RTL, gl-reset
+passed for every other unit but mme_interp, and gl-top for mme_axi_port,
+mme_regs and mme_sched, whose RTL has not changed since. The gl-top runs of mme_source and mme_intref were
 stopped for lack of memory in an earlier build, those of mme_coarse,
 mme_frac, mme_refcache and mme_interp have not been run, and `make gl` as a
 whole does not pass (doc/verification.rst section 5.9,
