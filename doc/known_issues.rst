@@ -128,9 +128,8 @@ coverage (``COVERAGE=0``), and nothing else running beside them.
      - ``make test-frac``
    * - Worst setup slack after synthesis, slow corner, per unit
      - 0 or more at 1,876 ps
-     - every unit meets in its last run (table in the README). The runs of
-       ``mme_refcache`` and ``mme_interp`` are older than the RTL of this
-       build
+     - every unit meets in its last run (table in the README). The run of
+       ``mme_interp`` is older than the RTL of this build
      - ``make synth UNIT=<unit>``
    * - Worst setup slack of the whole ``mme_top``, slow corner, before
        placement
@@ -239,8 +238,7 @@ coverage (``COVERAGE=0``), and nothing else running beside them.
        after four hours at 331 of them, on a machine at a load average of 25
        to 60, and its run in this build, on a quiet machine, was stopped
        after 11 minutes at about 70 of them, to give the machine to the CI
-       measurements. The other units took under six minutes each on a quiet
-       machine. The whole ``mme_top`` is timed bottom-up: each unit is
+       measurements. The whole ``mme_top`` is timed bottom-up: each unit is
        synthesized alone, the top's own logic with the units as black
        boxes, and OpenSTA links an interface netlist of each unit (every
        cell on a path from an input or to an output) under the top. Paths
@@ -253,14 +251,12 @@ coverage (``COVERAGE=0``), and nothing else running beside them.
        the result writer held a job-end for a pending fault, the integer SAD
        array gained its row module and the fault order changes of this
        build, and it has not been run on the present netlists, because no
-       ``mme_interp`` netlist of the present RTL exists and the runs of
-       ``mme_refcache`` is older than the job-order re-code of
-       ``mme_pkg::killed_status``, which it applies to the job-ends it holds. In this build
+       ``mme_interp`` netlist of the present RTL exists. In this build
        ``mme_desc`` (+109.6 ps), ``mme_result`` (+541.6 ps), ``mme_source``
        (+596.5 ps), ``mme_coarse`` (+336.2 ps), ``mme_intref`` (+573.7 ps,
-       1,512 flops fewer without the region decodes) and ``mme_frac``
-       (+469.4 ps) were synthesized
-       on the present RTL, each in under six minutes on a quiet machine.
+       1,512 flops fewer without the region decodes), ``mme_frac`` (+469.4
+       ps) and ``mme_refcache`` (+383.0 ps) were synthesized on the present
+       RTL on a quiet machine, each in under nine minutes and 1.9 GB.
    * - Layout (``make pnr``)
      - Six builds have clean routed layouts (table in the README):
        ``mme_sched``, ``mme_regs`` and ``mme_result`` at 4 sessions, and
@@ -322,14 +318,13 @@ coverage (``COVERAGE=0``), and nothing else running beside them.
        (``make synth UNIT=desc`` and ``UNIT=result`` of this build), ``make
        gl-top`` and ``make gl-reset`` pass, and ``gl-reset`` also passes on
        the present netlists of ``mme_source``, ``mme_coarse``,
-       ``mme_intref`` and ``mme_frac``. On netlists of earlier RTL,
+       ``mme_intref``, ``mme_frac`` and ``mme_refcache``. On netlists of earlier RTL,
        ``gl-reset`` passed for every other unit but ``mme_interp``, and
        ``gl-top`` for ``mme_axi_port``, ``mme_regs`` and ``mme_sched``,
        whose RTL has not changed since. ``gl-top`` has not been run on the
        present netlists of ``mme_source``, ``mme_coarse``, ``mme_intref`` and
-       ``mme_frac``, nor on a recent netlist of ``mme_refcache``, whose
-       present RTL has no netlist, and ``mme_interp`` has no netlist of its
-       present RTL (``verification.rst`` section 5.9). ``make gl`` as a
+       ``mme_frac`` and ``mme_refcache``, and ``mme_interp`` has no netlist
+       of its present RTL (``verification.rst`` section 5.9). ``make gl`` as a
        whole does not pass. The smoke case runs one session, one job and
        four grants, so a pass is a spot check of a netlist's function. The
        function model is two-state in Verilator, so ``gl-top`` checks the

@@ -1507,7 +1507,8 @@ the present RTL, written by ``make synth UNIT=desc``, ``UNIT=result`` and
 ``UNIT=source``, ``gl-top`` of ``mme_result`` (1 min 38 s, 1.03 GB) and
 ``mme_desc`` (1 min 52 s, 1.26 GB) and ``gl-reset`` of ``mme_result``,
 ``mme_desc``, ``mme_source`` (34 s, 1.81 GB), ``mme_coarse`` (34 s, 2.47
-GB), ``mme_intref`` (22 s, 1.85 GB) and ``mme_frac`` (21 s, 1.66 GB) pass,
+GB), ``mme_intref`` (22 s, 1.85 GB), ``mme_frac`` (21 s, 1.66 GB) and
+``mme_refcache`` (51 s, 3.69 GB) pass,
 each on the netlist of ``make synth UNIT=<unit>`` of the present RTL. The
 other netlists have not been made again.
 

@@ -202,7 +202,7 @@ builds at a load average of 30 to 60, so their times are long.
 | mme_axi_port | +73.8 ps | 89,588 | 7,102 | 0 | 23 min 3 s | 0.73 GB | `make synth UNIT=axi_port` |
 | mme_result | +541.6 ps | 19,465 | 3,439 | 4 | 3 min 37 s | 0.40 GB | `make synth UNIT=result` |
 | mme_regs | +218.9 ps | 84,877 | 13,350 | 4 | 52 min 48 s | 0.73 GB | `make synth UNIT=regs` |
-| mme_refcache, earlier: before the job-order re-code | +372.1 ps | 364,456 | 16,936 | 136 | 96 min 49 s | 1.80 GB | `make synth UNIT=refcache` |
+| mme_refcache | +383.0 ps | 361,322 | 16,936 | 136 | 8 min 7 s | 1.88 GB | `make synth UNIT=refcache` |
 | mme_intref | +573.7 ps | 172,083 | 19,852 | 0 | 5 min 42 s | 1.20 GB | `make synth UNIT=intref` |
 | mme_coarse | +336.2 ps | 186,664 | 24,094 | 13 | 5 min 42 s | 1.10 GB | `make synth UNIT=coarse` |
 | mme_frac | +469.4 ps | 164,527 | 30,508 | 4 | 3 min 53 s | 0.97 GB | `make synth UNIT=frac` |
@@ -300,8 +300,8 @@ Liberty functions of its cells, in place of its RTL. mme_sched and
 mme_axi_port netlists sit behind port adapters in dv/gl, because synthesis
 flattens their unpacked array ports. On netlists of the present RTL, gl-top
 and gl-reset pass for mme_desc and mme_result, and gl-reset for mme_source,
-mme_coarse, mme_intref and mme_frac. On netlists of earlier RTL, gl-reset
-passed for every other unit but mme_interp, and gl-top for mme_axi_port,
+mme_coarse, mme_intref, mme_frac and mme_refcache. On netlists of earlier
+RTL, gl-reset passed for every other unit but mme_interp, and gl-top for mme_axi_port,
 mme_regs and mme_sched, whose RTL has not changed since. The gl-top runs of mme_source and mme_intref were
 stopped for lack of memory in an earlier build, those of mme_coarse,
 mme_frac, mme_refcache and mme_interp have not been run, and `make gl` as a
