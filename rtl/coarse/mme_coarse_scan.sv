@@ -47,7 +47,8 @@ module mme_coarse_scan
   localparam int unsigned BlockSumW = SampleW + 4;
   localparam int unsigned CsadW = SampleW + 8;
   localparam int unsigned Pairs = Block / 2;
-  localparam int unsigned TreeDepth = 4;
+  localparam int unsigned LaneGroups = Block / 4;
+  localparam int unsigned TreeDepth = 5;
 
   typedef enum logic [2:0] {
     ScanIdle,
@@ -93,9 +94,9 @@ module mme_coarse_scan
   // ==========================================================================
 
   logic [4:0] source_row_q;
-  logic [2:0] source_pipe_q;
-  logic [3:0] source_row_pipe_q[3];
-  avg_row_t source_q[Block];
+  logic source_read_q;
+  logic [3:0] source_read_row_q;
+  logic [Block-1:0] source_load_q;
   logic [Block-1:0] source_col_valid;
   logic [Block-1:0] source_row_valid;
 
@@ -109,22 +110,18 @@ module mme_coarse_scan
   assign avg_rd_valid_o = (state_q == ScanSource) && (source_row_q < 5'(Block));
   assign avg_rd_o       = '{slot: slot_q, row: source_row_q[3:0]};
 
+  // The row loads are decoded a cycle ahead, so each SAD row takes its load
+  // from a flop of its own when the read data arrives.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      source_pipe_q <= '0;
-      for (int stage = 0; stage < 3; stage++) begin
-        source_row_pipe_q[stage] <= '0;
-      end
-      for (int row = 0; row < Block; row++) begin
-        source_q[row] <= '0;
-      end
+      source_read_q     <= 1'b0;
+      source_read_row_q <= '0;
+      source_load_q     <= '0;
     end else begin
-      source_pipe_q        <= {source_pipe_q[1:0], avg_rd_valid_o};
-      source_row_pipe_q[0] <= source_row_q[3:0];
-      source_row_pipe_q[1] <= source_row_pipe_q[0];
-      source_row_pipe_q[2] <= source_row_pipe_q[1];
-      if (source_pipe_q[1]) begin
-        source_q[source_row_pipe_q[1]] <= avg_rd_data_i;
+      source_read_q     <= avg_rd_valid_o;
+      source_read_row_q <= source_row_q[3:0];
+      for (int row = 0; row < Block; row++) begin
+        source_load_q[row] <= source_read_q && (source_read_row_q == 4'(row));
       end
     end
   end
@@ -315,20 +312,21 @@ module mme_coarse_scan
   // SAD tree
   // ==========================================================================
 
-  // Stage 1 sums four lanes of a row, stage 2 a 2 x 8 half of a row pair and
-  // a 4 x 4 block, stage 3 the 8 x 8 quadrant and stage 4 the whole SB.
-  logic        [ LaneSumW-1:0] lanes_q      [    Block] [4];
-  logic        [ PairSumW-1:0] pair_q       [    Pairs] [2];
-  logic        [BlockSumW-1:0] block_sum_q  [NumBlocks];
-  logic        [ QuadSumW-1:0] qsad_q       [ NumQuads];
-  logic        [    CsadW-1:0] csad_q;
-  logic        [TreeDepth-1:0] tree_valid_q;
-  logic signed [          5:0] tree_dx_q    [TreeDepth];
-  logic signed [          4:0] tree_dy_q    [TreeDepth];
+  // Stage 1 registers the band rows in the SAD rows, stage 2 sums four lanes
+  // of a row, stage 3 a 2 x 8 half of a row pair and a 4 x 4 block, stage 4
+  // the 8 x 8 quadrant and stage 5 the whole SB.
+  logic        [  PairSumW-1:0]               pair_q       [    Pairs] [2];
+  logic        [ BlockSumW-1:0]               block_sum_q  [NumBlocks];
+  logic        [  QuadSumW-1:0]               qsad_q       [ NumQuads];
+  logic        [     CsadW-1:0]               csad_q;
+  logic        [ TreeDepth-1:0]               tree_valid_q;
+  logic signed [           5:0]               tree_dx_q    [TreeDepth];
+  logic signed [           4:0]               tree_dy_q    [TreeDepth];
 
-  // absolute differences, four to a sum
-  win_row_t                    compute_rows [    Block];
-  logic        [ LaneSumW-1:0] lanes_sum    [    Block] [4];
+  // SAD rows
+  win_row_t                                   compute_rows [    Block];
+  logic        [LaneGroups-1:0][LaneSumW-1:0] lane_sums    [    Block];
+  logic        [     Block-1:0]               source_valid [    Block];
 
   // Select the band once, so that synthesis builds one band-wide multiplexer
   // rather than one per sample read.
@@ -336,18 +334,20 @@ module mme_coarse_scan
 
   always_comb begin
     for (int row = 0; row < Block; row++) begin
-      for (int group = 0; group < 4; group++) begin
-        lanes_sum[row][group] = '0;
-        for (int lane = 0; lane < 4; lane++) begin
-          if (source_row_valid[row] && source_col_valid[4*group+lane]) begin
-            lanes_sum[row][group] = lanes_sum[row][group] + LaneSumW'(SampleW'(
-                (compute_rows[row][4*group+lane] > source_q[row][4*group+lane])
-                ? compute_rows[row][4*group+lane] - source_q[row][4*group+lane]
-                : source_q[row][4*group+lane] - compute_rows[row][4*group+lane]));
-          end
-        end
-      end
+      source_valid[row] = source_row_valid[row] ? source_col_valid : '0;
     end
+  end
+
+  for (genvar row = 0; row < Block; row++) begin : g_row
+    mme_coarse_row u_row (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .source_load_i (source_load_q[row]),
+        .source_i      (avg_rd_data_i),
+        .source_valid_i(source_valid[row]),
+        .window_i      (compute_rows[row][Block-1:0]),
+        .sum_o         (lane_sums[row])
+    );
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -357,11 +357,6 @@ module mme_coarse_scan
       for (int stage = 0; stage < TreeDepth; stage++) begin
         tree_dx_q[stage] <= '0;
         tree_dy_q[stage] <= '0;
-      end
-      for (int row = 0; row < Block; row++) begin
-        for (int group = 0; group < 4; group++) begin
-          lanes_q[row][group] <= '0;
-        end
       end
       for (int pair = 0; pair < Pairs; pair++) begin
         pair_q[pair][0] <= '0;
@@ -382,25 +377,19 @@ module mme_coarse_scan
         tree_dy_q[stage] <= tree_dy_q[stage-1];
       end
 
-      for (int row = 0; row < Block; row++) begin
-        for (int group = 0; group < 4; group++) begin
-          lanes_q[row][group] <= lanes_sum[row][group];
-        end
-      end
-
       for (int pair = 0; pair < Pairs; pair++) begin
         for (int half = 0; half < 2; half++) begin
-          pair_q[pair][half] <= PairSumW'(lanes_q[2*pair][2*half]) +
-                                PairSumW'(lanes_q[2*pair][2*half+1]) +
-                                PairSumW'(lanes_q[2*pair+1][2*half]) +
-                                PairSumW'(lanes_q[2*pair+1][2*half+1]);
+          pair_q[pair][half] <= PairSumW'(lane_sums[2*pair][2*half]) +
+                                PairSumW'(lane_sums[2*pair][2*half+1]) +
+                                PairSumW'(lane_sums[2*pair+1][2*half]) +
+                                PairSumW'(lane_sums[2*pair+1][2*half+1]);
         end
       end
       for (int block = 0; block < NumBlocks; block++) begin
-        block_sum_q[block] <= BlockSumW'(lanes_q[4*(block>>2)][block&3]) +
-                              BlockSumW'(lanes_q[4*(block>>2)+1][block&3]) +
-                              BlockSumW'(lanes_q[4*(block>>2)+2][block&3]) +
-                              BlockSumW'(lanes_q[4*(block>>2)+3][block&3]);
+        block_sum_q[block] <= BlockSumW'(lane_sums[4*(block>>2)][block&3]) +
+                              BlockSumW'(lane_sums[4*(block>>2)+1][block&3]) +
+                              BlockSumW'(lane_sums[4*(block>>2)+2][block&3]) +
+                              BlockSumW'(lane_sums[4*(block>>2)+3][block&3]);
       end
       for (int quad = 0; quad < NumQuads; quad++) begin
         qsad_q[quad] <= QuadSumW'(pair_q[4*(quad>>1)][quad&1]) +
@@ -686,7 +675,7 @@ module mme_coarse_scan
 `endif
 
   logic unused;
-  assign unused = ^{source_row_pipe_q[2], load_row_pipe_q[2], load_band_pipe_q[2], load_pipe_q[2],
-                    source_pipe_q[2], col_high_plane, row_high_plane, best0_sad_q, best1_sad_q};
+  assign unused = ^{load_row_pipe_q[2], load_band_pipe_q[2], load_pipe_q[2], col_high_plane,
+                    row_high_plane, best0_sad_q, best1_sad_q};
 
 endmodule

@@ -106,7 +106,7 @@ proved equivalent while listed so, or survives while waived.
 | 29 | refcache | rtl/refcache/mme_refcache_fill.sv:327 | control | `unit_total_q <= UnitCntW'(unit_last - unit_first + StripW'(1));` | `unit_total_q <= UnitCntW'(unit_last + unit_first + StripW'(1));` | test-refcache | killed |
 | 30 | regs | rtl/regs/mme_regs.sv:496 | control | `cfg_q[s].windows[win].read_en           <= wdata_q[8];` | `cfg_q[s].windows[win].read_en           <= wdata_q[9];` | test-regs | killed by a new test |
 | 31 | axi_port | rtl/axi_port/mme_axi_fault.sv:130 | datapath | `) \|\| ((source_fault_i[j].job_seq == source_fault_i[k].job_seq) && (j < k)))) begin` | `) \|\| ((source_fault_i[j].job_seq == source_fault_i[k].job_seq) \|\| (j < k)))) begin` | test-axi_port | killed by a new test |
-| 32 | coarse | rtl/coarse/mme_coarse_scan.sv:275 | control | `band_ready_q     <= '0;` | `band_ready_q     <= '1;` | test-coarse | killed |
+| 32 | coarse | rtl/coarse/mme_coarse_scan.sv:272 | control | `band_ready_q     <= '0;` | `band_ready_q     <= '1;` | test-coarse | killed |
 | 33 | common | rtl/common/mme_reset_sync.sv:23 | datapath | `assign rst_no = sync_q[Stages-1];` | `assign rst_no = sync_q[Stages+1];` | test-common | killed |
 | 34 | desc | rtl/desc/mme_desc.sv:501 | control | `kill_choice[c].seq_last  = fault_sess.next_seq - JobSeqW'(1);` | `kill_choice[c].seq_last  = fault_sess.next_seq + JobSeqW'(1);` | test-desc | killed |
 
@@ -133,8 +133,10 @@ survived. After the new test for row 31 and a later change of the AXI port's
 fault slots and of the scheduler's reset bucket, the axi_port and sched rows
 were run again (`make JOBS=1 mutants MUTANTS="axi_port sched"`, 338 s wall):
 rows 1, 21, 23 and 31 are killed, row 12 survives as waived and eqy proves
-row 10 equivalent in 43 s. The following table gives the analysis of each
-survivor.
+row 10 equivalent in 43 s. When the SAD rows of the coarse scan became a
+module of their own, the line of row 32 moved from 275 to 272, and the row
+was killed again (`make JOBS=1 mutants MUTANTS=32`, 78 s wall). The
+following table gives the analysis of each survivor.
 
 | Id | Resolution |
 |----|------------|
