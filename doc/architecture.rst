@@ -1410,16 +1410,20 @@ cycles of ``make test-intref`` plus the 288 cycles of the block scans.
 11.5.1 Coarse search
 ~~~~~~~~~~~~~~~~~~~~
 
-The first stage of the scan's SAD tree registers, for each of the 16 rows of
-the averaged SB, the sum of every group of four averaged samples
-(``lanes_q``, 12 bits). Block k of the SB has block row by = k >> 2 and block
-column bx = k & 3, and its sum is the sum of ``lanes_q[4 by + r][bx]`` over
-r = 0 to 3. Sixteen four-input adders form the 16 block sums (14 bits) in
-stage 2 beside the pair sums, and the ranking registers of each block take
-them in stage 3 beside the quadrant sums, with the offset that
-``tree_dx_q[1]`` and ``tree_dy_q[1]`` carry. A block sum covers only
-averaged positions inside the averaged frame, because the lanes are already
-masked.
+The SAD array of the scan is made of 16 instances of ``mme_coarse_row``, one
+for each row of the averaged SB. In the first stage of the SAD tree a row
+registers its 16 window samples from the band being scored. It holds its
+averaged source row and the mask of its samples inside the averaged frame,
+both loaded during the source fetch. In the second stage it registers the
+sum of every group of four absolute differences (``sum_q``, 12 bits), which
+the scan reads as ``lane_sums``. Block k of the SB has block row
+by = k >> 2 and block column bx = k & 3, and its sum is the sum of
+``lane_sums[4 by + r][bx]`` over r = 0 to 3. Sixteen four-input adders form
+the 16 block sums (14 bits) in stage 3 beside the pair sums, and the ranking
+registers of each block take them in stage 4 beside the quadrant sums, with
+the offset that ``tree_dx_q[2]`` and ``tree_dy_q[2]`` carry. A block sum
+covers only averaged positions inside the averaged frame, because the rows
+mask their differences.
 
 Each block keeps a first and a second entry, each a sum and an offset held
 as ``int_mv_t`` in full pel (4 dx, 4 dy), as for the quadrant candidates.
@@ -1438,10 +1442,8 @@ then lower dx). With a single offset (CX = CY = 0) the second entry stays
 empty and the output gives K1 = K0.
 
 The stages below carry the block ranking. The added logic of each stage has
-the depth of logic that the same stage already holds, and ``mme_coarse``
-meets the 1,876 ps period with +367.6 ps of setup slack before placement
-(``make synth UNIT=coarse``), so no stage is added. This is an estimate that
-``make synth UNIT=coarse`` must confirm.
+the depth of logic that the same stage already holds, so the ranking adds no
+stage.
 
 .. list-table::
    :header-rows: 1
@@ -1452,14 +1454,18 @@ meets the 1,876 ps period with +367.6 ps of setup slack before placement
      - Added registers
      - Added logic in the stage
    * - 1
-     - ``lanes_q``
+     - ``window_q``, ``source_q`` and ``source_valid_q`` of every row
      - none
      - none
    * - 2
+     - ``sum_q`` of every row
+     - none
+     - none
+   * - 3
      - ``pair_q``
      - 16 block sums of 14 bits
      - one four-input add of 12-bit terms per block, as for ``pair_q``
-   * - 3
+   * - 4
      - ``qsad_q``
      - first and second entries of 16 blocks
      - two 14-bit compares and a 2:1 select of 30 bits per block, as the
@@ -1470,8 +1476,7 @@ meets the 1,876 ps period with +367.6 ps of setup slack before placement
      - capture at scan done
 
 The ranking ends within the tree flush that the scan already waits for, so
-the scan keeps its 561 offsets and its cycle count. The flops added are
-counted below.
+it adds no scan cycle. The flops added are counted below.
 
 .. list-table::
    :header-rows: 1
@@ -1519,6 +1524,62 @@ blocks) and the struct given below.
      - ``block_list_t``
      - 256
      - K1 of blocks 0 to 15, equal to K0 when only one offset exists
+
+Synthesis keeps the 16 rows as modules, so that one row can be built and
+laid out alone (``make synth UNIT=coarse MODULE=coarse_row``). Every input
+of a row goes straight into one of its own flops, and its sums leave from
+flops, because synthesis can neither buffer nor merge logic of the scan
+across the row boundary. The scan drives each row with the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 36 40
+
+   * - Row input
+     - Driven by
+     - Row register
+   * - ``window_i``
+     - columns 0 to 15 of the band row, selected by ``compute_band_q``
+     - ``window_q``, every cycle
+   * - ``source_load_i``
+     - ``source_load_q``, one flop per row, decoded a cycle before the
+       averaged read data returns
+     - load enable of ``source_q`` and ``source_valid_q``
+   * - ``source_i``
+     - ``avg_rd_data_i``, shared by all rows
+     - ``source_q``
+   * - ``source_valid_i``
+     - the row and column compares of the SB against the averaged frame
+     - ``source_valid_q``
+
+The input stage adds one cycle to every scan. A scan takes
+46 + 2 CX + 2 CY max(20, 2 CX + 2) cycles from start to done, 622 at full
+range for 561 offsets. The output token of a searched SB is therefore
+offered one cycle later after its scan starts, and the token slot that it
+frees and the window fetch of a later SB can follow one cycle later too.
+The averaged source reads keep their cycles relative to the scan start. The
+following table gives the synthesis figures at the slow corner before
+placement.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 14 12 34
+
+   * - Build
+     - Worst setup slack
+     - Cells
+     - Flops
+     - Make target
+   * - ``mme_coarse``
+     - +434.0 ps
+     - 195,848
+     - 26,933
+     - ``make synth UNIT=coarse``
+   * - ``mme_coarse_row``
+     - +758.7 ps
+     - 4,129
+     - 384
+     - ``make synth UNIT=coarse MODULE=coarse_row``
 
 11.5.2 Reference cache
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2231,8 +2292,8 @@ checks that each test must add are given below.
        and the present cases. Directed SBs with equal block sums at (1, −1)
        and (−1, 0) give K0 = (4, −4) and K1 = (−4, 0), and further ones
        cover three equal sums, a block wholly outside the averaged frame,
-       CX = CY = 0 and the full range. The scan's cycles per SB do not
-       change.
+       CX = CY = 0 and the full range. Every scan takes the cycles given in
+       section 11.5.1.
    * - ``make test-refcache``
      - Every block region sample read back on both ports, in both forms,
        equals R at its clamped frame position, for centers at the range
@@ -2399,7 +2460,8 @@ gives the figures measured on the RTL against the estimates above.
      - Measured
    * - Coarse scan cycles per SB
      - unchanged
-     - unchanged, 621 at full range (``make test-coarse``)
+     - unchanged, 621 at full range, and 622 since the SAD rows register
+       their inputs (``make test-coarse``)
    * - Integer refinement per SB at full range
      - about 3,627
      - 3,626.0, of which 288 block scan cycles (``make test-intref``)
