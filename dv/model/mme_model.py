@@ -814,22 +814,34 @@ class SessionKills:
             self.state = self.HALTED
             self.error = code
 
+    def flush_after(self, index):
+        """No later job can have an issued completion here, so each one is flushed, also
+        one that an earlier fault, an invalid descriptor or an ABORT gave its own code."""
+        for later in self.admitted:
+            if later > index:
+                self.codes[later] = FLUSHED
+
     def fault(self, index, code):
         """A fault of a killed job changes nothing, also after RESUME."""
         if index in self.codes:
             return
         self.codes[index] = code
-        for later in self.admitted:
-            if later > index and later not in self.codes:
-                self.codes[later] = FLUSHED
+        self.flush_after(index)
+        self.halt(code)
+
+    def completion_fault(self, index, code):
+        """A completion write fault keeps the job's own code, also for a killed job."""
+        self.flush_after(index)
         self.halt(code)
 
     def abort(self, oldest_open):
-        """ABORT in RUNNING, with the oldest job whose completion is not yet issued."""
+        """ABORT in RUNNING, with the oldest job whose completion is not yet issued. A job
+        that an earlier halt killed keeps its code."""
         if self.state != self.RUNNING:
             return
         if oldest_open is not None:
-            self.fault(oldest_open, ABORTED)
+            self.codes.setdefault(oldest_open, ABORTED)
+            self.flush_after(oldest_open)
         self.halt(ABORTED)
 
     def resume(self):

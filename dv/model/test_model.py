@@ -1066,11 +1066,38 @@ def test_session_kills():
     kills.fault(17, model.WINDOW_FAULT)
     kills.fault(16, model.READ_ERROR)
     check("kills older fault after halt", kills.code(16) == model.READ_ERROR and
-          kills.error == model.WINDOW_FAULT)
+          kills.code(17) == model.FLUSHED and kills.error == model.WINDOW_FAULT)
     kills.resume()
     kills.admit(18)
     kills.abort(18)
     check("kills abort", kills.code(18) == model.ABORTED and kills.error == model.ABORTED)
+
+    # invalid descriptor halts first, then faults of older jobs
+    kills = model.SessionKills()
+    for index in range(20, 23):
+        kills.admit(index)
+    kills.fault(22, model.BAD_DESCRIPTOR)
+    kills.fault(20, model.READ_ERROR)
+    check("kills invalid descriptor re-coded", [kills.code(i) for i in range(20, 23)] ==
+          [model.READ_ERROR, model.FLUSHED, model.FLUSHED] and kills.error == model.BAD_DESCRIPTOR)
+    kills = model.SessionKills()
+    for index in range(30, 32):
+        kills.admit(index)
+    kills.fault(31, model.BAD_DESCRIPTOR)
+    kills.completion_fault(30, model.WRITE_ERROR)
+    check("kills completion fault after invalid descriptor",
+          kills.code(30) == model.OK and kills.code(31) == model.FLUSHED and
+          kills.error == model.BAD_DESCRIPTOR)
+
+    # ABORT after RESUME whose oldest job an earlier halt killed
+    kills = model.SessionKills()
+    kills.admit(40)
+    kills.fault(40, model.READ_ERROR)
+    kills.resume()
+    kills.admit(41)
+    kills.abort(40)
+    check("kills abort of a killed job", kills.code(40) == model.READ_ERROR and
+          kills.code(41) == model.FLUSHED and kills.error == model.ABORTED)
 
 
 def test_record_check(rng):
