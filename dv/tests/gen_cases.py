@@ -3685,6 +3685,137 @@ def case_resume_beside_fault():
     return case
 
 
+# =============================================================================
+# Invalid descriptor behind an older fault
+# =============================================================================
+
+BAD_FIELDS = {"read": ("magic", 0x44), "record": ("range_y", 33),
+              "completion": ("reserved", {12: 1}), "two": ("width", 15),
+              "abort": ("search_en", 0), "resume": ("magic", 0x4C)}
+
+
+def expect_bad_round(case, session, kills, jobs, indices, bad, completion_faulted):
+    """Completions from the kill rules of the model. The invalid job has no SB, so its
+    completion has RECORDS 0 and its record area stays untouched."""
+    for index, job in zip(indices, jobs):
+        job.cost = case.sessions[session].cost
+        code = kills.code(index)
+        if index == bad:
+            case.expect.put(case.cpl_addr(session, index),
+                            model.completion_image(code, 0, job.tag, index))
+        elif index == completion_faulted:
+            model.run_job(case.memory, case.expect, job, index)
+        elif code == model.OK:
+            case.expect_jobs(session, index, index + 1)
+        else:
+            case.expect_killed(session, index, job, code)
+
+
+def bad_desc_round(case, session, bystander, ref, variant):
+    """Job k takes SLVERR on its first source row, first record burst or completion write,
+    held by the memory. The invalid descriptor behind it, at k + 1 or at k + 2 behind a
+    valid job, halts the session with BAD_DESCRIPTOR while the response is held, and one
+    valid job is rung behind it. The abort round writes ABORT in HALTED, and the resume
+    round resumes the session before the release. The bystander runs one job meanwhile."""
+    kind = {"record": "record", "completion": "completion"}.get(variant, "read")
+    jobs = [race_job(case, session, ref, 2)]
+    if variant == "two":
+        jobs.append(race_job(case, session, ref, -1))
+    bad_job = race_job(case, session, ref, 0)
+    record_low, record_high = case.record_area(bad_job)
+    setattr(bad_job, *BAD_FIELDS[variant])
+    jobs += [bad_job, race_job(case, session, ref, -2)]
+    for number, job in enumerate(jobs):
+        job.tag = (session << 24) | 0x5A0000 | (case.tails[session] + number)
+    indices = [case.put_job(session, job) for job in jobs]
+    bad, last = indices[-2], indices[-1]
+    code = fault_hold(case, 0, session, indices[0], jobs[0], kind)
+    other = race_job(case, bystander, ref, 1)
+    other_index = case.put_job(bystander, other)
+    case.expect_untouched(record_low, record_high + 1 - record_low)
+
+    kills = model.SessionKills()
+    for index in indices[:-1]:
+        kills.admit(index)
+    case.ring(session)
+    case.ring(bystander)
+
+    # halted by the invalid job with job k's response still held
+    case.emit("holdwait", 0, 1, RACE_WAIT)
+    case.wait_state(session, HALTED, timeout=RACE_WAIT)
+    kills.fault(bad, model.BAD_DESCRIPTOR)
+    case.check_status(session, HALTED, model.BAD_DESCRIPTOR)
+    case.apbr(reg(session, "IRQ_PENDING"), 2, 2)
+    case.emit("wait", 0x100)
+    case.apbr(reg(session, "HEAD"), bad + 1)
+    case.apbr(reg(session, "CPL_COUNT"), indices[0])
+    case.emit("held", 0, 1)
+    if variant == "abort":
+        case.apbw(reg(session, "CMD"), CMD_ABORT)
+        case.emit("wait", 0x40)
+        case.check_status(session, HALTED, model.BAD_DESCRIPTOR)
+    if variant == "resume":
+        case.apbw(reg(session, "IRQ_PENDING"), 3)
+        case.apbw(reg(session, "CMD"), CMD_RESUME)
+        kills.resume()
+        kills.admit(last)
+        case.emit("pollge", reg(session, "HEAD"), last + 1, RACE_WAIT)
+        case.check_status(session, RUNNING, model.BAD_DESCRIPTOR)
+
+    # the older fault re-codes every later job, the invalid one included
+    case.emit("release", 0)
+    if kind == "completion":
+        kills.completion_fault(indices[0], code)
+    else:
+        kills.fault(indices[0], code)
+    done = last + 1 if variant == "resume" else bad + 1
+    case.wait_completions(session, done, timeout=RACE_WAIT)
+    case.wait_state(session, HALTED, timeout=RACE_WAIT)
+    case.emit("wait", 0x100)
+    case.check_status(session, HALTED, kills.error)
+    case.apbr(reg(session, "HEAD"), done)
+    case.apbr(reg(session, "CPL_COUNT"), done)
+    case.apbr(reg(session, "IRQ_PENDING"), 2, 2)
+    admitted = len(indices) if variant == "resume" else len(indices) - 1
+    expect_bad_round(case, session, kills, jobs[:admitted], indices[:admitted], bad,
+                     indices[0] if kind == "completion" else None)
+
+    # the job behind the invalid one runs only after RESUME
+    if variant != "resume":
+        kills.resume()
+        kills.admit(last)
+    resume_idle(case, session)
+    case.wait_completions(session, last + 1, timeout=RACE_WAIT)
+    case.check_status(session, IDLE, kills.error)
+    if variant != "resume":
+        case.expect_jobs(session, last, last + 1)
+
+    # nothing seen by the bystander
+    case.wait_completions(bystander, other_index + 1, timeout=RACE_WAIT)
+    case.wait_state(bystander, IDLE, timeout=RACE_WAIT)
+    case.check_status(bystander, IDLE, 0)
+    case.apbr(reg(bystander, "IRQ_PENDING"), 1, 3)
+    case.expect_jobs(bystander, other_index, other_index + 1)
+
+
+def case_bad_desc_recoded_by_older_fault():
+    """Sections 5.3, 7.5 and 9.2 and rule R9: an invalid descriptor halts the session with
+    BAD_DESCRIPTOR while a fault of an older job is held by the memory. When the fault is
+    taken, the older job completes with its code and every later admitted job, the invalid
+    one included, FLUSHED, in index order, and ERROR keeps BAD_DESCRIPTOR. ABORT in HALTED
+    is ignored. After a RESUME given before the release (R18), the fault halts the session
+    again with its own code. Another session runs beside it and sees nothing."""
+    case = Case("bad_desc_recoded_by_older_fault", 67)
+    ref = race_frame(case)
+    for session in (0, 1):
+        case.add_session(session, ring_log2=6)
+    case.emit("irqallow", 0x3, 0)
+    case.enable()
+    for variant in ("read", "record", "completion", "two", "abort", "resume"):
+        bad_desc_round(case, 0, 1, ref, variant)
+    return case
+
+
 CASES = {"smoke": case_smoke, "perf_single_session": case_perf_single_session,
          "corners": case_corners, "fault": case_fault, "isolation": case_isolation,
          "fair_share_full_range": case_fair_share_full_range,
@@ -3696,6 +3827,7 @@ CASES = {"smoke": case_smoke, "perf_single_session": case_perf_single_session,
          "session_reset_backpressure": case_session_reset_backpressure,
          "fault_on_next_job": case_fault_on_next_job,
          "bad_desc_after_valid": case_bad_desc_after_valid,
+         "bad_desc_recoded_by_older_fault": case_bad_desc_recoded_by_older_fault,
          "abort_between_quanta": case_abort_between_quanta,
          "fault_mid_quantum": case_fault_mid_quantum,
          "write_fault": case_write_fault,
