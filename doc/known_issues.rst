@@ -445,8 +445,14 @@ coverage (``COVERAGE=0``), and nothing else running beside them.
        now. ``fault_order_two_jobs`` first failed on the new engine too,
        because the source unit and coarse search applied a kill only to the
        tokens they held and not to the token taken in during the kill's
-       cycle. No top-level case re-codes a BAD_DESCRIPTOR job-end by a fault
-       of an older job, which only the descriptor engine's unit test does.
+       cycle. ``bad_desc_recoded_by_older_fault`` checks at the top level
+       that a read, record write or completion write fault of an older job,
+       taken after an invalid descriptor halted the session, re-codes the
+       BAD_DESCRIPTOR job-end to FLUSHED while ERROR keeps BAD_DESCRIPTOR,
+       and it passes. It does not race the older fault against the
+       admission of the invalid descriptor, and no rule of ``interface.rst``
+       says whether a descriptor fetch in flight when a fault halts the
+       session is admitted.
        How long an ABORT or RESUME waits for the port's faults is not
        measured. A command put back after that wait takes effect a few
        cycles late, so the race of rule R7 is a few cycles wider for it. The

@@ -887,7 +887,10 @@ as accepted and, when its second field is 1, fails unless that was none.
 Four short cases use the holds. The late-fault cases follow section 9.2 and
 R9 and R11 of section 10.1, with the expected completions from the model's
 ``SessionKills``, which applies faults, aborts and resumes in order and leaves
-a fault of a killed job without effect. The open-quantum cases reach a granted
+a fault of a killed job without effect. A fault of a job that was not killed
+flushes every later admitted job, also one that an earlier fault, an invalid
+descriptor or an ABORT had given its own code, and a completion write fault
+keeps the code of its own job. The open-quantum cases reach a granted
 quantum before its first SB is taken, which the cases of section 5.4 did not.
 The following table gives the cases.
 
@@ -1625,7 +1628,7 @@ reset, completions in the slots that follow the old ring position until the
 first completion of the new ring. A completion issued before RESET is still
 written (section 9.4), and the monitor used to fail it.
 
-Four more short cases check rules of fault order. They use the commands above and two
+Five more short cases check rules of fault order. They use the commands above and two
 more. ``pollpath`` reads a register back to back until it shows its final
 value and fails when an earlier read shows anything but the one value allowed
 on the way. ``apbr2`` reads a register that may hold one of two values. Where
@@ -1689,6 +1692,26 @@ both. The following table describes them.
        IDLE with READ_ERROR when the fault comes first or in the RESUME's
        cycle, and HALTED with WRITE_ERROR when the RESUME comes well before.
        Either at −2, −1, 1 and 2. HEAD and CPL_COUNT at k + 3.
+   * - ``bad_desc_recoded_by_older_fault``
+     - Rounds of jobs of one SB in session 0. Job k's first source row,
+       first record burst or completion write takes SLVERR, held by the
+       memory. The descriptor behind it, at k + 1 or at k + 2 behind a valid
+       job, breaks one validation rule (a different one in each round) and
+       halts the session with BAD_DESCRIPTOR while the response is held. A
+       valid job is rung behind the invalid one. One round writes ABORT and
+       one writes RESUME after the halt and before the release. Session 1
+       runs one job in each round.
+     - Sections 5.3, 7.5 and 9.2 and rules R9 and R18. Before the release:
+       HALTED with BAD_DESCRIPTOR, HEAD just past the invalid job, CPL_COUNT
+       at k and the response still held. After it: job k READ_ERROR or
+       WRITE_ERROR, or its record exact after the completion write fault,
+       every later admitted job FLUSHED in index order, the invalid one with
+       RECORDS 0 and no record written, and ERROR still BAD_DESCRIPTOR. The
+       ABORT is ignored. After the early RESUME the job behind is admitted
+       and FLUSHED, and the session halts again with READ_ERROR. Otherwise
+       the job behind runs only after RESUME, with exact records. Session 1
+       ends IDLE with ERROR 0, IRQ_PENDING.ERROR clear and its record exact,
+       and no other interrupt line rises.
 
 The read error of ``fault_order_two_jobs`` and ``abort_two_faults`` uses the
 R channel, so it can share a cycle with a write response. Two write
@@ -1727,6 +1750,19 @@ The wall time is the simulator's own.
      - 55,294
      - 10 s
      - Passes, longest job-end hold 3 cycles (session 0)
+   * - ``bad_desc_recoded_by_older_fault``
+     - 87,089
+     - 15 s
+     - Passes, longest job-end hold 2 cycles (session 0)
+
+``bad_desc_recoded_by_older_fault`` was run the same way, alone, on the RTL of
+commit ``e2dedca``, after the other four. It releases the older fault only
+once the invalid descriptor has halted the session, so it relies on the
+engine fetching ahead as well. The race of an older fault with the admission
+of the invalid descriptor is not run. Section 9.3 of ``interface.rst``
+discards a descriptor fetch in flight at an ABORT, but no rule says whether a
+fetch in flight when a fault halts the session is admitted, so that race has
+no single expected outcome.
 
 5.11 Checks across units
 ------------------------
