@@ -666,6 +666,100 @@ writes the completion, and after that write's response it
 signals the registers, which advance CPL_COUNT and set IRQ_PENDING. It
 signals the descriptor engine as well.
 
+8.4.1 Length of the hold
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The hold of the job-end of job k of session s lasts while a fault of s is in
+the AXI port's pending slot or output register or in the engine's fault
+register, and one cycle after. Its length H is bounded below for a hold
+during which no ABORT or RESUME of s is written or waits. S is the number of
+sessions (32), c the number of CMD writes of other sessions during the hold
+and the two cycles before it, and p the number of commands waiting when it
+starts (at most 3 for each session).
+
+#. A fault holds the job-end for at most S + 2 cycles when the fault
+   register is never stopped. Its slot is drained after at most S − 1 other
+   slots, one a cycle, and the fault then takes one cycle in the output
+   register and one in the fault register, where it is acted on. The hold
+   bit of the result writer clears in the cycle after.
+#. Only jobs k to k + 3 of s can be admitted or fetched while job-end k
+   waits, because a fetch starts only with fewer than four jobs after the
+   last issued completion (job k − 1). The port drops every read fault of
+   job k − 1 or earlier on arrival, and the only write of those jobs that
+   can still fail is the completion write of job k − 1.
+#. A fault of a job that no kill has reached kills that job and every later
+   one when the engine takes it. The port then drops every fault of these
+   jobs on arrival and empties its slot of them. A fault of the descriptor
+   fetch makes no kill, but it halts the session, and no other fetch of s
+   starts without a RESUME. Each of jobs k to k + 3 therefore gives at most
+   one fault that holds the job-end for its full length, and these are taken
+   in order of decreasing job.
+#. The completion fault of job k − 1 flushes job k, and a FLUSHED job-end is
+   not held, so it is the last fault of the hold. Together with item 3, at
+   most five faults hold the job-end for their full length.
+#. A fault of a job that a kill has just reached can still be pending for at
+   most three cycles after the kill, when it was written into the slot or
+   the output register before the killed bit reached the port.
+#. A command stops the fault register for at most three cycles (its
+   arrival for a fault of the same session, its cycle in the command
+   register, and a second one when it met a fault that went first), and a
+   waiting command that is put back stops it for one. A command that waits
+   is put back once, so c writes and p waiting commands stop it for at most
+   4c + p cycles.
+
+The hold is therefore bounded as follows.
+
+.. code-block:: text
+
+   H ≤ 5 × (S + 2) + 5 × 3 + 4c + p = 185 + 4c + p cycles
+
+A job-end of another session that waits in the token stage behind a held
+job-end waits at most H longer than it would without the hold. The rest of
+the held job-end's stay (three cycles, the write responses of its session
+and the completion base read) is bounded by no limit of the specification,
+because the specification gives no write response latency.
+
+The bound does not hold beside a waiting ABORT of s. A fault of a job
+younger than the ABORT's first job is then dropped without a kill (section
+8.2), so every failing burst of jobs k + 1 to k + 3 can start a new
+residence, and the hold lasts until S + 5 cycles after the last of them.
+How long the tokens of s before the result writer keep issuing failing
+bursts is not derived. Window-failed bursts are answered by the port itself,
+so the read latency limit does not bound them. A RESUME of s can add one
+fetch fault of at most S + 5 cycles each time it is given, which is not
+counted in the bound either. ``a_cross_hold_bound`` checks the bound in
+every top-level run (``verification.rst`` section 1.3).
+
+The live start bound of ``interface.rst`` section 8.6 is budgeted below. A
+held job-end stops the token chain for the length of its hold, and it is
+assumed here that the stages behind it lose no more than that length.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 22 32
+
+   * - Term
+     - Cycles
+     - Basis
+   * - Live start without a fault, worst case measured
+     - 37,061
+     - ``make fairness``
+   * - Each held job-end that leaves the result writer between the
+       DOORBELL write and the live start, no command
+     - at most 185
+     - this section
+   * - Limit
+     - 40,000
+     - specification
+   * - Margin for held job-ends
+     - 2,939, or 15 holds of 185 cycles
+     - difference of the rows above
+
+The load of use case 2 has no faults, so no job-end is held under it. With
+faulting sessions beside the live one, the number of held job-ends ahead of
+a live start is not bounded here, and neither are flush-path job-ends of
+other sessions served before the live grant.
+
 8.5 End of a session's work
 ---------------------------
 
@@ -2194,7 +2288,8 @@ counts of this section.
    * - Live start after a doorbell (use case 2)
      - 34,521 (``make fairness``)
      - about 37,500
-     - if the wait scales with refinement time, limit 40,000
+     - if the wait scales with refinement time, limit 40,000, holds of
+       section 8.4.1 not included
 
 Integer refinement still bounds the pipeline, about 515 cycles ahead of
 fractional search. The acceptance average keeps about 836 cycles below the

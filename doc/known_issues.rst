@@ -433,9 +433,23 @@ coverage (``COVERAGE=0``), and nothing else running beside them.
        top-level run prints its longest hold (``verification.rst`` section
        1.3). The longest hold was 4 cycles in the short cases
        (``fault_order_two_jobs``) and 0 in every case of ``make accept``,
-       ``make fairness`` and ``make isolation``. No bound of the hold
-       against the live start bound of ``interface.rst`` section 8.6 has been
-       derived, so that bound rests on the measured live starts.
+       ``make fairness`` and ``make isolation``. ``architecture.rst``
+       section 8.4.1 derives a bound of 185 + 4c + p cycles (c CMD writes
+       around the hold, p commands waiting at its start) for a hold beside
+       no ABORT or RESUME of the job-end's own session, and
+       ``a_cross_hold_bound`` checks it in every top-level run. Beside a
+       waiting ABORT of that session no bound is derived, because faults of
+       its younger jobs are then dropped without a kill and each failing
+       burst can extend the hold, and a RESUME adds a fetch fault that the
+       bound leaves out. Such holds are counted and not checked. The live
+       start budget of that section leaves room for 15 holds of 185 cycles
+       beside the measured 37,061 cycles, but the number of held job-ends
+       ahead of a live start is not bounded, so with faulting sessions the
+       live start bound still rests on measurement. The wait of another
+       session's token behind a held job-end is bounded by the hold only,
+       because the held job-end's wait for its write responses has no limit
+       in the specification. The bound rests on a hand argument, and no
+       test drives a hold near it.
    * - Fault order
      - The short cases ``late_completion_fault_idle``,
        ``fault_order_two_jobs``, ``abort_two_faults`` and
