@@ -41,7 +41,12 @@ module tb_mme_cross_check
   input logic                         end_free_i,
   input logic                         end_fault_hold_i,
   input logic       [   SessionW-1:0] end_session_i,
-  input logic       [    JobSeqW-1:0] end_job_seq_i
+  input logic       [    JobSeqW-1:0] end_job_seq_i,
+
+  // commands at the descriptor engine
+  input logic                         cmd_valid_i,
+  input sess_cmd_t                    cmd_i,
+  input logic [NumSessions-1:0][1:0]  park_count_i
 );
 
   localparam int unsigned Jobs = NumSessions << JobSeqW;
@@ -190,6 +195,66 @@ module tb_mme_cross_check
     hold_job     = -1;
   end
 
+  // ==========================================================================
+  // Bound of the hold
+  // ==========================================================================
+
+  // Bound of architecture.rst section 8.4.1. Commands are counted from two
+  // cycles before the job-end's wait, because one still in the command
+  // register stops the fault register then. A hold beside an ABORT or RESUME
+  // of its own session is outside the bound and only counted.
+  int bound_cycles;
+  int bound_limit;
+  int bound_commands;
+  int bound_parked;
+  bit bound_own_command;
+  int bound_unchecked;
+  int bound_checked;
+  int command_recent[2];
+
+  initial begin
+    bound_unchecked = 0;
+    bound_checked   = 0;
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bound_cycles      = 0;
+      bound_commands    = 0;
+      bound_own_command = 1'b0;
+      command_recent    = '{0, 0};
+    end else begin
+      if (!end_wait_i) begin
+        if (bound_cycles != 0 && bound_own_command) bound_unchecked++;
+        else if (bound_cycles != 0) bound_checked++;
+        bound_cycles      = 0;
+        bound_commands    = command_recent[0] + command_recent[1];
+        bound_parked      = 0;
+        for (int s = 0; s < NumSessions; s++) bound_parked += int'(park_count_i[s]);
+        bound_own_command = 1'b0;
+      end else begin
+        bound_commands += int'(cmd_valid_i);
+        if ((cmd_valid_i && cmd_i.session == end_session_i &&
+             (cmd_i.cmd == CmdAbort || cmd_i.cmd == CmdResume)) ||
+            park_count_i[end_session_i] != 2'd0) begin
+          bound_own_command = 1'b1;
+        end
+        bound_limit = 5 * (NumSessions + 5) + 4 * bound_commands + bound_parked;
+        if (end_free_i && end_fault_hold_i) bound_cycles++;
+        a_cross_hold_bound :
+        assert (bound_own_command || bound_cycles <= bound_limit)
+        else $error("cross check a_cross_hold_bound: cycle %0d job-end of session %0d job %0d held %0d cycles, bound %0d",
+                    cycle, end_session_i, end_job_seq_i, bound_cycles, bound_limit);
+      end
+      command_recent = '{command_recent[1], int'(cmd_valid_i)};
+    end
+  end
+
+  final begin
+    $display("job-end hold bound: %0d holds checked, %0d beside an ABORT or RESUME of their session not checked",
+             bound_checked, bound_unchecked);
+  end
+
   final begin
     $display("cross checks: %0d completions, %0d result writes, %0d averaged writes, %0d read faults taken",
              done_count, rec_count, avg_count, read_fault_count);
@@ -247,7 +312,7 @@ endmodule
 /* verilator lint_on BLKSEQ */
 
 // Unit internals are named once below, so a renamed signal is a one-line
-// change. Gate-level builds leave the four checks out, because a unit
+// change. Gate-level builds leave the checks out, because a unit
 // netlist keeps none of these names.
 `ifndef MME_GATE_LEVEL
 bind mme_top tb_mme_cross_check cross_check_bind (
@@ -276,6 +341,9 @@ bind mme_top tb_mme_cross_check cross_check_bind (
                     !u_result.end_silent),
   .end_fault_hold_i(u_result.fault_hold),
   .end_session_i   (u_result.session),
-  .end_job_seq_i   (u_result.tok_q.job.job_seq)
+  .end_job_seq_i   (u_result.tok_q.job.job_seq),
+  .cmd_valid_i     (cmd_valid),
+  .cmd_i           (cmd),
+  .park_count_i    (u_desc.park_count_q)
 );
 `endif
