@@ -437,7 +437,7 @@ module tb_mme_copy_probe
              count);
   endtask
 
-  task automatic check_refill(int session);
+  task automatic check_refill(int session, bit need_wait);
     if (!refill_seen[session] || !refill_killed[session]) begin
       report($sformatf("session %0d had no window check after a partition assignment behind kills",
                        session));
@@ -448,7 +448,9 @@ module tb_mme_copy_probe
 
     // A check that passes within its own cycles found the window filled, so
     // the SB was late for another reason and the bound does not apply.
-    if (refill_wait[session] <= longint'(CheckCycles)) begin
+    if (refill_wait[session] <= longint'(CheckCycles) && need_wait) begin
+      report($sformatf("session %0d found its window filled, no window wait to bound", session));
+    end else if (refill_wait[session] <= longint'(CheckCycles)) begin
       $display("copy probe: session %0d found its window filled, no window wait to bound",
                session);
     end else if (refill_elapsed[session] > refill_bound[session]) begin

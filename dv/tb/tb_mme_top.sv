@@ -1219,9 +1219,9 @@ module tb_mme_top;
           for (int k = 0; k < 5; k++) expected[k] = int'(v[k+1]);
           copy_probe.check_order(int'(v[0]), expected);
         end
-        "refill": begin
+        "refill", "refillwait": begin
           fields(command, 1, v);
-          copy_probe.check_refill(int'(v[0]));
+          copy_probe.check_refill(int'(v[0]), command == "refillwait");
         end
         "copyend": copy_probe.check_end();
 

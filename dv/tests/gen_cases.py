@@ -2687,6 +2687,69 @@ def case_aborts_before_refill():
     return case
 
 
+def case_refill_wait_behind_aborts():
+    """Session 0 searches a 10-bit full-range job of 5 x 3 SBs with WEIGHT 7, so that its
+    first visit ends after SB 6. Sessions 1 to 4 then get one SB each, and session 4 takes
+    session 0's partition. Sessions 2 to 4 are aborted late in the block copy of session
+    1's SB, so that SB (2, 1) of session 0, whose window lies wholly inside the frame,
+    takes session 1's partition with a full refill of 2,016 beats behind the killed SBs.
+    The read channel is slowed during the refill, so the SB must wait for its window, and
+    the wait is required and bounded."""
+    case = Case("refill_wait_behind_aborts", 65)
+    rng = case.rng
+    waiting, searched, aborted = 0, 1, (2, 3, 4)
+    sessions = (waiting, searched) + aborted
+    case.add_session(waiting, sched=7 << 8)
+    for session in (searched,) + aborted:
+        case.add_session(session)
+    ref = smooth(rng, 192, 320, 10)
+    small = smooth(rng, 64, 64, 10)
+    jobs = {waiting: case.make_job(waiting, shifted(rng, ref, -10, 6, 10), ref, bd10=1,
+                                   lam=16, family=2),
+            searched: case.make_job(searched, shifted(rng, small, 5, -3, 10), small, bd10=1,
+                                    range_x=16, range_y=8, lam=16)}
+    for session in aborted:
+        jobs[session] = case.make_job(session, shifted(rng, small, session - 3, 2, 10), small,
+                                      bd10=1, lam=16)
+    for session in sessions:
+        case.put_job(session, jobs[session])
+    case.emit("latency", 400, 400, 2, 30)
+    case.emit("copycheck", 1)
+
+    # every job admitted before the first grant, which goes to session 0
+    for session in sessions:
+        case.ring(session)
+    for session in sessions:
+        case.emit("pollge", reg(session, "HEAD"), 1, 0x10000)
+    case.enable()
+    case.emit("copywait", searched, 1, COPY_TIMEOUT)
+    case.emit("wait", 600)
+    for session in aborted:
+        case.apbw(reg(session, "CMD"), CMD_ABORT)
+
+    # Hold back four due read beats in five until session 0's SB (2, 1) has passed its
+    # window check. At the usual one in five its refill ends before the SB arrives.
+    case.emit("stall", 80)
+    case.emit("winwait", waiting, 8, COPY_TIMEOUT)
+    case.emit("stall", 20)
+
+    # aborted sessions, then the two searched jobs
+    for session in aborted:
+        case.wait_state(session, HALTED, timeout=0x20000)
+        case.wait_completions(session, 1, timeout=0x40000)
+        case.check_status(session, HALTED, model.ABORTED)
+        case.emit("killphase", session, 2, 0)
+        case.expect_killed(session, 0, jobs[session], model.ABORTED)
+    for session in (searched, waiting):
+        case.wait_completions(session, 1, timeout=0x80000)
+        case.wait_state(session, IDLE, timeout=0x10000)
+    case.emit("refillwait", waiting)
+    case.emit("copyend")
+    for session in (searched, waiting):
+        case.expect_jobs(session, 0, 1)
+    return case
+
+
 # =============================================================================
 # Ties decided by the vertical component
 # =============================================================================
@@ -3878,7 +3941,8 @@ CASES = {"smoke": case_smoke, "perf_single_session": case_perf_single_session,
          "late_completion_fault_idle": case_late_completion_fault_idle,
          "fault_order_two_jobs": case_fault_order_two_jobs,
          "abort_two_faults": case_abort_two_faults,
-         "resume_beside_fault": case_resume_beside_fault}
+         "resume_beside_fault": case_resume_beside_fault,
+         "refill_wait_behind_aborts": case_refill_wait_behind_aborts}
 
 
 def main():
