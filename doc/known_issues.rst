@@ -491,10 +491,28 @@ coverage (``COVERAGE=0``), and nothing else running beside them.
        whole top meets the period with it (``make synth``), and it is not
        registered.
    * - Window wait behind kills
-     - ``aborts_before_refill`` passes but produces no window wait, because
-       the first SB of a job fills at most 936 beats at 10 bits, so the
-       refill bound of ``verification.rst`` section 5.8 is not exercised by
-       a wait. The rule that a window wait without a kill fails a run is not
+     - ``refill_wait_behind_aborts`` produces a window wait behind kills and
+       checks it against the refill bound of ``verification.rst`` section
+       5.8 with ``refillwait``, which fails a run without a wait. SB (2, 1)
+       of session 0 took a partition freed by aborts of sessions 2 to 4
+       with a full refill (2,189 fill beats) and waited 4,235 cycles, ending
+       17,679 cycles after its partition assignment against a bound of
+       17,685 (``make test-top-refill_wait_behind_aborts``). The wait arises
+       only because the case holds back four due read beats in five during
+       the refill. At the usual one in five the same stimulus gave no wait,
+       because the SB behind the kills passed its window check 9,741 cycles
+       after the SB ahead of the kills, where ``architecture.rst`` section
+       11.5.2 estimates about 3,627. Its session was assigned the freed
+       partition 1,635 cycles after the release, once the last killed token
+       had left the reference cache, and the killed tokens left integer
+       refinement about 3,300 cycles after the SB ahead. The kills thus
+       hardly shorten the period that the architecture's estimate of the
+       wait rests on. The cause inside the units has not been examined.
+       ``aborts_before_refill`` still produces no wait, because the first SB
+       of a job fills at most 936 beats at 10 bits. The margin of the bound
+       was 6 to 7 cycles in trial runs at 70 to 90% held beats, as expected
+       when the R channel is busy throughout.
+       The rule that a window wait without a kill fails a run is not
        checked, because a session's first SB on an idle engine always waits
        for its fill. The copy probe's end check cannot see a strip pinned by
        a token that was already killed when it left the reference cache.

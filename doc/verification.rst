@@ -581,7 +581,8 @@ top-level cases. The following table gives the figures over ``rtl/``.
 Both goals for lines and branches are met, by every unit on its own as
 well. Every cover bin is hit, with the three read burst bins of 16 beats
 removed (section 4.2). The figures are those of ``make test`` with the
-block center rule in the RTL and the four cases of section 5.8.
+block center rule in the RTL and the cases of section 5.8 other than
+``refill_wait_behind_aborts``.
 
 The following table gives each unit's figures.
 
@@ -1097,7 +1098,7 @@ DECERR on every beat.
 Integer refinement copies the regions of its SB from the window partition in
 two phases, regions A and B0 to B3 and then the block regions, and the
 partition is released when the copy ends (``architecture.rst`` section
-11.5.2). Four short cases kill an SB in each phase and before its copy
+11.5.2). Five short cases kill an SB in each phase and before its copy
 request, and refill a partition freed by kills. The copy rules that they
 check are those of that section, because the copy is not seen at the ports
 of the block.
@@ -1111,7 +1112,7 @@ reads no signal inside a unit. The token whose window check passed last is
 taken as the token in integer refinement until it is handed on, and a copy
 request is matched to it by partition and SB. The probe checks the rules
 below in every case. Each finding is printed, and it fails the run only in a
-case that arms the probe with ``copycheck``, which the four cases do.
+case that arms the probe with ``copycheck``, which the five cases do.
 
 * A request is accepted only when no copy runs, and every accepted request
   gets exactly one ``copy_ab_done`` and then one ``copy_block_done``, both
@@ -1184,6 +1185,10 @@ the probe.
      - Fails unless the session's first window check after its last
        partition assignment came after kills and ended within the bound
        below
+   * - ``refillwait``
+     - Session
+     - As ``refill``, and fails also when that check found the window
+       filled, so that a case without a window wait cannot pass
    * - ``copyend``
      - None
      - The end checks above
@@ -1193,7 +1198,8 @@ section 11.5.2. A window wait after kills fails the run when the window check
 ends more than L + 2,016 + B + S + 16 cycles after the session's ``resident``
 bit rises. A check that passes within 3 cycles of its request, the cycles of
 the window check itself, found the window filled and is not a wait, whenever
-the SB arrived. The terms are given below.
+the SB arrived. ``refill`` passes such a check, and ``refillwait`` fails
+it. The terms are given below.
 
 .. list-table::
    :header-rows: 1
@@ -1226,6 +1232,9 @@ assumes a slave that returns a due beat in every cycle. The memory model
 holds a due beat back in about one cycle in five, and S adds those cycles
 back, so the case keeps its random backpressure. A fill that reads fewer
 than 2,016 beats, at a frame edge or at 8 bits, only makes the bound looser.
+When the R channel is busy with due beats throughout, the bound exceeds the
+elapsed cycles only by the part of the 16 cycles that the issue and the
+check did not use, so a wait that meets it does so by a few cycles.
 
 The cases are given in the following table. Besides the checks in the
 table, the completions and records of every job are compared with the model,
@@ -1277,12 +1286,30 @@ as in every case.
        the grant order (``order 5 1 2 3 4 5``), session 5's window wait
        printed and within the refill bound (``refill 5``), the records of
        sessions 1 and 5 equal to the model, ``copyend``
+   * - ``refill_wait_behind_aborts``
+     - Sessions 0 to 4 are rung with ENABLE at 0 at a fixed read latency of
+       400 cycles. Session 0 runs a 10-bit full-range job of 5 × 3 SBs on a
+       320 × 192 frame with WEIGHT 7, so that its first visit ends after
+       SB 6. Sessions 1 to 4 then get one SB each, session 1 at a range of
+       ±16 × ±8, and session 4 takes session 0's partition. Sessions 2 to 4
+       are aborted 600 cycles after ``copy_ab_done`` of session 1's SB. SB
+       (2, 1) of session 0, whose window lies wholly inside the frame, then
+       takes session 1's partition with a full refill. The memory holds back
+       four due read beats in five from the aborts until that SB's window
+       check.
+     - ABORTED for sessions 2 to 4 (``killphase`` with phase 2 and own 0),
+       a window wait of session 0 required and within the refill bound
+       (``refillwait 0``), the records of sessions 0 and 1 equal to the
+       model, ``copyend``
 
 The four cases and ``smoke`` were run one at a time on the design that
 joins the block rule of coarse search, the reference cache, integer
 refinement and fractional search, on the coverage build with seed 1,
 through ``make test-top-<case>``. Every one passed, and the four took 27,
-27, 13 and 16 s of wall time, the build not included. The following table
+27, 13 and 16 s of wall time, the build not included.
+``refill_wait_behind_aborts`` was added later and was run in the same way
+on the same design with ``aborts_before_refill``, ``smoke`` and ``fault``,
+which passed again. It passed in 14 s of wall time. The following table
 gives what the probe recorded.
 
 .. list-table::
@@ -1309,6 +1336,10 @@ gives what the probe recorded.
      - Session 1's block copy, for each of sessions 2 to 4
      - Not covered by the kills
      - 29,735
+   * - ``refill_wait_behind_aborts``
+     - Session 1's block copy, for each of sessions 2 to 4
+     - Not covered by the kills
+     - 84,778
 
 ``aborts_before_refill`` does not reach a window wait on this design.
 Session 5's first SB passed its window check in 2 cycles, 7,892 cycles after
@@ -1317,12 +1348,38 @@ beats, because the first SB of a job lies at the frame corner and needs 104
 rows of at most 9 strips, 936 beats at most at 10 bits. The architecture
 estimates the wait at about 1,070 cycles for a refill of 2,016 beats, which
 only an SB away from the top and left edges needs, so a case that waits must
-refill an interior SB behind kills. Every window check of the four cases
-passed in 2 cycles. The probe prints every wait after an assignment and marks the
-ones without a kill, but such a wait does not fail a run. The first SB of a
-session that takes a partition on an idle engine always waits for its fill,
-and the architecture gives no condition that tells that wait from one behind
-searched SBs, which its rule means.
+refill an interior SB behind kills. Every window check of the other four
+cases passed in 2 cycles. The probe prints every wait after an assignment
+and marks the ones without a kill, but such a wait does not fail a run. The
+first SB of a session that takes a partition on an idle engine always waits
+for its fill, and the architecture gives no condition that tells that wait
+from one behind searched SBs, which its rule means.
+
+In ``refill_wait_behind_aborts`` SB (2, 1) of session 0 waited 4,235 cycles
+for its window. The wait ended 17,679 cycles after the partition
+assignment, within the bound of 17,685 cycles (L 400, 1,445 other beats and
+13,808 held cycles), and the fill read 2,189 beats. A margin of a few cycles
+is expected when the R channel is busy throughout. The simulator was also
+run by hand on the case generated with 60, 70, 75, 85 and 90% held beats in
+place of 80%. At 60% there was no wait, and the others waited 327 to 13,117
+cycles and met the bound by 6 or 7 cycles.
+
+At the memory model's usual backpressure of one held beat in five, the SB
+behind the kills reaches integer refinement after even a full refill has
+ended, so no wait arises. ``refill_wait_behind_aborts`` was run once with
+that backpressure throughout (``make test-top-refill_wait_behind_aborts``),
+and a trace of the probe's inputs, added for a second run and not kept, gave
+the timing. Session 0 was assigned its partition 1,635 cycles after
+``copy_block_done`` of session 1's SB, in the cycle after session 4's killed
+token left the reference cache. SB (2, 1) of session 0 left the cache 3,626
+cycles after the assignment, and the killed tokens of sessions 2 to 4 left
+integer refinement 87 to 165 cycles after that, 3,288 to 3,366 cycles after
+session 1's SB had. SB (2, 1) passed its window check 6,540 cycles after the
+assignment, with no wait and 9,741 cycles after the window check of session
+1's SB, where ``architecture.rst`` section 11.5.2 estimates about 3,627
+cycles. The case therefore holds back four due beats in five from the
+aborts until that window check. This slows the refill about five times and
+the path of the SB through the source unit and coarse search much less.
 
 5.9 Gate-level simulation
 -------------------------
