@@ -196,6 +196,11 @@ module tb_mme_desc;
         last_fetch_addr[rd_req.session] = rd_req.addr;
         if (rd_req.len != 8'd1) $fatal(1, "descriptor burst length %0d", rd_req.len);
         if (rd_req.addr[5:0] != 0) $fatal(1, "descriptor address not 64-byte aligned");
+        // every fetch reads the slot of HEAD, also one made again after a discard
+        if (rd_req.addr != ring_base(int'(rd_req.session)) +
+                           AxiAddrW'(64 * (int'(head[rd_req.session]) % RingSize)))
+          $fatal(1, "session %0d descriptor read at %h, HEAD %0d", rd_req.session, rd_req.addr,
+                 head[rd_req.session]);
       end
       rd_req_ready <= ($urandom_range(0, 3) != 0);
 
@@ -836,6 +841,8 @@ module tb_mme_desc;
     faults_out_of_order();
     abort_waits_for_port();
     resume_beside_fault();
+    fetch_at_halt();
+    fetch_after_invalid();
 
     tick(50);
     if (!pipe_empty) $fatal(1, "pipe not empty at the end");
@@ -1731,6 +1738,305 @@ module tb_mme_desc;
     end
     sched_mask[s] = 1'b0;
     $display("RESUME beside a fault of a running job: done");
+  endtask
+
+  // ==========================================================================
+  // Descriptor fetch at a halt
+  // ==========================================================================
+
+  // Cycles of the watched session, each numbered as the cycle that the clock
+  // edge ends: the last descriptor beat taken, the first admission, the first
+  // halt and the first cycle of a command in the engine's command register.
+  int race_session;
+  int race_last;
+  int race_admit;
+  int race_halt;
+  int race_cmd;
+
+  initial race_session = -1;
+
+  always @(posedge clk) begin
+    if (race_session >= 0) begin
+      if (rd_rsp_valid && rd_rsp.last && u_dut.fetch_busy &&
+          int'(u_dut.fetch_session) == race_session)
+        race_last = cycle;
+      if (race_admit < 0 && u_dut.sess_d[race_session].head != u_dut.sess_q[race_session].head)
+        race_admit = cycle;
+      if (race_halt < 0 && u_dut.sess_q[race_session].state == SessRunning &&
+          u_dut.sess_d[race_session].state == SessHalted)
+        race_halt = cycle;
+      if (race_cmd < 0 && u_dut.cmd_valid_q && int'(u_dut.cmd_q.session) == race_session)
+        race_cmd = cycle;
+    end
+  end
+
+  // HEAD advances only while the session is RUNNING and never in the cycle
+  // in which it halts, so it stands still from the halt to RESUME.
+  for (genvar s = 0; s < NumSessions; s++) begin : g_head_running
+    a_head_running :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     head[s] != $past(head[s]) && $past(state[s]) != SessResetting
+                     |-> $past(state[s]) == SessRunning && state[s] == SessRunning);
+  end
+
+  // no fetch past an admitted invalid descriptor before RESUME or RESET
+  a_no_fetch_past_invalid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rd_req_valid |-> !u_dut.sess_q[rd_req.session].bad);
+
+  localparam int RaceLead = 8;
+
+  typedef enum int {
+    RaceReadFault,
+    RaceCompletionFault,
+    RaceWaitingAbort
+  } race_kind_e;
+
+  // Job base of session s is admitted, and the fetch of base + 1 has its
+  // first beat in and its last beat held. The last beat is then released
+  // offset cycles after the halt cycle (negative: before it), in which the
+  // engine takes a read fault of job base from its fault register or a
+  // completion write fault of job base straight from the port. For a waiting
+  // ABORT the offset counts from the ABORT's cycle in the command register,
+  // and a read fault of job base at the port halts the session later. With
+  // late_resume the last beat comes only after RESUME. The fetch must either
+  // have been admitted before the halt, with its job flushed, or be
+  // discarded with HEAD not counting it and fetched again after RESUME.
+  task automatic fetch_race(int s, race_kind_e kind, int base, int offset, logic invalid,
+                            logic late_resume, output logic admitted_o);
+    desc_words_t w;
+    job_slots_t  slots_before;
+    int          fetched;
+    int          release_at;
+    int          reference;
+    logic        admitted;
+    logic        slot;
+    string       what;
+
+    what = $sformatf("session %0d race %0d offset %0d", s, kind, offset);
+    if (invalid) what = {what, ", invalid"};
+    if (late_resume) what = {what, ", late RESUME"};
+    w = make_desc(64, 64, 0, 'hE00 + base + 1);
+    if (invalid) w[0][31:24] = 8'h4C;
+    put_desc(s, base, make_desc(64, 64, 0, 'hE00 + base));
+    put_desc(s, base + 1, w);
+
+    // job base admitted, and held before its SBs or at its completion
+    if (kind == RaceCompletionFault) hold_end[s] = 1'b1;
+    else sched_mask[s] = 1'b1;
+    ring(s, base + 1);
+    wait (head[s] == RingIdxW'(base + 1) &&
+          (kind != RaceCompletionFault || exp_job[s] == base + 1));
+    tick(4);
+
+    // fetch of base + 1 with its last beat held
+    fetched      = fetches[s];
+    rd_hold_last = 1'b1;
+    ring(s, base + 2);
+    wait (fetches[s] == fetched + 1 && rd_beat == 1);
+    if (kind == RaceCompletionFault) begin
+      release_end(s, base);
+      @(negedge clk);
+      if (!done_valid) $fatal(1, "%s: completion of job %0d not issued", what, base);
+    end
+    if (kind == RaceWaitingAbort) begin
+      @(negedge clk);
+      fault_pending[s] = 1'b1;
+    end
+    tick(3);
+    slots_before = killed_slots[s];
+
+    // the race
+    race_admit   = -1;
+    race_halt    = -1;
+    race_cmd     = -1;
+    race_last    = -1;
+    race_session = s;
+    release_at   = RaceLead + offset - (kind == RaceCompletionFault ? 1 : 0);
+    fork
+      if (!late_resume) begin
+        repeat (release_at) @(negedge clk);
+        rd_hold_last = 1'b0;
+        rd_push      = 1'b1;
+        @(negedge clk);
+        rd_push = 1'b0;
+      end
+      begin
+        repeat (RaceLead) @(negedge clk);
+        if (kind == RaceWaitingAbort) begin
+          cmd_valid = 1'b1;
+          cmd       = '{session: SessionW'(s), cmd: CmdAbort};
+        end else begin
+          if (!fault_ready) $fatal(1, "%s: fault register busy", what);
+          fault_pending[s] = 1'b1;
+          fault_valid      = 1'b1;
+          fault = '{session: SessionW'(s), job_seq: JobSeqW'(base),
+                    code: kind == RaceReadFault ? ErrReadError : ErrWriteError,
+                    write: kind == RaceCompletionFault, completion: kind == RaceCompletionFault};
+        end
+        @(negedge clk);
+        cmd_valid   = 1'b0;
+        fault_valid = 1'b0;
+        if (kind != RaceWaitingAbort) fault_pending[s] = 1'b0;
+      end
+    join
+    if (kind == RaceWaitingAbort) begin
+      expect_waiting(s, SessRunning, what);
+      port_fault(s, base, ErrReadError);
+    end
+    wait_state(s, SessHalted, 20);
+    tick(10);
+
+    // admitted exactly when the admission cycle, two after the last beat,
+    // comes before the halt or the ABORT's cycle
+    reference = kind == RaceWaitingAbort ? race_cmd : race_halt;
+    admitted  = race_admit >= 0;
+    if (!late_resume) begin
+      if (race_last - reference != offset)
+        $fatal(1, "%s: last beat %0d cycles from the halt", what, race_last - reference);
+      if (admitted != (race_last + 2 < reference))
+        $fatal(1, "%s: admitted %0d with the last beat %0d cycles from the halt", what, admitted,
+               offset);
+      if (admitted && race_admit != race_last + 2)
+        $fatal(1, "%s: admitted %0d cycles after the last beat", what, race_admit - race_last);
+    end else if (admitted || race_last >= 0) begin
+      $fatal(1, "%s: held fetch admitted or answered", what);
+    end
+
+    // HEAD, ERROR, kills and the job slot of base + 1
+    slot = killed_slots[s][(base + 1) % JobWindow];
+    if (head[s] != RingIdxW'(admitted ? base + 2 : base + 1))
+      $fatal(1, "%s: HEAD %0d", what, head[s]);
+    if (error[s] != (kind == RaceCompletionFault ? ErrWriteError : ErrReadError))
+      $fatal(1, "%s: ERROR %0d", what, error[s]);
+    if (fetches[s] != fetched + 1) $fatal(1, "%s: fetched again before RESUME", what);
+    if (kind == RaceCompletionFault) begin
+      if (admitted) expect_kill(s, base + 1, base + 1, ErrFlushed);
+    end else begin
+      expect_kill(s, base, admitted ? base + 1 : base, ErrReadError);
+    end
+    if (kills.size() != 0) $fatal(1, "%s: extra kill", what);
+    if (admitted ? !slot : slot != slots_before[(base + 1) % JobWindow])
+      $fatal(1, "%s: killed bit of the slot of job %0d is %0d", what, base + 1, slot);
+
+    // completions of the admitted jobs
+    sched_mask[s] = 1'b0;
+    hold_end[s]   = 1'b0;
+    wait (cpls[s].size() == (admitted ? 2 : 1));
+    tick(4);
+    expect_cpl(s, base, kind == RaceCompletionFault ? ErrNone : ErrReadError);
+    if (admitted) expect_cpl(s, base + 1, ErrFlushed);
+    if (cpl_count[s] != head[s]) $fatal(1, "%s: CPL_COUNT %0d", what, cpl_count[s]);
+
+    // RESUME fetches base + 1 again unless it was admitted
+    send_cmd(s, CmdResume);
+    if (late_resume) begin
+      tick(10);
+      if (head[s] != RingIdxW'(base + 1) || fetches[s] != fetched + 1)
+        $fatal(1, "%s: fetch before the discarded data came", what);
+      @(negedge clk);
+      rd_hold_last = 1'b0;
+      rd_push      = 1'b1;
+      @(negedge clk);
+      rd_push = 1'b0;
+    end
+    rd_hold_last = 1'b0;
+    race_session = -1;
+    if (!admitted && invalid) begin
+      wait (cpls[s].size() == 1);
+      wait_state(s, SessHalted, 20);
+      expect_cpl(s, base + 1, ErrBadDescriptor);
+      if (error[s] != ErrBadDescriptor) $fatal(1, "%s: ERROR %0d after RESUME", what, error[s]);
+      send_cmd(s, CmdResume);
+    end
+    wait_state(s, SessIdle, 2000);
+    if (!admitted && !invalid) expect_cpl(s, base + 1, ErrNone);
+    if (fetches[s] != fetched + (admitted ? 1 : 2))
+      $fatal(1, "%s: %0d fetches", what, fetches[s] - fetched);
+    if (head[s] != RingIdxW'(base + 2) || cpl_count[s] != head[s])
+      $fatal(1, "%s: HEAD %0d CPL_COUNT %0d at the end", what, head[s], cpl_count[s]);
+    admitted_o = admitted;
+  endtask
+
+  // Sessions 20 to 22 race the fetch of the next descriptor against a read
+  // fault, a completion write fault and a waiting ABORT, with the last beat
+  // from five cycles before the halt to three after it.
+  task automatic fetch_at_halt();
+    int   base[3];
+    int   outcomes[2];
+    logic admitted;
+    base     = '{0, 0, 0};
+    outcomes = '{0, 0};
+    for (int offset = -5; offset <= 3; offset++) begin
+      for (int invalid = 0; invalid < 2; invalid++) begin
+        fetch_race(20, RaceReadFault, base[0], offset, 1'(invalid), 1'b0, admitted);
+        outcomes[admitted]++;
+        base[0] += 2;
+      end
+      fetch_race(21, RaceCompletionFault, base[1], offset, 1'b0, 1'b0, admitted);
+      outcomes[admitted]++;
+      base[1] += 2;
+      fetch_race(22, RaceWaitingAbort, base[2], offset, 1'b0, 1'b0, admitted);
+      outcomes[admitted]++;
+      base[2] += 2;
+    end
+    fetch_race(20, RaceReadFault, base[0], 0, 1'b0, 1'b1, admitted);
+    if (outcomes[0] == 0 || outcomes[1] == 0)
+      $fatal(1, "fetch races: %0d discarded, %0d admitted", outcomes[0], outcomes[1]);
+    $display("descriptor fetch at a halt: %0d discarded, %0d admitted: done", outcomes[0],
+             outcomes[1]);
+  endtask
+
+  // Session 23 admits a valid job and an invalid descriptor with a third
+  // descriptor rung behind them. The invalid job's job-end, which halts the
+  // session, is held at the engine's output for up to 40 cycles. No fetch
+  // may start from its admission to RESUME, so none is in flight at the
+  // halt, and RESUME fetches the third descriptor from HEAD.
+  task automatic fetch_after_invalid();
+    int s;
+    int base;
+    int fetched;
+    int holds[6] = '{0, 1, 2, 3, 5, 40};
+    s    = 23;
+    base = 0;
+    foreach (holds[h]) begin
+      desc_words_t w;
+      w = make_desc(64, 64, 0, 'hF00 + base + 1);
+      w[0][31:24] = 8'h4C;
+      put_desc(s, base, make_desc(64, 64, 0, 'hF00 + base));
+      put_desc(s, base + 1, w);
+      put_desc(s, base + 2, make_desc(64, 64, 0, 'hF00 + base + 2));
+      sched_mask[s] = 1'b1;
+      ring(s, base + 3);
+      wait (head[s] == RingIdxW'(base + 2));
+      fetched = fetches[s];
+      tick(5);
+      sched_mask[s] = 1'b0;
+      if (holds[h] != 0) begin
+        do @(negedge clk);
+        while (!(tok_valid && tok_ready && tok.kind == TokJobEnd && int'(tok.job.session) == s));
+        tok_stop = 1'b1;
+        repeat (holds[h]) @(negedge clk);
+        if (state[s] != SessRunning || fetches[s] != fetched)
+          $fatal(1, "invalid descriptor held %0d: state %0d, %0d fetches", holds[h], state[s],
+                 fetches[s] - fetched);
+        tok_stop = 1'b0;
+      end
+      wait_state(s, SessHalted, 200);
+      wait (cpls[s].size() == 2);
+      tick(10);
+      if (error[s] != ErrBadDescriptor || head[s] != RingIdxW'(base + 2) || fetches[s] != fetched)
+        $fatal(1, "invalid descriptor held %0d: ERROR %0d HEAD %0d, %0d fetches", holds[h],
+               error[s], head[s], fetches[s] - fetched);
+      expect_cpl(s, base, ErrNone);
+      expect_cpl(s, base + 1, ErrBadDescriptor);
+      send_cmd(s, CmdResume);
+      wait_state(s, SessIdle, 2000);
+      expect_cpl(s, base + 2, ErrNone);
+      if (fetches[s] != fetched + 1) $fatal(1, "invalid descriptor held %0d: no fetch", holds[h]);
+      base += 3;
+    end
+    $display("no fetch past an invalid descriptor: done");
   endtask
 
   // ==========================================================================
