@@ -624,6 +624,20 @@ while the port or the engine's fault register holds a fault of the session,
 so the job's slot is not admitted again before that fault has been taken. A
 session reset also ends only when neither holds a fault of the session.
 
+A fault of the session taken from the fault register or straight from the port
+discards the session's descriptor fetch in flight (``fetch_discard``), except
+the fetch's own read fault, which carries the next sequence number and halts
+the session through the read response. The discarded fetch still issues its
+read and takes both beats, then ends without admission and without a fault.
+The admission comes two cycles after the last beat and is refused in a cycle
+in which a command or a fault of the session is taken, and in any state but
+RUNNING. A fetch is therefore admitted only before the cycle in which a fault
+is taken, and the kill of that fault then covers its job. HEAD does not move
+from the halt to RESUME, and RESUME fetches again from HEAD. A fetch does not
+start while the session's last admitted descriptor is invalid
+(``sess_q[s].bad``), so none is in flight when that descriptor's job-end halts
+the session.
+
 8.4 Completions and the result writer's hold
 --------------------------------------------
 

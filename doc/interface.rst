@@ -2156,6 +2156,19 @@ completion has been issued is a fault on the completion write. Section 7.5
 gives its effect, which is the same for a killed job. A read of such a job
 can only belong to a job that was killed, so its fault changes nothing.
 
+When a fault that halts the session or kills its jobs is taken, a descriptor
+fetch of the session in flight is discarded and HEAD does not count it. A
+fetch that completed before the fault was taken has been admitted, so its job
+completes with FLUSHED by the rules above. Which of the two happens depends on
+timing, and HEAD shows it. No descriptor is admitted while the session is
+HALTED, and after RESUME fetching continues at HEAD, so a descriptor is never
+skipped or admitted twice. A discarded fetch changes nothing, even when its
+own read fails. A fault that changes nothing, or an ignored command of the
+session, can also discard a fetch in flight while the session stays RUNNING,
+and the descriptor is then read again. No descriptor after an invalid one is
+fetched before RESUME, so no fetch is in flight when an invalid descriptor
+halts the session.
+
 9.3 Abort
 ---------
 
@@ -2411,6 +2424,13 @@ in the pipeline.
      - Window fill, source and averaged reference reads of one SB
      - Order free. The reads of one SB may be interleaved with those of
        neighbouring SBs of the same or other sessions.
+   * - M15
+     - Fault that halts a session or kills its jobs, taken while a
+       descriptor fetch of the same session is in flight
+     - A fetch that completed before the fault was taken is admitted and its
+       job completes with FLUSHED. Otherwise the fetch is discarded, HEAD
+       does not count it, and the descriptor is fetched again after RESUME
+       (section 9.2).
 
 11 Reset
 ========
