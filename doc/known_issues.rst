@@ -464,9 +464,15 @@ coverage (``COVERAGE=0``), and nothing else running beside them.
        taken after an invalid descriptor halted the session, re-codes the
        BAD_DESCRIPTOR job-end to FLUSHED while ERROR keeps BAD_DESCRIPTOR,
        and it passes. It does not race the older fault against the
-       admission of the invalid descriptor, and no rule of ``interface.rst``
-       says whether a descriptor fetch in flight when a fault halts the
-       session is admitted.
+       admission of the invalid descriptor at the top level. Section 9.2 of
+       ``interface.rst`` gives the rule for a descriptor fetch in flight
+       when a fault is taken, and ``make test-desc`` checks it for a read
+       fault, a completion write fault and a waiting ABORT, with the last
+       beat from five cycles before the halt to three after it, and for the
+       read fault also with the invalid descriptor as the fetch in flight.
+       A fault that changes nothing, or an ignored RESUME, also discards a
+       fetch in flight, so the descriptor is read again. That extra read of
+       64 bytes is allowed by the rule, and no test counts it.
        How long an ABORT or RESUME waits for the port's faults is not
        measured. A command put back after that wait takes effect a few
        cycles late, so the race of rule R7 is a few cycles wider for it. The

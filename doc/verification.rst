@@ -1026,6 +1026,23 @@ AXI port on their own, as the following table shows.
        the RESUME halts it again with WRITE_ERROR. An ABORT behind a waiting
        RESUME halts the session with ABORTED after it, and an ABORT of the
        HALTED session neither waits nor drops the fault.
+   * - ``make test-desc``, descriptor fetch at a halt
+     - Sessions 20 to 22 each have job k admitted and the fetch of k + 1 in
+       flight with its last beat held. The beat is released from five cycles
+       before to three cycles after the cycle in which the engine takes a
+       read fault of job k from its register (session 20, also with k + 1
+       invalid), a completion write fault of job k straight from the port
+       (session 21), or an ABORT that waits for a fault at the port (session
+       22, offset from the ABORT's cycle in the command register). The fetch
+       is admitted exactly when its admission, two cycles after the last
+       beat, comes before that cycle. Then HEAD counts it, the kill covers
+       it, its slot is killed and it completes FLUSHED. Otherwise HEAD does
+       not count it, its slot keeps its bit, no completion is written for
+       it, and RESUME fetches it once more from HEAD, after which it
+       completes OK or halts the session with BAD_DESCRIPTOR. One more round
+       writes RESUME before the discarded fetch's last beat arrives. Session
+       23 holds an invalid descriptor's job-end at the engine's output for
+       0 to 40 cycles, and no fetch starts before RESUME.
    * - ``make test-result``, killed job-end beside a late fault
      - A job-end that carries WRITE_ERROR or ABORTED waits while a fault of
        its session is pending at the port or in the engine's register, and
@@ -1040,6 +1057,11 @@ AXI port on their own, as the following table shows.
        ``interface.rst`` while the token stream is ready, and
        ``a_flush_round_robin``, ``a_flush_service`` and ``a_flush_no_grant``
        check the lemmas of ``formal-desc-flush`` at 32 sessions.
+       ``a_head_running`` checks that HEAD moves only while STATE reads
+       RUNNING before and after, apart from the end of a session reset,
+       ``a_no_fetch_past_invalid`` that no fetch is requested while the
+       session's last admitted descriptor is invalid, and the read responder
+       that every descriptor read is at the ring slot of HEAD.
    * - ``make test-axi_port``, fault order
      - Faults of killed jobs, read faults of completed jobs, a kill of a
        held fault and a completion issued while a record write fault is
@@ -1825,10 +1847,11 @@ The wall time is the simulator's own.
 commit ``e2dedca``, after the other four. It releases the older fault only
 once the invalid descriptor has halted the session, so it relies on the
 engine fetching ahead as well. The race of an older fault with the admission
-of the invalid descriptor is not run. Section 9.3 of ``interface.rst``
-discards a descriptor fetch in flight at an ABORT, but no rule says whether a
-fetch in flight when a fault halts the session is admitted, so that race has
-no single expected outcome.
+of the invalid descriptor is not run at the top level. Section 9.2 of
+``interface.rst`` gives its outcome: the invalid descriptor is either admitted
+before the fault is taken and completes FLUSHED, or discarded and fetched again
+after RESUME, when it halts the session with BAD_DESCRIPTOR. The descriptor
+engine's unit test drives that race (section 5.7).
 
 5.11 Checks across units
 ------------------------
