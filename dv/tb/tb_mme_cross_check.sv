@@ -18,6 +18,20 @@ module tb_mme_cross_check
   input fault_t                       fault_q_i,
   input logic                         fault_taken_i,
 
+  // descriptor engine command queue and descriptor fetch
+  input logic       [NumSessions-1:0] fault_pending_i,
+  input logic       [NumSessions-1:0] fault_wait_i,
+  input logic       [NumSessions-1:0][1:0] park_count_i,
+  input logic       [NumSessions-1:0][1:0] park_count_d_i,
+  input logic       [NumSessions-1:0] park_resume_i,
+  input logic       [NumSessions-1:0] park_resume_d_i,
+  input logic                         inject_i,
+  input logic       [   SessionW-1:0] inject_session_i,
+  input desc_sess_t                   desc_sess_i [NumSessions],
+  input logic                         quiesce_i,
+  input logic       [NumSessions-1:0][RingIdxW-1:0] tail_i,
+  input logic       [NumSessions-1:0] need_fetch_i,
+
   // completion issue
   input logic                         done_valid_i,
   input job_done_t                    done_i,
@@ -45,8 +59,7 @@ module tb_mme_cross_check
 
   // commands at the descriptor engine
   input logic                         cmd_valid_i,
-  input sess_cmd_t                    cmd_i,
-  input logic [NumSessions-1:0][1:0]  park_count_i
+  input sess_cmd_t                    cmd_i
 );
 
   localparam int unsigned Jobs = NumSessions << JobSeqW;
@@ -264,6 +277,142 @@ module tb_mme_cross_check
   end
 
   // ==========================================================================
+  // Command and fetch waits for a pending fault
+  // ==========================================================================
+
+  // A waiting command's wait runs from the cycle in which it would have
+  // taken effect to the cycle in which it takes effect, which for a
+  // put-back command is the cycle after it leaves the queue. The queue is
+  // followed through the engine's own count and first kind, because only the
+  // head leaving flips the kind, and a command that joins behind adds an
+  // entry, merges with the last one or cancels it. The head also leaves when
+  // the engine removes it without effect or a reset empties the queue, and a
+  // command cancelled behind the head is not counted.
+  int     wait_age       [NumSessions][3];
+  int     free_cycles    [NumSessions];
+  int     fetch_cycles   [NumSessions];
+  int     cmd_wait_max;
+  int     cmd_wait_session;
+  bit     cmd_wait_resume;
+  int     putback_max;
+  int     putback_session;
+  int     fetch_wait_max;
+  int     fetch_wait_session;
+  int     fetch_wait_job;
+  logic   [NumSessions-1:0] fetch_want;
+  logic   [NumSessions-1:0] fetch_held;
+  logic   [NumSessions-1:0] fault_here;
+
+  // fetch terms of the engine other than the session's faults
+  always_comb begin
+    for (int s = 0; s < NumSessions; s++) begin
+      fault_here[s] = fault_pending_i[s] || fault_wait_i[s];
+      fetch_want[s] = desc_sess_i[s].state == SessRunning && !quiesce_i && !desc_sess_i[s].bad &&
+                      desc_sess_i[s].head != tail_i[s] && park_count_i[s] == '0 &&
+                      JobSeqW'(desc_sess_i[s].next_seq - desc_sess_i[s].issue_seq) < JobSeqW'(2) &&
+                      JobSeqW'(desc_sess_i[s].next_seq - desc_sess_i[s].done_seq) <
+                      JobSeqW'(JobWindow);
+      fetch_held[s] = fetch_want[s] && fault_here[s];
+    end
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < NumSessions; s++) begin
+        free_cycles[s]  = 0;
+        fetch_cycles[s] = 0;
+      end
+    end else begin
+      for (int s = 0; s < NumSessions; s++) begin
+        int  count;
+        int  count_next;
+        int  kept;
+        bit  leave;
+        bit  put_back;
+
+        // fetch held only by a fault of the session
+        if (fetch_held[s]) begin
+          fetch_cycles[s]++;
+          if (fetch_cycles[s] > fetch_wait_max) begin
+            fetch_wait_max     = fetch_cycles[s];
+            fetch_wait_session = s;
+            fetch_wait_job     = int'(desc_sess_i[s].next_seq);
+          end
+        end else begin
+          fetch_cycles[s] = 0;
+        end
+
+        // fault-free cycles of the session
+        if (fault_here[s]) free_cycles[s] = 0;
+        else free_cycles[s]++;
+
+        // queue entries
+        count      = int'(park_count_i[s]);
+        count_next = int'(park_count_d_i[s]);
+        for (int i = 0; i < count; i++) wait_age[s][i]++;
+        put_back = inject_i && inject_session_i == SessionW'(s);
+        leave    = count != 0 && (count_next == 0 || park_resume_d_i[s] != park_resume_i[s]);
+        kept     = count;
+        if (leave) begin
+          int wait_cycles;
+          wait_cycles = wait_age[s][0] + int'(put_back);
+          if (wait_cycles > cmd_wait_max) begin
+            cmd_wait_max     = wait_cycles;
+            cmd_wait_session = s;
+            cmd_wait_resume  = park_resume_i[s];
+          end
+          if (put_back && free_cycles[s] > putback_max) begin
+            putback_max     = free_cycles[s];
+            putback_session = s;
+          end
+          for (int i = 0; i < 2; i++) wait_age[s][i] = wait_age[s][i+1];
+          kept = count - 1;
+        end
+        if (count_next > kept) wait_age[s][count_next-1] = 0;
+      end
+    end
+  end
+
+  initial begin
+    cmd_wait_max       = 0;
+    cmd_wait_session   = -1;
+    cmd_wait_resume    = 1'b0;
+    putback_max        = 0;
+    putback_session    = -1;
+    fetch_wait_max     = 0;
+    fetch_wait_session = -1;
+    fetch_wait_job     = -1;
+  end
+
+  // a command still waiting at the end counts with its wait so far
+  final begin
+    for (int s = 0; s < NumSessions; s++) begin
+      if (park_count_i[s] != '0 && wait_age[s][0] > cmd_wait_max) begin
+        cmd_wait_max     = wait_age[s][0];
+        cmd_wait_session = s;
+        cmd_wait_resume  = park_resume_i[s];
+      end
+    end
+    if (cmd_wait_session < 0) $display("command wait max 0 cycles (no command waited)");
+    else $display("command wait max %0d cycles (session %0d, %0s)", cmd_wait_max,
+                  cmd_wait_session, cmd_wait_resume ? "RESUME" : "ABORT");
+    if (putback_session < 0) $display("command put back max 0 cycles after the last fault (none put back)");
+    else $display("command put back max %0d cycles after the last fault (session %0d)",
+                  putback_max, putback_session);
+    if (fetch_wait_session < 0) $display("fetch wait max 0 cycles (no fetch held)");
+    else $display("fetch wait max %0d cycles (session %0d, job %0d)", fetch_wait_max,
+                  fetch_wait_session, fetch_wait_job);
+  end
+
+  // The fetch terms above repeat the engine's own, so a change there fails
+  // the run instead of skewing the measure.
+  a_cross_fetch_terms :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   need_fetch_i == (fetch_want & ~fault_here))
+  else $error("cross check a_cross_fetch_terms: cycle %0d fetch terms %h differ from the engine's %h",
+              cycle, fetch_want & ~fault_here, need_fetch_i);
+
+  // ==========================================================================
   // Assertions
   // ==========================================================================
 
@@ -312,8 +461,8 @@ endmodule
 /* verilator lint_on BLKSEQ */
 
 // Unit internals are named once below, so a renamed signal is a one-line
-// change. Gate-level builds leave the checks out, because a unit
-// netlist keeps none of these names.
+// change. Gate-level builds leave the checks and measures out, because a
+// unit netlist keeps none of these names.
 `ifndef MME_GATE_LEVEL
 bind mme_top tb_mme_cross_check cross_check_bind (
   .clk_i           (clk_i),
@@ -324,6 +473,18 @@ bind mme_top tb_mme_cross_check cross_check_bind (
   .fault_held_i    (u_desc.fault_valid_q),
   .fault_q_i       (u_desc.fault_q),
   .fault_taken_i   (u_desc.fault_fire),
+  .fault_pending_i (fault_pending),
+  .fault_wait_i    (u_desc.fault_wait),
+  .park_count_i    (u_desc.park_count_q),
+  .park_count_d_i  (u_desc.park_count_d),
+  .park_resume_i   (u_desc.park_resume_q),
+  .park_resume_d_i (u_desc.park_resume_d),
+  .inject_i        (u_desc.inject),
+  .inject_session_i(u_desc.inject_session),
+  .desc_sess_i     (u_desc.sess_q),
+  .quiesce_i       (u_desc.quiesce_i),
+  .tail_i          (u_desc.tail_i),
+  .need_fetch_i    (u_desc.need_fetch),
   .done_valid_i    (job_done_valid),
   .done_i          (job_done),
   .rec_req_valid_i (wr_req_valid[WrClientResult]),
@@ -343,7 +504,6 @@ bind mme_top tb_mme_cross_check cross_check_bind (
   .end_session_i   (u_result.session),
   .end_job_seq_i   (u_result.tok_q.job.job_seq),
   .cmd_valid_i     (cmd_valid),
-  .cmd_i           (cmd),
-  .park_count_i    (u_desc.park_count_q)
+  .cmd_i           (cmd)
 );
 `endif
