@@ -473,9 +473,22 @@ coverage (``COVERAGE=0``), and nothing else running beside them.
        A fault that changes nothing, or an ignored RESUME, also discards a
        fetch in flight, so the descriptor is read again. That extra read of
        64 bytes is allowed by the rule, and no test counts it.
-       How long an ABORT or RESUME waits for the port's faults is not
-       measured. A command put back after that wait takes effect a few
-       cycles late, so the race of rule R7 is a few cycles wider for it. The
+       Every top-level run prints the longest wait of an ABORT or RESUME for
+       its session's faults, and how many cycles after the session's last
+       fault a put-back command takes effect, which bounds how much wider
+       the race of rule R7 is for a put-back ABORT (``verification.rst``
+       section 1.3). Of the short cases of ``make test``, nine have been run
+       with the measure. ``abort_two_faults`` gave 2 cycles (session 0,
+       ABORT) and ``resume_beside_fault`` 4 cycles (session 0, RESUME),
+       put back 1 cycle after the last fault. ``smoke``,
+       ``fault_order_two_jobs``, ``late_faults``, ``fault_after_resume``,
+       ``commands_every_state``, ``abort_between_quanta`` and
+       ``desc_fetch_fault`` had no waiting command. No case puts back an
+       ABORT. No bound of the wait has been derived, because a fault can
+       wait in the port's drain behind faults of the other sessions, a
+       session's pending slot takes a new fault of an older job after it
+       drains, and commands in the engine's register delay the fault
+       register, so no assertion checks the wait. The
        descriptor engine's unit test drives ``fault_pending`` apart from the
        faults it hands the engine, which a real port does not do. With the
        kill applied to the token taken in, ``mme_source`` and ``mme_coarse``
@@ -563,9 +576,16 @@ coverage (``COVERAGE=0``), and nothing else running beside them.
        no deliberate test bug of their own (``verification.rst`` section
        5.11).
    * - Descriptor fetch held by a pending fault
-     - A session's descriptor fetch waits while the AXI port holds a fault
-       of that session, so that a late write fault still finds its job's
-       killed bit. The delay this adds has not been measured.
+     - A session's descriptor fetch waits while the AXI port or the
+       descriptor engine's fault register holds a fault of that session, so
+       that a late write fault still finds its job's killed bit. Every
+       top-level run prints the longest run of cycles in which only such a
+       fault kept a session's fetch back (``verification.rst`` section 1.3).
+       Of the nine short cases of ``make test`` run with the measure, only
+       ``desc_fetch_fault`` held a fetch, for 3 cycles (session 1, job 1).
+       The other short cases and the long cases have not been run with it,
+       and no bound has been derived, for the reasons given under fault
+       order.
    * - Killed SB at the descriptor engine's output
      - An SB that waits at the engine's output when its job is killed ends
        its quantum at once and is not counted, but it still leaves through

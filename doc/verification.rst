@@ -157,6 +157,26 @@ following table.
        how many it did not.
      - The signals of the hold measure, ``cmd_valid`` and ``cmd`` of
        ``mme_top``, and ``park_count_q`` of ``mme_desc``
+   * - Command wait, measured
+     - Follows each session's queue of waiting ABORT and RESUME commands
+       and prints ``command wait max N cycles (session s, ABORT)`` with the
+       kind of the longest wait, and ``command put back max N cycles after
+       the last fault (session s)``.
+     - ``park_count_q``, ``park_count_d``, ``park_resume_q``,
+       ``park_resume_d``, ``inject``, ``inject_session`` and ``fault_wait``
+       of ``mme_desc``, and ``fault_pending``
+   * - Fetch wait, measured
+     - Counts, for each session, the run of cycles in which a fault of the
+       session alone keeps its descriptor fetch back, and prints ``fetch
+       wait max N cycles (session s, job q)``, where q is the job the fetch
+       would admit.
+     - ``sess_q``, ``tail_i``, ``quiesce_i``, ``park_count_q`` and
+       ``fault_wait`` of ``mme_desc``, and ``fault_pending``
+   * - ``a_cross_fetch_terms``
+     - The testbench's copy of the engine's fetch condition, with the fault
+       terms, equals ``need_fetch`` of ``mme_desc`` in every cycle, so the
+       fetch wait is counted on the engine's own condition.
+     - The signals of the fetch wait and ``need_fetch``
 
 A write response in the cycle of the completion counts as in time, because
 the AXI port marks a write fault from the completions issued before that
@@ -166,11 +186,32 @@ cycles, every write of its job has its response, its completion base has
 been read and its session is not resetting, while ``fault_hold`` is high.
 That hold lasts while the AXI port reports a fault of the session as pending
 and then until ``fault_ready`` is high, so a cycle in which the engine's
-register holds a fault of another session counts as well. Each run also
-prints how many completions, result writes, averaged writes and read faults
-the checks saw. Gate-level builds define ``MME_GATE_LEVEL`` and leave the
-module unbound, because a unit netlist does not keep the internal names, so
-none of these checks runs in ``make gl-top``.
+register holds a fault of another session counts as well.
+
+A waiting command's wait runs from the cycle in which it would have taken
+effect to the cycle in which it does. That is the cycle after it is put back
+into the command register, or for an ABORT the cycle of the fault it is
+taken with (``architecture.rst`` section 8.2). A wait also ends when the
+engine removes the command without effect or a RESET empties the queue, and
+a command still waiting when the run ends counts with its wait so far. The
+testbench follows the queue from the engine's count and first kind, so a
+command that merges with the one before it has no wait of its own, and a
+RESUME cancelled by the ABORT behind it is not counted. The put-back figure
+counts the cycles from the first cycle in which neither the AXI port nor the
+engine's fault register holds a fault of the session to the cycle in which
+the put-back command takes effect. The result writer's hold of the session
+does not end before that first cycle, so a put-back ABORT widens the race of
+rule R7 by at most this figure. A fetch wait cycle is one in which the
+session is RUNNING, not quiesced, has no invalid descriptor, has a
+descriptor to fetch, no waiting command and room in its job window, while
+``fault_pending`` or ``fault_wait`` of its session is high. No bound of
+either wait has been derived, so neither is checked against one
+(``known_issues.rst`` section 3.3).
+
+Each run also prints how many completions, result writes, averaged writes
+and read faults the checks saw. Gate-level builds define ``MME_GATE_LEVEL``
+and leave the module unbound, because a unit netlist does not keep the
+internal names, so none of these checks runs in ``make gl-top``.
 
 2 Coverage goal
 ===============
