@@ -112,6 +112,7 @@ class Case:
         self.slots = []
         self.sessions = {}
         self.tails = {}
+        self.made = {}
         self.frame_next = {}
         self.write_next = {}
         self.frames = {}
@@ -201,7 +202,11 @@ class Case:
                         height=height, range_x=range_x, range_y=range_y, lam=lam,
                         src_stride=src_stride, ref_stride=ref_stride, avg_stride=avg_stride,
                         src_addr=src_addr, ref_addr=ref_addr, ref_avg_addr=ref_avg_addr)
-        job.tag = tag if tag is not None else (session << 24) | self.tails[session] | 0x5A0000
+        # Number tags by the jobs made rather than by the ring tail, because a helper may
+        # make several jobs before it puts the first, and a session reset restarts the ring.
+        number = self.made.get(session, 0)
+        self.made[session] = number + 1
+        job.tag = tag if tag is not None else (session << 24) | 0x5A0000 | number
         record_bytes = model.RECORD_BYTES * job.sb_cols * job.sb_rows
         job.record_addr = self.alloc(self.write_next, session, record_bytes)
         job.src_avg_addr = self.alloc(self.write_next, session,
