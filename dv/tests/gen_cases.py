@@ -3175,7 +3175,10 @@ def race_job(case, session, ref, shift):
 
 
 def expect_code_free(case, session, index, job):
-    """Completion of a job whose code the outcome command checks, RECORDS left free."""
+    """Completion of a job whose code the outcome command checks, RECORDS left free, and
+    its records where they were started."""
+    job.cost = case.sessions[session].cost
+    model.run_job(case.memory, case.expect, job, index, optional=True)
     care = np.full(model.CPL_BYTES, 0xFF, dtype=np.uint8)
     care[0] = 0
     care[4:8] = 0
