@@ -1150,6 +1150,13 @@ such a record lies below RECORDS, the check prints it as unseen. The faulting
 job of a case is expected with its records only where the case calls for
 it, as in session 0 of ``write_fault``.
 
+Every job of a case carries its own TAG. The generator numbers the tags of a
+session in the order in which the case makes its jobs, so jobs made before
+any of them is put in the ring, and the jobs of a new ring after a session
+reset, differ as well. The testbench compares the TAG of every expected
+completion and record beat, so a completion or record that carries another
+job's tag is a mismatch.
+
 The case ``write_fault_mid_record`` injects SLVERR on beat 12 of one record
 and DECERR on beat 20 of another, each in its own session, so the faulted
 record is partly written. The record in ``read_write_responses`` still takes
@@ -1683,8 +1690,8 @@ does not require.
      - Rule R8 of ``interface.rst``: ERROR and job k's code are both ABORTED or
        both the fault's code at every offset, exactly ABORTED when the ABORT
        comes before the release, exactly the fault's code when it comes after
-       the halt. Jobs k + 1 and k + 2 FLUSHED, HEAD and CPL_COUNT at k + 3,
-       IRQ_PENDING.ERROR set.
+       the halt. Job k's record exact where it was written. Jobs k + 1 and
+       k + 2 FLUSHED, HEAD and CPL_COUNT at k + 3, IRQ_PENDING.ERROR set.
    * - ``completion_write_fault_race``
      - Rounds of three jobs of one SB. Job k's completion write takes SLVERR,
        held by the memory until every record of job k + 1 has been written.
@@ -1763,7 +1770,9 @@ value and fails when an earlier read shows anything but the one value allowed
 on the way. ``apbr2`` reads a register that may hold one of two values. Where
 the specification orders two events only when they meet in one cycle, a round
 one or two cycles off accepts either order, but the job codes are the same in
-both. The following table describes them.
+both. Each job of a round has its own TAG, which is compared in its
+completion and in every record of it that the case expects. The following
+table describes them.
 
 .. list-table::
    :header-rows: 1
