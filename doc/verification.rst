@@ -1718,8 +1718,9 @@ of FLUSHED. ``completion_write_fault_race`` gave job k + 1 OK instead of
 FLUSHED, while ERROR read WRITE_ERROR, with another session's read error 2
 and 1 cycles before the completion write error, with RESUME of the same
 session at 0, and with ABORT and with RESET of another session at 0. Both
-pass on the present design, run the same way. The following table gives
-those runs.
+passed on the design of that time, run the same way, and the following table
+gives those runs. On the present design ``completion_write_fault_race`` fails
+two rounds of ABORT of the same session (``known_issues.rst`` section 1).
 
 .. list-table::
    :header-rows: 1
