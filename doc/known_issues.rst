@@ -11,7 +11,7 @@ Moab-ME Known Issues
 
 Every unit has RTL at full size and ``mme_top`` connects all eleven units.
 The block runs end to end with every record equal to the reference model's,
-and every test of ``make test`` passes, the four short cases of fault order
+and every test of ``make test`` passes, the short cases of fault order
 among them (section 3.3). This page is the one list of tests that fail,
 targets that are missed, features and checks that are not finished, and
 weaknesses found by review, with a reason for each.
@@ -19,21 +19,7 @@ weaknesses found by review, with a reason for each.
 The test runner reads lines of the form ``known-failing: test-<name>`` in
 this file and reports such a test as a known failure instead of failing the
 run, and ``make formal`` reads ``known-failing: formal-<task>`` the same
-way. One case is listed, and it runs only through its own target.
-
-known-failing: test-top-completion_write_fault_race
-
-``make test-top-completion_write_fault_race JOBS=2`` (seed 1) fails two of
-its 43 rounds, ABORT of the same session at offsets −4 and −3 from job k's
-completion write error response. In both the session reads ERROR ABORTED
-and job k + 1 completes FLUSHED, while the case allows only ABORTED with
-ABORTED or WRITE_ERROR with FLUSHED. By the Completion row of section 7.5
-and section 9.2 of ``interface.rst``, the ABORT that takes effect first gives
-job k + 1 ABORTED and ERROR ABORTED, and job k's completion fault then
-re-codes job k + 1 FLUSHED, because its completion was not issued. The
-outcome seen therefore agrees with the specification, and the case's allowed
-pair for an ABORT that goes first is to be corrected. The case fails the
-same way with the job tags it had before every job got its own.
+way. No such line is listed at present.
 
 ``make gl`` does not pass as a whole, most units
 have no routed layout, and the whole ``mme_top`` was not timed again on the

@@ -1703,7 +1703,8 @@ does not require.
      - Section 7.5, the Completion row, and R7, R8, R10, R12 and R16: CPL_COUNT
        and HEAD at k + 3, WRITE_ERROR, job k + 1 FLUSHED with RECORDS 1 and its
        record exact, job k + 2 FLUSHED. With ABORT of the same session, job
-       k + 1 and ERROR either ABORTED or FLUSHED and WRITE_ERROR. With RESET of
+       k + 1 FLUSHED and ERROR either ABORTED or WRITE_ERROR, because the
+       completion fault re-codes an ABORTED job-end (section 9.2). With RESET of
        the same session, IDLE with HEAD, CPL_COUNT and ERROR at 0 and job
        k + 1 either FLUSHED or without a completion. The other session's own
        outcome in every round.
@@ -1719,8 +1720,12 @@ FLUSHED, while ERROR read WRITE_ERROR, with another session's read error 2
 and 1 cycles before the completion write error, with RESUME of the same
 session at 0, and with ABORT and with RESET of another session at 0. Both
 passed on the design of that time, run the same way, and the following table
-gives those runs. On the present design ``completion_write_fault_race`` fails
-two rounds of ABORT of the same session (``known_issues.rst`` section 1).
+gives those runs. When the rule of section 9.2 changed so that a completion
+fault re-codes an ABORTED job-end to FLUSHED, the case still allowed ABORTED
+for job k + 1 in its rounds of ABORT of the same session, and it failed two
+of them (offsets −4 and −3), where the design gave ERROR ABORTED and job
+k + 1 FLUSHED as the rule requires. The allowed outcome now follows the
+rule.
 
 .. list-table::
    :header-rows: 1

@@ -3348,11 +3348,13 @@ def completion_race_round(case, ref, kind, at, primary, other=None):
 
     # primary session
     if kind == "abort_same":
-        # ABORT and the fault both reach job k + 1 first, so either goes first
+        # Either goes first, and ERROR shows which. Job k + 1 ends FLUSHED both
+        # ways, because the completion fault re-codes an ABORTED job-end whose
+        # completion was not issued.
         case.wait_completions(primary, indices[-1] + 1, timeout=RACE_WAIT)
         case.wait_state(primary, HALTED, timeout=RACE_WAIT)
         case.apbr(reg(primary, "CPL_COUNT"), indices[-1] + 1)
-        outcome(case, primary, indices[1], (model.ABORTED, model.ABORTED),
+        outcome(case, primary, indices[1], (model.ABORTED, model.FLUSHED),
                 (model.WRITE_ERROR, model.FLUSHED))
         for job in jobs:
             job.cost = case.sessions[primary].cost
