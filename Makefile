@@ -563,26 +563,37 @@ $(addprefix pnr-,$(LINT_UNITS)): pnr-%: flow-home
 # models of mme_interp need about 7 GB in Icarus.
 # gl runs both on every unit, and a missing netlist fails. None of these
 # targets is part of CI.
+# The modules of GL_MODULES take the netlist of make synth UNIT=<unit>
+# MODULE=<module> in place of every instance of their RTL, inside the RTL of
+# the rest of the unit, for when the whole unit's netlist is not on hand or
+# does not fit in memory. Their unit is the first word of the name. gl does
+# not run them.
 GL_UNITS          ?= $(UNITS)
 GL_RESET_UNITS    ?= $(UNITS)
 GL_RESET_FUNCTION ?= interp
-GL_FOLD           ?= interp
+GL_FOLD           ?= interp interp_line
 GL_ADAPTED        := sched axi_port
+GL_MODULES        := interp_line
+GL_BUILDS         := $(UNITS) $(GL_MODULES)
 GL_BUILD          := $(BUILD)/gl
-GL_NETLIST         = $(BUILD)/syn/$(1)/results/asap7/mme_$(1)/base/1_2_yosys.v
+GL_UNIT            = $(if $(filter $(1),$(GL_MODULES)),$(firstword $(subst _, ,$(1))),$(1))
+GL_SYN_DIR         = $(if $(filter $(1),$(GL_MODULES)),$(call GL_UNIT,$(1))-)$(1)
+GL_NETLIST         = $(BUILD)/syn/$(call GL_SYN_DIR,$(1))/results/asap7/mme_$(1)/base/1_2_yosys.v
 GL_STDCELL         = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GL_LIBS            = $(foreach l,$(SYN_CELLS),$(SYN_LIB_DIR)/asap7sc7p5t_$(l))
 GL_SIM             = $(GL_BUILD)/top-$(1)/obj/Vtb_mme_top
-# top-level sources with the netlist of one unit
-GL_RTL             = -f $(COMMON_F) $(foreach u,$(filter-out $(1),$(UNITS)),-f rtl/$(u)/$(u).f) \
-                     $(filter %_pkg.sv,$(shell cat rtl/$(1)/$(1).f)) -f rtl/top/top.f $(GL_BUILD)/mme_$(1)_gl.v \
+# top-level sources with the netlist of one unit or module
+GL_KEEP            = $(if $(filter $(1),$(GL_MODULES)),$(filter-out %/mme_$(1).sv,$(2)),$(filter %_pkg.sv,$(2)))
+GL_RTL             = -f $(COMMON_F) $(foreach u,$(filter-out $(call GL_UNIT,$(1)),$(UNITS)),-f rtl/$(u)/$(u).f) \
+                     $(call GL_KEEP,$(1),$(shell cat rtl/$(call GL_UNIT,$(1))/$(call GL_UNIT,$(1)).f)) \
+                     -f rtl/top/top.f $(GL_BUILD)/mme_$(1)_gl.v \
                      $(if $(filter $(1),$(GL_ADAPTED)),dv/gl/mme_$(1)_adapter.sv) syn/fakeram_models.sv
 GL_SOURCE          = $(TOP_SOURCE) $(GL_BUILD)/mme_$(1)_gl.v $(wildcard dv/gl/*.sv) syn/fakeram_models.sv
 # The checks across units read unit internals that a netlist does not keep.
 GL_VERILATOR      := $(subst --binary,--cc --exe --main,$(VERILATOR_SIM)) +define+MME_GATE_LEVEL
 
-.PHONY: gl gl-top gl-reset $(addprefix gl-top-,$(UNITS)) $(addprefix gl-reset-,$(UNITS)) \
-        $(addprefix gl-netlist-,$(UNITS))
+.PHONY: gl gl-top gl-reset $(addprefix gl-top-,$(GL_BUILDS)) $(addprefix gl-reset-,$(GL_BUILDS)) \
+        $(addprefix gl-netlist-,$(GL_BUILDS))
 
 gl:
 	@status=0; \
@@ -590,12 +601,13 @@ gl:
 	$(MAKE) --no-print-directory gl-reset GL_RESET_UNITS="$(UNITS)" || status=1; \
 	test $$status -eq 0 && echo "gl: $(words $(UNITS)) units pass gl-top and gl-reset"
 
-$(addprefix gl-netlist-,$(UNITS)): gl-netlist-%: flow-home
-	@test -f $(call GL_NETLIST,$*) || { echo "FAIL gl-$*: no netlist of mme_$*, run make synth UNIT=$*"; exit 1; }
+$(addprefix gl-netlist-,$(GL_BUILDS)): gl-netlist-%: flow-home
+	@test -f $(call GL_NETLIST,$*) || { echo "FAIL gl-$*: no netlist of mme_$*, run make synth UNIT=$(call GL_UNIT,$*)$(if \
+	  $(filter $*,$(GL_MODULES)), MODULE=$*)"; exit 1; }
 	@echo "netlist of mme_$*: $$(md5sum < $(call GL_NETLIST,$*) | cut -c1-12), written $$(date -u -r $(call GL_NETLIST,$*) '+%F %T')"
 
 # each model is made again when make synth writes its netlist again
-$(foreach u,$(UNITS),$(eval $(GL_BUILD)/mme_$(u)_gl.v: $(wildcard $(call GL_NETLIST,$(u))) dv/gl/gl_model.py))
+$(foreach u,$(GL_BUILDS),$(eval $(GL_BUILD)/mme_$(u)_gl.v: $(wildcard $(call GL_NETLIST,$(u))) dv/gl/gl_model.py))
 
 $(GL_BUILD)/mme_%_gl.v:
 	@mkdir -p $(GL_BUILD)
@@ -617,7 +629,7 @@ gl-top:
 	    && echo "PASS gl-top-$$u" || { status=1; echo "FAIL gl-top-$$u (log $(GL_BUILD)/top-$$u.log)"; }; \
 	done; test $$status -eq 0
 
-$(addprefix gl-top-,$(UNITS)): gl-top-%: gl-netlist-%
+$(addprefix gl-top-,$(GL_BUILDS)): gl-top-%: gl-netlist-%
 	$(MAKE) --no-print-directory COVERAGE=0 $(call GL_SIM,$*)
 	$(MAKE) --no-print-directory test-top-smoke COVERAGE=0 TOP_BUILD=$(GL_BUILD)/top-$* TOP_RTL="$(call GL_RTL,$*)" \
 	  TOP_SOURCE="$(call GL_SOURCE,$*)"
@@ -627,7 +639,7 @@ gl-reset:
 	  $(MAKE) --no-print-directory gl-reset-$$u || status=1; \
 	done; test $$status -eq 0
 
-$(addprefix gl-reset-,$(UNITS)): gl-reset-%: gl-netlist-%
+$(addprefix gl-reset-,$(GL_BUILDS)): gl-reset-%: gl-netlist-%
 	@mkdir -p $(GL_BUILD)
 	$(if $(filter $*,$(GL_RESET_FUNCTION)),$(MAKE) --no-print-directory $(GL_BUILD)/mme_$*_gl.v)
 	iverilog -g2012 -DGL_$(shell echo $* | tr a-z A-Z) -s tb_gl_reset -o $(GL_BUILD)/reset_$*.vvp dv/gl/tb_gl_reset.sv \

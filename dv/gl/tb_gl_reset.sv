@@ -345,6 +345,24 @@ module tb_gl_reset;
       .lane_valid_o(control[1:0]),
       .lane_rsp_o  ()
   );
+`elsif GL_INTERP_LINE
+  // The line has no reset and no control output. Every stage loads zero while
+  // reset is asserted and holds it after, so every sample output must be known.
+  localparam int unsigned PassStages = 3;
+  localparam int unsigned LineOutputs = 8;
+  localparam int unsigned SampleW = 10;
+  localparam int unsigned NumControl = LineOutputs * SampleW;
+  wire [NumControl-1:0] control;
+
+  mme_interp_line dut (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .load_i   ({PassStages{~rst_n}}),
+      .samples_i('0),
+      .select_i ('0),
+      .bd10_i   (1'b0),
+      .samples_o(control)
+  );
 `elsif GL_RESULT
   localparam int unsigned NumControl = 9;
   wire [NumControl-1:0] control;
