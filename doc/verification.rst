@@ -1489,11 +1489,33 @@ unknown input can leave an output unknown where the cell itself would not
 (a multiplexer with an unknown select and equal data), and the check is the
 stricter for it.
 
-The following table gives the result of each unit with the time its netlist
-was written. Memory is the peak of the sum over every process of a run,
-sampled every two seconds, on a machine shared with several layouts and
-syntheses. The ``gl-top`` time includes Verilator, the C++ compiler and the
-``smoke`` run, and the ``gl-reset`` time includes the Icarus compiler.
+``make gl-top-interp_line`` and ``make gl-reset-interp_line`` check the
+netlist of ``mme_interp_line`` alone, which ``make synth UNIT=interp
+MODULE=interp_line`` writes. ``gl-top-interp_line`` builds the top-level
+testbench with the RTL of every unit, ``mme_interp`` and its lanes included,
+and with the function model of the line netlist in place of each of the 46
+line instances, and runs the ``smoke`` case. The netlist keeps the module
+name, port names and port widths of the RTL, so no adapter is needed. The
+line's own assertions are lost with its RTL, while those of
+``mme_interp_lane`` and ``mme_interp`` still run. Verilator writes the code
+of a module that it does not inline once for each instance, so this build
+still holds the cells of all 46 lines and saves the whole unit's synthesis
+more than its memory. ``gl-reset-interp_line`` runs ``dv/gl/tb_gl_reset.sv``
+on the line netlist with the platform's cell models. The line has no reset
+and no control output, so the testbench loads zero into every stage while
+reset is asserted and holds the loads low after it. The check fails when any
+of the 80 sample output bits is unknown in one of the 32 cycles after reset,
+which shows that the netlist keeps no state outside its loaded stages.
+Neither target checks the lanes' control logic or the netlist of the whole
+unit, so they do not replace ``gl-top-interp`` and ``gl-reset-interp``, and
+``make gl`` does not run them.
+
+The following table gives the result of each unit and of the line module
+with the time its netlist was written. Memory is the peak of the sum over
+every process of a run, sampled every two seconds, on a machine shared with
+several layouts and syntheses. The ``gl-top`` time includes Verilator, the
+C++ compiler and the ``smoke`` run, and the ``gl-reset`` time includes the
+Icarus compiler.
 
 .. list-table::
    :header-rows: 1
@@ -1553,6 +1575,15 @@ syntheses. The ``gl-top`` time includes Verilator, the C++ compiler and the
      -
      -
      - ``make gl-top-interp``, ``make gl-reset-interp``
+   * - ``interp_line``
+     - 2026-12-22 00:45
+     - pass
+     - 6.29 GB
+     - 11 min 7 s
+     - pass
+     - 0.20 GB
+     - 3 s
+     - ``make gl-top-interp_line``, ``make gl-reset-interp_line``
    * - ``intref``
      - 2026-12-21 16:14
      - not run
@@ -1613,10 +1644,10 @@ again when memory was free. The first ``gl-top`` build of ``mme_sched`` was
 stopped that way in Verilator and passed when it was run again. The
 ``gl-top`` build of ``mme_regs`` was stopped in the C++ compiler and resumed,
 so its time is the sum of both parts and its memory the larger peak. The
-``gl-reset`` figures of ``mme_regs`` and ``mme_sched`` are the largest
-single process as ``/usr/bin/time`` reports it. The reset check of
-``mme_sched`` took 12 minutes because the machine had a load average of
-about 60 at the time.
+``gl-reset`` figures of ``mme_regs``, ``mme_sched`` and ``mme_interp_line``
+are the largest single process as ``/usr/bin/time`` reports it. The reset
+check of ``mme_sched`` took 12 minutes because the machine had a load
+average of about 60 at the time.
 
 The ``gl-top`` run of ``mme_source`` was stopped by the out-of-memory
 killer in its ``smoke`` simulation, 44 minutes after it started and before

@@ -153,6 +153,7 @@ Single runs:
 | `make synth UNIT=<unit>`, `make pnr UNIT=<unit>`, `make synth-table`, `make pnr-table` | ASAP7 synthesis and timing, and layout, through the OpenROAD flow; `SESSIONS=<n>` builds a unit at a reduced session count and `MODULE=<module>` one module of a unit alone | by hand |
 | `make synth` | the whole mme_top timed at the slow corner from the units' netlists, after `make synth UNIT=<unit>` of every unit | by hand |
 | `make gl` | the smoke case with each unit's synthesized netlist in place of its RTL in turn (`make gl-top`) and the reset-from-X check of each netlist in Icarus (`make gl-reset`, dv/gl/tb_gl_reset.sv) | by hand, after `make synth UNIT=<unit>` |
+| `make gl-top-interp_line`, `make gl-reset-interp_line` | the smoke case with the netlist of mme_interp_line in all 46 line instances of the mme_interp RTL, and the line netlist's outputs known after it loads during reset | by hand, after `make synth UNIT=interp MODULE=interp_line`; not part of `make gl` |
 
 ## Measured results
 
@@ -298,7 +299,14 @@ every AXI and APB handshake output is known after reset. `make gl-top` runs
 the smoke case with one unit's netlist, written by dv/gl/gl_model.py as the
 Liberty functions of its cells, in place of its RTL. mme_sched and
 mme_axi_port netlists sit behind port adapters in dv/gl, because synthesis
-flattens their unpacked array ports. On netlists of the present RTL, gl-top
+flattens their unpacked array ports. `make gl-top-interp_line` runs the
+smoke case with the netlist of `make synth UNIT=interp MODULE=interp_line` in
+place of every mme_interp_line instance inside the RTL of mme_interp, and
+`make gl-reset-interp_line` checks that the 80 output bits of that netlist are
+known after every stage has loaded during reset, because the line has no reset
+of its own. Both pass on the line netlist of the present RTL. They stand in
+when the whole mme_interp netlist is not on hand or its build does not fit
+in memory, and `make gl` does not run them. On netlists of the present RTL, gl-top
 and gl-reset pass for mme_desc and mme_result, and gl-reset for mme_source,
 mme_coarse, mme_intref, mme_frac and mme_refcache. On netlists of earlier
 RTL, gl-reset passed for every other unit but mme_interp, and gl-top for mme_axi_port,
