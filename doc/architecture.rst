@@ -482,6 +482,13 @@ handed on afterwards. A killed SB token is passed on without computing, and
 the stage releases its slot, region slot or partition once the outstanding
 reads that target it have returned.
 
+Killed tokens keep their place in the token order. A killed SB token holds
+its source slot until fractional search frees it, which happens in token
+order behind the searched SBs ahead, and its partition until it reaches
+integer refinement. The pipeline behind a kill therefore moves up only
+as fast as the searched SBs ahead of the killed ones leave it (section
+11.5.2).
+
 8.2 Fault register and commands
 -------------------------------
 
@@ -1827,9 +1834,9 @@ cycles of read latency, counting one fill beat a cycle from the release.
      - 14,500, after three more SBs
    * - Partition change behind killed SBs
      - 2,016
-     - 3,990 alone, 4,700 beside the reads of the other SBs
-     - 3,627, a window wait of about 360 cycles alone and about 1,070
-       beside the other reads
+     - 5,600 alone, 6,300 beside the reads of the other SBs, counted from
+       an assignment at 3,199
+     - 9,724 as measured below, so no window wait
 
 The next SB of a session takes two of its four new strips from the spare
 ring slots before the release, and the other two from the strips that the
@@ -1845,19 +1852,68 @@ between are killed, which releases their partitions early. The figure of
 cycles, share the read channel, so the refill keeps about 74% of it and its
 2,016 beats take about 2,710 cycles after the 400 cycles of latency.
 
-A wait after kills is longest when the SBs between are killed late in the
-block copy of the SB ahead, so that their partitions are free at about 1,575
-and the next searched SB follows the SB ahead into integer refinement at
-about 3,627. At full range its wait is then about 360 cycles on an idle read
-channel and about 1,070 cycles beside the other reads. At smaller ranges the
-SB ahead hands off sooner while the release stays at about 1,575, so the wait
-grows by the scan cycles saved, to about 2,110 cycles on an idle channel at
-range 0, where the handoff comes at about 1,880. These figures are estimates
-from the beat counts above and the latencies of section 11.5. The wait has no
-fixed bound, because it grows with the read latency, the traffic of the other
-sessions and a shorter range, so the top-level testbench bounds it by the
-refill instead (section 11.5.7). A wait adds once to the period of the SB
-that meets it.
+Kills bring the next searched SB no closer to the SB ahead of them. Every
+stage passes a killed token on within a few cycles, but the tokens keep their
+order (section 8.1). Only fractional search frees the four source slots, one
+per SB token in token order, and it takes no token into its two banks while
+both hold SBs ahead. The killed tokens therefore keep their source slots until
+the searched SB ahead of them has left fractional search. The next searched
+SB is assigned its partition only when it reaches the head of the reference
+cache, behind killed tokens that wait there for a source slot, and it enters
+the source unit only once a slot is freed. It then needs its source fetch,
+averaging, window fetch and coarse scan before integer refinement, and its
+fill runs from the assignment, not from the release.
+
+The table below gives the times measured in ``refill_wait_behind_aborts``
+with the memory model's usual stall of one due read beat in five, from a
+trace of a copy of the case that was not kept (``verification.rst`` section
+5.8). Three killed SBs of sessions 2 to 4 lie between SB a of session 1 and
+SB e, which is SB (2, 1) of session 0, at 400 cycles of read latency. The
+cycles count from the window check of SB a.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 76 24
+
+   * - Event
+     - Cycle
+   * - Kills of sessions 2 to 4
+     - 1,342 to 1,352
+   * - ``copy_block_done`` of SB a, which releases its partition
+     - 1,566
+   * - The SB ahead of SB a leaves fractional search, the last killed token
+       leaves the reference cache, and SB e is assigned SB a's partition
+     - 3,199
+   * - SB a leaves integer refinement
+     - 3,626
+   * - SB a leaves fractional search, and SB e enters the source unit
+     - 6,826
+   * - The killed tokens leave integer refinement, where they waited for a
+       bank of fractional search
+     - 6,914 to 6,992
+   * - SB e leaves the source unit after its fetch and averaging
+     - 8,126
+   * - SB e's window fetch ends and its coarse scan starts
+     - 9,094
+   * - SB e passes its window check at once
+     - 9,724
+
+No stage ran a schedule of its own for a killed token. None of the three was
+averaged after its kill, scanned by coarse search, checked by integer
+refinement or searched by fractional search. Each was offered to the next
+stage within a few cycles of reaching the head of its stage and waited only
+for that stage to take it. SB e thus reaches integer refinement about 2.7
+periods of 3,627 cycles after SB a, where this section had estimated one
+period and a window wait of about 360 cycles alone or 1,070 beside the other
+reads. Its refill has about 6,500 cycles and needs about 2,420 alone or 3,110
+beside the other reads, so a window wait behind kills arises only when the
+read channel is much slower during the refill. ``refill_wait_behind_aborts``
+makes it so by holding back four due beats in five. With fewer killed tokens
+between, SB e would find a source slot sooner. Neither that case nor a smaller
+range was run. The wait has no fixed bound, because it grows with the read
+latency and the traffic of the other sessions, so the top-level testbench
+bounds it by the refill instead (section 11.5.7). A wait adds once to the
+period of the SB that meets it.
 
 The later release costs time only when the scans are short. With a small
 range the next SB's window is complete about 690 cycles after the release,
@@ -2490,8 +2546,8 @@ copy request, and a refill after kills.
        latency, and sessions 2 to 4 have one SB each between an SB of
        session 1 and the first SB of session 5. The three are aborted late
        in the block copy of that SB of session 1, so that session 5 takes a
-       partition freed then. The test reports session 5's window wait
-       (about 1,070 cycles estimated) and checks it against the bound below,
+       partition freed then. The test reports session 5's window wait, if
+       any, and checks it against the bound below,
        and the records of sessions 1 and 5 match the model.
 
 ``make accept`` must give an average within 4,387 cycles per SB-reference
@@ -2538,10 +2594,11 @@ findings of its section 2 are settled in this design as given below.
        leave no partition read cycle idle. The release at about 1,575 lets
        the next SB's two late strips arrive about 1,360 cycles early, and a
        refill after a partition change serves an SB at least four behind,
-       so only a kill can cause a window wait. At full range that wait is
-       about 360 cycles on an idle read channel and about 1,070 beside the
-       reads of the other SBs, and the top-level testbench bounds it by the
-       refill (sections 11.5.2 and 11.5.7).
+       so only a kill can cause a window wait. The SB behind the kills
+       reaches integer refinement about 2.7 periods after the SB ahead, so
+       a full refill ends before it arrives unless the read channel is
+       slowed, and the top-level testbench bounds such a wait by the refill
+       (sections 11.5.2 and 11.5.7).
    * - 4
      - ``copy_abort`` ends either copy phase at a row boundary, every
        accepted request gives exactly one ``copy_ab_done`` and one

@@ -20,7 +20,8 @@ testbench. Rows 25 and 26 come from the search quality target and the
 timing of the whole top, and rows 27 and 28 from top-level cases that place
 a fault and a racing event at exact cycles. Rows 29 to 35 come from a review
 of the fault order of the descriptor engine (``architecture.rst`` section 8)
-before its RTL was written. The fixes are part of ``interface.rst`` and
+before its RTL was written. Row 41 comes from a trace of a top-level
+case with kills. The fixes are part of ``interface.rst`` and
 ``architecture.rst``.
 
 The table below gives each failing case, its severity, the fix and the test
@@ -473,6 +474,24 @@ or run that covers it.
      - Each pass gives its own code, and the unit testbench decodes every
        winner from its own model and checks it against its pass.
      - ``make test-intref``, ``make synth UNIT=intref MODULE=intref_scan``
+   * - 41
+     - Sessions 2 to 4 have one SB each between SB a of session 1 and SB e
+       of session 0, and they are aborted late in SB a's block copy
+       (``refill_wait_behind_aborts`` at the usual read stall). Every stage
+       passes the killed tokens on without computing, but they keep their
+       source slots until fractional search frees them behind SB a. SB e is
+       assigned its partition 3,199 cycles after SB a's window check, enters
+       the source unit at 6,827 and passes its window check at 9,724, not
+       at about 3,627 as row 3 of section 3 and ``architecture.rst`` section
+       11.5.2 assumed. Integer refinement is idle for about 6,100 cycles and
+       fractional search for about 6,500, which the other sessions lose once
+       per such kill.
+     - Low
+     - No change to the RTL. ``architecture.rst`` sections 8.1 and 11.5.2
+       give the order of killed tokens and the measured times, and
+       ``known_issues.rst`` section 3.3 lists the gap.
+     - ``make test-top-refill_wait_behind_aborts`` on a copy of the case at
+       the usual read stall, with a trace that was not kept
 
 2 Review of the block center rule
 =================================
