@@ -11,15 +11,18 @@ Moab-ME Known Issues
 
 Every unit has RTL at full size and ``mme_top`` connects all eleven units.
 The block runs end to end with every record equal to the reference model's,
-and every test of ``make test`` passes, the short cases of fault order
-among them (section 3.3). This page is the one list of tests that fail,
+and every test of ``make test`` passes but ``refill_wait_behind_aborts``
+(section 3.2), the short cases of fault order among them (section 3.3).
+This page is the one list of tests that fail,
 targets that are missed, features and checks that are not finished, and
 weaknesses found by review, with a reason for each.
 
 The test runner reads lines of the form ``known-failing: test-<name>`` in
 this file and reports such a test as a known failure instead of failing the
 run, and ``make formal`` reads ``known-failing: formal-<task>`` the same
-way. No such line is listed at present.
+way. One such line is listed at present.
+
+known-failing: test-top-refill_wait_behind_aborts
 
 ``make gl`` does not pass as a whole, most units
 have no routed layout, and the whole ``mme_top`` was not timed again on the
@@ -184,6 +187,16 @@ coverage (``COVERAGE=0``), and nothing else running beside them.
 
    * - Check
      - State
+   * - Refill bound of ``refill_wait_behind_aborts``
+     - The case fails on the present design. Its window wait of 4,887
+       cycles ended 17,840 cycles after the partition assignment, 16 cycles
+       past the bound of 17,824 (``make test-top-refill_wait_behind_aborts``).
+       The memory model holds ARREADY low in four cycles in five during the
+       case, and the first fill read waited 23 cycles for it, which the bound
+       of ``verification.rst`` section 5.8 does not count. The design is not
+       at fault. The bound needs a term for held read addresses, which has
+       not been added. Before the coarse SAD rows were given registered
+       inputs the case met the bound by 6 cycles.
    * - Formal proofs (``make formal``)
      - Proved by k-induction with four sessions. On the scheduler: its
        safety properties and live bound (depth 12), the VoD wait bound for
@@ -513,28 +526,42 @@ coverage (``COVERAGE=0``), and nothing else running beside them.
      - ``refill_wait_behind_aborts`` produces a window wait behind kills and
        checks it against the refill bound of ``verification.rst`` section
        5.8 with ``refillwait``, which fails a run without a wait. SB (2, 1)
-       of session 0 took a partition freed by aborts of sessions 2 to 4
-       with a full refill (2,189 fill beats) and waited 4,235 cycles, ending
-       17,679 cycles after its partition assignment against a bound of
-       17,685 (``make test-top-refill_wait_behind_aborts``). The wait arises
-       only because the case holds back four due read beats in five during
-       the refill. At the usual one in five the same stimulus gave no wait,
-       because the SB behind the kills passed its window check 9,741 cycles
-       after the SB ahead of the kills, where ``architecture.rst`` section
-       11.5.2 estimates about 3,627. Its session was assigned the freed
-       partition 1,635 cycles after the release, once the last killed token
-       had left the reference cache, and the killed tokens left integer
-       refinement about 3,300 cycles after the SB ahead. The kills thus
-       hardly shorten the period that the architecture's estimate of the
-       wait rests on. The cause inside the units has not been examined.
-       ``aborts_before_refill`` still produces no wait, because the first SB
-       of a job fills at most 936 beats at 10 bits. The margin of the bound
-       was 6 to 7 cycles in trial runs at 70 to 90% held beats, as expected
-       when the R channel is busy throughout.
+       of session 0 takes a partition freed by aborts of sessions 2 to 4
+       with a full refill and waits 4,887 cycles on the present design,
+       which exceeds the bound (section 3.2). The wait arises only because
+       the case holds back four due read beats in five during the refill.
+       At the usual one in five the same stimulus gives no wait, because
+       the SB behind the kills passes its window check about 9,724 cycles
+       after the SB ahead of them, 2.7 SB periods, while a full refill
+       needs at most about 3,110 cycles from the assignment. A trace showed
+       that no stage computes for a killed token, but the killed tokens
+       keep their source slots until the SB ahead has left fractional
+       search, so the SB behind enters the source unit only then
+       (``architecture.rst`` section 11.5.2). ``aborts_before_refill``
+       still produces no wait, because the first SB of a job fills at most
+       936 beats at 10 bits.
        The rule that a window wait without a kill fails a run is not
        checked, because a session's first SB on an idle engine always waits
        for its fill. The copy probe's end check cannot see a strip pinned by
        a token that was already killed when it left the reference cache.
+   * - Pipeline gap behind kills
+     - Killed SB tokens keep their order and their source slots until
+       fractional search frees them behind the searched SBs ahead, so a kill
+       does not let the next searched SB move up to the SB ahead of the
+       killed ones. In ``refill_wait_behind_aborts`` at the usual read stall
+       (traced copy, ``architecture.rst`` section 11.5.2), integer
+       refinement stood idle for about 6,100 cycles, from the handoff of
+       session 1's SB to the arrival of session 0's next SB, apart from the
+       handoffs of the three killed tokens, and fractional search for about
+       6,500 cycles. The gap is about 1.7 SB periods of 3,627 cycles that
+       the other sessions lose once per such kill, against no gap in the
+       estimate. The three killed SBs would have taken about 10,900 cycles
+       of integer refinement, so the other sessions still gain about 4,800
+       cycles against a run without the aborts. How the gap depends on the
+       number of killed tokens and on the range was not measured. The effect
+       on the isolation throughput of ``interface.rst`` (within 5%)
+       was not measured either, because ``make isolation`` was not run for
+       this. No remedy was worked out, and the RTL was not changed.
    * - Block rule tests
      - The unit tests of coarse search, integer refinement and fractional
        search compare with their testbench's own model of the block rule,

@@ -1379,7 +1379,8 @@ through ``make test-top-<case>``. Every one passed, and the four took 27,
 27, 13 and 16 s of wall time, the build not included.
 ``refill_wait_behind_aborts`` was added later and was run in the same way
 on the same design with ``aborts_before_refill``, ``smoke`` and ``fault``,
-which passed again. It passed in 14 s of wall time. The following table
+which passed again. It passed in 14 s of wall time on that design, and it
+fails on the present one, as given below. The following table
 gives what the probe recorded.
 
 .. list-table::
@@ -1409,7 +1410,7 @@ gives what the probe recorded.
    * - ``refill_wait_behind_aborts``
      - Session 1's block copy, for each of sessions 2 to 4
      - Not covered by the kills
-     - 84,778
+     - 84,778, and 84,885 on the present design
 
 ``aborts_before_refill`` does not reach a window wait on this design.
 Session 5's first SB passed its window check in 2 cycles, 7,892 cycles after
@@ -1425,31 +1426,45 @@ first SB of a session that takes a partition on an idle engine always waits
 for its fill, and the architecture gives no condition that tells that wait
 from one behind searched SBs, which its rule means.
 
-In ``refill_wait_behind_aborts`` SB (2, 1) of session 0 waited 4,235 cycles
-for its window. The wait ended 17,679 cycles after the partition
+In ``refill_wait_behind_aborts`` SB (2, 1) of session 0 first waited 4,235
+cycles for its window. The wait ended 17,679 cycles after the partition
 assignment, within the bound of 17,685 cycles (L 400, 1,445 other beats and
-13,808 held cycles), and the fill read 2,189 beats. A margin of a few cycles
-is expected when the R channel is busy throughout. The simulator was also
-run by hand on the case generated with 60, 70, 75, 85 and 90% held beats in
-place of 80%. At 60% there was no wait, and the others waited 327 to 13,117
-cycles and met the bound by 6 or 7 cycles.
+13,808 held cycles), and the fill read 2,189 beats. The simulator was also run
+by hand on the case generated with 60, 70, 75, 85 and 90% held beats in place
+of 80%. At 60% there was no wait, and the others waited 327 to 13,117 cycles
+and met the bound by 6 or 7 cycles. These runs were made on the RTL before the
+coarse SAD rows were given registered inputs.
+
+On the present design the case fails in the coverage build and the plain build
+alike (``make test-top-refill_wait_behind_aborts``). SB (2, 1) waited 4,887
+cycles, and the wait ended 17,840 cycles after the assignment, 16 cycles past
+the bound of 17,824 (L 400, 1,475 other beats and 13,917 held cycles), with
+2,211 fill beats. A trace of a copy of the testbench, not kept, found the
+cause in the memory model and not in the design. The model applies its stall
+to ARREADY as well as to the R channel. The first fill read was presented 11
+cycles after the assignment and was accepted 23 cycles later, so its data was
+due 434 cycles after the assignment, and no other read was due in between. The
+bound gives that stretch only L and 16 cycles, and S counts held read beats,
+not held read addresses, so the bound is short by the ARREADY stall before the
+first fill read. The case is listed as failing in ``known_issues.rst``.
 
 At the memory model's usual backpressure of one held beat in five, the SB
 behind the kills reaches integer refinement after even a full refill has
-ended, so no wait arises. ``refill_wait_behind_aborts`` was run once with
-that backpressure throughout (``make test-top-refill_wait_behind_aborts``),
-and a trace of the probe's inputs, added for a second run and not kept, gave
-the timing. Session 0 was assigned its partition 1,635 cycles after
-``copy_block_done`` of session 1's SB, in the cycle after session 4's killed
-token left the reference cache. SB (2, 1) of session 0 left the cache 3,626
-cycles after the assignment, and the killed tokens of sessions 2 to 4 left
-integer refinement 87 to 165 cycles after that, 3,288 to 3,366 cycles after
-session 1's SB had. SB (2, 1) passed its window check 6,540 cycles after the
-assignment, with no wait and 9,741 cycles after the window check of session
-1's SB, where ``architecture.rst`` section 11.5.2 estimates about 3,627
-cycles. The case therefore holds back four due beats in five from the
-aborts until that window check. This slows the refill about five times and
-the path of the SB through the source unit and coarse search much less.
+ended, so no wait arises. A copy of the case with that backpressure throughout
+was run on the present design with a trace of the token handshakes, the
+partition assignments and the slot releases, added for that run and not kept.
+Session 0 was assigned its partition 1,633 cycles after ``copy_block_done`` of
+session 1's SB, in the cycle after session 4's killed token left the reference
+cache. SB (2, 1) of session 0 left the cache 3,628 cycles after the
+assignment, and the killed tokens of sessions 2 to 4 left integer refinement
+87 to 165 cycles after that, 3,288 to 3,366 cycles after session 1's SB had.
+SB (2, 1) passed its window check 6,523 cycles after the assignment, with no
+wait and 9,724 cycles after the window check of session 1's SB. The trace
+first recorded here gave the same times within 17 cycles. ``architecture.rst``
+section 11.5.2 gives the cause and the times of each step. The case therefore
+holds back four due beats in five from the aborts until that window check.
+This slows the refill about five times and the path of the SB through the
+source unit and coarse search much less.
 
 5.9 Gate-level simulation
 -------------------------
