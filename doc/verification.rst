@@ -150,11 +150,12 @@ following table.
        ``end_silent`` and ``fault_hold`` of ``mme_result``
    * - ``a_cross_hold_bound``
      - A job-end hold is no longer than the bound of ``architecture.rst``
-       section 8.4.1, with the CMD writes counted from two cycles before the
-       job-end's wait and the waiting commands at its start. A hold during
-       which an ABORT or RESUME of the job-end's session is written or waits
-       is not checked, and each run prints how many holds it checked and
-       how many it did not.
+       section 8.4.1, taken from the first cycle of the job-end's wait, with
+       the CMD writes counted from two cycles before that cycle and the
+       waiting commands in it. A hold is not checked when an ABORT or RESUME
+       of the job-end's session is written in that span or waits during the
+       wait, and each run prints how many holds it checked and how many it
+       did not.
      - The signals of the hold measure, ``cmd_valid`` and ``cmd`` of
        ``mme_top``, and ``park_count_q`` of ``mme_desc``
    * - Command wait, measured

@@ -212,18 +212,26 @@ module tb_mme_cross_check
   // Bound of the hold
   // ==========================================================================
 
-  // Bound of architecture.rst section 8.4.1. Commands are counted from two
-  // cycles before the job-end's wait, because one still in the command
-  // register stops the fault register then. A hold beside an ABORT or RESUME
+  // Bound of architecture.rst section 8.4.1, taken from the first cycle of
+  // the job-end's wait, which is no later than the start of its hold. The
+  // commands of the two cycles before that cycle are kept, because they are
+  // still in the command register in it. A hold beside an ABORT or RESUME
   // of its own session is outside the bound and only counted.
-  int bound_cycles;
-  int bound_limit;
-  int bound_commands;
-  int bound_parked;
-  bit bound_own_command;
-  int bound_unchecked;
-  int bound_checked;
-  int command_recent[2];
+  int        bound_cycles;
+  int        bound_limit;
+  int        bound_commands;
+  int        bound_parked;
+  bit        bound_start;
+  bit        bound_own_command;
+  int        bound_unchecked;
+  int        bound_checked;
+  bit        recent_valid      [2];
+  sess_cmd_t recent_cmd        [2];
+
+  function automatic bit own_command(bit valid, sess_cmd_t command, logic [SessionW-1:0] session);
+    return valid && command.session == session &&
+           (command.cmd == CmdAbort || command.cmd == CmdResume);
+  endfunction
 
   initial begin
     bound_unchecked = 0;
@@ -234,21 +242,29 @@ module tb_mme_cross_check
     if (!rst_ni) begin
       bound_cycles      = 0;
       bound_commands    = 0;
+      bound_parked      = 0;
+      bound_start       = 1'b1;
       bound_own_command = 1'b0;
-      command_recent    = '{0, 0};
+      recent_valid      = '{1'b0, 1'b0};
     end else begin
       if (!end_wait_i) begin
         if (bound_cycles != 0 && bound_own_command) bound_unchecked++;
         else if (bound_cycles != 0) bound_checked++;
-        bound_cycles      = 0;
-        bound_commands    = command_recent[0] + command_recent[1];
-        bound_parked      = 0;
-        for (int s = 0; s < NumSessions; s++) bound_parked += int'(park_count_i[s]);
-        bound_own_command = 1'b0;
+        bound_cycles = 0;
+        bound_start  = 1'b1;
       end else begin
+        // first cycle of the wait
+        if (bound_start) begin
+          bound_start       = 1'b0;
+          bound_commands    = int'(recent_valid[0]) + int'(recent_valid[1]);
+          bound_own_command = own_command(recent_valid[0], recent_cmd[0], end_session_i) ||
+                              own_command(recent_valid[1], recent_cmd[1], end_session_i);
+          bound_parked      = 0;
+          for (int s = 0; s < NumSessions; s++) bound_parked += int'(park_count_i[s]);
+        end
+
         bound_commands += int'(cmd_valid_i);
-        if ((cmd_valid_i && cmd_i.session == end_session_i &&
-             (cmd_i.cmd == CmdAbort || cmd_i.cmd == CmdResume)) ||
+        if (own_command(cmd_valid_i, cmd_i, end_session_i) ||
             park_count_i[end_session_i] != 2'd0) begin
           bound_own_command = 1'b1;
         end
@@ -259,7 +275,8 @@ module tb_mme_cross_check
         else $error("cross check a_cross_hold_bound: cycle %0d job-end of session %0d job %0d held %0d cycles, bound %0d",
                     cycle, end_session_i, end_job_seq_i, bound_cycles, bound_limit);
       end
-      command_recent = '{command_recent[1], int'(cmd_valid_i)};
+      recent_valid = '{recent_valid[1], cmd_valid_i};
+      recent_cmd   = '{recent_cmd[1], cmd_i};
     end
   end
 
