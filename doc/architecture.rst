@@ -692,11 +692,12 @@ signals the descriptor engine as well.
 
 The hold of the job-end of job k of session s lasts while a fault of s is in
 the AXI port's pending slot or output register or in the engine's fault
-register, and one cycle after. Its length H is bounded below for a hold
-during which no ABORT or RESUME of s is written or waits. S is the number of
-sessions (32), c the number of CMD writes of other sessions during the hold
-and the two cycles before it, and p the number of commands waiting when it
-starts (at most 3 for each session).
+register, and one cycle after. The bound on its length H derived here holds
+for a hold during which no ABORT or RESUME of s waits, and none is written
+during the hold or in the two cycles before it. S is the number of sessions (32),
+c the number of CMD writes during the hold and the two cycles before it, a
+RESET of s included, and p the number of commands waiting when it starts (at
+most 3 for each session).
 
 #. A fault holds the job-end for at most S + 2 cycles when the fault
    register is never stopped. Its slot is drained after at most S − 1 other
@@ -711,10 +712,17 @@ starts (at most 3 for each session).
 #. A fault of a job that no kill has reached kills that job and every later
    one when the engine takes it. The port then drops every fault of these
    jobs on arrival and empties its slot of them. A fault of the descriptor
-   fetch makes no kill, but it halts the session, and no other fetch of s
-   starts without a RESUME. Each of jobs k to k + 3 therefore gives at most
-   one fault that holds the job-end for its full length, and these are taken
-   in order of decreasing job.
+   fetch makes no kill. The fetch's read response halts the session unless
+   the fetch was discarded. A fetch is discarded when s leaves RUNNING, when
+   a command of s is in the command register, or when the engine takes a
+   fault of s, which halts a RUNNING session here because the fetch started
+   while no fault of s was pending. A RESUME of a RUNNING session changes
+   nothing but discards the fetch, so the job could be fetched again and
+   fault a second time. That is why a RESUME written in the two cycles
+   before the hold, which is still in the command register during it, is
+   excluded too. No other fetch of s starts, so each of jobs k to k + 3
+   gives at most one fault that holds the job-end for its full length, and
+   those that make a kill are taken in order of decreasing job.
 #. The completion fault of job k − 1 flushes job k, and a FLUSHED job-end is
    not held, so it is the last fault of the hold. Together with item 3, at
    most five faults hold the job-end for their full length.
@@ -747,8 +755,9 @@ residence, and the hold lasts until S + 5 cycles after the last of them.
 How long the tokens of s before the result writer keep issuing failing
 bursts is not derived. Window-failed bursts are answered by the port itself,
 so the read latency limit does not bound them. A RESUME of s can add one
-fetch fault of at most S + 5 cycles each time it is given, which is not
-counted in the bound either. ``a_cross_hold_bound`` checks the bound in
+fetch fault of at most S + 5 cycles each time it is given, and one given
+while s is RUNNING can let a job fault twice (item 3). Neither is counted
+in the bound. ``a_cross_hold_bound`` checks the bound in
 every top-level run (``verification.rst`` section 1.3).
 
 The live start bound of ``interface.rst`` section 8.6 is budgeted below. A
