@@ -276,6 +276,22 @@ class Case:
         model.run_job(self.memory, self.expect, job, index, optional=True)
         self.expect_code(session, index, job, code)
 
+    def expect_faulted_records(self, session, job, started=0, failed=()):
+        """Records of a faulted job: the first ones exact, failed ones masked, the rest
+        exact where they were written."""
+        job.cost = self.sessions[session].cost
+        for sb_x, sb_y, vectors, sads, valid in model.search_job(self.memory, job):
+            sb_index = sb_y * job.sb_cols + sb_x
+            addr = job.record_addr + model.RECORD_BYTES * sb_index
+            image = model.record_image(sb_x, sb_y, job.tag, vectors, sads, valid)
+            if sb_index in failed:
+                # A record whose write took an error response may be missing or partly
+                # written, so none of its bytes is compared. The record check exempts it.
+                care = np.zeros(model.RECORD_BYTES, dtype=np.uint8)
+                self.expect.put(addr, image, care=care)
+            else:
+                self.expect.put(addr, image, optional=sb_index >= started)
+
     def expect_code(self, session, index, job, code):
         """Completion with its halting code, RECORDS left free."""
         care = np.full(model.CPL_BYTES, 0xFF, dtype=np.uint8)
@@ -1070,7 +1086,12 @@ def case_write_fault_mid_record():
         case.wait_completions(session, 2)
         case.check_status(session, HALTED, model.WRITE_ERROR)
         case.expect_jobs(session, 0, 1)
-        case.expect_killed(session, 1, jobs[session][1], model.WRITE_ERROR)
+        case.expect_code(session, 1, jobs[session][1], model.WRITE_ERROR)
+
+        # records ahead of the faulted one were started before it, the later ones may be
+        sb_index = faults[session][0]
+        case.expect_faulted_records(session, jobs[session][1], started=sb_index,
+                                    failed={sb_index})
         case.expect_flushed(session, 2, jobs[session][2])
     return case
 
@@ -1895,7 +1916,11 @@ def case_fault_after_resume():
         case.ring(session)
         case.apbw(reg(session, "CMD"), CMD_RESUME)
         case.wait_completions(session, follower_index + 1, timeout=0x40000)
-        case.expect_code(session, lead_index, lead, model.READ_ERROR)
+
+        # job k searches nothing, so it starts no record
+        case.expect.put(case.cpl_addr(session, lead_index),
+                        model.completion_image(model.READ_ERROR, 0, lead.tag, lead_index))
+        case.expect_untouched(lead.record_addr, model.RECORD_BYTES)
         if code == model.OK:
             case.wait_state(session, IDLE, timeout=0x40000)
             case.check_status(session, IDLE, model.READ_ERROR)
@@ -1946,6 +1971,7 @@ def case_write_fault_after_resume():
         case.apbw(reg(session, "CMD"), CMD_RESUME)
         case.wait_completions(session, follower_index + 1, timeout=0x40000)
         case.expect_code(session, lead_index, lead, model.ABORTED)
+        case.expect_faulted_records(session, lead, failed={0})
         if code == model.OK:
             case.wait_state(session, IDLE, timeout=0x40000)
             case.check_status(session, IDLE, model.ABORTED)
@@ -3281,8 +3307,8 @@ def held_completion(case, session, ref, hold, count=3):
 
 
 def expect_completion_fault(case, session, jobs, indices, state=HALTED):
-    """Job k counted with its slot undefined, job k + 1 flushed with its record, and job
-    k + 2 flushed."""
+    """Job k counted with its slot undefined and its record written, job k + 1 flushed
+    with its record, and job k + 2 flushed."""
     case.wait_completions(session, indices[-1] + 1, timeout=RACE_WAIT)
     case.wait_state(session, state, timeout=RACE_WAIT)
     case.apbr(reg(session, "HEAD"), indices[-1] + 1)
@@ -3290,6 +3316,7 @@ def expect_completion_fault(case, session, jobs, indices, state=HALTED):
     case.check_status(session, state, model.WRITE_ERROR)
     for job in jobs:
         job.cost = case.sessions[session].cost
+    model.run_job(case.memory, case.expect, jobs[0], indices[0])
     model.run_job(case.memory, case.expect, jobs[1], indices[1])
     case.expect.put(case.cpl_addr(session, indices[1]),
                     model.completion_image(model.FLUSHED, 1, jobs[1].tag, indices[1]))
@@ -3358,6 +3385,7 @@ def completion_race_round(case, ref, kind, at, primary, other=None):
                 (model.WRITE_ERROR, model.FLUSHED))
         for job in jobs:
             job.cost = case.sessions[primary].cost
+        model.run_job(case.memory, case.expect, jobs[0], indices[0])
         model.run_job(case.memory, case.expect, jobs[1], indices[1])
         care = np.full(model.CPL_BYTES, 0xFF, dtype=np.uint8)
         care[0] = 0
@@ -3373,6 +3401,7 @@ def completion_race_round(case, ref, kind, at, primary, other=None):
         case.check_status(primary, IDLE, 0)
         for job in jobs:
             job.cost = case.sessions[primary].cost
+        model.run_job(case.memory, case.expect, jobs[0], indices[0])
         model.run_job(case.memory, case.expect, jobs[1], indices[1])
         case.expect.put(case.cpl_addr(primary, indices[1]),
                         model.completion_image(model.FLUSHED, 1, jobs[1].tag, indices[1]),
@@ -3397,7 +3426,7 @@ def completion_race_round(case, ref, kind, at, primary, other=None):
         case.wait_state(other, HALTED, timeout=RACE_WAIT)
         case.wait_completions(other, follower_index + 1, timeout=RACE_WAIT)
         case.check_status(other, HALTED, model.READ_ERROR)
-        case.expect_code(other, other_index, other_job, model.READ_ERROR)
+        case.expect_killed(other, other_index, other_job, model.READ_ERROR)
         case.expect_killed(other, follower_index, follower, model.FLUSHED)
         resume_idle(case, other)
     elif kind == "write_other":
