@@ -632,7 +632,11 @@ coverage (``COVERAGE=0``), and nothing else running beside them.
        session's write windows. A burst refused only because it spans two
        windows is not seen, so its record is not exempt. A record write
        error in a job killed by a session reset gets no exemption. Only the records a case expects are read, and a started
-       record that is not expected is printed as unseen, not checked.
+       record that is not expected is printed as unseen, not checked. The
+       faulted jobs of ``fault``, ``isolation`` and ``irq_sessions``, and of
+       sessions 1 and 2 of ``write_fault``, are expected by their codes
+       only, so none of their records is read (``verification.rst`` section
+       5.7).
    * - Unit test reach
      - The coarse unit test sees only 5 quadrant minima tied where a
        column-first order would choose differently. The reference cache

@@ -1147,9 +1147,60 @@ record is not exempt.
 
 The memory image after a run holds only the beats that ``expect.hex`` lists,
 so a record that the case does not expect reads as zero and is skipped. When
-such a record lies below RECORDS, the check prints it as unseen. The faulting
-job of a case is expected with its records only where the case calls for
-it, as in session 0 of ``write_fault``.
+such a record lies below RECORDS, the check prints it as unseen.
+
+The records of a faulted job are expected in one of three ways. A record
+that must have been started, because a later record of the job was started,
+is compared exactly. A record holding a beat that took an error response is
+listed with no byte compared, because section 5.5 of the interface
+specification lets it be missing or partly written, and the record check
+then prints it as exempt. Any other record is compared where it was written
+and may be left untouched, and the record check ties what was written to
+RECORDS. The completion's RECORDS field itself is left free wherever it
+depends on timing. The following table gives the faulted jobs whose records
+the top-level cases expect.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Case
+     - Records of the faulted jobs
+   * - ``write_fault_mid_record``
+     - Job 1 of each session. Records before the failed one (SB 1 in
+       session 0, SB 2 in session 1) exact, the failed record masked, the
+       later ones exact where written.
+   * - ``write_fault_after_resume``
+     - Job k, ABORTED, in both rounds. Its first record, whose write took
+       the held SLVERR, masked, and its second exact where written. Job
+       k + 1 of the failing round exact where written.
+   * - ``fault_after_resume``
+     - Job k, which has no SEARCH_EN, with RECORDS 0 and its record area
+       untouched. Its averaged rows are not expected, because the
+       specification sets no content for the averaged plane of a faulted
+       job. Job k + 1 of the three failing rounds exact where written.
+   * - ``abort_fault_same_job``
+     - Job k exact where written. Its record in the write sweep, whose
+       burst took SLVERR, is expected the same way and not masked, which
+       holds because the memory drops every beat of a burst that takes an
+       error response. The record check exempts it.
+   * - ``completion_write_fault_race``
+     - Job k's record exact in every round, because every record of a job
+       has its write response before the job's completion is issued. In the
+       read error rounds, the other session's faulted job and the job after
+       it exact where written. The other session's single job of the write
+       error rounds exact.
+   * - ``write_fault``
+     - Session 0's job 1 exact where written, the failed record included,
+       as in ``abort_fault_same_job``. Sessions 1 and 2 by their codes only,
+       because session 1's record area holds no poison and session 2's
+       fault is on an averaged row.
+   * - Other cases that expect a job through ``expect_killed``
+     - That job exact where written.
+
+Jobs expected through the model's ``run_session`` with a forced or window
+fault code (``fault``, ``isolation``, ``irq_sessions``) are checked by their
+codes only, and the record check sees none of their records.
 
 Every job of a case carries its own TAG. The generator numbers the tags of a
 session in the order in which the case makes its jobs, so jobs made before
@@ -1748,13 +1799,15 @@ does not require.
        ABORT, RESUME and RESET of the same session at −4 to 4 and ABORT and
        RESET of another session at −1 to 1.
      - Section 7.5, the Completion row, and R7, R8, R10, R12 and R16: CPL_COUNT
-       and HEAD at k + 3, WRITE_ERROR, job k + 1 FLUSHED with RECORDS 1 and its
-       record exact, job k + 2 FLUSHED. With ABORT of the same session, job
-       k + 1 FLUSHED and ERROR either ABORTED or WRITE_ERROR, because the
-       completion fault re-codes an ABORTED job-end (section 9.2). With RESET of
-       the same session, IDLE with HEAD, CPL_COUNT and ERROR at 0 and job
-       k + 1 either FLUSHED or without a completion. The other session's own
-       outcome in every round.
+       and HEAD at k + 3, WRITE_ERROR, job k's record exact, job k + 1 FLUSHED
+       with RECORDS 1 and its record exact, job k + 2 FLUSHED. With ABORT of
+       the same session, job k + 1 FLUSHED and ERROR either ABORTED or
+       WRITE_ERROR, because the completion fault re-codes an ABORTED job-end
+       (section 9.2). With RESET of the same session, IDLE with HEAD,
+       CPL_COUNT and ERROR at 0 and job k + 1 either FLUSHED or without a
+       completion. The other session's own
+       outcome in every round, with the records of its faulted job exact
+       where written (section 5.7).
 
 Both cases were first run through ``make test-top-<case> JOBS=2
 COVERAGE=0``, with seed 1 and the scheduling reference on, on the design
@@ -1794,6 +1847,11 @@ rule.
      - 218 s simulator wall, 139 s CPU
      - Passes in every round.
 
+With the record of job k and the records of the other session's faulted job
+in the read error rounds expected (section 5.7), ``make
+test-top-completion_write_fault_race JOBS=2`` passed again, with seed 1 and
+coverage on, in 90 s of simulator wall time and 85 s of CPU time.
+
 ``abort_fault_same_job`` is one of the short cases.
 ``completion_write_fault_race`` takes more than a minute of simulation, so it
 runs only through its own target and no aggregate target runs it.
@@ -1802,7 +1860,7 @@ Two responses on the B channel cannot share a cycle, so the nearest that
 ``completion_write_fault_race`` places two completion write errors of
 different sessions is one cycle apart. A read and a write error response do
 meet in one cycle at offset 0. The slot of job k itself is not checked,
-because its content is undefined.
+because its content is undefined, but its record is.
 
 The other session of the read and write error rounds is set up after the
 first, because a held read of one session stopped the SBs of another session
