@@ -3,8 +3,9 @@
 // ============================================================================
 
 // The probe watches nets of mme_top between the reference cache and integer
-// refinement, and the read counters of the memory model. Its findings are
-// printed in every case and count as failures once a case arms it.
+// refinement, the AR handshake at its ports and the read counters of the
+// memory model. Its findings are printed in every case and count as failures
+// once a case arms it.
 /* verilator lint_off BLKSEQ */
 module tb_mme_copy_probe
   import mme_pkg::*;
@@ -37,6 +38,9 @@ module tb_mme_copy_probe
   input longint                 read_beats_i,
   input longint                 read_stalls_i,
   input logic  [  Sessions-1:0][63:0] fill_data_i,
+  input logic                   ar_valid_i,
+  input logic                   ar_ready_i,
+  input int                     ar_fill_session_i,
   input int unsigned            latency_max_i
 );
 
@@ -128,6 +132,8 @@ module tb_mme_copy_probe
   longint              assign_beats   [Sessions];
   longint              assign_stalls  [Sessions];
   longint              assign_fill    [Sessions];
+  bit                  fill_accepted  [Sessions];
+  longint              address_wait   [Sessions];
   logic [Sessions-1:0] resident_q;
   int                  kills_since_check;
 
@@ -177,6 +183,8 @@ module tb_mme_copy_probe
         part_changes[s]   = 0;
         refill_seen[s]    = 1'b0;
         assign_open[s]    = 1'b0;
+        fill_accepted[s]  = 1'b0;
+        address_wait[s]   = 0;
       end
     end else begin
       cycle++;
@@ -325,9 +333,19 @@ module tb_mme_copy_probe
           assign_beats[s]  = read_beats_i;
           assign_stalls[s] = read_stalls_i;
           assign_fill[s]   = longint'(fill_data_i[s]);
+          fill_accepted[s] = 1'b0;
+          address_wait[s]  = 0;
         end
       end
       resident_q = resident_i;
+
+      // read address waits up to the first fill read after each assignment
+      for (int s = 0; s < Sessions; s++) begin
+        if (assign_open[s] && !fill_accepted[s]) begin
+          if (ar_valid_i && !ar_ready_i) address_wait[s]++;
+          if (ar_valid_i && ar_ready_i && ar_fill_session_i == s) fill_accepted[s] = 1'b1;
+        end
+      end
 
       // window checks of integer refinement and their waits
       if (win_req_valid_i && !win_pending) begin
@@ -368,11 +386,12 @@ module tb_mme_copy_probe
           refill_wait[session]    = cycle - win_start;
           refill_elapsed[session] = cycle - assign_cycle[session];
           refill_bound[session]   = longint'(latency_max_i) + longint'(RefillBeats) + other +
-                                    stalls + longint'(RefillSlack);
-          $display("window wait: session %0d SB (%0d, %0d) partition %0d waited %0d cycles, %0d cycles after the assignment, bound %0d (L %0d, refill %0d, other beats %0d, stalls %0d, slack %0d), fill beats %0d, %0s",
+                                    stalls + address_wait[session] + longint'(RefillSlack);
+          $display("window wait: session %0d SB (%0d, %0d) partition %0d waited %0d cycles, %0d cycles after the assignment, bound %0d (L %0d, refill %0d, other beats %0d, stalls %0d, address waits %0d, slack %0d), fill beats %0d, %0s",
                    session, win_req_i.sb_x, win_req_i.sb_y, win_req_i.partition,
                    refill_wait[session], refill_elapsed[session], refill_bound[session],
-                   latency_max_i, RefillBeats, other, stalls, RefillSlack, fill,
+                   latency_max_i, RefillBeats, other, stalls, address_wait[session],
+                   RefillSlack, fill,
                    assign_killed[session] ? "after kills" : "no kill before the assignment");
         end
       end

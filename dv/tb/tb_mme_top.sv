@@ -192,6 +192,20 @@ module tb_mme_top;
     assign fill_data[s] = 64'(memory.fill_data[s]);
   end
 
+  // session whose window holds the fill read on the AR channel, -1 for any other read
+  int ar_fill_session;
+  /* verilator lint_off UNUSEDSIGNAL */
+  int ar_fill_window;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    ar_fill_session = -1;
+    ar_fill_window  = -1;
+    if (m_axi_arvalid && m_axi_arid[7:5] == 3'd2) begin
+      ar_fill_session = memory.owner(longint'(m_axi_araddr), 1'b0, ar_fill_window);
+    end
+  end
+
   tb_mme_copy_probe copy_probe (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
@@ -218,6 +232,9 @@ module tb_mme_top;
     .read_beats_i      (memory.read_beats),
     .read_stalls_i     (memory.read_stalls),
     .fill_data_i       (fill_data),
+    .ar_valid_i        (m_axi_arvalid),
+    .ar_ready_i        (m_axi_arready),
+    .ar_fill_session_i (ar_fill_session),
     .latency_max_i     (memory.latency_max)
   );
 
