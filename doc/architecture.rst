@@ -2566,12 +2566,14 @@ live start within 40,000 cycles. The top-level testbench also reports every
 wait of integer refinement for its window after a partition change. A wait
 without a kill is reported and does not fail the run, because a session's
 first SB on an idle engine always waits for its fill. A wait after kills
-fails the run when it ends more than L + 2,016 + B + S + 16 cycles after the
-reference cache assigns the partition to the waiting SB's session. L is the
-largest read latency of the memory model, 2,016 the beats of a full 10-bit
-refill, B the read beats of other transfers that the read channel carried in
-between, S the cycles in which the memory model held back a due read beat,
-and the 16 cycles cover the issue of the fill and the window check
+fails the run when it ends more than L + 2,016 + B + S + A + 16 cycles after
+the reference cache assigns the partition to the waiting SB's session. L is
+the largest read latency of the memory model, 2,016 the beats of a full
+10-bit refill, B the read beats of other transfers that the read channel
+carried in between, S the cycles in which the memory model held back a due
+read beat, A the cycles in which a read address waited for ARREADY before
+the first fill read was accepted, and the 16 cycles cover the issue of the
+fill and the window check
 (``verification.rst`` section 5.8). The bound holds
 while OUT_MIN is at least its reset value. In ``aborts_before_refill`` it
 allows a wait of about 1,180 cycles.

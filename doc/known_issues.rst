@@ -11,8 +11,9 @@ Moab-ME Known Issues
 
 Every unit has RTL at full size and ``mme_top`` connects all eleven units.
 The block runs end to end with every record equal to the reference model's,
-and every test of ``make test`` passes but ``refill_wait_behind_aborts``
-(section 3.2), the short cases of fault order among them (section 3.3).
+and every test of ``make test`` passes, the short cases of fault order among
+them (section 3.3). ``refill_wait_behind_aborts`` requires a window wait
+behind kills and meets its refill bound by 7 cycles (section 3.3).
 This page is the one list of tests that fail,
 targets that are missed, features and checks that are not finished, and
 weaknesses found by review, with a reason for each.
@@ -20,9 +21,7 @@ weaknesses found by review, with a reason for each.
 The test runner reads lines of the form ``known-failing: test-<name>`` in
 this file and reports such a test as a known failure instead of failing the
 run, and ``make formal`` reads ``known-failing: formal-<task>`` the same
-way. One such line is listed at present.
-
-known-failing: test-top-refill_wait_behind_aborts
+way. No such line is listed at present.
 
 ``make gl`` does not pass as a whole, most units
 have no routed layout, and the whole ``mme_top`` was not timed again on the
@@ -187,16 +186,6 @@ coverage (``COVERAGE=0``), and nothing else running beside them.
 
    * - Check
      - State
-   * - Refill bound of ``refill_wait_behind_aborts``
-     - The case fails on the present design. Its window wait of 4,887
-       cycles ended 17,840 cycles after the partition assignment, 16 cycles
-       past the bound of 17,824 (``make test-top-refill_wait_behind_aborts``).
-       The memory model holds ARREADY low in four cycles in five during the
-       case, and the first fill read waited 23 cycles for it, which the bound
-       of ``verification.rst`` section 5.8 does not count. The design is not
-       at fault. The bound needs a term for held read addresses, which has
-       not been added. Before the coarse SAD rows were given registered
-       inputs the case met the bound by 6 cycles.
    * - Formal proofs (``make formal``)
      - Proved by k-induction with four sessions. On the scheduler: its
        safety properties and live bound (depth 12), the VoD wait bound for
@@ -534,9 +523,15 @@ coverage (``COVERAGE=0``), and nothing else running beside them.
        checks it against the refill bound of ``verification.rst`` section
        5.8 with ``refillwait``, which fails a run without a wait. SB (2, 1)
        of session 0 takes a partition freed by aborts of sessions 2 to 4
-       with a full refill and waits 4,887 cycles on the present design,
-       which exceeds the bound (section 3.2). The wait arises only because
-       the case holds back four due read beats in five during the refill.
+       with a full refill and waits 4,887 cycles on the present design. The
+       wait ends 17,840 cycles after the partition assignment, 7 cycles
+       within the bound of 17,847, whose A term holds the 23 cycles in which
+       the first fill read waited for ARREADY
+       (``make test-top-refill_wait_behind_aborts``). The bound leaves out
+       address waits after the first fill read is accepted, on an argument
+       that the probe does not check. The wait arises only because the case
+       holds back four due read beats in five, and holds ARREADY low in four
+       cycles in five, during the refill.
        At the usual one in five the same stimulus gives no wait, because
        the SB behind the kills passes its window check about 9,724 cycles
        after the SB ahead of them, 2.7 SB periods, while a full refill

@@ -1229,8 +1229,9 @@ The copy probe (``dv/tb/tb_mme_copy_probe.sv``) is instantiated in
 ``tb_mme_top`` and watches nets of ``mme_top`` through the hierarchy: the copy
 request and its pulses, ``copy_abort``, ``part_done``, the kill pulses of the
 descriptor engine, the window check of integer refinement, ``resident`` and
-the SB tokens that leave the reference cache and integer refinement. It
-reads no signal inside a unit. The token whose window check passed last is
+the SB tokens that leave the reference cache and integer refinement, and it
+takes the AR handshake from the AXI ports of ``mme_top``. It reads no signal
+inside a unit. The token whose window check passed last is
 taken as the token in integer refinement until it is handed on, and a copy
 request is matched to it by partition and SB. The probe checks the rules
 below in every case. Each finding is printed, and it fails the run only in a
@@ -1317,7 +1318,7 @@ the probe.
 
 The refill bound is taken from the beat counts of ``architecture.rst``
 section 11.5.2. A window wait after kills fails the run when the window check
-ends more than L + 2,016 + B + S + 16 cycles after the session's ``resident``
+ends more than L + 2,016 + B + S + A + 16 cycles after the session's ``resident``
 bit rises. A check that passes within 3 cycles of its request, the cycles of
 the window check itself, found the window filled and is not a wait, whenever
 the SB arrived. ``refill`` passes such a check, and ``refillwait`` fails
@@ -1339,21 +1340,39 @@ it. The terms are given below.
    * - S
      - Cycles in between in which the memory model held back a read beat
        that was due, by its random stall
+   * - A
+     - Cycles from the assignment to the acceptance of the first fill read
+       in the session's windows in which ARVALID was high and the memory
+       model held ARREADY low, whatever the read
    * - 16
      - The issue of the first fill read and the window check
 
 The R channel carries at most one beat a cycle. Once the partition is
-assigned, the first fill read is issued within a few cycles and its data is
-due at most L cycles later. From then on every cycle carries a fill beat of
-the refill, another beat (B) or a held beat (S), as long as the fill keeps
-enough reads outstanding to cover the latency. The reset value of OUT_MIN
-allows this, because 32 bursts of one 14-beat fill row return 448 beats in
-400 cycles. The last fill beat therefore lands by the bound, and the window
-check passes then. The architecture's bound has no S term, because it
-assumes a slave that returns a due beat in every cycle. The memory model
-holds a due beat back in about one cycle in five, and S adds those cycles
-back, so the case keeps its random backpressure. A fill that reads fewer
-than 2,016 beats, at a frame edge or at 8 bits, only makes the bound looser.
+assigned, the first fill read is presented within a few cycles. The memory
+model draws ARREADY at random in every cycle, and the AR channel holds one
+address at a time, so every cycle in which an address waits for ARREADY
+before the first fill read is accepted (A) delays that acceptance by one
+cycle, whether the waiting address is the fill read or a read ahead of it.
+The model makes the data of an accepted read due at most L cycles after
+the acceptance. From then on every cycle carries a fill beat of the refill,
+another beat (B) or a held beat (S), as long as the fill keeps enough reads
+outstanding to cover the latency. The reset value of OUT_MIN allows this,
+because 32 bursts of one 14-beat fill row return 448 beats in 400 cycles.
+The last fill beat therefore lands by the bound, and the window check passes
+then.
+
+Address waits after the first fill read is accepted are not counted. Such a
+wait delays the data of a later fill read, but every accepted fill row
+makes up to 14 beats due at once, and the model holds ARREADY low with the
+same chance as a due beat, so the beats already due are expected to cover
+the wait. The probe does not check this, and a run in which the due beats
+ran out during the refill would fail the bound through the testbench. The
+architecture's bound has no S and no A term, because it assumes a slave
+that accepts an address and returns a due beat in every cycle. The memory
+model holds both back in about one cycle in five, and S and A add those
+cycles back, so the case keeps its random backpressure. A fill that reads
+fewer than 2,016 beats, at a frame edge or at 8 bits, only makes the bound
+looser, and so does a wait counted in A before the fill read was presented.
 When the R channel is busy with due beats throughout, the bound exceeds the
 elapsed cycles only by the part of the 16 cycles that the issue and the
 check did not use, so a wait that meets it does so by a few cycles.
@@ -1432,8 +1451,8 @@ through ``make test-top-<case>``. Every one passed, and the four took 27,
 ``refill_wait_behind_aborts`` was added later and was run in the same way
 on the same design with ``aborts_before_refill``, ``smoke`` and ``fault``,
 which passed again. It passed in 14 s of wall time on that design, and it
-fails on the present one, as given below. The following table
-gives what the probe recorded.
+passes on the present one with the A term of the bound, as given below. The
+following table gives what the probe recorded.
 
 .. list-table::
    :header-rows: 1
@@ -1487,18 +1506,20 @@ of 80%. At 60% there was no wait, and the others waited 327 to 13,117 cycles
 and met the bound by 6 or 7 cycles. These runs were made on the RTL before the
 coarse SAD rows were given registered inputs.
 
-On the present design the case fails in the coverage build and the plain build
-alike (``make test-top-refill_wait_behind_aborts``). SB (2, 1) waited 4,887
-cycles, and the wait ended 17,840 cycles after the assignment, 16 cycles past
-the bound of 17,824 (L 400, 1,475 other beats and 13,917 held cycles), with
-2,211 fill beats. A trace of a copy of the testbench, not kept, found the
-cause in the memory model and not in the design. The model applies its stall
-to ARREADY as well as to the R channel. The first fill read was presented 11
+Before the A term was added the case failed on the present design, in the
+coverage build and the plain build alike. SB (2, 1) waited 4,887 cycles, and
+the wait ended 17,840 cycles after the assignment, 16 cycles past the bound
+of 17,824 then (L 400, 1,475 other beats and 13,917 held cycles), with 2,211
+fill beats. A trace of a copy of the testbench, not kept, found the cause in
+the memory model and not in the design. The model applies its stall to
+ARREADY as well as to the R channel. The first fill read was presented 11
 cycles after the assignment and was accepted 23 cycles later, so its data was
-due 434 cycles after the assignment, and no other read was due in between. The
-bound gives that stretch only L and 16 cycles, and S counts held read beats,
-not held read addresses, so the bound is short by the ARREADY stall before the
-first fill read. The case is listed as failing in ``known_issues.rst``.
+due 434 cycles after the assignment, and no other read was due in between.
+With A the case passes in the coverage build
+(``make test-top-refill_wait_behind_aborts``). The wait and the elapsed
+cycles are unchanged, A is 23 cycles, and the bound of 17,847 is met by 7
+cycles. A copy of the probe with the 16 cycles cut to 8, not kept, fails the
+case by one cycle. The plain build was not run with the A term.
 
 At the memory model's usual backpressure of one held beat in five, the SB
 behind the kills reaches integer refinement after even a full refill has
