@@ -52,7 +52,8 @@ module tb_mme_cross_check
 
   // job-end token at the result writer
   input logic                         end_wait_i,
-  input logic                         end_free_i,
+  input logic                         end_ready_i,
+  input logic                         end_silent_i,
   input logic                         end_fault_hold_i,
   input logic       [   SessionW-1:0] end_session_i,
   input logic       [    JobSeqW-1:0] end_job_seq_i,
@@ -180,10 +181,13 @@ module tb_mme_cross_check
   // The hold of a job-end counts the cycles in which only the fault of its
   // session keeps it at the result writer. Every other cause of its wait is
   // outside the count.
-  int hold_cycles;
-  int hold_max;
-  int hold_session;
-  int hold_job;
+  int   hold_cycles;
+  int   hold_max;
+  int   hold_session;
+  int   hold_job;
+  logic end_free;
+
+  assign end_free = end_ready_i && !end_silent_i;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -191,7 +195,7 @@ module tb_mme_cross_check
     end else if (!end_wait_i) begin
       hold_cycles = 0;
     end else begin
-      if (end_free_i && end_fault_hold_i) begin
+      if (end_free && end_fault_hold_i) begin
         hold_cycles++;
         if (hold_cycles > hold_max) begin
           hold_max     = hold_cycles;
@@ -269,7 +273,7 @@ module tb_mme_cross_check
           bound_own_command = 1'b1;
         end
         bound_limit = 5 * (NumSessions + 5) + 4 * bound_commands + bound_parked;
-        if (end_free_i && end_fault_hold_i) bound_cycles++;
+        if (end_free && end_fault_hold_i) bound_cycles++;
         a_cross_hold_bound :
         assert (bound_own_command || bound_cycles <= bound_limit)
         else $error("cross check a_cross_hold_bound: cycle %0d job-end of session %0d job %0d held %0d cycles, bound %0d",
@@ -291,6 +295,88 @@ module tb_mme_cross_check
     if (hold_session < 0) $display("job-end hold max 0 cycles (no job-end held)");
     else $display("job-end hold max %0d cycles (session %0d, job %0d)", hold_max, hold_session,
                   hold_job);
+  end
+
+  // ==========================================================================
+  // Wait seen by the hold measure
+  // ==========================================================================
+
+  // The measures above find the job-end's wait through the result writer's
+  // state and wait count. Every wait must end exactly as that writer decides
+  // and every completion must follow a release the measure saw, so a wrong
+  // state or count fails the run instead of showing no hold. Both checks
+  // print FAIL and let the simulation go on, so that the other checks still
+  // fire on their own deliberate bugs when a bug trips these first.
+  bit   wait_last;
+  bit   leave_last;
+  bit   released;
+  job_t released_job;
+  job_t wait_job;
+  int   waits_seen;
+  int   waits_silent;
+  int   waits_completed;
+  int   completions;
+  logic end_leave;
+  logic end_release;
+
+  assign wait_job    = job_of(end_session_i, end_job_seq_i);
+  assign end_leave   = end_wait_i && end_ready_i && (end_silent_i || !end_fault_hold_i);
+  assign end_release = end_leave && !end_silent_i;
+
+  initial begin
+    waits_seen      = 0;
+    waits_silent    = 0;
+    waits_completed = 0;
+    completions     = 0;
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_last  = 1'b0;
+      leave_last = 1'b0;
+      released   = 1'b0;
+    end else begin
+      // wait left on the writer's condition only
+      if (wait_last) begin
+        a_cross_hold_exit :
+        assert (end_wait_i == !leave_last)
+        else $display("FAIL cross check a_cross_hold_exit: cycle %0d job-end wait %0s, but the result writer's condition says %0s",
+                    cycle, end_wait_i ? "kept" : "left", leave_last ? "leave" : "stay");
+      end
+
+      // completion after a seen release
+      if (done_valid_i) begin
+        a_cross_hold_seen :
+        assert (released && released_job == done_job)
+        else $display("FAIL cross check a_cross_hold_seen: cycle %0d completion of session %0d job %0d issued without the hold measure seeing its job-end's wait end",
+                    cycle, done_i.session, done_i.job_seq);
+        completions++;
+        waits_completed += int'(released && released_job == done_job);
+        released = 1'b0;
+      end
+
+      if (end_wait_i && !wait_last) waits_seen++;
+      if (end_leave && end_silent_i) waits_silent++;
+      if (end_release) begin
+        released     = 1'b1;
+        released_job = wait_job;
+      end
+      wait_last  = end_wait_i;
+      leave_last = end_leave;
+    end
+  end
+
+  final begin
+    if (waits_seen == 0 && completions == 0) begin
+      $display("job-end waits: none seen, no completion issued");
+    end else begin
+      $display("job-end waits: %0d seen, %0d ended silently, %0d of %0d completions after a seen release",
+               waits_seen, waits_silent, waits_completed, completions);
+    end
+    if (waits_completed != completions) begin
+      $display("FAIL cross check a_cross_hold_seen: %0d of %0d completions issued without the hold measure seeing their job-end's wait end",
+               completions - waits_completed, completions);
+    end
   end
 
   // ==========================================================================
@@ -514,9 +600,10 @@ bind mme_top tb_mme_cross_check cross_check_bind (
   .avg_req_i       (wr_req[WrClientAvg]),
   .avg_rsp_valid_i (wr_rsp_valid[WrClientAvg]),
   .avg_rsp_i       (wr_rsp[WrClientAvg]),
-  .end_wait_i      (u_result.tok_state_q == 3'd3),
-  .end_free_i      (u_result.end_wait_q == 2'd3 && !u_result.pending && u_result.cpl_base_ok_q &&
-                    !u_result.end_silent),
+  .end_wait_i      (u_result.tok_state_q == u_result.TokEndWait),
+  .end_ready_i     (u_result.end_wait_q == 2'(u_result.EndWaitCycles) && !u_result.pending &&
+                    u_result.cpl_base_ok_q),
+  .end_silent_i    (u_result.end_silent),
   .end_fault_hold_i(u_result.fault_hold),
   .end_session_i   (u_result.session),
   .end_job_seq_i   (u_result.tok_q.job.job_seq),
