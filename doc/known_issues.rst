@@ -447,13 +447,13 @@ coverage (``COVERAGE=0``), and nothing else running beside them.
        discards its descriptor fetch without halting it, so one job can
        fault twice. Such holds, and holds beside such a command written in
        the two cycles before the job-end's wait, are counted and not
-       checked. The check finds the wait by the state codes of
-       ``tok_state_q`` and ``end_wait_q``, so a renumbered state would leave
-       it seeing no hold, and no case fails when it checks none (``smoke``,
-       ``abort_two_faults`` and ``completion_write_fault`` check none). The
-       live start budget of that section leaves room for 15 holds of 185
-       cycles beside the measured 37,061 cycles, but the number of held job-ends
-       ahead of a live start is not bounded, so with faulting sessions the
+       checked. ``smoke``, ``abort_two_faults``, ``completion_write_fault``
+       and ``corners`` have no hold to check, and in each of their runs
+       (``make test-top-<case>``) ``a_cross_hold_seen`` found every
+       completion behind a wait end that the measure saw (``verification.rst``
+       section 1.3). The live start budget of that section leaves room for
+       15 holds of 185 cycles beside the measured 37,061 cycles, but the
+       number of held job-ends ahead of a live start is not bounded, so with faulting sessions the
        live start bound still rests on measurement. The wait of another
        session's token behind a held job-end is bounded by the hold only,
        because the held job-end's wait for its write responses has no limit

@@ -146,8 +146,22 @@ following table.
        hold of its session keeps it at the result writer, and prints
        ``job-end hold max N cycles (session s, job q)`` at the end of the
        run.
-     - ``tok_state_q``, ``end_wait_q``, ``pending``, ``cpl_base_ok_q``,
-       ``end_silent`` and ``fault_hold`` of ``mme_result``
+     - ``tok_state_q`` against ``TokEndWait``, ``end_wait_q`` against
+       ``EndWaitCycles``, ``pending``, ``cpl_base_ok_q``, ``end_silent`` and
+       ``fault_hold`` of ``mme_result``
+   * - ``a_cross_hold_exit``
+     - A job-end leaves the wait that the hold measure sees in exactly the
+       cycle after one in which its wait count is full, its writes are
+       answered and its completion base is read while its session resets or
+       ``fault_hold`` is low, and stays in the wait otherwise.
+     - The signals of the hold measure
+   * - ``a_cross_hold_seen``
+     - Every completion (``job_done_valid``) follows a cycle in which the
+       hold measure saw its job-end leave the wait for the completion. Each
+       run prints ``job-end waits: N seen, S ended silently, K of M
+       completions after a seen release``, or ``job-end waits: none seen, no
+       completion issued``, and prints FAIL when K is less than M.
+     - The signals of the hold measure and ``job_done``
    * - ``a_cross_hold_bound``
      - A job-end hold is no longer than the bound of ``architecture.rst``
        section 8.4.1, taken from the first cycle of the job-end's wait, with
@@ -178,6 +192,14 @@ following table.
        terms, equals ``need_fetch`` of ``mme_desc`` in every cycle, so the
        fetch wait is counted on the engine's own condition.
      - The signals of the fetch wait and ``need_fetch``
+
+The hold measure, ``a_cross_hold_bound`` and the two checks after it find
+the job-end's wait by the result writer's own state name and wait count, so
+a renumbered state is followed by them. The two checks fail a run whose
+measure would see a wrong wait, and a case with no fault hold then still
+shows that the measure saw every job-end. They print FAIL and let the
+simulation go on, so that the other assertions still fire on their
+deliberate bugs.
 
 A write response in the cycle of the completion counts as in time, because
 the AXI port marks a write fault from the completions issued before that
@@ -2155,9 +2177,29 @@ on its bug (3 min 37 s in all, ``JOBS=4``).
      - ``read_write_responses``
      - ``a_cross_read_fault_order`` at cycle 2,662, a read fault of session 2
        job 0 taken 38 cycles after its completion
+   * - ``dv/tb/tb_mme_cross_check.sv`` 603
+     - ``.end_wait_i (u_result.tok_state_q == u_result.TokEndWait),``
+     - ``.end_wait_i (u_result.tok_state_q == 3'd2),``
+     - ``smoke``
+     - ``a_cross_hold_seen`` at cycle 17,987, the completion of session 0
+       job 0 with no wait end seen
+   * - ``dv/tb/tb_mme_cross_check.sv`` 604
+     - ``.end_ready_i (u_result.end_wait_q == 2'(u_result.EndWaitCycles) &&
+       !u_result.pending &&``
+     - ``.end_ready_i (u_result.end_wait_q == 2'd2 && !u_result.pending &&``
+     - ``smoke``
+     - ``a_cross_hold_exit`` at cycle 17,987, the wait left where the
+       measure expected it to stay
 
 The third bug did not fire in ``fault``, whose one read fault kills a job
 that has not completed. The clause of ``a_cross_writes_answered`` for a write
 requested after its job's completion has no deliberate bug of its own,
 because the bug of the second row trips the answered-writes clause first.
 ``a_cross_ledger`` checks the testbench's own counts and has none either.
+The last two rows change the bind statement of the testbench and not the
+design. They stand for a result writer whose wait state or wait count no
+longer has the code that the measure assumes. The first of them also fires
+``a_cross_hold_exit`` from cycle 8,855, and the second also fires
+``a_cross_hold_seen``. Each was applied by hand to its own copy and
+``smoke`` was run on it without coverage, as the target does, and the
+target as a whole was not rerun after they were added.
