@@ -2202,4 +2202,6 @@ longer has the code that the measure assumes. The first of them also fires
 ``a_cross_hold_exit`` from cycle 8,855, and the second also fires
 ``a_cross_hold_seen``. Each was applied by hand to its own copy and
 ``smoke`` was run on it without coverage, as the target does, and the
-target as a whole was not rerun after they were added.
+target as a whole was not rerun after they were added. The second row's bug
+would trip ``a_cross_hold_exit`` as well, and on the present RTL its copy
+still stopped on ``a_cross_writes_answered`` at cycle 17,932.
