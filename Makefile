@@ -284,7 +284,8 @@ TOP_SHORT  := smoke corners fault reset_with_memory_traffic reset_quiesce_traffi
               reset_during_ab_copy fault_before_copy_request aborts_before_refill \
               abort_fault_same_job late_completion_fault_idle fault_order_two_jobs \
               abort_two_faults resume_beside_fault \
-              bad_desc_recoded_by_older_fault refill_wait_behind_aborts
+              bad_desc_recoded_by_older_fault refill_wait_behind_aborts abort_beside_killed_fault \
+              bad_fetch_beside_fault
 FAIRNESS   := fair_share_full_range fair_share_short_jobs fair_share_live_below_cap \
               live_start_slow_pipeline
 ISOLATION  := isolation abort_during_other_sb

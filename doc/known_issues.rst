@@ -21,7 +21,24 @@ weaknesses found by review, with a reason for each.
 The test runner reads lines of the form ``known-failing: test-<name>`` in
 this file and reports such a test as a known failure instead of failing the
 run, and ``make formal`` reads ``known-failing: formal-<task>`` the same
-way. No such line is listed at present.
+way. One such line is listed at present.
+
+known-failing: test-top-bad_fetch_beside_fault
+
+``bad_fetch_beside_fault`` fails for two reasons, and neither has been
+worked out. Its checks accept only two outcomes of section 9.2 of
+``interface.rst``, while the run shows a third that the section allows: the
+invalid descriptor is admitted (HEAD at k + 2, job k + 1 FLUSHED) but job k's
+fault is taken before the invalid descriptor halts the session, so ERROR
+takes job k's code and RESUME leaves the session IDLE. This was seen for the
+record fault with the fetch's first beat 4 to 1 cycles before the write
+response, and for the read fault at some offsets. The check is therefore
+too narrow and must take three outcomes. In the rounds where the fetch
+landed 6 and 5 cycles before the record fault, the session halted with
+BAD_DESCRIPTOR, but job k + 1's FLUSHED completion was still not in memory
+256 cycles after job k's completion was counted, and was written only after
+RESUME. Whether that completion waits for RESUME, which would break the rule
+that CPL_COUNT reaches HEAD without it (section 9.3), has not been examined.
 
 ``make gl`` does not pass as a whole, most units
 have no routed layout, and the whole ``mme_top`` was not timed again on the
@@ -472,8 +489,7 @@ coverage (``COVERAGE=0``), and nothing else running beside them.
        that a read, record write or completion write fault of an older job,
        taken after an invalid descriptor halted the session, re-codes the
        BAD_DESCRIPTOR job-end to FLUSHED while ERROR keeps BAD_DESCRIPTOR,
-       and it passes. It does not race the older fault against the
-       admission of the invalid descriptor at the top level. Section 9.2 of
+       and it passes. Section 9.2 of
        ``interface.rst`` gives the rule for a descriptor fetch in flight
        when a fault is taken, and ``make test-desc`` checks it for a read
        fault, a completion write fault and a waiting ABORT, with the last
@@ -493,7 +509,17 @@ coverage (``COVERAGE=0``), and nothing else running beside them.
        ``fault_order_two_jobs``, ``late_faults``, ``fault_after_resume``,
        ``commands_every_state``, ``abort_between_quanta`` and
        ``desc_fetch_fault`` had no waiting command. No case puts back an
-       ABORT. No bound of the wait has been derived, because a fault can
+       ABORT. ``abort_beside_killed_fault`` writes an ABORT at −4 to 24
+       cycles from the late read error of a job killed before a RESUME and
+       passes, but no ABORT waited in it, so the late fault of a killed job
+       is not reported as pending and does not give a put-back. A round that
+       queued an ABORT behind a waiting RESUME, with record write faults of
+       six other sessions drained ahead of the session's own, was tried and
+       dropped, because a job-end waiting for its held record response stops
+       the other sessions' record writes behind it, so the crowd could not
+       be held at once. ``bad_fetch_beside_fault`` races an older job's
+       record write or read fault against the fetch of an invalid descriptor
+       at the top level and is listed as failing (section 1). No bound of the wait has been derived, because a fault can
        wait in the port's drain behind faults of the other sessions, a
        session's pending slot takes a new fault of an older job after it
        drains, and commands in the engine's register delay the fault

@@ -2004,6 +2004,26 @@ table describes them.
        the job behind runs only after RESUME, with exact records. Session 1
        ends IDLE with ERROR 0, IRQ_PENDING.ERROR clear and its record exact,
        and no other interrupt line rises.
+   * - ``abort_beside_killed_fault``
+     - Rounds of three jobs of one SB in session 0. Job k's read fault halts
+       the session while job k + 1's first source row is held with SLVERR.
+       After RESUME job k + 2 is admitted with its first source row held.
+       Job k + 1's response is released and ABORT written at −4 to 4, 6, 8,
+       12, 16 and 24 cycles from it.
+     - Rules R7 and R8 and section 9.3: the late fault changes nothing, STATE
+       HALTED with ABORTED, job k READ_ERROR, job k + 1 FLUSHED, HEAD and
+       CPL_COUNT at k + 3. Job k + 2 FLUSHED with the ABORT at −4 to −2, and
+       FLUSHED or ABORTED from −1 on.
+   * - ``bad_fetch_beside_fault``
+     - Rounds in session 0. Job k's first record burst (offsets −6 to 6) or
+       first source row (−6, −4, −3, 1, 2, 4 and 6) takes SLVERR, held by the
+       memory, and the fetch of the invalid descriptor k + 1 is held as well.
+       The fetch's first beat is released at the offset from job k's fault.
+       Session 1 runs one job in each round.
+     - Section 9.2 and rule R9: HEAD at k + 1 with ERROR job k's code, or at
+       k + 2 with ERROR BAD_DESCRIPTOR and job k + 1 FLUSHED. After RESUME
+       the discarded descriptor halts the session with BAD_DESCRIPTOR.
+       Session 1 ends IDLE with ERROR 0.
 
 The read error of ``fault_order_two_jobs`` and ``abort_two_faults`` uses the
 R channel, so it can share a cycle with a write response. Two write
@@ -2056,6 +2076,15 @@ of the invalid descriptor is not run at the top level. Section 9.2 of
 before the fault is taken and completes FLUSHED, or discarded and fetched again
 after RESUME, when it halts the session with BAD_DESCRIPTOR. The descriptor
 engine's unit test drives that race (section 5.7).
+
+``abort_beside_killed_fault`` and ``bad_fetch_beside_fault`` were run
+through ``make test-top-<case> JOBS=2`` on the default build.
+``abort_beside_killed_fault`` passes in 25,763 cycles. Job k + 2 completed
+FLUSHED up to the offset of 12 cycles and ABORTED at 16 and 24, and no
+command waited, so it puts back no ABORT. ``bad_fetch_beside_fault`` ran
+193,668 cycles and fails, because its checks accept two outcomes and the
+design also gives the third that section 9.2 allows, the invalid descriptor
+admitted and job k's fault taken first (``known_issues.rst`` section 1).
 
 5.11 Checks across units
 ------------------------

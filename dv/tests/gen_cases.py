@@ -3918,6 +3918,189 @@ def case_bad_desc_recoded_by_older_fault():
     return case
 
 
+# =============================================================================
+# ABORT beside the fault of a killed job
+# =============================================================================
+
+KILLED_FAULT_SWEEP = (-4, -3, -2, -1, 0, 1, 2, 3, 4, 6, 8, 12, 16, 24)
+
+
+def killed_fault_abort_round(case, session, ref, at):
+    """Job k's read fault halts the session while job k + 1's first source row is held
+    with SLVERR, which keeps job k + 1's FLUSHED completion back. After RESUME job k + 2
+    runs with its first source row held. The killed job's response is released and ABORT
+    written at an offset from it. The fault changes nothing. An ABORT written before the
+    response takes job k + 1 as its first job, which keeps FLUSHED, so job k + 2 completes
+    FLUSHED. From the response on, job k + 1's completion can be issued before the ABORT
+    takes effect (rule R7), and job k + 2 then completes ABORTED."""
+    jobs = [race_job(case, session, ref, 2 - 2 * n) for n in range(3)]
+    indices = [case.put_job(session, job) for job in jobs[:2]]
+    kills = model.SessionKills()
+    for hold, job in enumerate(jobs[:2]):
+        fault_hold(case, hold, session, None, job, "read")
+    case.ring(session)
+    case.emit("holdwait", 0, 1, RACE_WAIT)
+    case.emit("holdwait", 1, 1, RACE_WAIT)
+    case.emit("pollge", reg(session, "HEAD"), indices[-1] + 1, RACE_WAIT)
+    for index in indices:
+        kills.admit(index)
+    case.emit("release", 0)
+    kills.fault(indices[0], model.READ_ERROR)
+    case.wait_state(session, HALTED, timeout=RACE_WAIT)
+    case.wait_completions(session, indices[0] + 1, timeout=RACE_WAIT)
+    case.emit("held", 1, 1)
+
+    # job k + 2 open after RESUME
+    indices.append(case.put_job(session, jobs[2]))
+    case.emit("hold", 2, 1, jobs[2].src_addr, jobs[2].src_addr + 63, 0)
+    case.ring(session)
+    case.apbw(reg(session, "IRQ_PENDING"), 3)
+    case.apbw(reg(session, "CMD"), CMD_RESUME)
+    kills.resume()
+    kills.admit(indices[2])
+    case.emit("holdwait", 2, 1, RACE_WAIT)
+    case.emit("pollge", reg(session, "HEAD"), indices[-1] + 1, RACE_WAIT)
+    case.check_status(session, RUNNING, model.READ_ERROR)
+
+    case.emit("race", RACE_LEAD)
+    case.emit("releaseat", 1, RACE_AT)
+    case.emit("apbwat", RACE_AT + at, reg(session, "CMD"), CMD_ABORT)
+    case.emit("racewait", 1, RACE_AT, RACE_WAIT)
+    kills.fault(indices[1], model.READ_ERROR)
+    kills.abort(indices[1])
+
+    case.wait_state(session, HALTED, timeout=RACE_WAIT)
+    case.check_status(session, HALTED, model.ABORTED)
+    case.emit("release", 2)
+    case.wait_completions(session, indices[-1] + 1, timeout=RACE_WAIT)
+    case.emit("wait", 0x100)
+    case.check_status(session, HALTED, model.ABORTED)
+    case.apbr(reg(session, "HEAD"), indices[-1] + 1)
+    case.apbr(reg(session, "CPL_COUNT"), indices[-1] + 1)
+    case.apbr(reg(session, "IRQ_PENDING"), 3, 3)
+    for index, job in zip(indices[:2], jobs):
+        job.cost = case.sessions[session].cost
+        case.expect_killed(session, index, job, kills.code(index))
+    last = model.ABORTED if at > -2 else model.FLUSHED
+    outcome(case, session, indices[2], (model.ABORTED, model.FLUSHED), (model.ABORTED, last))
+    jobs[2].cost = case.sessions[session].cost
+    expect_code_free(case, session, indices[2], jobs[2])
+    resume_idle(case, session)
+
+
+def case_abort_beside_killed_fault():
+    """Rules R7 and R8 and section 9.3 for an ABORT written beside the late read fault of
+    a job killed before a RESUME. The fault changes nothing and the ABORT halts the
+    session with ABORTED at every offset. Job k + 2 completes FLUSHED while the killed
+    job is the oldest without an issued completion, and ABORTED once that completion can
+    be issued first."""
+    case = Case("abort_beside_killed_fault", 68)
+    ref = race_frame(case)
+    case.add_session(0, ring_log2=6)
+    case.enable()
+    for at in KILLED_FAULT_SWEEP:
+        killed_fault_abort_round(case, 0, ref, at)
+    return case
+
+
+# =============================================================================
+# Older fault against the fetch of an invalid descriptor
+# =============================================================================
+
+BAD_FETCH_SWEEP = {"record": range(-6, 7), "read": (-6, -4, -3, 1, 2, 4, 6)}
+
+
+def bad_fetch_round(case, session, bystander, ref, kind, at):
+    """Job k takes SLVERR on its first record burst or first source row, held by the
+    memory, and the fetch of the invalid descriptor k + 1 is held as well. Job k's fault
+    is raised at the race origin and the fetch's first beat at an offset from it. A fetch
+    completed before the fault is taken admits job k + 1, which halts the session with
+    BAD_DESCRIPTOR, and job k's fault then gives job k its code and job k + 1 FLUSHED. A
+    fetch still in flight is discarded, HEAD stays at k + 1, job k's fault halts the
+    session, and the invalid descriptor is fetched again after RESUME."""
+    lead = race_job(case, session, ref, 2)
+    bad_job = race_job(case, session, ref, 0)
+    bad_job.magic = 0x44
+    record_low, record_high = case.record_area(bad_job)
+    first = case.put_job(session, lead)
+    bad = case.put_job(session, bad_job)
+    code = fault_hold(case, 0, session, first, lead, kind)
+    slot = case.sessions[session].desc_base + 64 * (bad % case.sessions[session].entries)
+    case.emit("hold", 1, 1, slot, slot + 63, 0)
+    other = race_job(case, bystander, ref, 1)
+    other_index = case.put_job(bystander, other)
+    case.expect_untouched(record_low, record_high + 1 - record_low)
+    case.ring(session)
+    case.ring(bystander)
+    case.emit("holdwait", 0, 1, RACE_WAIT)
+    case.emit("holdwait", 1, 1, RACE_WAIT)
+    case.emit("wait", 0x80)
+    case.apbr(reg(session, "HEAD"), bad)
+    case.apbr(reg(session, "STATUS"), RUNNING, 3)
+
+    # the read fault is raised on its second beat
+    case.emit("race", RACE_LEAD)
+    fault_at = RACE_AT - 1 if kind == "read" else RACE_AT
+    case.emit("releaseat", 0, fault_at)
+    case.emit("releaseat", 1, RACE_AT + at)
+    case.emit("racewait", 0, fault_at, RACE_WAIT)
+    case.emit("racewait", 1, RACE_AT + at, RACE_WAIT)
+
+    # HEAD tells which: fetch discarded, or admitted and halted first
+    case.wait_completions(session, bad, timeout=RACE_WAIT)
+    case.wait_state(session, HALTED, timeout=RACE_WAIT)
+    case.emit("wait", 0x100)
+    case.emit("apbr2", reg(session, "HEAD"), 0xFFFF, bad, bad + 1)
+    outcome(case, session, bad, (code, model.POISON), (model.BAD_DESCRIPTOR, model.FLUSHED))
+    case.emit("apbr2", reg(session, "CPL_COUNT"), 0xFFFF, bad, bad + 1)
+    case.apbr(reg(session, "IRQ_PENDING"), 2, 2)
+    lead.cost = case.sessions[session].cost
+    case.expect_killed(session, first, lead, code)
+    outcome(case, session, first, (code, code), (model.BAD_DESCRIPTOR, code))
+
+    # The discarded fetch is read again and halts with BAD_DESCRIPTOR. The admitted one
+    # leaves nothing to fetch, so RESUME runs the session out to IDLE.
+    case.apbw(reg(session, "IRQ_PENDING"), 3)
+    case.apbw(reg(session, "CMD"), CMD_RESUME)
+    case.wait_completions(session, bad + 1, timeout=RACE_WAIT)
+    case.emit("wait", 0x100)
+    case.apbr(reg(session, "HEAD"), bad + 1)
+    case.emit("apbr2", reg(session, "STATUS"), 0xF03, HALTED | model.BAD_DESCRIPTOR << 8,
+              IDLE | model.BAD_DESCRIPTOR << 8)
+    outcome(case, session, bad, (model.BAD_DESCRIPTOR, model.BAD_DESCRIPTOR),
+            (model.BAD_DESCRIPTOR, model.FLUSHED))
+    care = np.full(model.CPL_BYTES, 0xFF, dtype=np.uint8)
+    care[0] = 0
+    case.expect.put(case.cpl_addr(session, bad),
+                    model.completion_image(model.BAD_DESCRIPTOR, 0, bad_job.tag, bad), care=care)
+    resume_idle(case, session)
+
+    # nothing seen by the bystander
+    case.wait_completions(bystander, other_index + 1, timeout=RACE_WAIT)
+    case.wait_state(bystander, IDLE, timeout=RACE_WAIT)
+    case.check_status(bystander, IDLE, 0)
+    case.apbr(reg(bystander, "IRQ_PENDING"), 1, 3)
+    case.apbw(reg(bystander, "IRQ_PENDING"), 3)
+    case.expect_jobs(bystander, other_index, other_index + 1)
+
+
+def case_bad_fetch_beside_fault():
+    """Section 9.2 and rule R9 at the top level: an older job's record write or read
+    fault raised at a sweep of offsets around the last beat of the invalid descriptor's
+    fetch. Every offset ends with HEAD at k + 1 and ERROR with job k's code, or HEAD at
+    k + 2, ERROR BAD_DESCRIPTOR and job k + 1 FLUSHED. Job k always has its own code, and
+    session 1 runs one job in each round and sees nothing."""
+    case = Case("bad_fetch_beside_fault", 69)
+    ref = race_frame(case)
+    for session in (0, 1):
+        case.add_session(session, ring_log2=6)
+    case.enable()
+    for kind, sweep in BAD_FETCH_SWEEP.items():
+        for at in sweep:
+            bad_fetch_round(case, 0, 1, ref, kind, at)
+    return case
+
+
 CASES = {"smoke": case_smoke, "perf_single_session": case_perf_single_session,
          "corners": case_corners, "fault": case_fault, "isolation": case_isolation,
          "fair_share_full_range": case_fair_share_full_range,
@@ -3981,7 +4164,9 @@ CASES = {"smoke": case_smoke, "perf_single_session": case_perf_single_session,
          "fault_order_two_jobs": case_fault_order_two_jobs,
          "abort_two_faults": case_abort_two_faults,
          "resume_beside_fault": case_resume_beside_fault,
-         "refill_wait_behind_aborts": case_refill_wait_behind_aborts}
+         "refill_wait_behind_aborts": case_refill_wait_behind_aborts,
+         "abort_beside_killed_fault": case_abort_beside_killed_fault,
+         "bad_fetch_beside_fault": case_bad_fetch_beside_fault}
 
 
 def main():
