@@ -11,9 +11,10 @@ Moab-ME Known Issues
 
 Every unit has RTL at full size and ``mme_top`` connects all eleven units.
 The block runs end to end with every record equal to the reference model's,
-and every test of ``make test`` passes, the short cases of fault order among
-them (section 3.3). ``refill_wait_behind_aborts`` requires a window wait
-behind kills and meets its refill bound by 7 cycles (section 3.3).
+and every test of ``make test`` passes but ``bad_fetch_beside_fault``
+(below), the short cases of fault order among them (section 3.3).
+``refill_wait_behind_aborts`` requires a window wait behind kills and meets
+its refill bound by 7 cycles (section 3.3).
 This page is the one list of tests that fail,
 targets that are missed, features and checks that are not finished, and
 weaknesses found by review, with a reason for each.
@@ -25,20 +26,26 @@ way. One such line is listed at present.
 
 known-failing: test-top-bad_fetch_beside_fault
 
-``bad_fetch_beside_fault`` fails for two reasons, and neither has been
-worked out. Its checks accept only two outcomes of section 9.2 of
-``interface.rst``, while the run shows a third that the section allows: the
-invalid descriptor is admitted (HEAD at k + 2, job k + 1 FLUSHED) but job k's
-fault is taken before the invalid descriptor halts the session, so ERROR
-takes job k's code and RESUME leaves the session IDLE. This was seen for the
-record fault with the fetch's first beat 4 to 1 cycles before the write
-response, and for the read fault at some offsets. The check is therefore
-too narrow and must take three outcomes. In the rounds where the fetch
-landed 6 and 5 cycles before the record fault, the session halted with
-BAD_DESCRIPTOR, but job k + 1's FLUSHED completion was still not in memory
-256 cycles after job k's completion was counted, and was written only after
-RESUME. Whether that completion waits for RESUME, which would break the rule
-that CPL_COUNT reaches HEAD without it (section 9.3), has not been examined.
+``bad_fetch_beside_fault`` fails on the design in three rounds of its read
+fault, with the fetch of the invalid descriptor k + 1 released 6, 4 and 3
+cycles before job k's source read error (race cycles 26, 28 and 29 against
+31). In each the descriptor was admitted (HEAD at k + 2), job k completed
+READ_ERROR and the session halted, with ERROR BAD_DESCRIPTOR at −6 and
+READ_ERROR at −4 and −3. Job k + 1's FLUSHED completion was then not written
+within the check's 4,458 cycles (cycles 139,415 to 143,885, 146,319 to
+150,789 and 153,335 to 157,805), CPL_COUNT stayed at k + 1, and the
+completion was written only after RESUME. Section 9.3 of ``interface.rst``
+has CPL_COUNT reach HEAD once the completions are written, with RESUME
+allowed before that, and rule R12 has the FLUSHED completions of a halt
+written while the session is HALTED, so the completion must not wait for
+RESUME. Each round counts two errors, the time-out and the outcome read with
+slot k + 1 still untouched, so the case ends with 6. In the six record
+rounds where the descriptor was admitted, job k + 1's FLUSHED completion was
+written 3,555 to 3,570 cycles after HALTED was read. This passes the
+time-out, whose pipeline share is a stand-in because the specification gives
+the pipeline no bound, but it is far beyond the 41 cycles of the job-end
+figures of section 9.1 and is listed as a weakness. It was not examined
+whether it has the same cause as the wait for RESUME.
 
 ``make gl`` does not pass as a whole, most units
 have no routed layout, and the whole ``mme_top`` was not timed again on the

@@ -2020,10 +2020,14 @@ table describes them.
        memory, and the fetch of the invalid descriptor k + 1 is held as well.
        The fetch's first beat is released at the offset from job k's fault.
        Session 1 runs one job in each round.
-     - Section 9.2 and rule R9: HEAD at k + 1 with ERROR job k's code, or at
-       k + 2 with ERROR BAD_DESCRIPTOR and job k + 1 FLUSHED. After RESUME
-       the discarded descriptor halts the session with BAD_DESCRIPTOR.
-       Session 1 ends IDLE with ERROR 0.
+     - Sections 7.5, 9.2 and 9.3 and rule R9. Job k always has its own
+       code, and once HALTED the session must bring CPL_COUNT to HEAD within
+       4,458 cycles without RESUME. Three outcomes are allowed, each tied to
+       HEAD, STATE, ERROR and slot k + 1: HEAD at k + 1, ERROR job k's code
+       and slot k + 1 untouched, or HEAD at k + 2 and job k + 1 FLUSHED with
+       ERROR either BAD_DESCRIPTOR or job k's code. After RESUME the first
+       ends HALTED with job k + 1 BAD_DESCRIPTOR and the other two end IDLE
+       with ERROR unchanged. Session 1 ends IDLE with ERROR 0.
 
 The read error of ``fault_order_two_jobs`` and ``abort_two_faults`` uses the
 R channel, so it can share a cycle with a write response. Two write
@@ -2081,10 +2085,22 @@ engine's unit test drives that race (section 5.7).
 through ``make test-top-<case> JOBS=2`` on the default build.
 ``abort_beside_killed_fault`` passes in 25,763 cycles. Job k + 2 completed
 FLUSHED up to the offset of 12 cycles and ABORTED at 16 and 24, and no
-command waited, so it puts back no ABORT. ``bad_fetch_beside_fault`` ran
-193,668 cycles and fails, because its checks accept two outcomes and the
-design also gives the third that section 9.2 allows, the invalid descriptor
-admitted and job k's fault taken first (``known_issues.rst`` section 1).
+command waited, so it puts back no ABORT.
+
+The time-out of ``bad_fetch_beside_fault`` is 4,458 cycles from the read of
+STATUS that shows HALTED. It adds the 33 cycles in which a flushed job-end leaves the descriptor
+engine and the 8 in which the result writer issues its completion (section
+9.1 of ``interface.rst``), one SB period of the search rate target (4,387
+cycles, section 12) for the pipeline between them, which has no bound of its
+own, and the test memory's longest write latency of 30 cycles. The case ran
+188,285 cycles and fails with 6 errors, all in three rounds of the read fault
+where job k + 1's FLUSHED completion waited for RESUME
+(``known_issues.rst`` section 1). In the other 17 rounds the outcome was one
+of the three allowed. Record faults at −6 and −5 gave ERROR BAD_DESCRIPTOR
+and at −4 to −1 job k's code, both with job k + 1 FLUSHED, and from 0 on the
+fetch was discarded. Job k + 1's FLUSHED completion was written 3,555 to
+3,570 cycles after HALTED was read in the six admitted record rounds, within
+the time-out but far beyond the 41 cycles of the two figures of section 9.1.
 
 5.11 Checks across units
 ------------------------

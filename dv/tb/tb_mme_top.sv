@@ -19,7 +19,10 @@ module tb_mme_top;
   localparam int unsigned RegCplHi    = 32'h2C;
   localparam int unsigned RegRingLog2 = 32'h30;
   localparam int unsigned RegDoorbell = 32'h34;
+  localparam int unsigned RegHead     = 32'h38;
+  localparam int unsigned RegCplCount = 32'h3C;
   localparam int unsigned RegCmd      = 32'hC0;
+  localparam int unsigned RegStatus   = 32'hC4;
   localparam logic [7:0]  Poison      = 8'hEE;
 
   // The block and the memory side have separate resets, so that the block can
@@ -840,7 +843,8 @@ module tb_mme_top;
   // ==========================================================================
 
   int     script_fd;
-  longint race_origin = 0;
+  longint race_origin  = 0;
+  int     halt_outcome = -1;
 
   // read the fields of one script command, and stop on a short line
   task automatic fields(string command, int count, output longint value [6]);
@@ -1152,6 +1156,69 @@ module tb_mme_top;
                      v[0], error, code, v[2], v[3], v[4], v[5]);
             fail_count++;
           end
+        end
+
+        // Wait until CPL_COUNT reaches HEAD and STATE leaves RUNNING, then tie
+        // HEAD, STATE, ERROR and the code of one completion to one of a list of
+        // outcomes. With the tie field set, only the outcome matched by the last
+        // such command is allowed.
+        "haltoutcome": begin
+          logic [31:0] head;
+          logic [31:0] count;
+          logic [31:0] status;
+          bit          slverr;
+          bit          refused;
+          longint      start;
+          longint      allowed [6];
+          int          code;
+          int          matched;
+          int          block;
+          fields(command, 5, v);
+          block   = SessionBase + 'h100 * int'(v[0]);
+          start   = cycles;
+          matched = -1;
+          forever begin
+            apb_access(1'b0, 16'(block + RegHead), '0, head, slverr);
+            refused = slverr;
+            apb_access(1'b0, 16'(block + RegCplCount), '0, count, slverr);
+            refused |= slverr;
+            apb_access(1'b0, 16'(block + RegStatus), '0, status, slverr);
+            if (refused || slverr) begin
+              $display("FAIL PSLVERR on a read of session %0d's registers", v[0]);
+              $fatal(1);
+            end
+            if (head[15:0] == count[15:0] && status[1:0] != 2'd1) break;
+            if (cycles - start > v[2]) break;
+          end
+          code = int'(memory.peek(v[1]) & 'hFF);
+          $display("session %0d halt outcome at cycle %0d, %0d cycles from cycle %0d: HEAD %0d, CPL_COUNT %0d, STATE %0d, ERROR %0d, completion %h code %0d",
+                   v[0], cycles, cycles - start, start, head[15:0], count[15:0], status[1:0],
+                   status[11:8], v[1], code);
+          if (head[15:0] != count[15:0]) begin
+            $display("FAIL session %0d: CPL_COUNT %0d has not reached HEAD %0d within %0d cycles",
+                     v[0], count[15:0], head[15:0], v[2]);
+            fail_count++;
+          end else if (status[1:0] == 2'd1) begin
+            $display("FAIL session %0d: still RUNNING after %0d cycles with CPL_COUNT at HEAD",
+                     v[0], v[2]);
+            fail_count++;
+          end
+          for (int n = 0; n < int'(v[4]); n++) begin
+            fields(command, 4, allowed);
+            if (v[3] != 0 && halt_outcome >= 0 && n != halt_outcome) continue;
+            $display("  allowed: HEAD %0d, STATE %0d, ERROR %0d, code %0d", allowed[0],
+                     allowed[1], allowed[2], allowed[3]);
+            if (head[15:0] == 16'(allowed[0]) && status[1:0] == 2'(allowed[1]) &&
+                status[11:8] == 4'(allowed[2]) && code == int'(allowed[3])) begin
+              matched = n;
+            end
+          end
+          if (matched < 0) begin
+            $display("FAIL session %0d: HEAD %0d, STATE %0d, ERROR %0d with code %0d is none of the allowed outcomes",
+                     v[0], head[15:0], status[1:0], status[11:8], code);
+            fail_count++;
+          end
+          halt_outcome = matched;
         end
 
         "axitrace": begin

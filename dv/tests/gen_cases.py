@@ -4009,15 +4009,31 @@ def case_abort_beside_killed_fault():
 
 BAD_FETCH_SWEEP = {"record": range(-6, 7), "read": (-6, -4, -3, 1, 2, 4, 6)}
 
+# A flushed job-end leaves the descriptor engine within 33 cycles and the result
+# writer within 8. The pipeline between them has no bound of its own, so one SB
+# period of the search rate target stands in for it, with the memory's longest
+# write latency.
+FLUSH_WAIT = 33 + 4387 + 8 + 30
+
+
+def halt_outcome(case, session, index, timeout, allowed, tie=False):
+    """Wait for CPL_COUNT to reach HEAD and STATE to leave RUNNING, then require one of
+    the allowed (HEAD, STATE, ERROR, code) outcomes, the code read from completion slot
+    index. With tie, only the outcome the previous call matched is allowed."""
+    case.emit("haltoutcome", session, case.cpl_addr(session, index), timeout, int(tie),
+              len(allowed))
+    for head, state, error, code in allowed:
+        case.emit(head & 0xFFFF, state, error, code)
+
 
 def bad_fetch_round(case, session, bystander, ref, kind, at):
     """Job k takes SLVERR on its first record burst or first source row, held by the
     memory, and the fetch of the invalid descriptor k + 1 is held as well. Job k's fault
     is raised at the race origin and the fetch's first beat at an offset from it. A fetch
-    completed before the fault is taken admits job k + 1, which halts the session with
-    BAD_DESCRIPTOR, and job k's fault then gives job k its code and job k + 1 FLUSHED. A
-    fetch still in flight is discarded, HEAD stays at k + 1, job k's fault halts the
-    session, and the invalid descriptor is fetched again after RESUME."""
+    still in flight when the fault is taken is discarded, HEAD stays at k + 1, the fault
+    halts the session, and the invalid descriptor is fetched again after RESUME. A fetch
+    completed before admits job k + 1, and job k's fault gives it FLUSHED. ERROR then
+    takes BAD_DESCRIPTOR or job k's code, whichever halt is taken first."""
     lead = race_job(case, session, ref, 2)
     bad_job = race_job(case, session, ref, 0)
     bad_job.magic = 0x44
@@ -4046,13 +4062,13 @@ def bad_fetch_round(case, session, bystander, ref, kind, at):
     case.emit("racewait", 0, fault_at, RACE_WAIT)
     case.emit("racewait", 1, RACE_AT + at, RACE_WAIT)
 
-    # HEAD tells which: fetch discarded, or admitted and halted first
+    # fetch discarded, admitted and halted first, or admitted behind job k's halt
     case.wait_completions(session, bad, timeout=RACE_WAIT)
     case.wait_state(session, HALTED, timeout=RACE_WAIT)
-    case.emit("wait", 0x100)
-    case.emit("apbr2", reg(session, "HEAD"), 0xFFFF, bad, bad + 1)
-    outcome(case, session, bad, (code, model.POISON), (model.BAD_DESCRIPTOR, model.FLUSHED))
-    case.emit("apbr2", reg(session, "CPL_COUNT"), 0xFFFF, bad, bad + 1)
+    halt_outcome(case, session, bad, FLUSH_WAIT,
+                 [(bad, HALTED, code, model.POISON),
+                  (bad + 1, HALTED, model.BAD_DESCRIPTOR, model.FLUSHED),
+                  (bad + 1, HALTED, code, model.FLUSHED)])
     case.apbr(reg(session, "IRQ_PENDING"), 2, 2)
     lead.cost = case.sessions[session].cost
     case.expect_killed(session, first, lead, code)
@@ -4063,12 +4079,10 @@ def bad_fetch_round(case, session, bystander, ref, kind, at):
     case.apbw(reg(session, "IRQ_PENDING"), 3)
     case.apbw(reg(session, "CMD"), CMD_RESUME)
     case.wait_completions(session, bad + 1, timeout=RACE_WAIT)
-    case.emit("wait", 0x100)
-    case.apbr(reg(session, "HEAD"), bad + 1)
-    case.emit("apbr2", reg(session, "STATUS"), 0xF03, HALTED | model.BAD_DESCRIPTOR << 8,
-              IDLE | model.BAD_DESCRIPTOR << 8)
-    outcome(case, session, bad, (model.BAD_DESCRIPTOR, model.BAD_DESCRIPTOR),
-            (model.BAD_DESCRIPTOR, model.FLUSHED))
+    halt_outcome(case, session, bad, FLUSH_WAIT,
+                 [(bad + 1, HALTED, model.BAD_DESCRIPTOR, model.BAD_DESCRIPTOR),
+                  (bad + 1, IDLE, model.BAD_DESCRIPTOR, model.FLUSHED),
+                  (bad + 1, IDLE, code, model.FLUSHED)], tie=True)
     care = np.full(model.CPL_BYTES, 0xFF, dtype=np.uint8)
     care[0] = 0
     case.expect.put(case.cpl_addr(session, bad),
@@ -4088,7 +4102,8 @@ def case_bad_fetch_beside_fault():
     """Section 9.2 and rule R9 at the top level: an older job's record write or read
     fault raised at a sweep of offsets around the last beat of the invalid descriptor's
     fetch. Every offset ends with HEAD at k + 1 and ERROR with job k's code, or HEAD at
-    k + 2, ERROR BAD_DESCRIPTOR and job k + 1 FLUSHED. Job k always has its own code, and
+    k + 2, job k + 1 FLUSHED and ERROR either BAD_DESCRIPTOR or job k's code, and job
+    k + 1's completion is written without RESUME. Job k always has its own code, and
     session 1 runs one job in each round and sees nothing."""
     case = Case("bad_fetch_beside_fault", 69)
     ref = race_frame(case)
