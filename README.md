@@ -191,52 +191,54 @@ with the checks that are not finished.
 
 The following table gives the synthesis of each unit at the slow corner of
 ASAP7, against the 1,876 ps period of 533 MHz, before placement, with the
-wall time and peak memory of the run. Rows marked earlier were synthesized
-from the unit's RTL before the latest change named in the row and have not
-been built again. Earlier runs shared the machine with layouts and test
-builds at a load average of 30 to 60, so their times are long.
+wall time and peak memory of the run. Every unit was synthesized from the RTL
+of this build in one checkout, mme_interp on a quiet machine and the others
+beside test runs and one or two layouts.
 
 | Unit | Worst setup slack, WC | Cells | Flops | Macros | Run time | Peak memory | Make target |
 |---|---|---|---|---|---|---|---|
-| mme_sched | +635.4 ps | 57,900 | 5,344 | 0 | 20 min 53 s | 0.51 GB | `make synth UNIT=sched` |
-| mme_desc | +109.6 ps | 55,035 | 5,575 | 8 | not recorded | not recorded | `make synth UNIT=desc` |
-| mme_axi_port | +73.8 ps | 89,588 | 7,102 | 0 | 23 min 3 s | 0.73 GB | `make synth UNIT=axi_port` |
-| mme_result | +541.6 ps | 19,465 | 3,439 | 4 | 3 min 37 s | 0.40 GB | `make synth UNIT=result` |
-| mme_regs | +218.9 ps | 84,877 | 13,350 | 4 | 52 min 48 s | 0.73 GB | `make synth UNIT=regs` |
+| mme_sched | +635.4 ps | 57,900 | 5,344 | 0 | 2 min 32 s | 0.55 GB | `make synth UNIT=sched` |
+| mme_desc | +109.6 ps | 55,035 | 5,575 | 8 | 5 min 3 s | 0.59 GB | `make synth UNIT=desc` |
+| mme_axi_port | +73.8 ps | 89,588 | 7,102 | 0 | 2 min 28 s | 0.78 GB | `make synth UNIT=axi_port` |
+| mme_result | +541.6 ps | 19,465 | 3,439 | 4 | 1 min 28 s | 0.40 GB | `make synth UNIT=result` |
+| mme_regs | +218.9 ps | 84,877 | 13,350 | 4 | 4 min 28 s | 0.80 GB | `make synth UNIT=regs` |
 | mme_refcache | +383.0 ps | 361,322 | 16,936 | 136 | 8 min 7 s | 1.88 GB | `make synth UNIT=refcache` |
 | mme_intref | +573.7 ps | 172,083 | 19,852 | 0 | 5 min 42 s | 1.20 GB | `make synth UNIT=intref` |
-| mme_coarse | +336.2 ps | 186,664 | 24,094 | 13 | 5 min 42 s | 1.10 GB | `make synth UNIT=coarse` |
+| mme_coarse | +434.0 ps | 195,848 | 26,933 | 13 | 13 min 24 s | 1.14 GB | `make synth UNIT=coarse` |
 | mme_frac | +469.4 ps | 164,527 | 30,508 | 4 | 3 min 53 s | 0.97 GB | `make synth UNIT=frac` |
 | mme_source | +596.5 ps | 147,975 | 17,131 | 99 | 3 min 34 s | 1.05 GB | `make synth UNIT=source` |
-| mme_interp | +488.3 ps | 719,922 | 31,576 | 0 | 88 min 41 s | 3.28 GB | `make synth UNIT=interp` |
+| mme_interp | +488.3 ps | 719,922 | 31,576 | 0 | 46 min 15 s | 3.29 GB | `make synth UNIT=interp` |
 
-The mme_interp row comes from an earlier run on the same interpolator RTL.
-Its run in this build was stopped after four hours, at 331 of its 368
-filter instances, when the machine was given to the CI run. Every unit
-meets the period in its last run. The figures are taken without the flow's
+Every unit meets the period. The figures are taken without the flow's
 buffering, so every write enable, address and data of a register-file macro
-comes straight from a register of the unit.
+comes straight from a register of the unit. The worst path of mme_coarse runs
+from the kill input into the window state of mme_coarse_window, and the 16
+row modules of its SAD array (below) are kept as modules.
 
 The whole design is synthesized bottom-up. Each unit is synthesized on its
 own, the top's own logic is synthesized with the units as black boxes, and
 OpenSTA links an interface netlist of each unit (every cell on a path from
 an input or to an output) under mme_top and times the whole at the slow
 corner. Paths between registers of one unit are taken from that unit's own
-run. The following table gives the result.
+run. The following table gives the result, on the unit netlists of the
+table above.
 
 | Build | Worst setup slack, WC | Worst slack between units | Cells | Flops | Macros | Run time | Peak memory | Make target |
 |---|---|---|---|---|---|---|---|---|
-| mme_top | +204.1 ps | +218.8 ps | 2,070,165 | 176,282 | 268 | 3 min 21 s | 2.26 GB | `make synth` |
+| mme_top | +113.8 ps | +168.3 ps | 2,068,548 | 177,748 | 268 | 1 min 10 s | 2.34 GB | `make synth` |
 
-The mme_top figures come from the unit netlists before the descriptor
-engine registered its commands, the result writer held a job-end for a
-pending fault, the integer SAD array gained its row module, and before the
-fault order changes of mme_desc, mme_result, mme_source and mme_coarse and
-the removal of integer refinement's region decodes. They were not measured
-again, because no mme_interp netlist of the present RTL exists. The worst path of the top then lay inside mme_desc, and the worst path between
-units ran from the descriptor fetch's session register through mme_axi_port
-into the window state of mme_coarse. None of the 77,461 load pins between
+The worst path of the top lies inside mme_desc, from the session register of
+the descriptor fetch to the command queue count. The following table gives
+the five worst paths between units. None of the 81,379 load pins between
 units is below zero.
+
+| Slack | Units | From | To |
+|---|---|---|---|
+| +168.3 ps | mme_desc to mme_regs | `u_desc/fault_q` | `u_regs/ctx_rd_valid_q` |
+| +222.0 ps | mme_desc, mme_axi_port, mme_coarse | `u_desc/u_fetch/fail_session_o` | `u_coarse/u_window/buffer_open_q` |
+| +245.9 ps | mme_refcache to mme_desc | `u_refcache/g_part[2].u_part/pending_q` | `u_desc/sess_q` |
+| +271.7 ps | mme_desc to mme_axi_port | `u_desc/killed_o` | `u_axi_port/u_fault/fault_o` |
+| +286.3 ps | mme_desc, mme_axi_port, mme_refcache | `u_desc/u_fetch/fail_session_o` | `u_refcache/u_fill/tag_busy_q` |
 
 The following table gives the module builds, each synthesized alone from its
 unit's file list with `MODULE=<name>`, where the unit is too large to lay out
@@ -253,7 +255,7 @@ been built again.
 | mme_intref_sad_row of mme_intref (4 in the array) | +549.5 ps | 18,441 | 832 | 0 | `make synth UNIT=intref MODULE=intref_sad_row` |
 | mme_intref_sad_tree of mme_intref | +545.8 ps | 10,313 | 1,404 | 0 | `make synth UNIT=intref MODULE=intref_sad_tree` |
 | mme_intref_scan of mme_intref | +731.2 ps | 6,082 | 421 | 0 | `make synth UNIT=intref MODULE=intref_scan` |
-| mme_coarse_scan of mme_coarse | +364.6 ps | 165,335 | 20,860 | 0 | `make synth UNIT=coarse MODULE=coarse_scan` |
+| mme_coarse_row of mme_coarse (16 in the SAD array) | +758.7 ps | 4,129 | 384 | 0 | `make synth UNIT=coarse MODULE=coarse_row` |
 | mme_refcache_part of mme_refcache (4 per unit), before the block rule | +516.1 ps | 15,852 | 865 | 16 | `make synth UNIT=refcache MODULE=refcache_part` |
 | mme_source_avg of mme_source | +502.1 ps | 56,668 | 5,779 | 0 | `make synth UNIT=source MODULE=source_avg` |
 | mme_source_store of mme_source | +1,144.0 ps | 48,855 | 5,364 | 96 | `make synth UNIT=source MODULE=source_store` |
@@ -266,32 +268,30 @@ each corner. `SESSIONS=4` builds a unit with 4 sessions instead of 32.
 
 | Build | Standard cells | Cell area | Utilization | Setup WC | Setup BC | Hold WC | Hold BC | Router violations | Unrouted nets | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|
+| mme_desc at 4 sessions | 16,091 | 1,978.9 um2 | 42.3% | +983.8 ps | +1,250.7 ps | +29.2 ps | +31.5 ps | 0 | 0 | `make pnr UNIT=desc SESSIONS=4` |
 | mme_sched at 4 sessions | 8,677 | 1,156.6 um2 | 26.8% | +1,058.4 ps | +1,257.6 ps | +33.1 ps | +33.9 ps | 0 | 0 | `make pnr UNIT=sched SESSIONS=4` |
 | mme_regs at 4 sessions | 21,666 | 2,961.0 um2 | 44.4% | +877.3 ps | +1,154.9 ps | +20.3 ps | +29.4 ps | 0 | 0 | `make pnr UNIT=regs SESSIONS=4` |
 | mme_result at 4 sessions | 17,360 | 2,427.0 um2 | 12.9% | +928.4 ps | +1,182.8 ps | +45.3 ps | +46.7 ps | 0 | 0 | `make pnr UNIT=result SESSIONS=4` |
 | mme_source_bank of mme_source | 3,619 | 575.2 um2 | 27.8% | +1,466.0 ps | +1,477.2 ps | +39.7 ps | +34.9 ps | 0 | 0 | `make pnr UNIT=source MODULE=source_bank` |
 | mme_intref_sad_row of mme_intref | 19,678 | 2,383.3 um2 | 42.8% | +194.7 ps | +784.4 ps | +69.5 ps | +49.8 ps | 0 | 0 | `make pnr UNIT=intref MODULE=intref_sad_row` |
 | mme_frac_sad of mme_frac | 28,277 | 4,330.0 um2 | 43.0% | +1,487.5 ps | +1,492.3 ps | +11.0 ps | +17.9 ps | 0 | 0 | `make pnr UNIT=frac MODULE=frac_sad` |
+| mme_coarse_row of mme_coarse | 4,812 | 595.7 um2 | 44.5% | +1,097.4 ps | +1,302.9 ps | +25.9 ps | +31.6 ps | 0 | 0 | `make pnr UNIT=coarse MODULE=coarse_row` |
 
-The mme_sched layout took 2 h 5 min with a 3.7 GB peak. The mme_regs and
-mme_result layouts were resumed from their global route, and their detailed
-route took 1 h 46 min at 7.6 GB and 1 h 32 min at 8.3 GB. The mme_result
-layout was built before the result writer held job-ends for a pending fault
-of their session and before the block center rule widened the region field
-of the partition results, so it is not a layout of the present RTL. The
-three module layouts are of the present RTL of their modules. The
-mme_source_bank layout took 16 min 54 s at a 5.7 GB peak, the
-mme_intref_sad_row layout 55 min 21 s at 7.0 GB, and the mme_frac_sad layout
-was resumed from its global route after the out-of-memory killer stopped its
-detailed route, which then took 14 min 54 s at 10.5 GB. The mme_refcache_part
-layout reached 16.1 GB in detailed routing beside another layout and was
-stopped by the out-of-memory killer. The mme_desc and mme_axi_port layouts
-at 4 sessions ended global routing with no setup or hold violation on
-estimated wires in an earlier build and were stopped in detailed routing,
-mme_interp_line was stopped in its second pass of detailed routing with
-4,105 violations left after the first and now builds at 25% utilization,
-and mme_coarse has no layout. doc/known_issues.rst gives what was laid out,
-at which size, and what was not.
+The mme_desc layout at 4 sessions took 38 min 9 s with a 6.8 GB peak, and
+the mme_coarse_row layout 15 min 51 s with a 3.4 GB peak, each from the RTL of
+this build beside one other layout. The mme_sched layout took 2 h 5 min with
+a 3.7 GB peak. The mme_regs and mme_result layouts were resumed from their
+global route, and their detailed route took 1 h 46 min at 7.6 GB and 1 h 32
+min at 8.3 GB. The mme_result layout was built before the result writer held
+job-ends for a pending fault of their session and before the block center
+rule widened the region field of the partition results, so it is not a
+layout of the present RTL. The mme_source_bank layout took 16 min 54 s at a
+5.7 GB peak, the mme_intref_sad_row layout 55 min 21 s at 7.0 GB, and the
+mme_frac_sad layout was resumed from its global route after the
+out-of-memory killer stopped its detailed route, which then took 14 min 54 s
+at 10.5 GB. These three module layouts are of the present RTL of their
+modules. doc/known_issues.rst gives what was laid out, at which size, and
+what was not.
 
 `make gl-reset` runs dv/gl/tb_gl_reset.sv in Icarus on each unit's netlist
 from X and checks that every valid, ready, done and interrupt output and
