@@ -2196,7 +2196,10 @@ that a fault or the ABORT reached. ERROR holds the code of the event that
 halted the session, which differs from it when faults were taken out of job
 order (section 7.5), when an older fault was taken after a RESUME (R18), or
 when the ABORT's oldest job was already killed. CPL_COUNT reaches HEAD once
-the completions are written. RESUME may be given before that.
+the completions are written, whether or not RESUME is given. The job-end of a
+killed job passes the pipeline behind every token issued before it, also the
+SBs of other sessions (section 9.1), so its completion can be written well
+after the halt is seen.
 
 9.4 Session reset
 -----------------

@@ -44,8 +44,14 @@ rounds where the descriptor was admitted, job k + 1's FLUSHED completion was
 written 3,555 to 3,570 cycles after HALTED was read. This passes the
 time-out, whose pipeline share is a stand-in because the specification gives
 the pipeline no bound, but it is far beyond the 41 cycles of the job-end
-figures of section 9.1 and is listed as a weakness. It was not examined
-whether it has the same cause as the wait for RESUME.
+figures of section 9.1 and is listed as a weakness. A traced run of the
+record rounds at −6 and −5 with RESUME held back showed that this delay does
+not wait for RESUME: job k + 1's job-end left the descriptor engine behind
+the SB of session 1's job and reached the result writer only after that SB
+had been searched, so CPL_COUNT reached HEAD 3,564 cycles after job k's
+completion was counted, with the session still HALTED. The three read rounds
+that fail have not been traced, so whether their completion waits for RESUME
+or for more SBs ahead of it is not known.
 
 ``make gl`` does not pass as a whole, most units
 have no routed layout, and the whole ``mme_top`` was not timed again on the
@@ -483,6 +489,14 @@ coverage (``COVERAGE=0``), and nothing else running beside them.
        because the held job-end's wait for its write responses has no limit
        in the specification. The bound rests on a hand argument, and no
        test drives a hold near it.
+   * - Completions after a halt
+     - The job-end of a killed job cannot pass the tokens issued before it,
+       so after a halt CPL_COUNT reaches HEAD only once the SBs of other
+       sessions ahead of that job-end have been searched. No figure of the
+       specification bounds this wait. ``make
+       test-top-bad_fetch_beside_fault`` on a traced copy of the case gave
+       3,564 cycles behind one SB of another session, with a trace that was
+       not kept.
    * - Fault order
      - The short cases ``late_completion_fault_idle``,
        ``fault_order_two_jobs``, ``abort_two_faults`` and
