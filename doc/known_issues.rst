@@ -160,13 +160,14 @@ coverage (``COVERAGE=0``), and nothing else running beside them.
      - ``make test-frac``
    * - Worst setup slack after synthesis, slow corner, per unit
      - 0 or more at 1,876 ps
-     - every unit meets in its last run (table in the README). The run of
-       ``mme_interp`` is older than the RTL of this build
+     - every unit meets on the RTL of this build (table in the README), the
+       least margin +73.8 ps in ``mme_axi_port``
      - ``make synth UNIT=<unit>``
    * - Worst setup slack of the whole ``mme_top``, slow corner, before
        placement
      - 0 or more at 1,876 ps
-     - +204.1 ps, and +218.8 ps on the worst path between units
+     - +113.8 ps, and +168.3 ps on the worst path between units, on the
+       unit netlists of this build
      - ``make synth``
    * - Line and branch coverage of ``rtl/``
      - 90% each
@@ -263,32 +264,19 @@ coverage (``COVERAGE=0``), and nothing else running beside them.
    * - Synthesis (``make synth``)
      - Every unit is timed before placement and without the flow's
        buffering, which the timing script does not run because it did not
-       finish on units with wide ports, and only at the slow corner.
-       ``mme_interp`` took about 89 minutes of single-threaded synthesis on
-       a loaded machine in an earlier build, because each of its 368 filter
-       instances is mapped on its own. Its run in the last build was stopped
-       after four hours at 331 of them, on a machine at a load average of 25
-       to 60, and its run in this build, on a quiet machine, was stopped
-       after 11 minutes at about 70 of them, to give the machine to the CI
-       measurements. The whole ``mme_top`` is timed bottom-up: each unit is
-       synthesized alone, the top's own logic with the units as black
-       boxes, and OpenSTA links an interface netlist of each unit (every
-       cell on a path from an input or to an output) under the top. Paths
-       between registers of one unit come from the unit's own run. Linking
-       every full netlist would take about 9 to 10 GB, and on a link of
-       three units the interface netlists gave the same worst paths between
-       units as the full ones. Reset paths through the asynchronous clear
-       arcs are not timed before placement. The whole top's last run took the
-       unit netlists before the descriptor engine registered its commands,
-       the result writer held a job-end for a pending fault, the integer SAD
-       array gained its row module and the fault order changes of this
-       build, and it has not been run on the present netlists, because no
-       ``mme_interp`` netlist of the present RTL exists. In this build
-       ``mme_desc`` (+109.6 ps), ``mme_result`` (+541.6 ps), ``mme_source``
-       (+596.5 ps), ``mme_coarse`` (+336.2 ps), ``mme_intref`` (+573.7 ps,
-       1,512 flops fewer without the region decodes), ``mme_frac`` (+469.4
-       ps) and ``mme_refcache`` (+383.0 ps) were synthesized on the present
-       RTL on a quiet machine, each in under nine minutes and 1.9 GB.
+       finish on units with wide ports, and only at the slow corner. The
+       whole ``mme_top`` is timed bottom-up: each unit is synthesized alone,
+       the top's own logic with the units as black boxes, and OpenSTA links
+       an interface netlist of each unit (every cell on a path from an input
+       or to an output) under the top. Paths between registers of one unit
+       come from the unit's own run. Linking every full netlist would take
+       about 9 to 10 GB, and on a link of three units the interface netlists
+       gave the same worst paths between units as the full ones. Reset paths
+       through the asynchronous clear arcs are not timed before placement.
+       Every unit netlist of the last ``make synth`` was made from the RTL of
+       this build in one checkout. ``mme_interp`` took 46 min 15 s at a 3.29
+       GB peak on a quiet machine, because each of its 368 filter instances
+       is mapped on its own.
    * - Layout (``make pnr``)
      - Six builds have clean routed layouts (table in the README):
        ``mme_sched``, ``mme_regs`` and ``mme_result`` at 4 sessions, and
