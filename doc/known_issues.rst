@@ -536,7 +536,7 @@ coverage (``COVERAGE=0``), and nothing else running beside them.
        descriptor engine's unit test drives ``fault_pending`` apart from the
        faults it hands the engine, which a real port does not do. With the
        kill applied to the token taken in, ``mme_source`` and ``mme_coarse``
-       meet the period in synthesis (+596.5 ps and +336.2 ps, ``make synth
+       meet the period in synthesis (+596.5 ps and +434.0 ps, ``make synth
        UNIT=source`` and ``UNIT=coarse``).
    * - Stalls behind a held response
      - Found while building ``completion_write_fault_race``: a read of one
