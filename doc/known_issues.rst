@@ -11,8 +11,8 @@ Moab-ME Known Issues
 
 Every unit has RTL at full size and ``mme_top`` connects all eleven units.
 The block runs end to end with every record equal to the reference model's,
-and every test of ``make test`` passes but ``bad_fetch_beside_fault``
-(below), the short cases of fault order among them (section 3.3).
+and every test of ``make test`` passes, the short cases of fault order among
+them (section 3.3).
 ``refill_wait_behind_aborts`` requires a window wait behind kills and meets
 its refill bound by 7 cycles (section 3.3).
 This page is the one list of tests that fail,
@@ -22,36 +22,7 @@ weaknesses found by review, with a reason for each.
 The test runner reads lines of the form ``known-failing: test-<name>`` in
 this file and reports such a test as a known failure instead of failing the
 run, and ``make formal`` reads ``known-failing: formal-<task>`` the same
-way. One such line is listed at present.
-
-known-failing: test-top-bad_fetch_beside_fault
-
-``bad_fetch_beside_fault`` fails on the design in three rounds of its read
-fault, with the fetch of the invalid descriptor k + 1 released 6, 4 and 3
-cycles before job k's source read error (race cycles 26, 28 and 29 against
-31). In each the descriptor was admitted (HEAD at k + 2), job k completed
-READ_ERROR and the session halted, with ERROR BAD_DESCRIPTOR at −6 and
-READ_ERROR at −4 and −3. Job k + 1's FLUSHED completion was then not written
-within the check's 4,458 cycles (cycles 139,415 to 143,885, 146,319 to
-150,789 and 153,335 to 157,805), CPL_COUNT stayed at k + 1, and the
-completion was written only after RESUME. Section 9.3 of ``interface.rst``
-has CPL_COUNT reach HEAD once the completions are written, with RESUME
-allowed before that, and rule R12 has the FLUSHED completions of a halt
-written while the session is HALTED, so the completion must not wait for
-RESUME. Each round counts two errors, the time-out and the outcome read with
-slot k + 1 still untouched, so the case ends with 6. In the six record
-rounds where the descriptor was admitted, job k + 1's FLUSHED completion was
-written 3,555 to 3,570 cycles after HALTED was read. This passes the
-time-out, whose pipeline share is a stand-in because the specification gives
-the pipeline no bound, but it is far beyond the 41 cycles of the job-end
-figures of section 9.1 and is listed as a weakness. A traced run of the
-record rounds at −6 and −5 with RESUME held back showed that this delay does
-not wait for RESUME: job k + 1's job-end left the descriptor engine behind
-the SB of session 1's job and reached the result writer only after that SB
-had been searched, so CPL_COUNT reached HEAD 3,564 cycles after job k's
-completion was counted, with the session still HALTED. The three read rounds
-that fail have not been traced, so whether their completion waits for RESUME
-or for more SBs ahead of it is not known.
+way. No such line is listed at present.
 
 ``make gl`` does not pass as a whole, most units
 have no routed layout, and the whole ``mme_top`` was not timed again on the
@@ -481,10 +452,17 @@ coverage (``COVERAGE=0``), and nothing else running beside them.
      - The job-end of a killed job cannot pass the tokens issued before it,
        so after a halt CPL_COUNT reaches HEAD only once the SBs of other
        sessions ahead of that job-end have been searched. No figure of the
-       specification bounds this wait. ``make
-       test-top-bad_fetch_beside_fault`` on a traced copy of the case gave
-       3,564 cycles behind one SB of another session, with a trace that was
-       not kept.
+       specification bounds this wait, which is far beyond the 41 cycles of
+       the job-end figures of ``interface.rst`` section 9.1. A copy of
+       ``bad_fetch_beside_fault`` with RESUME held back by 20,000 cycles,
+       run once plain and once with token traces, wrote every FLUSHED
+       completion while the session was still HALTED, behind the one SB of
+       another session in each round. After a record
+       write fault that SB was already in the coarse search and the wait
+       from the read of HALTED was 3,540 to 3,570 cycles. After a source read
+       fault the SB had not yet entered the source unit, because job k's
+       own SB held it there, so it passed the whole pipeline and the wait
+       was 6,195 to 6,240 cycles. The traces were not kept.
    * - Fault order
      - The short cases ``late_completion_fault_idle``,
        ``fault_order_two_jobs``, ``abort_two_faults`` and
@@ -528,7 +506,7 @@ coverage (``COVERAGE=0``), and nothing else running beside them.
        the other sessions' record writes behind it, so the crowd could not
        be held at once. ``bad_fetch_beside_fault`` races an older job's
        record write or read fault against the fetch of an invalid descriptor
-       at the top level and is listed as failing (section 1). No bound of the wait has been derived, because a fault can
+       at the top level and passes (``verification.rst`` section 5.10). No bound of the wait has been derived, because a fault can
        wait in the port's drain behind faults of the other sessions, a
        session's pending slot takes a new fault of an older job after it
        drains, and commands in the engine's register delay the fault

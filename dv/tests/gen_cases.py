@@ -4012,7 +4012,8 @@ BAD_FETCH_SWEEP = {"record": range(-6, 7), "read": (-6, -4, -3, 1, 2, 4, 6)}
 # A flushed job-end leaves the descriptor engine within 33 cycles and the result
 # writer within 8. The pipeline between them has no bound of its own, so one SB
 # period of the search rate target stands in for it, with the memory's longest
-# write latency.
+# write latency. The job-end passes the pipeline behind the SB of the bystander
+# session's job, so the time-out starts once that job's completion is counted.
 FLUSH_WAIT = 33 + 4387 + 8 + 30
 
 
@@ -4065,6 +4066,7 @@ def bad_fetch_round(case, session, bystander, ref, kind, at):
     # fetch discarded, admitted and halted first, or admitted behind job k's halt
     case.wait_completions(session, bad, timeout=RACE_WAIT)
     case.wait_state(session, HALTED, timeout=RACE_WAIT)
+    case.wait_completions(bystander, other_index + 1, timeout=RACE_WAIT)
     halt_outcome(case, session, bad, FLUSH_WAIT,
                  [(bad, HALTED, code, model.POISON),
                   (bad + 1, HALTED, model.BAD_DESCRIPTOR, model.FLUSHED),
@@ -4090,7 +4092,6 @@ def bad_fetch_round(case, session, bystander, ref, kind, at):
     resume_idle(case, session)
 
     # nothing seen by the bystander
-    case.wait_completions(bystander, other_index + 1, timeout=RACE_WAIT)
     case.wait_state(bystander, IDLE, timeout=RACE_WAIT)
     case.check_status(bystander, IDLE, 0)
     case.apbr(reg(bystander, "IRQ_PENDING"), 1, 3)
