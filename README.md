@@ -269,6 +269,7 @@ each corner. `SESSIONS=4` builds a unit with 4 sessions instead of 32.
 | Build | Standard cells | Cell area | Utilization | Setup WC | Setup BC | Hold WC | Hold BC | Router violations | Unrouted nets | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|
 | mme_desc at 4 sessions | 16,091 | 1,978.9 um2 | 42.3% | +983.8 ps | +1,250.7 ps | +29.2 ps | +31.5 ps | 0 | 0 | `make pnr UNIT=desc SESSIONS=4` |
+| mme_axi_port at 4 sessions | 36,422 | 4,774.0 um2 | 43.4% | +1,028.1 ps | +1,230.4 ps | +30.1 ps | +33.5 ps | 0 | 0 | `make pnr UNIT=axi_port SESSIONS=4` |
 | mme_sched at 4 sessions | 8,677 | 1,156.6 um2 | 26.8% | +1,058.4 ps | +1,257.6 ps | +33.1 ps | +33.9 ps | 0 | 0 | `make pnr UNIT=sched SESSIONS=4` |
 | mme_regs at 4 sessions | 21,666 | 2,961.0 um2 | 44.4% | +877.3 ps | +1,154.9 ps | +20.3 ps | +29.4 ps | 0 | 0 | `make pnr UNIT=regs SESSIONS=4` |
 | mme_result at 4 sessions | 17,360 | 2,427.0 um2 | 12.9% | +928.4 ps | +1,182.8 ps | +45.3 ps | +46.7 ps | 0 | 0 | `make pnr UNIT=result SESSIONS=4` |
@@ -276,10 +277,13 @@ each corner. `SESSIONS=4` builds a unit with 4 sessions instead of 32.
 | mme_intref_sad_row of mme_intref | 19,678 | 2,383.3 um2 | 42.8% | +194.7 ps | +784.4 ps | +69.5 ps | +49.8 ps | 0 | 0 | `make pnr UNIT=intref MODULE=intref_sad_row` |
 | mme_frac_sad of mme_frac | 28,277 | 4,330.0 um2 | 43.0% | +1,487.5 ps | +1,492.3 ps | +11.0 ps | +17.9 ps | 0 | 0 | `make pnr UNIT=frac MODULE=frac_sad` |
 | mme_coarse_row of mme_coarse | 4,812 | 595.7 um2 | 44.5% | +1,097.4 ps | +1,302.9 ps | +25.9 ps | +31.6 ps | 0 | 0 | `make pnr UNIT=coarse MODULE=coarse_row` |
+| mme_interp_line of mme_interp | 15,305 | 2,069.5 um2 | 25.8% | +270.3 ps | +1,049.8 ps | +80.0 ps | +51.2 ps | 0 | 0 | `make pnr UNIT=interp MODULE=interp_line` |
 
-The mme_desc layout at 4 sessions took 38 min 9 s with a 6.8 GB peak, and
-the mme_coarse_row layout 15 min 51 s with a 3.4 GB peak, each from the RTL of
-this build beside one other layout. The mme_sched layout took 2 h 5 min with
+The mme_desc layout at 4 sessions took 38 min 9 s with a 6.8 GB peak, the
+mme_axi_port layout at 4 sessions 55 min 14 s with a 12.2 GB peak, the
+mme_interp_line layout 22 min 6 s with a 7.1 GB peak at its 25% utilization,
+and the mme_coarse_row layout 15 min 51 s with a 3.4 GB peak, each from the
+RTL of this build beside one other layout. The mme_sched layout took 2 h 5 min with
 a 3.7 GB peak. The mme_regs and mme_result layouts were resumed from their
 global route, and their detailed route took 1 h 46 min at 7.6 GB and 1 h 32
 min at 8.3 GB. The mme_result layout was built before the result writer held
