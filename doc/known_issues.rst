@@ -249,50 +249,43 @@ coverage (``COVERAGE=0``), and nothing else running beside them.
        GB peak on a quiet machine, because each of its 368 filter instances
        is mapped on its own.
    * - Layout (``make pnr``)
-     - Six builds have clean routed layouts (table in the README):
-       ``mme_sched``, ``mme_regs`` and ``mme_result`` at 4 sessions, and
-       ``mme_source_bank`` (one of the eight banks of the source store, 16
-       min 54 s, 5.7 GB peak) and ``mme_intref_sad_row`` (one of the four
-       rows of the integer SAD array, 55 min 21 s, 7.0 GB peak), and
-       ``mme_frac_sad`` (the SAD array of one fractional search lane), whose
-       first run was stopped by the out-of-memory killer in detailed routing
-       at 9.5 GB beside a test run after 45 min 37 s, and whose run resumed
-       from its global route took 14 min 54 s at 10.5 GB.
-       The ``mme_result`` layout was built before the block center rule
-       widened the region field of the partition results (which the writer
-       does not read), before the writer held a job-end for a pending fault
-       of its session, and before the job-order re-code, so it is not a
-       layout of the present RTL. ``mme_refcache_part`` (one of the four
-       partitions) reached 16.1 GB in the first pass of detailed routing,
-       beside another layout and test builds, and was stopped by the
-       out-of-memory killer. It is the third run of it stopped in detailed
-       routing, where earlier runs took 4 to 5.5 GB, so it needs a run alone
-       on the machine. ``mme_desc`` and ``mme_axi_port`` at 4 sessions ended
-       global routing with no setup or hold violation on estimated wires in
-       an earlier build and were stopped in detailed routing. They were not
-       run again, because the descriptor engine changed in this build.
-       ``mme_interp_line`` (one of the 46 lines of ``mme_interp``) left
-       4,105 violations after the first pass of detailed routing at 40%
-       utilization in an earlier build and was stopped in the second. Its
-       utilization is now 25% for that build alone, and it has not been run
-       since. ``mme_coarse`` has no layout. Its SAD array was split into 16
-       instances of a row module of 4,020 cells to be laid out, but with
-       the rows kept as modules the unit missed the period by 227.3 ps in
-       synthesis, because the row inputs come from logic of the scan that
-       synthesis neither buffered nor merged across the boundary, so the
-       split is not in the RTL. The source bank needed a 4 um RAM halo at
-       25% utilization, because at the defaults the detailed placer found
-       no site for the output buffers between its RAMs and at a 10 um halo
-       the macro placer found no room for its cells. ``mme_result`` at 32
-       sessions was stopped twice for lack of memory in detailed routing
-       (8.5 and 9.3 GB of the router), so it is listed with its best figures
-       (clock tree and global route met setup and hold, +242.5 ps setup on
-       estimated wires) and laid out at 4 sessions. ``mme_sched`` and
-       ``mme_desc`` at 32 sessions need about 15 to 18 GB and three hours
-       each and were not run. Port budgets are given from one register's
-       clock pin, and the flow's hold repair covers the skew between that
-       register and the others. A run stopped for memory is not counted as
-       an attempt at a layout.
+     - Ten builds have clean routed layouts (table in the README). Of the
+       present RTL: ``mme_desc`` and ``mme_axi_port`` at 4 sessions (38 min
+       9 s at 6.8 GB and 55 min 14 s at 12.2 GB), ``mme_sched`` and
+       ``mme_regs`` at 4 sessions, and the module builds
+       ``mme_source_bank`` (one of the eight banks of the source store),
+       ``mme_intref_sad_row`` (one of the four rows of the integer SAD
+       array), ``mme_frac_sad`` (the SAD array of one fractional search
+       lane), ``mme_coarse_row`` (one of the 16 rows of the coarse SAD
+       array, 15 min 51 s at 3.4 GB) and ``mme_interp_line`` (one of the 46
+       lines of the interpolator, 22 min 6 s at 7.1 GB at 25% utilization).
+       The ``mme_result`` layout at 4 sessions is of earlier RTL, from before
+       the block center rule widened the region field of the partition
+       results (which the writer does not read), before the writer held a
+       job-end for a pending fault of its session, and before the job-order
+       re-code, and it has not been built again. ``mme_refcache_part`` (one
+       of the four partitions) has no layout. It reached 16.1 GB in the
+       first pass of detailed routing beside another layout and test builds
+       and was stopped by the out-of-memory killer, the third run of it
+       stopped in detailed routing, where earlier runs took 4 to 5.5 GB, so
+       it needs a run alone on the machine. Its netlist on the present RTL
+       is byte-identical to the one of that run, so the run can resume from
+       its global route. ``mme_coarse`` is laid out as one row of its SAD
+       array, whose inputs are registered inside the row, and the unit
+       meets the period with the 16 rows kept as modules (+434.0 ps, ``make
+       synth UNIT=coarse``). The source bank needed a 4 um RAM halo at 25%
+       utilization, because at the defaults the detailed placer found no site
+       for the output buffers between its RAMs and at a 10 um halo the macro
+       placer found no room for its cells. ``mme_result`` at 32 sessions was
+       stopped twice for lack of memory in detailed routing (8.5 and 9.3 GB
+       of the router), so it is listed with its best figures (clock tree and
+       global route met setup and hold, +242.5 ps setup on estimated wires)
+       and laid out at 4 sessions. ``mme_sched`` and ``mme_desc`` at 32
+       sessions need about 15 to 18 GB and three hours each and were not
+       run. Port budgets are given from one register's clock pin, and the
+       flow's hold repair covers the skew between that register and the
+       others. A run stopped for memory is not counted as an attempt at a
+       layout.
    * - CI wall time
      - ``.ci/run`` on a clean clone of this build with an empty HOME and
        nothing else on the machine passed in 35 min 47 s on two cores
