@@ -69,7 +69,10 @@ The following table gives the figures measured so far. Targets are those of
 the requirements. The figures of ``make accept``, ``make quality``, ``make
 fairness`` and ``make isolation`` come from commit ``b0547ec``, every case run
 to its end, side by side, with the top-level simulator built without
-coverage (``COVERAGE=0``), and nothing else running beside them.
+coverage (``COVERAGE=0``), and nothing else running beside them. Since
+that commit the coarse search registers the inputs of its SAD rows, one more
+cycle in each scan of 622 at full range, and these cases have not been run
+again on the present RTL.
 
 .. list-table::
    :header-rows: 1

@@ -157,9 +157,11 @@ Single runs:
 
 ## Measured results
 
-The use-case figures below come from one commit of this design (named in
-doc/known_issues.rst section 2), each case run to its end with the top-level
-simulator built without coverage, and the coverage, mutant, proof and CI
+The use-case figures below come from one earlier commit of this design
+(named in doc/known_issues.rst section 2), each case run to its end with the
+top-level simulator built without coverage. Since that commit the coarse
+search registers the inputs of its SAD rows, which adds one cycle to each
+scan, and the use cases have not been run again. The coverage, mutant, proof and CI
 figures from `.ci/run` on a clean clone of this build with an empty HOME and
 nothing else running. The model's figures of the quadrant rule come from an
 earlier run, and the model's search has not changed since.
