@@ -23,7 +23,8 @@ can start its next job while the last SBs of the previous one are still in
 flight, and no stage looks up per-session job state.
 
 The cycle figures in this document are design budgets derived from the
-datapath widths. None of them has been measured.
+datapath widths, except those given with the make target that measured
+them.
 
 2 Units
 =======
@@ -165,13 +166,14 @@ budgets with SB n in integer refinement, for a job at full range.
      - None
    * - Coarse search
      - n + 1
-     - 561 offsets at one a cycle, about 570 cycles
+     - 561 offsets in 622 cycles (section 11.5.1)
      - Averaged source SB, averaged reference window
    * - Integer refinement
      - n
      - 5 candidates × 64 rows and 4 quadrant candidates × 32 rows = 448
        cycles, the region copy of 272 rows, then ±4 scans of
-       2 × 81 × 16 = 2,592 cycles (section 11)
+       2 × 81 × 16 = 2,592 cycles and block scans of 288 cycles
+       (section 11.5)
      - Window partition for the candidates, then own region slot and
        source slot
    * - Fractional search
@@ -184,10 +186,10 @@ budgets with SB n in integer refinement, for a job at full range.
      - 24 beats
      - None
 
-The pipeline is bound by integer refinement at about 3,340 cycles per SB,
+The pipeline is bound by integer refinement at about 3,627 cycles per SB,
 with the region copy of section 11 between its checks and its scans, and
-fractional search close behind at about 3,100. The target average is 4,387 cycles
-per SB-reference with 100 to 400 cycles of read latency, so about 1,000
+fractional search behind at about 3,100. The target average is 4,387 cycles
+per SB-reference with 100 to 400 cycles of read latency, so about 760
 cycles remain for handoff bubbles, row starts and memory stalls. Every fetch
 for an SB is issued at least one SB period before its data is needed.
 
