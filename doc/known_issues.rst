@@ -24,9 +24,8 @@ this file and reports such a test as a known failure instead of failing the
 run, and ``make formal`` reads ``known-failing: formal-<task>`` the same
 way. No such line is listed at present.
 
-``make gl`` does not pass as a whole, most units
-have no routed layout, and the whole ``mme_top`` was not timed again on the
-netlists of the present RTL (section 3.2).
+``make gl`` does not pass as a whole, and most units
+have no routed layout (section 3.2).
 
 2 Checks and measured figures
 =============================
@@ -45,7 +44,7 @@ The following table lists what ``make ci`` runs.
        waivers of ``lint/waivers.vlt``
    * - ``make test``
      - Every unit testbench, the fractional search against the interpolator
-       RTL, the reference model self-test, and the 57 short top-level cases,
+       RTL, the reference model self-test, and the 61 short top-level cases,
        in one queue led by the top-level simulator build, longest first. Each
        case waits for the simulator build only. Each simulator is built once
        with line and cover group coverage, the unit testbenches with toggle
@@ -290,8 +289,9 @@ again on the present RTL.
        others. A run stopped for memory is not counted as an attempt at a
        layout.
    * - CI wall time
-     - ``.ci/run`` on a clean clone of this build with an empty HOME and
-       nothing else on the machine passed in 35 min 47 s on two cores
+     - ``.ci/run`` on a clean clone with an empty HOME and nothing else on
+       the machine, on the build with 57 short cases before the coarse SAD
+       rows registered their inputs, passed in 35 min 47 s on two cores
        (``taskset -c 0,1``, job counts from ``nproc``): lint 22 s, test
        1,166 s (71 passed, 0 failed), elab 114 s, coverage-report 9 s,
        mutants-ci 622 s (30 of 33 killed), formal-ci 213 s (14 tasks pass),
@@ -299,7 +299,8 @@ again on the present RTL.
        test 401 s, elab 76 s, coverage-report 8 s, mutants-ci 257 s,
        formal-ci 105 s), with a 5.2 GB peak. The test stage is one
        queue led by the top-level simulator build, longest first, and a
-       top-level case waits for that build only.
+       top-level case waits for that build only. ``.ci/run`` has not been
+       timed on the present build, whose ``make test`` holds 75 tests.
    * - Gate-level simulation (``make gl``)
      - On the netlists of the present RTL of ``mme_desc`` and ``mme_result``
        (``make synth UNIT=desc`` and ``UNIT=result`` of this build), ``make
@@ -408,7 +409,8 @@ again on the present RTL.
        descriptor engine selects between kills computed with and without a
        completion only at its registers. An OpenSTA query of the whole top
        gave +528.9 ps for the path through both units before the job-order
-       re-code, and the whole top has not been timed since.
+       re-code. On the present unit netlists no path between units of the
+       whole top is below +168.3 ps (``make synth``).
    * - Job-end held for a pending fault
      - The result writer holds every job-end that is not FLUSHED while the
        AXI port or the descriptor engine's fault register may hold a fault
@@ -478,17 +480,17 @@ again on the present RTL.
        fault, a completion write fault and a waiting ABORT, with the last
        beat from five cycles before the halt to three after it, and for the
        read fault also with the invalid descriptor as the fetch in flight.
-       A fault that changes nothing, or an ignored RESUME, also discards a
+       A fault that changes nothing, or an ignored command, also discards a
        fetch in flight, so the descriptor is read again. That extra read of
        64 bytes is allowed by the rule, and no test counts it.
        Every top-level run prints the longest wait of an ABORT or RESUME for
        its session's faults, and how many cycles after the session's last
        fault a put-back command takes effect, which bounds how much wider
        the race of rule R7 is for a put-back ABORT (``verification.rst``
-       section 1.3). Of the short cases of ``make test``, nine have been run
-       with the measure. ``abort_two_faults`` gave 2 cycles (session 0,
-       ABORT) and ``resume_beside_fault`` 4 cycles (session 0, RESUME),
-       put back 1 cycle after the last fault. ``smoke``,
+       section 1.3). Of the short cases of ``make test``, nine were run with
+       the measure when it was added. ``abort_two_faults`` gave 2 cycles
+       (session 0, ABORT) and ``resume_beside_fault`` 4 cycles (session 0,
+       RESUME), put back 1 cycle after the last fault. ``smoke``,
        ``fault_order_two_jobs``, ``late_faults``, ``fault_after_resume``,
        ``commands_every_state``, ``abort_between_quanta`` and
        ``desc_fetch_fault`` had no waiting command. No case puts back an
@@ -551,9 +553,9 @@ again on the present RTL.
        (``architecture.rst`` section 11.5.2). ``aborts_before_refill``
        still produces no wait, because the first SB of a job fills at most
        936 beats at 10 bits.
-       The rule that a window wait without a kill fails a run is not
-       checked, because a session's first SB on an idle engine always waits
-       for its fill. The copy probe's end check cannot see a strip pinned by
+       A window wait without a kill is only reported and fails no run,
+       because a session's first SB on an idle engine always waits for its
+       fill. The copy probe's end check cannot see a strip pinned by
        a token that was already killed when it left the reference cache.
    * - Pipeline gap behind kills
      - Killed SB tokens keep their order and their source slots until
@@ -619,11 +621,11 @@ again on the present RTL.
        that a late write fault still finds its job's killed bit. Every
        top-level run prints the longest run of cycles in which only such a
        fault kept a session's fetch back (``verification.rst`` section 1.3).
-       Of the nine short cases of ``make test`` run with the measure, only
-       ``desc_fetch_fault`` held a fetch, for 3 cycles (session 1, job 1).
-       The other short cases and the long cases have not been run with it,
-       and no bound has been derived, for the reasons given under fault
-       order.
+       Of the nine short cases of ``make test`` run with the measure when it
+       was added, only ``desc_fetch_fault`` held a fetch, for 3 cycles
+       (session 1, job 1). No fetch wait of the other short cases or of the
+       long cases has been recorded, and no bound has been derived, for the
+       reasons given under fault order.
    * - Killed SB at the descriptor engine's output
      - An SB that waits at the engine's output when its job is killed ends
        its quantum at once and is not counted, but it still leaves through
