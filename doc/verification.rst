@@ -608,10 +608,15 @@ have no bin for them. The following table gives the reason for each.
 =========
 
 The figures below were measured by ``make coverage-report`` in a ``.ci/run``
-of the present RTL on a clean clone, after its ``make test`` (run with
+on a clean clone of the RTL before the fault order changes of
+``architecture.rst`` section 8, after its ``make test`` (run with
 ``JOBS=4``) passed all 67 runs: 12 unit testbenches, the fractional search
 against the interpolator RTL, the model self-test and the 53 short
-top-level cases. The following table gives the figures over ``rtl/``.
+top-level cases. The later ``.ci/run`` of ``known_issues.rst`` section 3.2,
+with 57 short cases, gave 98.7% of lines, 99.0% of branches, 88.6% of
+toggles and every bin, and its figures per unit are not given here. No
+coverage figure of the present build, with 61 short cases, has been
+recorded. The following table gives the figures over ``rtl/``.
 
 .. list-table::
    :header-rows: 1
@@ -825,7 +830,8 @@ case alone, before these cases joined the figures of section 5.
        and healthy
      - Not run on the coverage build
 
-The early ends of ``cg_quantum`` with no SB accepted stay open. With the
+The early ends of ``cg_quantum`` with no SB accepted stayed open after these
+cases, until ``open_quantum_kill`` (section 5.6) hit them. With the
 fifth session waiting for a window partition, and in an earlier try with
 quanta of one SB whose source rows the memory held, the abort and the reset
 met no open quantum. Why the source unit took every SB of those quanta at
@@ -1389,12 +1395,11 @@ makes up to 14 beats due at once, and the model holds ARREADY low with the
 same chance as a due beat, so the beats already due are expected to cover
 the wait. The probe does not check this, and a run in which the due beats
 ran out during the refill would fail the bound through the testbench. The
-architecture's bound has no S and no A term, because it assumes a slave
-that accepts an address and returns a due beat in every cycle. The memory
-model holds both back in about one cycle in five, and S and A add those
-cycles back, so the case keeps its random backpressure. A fill that reads
-fewer than 2,016 beats, at a frame edge or at 8 bits, only makes the bound
-looser, and so does a wait counted in A before the fill read was presented.
+memory model holds back a due beat and ARREADY in about one cycle in five,
+and S and A add those cycles back, so the case keeps its random
+backpressure. ``architecture.rst`` section 11.5.7 gives the same bound. A
+fill that reads fewer than 2,016 beats, at a frame edge or at 8 bits, only
+makes the bound looser, and so does a wait counted in A before the fill read was presented.
 When the R channel is busy with due beats throughout, the bound exceeds the
 elapsed cycles only by the part of the 16 cycles that the issue and the
 check did not use, so a wait that meets it does so by a few cycles.
@@ -1789,13 +1794,18 @@ the present RTL, written by ``make synth UNIT=desc``, ``UNIT=result`` and
 ``mme_desc``, ``mme_source`` (34 s, 1.81 GB), ``mme_coarse`` (34 s, 2.47
 GB), ``mme_intref`` (22 s, 1.85 GB), ``mme_frac`` (21 s, 1.66 GB) and
 ``mme_refcache`` (51 s, 3.69 GB) pass,
-each on the netlist of ``make synth UNIT=<unit>`` of the present RTL. The
-other netlists have not been made again.
+each on the netlist of ``make synth UNIT=<unit>`` of the RTL of that time.
+That RTL is the present one for every unit but ``mme_coarse``, whose SAD rows
+have since registered their inputs (``architecture.rst`` section 11.5.1),
+and no ``gl-reset`` run on the present netlist of ``mme_coarse`` is
+recorded. Every unit, ``mme_interp`` included, has since been synthesized
+again from the present RTL (``make synth UNIT=<unit>``), and neither check
+has been run on the netlist of ``mme_interp``.
 
 5.10 Races at exact cycles
 --------------------------
 
-Two short cases place an error response and a racing event at chosen cycles
+Two cases place an error response and a racing event at chosen cycles
 of each other. The memory model holds the response as in section 5.5, and the
 ``releaseat`` command hands it over in a given cycle, ahead of the random
 stall and of every other due beat or response. The ``apbwat`` command starts
@@ -1918,8 +1928,8 @@ reset, completions in the slots that follow the old ring position until the
 first completion of the new ring. A completion issued before RESET is still
 written (section 9.4), and the monitor used to fail it.
 
-Five more short cases check rules of fault order. They use the commands above and two
-more. ``pollpath`` reads a register back to back until it shows its final
+Seven more short cases check rules of fault order. They use the commands
+above and two more. ``pollpath`` reads a register back to back until it shows its final
 value and fails when an earlier read shows anything but the one value allowed
 on the way. ``apbr2`` reads a register that may hold one of two values. Where
 the specification orders two events only when they meet in one cycle, a round
@@ -2037,10 +2047,11 @@ come one cycle apart at the nearest. Job k + 1 of session 0 is flushed with
 a record whose write took an error response, which the model's record check
 exempts (section 5.5 of ``interface.rst``).
 
-The four cases were run through ``make test-top-<case> JOBS=2`` on the
+The first four cases were run through ``make test-top-<case> JOBS=2`` on the
 default build (line and user coverage), two at a time, with seed 1 and the
-scheduling reference on. Each passes on the present design and no check of
-``tb_mme_cross_check`` (section 5.11) fires, as the following table gives.
+scheduling reference on. Each passed on the design of that time, before the
+coarse SAD rows registered their inputs, and no check of
+``tb_mme_cross_check`` (section 5.11) fired, as the following table gives.
 The wall time is the simulator's own.
 
 .. list-table::
@@ -2050,7 +2061,7 @@ The wall time is the simulator's own.
    * - Case
      - Cycles
      - Wall time
-     - Result on the present design
+     - Result
    * - ``late_completion_fault_idle``
      - 141,141
      - 23 s
@@ -2076,7 +2087,8 @@ The wall time is the simulator's own.
 commit ``e2dedca``, after the other four. It releases the older fault only
 once the invalid descriptor has halted the session, so it relies on the
 engine fetching ahead as well. The race of an older fault with the admission
-of the invalid descriptor is not run at the top level. Section 9.2 of
+of the invalid descriptor is run at the top level by
+``bad_fetch_beside_fault`` (below). Section 9.2 of
 ``interface.rst`` gives its outcome: the invalid descriptor is either admitted
 before the fault is taken and completes FLUSHED, or discarded and fetched again
 after RESUME, when it halts the session with BAD_DESCRIPTOR. The descriptor
