@@ -774,7 +774,7 @@ assumed here that the stages behind it lose no more than that length.
      - Cycles
      - Basis
    * - Live start without a fault, worst case measured
-     - 37,061
+     - 37,208
      - ``make fairness``
    * - Each held job-end that leaves the result writer between the
        DOORBELL write and the live start, no command
@@ -784,7 +784,7 @@ assumed here that the stages behind it lose no more than that length.
      - 40,000
      - specification
    * - Margin for held job-ends
-     - 2,939, or 15 holds of 185 cycles
+     - 2,792, or 15 holds of 185 cycles
      - difference of the rows above
 
 The load of use case 2 has no faults, so no job-end is held under it. With
@@ -1141,7 +1141,7 @@ copy is not hidden, because it starts only when the checks have chosen the
 centers. ``make test-intref`` measured 3,339.1 cycles at full range with
 the quadrant centers, and the pipeline is bound by integer refinement rather
 than by fractional search. With the block centers of section 11.5 it
-measures 3,626.0 cycles, and ``make accept`` measures 3,522.2 cycles per
+measures 3,626.0 cycles, and ``make accept`` measures 3,522.3 cycles per
 SB-reference against the limit of 4,387.
 
 11.1 Interfaces between the stages
@@ -2663,7 +2663,7 @@ gives the figures measured on the RTL against the estimates above.
      - 3,112 and 2,088 (``make test-frac``)
    * - Per SB-reference, acceptance jobs
      - about 3,551
-     - 3,522.2 (``make accept``)
+     - 3,522.3 (``make accept``)
    * - Reference cache macros
      - 136
      - 136 (``make synth UNIT=refcache``)

@@ -66,12 +66,10 @@ The following table lists what ``make ci`` runs.
 
 The following table gives the figures measured so far. Targets are those of
 the requirements. The figures of ``make accept``, ``make quality``, ``make
-fairness`` and ``make isolation`` come from commit ``b0547ec``, every case run
-to its end, side by side, with the top-level simulator built without
-coverage (``COVERAGE=0``), and nothing else running beside them. Since
-that commit the coarse search registers the inputs of its SAD rows, one more
-cycle in each scan of 622 at full range, and these cases have not been run
-again on the present RTL.
+fairness`` and ``make isolation`` come from commit ``104acf2``, which holds
+the RTL of this build, every case run to its end, side by side, with the
+top-level simulator built without coverage (``COVERAGE=0``), beside the
+gate-level runs of ``make gl`` and a test run, with no layout running.
 
 .. list-table::
    :header-rows: 1
@@ -85,7 +83,7 @@ again on the present RTL.
        640×360 8-bit and 10-bit sequences, one and three references, every
        family, read latency 100 to 400 cycles, random backpressure)
      - at most 4,387
-     - 3,522.2, every record equal to the model's
+     - 3,522.3, every record equal to the model's
      - ``make accept``
    * - Read beats per SB, same run
      - none given
@@ -107,13 +105,13 @@ again on the present RTL.
      - ``make fairness``
    * - Live start after a doorbell, under the condition of the bound
      - at most 40,000 cycles
-     - 37,061 cycles below the cap, 30,553 and 25,582 above it (full range
-       and short jobs), and 35,347 behind the slowest allowed neighbour
+     - 37,208 cycles below the cap, 30,554 and 25,582 above it (full range
+       and short jobs), and 35,351 behind the slowest allowed neighbour
        (``live_start_slow_pipeline``)
      - ``make fairness``
    * - Other sessions beside the rogue, use case 3
      - records identical, throughput within 5%
-     - byte-identical, 0.97% slower, and ``isolation`` (rogue halted with the
+     - byte-identical, 0.92% slower, and ``isolation`` (rogue halted with the
        right code, no beat outside its windows) and ``abort_during_other_sb``
        pass
      - ``make isolation``
@@ -178,7 +176,7 @@ again on the present RTL.
        checks choose the centers, so it is not hidden, the four quadrant
        checks add 128 cycles and the block scans of the block center rule
        add 288. The pipeline is bound by integer refinement. The block-level
-       target of 4,387 cycles per SB-reference is met (3,522.2,
+       target of 4,387 cycles per SB-reference is met (3,522.3,
        ``make accept``).
 
 3.2 Checks not finished
@@ -439,7 +437,7 @@ again on the present RTL.
        (``make test-top-<case>``) ``a_cross_hold_seen`` found every
        completion behind a wait end that the measure saw (``verification.rst``
        section 1.3). The live start budget of that section leaves room for
-       15 holds of 185 cycles beside the measured 37,061 cycles, but the
+       15 holds of 185 cycles beside the measured 37,208 cycles, but the
        number of held job-ends ahead of a live start is not bounded, so with faulting sessions the
        live start bound still rests on measurement. The wait of another
        session's token behind a held job-end is bounded by the hold only,

@@ -157,11 +157,9 @@ Single runs:
 
 ## Measured results
 
-The use-case figures below come from one earlier commit of this design
-(named in doc/known_issues.rst section 2), each case run to its end with the
-top-level simulator built without coverage. Since that commit the coarse
-search registers the inputs of its SAD rows, which adds one cycle to each
-scan, and the use cases have not been run again. The coverage, mutant, proof and CI
+The use-case figures below come from one commit of this build (named in
+doc/known_issues.rst section 2), each case run to its end with the top-level
+simulator built without coverage. The coverage, mutant, proof and CI
 figures from `.ci/run` on a clean clone of this build with an empty HOME and
 nothing else running. The model's figures of the quadrant rule come from an
 earlier run, and the model's search has not changed since.
@@ -170,7 +168,7 @@ with the checks that are not finished.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Cycles per SB-reference, use case 1 | at most 4,387 | 3,522.2 | `make accept` |
+| Cycles per SB-reference, use case 1 | at most 4,387 | 3,522.3 | `make accept` |
 | Records equal to the reference model, use case 1 | all | all 480 SB records | `make accept` |
 | Read beats per SB, use case 1 | none | 713.9 | `make accept` |
 | Search quality, use case 4, testsrc2 jobs | within 4% | 3.52%, 3.84%, 2.21%, 3.35% | `make quality` |
@@ -179,11 +177,12 @@ with the checks that are not finished.
 | Fair sharing: grants against the scheduling rules | none | none in 2,093 grants of the four cases | `make fairness` |
 | Fair sharing: live session above its cap, full range and short jobs | up to its cap | 504 of 2,000 SB searches in each (cap 508) | `make fairness` |
 | Fair sharing: live session below its cap | all of its demand | 376 of 376 | `make fairness` |
-| Live start after a doorbell, under the condition of the bound | at most 40,000 cycles | 37,061 cycles below the cap, 30,553 full range, 25,582 short jobs | `make fairness` |
-| Live start behind the slowest allowed neighbour | at most 40,000 cycles | 35,347 cycles | `make fairness` (`live_start_slow_pipeline`) |
+| Live start after a doorbell, under the condition of the bound | at most 40,000 cycles | 37,208 cycles below the cap, 30,554 full range, 25,582 short jobs | `make fairness` |
+| Live start behind the slowest allowed neighbour | at most 40,000 cycles | 35,351 cycles | `make fairness` (`live_start_slow_pipeline`) |
 | Partition refills, full range (estimate from re-fetched window beats) | none | 926, 306.9 fill beats per SB | `make fairness` |
-| Isolation: other sessions' records, throughput | identical, within 5% | byte-identical, 0.97% slower, and the abort swept over two SB periods passes | `make isolation` |
+| Isolation: other sessions' records, throughput | identical, within 5% | byte-identical, 0.92% slower, and the abort swept over two SB periods passes | `make isolation` |
 | Job-end held only for a pending fault, longest | none | 0 cycles in every use-case run, 4 cycles in the short cases | `make fairness`, `make isolation`, `make test` |
+| ABORT or RESUME waiting for its session's faults, descriptor fetch held by them, longest | none | 0 cycles in every use-case run | `make fairness`, `make isolation`, `make accept` |
 | Line and branch coverage of rtl/ | 90% | 98.7%, 99.0% | `make coverage-report` |
 | Cover group bins, testbench and bound | all | 551 of 551 | `make coverage-report` |
 | Mutants | all killed but two waived and the equivalent | 30 of 33 killed, rows 4 and 12 waived, row 10 equivalent | `make mutants-ci` |
