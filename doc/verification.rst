@@ -2204,8 +2204,8 @@ The target reads them from ``dv/tb/cross_bugs.txt``, runs the case on the
 copy without coverage and fails unless the named assertion fires. The line
 numbers are those of the RTL before the fault order changes, and the
 target finds the old text wherever it stands. The target was run on that
-RTL and again on the present RTL, where each of the three assertions fired
-on its bug (3 min 37 s in all, ``JOBS=4``).
+RTL and again on the present RTL, where each of the five assertions fired
+on its bug (9 min 13 s in all, ``JOBS=3``, beside other test runs).
 
 .. list-table::
    :header-rows: 1

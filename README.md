@@ -139,7 +139,7 @@ Single runs:
 | `make test-<unit>` | one unit testbench, for example `make test-interp` | part of `make ci` |
 | `make test-top-<case>` | one top-level case, for example `make test-top-smoke` | short cases in `make ci` |
 | `make mutants-ci` | the deliberate test bugs of dv/mutants/table.md | part of `make ci` |
-| `make cross-check-bugs` | the deliberate test bugs of dv/tb/cross_bugs.txt, each applied to a copy, and the check across units that must fire on it | by hand, about 4 minutes |
+| `make cross-check-bugs` | the deliberate test bugs of dv/tb/cross_bugs.txt, each applied to a copy, and the check across units that must fire on it | by hand, about 9 minutes for its five bugs |
 | `make test-top-completion_write_fault_race` | a completion write error placed at exact cycles beside faults and commands of its own and other sessions | by hand, about 4 minutes |
 | `make accept` | use case 1: 640×360 sequences, cycles per SB-reference | by hand, about 7 minutes |
 | `make fairness` | use case 2: eight weighted VoD sessions and one live session, four cases, every grant checked against the scheduling rules | by hand, about 16 minutes per case |
