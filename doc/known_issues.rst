@@ -24,8 +24,10 @@ this file and reports such a test as a known failure instead of failing the
 run, and ``make formal`` reads ``known-failing: formal-<task>`` the same
 way. No such line is listed at present.
 
-``make gl`` does not pass as a whole, and most units
-have no routed layout (section 3.2).
+``make gl`` passes as a whole on the unit netlists of this build, and the
+whole ``mme_top`` meets the period before placement on them. Two layouts of
+the present RTL are missing, ``mme_result`` at 4 sessions and
+``mme_refcache_part`` (section 3.2).
 
 2 Checks and measured figures
 =============================
@@ -300,25 +302,18 @@ gate-level runs of ``make gl`` and a test run, with no layout running.
        top-level case waits for that build only. ``.ci/run`` has not been
        timed on the present build, whose ``make test`` holds 75 tests.
    * - Gate-level simulation (``make gl``)
-     - On the netlists of the present RTL of ``mme_desc`` and ``mme_result``
-       (``make synth UNIT=desc`` and ``UNIT=result`` of this build), ``make
-       gl-top`` and ``make gl-reset`` pass, and ``gl-reset`` also passes on
-       the present netlists of ``mme_source``, ``mme_coarse``,
-       ``mme_intref``, ``mme_frac`` and ``mme_refcache``. On netlists of earlier RTL,
-       ``gl-reset`` passed for every other unit but ``mme_interp``, and
-       ``gl-top`` for ``mme_axi_port``, ``mme_regs`` and ``mme_sched``,
-       whose RTL has not changed since. ``gl-top`` has not been run on the
-       present netlists of ``mme_source``, ``mme_coarse``, ``mme_intref`` and
-       ``mme_frac`` and ``mme_refcache``, and ``mme_interp`` has no netlist
-       of its present RTL (``verification.rst`` section 5.9). ``make gl`` as a
-       whole does not pass. The smoke case runs one session, one job and
-       four grants, so a pass is a spot check of a netlist's function. The
-       function model is two-state in Verilator, so ``gl-top`` checks the
-       function of a netlist and not its unknown values. ``gl-reset``
-       ignores the specify timing of the flop models and holds every input
-       at zero for 32 cycles. Routed netlists have not been simulated. The
-       checks across units are left out of gate-level builds, because a
-       netlist keeps none of the internal names they read.
+     - ``make gl`` passes as a whole on the netlists of ``make synth
+       UNIT=<unit>`` of every unit, made in one checkout from RTL identical
+       to that of this build: ``gl-top`` and ``gl-reset`` pass for all 11
+       units, ``mme_interp`` included (43 min 56 s, ``JOBS=8``,
+       ``verification.rst`` section 5.9). The smoke case runs one session,
+       one job and four grants, so a pass is a spot check of a netlist's
+       function. The function model is two-state in Verilator, so ``gl-top``
+       checks the function of a netlist and not its unknown values.
+       ``gl-reset`` ignores the specify timing of the flop models and holds
+       every input at zero for 32 cycles. Routed netlists have not been
+       simulated. The checks across units are left out of gate-level builds,
+       because a netlist keeps none of the internal names they read.
    * - Elaboration of the whole flattened design
      - Lowering the whole flattened design for the check passed 5 GB, so
        each unit is checked flattened on its own, and loops that cross a

@@ -1625,182 +1625,104 @@ Neither target checks the lanes' control logic or the netlist of the whole
 unit, so they do not replace ``gl-top-interp`` and ``gl-reset-interp``, and
 ``make gl`` does not run them.
 
-The following table gives the result of each unit and of the line module
-with the time its netlist was written. Memory is the peak of the sum over
-every process of a run, sampled every two seconds, on a machine shared with
-several layouts and syntheses. The ``gl-top`` time includes Verilator, the
-C++ compiler and the ``smoke`` run, and the ``gl-reset`` time includes the
-Icarus compiler.
+``make gl`` was run as a whole on the netlists of the synthesis table of the
+README, all made in one checkout from RTL identical to that of this build,
+with ``JOBS=8`` and no layout running, beside the use-case runs of section
+2 of ``known_issues.rst`` and a test run. It passed in 43 min 56 s, and its
+largest process took 5.9 GB. The following table gives each unit with the
+first twelve hex digits of the MD5 sum of its netlist and the time the
+netlist was written. The last column gives a separate ``make gl-top-<unit>
+JOBS=2`` run of the same netlist earlier in the build, with its time and the
+peak of its largest process as ``/usr/bin/time`` reports it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 14 8 9 10 8 9 9 23
+   :widths: 12 16 18 10 10 34
 
    * - Unit
-     - Netlist written (UTC)
+     - Netlist MD5
+     - Written (UTC)
      - ``gl-top``
-     - Memory
-     - Time
      - ``gl-reset``
-     - Memory
-     - Time
-     - Make targets
+     - Separate ``gl-top`` run
    * - ``axi_port``
-     - 2026-12-21 15:09
+     - ``1c94d273c646``
+     - 2026-12-22 00:42
      - pass
-     - 2.39 GB
-     - 12 min 0 s
      - pass
-     - 0.94 GB
-     - 58 s
-     - ``make gl-top-axi_port``, ``make gl-reset-axi_port``
+     - 3 min 5 s, 1.31 GB
    * - ``coarse``
-     - 2026-12-21 16:02
-     - not run
-     -
-     -
+     - ``7ea563276cd6``
+     - 2026-12-22 01:40
      - pass
-     - 2.53 GB
-     - 2 min 9 s
-     - ``make gl-top-coarse``, ``make gl-reset-coarse``
+     - pass
+     - not run alone
    * - ``desc``
-     - 2026-12-21 15:06
+     - ``292e17bd1af1``
+     - 2026-12-22 01:39
      - pass
-     - 2.14 GB
-     - 12 min 2 s
      - pass
-     - 0.67 GB
-     - 41 s
-     - ``make gl-top-desc``, ``make gl-reset-desc``
+     - 2 min 59 s, 1.25 GB
    * - ``frac``
-     - 2026-12-21 15:27
-     - not run
-     -
-     -
+     - ``fd15fcc202ce``
+     - 2026-12-22 00:11
      - pass
-     - 1.70 GB
-     - 1 min 28 s
-     - ``make gl-top-frac``, ``make gl-reset-frac``
+     - pass
+     - 2 min 30 s, 1.82 GB
    * - ``interp``
-     - none
-     - not run
-     -
-     -
-     - not run
-     -
-     -
-     - ``make gl-top-interp``, ``make gl-reset-interp``
-   * - ``interp_line``
-     - 2026-12-22 00:45
+     - ``fdd4203a92e9``
+     - 2026-12-22 01:25
      - pass
-     - 6.29 GB
-     - 11 min 7 s
      - pass
-     - 0.20 GB
-     - 3 s
-     - ``make gl-top-interp_line``, ``make gl-reset-interp_line``
+     - 13 min 10 s inside ``make gl``
    * - ``intref``
-     - 2026-12-21 16:14
-     - not run
-     -
-     -
+     - ``02183af9eb9a``
+     - 2026-12-22 00:07
      - pass
-     - 2.01 GB
-     - 1 min 13 s
-     - ``make gl-top-intref``, ``make gl-reset-intref``
+     - pass
+     - 4 min 5 s, 1.94 GB
    * - ``refcache``
-     - 2026-12-21 16:27
-     - not run
-     -
-     -
+     - ``1e6d3903fda5``
+     - 2026-12-22 00:18
      - pass
-     - 3.81 GB
-     - 2 min 37 s
-     - ``make gl-top-refcache``, ``make gl-reset-refcache``
+     - pass
+     - 7 min 38 s, 3.45 GB
    * - ``regs``
-     - 2026-12-21 15:17
+     - ``6bb43421c748``
+     - 2026-12-22 00:43
      - pass
-     - 2.09 GB
-     - 13 min 38 s
      - pass
-     - 1.20 GB
-     - 1 min 48 s
-     - ``make gl-top-regs``, ``make gl-reset-regs``
+     - 3 min 1 s, 1.32 GB
    * - ``result``
-     - 2026-12-21 14:58
+     - ``a2bf3148302b``
+     - 2026-12-22 01:36
      - pass
-     - 1.96 GB
-     - 19 min 38 s
      - pass
-     - 0.26 GB
-     - 34 s
-     - ``make gl-top-result``, ``make gl-reset-result``
+     - 2 min 18 s, 1.10 GB
    * - ``sched``
-     - 2026-12-21 15:09
+     - ``e1e2b392cf3a``
+     - 2026-12-22 00:43
      - pass
-     - 2.37 GB
-     - 13 min 41 s
      - pass
-     - 0.77 GB
-     - 12 min 46 s
-     - ``make gl-top-sched``, ``make gl-reset-sched``
+     - 2 min 41 s, 1.32 GB
    * - ``source``
-     - 2026-12-21 15:18
-     - stopped
-     - 2.79 GB
-     -
+     - ``f29d4cadc901``
+     - 2026-12-21 22:42
      - pass
-     - 1.86 GB
-     - 1 min 57 s
-     - ``make gl-top-source``, ``make gl-reset-source``
+     - pass
+     - 3 min 15 s, 1.82 GB
 
-A run that the out-of-memory killer stopped gives no result and was started
-again when memory was free. The first ``gl-top`` build of ``mme_sched`` was
-stopped that way in Verilator and passed when it was run again. The
-``gl-top`` build of ``mme_regs`` was stopped in the C++ compiler and resumed,
-so its time is the sum of both parts and its memory the larger peak. The
-``gl-reset`` figures of ``mme_regs``, ``mme_sched`` and ``mme_interp_line``
-are the largest single process as ``/usr/bin/time`` reports it. The reset
-check of ``mme_sched`` took 12 minutes because the machine had a load
-average of about 60 at the time.
-
-The ``gl-top`` run of ``mme_source`` was stopped by the out-of-memory
-killer in its ``smoke`` simulation, 44 minutes after it started and before
-the case printed a result, and has not been repeated. The ``gl-top`` builds of ``mme_coarse``, ``mme_frac``,
-``mme_intref`` and ``mme_refcache`` have not been run on these netlists,
-because the machine was short of memory while these runs were made. The
-synthesis of ``mme_interp`` had not finished, so neither check was run on
-it, and ``make gl`` as a whole has not been run. The netlists of the
-datapath units must be made again with ``make synth UNIT=<unit>`` whenever
-their RTL changes, and ``make gl`` takes whatever netlist is on hand.
-
-The table was made on the netlists of the RTL before the descriptor engine
-registered its commands, the result writer held a job-end for a pending fault
-and one row of the integer SAD array became a module of its own. On the
-netlists of that RTL, written by ``make synth UNIT=desc``, ``UNIT=result``
-and ``UNIT=intref``, ``gl-top`` and ``gl-reset`` of ``mme_desc`` and
-``mme_result`` and ``gl-reset`` of ``mme_intref`` pass (peaks of the largest
-process 1.17, 0.99, 0.62, 0.25 and 1.92 GB). The ``gl-top`` run of
-``mme_intref`` on its new netlist was stopped after 38 minutes, when the
-remaining runs were stopped to give the machine to the CI run, and has no
-result.
-
-The fault order changes of ``architecture.rst`` section 8 changed the RTL of
-``mme_desc``, ``mme_result``, ``mme_source``, ``mme_coarse`` and, through
-``mme_pkg::killed_status``, every unit that holds job-ends. On netlists of
-the present RTL, written by ``make synth UNIT=desc``, ``UNIT=result`` and
-``UNIT=source``, ``gl-top`` of ``mme_result`` (1 min 38 s, 1.03 GB) and
-``mme_desc`` (1 min 52 s, 1.26 GB) and ``gl-reset`` of ``mme_result``,
-``mme_desc``, ``mme_source`` (34 s, 1.81 GB), ``mme_coarse`` (34 s, 2.47
-GB), ``mme_intref`` (22 s, 1.85 GB), ``mme_frac`` (21 s, 1.66 GB) and
-``mme_refcache`` (51 s, 3.69 GB) pass,
-each on the netlist of ``make synth UNIT=<unit>`` of the RTL of that time.
-That RTL is the present one for every unit but ``mme_coarse``, whose SAD rows
-have since registered their inputs (``architecture.rst`` section 11.5.1),
-and no ``gl-reset`` run on the present netlist of ``mme_coarse`` is
-recorded. Every unit, ``mme_interp`` included, has since been synthesized
-again from the present RTL (``make synth UNIT=<unit>``), and neither check
-has been run on the netlist of ``mme_interp``.
+The ``gl-top`` build of ``mme_interp`` wrote the function model of its
+722,000 cells and compiled it in 13 min 10 s, with about 6 GB in use on the
+whole machine, sampled once a minute. Its ``gl-reset`` takes the same
+function model in Icarus and passed. The separate runs of ``mme_source``,
+``mme_intref``, ``mme_frac`` and ``mme_refcache`` were made with the
+testbench of an earlier commit of this build, and the coarse netlist of the
+table had no separate run. ``make gl-top-interp_line`` passed on the line
+netlist in 11 min 7 s with a 6.29 GB peak of the sum of its processes, and
+``make gl-reset-interp_line`` in 3 s. The netlists of the datapath units must
+be made again with ``make synth UNIT=<unit>`` whenever their RTL changes, and
+``make gl`` takes whatever netlist is on hand.
 
 5.10 Races at exact cycles
 --------------------------

@@ -192,9 +192,11 @@ with the checks that are not finished.
 
 The following table gives the synthesis of each unit at the slow corner of
 ASAP7, against the 1,876 ps period of 533 MHz, before placement, with the
-wall time and peak memory of the run. Every unit was synthesized from the RTL
-of this build in one checkout, mme_interp on a quiet machine and the others
-beside test runs and one or two layouts.
+wall time and peak memory of the run. Every netlist was made in one checkout
+from RTL identical to that of this build. mme_source, mme_intref, mme_frac
+and mme_refcache were synthesized at commit b0547ec, whose RTL of those units
+and of the package functions they call has not changed since, mme_interp on
+a quiet machine, and the others beside test runs and one or two layouts.
 
 | Unit | Worst setup slack, WC | Cells | Flops | Macros | Run time | Peak memory | Make target |
 |---|---|---|---|---|---|---|---|
@@ -304,19 +306,14 @@ every AXI and APB handshake output is known after reset. `make gl-top` runs
 the smoke case with one unit's netlist, written by dv/gl/gl_model.py as the
 Liberty functions of its cells, in place of its RTL. mme_sched and
 mme_axi_port netlists sit behind port adapters in dv/gl, because synthesis
-flattens their unpacked array ports. `make gl-top-interp_line` runs the
-smoke case with the netlist of `make synth UNIT=interp MODULE=interp_line` in
-place of every mme_interp_line instance inside the RTL of mme_interp, and
-`make gl-reset-interp_line` checks that the 80 output bits of that netlist are
-known after every stage has loaded during reset, because the line has no reset
-of its own. Both pass on the line netlist of the present RTL. They stand in
-when the whole mme_interp netlist is not on hand or its build does not fit
-in memory, and `make gl` does not run them. On netlists of the present RTL, gl-top
-and gl-reset pass for mme_desc and mme_result, and gl-reset for mme_source,
-mme_coarse, mme_intref, mme_frac and mme_refcache. On netlists of earlier
-RTL, gl-reset passed for every other unit but mme_interp, and gl-top for mme_axi_port,
-mme_regs and mme_sched, whose RTL has not changed since. The gl-top runs of mme_source and mme_intref were
-stopped for lack of memory in an earlier build, those of mme_coarse,
-mme_frac, mme_refcache and mme_interp have not been run, and `make gl` as a
-whole does not pass (doc/verification.rst section 5.9,
-doc/known_issues.rst).
+flattens their unpacked array ports. `make gl` passes as a whole on the unit
+netlists of the synthesis table above: gl-top and gl-reset pass for all 11
+units, mme_interp included (43 min 56 s with `JOBS=8`, largest process 5.9
+GB, commit f9045b0, whose RTL and testbench are those of this build).
+`make gl-top-interp_line` runs the smoke case with the netlist of `make synth
+UNIT=interp MODULE=interp_line` in place of every mme_interp_line instance
+inside the RTL of mme_interp, and `make gl-reset-interp_line` checks that the
+80 output bits of that netlist are known after every stage has loaded during
+reset, because the line has no reset of its own. Both pass on the line
+netlist of the present RTL, and `make gl` does not run them. Routed netlists
+have not been simulated (doc/verification.rst section 5.9).
