@@ -218,7 +218,7 @@ gate-level runs of ``make gl`` and a test run, with no layout running.
        tasks run in ``make ci``.
    * - Coverage (``make coverage-report``)
      - Lines 98.7%, branches 99.0% and cover bins 551 of 551, toggles
-       88.6% of the unit testbenches. The top-level simulator is built
+       88.9% of the unit testbenches. The top-level simulator is built
        without toggle coverage, because it made the top-level cases about 20
        times slower. ``mme_interp_pkg.sv`` is excluded, because its
        functions run only at elaboration to build a constant select table,
@@ -289,18 +289,16 @@ gate-level runs of ``make gl`` and a test run, with no layout running.
        others. A run stopped for memory is not counted as an attempt at a
        layout.
    * - CI wall time
-     - ``.ci/run`` on a clean clone with an empty HOME and nothing else on
-       the machine, on the build with 57 short cases before the coarse SAD
-       rows registered their inputs, passed in 35 min 47 s on two cores
-       (``taskset -c 0,1``, job counts from ``nproc``): lint 22 s, test
-       1,166 s (71 passed, 0 failed), elab 114 s, coverage-report 9 s,
-       mutants-ci 622 s (30 of 33 killed), formal-ci 213 s (14 tasks pass),
-       with a 5.2 GB peak. On eight cores it passed in 14 min 28 s (lint 20 s,
-       test 401 s, elab 76 s, coverage-report 8 s, mutants-ci 257 s,
-       formal-ci 105 s), with a 5.2 GB peak. The test stage is one
-       queue led by the top-level simulator build, longest first, and a
-       top-level case waits for that build only. ``.ci/run`` has not been
-       timed on the present build, whose ``make test`` holds 75 tests.
+     - ``.ci/run`` on a clean clone of this build with an empty HOME and
+       nothing else on the machine passed on eight cores in 18 min 9 s: lint
+       31 s, test 466 s (75 passed, 0 failed), elab 109 s, coverage-report
+       14 s, mutants-ci 328 s (30 of 33 killed), formal-ci 141 s (14 tasks
+       pass), with a 5.2 GB peak. It has not been timed on two cores in this
+       build. On the build before, with 71 tests and 57 short cases, it took
+       35 min 47 s on two cores (``taskset -c 0,1``, job counts from
+       ``nproc``) and 14 min 28 s on eight. The test stage is one queue led
+       by the top-level simulator build, longest first, and a top-level case
+       waits for that build only.
    * - Gate-level simulation (``make gl``)
      - ``make gl`` passes as a whole on the netlists of ``make synth
        UNIT=<unit>`` of every unit, made in one checkout from RTL identical
