@@ -26,8 +26,9 @@ way. No such line is listed at present.
 
 ``make gl`` passes as a whole on the unit netlists of this build, and the
 whole ``mme_top`` meets the period before placement on them. Two layouts of
-the present RTL are missing, ``mme_result`` at 4 sessions and
-``mme_refcache_part`` (section 3.2).
+the present RTL are missing, ``mme_result`` at 4 sessions, which was not run
+again, and ``mme_refcache_part``, whose detailed route does not fit in the
+memory of this machine (section 3.2).
 
 2 Checks and measured figures
 =============================
@@ -268,11 +269,16 @@ gate-level runs of ``make gl`` and a test run, with no layout running.
        re-code, and it has not been built again. ``mme_refcache_part`` (one
        of the four partitions) has no layout. It reached 16.1 GB in the
        first pass of detailed routing beside another layout and test builds
-       and was stopped by the out-of-memory killer, the third run of it
-       stopped in detailed routing, where earlier runs took 4 to 5.5 GB, so
-       it needs a run alone on the machine. Its netlist on the present RTL
-       is byte-identical to the one of that run, so the run can resume from
-       its global route. ``mme_coarse`` is laid out as one row of its SAD
+       and was stopped by the out-of-memory killer. Its netlist on the
+       present RTL is byte-identical to the one of that run, so it was
+       resumed from its global route alone on the machine in this build. With
+       8 router threads it reached 22.8 GB at 80% of the first pass, and with
+       3 threads 18.8 GB at 10% of it, so both runs were stopped before the
+       machine's 24 GB ran out. The router's memory does not fall with its
+       threads, and earlier runs of an older netlist took 4 to 5.5 GB, so the
+       build needs another floorplan (its 10 um RAM halo or its utilization)
+       or a machine with more memory. No run of it has ended, so none counts
+       as an attempt. ``mme_coarse`` is laid out as one row of its SAD
        array, whose inputs are registered inside the row, and the unit
        meets the period with the 16 rows kept as modules (+434.0 ps, ``make
        synth UNIT=coarse``). The source bank needed a 4 um RAM halo at 25%
