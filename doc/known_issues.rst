@@ -296,10 +296,11 @@ gate-level runs of ``make gl`` and a test run, with no layout running.
        layout.
    * - CI wall time
      - ``.ci/run`` on a clean clone of this build with an empty HOME and
-       nothing else on the machine passed on eight cores in 18 min 9 s: lint
-       31 s, test 466 s (75 passed, 0 failed), elab 109 s, coverage-report
-       14 s, mutants-ci 328 s (30 of 33 killed), formal-ci 141 s (14 tasks
-       pass), with a 5.2 GB peak. It has not been timed on two cores in this
+       nothing else on the machine passed on eight cores in 17 min 59 s: lint
+       40 s, test 485 s (75 passed, 0 failed), elab 93 s, coverage-report
+       10 s, mutants-ci 309 s (30 of 33 killed), formal-ci 142 s (14 tasks
+       pass), with a 5.2 GB peak. An earlier run of the same RTL and testbench
+       took 18 min 9 s. It has not been timed on two cores in this
        build. On the build before, with 71 tests and 57 short cases, it took
        35 min 47 s on two cores (``taskset -c 0,1``, job counts from
        ``nproc``) and 14 min 28 s on eight. The test stage is one queue led
