@@ -966,6 +966,223 @@ def vector_of(eighth):
 
 
 # =============================================================================
+# Region edges on real searches
+# =============================================================================
+
+REGION_KINDS = {80: "A", 48: "B", 26: "K"}
+REGION_EDGES = ("left", "right", "top", "bottom")
+WINNER_FLOOR = 36
+EVALUATED_FLOOR = 360
+
+
+def bilinear_frame(rng, height, width, bd, spacing=6):
+    base = rng.integers(0, 1 << bd, size=(height // spacing + 2, width // spacing + 2))
+    rows = np.array([np.interp(np.arange(width) / spacing, np.arange(base.shape[1]), line)
+                     for line in base])
+    full = np.array([np.interp(np.arange(height) / spacing, np.arange(base.shape[0]), column)
+                     for column in rows.T]).T
+    return np.clip(np.rint(full), 0, (1 << bd) - 1).astype(np.int64)
+
+
+def edge_offset(rng, index, count, sides, reach):
+    if index == 0 and "low" in sides:
+        return -8 * reach - int(rng.integers(1, 8))
+    if index == count - 1 and "high" in sides:
+        return 8 * reach + int(rng.integers(0, 8))
+    return 0
+
+
+def edge_motion(rng, job, modes):
+    """Eighth-pel motion of every 8x8 block, (rows, columns, 2).
+
+    Each region of an SB's mode (the SB, its quadrants or its 16x16 blocks) moves by
+    a full-pel base on the 4-pel coarse grid. Its border blocks on the named sides
+    move the reach of the region's square further out, plus 0 to 7/8 pel on the high
+    side and 1/8 to 7/8 pel on the low side, so that many of their winners sit on
+    the edge of the square and their windows on the edge of the region.
+    """
+    rows8, cols8 = -(-job.height // 8), -(-job.width // 8)
+    motion = np.zeros((rows8, cols8, 2), dtype=np.int64)
+    grid_x, grid_y = (job.range_x - 5) // 4, (job.range_y - 5) // 4
+
+    def base():
+        return (4 * int(rng.integers(-grid_x, grid_x + 1)),
+                4 * int(rng.integers(-grid_y, grid_y + 1)))
+
+    both = ("low", "high")
+    for sb_y in range(job.sb_rows):
+        for sb_x in range(job.sb_cols):
+            mode = modes[(sb_y * job.sb_cols + sb_x) % len(modes)]
+            if mode == "sb":
+                groups = [(0, 0, 8, base(), both, both, 4)]
+            elif mode == "block":
+                groups = [(2 * (block >> 2), 2 * (block & 3), 2, base(), both, both, 1)
+                          for block in range(16)]
+            else:
+                # outer: sides on the SB's border, inner: sides on the other quadrants
+                outer = mode == "quadrant outer"
+                groups = []
+                for quad in range(4):
+                    side_x = ("low",) if (quad & 1 == 0) == outer else ("high",)
+                    side_y = ("low",) if (quad >> 1 == 0) == outer else ("high",)
+                    groups.append((4 * (quad >> 1), 4 * (quad & 1), 4, base(), side_x, side_y, 4))
+            for row0, col0, count, (cx, cy), side_x, side_y, reach in groups:
+                for row in range(count):
+                    for col in range(count):
+                        y8, x8 = 8 * sb_y + row0 + row, 8 * sb_x + col0 + col
+                        if y8 < rows8 and x8 < cols8:
+                            motion[y8, x8] = (8 * cx + edge_offset(rng, col, count, side_x, reach),
+                                              8 * cy + edge_offset(rng, row, count, side_y, reach))
+    return motion
+
+
+def edge_frames(rng, job, modes):
+    """Reference and a source predicted block by block from it along edge_motion."""
+    ref = bilinear_frame(rng, job.height, job.width, job.bd)
+    motion = edge_motion(rng, job, modes)
+    src = np.zeros_like(ref)
+    for y8 in range(motion.shape[0]):
+        for x8 in range(motion.shape[1]):
+            vx, vy = (int(v) for v in motion[y8, x8])
+            block = window_block(ref, 8 * x8, 8 * y8, vx, vy, job.family, job.bd)
+            rows, cols = min(8, job.height - 8 * y8), min(8, job.width - 8 * x8)
+            src[8 * y8:8 * y8 + rows, 8 * x8:8 * x8 + cols] = block[:rows, :cols]
+    return src, ref
+
+
+def traced_search(job, src, ref, avg_src, avg_ref, sb_x, sb_y, left, above):
+    """search_superblock, with the integer results and every fractional candidate kept.
+
+    Candidates out of range are replaced by the vector they were offset from, which
+    is evaluated anyway.
+    """
+    trace = {"evaluated": []}
+    fractional, refine = model.SuperblockSearch.fractional, model.SuperblockSearch.refine
+
+    def traced_fractional(self, best, best_sad, steps):
+        trace["integer"] = best.copy()
+        return fractional(self, best, best_sad, steps)
+
+    def traced_refine(self, best, best_sad, offsets):
+        cands = best[:, None, :] + np.asarray(offsets)[None, :, :]
+        trace["evaluated"].append(np.where(self.in_range(cands)[..., None], cands,
+                                           best[:, None, :]))
+        return refine(self, best, best_sad, offsets)
+
+    model.SuperblockSearch.fractional = traced_fractional
+    model.SuperblockSearch.refine = traced_refine
+    try:
+        result = model.search_superblock(job, src, ref, avg_src, avg_ref, sb_x, sb_y, left, above)
+    finally:
+        model.SuperblockSearch.fractional, model.SuperblockSearch.refine = fractional, refine
+    return result, trace["integer"], np.concatenate(trace["evaluated"], axis=1)
+
+
+def region_hits(part, integer, vector, centers):
+    """(kind, edge) of every edge of a holding region that the 8-tap windows reach."""
+    size, row, col = model.PARTS[part]
+    hits = []
+    for (cx, cy), reach, origin, extent in centers:
+        if abs(integer[0] - cx) > reach or abs(integer[1] - cy) > reach:
+            continue
+        for axis, start, low, high in ((0, col, "left", "right"), (1, row, "top", "bottom")):
+            if start + (int(vector[axis]) >> 3) - 3 == origin[axis]:
+                hits.append((REGION_KINDS[extent], low))
+            if start + size - 1 + (int(vector[axis]) >> 3) + 4 == origin[axis] + extent - 1:
+                hits.append((REGION_KINDS[extent], high))
+    return hits
+
+
+def test_region_edges(rng):
+    cases = [
+        (dict(width=192, height=192, family=0, bd10=0, quarter_stop=0, range_x=16, range_y=12,
+              lam=8), ["sb", "quadrant outer", "quadrant inner", "block"]),
+        (dict(width=192, height=128, family=1, bd10=1, quarter_stop=0, range_x=14, range_y=10,
+              lam=8), ["block", "quadrant inner", "sb", "quadrant outer"]),
+        (dict(width=136, height=80, family=3, bd10=0, quarter_stop=1, range_x=13, range_y=9,
+              lam=0), ["quadrant outer", "sb", "block"]),
+        (dict(width=128, height=192, family=2, bd10=1, quarter_stop=0, range_x=10, range_y=13,
+              lam=16), ["quadrant inner", "block", "sb"]),
+    ]
+    winners = {(kind, edge): 0 for kind in "ABK" for edge in REGION_EDGES}
+    evaluated = dict(winners)
+    for number, (fields, modes) in enumerate(cases):
+        job = model.Job(search_en=1, **fields)
+        job.cost = [int(v) for v in rng.integers(0, 20, size=16)]
+        src, ref = edge_frames(rng, job, modes)
+        avg_src, avg_ref = model.average_plane(src), model.average_plane(ref)
+        line = {}
+        for sb_y in range(job.sb_rows):
+            for sb_x in range(job.sb_cols):
+                where = "case %d sb (%d,%d)" % (number, sb_x, sb_y)
+                left = line.get((sb_x - 1, sb_y), (0, 0))
+                above = line.get((sb_x, sb_y - 1), (0, 0))
+                result, integer, tried = traced_search(job, src, ref, avg_src, avg_ref,
+                                                       sb_x, sb_y, left, above)
+                vectors, _, valid, line[(sb_x, sb_y)] = result
+
+                # centers from the model, checked against the rule elsewhere
+                search = model.SuperblockSearch(job, src, ref, sb_x, sb_y)
+                coarse = model.coarse_candidates(job, avg_src, avg_ref, sb_x, sb_y)
+                center_a, centers_b = model.refinement_centers(search, coarse, left, above)
+                blocks = model.block_candidates(job, avg_src, avg_ref, sb_x, sb_y, 2)
+
+                bad_winners, bad_evaluated = [], []
+                for part in np.nonzero(valid)[0]:
+                    centers = evaluated_centers(part, center_a, centers_b, blocks)
+                    start = vector_of(integer[part])
+                    final = tuple(int(v) for v in vectors[part])
+                    if not region_holds(part, start, final, centers):
+                        bad_winners.append((int(part), start, final))
+                    for hit in region_hits(part, start, final, centers):
+                        winners[hit] += 1
+                    for vector in {tuple(int(v) for v in c) for c in tried[part]}:
+                        if not region_holds(part, start, vector, centers):
+                            bad_evaluated.append((int(part), start, vector))
+                        for hit in region_hits(part, start, vector, centers):
+                            evaluated[hit] += 1
+                check("region edges winners " + where, not bad_winners,
+                      "part, integer, final %s centers %s %s" % (bad_winners[:3], center_a,
+                                                                 centers_b))
+                check("region edges evaluated " + where, not bad_evaluated,
+                      "part, integer, vector %s" % bad_evaluated[:3])
+
+    for name, counts, floor in (("winners", winners, WINNER_FLOOR),
+                                ("evaluated", evaluated, EVALUATED_FLOOR)):
+        print("region edge hits, %s: %s" % (name, ", ".join(
+            "%s %s %d" % (kind, edge, count) for (kind, edge), count in counts.items())))
+        for (kind, edge), count in counts.items():
+            check("region edge %s %s %s" % (name, kind, edge), count >= floor,
+                  "%d below %d" % (count, floor))
+
+
+def test_large_frame_vs_brute(rng):
+    # three SB columns, the last 8 wide, and a second SB row cut to 16 rows
+    job = model.Job(search_en=1, width=136, height=80, family=1, bd10=1, quarter_stop=0,
+                    range_x=12, range_y=9, lam=24)
+    job.cost = [int(v) for v in rng.integers(0, 60, size=16)]
+    src, ref = edge_frames(rng, job, ["sb", "block", "quadrant outer"])
+    avg_src, avg_ref = model.average_plane(src), model.average_plane(ref)
+    expected = BruteForce(job, src, ref).search(avg_ref, model.BLOCK_RULE)
+    line = {}
+    valid_parts = 0
+    for sb_y in range(job.sb_rows):
+        for sb_x in range(job.sb_cols):
+            left = line.get((sb_x - 1, sb_y), (0, 0))
+            above = line.get((sb_x, sb_y - 1), (0, 0))
+            vectors, sads, valid, line[(sb_x, sb_y)] = model.search_superblock(
+                job, src, ref, avg_src, avg_ref, sb_x, sb_y, left, above)
+            fast = [(int(v[0]), int(v[1]), int(s), bool(ok))
+                    for v, s, ok in zip(vectors, sads, valid)]
+            bad = [p for p in range(85) if fast[p] != expected[(sb_x, sb_y)][p]]
+            check("large frame sb (%d,%d)" % (sb_x, sb_y), not bad,
+                  "parts %s: %s vs %s" % (bad[:3], [fast[p] for p in bad[:3]],
+                                          [expected[(sb_x, sb_y)][p] for p in bad[:3]]))
+            valid_parts += int(valid.sum())
+    check("large frame partitions", valid_parts == 85 + 85 + 15 + 23 + 23 + 5, str(valid_parts))
+
+
+# =============================================================================
 # Descriptors, records and job flow
 # =============================================================================
 
@@ -1190,6 +1407,8 @@ def main():
     test_block_centers(rng)
     test_rule_sets(rng)
     test_block_rule_vs_brute(np.random.default_rng(16))
+    test_region_edges(np.random.default_rng(7))
+    test_large_frame_vs_brute(np.random.default_rng(11))
     print("%d passed, %d failed" % (results["passed"], results["failed"]))
     return 1 if results["failed"] else 0
 
