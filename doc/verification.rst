@@ -2187,3 +2187,82 @@ longer has the code that the measure assumes. The first of them also fires
 target as a whole was not rerun after they were added. The second row's bug
 would trip ``a_cross_hold_exit`` as well, and on the present RTL its copy
 still stopped on ``a_cross_writes_answered`` at cycle 17,932.
+
+5.12 Region edges in the model self-test
+----------------------------------------
+
+The model self-test (``make test-model``, ``dv/model/test_model.py``)
+checks the regions of ``interface.rst`` section 6.6 on real searches of the
+model. In the source frames of ``test_region_edges`` every 8×8 block is
+predicted from a smooth reference along its own eighth-pel vector with the
+job's filter. Each SB is laid out in one of four ways: as a whole, as four
+quadrants whose outer sides or whose sides toward the other quadrants are
+marked, or as 16 blocks of 16×16 samples. Each such part moves by a full-pel
+base on the 4-pel coarse grid, and its border blocks on the marked sides
+move a further 4 pel (1 pel for a 16×16 block) outward plus 0 to 7/8 pel.
+The winners of those blocks thus lie on the edge of the square of A, Bq, K0
+or K1, and their 8-tap windows reach the edge of its region. Four frames
+(192×192, 192×128, 136×80 with a partial SB column and row, and 128×192)
+cover the four filter families, both bit depths and the quarter-pel stop.
+
+For every valid partition the test takes the integer result and every
+fractional candidate from the model's own search. It fails when the 8-tap
+windows of the final vector or of any candidate leave the region of a
+center whose square holds the integer result, or when no square holds it.
+The centers come from the model's functions, which the self-test compares
+with its own reading of the rule elsewhere. A window that starts on the
+first column or row of such a region, or ends on its last, is counted as a
+hit of that edge. The run fails when an edge of a region kind has fewer than
+36 hits by final vectors or fewer than 360 by candidates. The following
+table gives the hits of the present model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - Region
+     - Left
+     - Right
+     - Top
+     - Bottom
+   * - A, final vectors
+     - 49
+     - 54
+     - 51
+     - 62
+   * - Bq, final vectors
+     - 68
+     - 124
+     - 58
+     - 89
+   * - K0 and K1, final vectors
+     - 121
+     - 154
+     - 146
+     - 128
+   * - A, candidates
+     - 877
+     - 917
+     - 1,116
+     - 1,109
+   * - Bq, candidates
+     - 1,389
+     - 2,077
+     - 1,560
+     - 1,519
+   * - K0 and K1, candidates
+     - 2,399
+     - 3,350
+     - 2,808
+     - 2,846
+
+``test_large_frame_vs_brute`` compares every record of a 136×80 frame of the
+same kind (10-bit, sharp family, RANGE_X = 12, RANGE_Y = 9) with the
+brute-force search of the self-test under the block rule. Its third SB column
+is 8 samples wide and its second SB row 16 rows high. Every partition
+matches.
+
+With both tests ``make test-model`` passes 4,231 checks with none failing
+and took 15.7 s to 19.9 s of wall time on a loaded machine, against 9.2 s
+before they were added (12.3 s under the same load). The brute-force
+comparison takes about 4 s of that and the region test about 2 s.
