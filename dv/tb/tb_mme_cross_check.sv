@@ -399,6 +399,10 @@ module tb_mme_cross_check
   bit     cmd_wait_resume;
   int     putback_max;
   int     putback_session;
+  int     putback_aborts;
+  int     putback_resumes;
+  int     putback_abort_max;
+  int     putback_abort_session;
   int     fetch_wait_max;
   int     fetch_wait_session;
   int     fetch_wait_job;
@@ -468,6 +472,16 @@ module tb_mme_cross_check
             putback_max     = free_cycles[s];
             putback_session = s;
           end
+          if (put_back && park_resume_i[s]) putback_resumes++;
+          if (put_back && !park_resume_i[s]) begin
+            putback_aborts++;
+            $display("ABORT of session %0d put back at cycle %0d, %0d cycles after the last fault, after a wait of %0d cycles",
+                     s, cycle, free_cycles[s], wait_cycles);
+            if (free_cycles[s] > putback_abort_max || putback_abort_session < 0) begin
+              putback_abort_max     = free_cycles[s];
+              putback_abort_session = s;
+            end
+          end
           for (int i = 0; i < 2; i++) wait_age[s][i] = wait_age[s][i+1];
           kept = count - 1;
         end
@@ -477,14 +491,18 @@ module tb_mme_cross_check
   end
 
   initial begin
-    cmd_wait_max       = 0;
-    cmd_wait_session   = -1;
-    cmd_wait_resume    = 1'b0;
-    putback_max        = 0;
-    putback_session    = -1;
-    fetch_wait_max     = 0;
-    fetch_wait_session = -1;
-    fetch_wait_job     = -1;
+    cmd_wait_max          = 0;
+    cmd_wait_session      = -1;
+    cmd_wait_resume       = 1'b0;
+    putback_max           = 0;
+    putback_session       = -1;
+    putback_aborts        = 0;
+    putback_resumes       = 0;
+    putback_abort_max     = 0;
+    putback_abort_session = -1;
+    fetch_wait_max        = 0;
+    fetch_wait_session    = -1;
+    fetch_wait_job        = -1;
   end
 
   // a command still waiting at the end counts with its wait so far
@@ -502,6 +520,16 @@ module tb_mme_cross_check
     if (putback_session < 0) $display("command put back max 0 cycles after the last fault (none put back)");
     else $display("command put back max %0d cycles after the last fault (session %0d)",
                   putback_max, putback_session);
+    $display("commands put back: %0d ABORT, %0d RESUME", putback_aborts, putback_resumes);
+    if (putback_abort_session >= 0) begin
+      $display("ABORT put back max %0d cycles after the last fault (session %0d)",
+               putback_abort_max, putback_abort_session);
+    end
+
+    // put-back case without a put-back ABORT
+    if ($test$plusargs("abort_put_back") && putback_aborts == 0) begin
+      $display("FAIL no ABORT was put back after waiting for a fault (+abort_put_back)");
+    end
     if (fetch_wait_session < 0) $display("fetch wait max 0 cycles (no fetch held)");
     else $display("fetch wait max %0d cycles (session %0d, job %0d)", fetch_wait_max,
                   fetch_wait_session, fetch_wait_job);
