@@ -172,7 +172,8 @@ TEST_ORDER   := top-build test-frac_interp test-frac test-interp test-refcache t
                 test-source test-top-slow_neighbour test-top-corners test-sched \
                 test-top-reset_with_memory_traffic test-top-kill_behind_other_session \
                 test-top-reset_quiesce_traffic test-top-fault_after_resume test-top-live_rotation \
-                test-top-abort_fault_same_job test-coarse test-top-bad_desc_after_valid test-desc \
+                test-top-abort_fault_same_job test-top-abort_put_back test-coarse \
+                test-top-bad_desc_after_valid test-desc \
                 test-top-quad_ties test-top-fault_mid_quantum test-top-cost_table_rewrite \
                 test-top-write_fault_mid_record test-top-uniform_motion \
                 test-top-fault_on_next_job test-top-every_session_and_mode \
@@ -285,7 +286,7 @@ TOP_SHORT  := smoke corners fault reset_with_memory_traffic reset_quiesce_traffi
               abort_fault_same_job late_completion_fault_idle fault_order_two_jobs \
               abort_two_faults resume_beside_fault \
               bad_desc_recoded_by_older_fault refill_wait_behind_aborts abort_beside_killed_fault \
-              bad_fetch_beside_fault
+              bad_fetch_beside_fault abort_put_back
 FAIRNESS   := fair_share_full_range fair_share_short_jobs fair_share_live_below_cap \
               live_start_slow_pipeline
 ISOLATION  := isolation abort_during_other_sb
@@ -294,6 +295,8 @@ RACES      := completion_write_fault_race
 TOP_LONG   := perf_single_session $(FAIRNESS) $(ISOLATION) $(RACES)
 # cases whose every grant is checked against the scheduling rules
 SCHED_CHECK := $(TOP_SHORT) $(FAIRNESS) $(RACES)
+# cases that fail unless an ABORT waited for a fault and was put back
+PUT_BACK_CHECK := abort_put_back
 TOP_CYCLES ?= 1500000
 TOP_SOURCE := $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/*/*.f dv/tb/*.sv dv/tb/*.f) dv/unit/sched/tb_mme_sched_ref.sv
 TOP_MODEL  := dv/tests/gen_cases.py $(wildcard dv/model/*.py)
@@ -318,7 +321,7 @@ $(addprefix test-top-,$(TOP_SHORT) $(TOP_LONG)): test-top-%: $(TOP_SIM) $(TOP_BU
 	@mkdir -p $(TOP_BUILD)/run $(COV_DATA)
 	@set -o pipefail; status=0; dir=$(TOP_BUILD)/cases/$*; rm -f $$dir/actual.hex $$dir/write_errors.txt; \
 	$(TOP_SIM) $(SIM_ARGS) $(call cov_file,test-top-$*) +test=$* +cases=$(TOP_BUILD)/cases \
-	  $(if $(filter $*,$(SCHED_CHECK)),+sched_check) \
+	  $(if $(filter $*,$(SCHED_CHECK)),+sched_check) $(if $(filter $*,$(PUT_BACK_CHECK)),+abort_put_back) \
 	  +max_cycles=$(if $(filter $*,$(TOP_LONG)),400000000,$(TOP_CYCLES)) 2>&1 \
 	  | tee $(TOP_BUILD)/run/$*.log || status=1; \
 	if [ -f $$dir/actual.hex ]; then \

@@ -4117,6 +4117,127 @@ def case_bad_fetch_beside_fault():
     return case
 
 
+# =============================================================================
+# ABORT put back behind a waiting RESUME
+# =============================================================================
+
+# The CMD write takes three wait states, so a RESUME whose access phase comes two
+# cycles ahead of job k's response completes one cycle after it and waits for the
+# fault from its first cycle. The ABORT's access phase can follow six cycles later
+# at the earliest.
+PUT_BACK_RESUME = -2
+PUT_BACK_SWEEP = (6, 7, 8, 10)
+
+# (cycles from job k's first record response to its others, cycle of job k + 1's read
+# error response or None when job k + 1 halts the session)
+PUT_BACK_FAULTS = ((1, None), (2, None), (1, 1), (2, 1), (3, 1), (2, -1))
+
+
+def put_back_round(case, session, bystander, ref, at, tail, read_at):
+    """Every record burst of job k takes SLVERR with its response held, and a source read
+    fault of a later job halts the session: job k + 1's or, with read_at given, job
+    k + 2's, while job k + 1's own source read error is held as well. Job k's first
+    response is released at the race origin and its others tail cycles later, job
+    k + 1's read at read_at, RESUME is written at PUT_BACK_RESUME and ABORT at an offset
+    after RESUME. Job k's fault goes first and flushes every later job. RESUME waits for
+    the session's faults, and an ABORT written while it waits joins the queue behind it
+    and is put back after it. The ABORT halts the session again with ABORTED, and every
+    job keeps its code, whether the ABORT's first job is k or, when job k's completion
+    was issued first (rule R7), a later one."""
+    jobs = [race_job(case, session, ref, 2 - 2 * n) for n in range(3)]
+    indices = [case.put_job(session, job) for job in jobs]
+    halting = 1 if read_at is None else 2
+    kills = model.SessionKills()
+    low, high = case.record_area(jobs[0])
+    for addr in range(low, high + 1, 32):
+        case.emit("injectw", addr, SLVERR)
+    case.emit("hold", 0, 2, low, low + 31, 0)
+    case.emit("hold", 2, 2, low + 32, high, 0)
+    fault_hold(case, 1, session, indices[halting], jobs[halting], "read")
+    releases = [(0, 0), (2, tail)]
+    if read_at is not None:
+        fault_hold(case, 3, session, indices[1], jobs[1], "read")
+        releases.append((3, read_at))
+    other = race_job(case, bystander, ref, 1)
+    other_index = case.put_job(bystander, other)
+    case.ring(session)
+    case.ring(bystander)
+    for hold in sorted([1] + [hold for hold, _ in releases]):
+        case.emit("holdwait", hold, 1, RACE_WAIT)
+    case.emit("pollge", reg(session, "HEAD"), indices[-1] + 1, RACE_WAIT)
+    for index in indices:
+        kills.admit(index)
+    case.emit("wait", 0x200)
+    case.apbr(reg(session, "STATUS"), RUNNING, 3)
+
+    # a later job halts the session, job k still runs
+    case.emit("release", 1)
+    kills.fault(indices[halting], model.READ_ERROR)
+    case.wait_state(session, HALTED, timeout=RACE_WAIT)
+    case.check_status(session, HALTED, model.READ_ERROR)
+    case.apbw(reg(session, "IRQ_PENDING"), 3)
+
+    # job k's faults, RESUME and ABORT
+    command = reg(session, "CMD")
+    case.emit("race", RACE_LEAD)
+    for hold, offset in releases:
+        case.emit("releaseat", hold, RACE_AT + offset)
+    case.emit("apbwat", RACE_AT + PUT_BACK_RESUME, command, CMD_RESUME)
+    case.emit("apbwat", RACE_AT + PUT_BACK_RESUME + at, command, CMD_ABORT)
+    for hold, offset in releases:
+        case.emit("racewait", hold, RACE_AT + offset, RACE_WAIT)
+    if read_at is not None and read_at < 0:
+        kills.fault(indices[1], model.READ_ERROR)
+    kills.fault(indices[0], model.WRITE_ERROR)
+    kills.resume()
+    kills.abort(indices[0])
+
+    # halted again by the ABORT, job codes from the faults alone
+    case.wait_completions(session, indices[-1] + 1, timeout=RACE_WAIT)
+    case.wait_state(session, HALTED, timeout=RACE_WAIT)
+    case.emit("wait", 0x100)
+    case.check_status(session, HALTED, model.ABORTED)
+    case.apbr(reg(session, "HEAD"), indices[-1] + 1)
+    case.apbr(reg(session, "CPL_COUNT"), indices[-1] + 1)
+    case.apbr(reg(session, "IRQ_PENDING"), 3, 3)
+    for job in jobs:
+        job.cost = case.sessions[session].cost
+    for index in indices:
+        outcome(case, session, index, (kills.error, kills.code(index)))
+    case.expect_code(session, indices[0], jobs[0], kills.code(indices[0]))
+    case.expect_faulted_records(session, jobs[0], failed={0})
+    expect_codes(case, session, kills, dict(zip(indices[1:], jobs[1:])))
+    resume_idle(case, session)
+
+    # nothing seen by the bystander
+    case.wait_completions(bystander, other_index + 1, timeout=RACE_WAIT)
+    case.wait_state(bystander, IDLE, timeout=RACE_WAIT)
+    case.check_status(bystander, IDLE, 0)
+    case.apbr(reg(bystander, "IRQ_PENDING"), 1, 3)
+    case.apbw(reg(bystander, "IRQ_PENDING"), 3)
+    case.expect_jobs(bystander, other_index, other_index + 1)
+
+
+def case_abort_put_back():
+    """Sections 4.3 and 9.3 and rules R7, R8 and R18: an ABORT written while a RESUME of the
+    halted session waits for the fault of an older job takes effect after the RESUME, put
+    back into the command register once the session's faults are gone, and halts the
+    session again with ABORTED. The ABORT's write is swept over the end of the RESUME's
+    wait, beside one or two record write errors of job k and a read error of job k + 1.
+    Session 1 runs one job in each round and sees nothing. The make target runs the case
+    with +abort_put_back, so it fails unless at least one ABORT was put back."""
+    case = Case("abort_put_back", 70)
+    ref = race_frame(case)
+    for session in (0, 1):
+        case.add_session(session, ring_log2=7)
+    case.emit("irqallow", 0x3, 0)
+    case.enable()
+    for tail, read_at in PUT_BACK_FAULTS:
+        for at in PUT_BACK_SWEEP:
+            put_back_round(case, 0, 1, ref, at, tail, read_at)
+    return case
+
+
 CASES = {"smoke": case_smoke, "perf_single_session": case_perf_single_session,
          "corners": case_corners, "fault": case_fault, "isolation": case_isolation,
          "fair_share_full_range": case_fair_share_full_range,
@@ -4182,7 +4303,8 @@ CASES = {"smoke": case_smoke, "perf_single_session": case_perf_single_session,
          "resume_beside_fault": case_resume_beside_fault,
          "refill_wait_behind_aborts": case_refill_wait_behind_aborts,
          "abort_beside_killed_fault": case_abort_beside_killed_fault,
-         "bad_fetch_beside_fault": case_bad_fetch_beside_fault}
+         "bad_fetch_beside_fault": case_bad_fetch_beside_fault,
+         "abort_put_back": case_abort_put_back}
 
 
 def main():
