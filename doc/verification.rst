@@ -180,6 +180,14 @@ following table.
      - ``park_count_q``, ``park_count_d``, ``park_resume_q``,
        ``park_resume_d``, ``inject``, ``inject_session`` and ``fault_wait``
        of ``mme_desc``, and ``fault_pending``
+   * - ABORT put back, counted
+     - Counts the waiting commands that leave the queue by being put back,
+       by kind, prints ``commands put back: N ABORT, M RESUME`` and, after a
+       put-back ABORT, ``ABORT put back max N cycles after the last fault
+       (session s)``. Each put-back ABORT is printed with its cycle as well.
+       A run given ``+abort_put_back`` prints FAIL when no ABORT was put
+       back. The Makefile gives it to the cases of ``PUT_BACK_CHECK``.
+     - The signals of the command wait measure
    * - Fetch wait, measured
      - Counts, for each session, the run of cycles in which a fault of the
        session alone keeps its descriptor fetch back, and prints ``fetch
@@ -2266,3 +2274,86 @@ With both tests ``make test-model`` passes 4,231 checks with none failing
 and took 15.7 s to 19.9 s of wall time on a loaded machine, against 9.2 s
 before they were added (12.3 s under the same load). The brute-force
 comparison takes about 4 s of that and the region test about 2 s.
+
+5.13 ABORT put back
+-------------------
+
+``abort_put_back`` is a short case in which an ABORT waits behind a RESUME
+for a fault of its session and is then put back into the command register
+(``architecture.rst`` section 8.2). It uses the race commands of section
+5.10. Each round rings three jobs of one SB in session 0 and one job in
+session 1. Every record burst of job k takes SLVERR with its response held.
+A held source read error of job k + 1 halts the session with READ_ERROR
+while job k still runs. In the rounds with a read offset, job k + 2's read
+error halts it instead, and job k + 1's own read error is held as well. Job
+k's first record response is then released at offset 0, its second at the
+tail offset and job k + 1's read error at the read offset. RESUME is written
+with its access phase at −2, so that its PREADY comes one cycle after the
+response and it waits for the fault from its first cycle. ABORT follows with
+its access phase at 4, 5, 6 or 8. The CMD write takes three wait states, so
+4 is the earliest access phase the testbench can give it. The six pairs of
+tail and read offset are (1, none), (2, none), (1, 1), (2, 1), (3, 1) and
+(2, −1), and each pair is run with every ABORT offset, 24 rounds in all.
+
+The case checks the following in every round, from ``interface.rst``
+sections 4.3, 9.2 and 9.3 and rules R7, R8 and R18. Job k's fault is raised
+before the RESUME's write completes, so it is taken in HALTED. It gives job k
+WRITE_ERROR and every later job FLUSHED and leaves ERROR at READ_ERROR. The
+RESUME then takes effect and the ABORT, taking effect after it in the order
+of the writes, halts the session again. Every job is already killed, so the
+codes do not depend on whether job k's completion was issued before the
+ABORT took effect (R7).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Required value
+   * - STATE and ERROR
+     - HALTED with ABORTED
+   * - Job codes
+     - Job k WRITE_ERROR, jobs k + 1 and k + 2 FLUSHED, each with ERROR
+       read in the same ``outcome`` command
+   * - HEAD and CPL_COUNT
+     - k + 3
+   * - IRQ_PENDING
+     - COMPLETION and ERROR set, after both were cleared at the first halt
+   * - Records
+     - Job k's record exempt (its write took WRITE_ERROR), none of the
+       killed jobs, session 1's record exact
+   * - Session 1
+     - IDLE with ERROR 0 and IRQ_PENDING.ERROR clear, no interrupt line
+       other than those of sessions 0 and 1 raised
+
+``make test-top-abort_put_back JOBS=2`` was run on the default build (line
+and user coverage) with seed 1 and the scheduling reference on. It passes
+in 264,040 cycles, 52.8 s of simulator wall time and 58.6 s for the make
+target, and no check of section 1.3 fires. An ABORT was put back in 5 of the
+24 rounds, each with the ABORT's access phase at 4, with the pairs (2, none),
+(1, 1), (2, 1), (3, 1) and (2, −1). Each was put back 5 cycles after the
+session's last fault, after a wait of 4 cycles. None was put back with a
+later ABORT, or with the second record response one cycle after the first
+and no read error. The run printed the following figures.
+
+.. code-block:: text
+
+   command wait max 8 cycles (session 0, RESUME)
+   command put back max 5 cycles after the last fault (session 0)
+   commands put back: 5 ABORT, 24 RESUME
+   ABORT put back max 5 cycles after the last fault (session 0)
+
+A put-back ABORT therefore widened the race of rule R7 by at most 5 cycles
+in this case. An earlier form of the case, with the RESUME's access phase one
+cycle after the response and the ABORT 6 to 8 cycles after the RESUME's,
+put back no ABORT in 15 rounds and failed on the ``+abort_put_back`` check.
+
+The put-back rounds lie at the earliest ABORT offset the APB timing allows,
+so a change of one or two cycles in the command or fault path can leave the
+case without a put-back. The case then fails, as it must, and its offsets
+have to be found again. The rounds do not accept STATE IDLE, which section
+4.3 would give to an ABORT written after the session had gone IDLE. By
+reasoning, the three completions that follow job k's fault, each issued
+after the write response of the one before, are not all written by the
+latest ABORT, 11 cycles after job k's first response, but no check shows
+it.
