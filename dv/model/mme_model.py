@@ -520,6 +520,7 @@ class Job:
         self.magic = DESC_MAGIC
         self.reserved = 0
         self.cost = [0] * 16
+        self.reset_kill = False
         for name in self.FIELDS:
             setattr(self, name, fields.get(name, 0))
         for name, value in fields.items():
@@ -868,28 +869,50 @@ def completion_of(actual, job):
     return status, int(records)
 
 
+def held_whole(windows, start, length, write):
+    """True when one enabled window holds every 64-byte block of [start, start+length)."""
+    first, last = start >> 6, (start + length - 1) >> 6
+    return any((write_en if write else read_en) and base >> 6 <= first and last <= limit >> 6
+               for base, limit, read_en, write_en in windows)
+
+
+def error_records(job, write_errors):
+    """SB indices of the records that hold a beat with an error response."""
+    count = job.sb_cols * job.sb_rows
+    return {(addr - job.record_addr) // RECORD_BYTES for addr in write_errors
+            if job.record_addr <= addr < job.record_addr + RECORD_BYTES * count}
+
+
 def faulted_records(job, status, write_errors):
-    """SB indices of the records whose write took a WINDOW_FAULT or WRITE_ERROR, in a job
-    that completes with any code but OK. A job flushed by an older job's fault can hold
-    such a record too."""
-    if status is None or status == OK:
+    """SB indices of the records whose write may have taken a WINDOW_FAULT or WRITE_ERROR,
+    in a job that completes with any code but OK, or that a session reset killed before
+    its completion was written. The job's own code can differ, because a fault of a killed
+    job changes nothing.
+
+    A record that no single write window holds whole may have had a burst refused, because
+    the firewall refuses a burst that spans two windows and the split into bursts is free.
+    """
+    if status == OK or (status is None and not job.reset_kill):
         return set()
     count = job.sb_cols * job.sb_rows
-    beats = {addr for addr in write_errors
-             if job.record_addr <= addr < job.record_addr + RECORD_BYTES * count}
-    if status in (WINDOW_FAULT, WRITE_ERROR):
-        beats.update(addr for addr in range(job.record_addr & ~31,
-                                            job.record_addr + RECORD_BYTES * count, 32)
-                     if not covered(job.windows, addr, 32, True))
-    return {(addr - job.record_addr) // RECORD_BYTES for addr in beats}
+    skipped = error_records(job, write_errors)
+    skipped.update(sb_index for sb_index in range(count)
+                   if not held_whole(job.windows, job.record_addr + RECORD_BYTES * sb_index,
+                                     RECORD_BYTES, True))
+    return skipped
 
 
-def check_records(memory, actual, jobs, write_errors=()):
+CODE_NAMES = ("OK", "BAD_DESCRIPTOR", "WINDOW_FAULT", "READ_ERROR", "WRITE_ERROR", "ABORTED",
+              "FLUSHED")
+
+
+def check_records(memory, actual, jobs, write_errors=(), summary=None):
     """Range and SAD checks of the records a run wrote. Returns (failures, notes).
 
     write_errors holds the beat addresses of writes that took an error response. A record
     that reads as all zero is not in the memory image, which holds only the beats that the
-    case expects.
+    case expects. With a summary list, one line is added for every job that completes with
+    a code other than OK, or that has no completion and records in the image.
     """
     failures = []
     notes = []
@@ -902,18 +925,30 @@ def check_records(memory, actual, jobs, write_errors=()):
         completion = completion_of(actual, job)
         status, started = completion if completion is not None else (None, None)
         skipped = faulted_records(job, status, write_errors)
+        erred = error_records(job, write_errors)
+        count = job.sb_cols * job.sb_rows
+        tally = dict(read=0, whole=0, untouched=0, exempt=0, partial=0)
         for sb_y in range(job.sb_rows):
             for sb_x in range(job.sb_cols):
                 sb_index = sb_y * job.sb_cols + sb_x
                 addr = job.record_addr + RECORD_BYTES * sb_index
                 raw = actual.read(addr, RECORD_BYTES)
                 where = "tag %08x sb (%d,%d)" % (job.tag, sb_x, sb_y)
+                if raw.any():
+                    tally["read"] += 1
+                blank = int((raw.reshape(-1, 32) == POISON).all(axis=1).sum())
+                held = "untouched" if blank == RECORD_BYTES // 32 else \
+                    "written whole" if blank == 0 else \
+                    "partly written, %d of 24 beats untouched" % blank
 
                 # the faulted write may leave its record missing or partly written
                 if sb_index in skipped and (started is None or sb_index < started):
-                    notes.append("EXEMPT %s: record write took %s, not checked"
-                                 % (where, "WINDOW_FAULT" if status == WINDOW_FAULT
-                                    else "WRITE_ERROR"))
+                    cause = "its write took an error response" if sb_index in erred else \
+                        "no single write window holds it whole"
+                    notes.append("EXEMPT %s: %s, %s, record %s, not checked"
+                                 % (where, "job reset before its completion" if status is None
+                                    else CODE_NAMES[status], cause, held))
+                    tally["exempt"] += 1
                     continue
 
                 # RECORDS tells which records were started
@@ -922,16 +957,31 @@ def check_records(memory, actual, jobs, write_errors=()):
                         notes.append("UNSEEN %s: started record not in the memory image"
                                      % where)
                     continue
-                untouched = (raw == POISON).all()
+                untouched = blank == RECORD_BYTES // 32
                 if started is not None and sb_index >= started:
-                    if not untouched:
+                    if not untouched or sb_index in erred:
                         failures.append("%s: written, but RECORDS is %d" % (where, started))
+                    tally["untouched"] += 1
                     continue
                 if untouched:
                     if started is not None:
                         failures.append("%s: started record missing, RECORDS is %d"
                                         % (where, started))
+                    tally["untouched"] += 1
                     continue
+
+                # A session reset completes only the bursts already issued, so a record of
+                # a job that it killed can lack its later beats.
+                if blank:
+                    if status is None and job.reset_kill:
+                        notes.append("PARTIAL %s: job reset before its completion, %s"
+                                     % (where, held))
+                        tally["partial"] += 1
+                        continue
+                    failures.append("%s: %s record %s" % (
+                        where, "started" if started is not None else "written", held))
+                else:
+                    tally["whole"] += 1
 
                 vectors, sads, valid = decode_record(raw)
                 search = SuperblockSearch(job, src, ref, sb_x, sb_y)
@@ -946,6 +996,13 @@ def check_records(memory, actual, jobs, write_errors=()):
                     if sad != sads[part]:
                         failures.append("%s part %d: SAD %d, model %d at %s"
                                         % (where, part, sads[part], sad, vectors[part]))
+        if summary is not None and status != OK and (status is not None or tally["read"]):
+            summary.append("FAULTED tag %08x %s: %d of %d records read, %d checked whole, "
+                           "%d untouched, %d exempt, %d partly written"
+                           % (job.tag, "no completion" if status is None else
+                              "%s RECORDS %d" % (CODE_NAMES[status], started), tally["read"],
+                              count, tally["whole"], tally["untouched"], tally["exempt"],
+                              tally["partial"]))
     return failures, notes
 
 
@@ -1039,8 +1096,8 @@ def search_quality(memory, actual, jobs, limit=0.04, block_rule=BLOCK_RULE, floo
 def load_jobs(path, slots=False):
     """Jobs of a case, each with its session's cost table from costs.txt beside it.
 
-    With slots, each job also gets its completion address and its session's windows from
-    slots.txt beside it.
+    With slots, each job also gets its completion address, its session's windows and
+    whether a session reset may kill it from slots.txt beside it.
     """
     folder = os.path.dirname(path)
     costs = {}
@@ -1061,9 +1118,10 @@ def load_jobs(path, slots=False):
     if not slots:
         return jobs
 
-    # completion slots in job order, windows by session
+    # completion slots in job order, windows by session, jobs a session reset may kill
     cpl_addrs = []
     windows = {}
+    resets = set()
     with open(os.path.join(folder, "slots.txt")) as lines:
         for line in lines:
             fields = line.split()
@@ -1074,6 +1132,8 @@ def load_jobs(path, slots=False):
                 cpl_addrs.append(values)
             elif fields[0] == "win" and len(values) == 5:
                 windows.setdefault(values[0], []).append(tuple(values[1:]))
+            elif fields[0] == "reset" and len(values) == 2:
+                resets.add(tuple(values))
             else:
                 raise ValueError("unparsed line in slots.txt: %s" % line.strip())
     if len(cpl_addrs) != len(jobs):
@@ -1084,6 +1144,7 @@ def load_jobs(path, slots=False):
                              % (job.index, job.session))
         job.cpl_addr = addr
         job.windows = windows.get(session, [])
+        job.reset_kill = (session, index) in resets
     return jobs
 
 
@@ -1143,8 +1204,9 @@ def main(argv=None):
     except (OSError, ValueError) as error:
         print("FAIL record check cannot run: %s" % error)
         return 1
-    failures, notes = check_records(memory, actual, jobs, write_errors)
-    for note in notes:
+    summary = []
+    failures, notes = check_records(memory, actual, jobs, write_errors, summary)
+    for note in notes + summary:
         print(note)
     for failure in failures[:50]:
         print("FAIL " + failure)

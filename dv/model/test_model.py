@@ -1330,7 +1330,8 @@ def test_record_check(rng):
     records = model.search_job(memory, job)
     second = job.record_addr + model.RECORD_BYTES
 
-    def run(status, started, poisoned=(), errors=(), windows=None, tag=0x5A, sad_error=False):
+    def run(status, started, poisoned=(), errors=(), windows=None, tag=0x5A, sad_error=False,
+            summary=None):
         job.windows = windows or [(0, 0xFFFFF, 1, 1)]
         actual = model.Memory()
         for sb_x, sb_y, vectors, sads, valid in records:
@@ -1339,8 +1340,11 @@ def test_record_check(rng):
                                             valid).tobytes())
         for addr in poisoned:
             actual.write(addr, bytes([model.POISON]) * 32)
-        actual.write(job.cpl_addr, model.completion_image(status, started, tag, 5).tobytes())
-        return model.check_records(memory, actual, [job], errors)
+        if status is None:
+            actual.write(job.cpl_addr, bytes([model.POISON]) * model.CPL_BYTES)
+        else:
+            actual.write(job.cpl_addr, model.completion_image(status, started, tag, 5).tobytes())
+        return model.check_records(memory, actual, [job], errors, summary)
 
     middle = [second + 32 * beat for beat in range(8, 16)]
     failures, notes = run(model.OK, 3)
@@ -1383,6 +1387,54 @@ def test_record_check(rng):
     check("record check window fault record free", not failures)
     failures, _ = run(model.WINDOW_FAULT, 2, first[:4] + outside, windows=[(0, limit, 1, 1)])
     check("record check window fault other record", failures)
+    failures, notes = run(model.FLUSHED, 2, outside, windows=[(0, limit, 1, 1)])
+    check("record check window fault flushed", not failures and len(notes) == 1,
+          (failures[:2], notes))
+
+    # two write windows meet in the middle of the second record
+    split = [(0, limit, 1, 1), (limit + 1, 0xFFFFF, 1, 1)]
+    failures, notes = run(model.WINDOW_FAULT, 3, middle, windows=split)
+    check("record check window span", not failures and len(notes) == 1
+          and "single write window" in notes[0], (failures[:2], notes))
+    failures, notes = run(model.READ_ERROR, 3, middle, windows=split)
+    check("record check window span killed", not failures and len(notes) == 1, notes)
+    failures, _ = run(model.OK, 3, middle, windows=split)
+    check("record check window span OK", failures)
+    failures, notes = run(model.OK, 3, windows=split)
+    check("record check window span split", not failures and not notes, (failures[:2], notes))
+
+    # every beat of a started record, none of a later one
+    failures, _ = run(model.WRITE_ERROR, 3, first[:1] + middle, middle)
+    check("record check header beat", failures and all("sb (0,0)" in f for f in failures),
+          failures[:2])
+    failures, _ = run(model.WRITE_ERROR, 3, middle + [second + 32 * 23])
+    check("record check last beat", failures and all("sb (1,0)" in f for f in failures),
+          failures[:2])
+    failures, _ = run(model.WRITE_ERROR, 1, middle + third, middle + third[:2])
+    check("record check error past RECORDS", any("sb (2,0)" in f for f in failures),
+          failures[:2])
+
+    # a session reset kills the job before its completion
+    job.reset_kill = True
+    summary = []
+    failures, notes = run(None, 0, middle, middle, summary=summary)
+    check("record check reset error", not failures and len(notes) == 1
+          and "job reset" in notes[0] and "partly written" in notes[0], (failures[:2], notes))
+    check("record check reset summary", len(summary) == 1 and "no completion" in summary[0]
+          and "3 of 3 records read" in summary[0] and "1 exempt" in summary[0], summary)
+    failures, notes = run(None, 0, third)
+    check("record check reset partial", not failures and len(notes) == 1
+          and notes[0].startswith("PARTIAL"), (failures[:2], notes))
+    job.reset_kill = False
+    failures, _ = run(None, 0, middle, middle)
+    check("record check no completion error", failures)
+    failures, _ = run(None, 0, third)
+    check("record check no completion partial", failures)
+    summary = []
+    failures, _ = run(model.WRITE_ERROR, 3, middle, middle, summary=summary)
+    check("record check summary", not failures and len(summary) == 1
+          and "WRITE_ERROR RECORDS 3: 3 of 3 records read, 2 checked whole" in summary[0],
+          summary)
 
 
 def main():
