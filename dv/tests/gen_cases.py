@@ -117,12 +117,21 @@ class Case:
         self.write_next = {}
         self.frames = {}
         self.marks = set()
+        self.reset_kills = set()
 
     def base(self, session):
         return REGION + REGION_SIZE * session
 
     def emit(self, *fields):
         self.script.append(" ".join(f if isinstance(f, str) else "%x" % f for f in fields))
+
+        # every job put before a session RESET may be killed by it
+        write = {"apbw": fields[1:3], "apbwat": fields[2:4]}.get(fields[0])
+        if write is not None:
+            addr, data = write
+            session, offset = divmod(addr - SESSION_BLOCK, 0x100)
+            if addr >= SESSION_BLOCK and offset == REG["CMD"] and data & CMD_RESET:
+                self.reset_kills.update((s, index) for s, index, _ in self.jobs if s == session)
 
     def apbw(self, addr, data, err=0):
         self.emit("apbw", addr, data, err)
@@ -299,10 +308,21 @@ class Case:
         self.expect.put(self.cpl_addr(session, index),
                         model.completion_image(code, 0, job.tag, index), care=care)
 
-    def expect_flushed(self, session, index, job):
-        """FLUSHED when the job was admitted before the halt, untouched otherwise."""
+    def expect_flushed(self, session, index, job, records=False):
+        """FLUSHED when the job was admitted before the halt, untouched otherwise. With
+        records, RECORDS is left free and the records are compared where they were written."""
+        care = np.full(model.CPL_BYTES, 0xFF, dtype=np.uint8)
+        if records:
+            care[4:8] = 0
+            self.expect_faulted_records(session, job)
         self.expect.put(self.cpl_addr(session, index),
-                        model.completion_image(model.FLUSHED, 0, job.tag, index), optional=True)
+                        model.completion_image(model.FLUSHED, 0, job.tag, index), care=care,
+                        optional=True)
+
+    def expect_no_records(self, job):
+        """Record area of a job that has no SBs, such as an invalid descriptor's."""
+        self.expect_untouched(job.record_addr,
+                              model.RECORD_BYTES * job.sb_cols * job.sb_rows)
 
     def expect_untouched(self, addr, length):
         self.expect.put(addr, np.full(length, model.POISON, dtype=np.uint8))
@@ -341,6 +361,8 @@ class Case:
             for session, state in sorted(self.sessions.items()):
                 for window in state.windows:
                     out.write("win %x %x %x %x %x\n" % ((session,) + tuple(window)))
+            for session, index in sorted(self.reset_kills):
+                out.write("reset %x %x\n" % (session, index))
         with open(os.path.join(folder, "costs.txt"), "w") as out:
             for session, state in sorted(self.sessions.items()):
                 out.write("cost %x %s\n" % (session, " ".join("%d" % v for v in state.cost)))
@@ -518,7 +540,7 @@ def case_fault():
     case.wait_completions(2, 1)
     case.apbr(reg(2, "STATUS"), HALTED | model.ABORTED << 8, 0xF03)
     case.apbr(reg(2, "IRQ_PENDING"), 3, 3)
-    case.expect_jobs(2, 0, 1, faults={0: model.ABORTED})
+    case.expect_killed(2, 0, abort_job, model.ABORTED)
 
     # read error on job k+1 while job k drains
     ref = smooth(rng, 128, 192, 8)
@@ -543,10 +565,11 @@ def case_fault():
     case.apbr(reg(0, "STATUS"), HALTED | model.READ_ERROR << 8, 0xF03)
     case.apbr(reg(1, "STATUS"), HALTED | model.BAD_DESCRIPTOR << 8, 0xF03)
     case.emit("irq", 0, 1)
-    case.expect_jobs(0, 0, 2, faults={1: model.READ_ERROR})
+    case.expect_jobs(0, 0, 1)
+    case.expect_killed(0, 1, jobs[1], model.READ_ERROR)
+    case.expect_flushed(0, 2, jobs[2], records=True)
     case.expect_jobs(1, 0, 2)
-    flushed = model.completion_image(model.FLUSHED, 0, jobs[2].tag, 2)
-    case.expect.put(case.sessions[0].cpl_base + 64, flushed, optional=True)
+    case.expect_no_records(bad)
 
     # session reset clears the halted session
     case.apbw(reg(0, "CMD"), CMD_RESET)
@@ -1040,7 +1063,10 @@ def case_write_fault():
 
     # SLVERR on a record, a record area in a read-only window, SLVERR on an averaged row
     case.emit("injectw", jobs[0][1].record_addr + model.RECORD_BYTES, SLVERR)
-    jobs[1][1].record_addr = case.base(1) + FRAME_OFF + FRAME_SIZE - 2 * GUARD
+    outside = jobs[1][1]
+    outside.record_addr = case.base(1) + FRAME_OFF + FRAME_SIZE - 2 * GUARD
+    case.memory.write(outside.record_addr, bytes([model.POISON]) * model.RECORD_BYTES *
+                      outside.sb_cols * outside.sb_rows)
     case.emit("injectw", jobs[2][1].src_avg_addr + jobs[2][1].avg_stride, SLVERR)
     for session in (0, 1, 2):
         for job in jobs[session]:
@@ -1053,13 +1079,36 @@ def case_write_fault():
         case.wait_completions(session, 2)
         case.check_status(session, HALTED, code)
         case.expect_jobs(session, 0, 1)
-        # records only for session 0, because session 1's record area holds no poison and
-        # session 2's averaged rows are written an SB at a time, with byte strobes
+        case.expect_code(session, 1, jobs[session][1], code)
+
+        # Session 0's SB 0 was started before the failed record. Session 2's averaged rows
+        # are not expected, because the specification sets no content for the averaged
+        # plane of a faulted job.
         if session == 0:
-            case.expect_killed(session, 1, jobs[session][1], code)
+            case.expect_faulted_records(session, jobs[session][1], started=1, failed={1})
         else:
-            case.expect_code(session, 1, jobs[session][1], code)
-        case.expect_flushed(session, 2, jobs[session][2])
+            case.expect_faulted_records(session, jobs[session][1])
+        case.expect_flushed(session, 2, jobs[session][2], records=True)
+
+    # SLVERR on a record of a job that a session reset kills while the response is held
+    case.add_session(3)
+    small = smooth(rng, 64, 64, 8)
+    held = case.make_job(3, shifted(rng, small, 2, 1, 8), small, range_x=16, range_y=8)
+    case.put_job(3, held)
+    case.emit("injectw", held.record_addr, SLVERR)
+    case.emit("hold", 0, 2, held.record_addr, held.record_addr + 31, 0)
+    case.ring(3)
+    case.emit("holdwait", 0, 1, 0x40000)
+    case.apbw(reg(3, "CMD"), CMD_RESET)
+    case.emit("wait", 0x100)
+    case.check_status(3, RESETTING)
+    case.emit("release", 0)
+    case.wait_state(3, IDLE)
+    case.apbr(reg(3, "HEAD"), 0)
+    case.apbr(reg(3, "CPL_COUNT"), 0)
+    case.check_status(3, IDLE)
+    case.expect_untouched(case.cpl_addr(3, 0), model.CPL_BYTES)
+    case.expect_faulted_records(3, held)
     return case
 
 
@@ -1500,8 +1549,10 @@ def case_irq_sessions():
     case.apbr(reg(4, "IRQ_PENDING"), 0, 3)
     case.expect_jobs(0, 0, 2)
     case.expect_jobs(1, 0, 2)
-    case.expect_jobs(2, 0, 1, faults={0: model.READ_ERROR})
+    case.expect_killed(2, 0, plan[2][0], model.READ_ERROR)
     case.expect_jobs(3, 0, 2)
+    case.expect_no_records(plan[1][1])
+    case.expect_no_records(plan[3][1])
     return case
 
 
