@@ -1163,24 +1163,45 @@ AXI port on their own, as the following table shows.
        direct proof of the cycle bound by k-induction at depth 8 did not
        close (induction failed) and is not part of ``make formal``.
 
-The model check of a top-level case follows the rule of section 5.5 of the
-interface specification for records left by a faulted write. The testbench writes
-the address of every write beat that took an error response into
-``write_errors.txt`` beside ``actual.hex``, and the case generator writes the
-completion slot of every job and the windows of every session into
-``slots.txt``. A record is exempt from the check only when its job's
-completion, read from the memory after the run, carries a code other than
-OK, the record is one of the RECORDS started, and it holds a beat that took
-an error response or, with WINDOW_FAULT or WRITE_ERROR, lies outside the
-session's write windows. A job flushed by an older job's fault can hold such
-a record.
-Each exempt record is printed. Every other record below RECORDS must be
-present and pass the range and SAD checks, and no record at or above RECORDS
-may be written. A job whose slot holds no completion of its own, because the
-completion write failed or a later job reused the slot, gets no exemption,
-and each of its written records is checked whole. A burst that the firewall
-refuses only because it spans two windows is not seen by the check, so its
-record is not exempt.
+The model check of a top-level case follows sections 5.5, 6.10, 7.4 and 9.4
+of the interface specification for the records of a job that does not
+complete with OK. The testbench writes the address of every write beat that
+took an error response into ``write_errors.txt`` beside ``actual.hex``. The
+case generator writes into ``slots.txt`` the completion slot of every job,
+the windows of every session, and every job put in the ring before a RESET
+command of its session, which that reset may kill.
+
+A record may have taken a WRITE_ERROR when it holds a beat that took an error
+response. It may have taken a WINDOW_FAULT when no single write window of its
+session holds it whole, because the firewall refuses a burst that spans two
+windows and the split of a record into bursts is free. Such a record is
+exempt from the check when its job's completion, read from the memory after
+the run, carries any code other than OK and the record is one of the RECORDS
+started. The job's own code can differ from that of the record's write,
+because a fault of a killed job changes nothing. A job that a session reset
+may have killed, and whose slot holds no completion of its own, gets the same
+exemption for any of its records. A record of such a job that lacks some of
+its beats is printed as partly written and not checked, because a session
+reset completes only the bursts already issued.
+Each exempt record is printed with what the memory holds in its place.
+Every other record below RECORDS must be present with all 24 beats and pass
+the range and SAD checks, and no record at or above RECORDS may be written or
+hold a beat that took an error response. Together with the testbench's
+compare of every expected beat, exact or untouched, a started record
+therefore equals the model's record bit for bit. A job whose slot holds no
+completion of its own for another reason (the completion write failed, a
+later job reused the slot, or the job was never admitted) gets no exemption,
+and each of its written records must be whole and pass the checks. For every
+job that completes with a code other than OK, and every job without a
+completion whose records are in the memory image, the check prints one
+``FAULTED`` line with the records read, checked whole, untouched, exempt and
+partly written.
+
+No top-level case places a record across two write windows. The guard area
+at the end of every window would then lie under the record, and the
+testbench flags every beat in a guard area. The model self-test (``make
+test-model``) checks that exemption, and ``write_fault`` checks the one for a
+job killed by a session reset.
 
 The memory image after a run holds only the beats that ``expect.hex`` lists,
 so a record that the case does not expect reads as zero and is skipped. When
@@ -1228,16 +1249,30 @@ the top-level cases expect.
        it exact where written. The other session's single job of the write
        error rounds exact.
    * - ``write_fault``
-     - Session 0's job 1 exact where written, the failed record included,
-       as in ``abort_fault_same_job``. Sessions 1 and 2 by their codes only,
-       because session 1's record area holds no poison and session 2's
-       fault is on an averaged row.
+     - Job 1 of sessions 0 to 2 and the FLUSHED job 2 after it, with
+       RECORDS left free. Session 0's SB 0 exact, its failed SB 1 masked and
+       the later records exact where written. Session 1's record area lies
+       in a read-only window and is poisoned, so every started record is
+       exempt and the others must stay untouched. Session 2's records exact
+       where written, its averaged rows not expected. Session 3's single
+       job takes SLVERR on its first record burst, whose response is held
+       until a session reset has killed the job. Its completion slot must
+       stay untouched and its record is exempt.
+   * - ``fault``
+     - The ABORTED job of session 2, the READ_ERROR job of session 0 and
+       its FLUSHED follower (RECORDS free, completion untouched if never
+       admitted or killed by the session reset that follows), each exact
+       where written. The record area of session 1's invalid descriptor
+       untouched.
+   * - ``irq_sessions``
+     - The READ_ERROR job of session 2 exact where written. The record areas
+       of the invalid descriptors of sessions 1 and 3 untouched.
    * - Other cases that expect a job through ``expect_killed``
      - That job exact where written.
 
 Jobs expected through the model's ``run_session`` with a forced or window
-fault code (``fault``, ``isolation``, ``irq_sessions``) are checked by their
-codes only, and the record check sees none of their records.
+fault code (``isolation``) are checked by their codes only, and the record
+check sees none of their records.
 
 Every job of a case carries its own TAG. The generator numbers the tags of a
 session in the order in which the case makes its jobs, so jobs made before
@@ -2357,3 +2392,59 @@ reasoning, the three completions that follow job k's fault, each issued
 after the write response of the one before, are not all written by the
 latest ABORT, 11 cycles after job k's first response, but no check shows
 it.
+
+5.14 Records of faulted jobs
+----------------------------
+
+``fault``, ``irq_sessions`` and ``write_fault`` expect every record of their
+faulted jobs, and the record check of section 5.7 reads them all. The
+following table gives the records read in one run of each case (``make
+test-top-<case>``, seed 1, line and user coverage on) on the RTL of commit
+``d49665a``, taken from the ``FAULTED`` lines of the check. The runs took
+14 s, 13 s and 21 s of wall time, beside two layouts and other test runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 36 12 12 12 12
+
+   * - Case
+     - Faulted jobs
+     - Records read
+     - Whole and exact
+     - Untouched
+     - Exempt
+   * - ``fault``
+     - ABORTED, READ_ERROR, FLUSHED, BAD_DESCRIPTOR
+     - 20 of 20
+     - 0
+     - 20
+     - 0
+   * - ``irq_sessions``
+     - READ_ERROR, two BAD_DESCRIPTOR
+     - 3 of 3
+     - 0
+     - 3
+     - 0
+   * - ``write_fault``
+     - Two WRITE_ERROR, WINDOW_FAULT, three FLUSHED, one killed by a
+       session reset
+     - 25 of 25
+     - 1
+     - 21
+     - 3
+
+No faulted job of ``fault`` or ``irq_sessions`` started a record, so each
+completion carried RECORDS 0 and the memory held none of the records. In
+``write_fault`` the job with the failed record of session 0 reported RECORDS
+2, with SB 0 whole and exact and SB 1 exempt with 16 of its 24 beats
+untouched. The job of session 1 reported RECORDS 1, and its refused record
+was exempt. Session 3's job left its completion slot untouched and its record
+with 16 of 24 beats untouched, and the record was exempt by the session reset
+rule. The record check as it stood before the session reset rule, run on the
+same memory image, fails that record on 60 partition entries. Session 2's
+faulted job and the three FLUSHED jobs started no record.
+
+After the change all 61 short top-level cases passed, each run with ``make
+test-top-<case>`` two at a time. The two new exemptions were taken in
+``write_fault`` only. ``make test-model``, which holds the record check's own
+cases, passed 4,160 checks with none failed.
