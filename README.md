@@ -275,7 +275,7 @@ each corner. `SESSIONS=4` builds a unit with 4 sessions instead of 32.
 | mme_axi_port at 4 sessions | 36,422 | 4,774.0 um2 | 43.4% | +1,028.1 ps | +1,230.4 ps | +30.1 ps | +33.5 ps | 0 | 0 | `make pnr UNIT=axi_port SESSIONS=4` |
 | mme_sched at 4 sessions | 8,677 | 1,156.6 um2 | 26.8% | +1,058.4 ps | +1,257.6 ps | +33.1 ps | +33.9 ps | 0 | 0 | `make pnr UNIT=sched SESSIONS=4` |
 | mme_regs at 4 sessions | 21,666 | 2,961.0 um2 | 44.4% | +877.3 ps | +1,154.9 ps | +20.3 ps | +29.4 ps | 0 | 0 | `make pnr UNIT=regs SESSIONS=4` |
-| mme_result at 4 sessions | 17,360 | 2,427.0 um2 | 12.9% | +928.4 ps | +1,182.8 ps | +45.3 ps | +46.7 ps | 0 | 0 | `make pnr UNIT=result SESSIONS=4` |
+| mme_result at 4 sessions | 17,581 | 2,446.8 um2 | 12.9% | +961.9 ps | +1,222.7 ps | +27.9 ps | +29.6 ps | 0 | 0 | `make pnr UNIT=result SESSIONS=4` |
 | mme_source_bank of mme_source | 3,619 | 575.2 um2 | 27.8% | +1,466.0 ps | +1,477.2 ps | +39.7 ps | +34.9 ps | 0 | 0 | `make pnr UNIT=source MODULE=source_bank` |
 | mme_intref_sad_row of mme_intref | 19,678 | 2,383.3 um2 | 42.8% | +194.7 ps | +784.4 ps | +69.5 ps | +49.8 ps | 0 | 0 | `make pnr UNIT=intref MODULE=intref_sad_row` |
 | mme_frac_sad of mme_frac | 28,277 | 4,330.0 um2 | 43.0% | +1,487.5 ps | +1,492.3 ps | +11.0 ps | +17.9 ps | 0 | 0 | `make pnr UNIT=frac MODULE=frac_sad` |
@@ -287,12 +287,9 @@ mme_axi_port layout at 4 sessions 55 min 14 s with a 12.2 GB peak, the
 mme_interp_line layout 22 min 6 s with a 7.1 GB peak at its 25% utilization,
 and the mme_coarse_row layout 15 min 51 s with a 3.4 GB peak, each from the
 RTL of this build beside one other layout. The mme_sched layout took 2 h 5 min with
-a 3.7 GB peak. The mme_regs and mme_result layouts were resumed from their
-global route, and their detailed route took 1 h 46 min at 7.6 GB and 1 h 32
-min at 8.3 GB. The mme_result layout was built before the result writer held
-job-ends for a pending fault of their session and before the block center
-rule widened the region field of the partition results, so it is not a
-layout of the present RTL. The mme_source_bank layout took 16 min 54 s at a
+a 3.7 GB peak. The mme_regs layout was resumed from its global route, and its detailed
+route took 1 h 46 min at 7.6 GB. The mme_result layout at 4 sessions took
+34 min 11 s with an 8.3 GB peak, beside one other layout and test builds. The mme_source_bank layout took 16 min 54 s at a
 5.7 GB peak, the mme_intref_sad_row layout 55 min 21 s at 7.0 GB, and the
 mme_frac_sad layout was resumed from its global route after the
 out-of-memory killer stopped its detailed route, which then took 14 min 54 s
