@@ -25,10 +25,9 @@ run, and ``make formal`` reads ``known-failing: formal-<task>`` the same
 way. No such line is listed at present.
 
 ``make gl`` passes as a whole on the unit netlists of this build, and the
-whole ``mme_top`` meets the period before placement on them. Two layouts of
-the present RTL are missing, ``mme_result`` at 4 sessions, which was not run
-again, and ``mme_refcache_part``, whose detailed route does not fit in the
-memory of this machine (section 3.2).
+whole ``mme_top`` meets the period before placement on them. One layout of
+the present RTL is missing, ``mme_refcache_part``, whose detailed route does
+not fit in the memory of this machine (section 3.2).
 
 2 Checks and measured figures
 =============================
@@ -252,21 +251,18 @@ gate-level runs of ``make gl`` and a test run, with no layout running.
        GB peak on a quiet machine, because each of its 368 filter instances
        is mapped on its own.
    * - Layout (``make pnr``)
-     - Ten builds have clean routed layouts (table in the README). Of the
-       present RTL: ``mme_desc`` and ``mme_axi_port`` at 4 sessions (38 min
-       9 s at 6.8 GB and 55 min 14 s at 12.2 GB), ``mme_sched`` and
-       ``mme_regs`` at 4 sessions, and the module builds
+     - Ten builds have clean routed layouts of the present RTL (table in
+       the README): ``mme_desc`` and ``mme_axi_port`` at 4 sessions (38 min
+       9 s at 6.8 GB and 55 min 14 s at 12.2 GB), ``mme_result`` at 4
+       sessions (34 min 11 s at 8.3 GB), ``mme_sched`` and ``mme_regs`` at 4
+       sessions, and the module builds
        ``mme_source_bank`` (one of the eight banks of the source store),
        ``mme_intref_sad_row`` (one of the four rows of the integer SAD
        array), ``mme_frac_sad`` (the SAD array of one fractional search
        lane), ``mme_coarse_row`` (one of the 16 rows of the coarse SAD
        array, 15 min 51 s at 3.4 GB) and ``mme_interp_line`` (one of the 46
        lines of the interpolator, 22 min 6 s at 7.1 GB at 25% utilization).
-       The ``mme_result`` layout at 4 sessions is of earlier RTL, from before
-       the block center rule widened the region field of the partition
-       results (which the writer does not read), before the writer held a
-       job-end for a pending fault of its session, and before the job-order
-       re-code, and it has not been built again. ``mme_refcache_part`` (one
+       ``mme_refcache_part`` (one
        of the four partitions) has no layout. It reached 16.1 GB in the
        first pass of detailed routing beside another layout and test builds
        and was stopped by the out-of-memory killer. Its netlist on the
