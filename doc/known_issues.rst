@@ -487,8 +487,19 @@ gate-level runs of ``make gl`` and a test run, with no layout running.
        RESUME), put back 1 cycle after the last fault. ``smoke``,
        ``fault_order_two_jobs``, ``late_faults``, ``fault_after_resume``,
        ``commands_every_state``, ``abort_between_quanta`` and
-       ``desc_fetch_fault`` had no waiting command. No case puts back an
-       ABORT. ``abort_beside_killed_fault`` writes an ABORT at −4 to 24
+       ``desc_fetch_fault`` had no waiting command. ``abort_put_back`` puts
+       back an ABORT queued behind a waiting RESUME in 5 of its 24 rounds,
+       each 5 cycles after the session's last fault, so there the race of
+       rule R7 was widened by at most 5 cycles, and the case fails when no
+       ABORT is put back (``make test-top-abort_put_back``,
+       ``verification.rst`` section 5.13). Its put-backs all lie at the
+       earliest ABORT offset that the APB timing allows, so a change of one
+       or two cycles in the command or fault path would leave it without a
+       put-back. Every job of its session is already killed when the ABORT
+       takes effect, so its codes do not show which job the race of R7
+       starts from. The other way to a put-back, in which the AXI port drops
+       the last fault of a lone waiting ABORT, is reached by no case.
+       ``abort_beside_killed_fault`` writes an ABORT at −4 to 24
        cycles from the late read error of a job killed before a RESUME and
        passes, but no ABORT waited in it, so the late fault of a killed job
        is not reported as pending and does not give a put-back. A round that
@@ -573,7 +584,8 @@ gate-level runs of ``make gl`` and a test run, with no layout running.
      - The unit tests of coarse search, integer refinement and fractional
        search compare with their testbench's own model of the block rule,
        and the model self-test compares with a brute-force search on frames
-       of at most 72×70 samples. The full acceptance jobs are compared with
+       of at most 72×70 samples and on one 136×80 frame with a partial SB
+       column and row, under the block rule only. The full acceptance jobs are compared with
        the model in the top-level runs only. The fractional search test makes
        its own region codes, and two ``cg_tie`` bins of the block rule
        (``cp_block_partition.by_cost`` and ``cp_block_same.k0_and_k1``) are
@@ -626,17 +638,24 @@ gate-level runs of ``make gl`` and a test run, with no layout running.
        the output, so the next grant of any session waits until the stalled
        pipeline takes it.
    * - Model check of records left by faults
-     - The record check exempts a record only when its job completes with
-       a code other than OK and the record holds a beat that took an error
-       response, or, with WINDOW_FAULT or WRITE_ERROR, a beat outside the
-       session's write windows. A burst refused only because it spans two
-       windows is not seen, so its record is not exempt. A record write
-       error in a job killed by a session reset gets no exemption. Only the records a case expects are read, and a started
-       record that is not expected is printed as unseen, not checked. The
-       faulted jobs of ``fault``, ``isolation`` and ``irq_sessions``, and of
-       sessions 1 and 2 of ``write_fault``, are expected by their codes
-       only, so none of their records is read (``verification.rst`` section
-       5.7).
+     - The record check exempts a started record of a job that ends with
+       a code other than OK, or of a job killed by a session reset before
+       its completion, when the record holds a beat that took an error
+       response or no single write window holds it whole. A reset-killed
+       job's record may also be partly written, which section 9.4 of
+       ``interface.rst`` allows only by reading that issued writes
+       complete. No top-level case places a record across two windows,
+       because a guard area would lie under it, so only ``make test-model``
+       checks that exemption. ``fault``, ``irq_sessions`` and
+       ``write_fault`` read every record of their faulted jobs (20, 3 and
+       25), but the faulted jobs of ``isolation`` are still expected by
+       their codes only. ``fault_on_next_job``, ``write_fault_mid_record``
+       and ``late_faults`` still expect RECORDS = 0 for their FLUSHED jobs,
+       which is stricter than section 5.5. A job whose completion slot
+       holds no completion of its own for a reason other than a reset gets
+       no exemption, and no case reaches one. A killed job may start
+       several records that each take a fault, and the check exempts every
+       one of them (``verification.rst`` sections 5.7 and 5.14).
    * - Unit test reach
      - The coarse unit test sees only 5 quadrant minima tied where a
        column-first order would choose differently. The reference cache
@@ -644,9 +663,13 @@ gate-level runs of ``make gl`` and a test run, with no layout running.
        search test never issues a pair read; pair reads are checked by the
        refinement and reference cache tests. The refinement test's region
        model is its own, so the cache's real pair read meets refinement
-       only in the top-level cases. In the model self-test, the region check
-       on real searches never reached a region's edge column, which only
-       the geometry check covers.
+       only in the top-level cases. In the model self-test the region check
+       of ``test_integer_sets`` reaches only some edges of the block
+       regions, and ``test_region_edges`` reaches every edge of the A, Bq
+       and block regions on real searches, at least 49 times each by final
+       vectors (``verification.rst`` section 5.12). That test takes its
+       centers from the model's own functions and checks the windows
+       relative to the SB, without the frame clamp.
    * - Module length
      - ``mme_top.sv`` (610 lines of logic, mostly instances) is past the
        600-line guide. ``mme_regs.sv`` is at 564 and ``mme_intref.sv`` at 554
