@@ -213,6 +213,42 @@ module tb_mme_cross_check
   end
 
   // ==========================================================================
+  // Fault trace
+  // ==========================================================================
+
+  // With +fault_trace every fault taken into the engine's register and every
+  // command is printed with the number of sessions whose fault the AXI port
+  // still holds, so a case can see how deep the port's drain runs.
+  bit fault_trace;
+  int pending_count;
+
+  initial fault_trace = $test$plusargs("fault_trace");
+
+  always_comb begin
+    pending_count = 0;
+    for (int s = 0; s < NumSessions; s++) pending_count += int'(fault_pending_i[s]);
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni && fault_trace) begin
+      if (fault_valid_i && fault_ready_i) begin
+        $display("fault trace: cycle %0d fault of session %0d job %0d code %0d %0s%0s taken, %0d pending",
+                 cycle, fault_i.session, fault_i.job_seq, fault_i.code,
+                 fault_i.write ? "write" : "read", fault_i.completion ? " completion" : "",
+                 pending_count);
+      end
+      if (cmd_valid_i) begin
+        $display("fault trace: cycle %0d command %0d of session %0d, %0d pending", cycle,
+                 cmd_i.cmd, cmd_i.session, pending_count);
+      end
+      if (end_wait_i && end_free && end_fault_hold_i) begin
+        $display("fault trace: cycle %0d job-end of session %0d job %0d held, %0d pending",
+                 cycle, end_session_i, end_job_seq_i, pending_count);
+      end
+    end
+  end
+
+  // ==========================================================================
   // Bound of the hold
   // ==========================================================================
 
@@ -237,9 +273,29 @@ module tb_mme_cross_check
            (command.cmd == CmdAbort || command.cmd == CmdResume);
   endfunction
 
+  // Longest checked hold with its terms. With +hold_min=N a run whose
+  // longest checked hold is shorter than N cycles fails, and +hold_report=N
+  // prints every checked hold of at least N cycles as it ends.
+  int        longest_cycles;
+  int        longest_limit;
+  int        longest_commands;
+  int        longest_parked;
+  int        longest_session;
+  int        longest_job;
+  int        hold_min;
+  int        hold_report;
+  int        end_session;
+  int        end_job;
+
   initial begin
     bound_unchecked = 0;
     bound_checked   = 0;
+    longest_cycles  = 0;
+    longest_session = -1;
+    hold_min        = 0;
+    hold_report     = -1;
+    void'($value$plusargs("hold_min=%d", hold_min));
+    void'($value$plusargs("hold_report=%d", hold_report));
   end
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -254,6 +310,23 @@ module tb_mme_cross_check
       if (!end_wait_i) begin
         if (bound_cycles != 0 && bound_own_command) bound_unchecked++;
         else if (bound_cycles != 0) bound_checked++;
+
+        // checked hold ended
+        if (bound_cycles != 0 && !bound_own_command) begin
+          if (hold_report >= 0 && bound_cycles >= hold_report) begin
+            $display("job-end hold checked: cycle %0d session %0d job %0d held %0d cycles, bound %0d (c %0d, p %0d)",
+                     cycle, end_session, end_job, bound_cycles, bound_limit, bound_commands,
+                     bound_parked);
+          end
+          if (bound_cycles > longest_cycles) begin
+            longest_cycles   = bound_cycles;
+            longest_limit    = bound_limit;
+            longest_commands = bound_commands;
+            longest_parked   = bound_parked;
+            longest_session  = end_session;
+            longest_job      = end_job;
+          end
+        end
         bound_cycles = 0;
         bound_start  = 1'b1;
       end else begin
@@ -273,6 +346,8 @@ module tb_mme_cross_check
           bound_own_command = 1'b1;
         end
         bound_limit = 5 * (NumSessions + 5) + 4 * bound_commands + bound_parked;
+        end_session = int'(end_session_i);
+        end_job     = int'(end_job_seq_i);
         if (end_free && end_fault_hold_i) bound_cycles++;
         a_cross_hold_bound :
         assert (bound_own_command || bound_cycles <= bound_limit)
@@ -287,6 +362,18 @@ module tb_mme_cross_check
   final begin
     $display("job-end hold bound: %0d holds checked, %0d beside an ABORT or RESUME of their session not checked",
              bound_checked, bound_unchecked);
+    if (longest_session < 0) begin
+      $display("job-end hold longest checked: none");
+    end else begin
+      $display("job-end hold longest checked: %0d cycles (session %0d, job %0d), bound %0d + 4 x %0d + %0d = %0d, ratio %0.3f",
+               longest_cycles, longest_session, longest_job, 5 * (NumSessions + 5),
+               longest_commands, longest_parked, longest_limit,
+               real'(longest_cycles) / real'(longest_limit));
+    end
+    if (longest_cycles < hold_min) begin
+      $display("FAIL job-end hold: longest checked hold %0d cycles, below the case's minimum of %0d",
+               longest_cycles, hold_min);
+    end
   end
 
   final begin
