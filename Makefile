@@ -193,7 +193,8 @@ TEST_ORDER   := top-build test-frac_interp test-frac test-interp test-refcache t
                 test-top-read_write_responses test-top-fault_before_copy_request \
                 test-top-aborts_before_refill test-top-late_fault_killed_job \
                 test-top-abort_between_quanta test-common test-top-smoke test-top-stride_rules \
-                test-top-late_fault_two_resumes test-top-apb_first_cycle_after_reset
+                test-top-late_fault_two_resumes test-top-apb_first_cycle_after_reset \
+                test-top-hold_crowd
 TEST_TARGETS  = $(if $(HAS_TOP),top-build) $(TESTS)
 TEST_QUEUE    = $(filter $(TEST_TARGETS),$(TEST_ORDER)) $(filter-out $(TEST_ORDER),$(TEST_TARGETS))
 
@@ -286,7 +287,7 @@ TOP_SHORT  := smoke corners fault reset_with_memory_traffic reset_quiesce_traffi
               abort_fault_same_job late_completion_fault_idle fault_order_two_jobs \
               abort_two_faults resume_beside_fault \
               bad_desc_recoded_by_older_fault refill_wait_behind_aborts abort_beside_killed_fault \
-              bad_fetch_beside_fault abort_put_back
+              bad_fetch_beside_fault abort_put_back hold_crowd
 FAIRNESS   := fair_share_full_range fair_share_short_jobs fair_share_live_below_cap \
               live_start_slow_pipeline
 ISOLATION  := isolation abort_during_other_sb
@@ -298,6 +299,11 @@ SCHED_CHECK := $(TOP_SHORT) $(FAIRNESS) $(RACES)
 # cases that fail unless an ABORT waited for a fault and was put back
 PUT_BACK_CHECK := abort_put_back
 TOP_CYCLES ?= 1500000
+
+# Simulator options of single cases, and TOP_EXTRA for a run by hand, for example
+# TOP_EXTRA=+fault_trace. The hold crowd fails when its longest checked job-end hold is
+# shorter than its 16 completion write faults (verification.rst section 5.12).
+TOP_ARGS_hold_crowd := +hold_min=16 +hold_report=1
 TOP_SOURCE := $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/*/*.f dv/tb/*.sv dv/tb/*.f) dv/unit/sched/tb_mme_sched_ref.sv
 TOP_MODEL  := dv/tests/gen_cases.py $(wildcard dv/model/*.py)
 
@@ -322,6 +328,7 @@ $(addprefix test-top-,$(TOP_SHORT) $(TOP_LONG)): test-top-%: $(TOP_SIM) $(TOP_BU
 	@set -o pipefail; status=0; dir=$(TOP_BUILD)/cases/$*; rm -f $$dir/actual.hex $$dir/write_errors.txt; \
 	$(TOP_SIM) $(SIM_ARGS) $(call cov_file,test-top-$*) +test=$* +cases=$(TOP_BUILD)/cases \
 	  $(if $(filter $*,$(SCHED_CHECK)),+sched_check) $(if $(filter $*,$(PUT_BACK_CHECK)),+abort_put_back) \
+	  $(TOP_ARGS_$*) $(TOP_EXTRA) \
 	  +max_cycles=$(if $(filter $*,$(TOP_LONG)),400000000,$(TOP_CYCLES)) 2>&1 \
 	  | tee $(TOP_BUILD)/run/$*.log || status=1; \
 	if [ -f $$dir/actual.hex ]; then \

@@ -4289,6 +4289,203 @@ def case_abort_put_back():
     return case
 
 
+# Completion rings of the hold crowd lie side by side above the last session's region,
+# each in a window of its own, so that one memory hold catches the completion writes of
+# a run of sessions and nothing else of theirs.
+CROWD_CPL = REGION + 32 * REGION_SIZE
+CROWD_CPL_SIZE = 0x2000
+
+
+def crowd_ring(case, session):
+    """Move the completion ring and window 3 of a new session into the crowd area."""
+    low = CROWD_CPL + CROWD_CPL_SIZE * session
+    state = case.sessions[session]
+    state.windows[3] = (low, low + CROWD_CPL_SIZE - 1, 0, 1)
+    case.emit("win", session, 3, low, low + CROWD_CPL_SIZE - 1, 0, 1)
+    case.second_ring(session, ring_log2=6, desc_base=state.desc_base, cpl_base=low)
+
+
+def crowd_job(case, session, ref, shift):
+    """One SB with its averaged writeback and no search."""
+    src = shifted(case.rng, ref, shift, 1, 8)
+    return case.make_job(session, src, ref, search_en=0, avg_writeback=1)
+
+
+def hold_crowd_round(case, ref, target, writers, readers, avg_at, commands, doorbells):
+    """The target session's job-end k is held for a source read fault of its job k + 1
+    while a crowd of other sessions' faults is taken ahead of that fault: completion write
+    errors of the writers, which the engine takes straight from the AXI port, and source
+    read errors of the readers, whose SBs wait behind the target's, from pending slots
+    beside the target's. From CROWD_AT the writers' responses come one a cycle and the
+    read bursts of the target and the readers one every other cycle. Job k's last
+    averaged row is released avg_at cycles from CROWD_AT, which sets when its job-end
+    reaches the result writer. ABORT and RESUME of writers are written while the crowd
+    drains, and some writers are rung for one more job once every writer's fault is
+    raised."""
+    # writers: job run, completion issued, its SLVERR response held
+    written = {}
+    for number, session in enumerate(writers):
+        job = crowd_job(case, session, ref, number % 3 - 1)
+        index = case.put_job(session, job)
+        case.emit("injectw", case.cpl_addr(session, index), SLVERR)
+        written[session] = (job, index)
+    low = CROWD_CPL + CROWD_CPL_SIZE * writers[0]
+    case.emit("hold", 0, 2, low, low + CROWD_CPL_SIZE * len(writers) - 1, 0)
+    for session in writers:
+        case.ring(session)
+    case.emit("holdwait", 0, len(writers), RACE_WAIT)
+
+    # target: job k's last averaged row held, which keeps its SB in the source unit, and
+    # job k + 1's first source row held with SLVERR
+    lead_job = crowd_job(case, target, ref, 2)
+    next_job = race_job(case, target, ref, -1)
+    lead_index = case.put_job(target, lead_job)
+    next_index = case.put_job(target, next_job)
+    last_row = lead_job.src_avg_addr + lead_job.avg_stride * (-(-lead_job.height // 4) - 1)
+    case.emit("hold", 1, 2, last_row, last_row + 31, 0)
+    case.emit("inject", next_job.src_addr, SLVERR)
+    case.emit("hold", 2, 1, next_job.src_addr, next_job.src_addr + 63, 0)
+    case.ring(target)
+    case.emit("holdwait", 1, 1, RACE_WAIT)
+    case.emit("holdwait", 2, 1, RACE_WAIT)
+
+    # readers: one SB each behind the target's, its first source row held with SLVERR
+    read = {}
+    for hold, session in enumerate(readers, 3):
+        job = race_job(case, session, ref, hold % 3 - 1)
+        index = case.put_job(session, job)
+        case.emit("inject", job.src_addr, SLVERR)
+        case.emit("hold", hold, 1, job.src_addr, job.src_addr + 63, 0)
+        case.ring(session)
+        read[session] = (job, index)
+    for hold in range(3, 3 + len(readers)):
+        case.emit("holdwait", hold, 1, RACE_WAIT)
+    case.emit("wait", 0x200)
+
+    # one write response a cycle from the writers, and read bursts from the target and
+    # the readers every other cycle
+    case.emit("race", CROWD_LEAD)
+    case.emit("releaseat", 1, CROWD_AT + avg_at)
+    case.emit("releaseat", 0, CROWD_AT)
+    for hold in range(2, 3 + len(readers)):
+        case.emit("releaseat", hold, CROWD_AT + 2 * (hold - 2))
+
+    # ABORT and RESUME in turn from a first cycle, each naming the writer whose response
+    # came a given number of cycles before its access phase
+    responses = {session: CROWD_AT + number for number, session in enumerate(writers)}
+    first, aim, kinds = commands
+    writes = []
+    strict = {}
+    for number, command in enumerate(kinds):
+        access = CROWD_AT + first + APB_GAP * number
+        session = min(writers, key=lambda s: abs(access - aim - responses[s]))
+        writes.append((access, reg(session, "CMD"), command))
+        # An ABORT whose write ends after the fault is raised waits for it (rule R8).
+        # Nearer the response the order of the two is free.
+        if command == CMD_ABORT:
+            strict[session] = access + APB_READY > responses[session] + 1
+    later = {}
+    for session in writers[len(writers) - doorbells:] if doorbells else []:
+        job = crowd_job(case, session, ref, 0)
+        later[session] = (job, case.put_job(session, job))
+        start = max(max(responses.values()) + 2, writes[-1][0] + APB_GAP if writes else 0)
+        writes.append((start, reg(session, "DOORBELL"), case.tails[session] & 0xFFFF))
+    # The memory keeps the cycle of a hold's first response only until its next one,
+    # so the writers' hold is waited for before the writes.
+    case.emit("racewait", 1, CROWD_AT + avg_at, RACE_WAIT)
+    case.emit("racewait", 0, CROWD_AT, RACE_WAIT)
+    for access, addr, data in writes:
+        case.emit("apbwat", access, addr, data)
+    for hold in range(2, 3 + len(readers)):
+        case.emit("racewait", hold, CROWD_AT + 2 * (hold - 2), RACE_WAIT)
+
+    # target: job k completes, job k + 1 with READ_ERROR
+    case.wait_state(target, HALTED, timeout=RACE_WAIT)
+    case.wait_completions(target, next_index + 1, timeout=RACE_WAIT)
+    case.apbr(reg(target, "HEAD"), next_index + 1)
+    case.check_status(target, HALTED, model.READ_ERROR)
+    case.expect_jobs(target, lead_index, next_index)
+    case.expect_killed(target, next_index, next_job, model.READ_ERROR)
+    resume_idle(case, target)
+
+    # readers: job with READ_ERROR
+    for session, (job, index) in read.items():
+        case.wait_state(session, HALTED, timeout=RACE_WAIT)
+        case.wait_completions(session, index + 1, timeout=RACE_WAIT)
+        case.check_status(session, HALTED, model.READ_ERROR)
+        case.expect_killed(session, index, job, model.READ_ERROR)
+        resume_idle(case, session)
+
+    # writers: counted with their slot undefined and halted by WRITE_ERROR, or by an
+    # ABORT written near the response, and the rung job run after RESUME
+    for session, (job, index) in written.items():
+        case.wait_completions(session, index + 1, timeout=RACE_WAIT)
+        job.cost = case.sessions[session].cost
+        model.run_job(case.memory, case.expect, job, index)
+        resume_idle(case, session)
+        last = index + 1
+        if session in later:
+            last = later[session][1] + 1
+            case.wait_completions(session, last, timeout=RACE_WAIT)
+            case.wait_state(session, IDLE, timeout=RACE_WAIT)
+            case.expect_jobs(session, last - 1, last)
+        case.apbr(reg(session, "HEAD"), last)
+        case.apbr(reg(session, "CPL_COUNT"), last)
+        if strict.get(session, True):
+            case.check_status(session, IDLE, model.WRITE_ERROR)
+        else:
+            case.emit("apbr2", reg(session, "STATUS"), 0xF03, IDLE | model.WRITE_ERROR << 8,
+                      IDLE | model.ABORTED << 8)
+
+
+# The crowd's first response comes CROWD_AT cycles into the race, which leaves room to
+# release the target's averaged row before it.
+CROWD_LEAD = 0xC0
+CROWD_AT = 0x80
+
+# The testbench's APB write of CMD reaches PREADY three cycles into its access phase,
+# and the next write can start its access phase six cycles after the last one.
+APB_READY = 3
+APB_GAP = 6
+
+# Target, writers, readers, release of the target's averaged row from CROWD_AT, commands
+# as (first access phase from CROWD_AT, cycles from the response of the writer each one
+# names, kinds), doorbells. The result writer keeps at most 16 writes outstanding, which
+# limits the writers, and the source unit's slots, which hold the target's two SBs,
+# leave room for two readers. The job-end reaches its wait a pipeline latency after its
+# averaged row, so the largest crowd is run at four offsets. At the earliest one the
+# job-end leaves before its session's fault is raised and is not held.
+HOLD_CROWD_ROUNDS = [
+    (0, range(1, 5), range(5, 6), -12, (3, 1, [CMD_ABORT]), 0),
+    (0, range(1, 9), range(9, 11), -12, (3, 1, [CMD_ABORT, CMD_RESUME]), 1),
+    (0, range(1, 13), range(13, 15), -12, (3, 1, [CMD_ABORT, CMD_RESUME]), 1),
+    (0, range(1, 17), range(17, 19), -13, (3, 1, [CMD_ABORT, CMD_RESUME, CMD_ABORT]), 2),
+    (0, range(1, 17), range(17, 19), -12, (3, 1, [CMD_ABORT, CMD_RESUME, CMD_ABORT]), 2),
+    (0, range(1, 17), range(17, 19), -11, (3, 3, [CMD_RESUME] * 3), 2),
+    (0, range(1, 17), range(17, 19), -10, (3, 1, [CMD_ABORT, CMD_RESUME, CMD_ABORT]), 2),
+    (31, range(13, 29), range(29, 31), -12, (3, 1, [CMD_ABORT, CMD_RESUME, CMD_ABORT]), 2),
+    (31, range(13, 29), range(29, 31), -12, (3, 1, []), 0),
+]
+
+
+def case_hold_crowd():
+    """Architecture section 8.4.1 driven towards its bound: a job-end waits while the read
+    fault of the next job of its session is passed by the completion write errors of up
+    to 16 other sessions and drained behind the read errors of two more, with ABORT,
+    RESUME and DOORBELL writes of other sessions during the hold, in rounds of 4, 8, 12
+    and 16 writers. Every code, record and averaged row is checked."""
+    case = Case("hold_crowd", 70)
+    ref = race_frame(case)
+    for session in range(32):
+        case.add_session(session)
+        crowd_ring(case, session)
+    case.enable()
+    for target, writers, readers, avg_at, commands, doorbells in HOLD_CROWD_ROUNDS:
+        hold_crowd_round(case, ref, target, list(writers), list(readers), avg_at, commands,
+                         doorbells)
+    return case
+
+
 CASES = {"smoke": case_smoke, "perf_single_session": case_perf_single_session,
          "corners": case_corners, "fault": case_fault, "isolation": case_isolation,
          "fair_share_full_range": case_fair_share_full_range,
@@ -4355,7 +4552,8 @@ CASES = {"smoke": case_smoke, "perf_single_session": case_perf_single_session,
          "refill_wait_behind_aborts": case_refill_wait_behind_aborts,
          "abort_beside_killed_fault": case_abort_beside_killed_fault,
          "bad_fetch_beside_fault": case_bad_fetch_beside_fault,
-         "abort_put_back": case_abort_put_back}
+         "abort_put_back": case_abort_put_back,
+         "hold_crowd": case_hold_crowd}
 
 
 def main():
