@@ -4311,17 +4311,20 @@ def crowd_job(case, session, ref, shift):
     return case.make_job(session, src, ref, search_en=0, avg_writeback=1)
 
 
-def hold_crowd_round(case, ref, target, writers, readers, avg_at, commands, doorbells):
+def hold_crowd_round(case, ref, target, writers, readers, avg_at, commands, doorbells,
+                     fetchers=(), quiesce_end=0):
     """The target session's job-end k is held for a source read fault of its job k + 1
-    while a crowd of other sessions' faults is taken ahead of that fault: completion write
-    errors of the writers, which the engine takes straight from the AXI port, and source
-    read errors of the readers, whose SBs wait behind the target's, from pending slots
-    beside the target's. From CROWD_AT the writers' responses come one a cycle and the
-    read bursts of the target and the readers one every other cycle. Job k's last
-    averaged row is released avg_at cycles from CROWD_AT, which sets when its job-end
-    reaches the result writer. ABORT and RESUME of writers are written while the crowd
-    drains, and some writers are rung for one more job once every writer's fault is
-    raised."""
+    while a crowd of other sessions' faults drains ahead of that fault. The AXI port
+    drains its pending slots in turn over the sessions, so the crowd is made of the
+    sessions that follow the target, each with its fault pending by the time its turn
+    comes: completion write errors of the writers, one response a cycle in session order
+    from CROWD_AT, source read errors of the readers, whose SBs wait behind the target's,
+    and window faults of the fetchers' descriptor fetches, which start one after another
+    once QUIESCE is cleared. The target's and the readers' read bursts come one every
+    other cycle from CROWD_AT. Job k's last averaged row is released avg_at cycles from
+    CROWD_AT, which sets when its job-end reaches the result writer. ABORT and RESUME of
+    writers are written while the crowd drains, and some writers are rung for one more
+    job once every writer's fault is raised."""
     # writers: job run, completion issued, its SLVERR response held
     written = {}
     for number, session in enumerate(writers):
@@ -4362,6 +4365,25 @@ def hold_crowd_round(case, ref, target, writers, readers, avg_at, commands, door
         case.emit("holdwait", hold, 1, RACE_WAIT)
     case.emit("wait", 0x200)
 
+    # Fetchers have their descriptor window closed for reads. They are rung, or resumed
+    # after the last round, under QUIESCE, so that their fetches fail one after another
+    # from the cycle that clears it.
+    fetched = {}
+    if fetchers:
+        case.apbw(CTRL, 3)
+        for session in fetchers:
+            state = case.sessions[session]
+            if state.windows[0][2]:
+                low, high, _, write_en = state.windows[0]
+                state.windows[0] = (low, high, 0, write_en)
+                case.emit("win", session, 0, low, high, 0, write_en)
+                fetched[session] = case.put_job(session, crowd_job(case, session, ref, 0))
+                case.ring(session)
+            else:
+                fetched[session] = case.tails[session] - 1
+                case.apbw(reg(session, "IRQ_PENDING"), 3)
+                case.apbw(reg(session, "CMD"), CMD_RESUME)
+
     # one write response a cycle from the writers, and read bursts from the target and
     # the readers every other cycle
     case.emit("race", CROWD_LEAD)
@@ -4392,7 +4414,11 @@ def hold_crowd_round(case, ref, target, writers, readers, avg_at, commands, door
         writes.append((start, reg(session, "DOORBELL"), case.tails[session] & 0xFFFF))
     # The memory keeps the cycle of a hold's first response only until its next one,
     # so the writers' hold is waited for before the writes.
+    if fetchers and quiesce_end <= avg_at:
+        case.emit("apbwat", CROWD_AT + quiesce_end, CTRL, 1)
     case.emit("racewait", 1, CROWD_AT + avg_at, RACE_WAIT)
+    if fetchers and quiesce_end > avg_at:
+        case.emit("apbwat", CROWD_AT + quiesce_end, CTRL, 1)
     case.emit("racewait", 0, CROWD_AT, RACE_WAIT)
     for access, addr, data in writes:
         case.emit("apbwat", access, addr, data)
@@ -4415,6 +4441,14 @@ def hold_crowd_round(case, ref, target, writers, readers, avg_at, commands, door
         case.check_status(session, HALTED, model.READ_ERROR)
         case.expect_killed(session, index, job, model.READ_ERROR)
         resume_idle(case, session)
+
+    # fetchers: halted by WINDOW_FAULT with nothing admitted
+    for session, index in fetched.items():
+        case.wait_state(session, HALTED, timeout=RACE_WAIT)
+        case.apbr(reg(session, "HEAD"), index)
+        case.apbr(reg(session, "CPL_COUNT"), index)
+        case.check_status(session, HALTED, model.WINDOW_FAULT)
+        case.expect_untouched(case.cpl_addr(session, index), model.CPL_BYTES)
 
     # writers: counted with their slot undefined and halted by WRITE_ERROR, or by an
     # ABORT written near the response, and the rung job run after RESUME
@@ -4453,7 +4487,7 @@ APB_GAP = 6
 # names, kinds), doorbells. The result writer keeps at most 16 writes outstanding, which
 # limits the writers, and the source unit's slots, which hold the target's two SBs,
 # leave room for two readers. The job-end reaches its wait a pipeline latency after its
-# averaged row, so the largest crowd is run at four offsets. At the earliest one the
+# averaged row, so the largest crowd is run at five offsets. At the earliest one the
 # job-end leaves before its session's fault is raised and is not held.
 HOLD_CROWD_ROUNDS = [
     (0, range(1, 5), range(5, 6), -12, (3, 1, [CMD_ABORT]), 0),
@@ -4463,17 +4497,30 @@ HOLD_CROWD_ROUNDS = [
     (0, range(1, 17), range(17, 19), -12, (3, 1, [CMD_ABORT, CMD_RESUME, CMD_ABORT]), 2),
     (0, range(1, 17), range(17, 19), -11, (3, 3, [CMD_RESUME] * 3), 2),
     (0, range(1, 17), range(17, 19), -10, (3, 1, [CMD_ABORT, CMD_RESUME, CMD_ABORT]), 2),
+    (0, range(1, 17), range(17, 19), -8, (3, 1, [CMD_ABORT, CMD_RESUME, CMD_ABORT]), 2),
     (31, range(13, 29), range(29, 31), -12, (3, 1, [CMD_ABORT, CMD_RESUME, CMD_ABORT]), 2),
     (31, range(13, 29), range(29, 31), -12, (3, 1, []), 0),
 ]
 
 
+# Sessions after the readers whose descriptor fetches fail in the firewall, and the
+# rounds with them, as above with the cycle that clears QUIESCE in place of doorbells.
+# The fetches fail about 11 cycles apart, so only the first few come in time.
+HOLD_CROWD_FETCHERS = range(19, 32)
+HOLD_CROWD_FETCH_ROUNDS = [
+    (0, range(1, 17), range(17, 19), -12, (3, 1, []), -8),
+    (0, range(1, 17), range(17, 19), -12, (3, 1, []), -6),
+    (0, range(1, 17), range(17, 19), -12, (3, 1, []), -14),
+]
+
+
 def case_hold_crowd():
     """Architecture section 8.4.1 driven towards its bound: a job-end waits while the read
-    fault of the next job of its session is passed by the completion write errors of up
-    to 16 other sessions and drained behind the read errors of two more, with ABORT,
-    RESUME and DOORBELL writes of other sessions during the hold, in rounds of 4, 8, 12
-    and 16 writers. Every code, record and averaged row is checked."""
+    fault of the next job of its session drains behind the completion write errors of up
+    to 16 other sessions, the read errors of two more and, in the last rounds, the
+    descriptor fetch window faults of a few more, with ABORT, RESUME and DOORBELL writes
+    of other sessions during the hold, in rounds of 4, 8, 12 and 16 writers. Every code,
+    record and averaged row is checked."""
     case = Case("hold_crowd", 70)
     ref = race_frame(case)
     for session in range(32):
@@ -4483,6 +4530,11 @@ def case_hold_crowd():
     for target, writers, readers, avg_at, commands, doorbells in HOLD_CROWD_ROUNDS:
         hold_crowd_round(case, ref, target, list(writers), list(readers), avg_at, commands,
                          doorbells)
+
+    # the last rounds, with fetchers whose windows stay closed to the end of the case
+    for target, writers, readers, avg_at, commands, quiesce_end in HOLD_CROWD_FETCH_ROUNDS:
+        hold_crowd_round(case, ref, target, list(writers), list(readers), avg_at, commands,
+                         0, HOLD_CROWD_FETCHERS, quiesce_end)
     return case
 
 
