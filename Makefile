@@ -302,7 +302,7 @@ TOP_CYCLES ?= 1500000
 
 # Simulator options of single cases, and TOP_EXTRA for a run by hand, for example
 # TOP_EXTRA=+fault_trace. The hold crowd fails when its longest checked job-end hold is
-# shorter than its 16 completion write faults (verification.rst section 5.12).
+# shorter than its 16 completion write faults (verification.rst section 5.15).
 TOP_ARGS_hold_crowd := +hold_min=16 +hold_report=1
 TOP_SOURCE := $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/*/*.f dv/tb/*.sv dv/tb/*.f) dv/unit/sched/tb_mme_sched_ref.sv
 TOP_MODEL  := dv/tests/gen_cases.py $(wildcard dv/model/*.py)

@@ -172,6 +172,17 @@ following table.
        did not.
      - The signals of the hold measure, ``cmd_valid`` and ``cmd`` of
        ``mme_top``, and ``park_count_q`` of ``mme_desc``
+   * - Longest checked hold, measured
+     - Prints ``job-end hold longest checked: N cycles (session s, job q),
+       bound 185 + 4 x c + p = B, ratio R`` for the longest hold that
+       ``a_cross_hold_bound`` checked, with its own c and p. With
+       ``+hold_min=N`` a run whose longest checked hold is shorter than N
+       cycles prints FAIL. ``+hold_report=N`` prints every checked hold of at
+       least N cycles as it ends, and ``+fault_trace`` prints every fault
+       taken into the engine's register, every command and every hold cycle
+       with the number of sessions whose fault the AXI port holds.
+     - The signals of ``a_cross_hold_bound``, ``fault_valid``,
+       ``fault_ready``, ``fault`` and ``fault_pending``
    * - Command wait, measured
      - Follows each session's queue of waiting ABORT and RESUME commands
        and prints ``command wait max N cycles (session s, ABORT)`` with the
@@ -2448,3 +2459,182 @@ After the change all 61 short top-level cases passed, each run with ``make
 test-top-<case>`` two at a time. The two new exemptions were taken in
 ``write_fault`` only. ``make test-model``, which holds the record check's own
 cases, passed 4,160 checks with none failed.
+
+5.15 Job-end hold under a crowd of faults
+-----------------------------------------
+
+``hold_crowd`` (``make test-top-hold_crowd``, part of ``make test``) drives
+the hold of ``architecture.rst`` section 8.4.1 as far as the testbench
+can. The AXI port drains its pending faults in turn over the sessions in
+ascending order, so a fault waits for every other session's fault that is
+pending when the turn reaches that session before it comes back to its own.
+In each round a target session's job k, with an averaged writeback and no
+search, waits in the source unit for its last averaged row, and the first
+source row of its job k + 1 is held with SLVERR. The sessions that follow
+the target in the turn form the crowd, in this order.
+
+* Writers have each run one job whose completion write takes SLVERR. The
+  completion rings of all 32 sessions are moved to windows side by side
+  above session 31's region, so that one hold catches exactly these writes.
+* Readers have one SB each behind the target's, with the first source row
+  held with SLVERR.
+* Fetchers, in the last three rounds, have their descriptor window closed
+  for reads and are rung, or resumed, under QUIESCE.
+
+From one cycle of the race the writers' responses come one a cycle in
+session order and the read bursts of the target and the readers one every
+other cycle. The target's averaged row is released 8 to 13 cycles earlier,
+so that job k's job-end reaches its wait while job k + 1's fault is pending,
+and QUIESCE is cleared 6 to 14 cycles earlier in the fetcher rounds. ABORT
+and RESUME of writers are written every six cycles during the hold, and the
+last writers are rung for one more job once every writer's fault is raised.
+
+Each round checks job k's completion and averaged rows, job k + 1's
+READ_ERROR, the target's HEAD, STATE and ERROR, each reader's READ_ERROR,
+each fetcher's WINDOW_FAULT with HEAD and CPL_COUNT unchanged and its
+completion slot untouched, and each writer's CPL_COUNT, HEAD and ERROR and
+its next job. Every ABORT's write ends after its writer's fault is raised,
+so the writer's ERROR must be WRITE_ERROR (rule R8). The case runs with
+``+hold_min=16`` and fails when its longest checked hold is shorter than the
+16 writers of its largest crowd. The following table gives the checked hold
+of each round in one run (seed 1, line and user coverage, 20 s of
+simulation). The averaged row column gives the release of the target's
+averaged row in cycles from the writers' first response.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 10 10 16 12 14 18
+
+   * - Target
+     - Writers
+     - Readers
+     - Fetchers
+     - Averaged row
+     - CMD writes
+     - Hold
+     - Bound
+   * - 0
+     - 4
+     - 1
+     - 0
+     - −12
+     - 1
+     - 7
+     - 189
+   * - 0
+     - 8
+     - 2
+     - 0
+     - −12
+     - 2
+     - 13
+     - 193
+   * - 0
+     - 12
+     - 2
+     - 0
+     - −12
+     - 2
+     - 18
+     - 193
+   * - 0
+     - 16
+     - 2
+     - 0
+     - −13
+     - 3
+     - not held
+     -
+   * - 0
+     - 16
+     - 2
+     - 0
+     - −12
+     - 3
+     - 23
+     - 197
+   * - 0
+     - 16
+     - 2
+     - 0
+     - −11
+     - 3
+     - 21
+     - 197
+   * - 0
+     - 16
+     - 2
+     - 0
+     - −10
+     - 3
+     - 21
+     - 197
+   * - 0
+     - 16
+     - 2
+     - 0
+     - −8
+     - 3
+     - 19
+     - 197
+   * - 31
+     - 16
+     - 2
+     - 0
+     - −12
+     - 3
+     - 23
+     - 197
+   * - 31
+     - 16
+     - 2
+     - 0
+     - −12
+     - 0
+     - 20
+     - 185
+   * - 0
+     - 16
+     - 2
+     - 13
+     - −12
+     - 0
+     - 22
+     - 185
+   * - 0
+     - 16
+     - 2
+     - 13
+     - −12
+     - 0
+     - 22
+     - 185
+   * - 0
+     - 16
+     - 2
+     - 13
+     - −12
+     - 0
+     - 22
+     - 185
+
+The run checked 12 holds and left none unchecked. The longest was 23 cycles
+against a bound of 197 (ratio 0.117), and 22 cycles against 185 without a
+CMD write. A hold of the largest crowd is the 16 writers' faults, the two
+readers' faults, at most two fetchers' faults and then the target's own
+fault and one cycle. In a trial run with the target between the writers
+(session 8), its hold was 9 and 10 cycles, its turn coming after the writers
+below it only. The CMD writes stopped the engine's fault register for at
+most two cycles each and added 4 cycles each to the bound.
+
+Several limits keep the crowd at this size, each seen in a trial run of the
+case. The result writer issued no seventeenth write while 16 completion
+writes were held, so at most 16 writers take part. The source unit's four
+slots held the target's two SBs and two readers, and a third reader's read
+was not issued before the release. Descriptor fetches are issued one at a
+time, so fetch faults of several sessions cannot be held and released
+together, and the fetchers' window faults came 11 cycles apart, of which
+only the first two came in time. The testbench's CMD writes are six cycles
+apart, where the design allows four. The S + 2 cycles of item 1 of section
+8.4.1 need all 31 other sessions' faults pending in their turn, and no case
+reaches them.
