@@ -120,7 +120,8 @@ gate-level runs of ``make gl`` and a test run, with no layout running.
    * - Longest job-end hold for a pending fault only
      - none given
      - 0 cycles in every run of ``make fairness``, ``make isolation`` and
-       ``make accept``, 4 cycles in the short cases
+       ``make accept``, 23 cycles in ``hold_crowd`` (bound 197) and at
+       most 4 cycles in the other short cases
      - ``make fairness``, ``make isolation``, ``make test``
    * - Integer refinement cycles per SB, full range
      - about 3,072 in the plan, about 3,627 with the quadrant and block
@@ -414,8 +415,8 @@ gate-level runs of ``make gl`` and a test run, with no layout running.
        ``a_cross_fault_register`` checks in every top-level case that the
        engine's register acts on a fault or keeps its ready low, and every
        top-level run prints its longest hold (``verification.rst`` section
-       1.3). The longest hold was 4 cycles in the short cases
-       (``fault_order_two_jobs``) and 0 in every case of ``make accept``,
+       1.3). The longest hold was 23 cycles in ``hold_crowd``, at most 4 in
+       the other short cases (``fault_order_two_jobs``) and 0 in every case of ``make accept``,
        ``make fairness`` and ``make isolation``. ``architecture.rst``
        section 8.4.1 derives a bound of 185 + 4c + p cycles (c CMD writes
        around the hold, p commands waiting at its start) for a hold beside
@@ -438,8 +439,18 @@ gate-level runs of ``make gl`` and a test run, with no layout running.
        live start bound still rests on measurement. The wait of another
        session's token behind a held job-end is bounded by the hold only,
        because the held job-end's wait for its write responses has no limit
-       in the specification. The bound rests on a hand argument, and no
-       test drives a hold near it.
+       in the specification. The bound rests on a hand argument.
+       ``hold_crowd`` drives the longest hold that the testbench reaches,
+       23 cycles against a bound of 197 (``make test-top-hold_crowd``,
+       ``verification.rst`` section 5.15). The AXI port drains its pending
+       faults in turn over the sessions, and at most 16 completion write
+       faults (the result writer's outstanding writes), two source read
+       faults and two descriptor window faults of other sessions come ahead
+       of the held session's fault there. The bound is therefore untested
+       near its value. The case fails below a longest hold of 16 cycles,
+       which depends on the delay between its averaged-row response and the
+       job-end's wait, swept over six cycles, so a shift of that delay by
+       more than about three cycles would fail it without a design fault.
    * - Completions after a halt
      - The job-end of a killed job cannot pass the tokens issued before it,
        so after a halt CPL_COUNT reaches HEAD only once the SBs of other

@@ -181,7 +181,7 @@ with the checks that are not finished.
 | Live start behind the slowest allowed neighbour | at most 40,000 cycles | 35,351 cycles | `make fairness` (`live_start_slow_pipeline`) |
 | Partition refills, full range (estimate from re-fetched window beats) | none | 926, 306.9 fill beats per SB | `make fairness` |
 | Isolation: other sessions' records, throughput | identical, within 5% | byte-identical, 0.92% slower, and the abort swept over two SB periods passes | `make isolation` |
-| Job-end held only for a pending fault, longest | none | 0 cycles in every use-case run, 4 cycles in the short cases | `make fairness`, `make isolation`, `make test` |
+| Job-end held only for a pending fault, longest | none | 0 cycles in every use-case run, 23 cycles in `hold_crowd` against its bound of 197, at most 4 cycles in the other short cases | `make fairness`, `make isolation`, `make test` |
 | ABORT or RESUME waiting for its session's faults, descriptor fetch held by them, longest | none | 0 cycles in every use-case run | `make fairness`, `make isolation`, `make accept` |
 | Line and branch coverage of rtl/ | 90% | 98.7%, 99.0% | `make coverage-report` |
 | Cover group bins, testbench and bound | all | 551 of 551 | `make coverage-report` |
