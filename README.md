@@ -182,7 +182,7 @@ with the checks that are not finished.
 | Partition refills, full range (estimate from re-fetched window beats) | none | 926, 306.9 fill beats per SB | `make fairness` |
 | Isolation: other sessions' records, throughput | identical, within 5% | byte-identical, 0.92% slower, and the abort swept over two SB periods passes | `make isolation` |
 | Job-end held only for a pending fault, longest | none | 0 cycles in every use-case run, 23 cycles in `hold_crowd` against its bound of 197, at most 4 cycles in the other short cases | `make fairness`, `make isolation`, `make test` |
-| ABORT or RESUME waiting for its session's faults, descriptor fetch held by them, longest | none | 0 cycles in every use-case run | `make fairness`, `make isolation`, `make accept` |
+| ABORT or RESUME waiting for its session's faults, descriptor fetch held by them, longest | none | 0 cycles in every use-case run; a command wait of 8 cycles and an ABORT put back 5 cycles after the last fault in `abort_put_back` | `make fairness`, `make isolation`, `make accept`, `make test-top-abort_put_back` |
 | Line and branch coverage of rtl/ | 90% | 98.7%, 99.0% | `make coverage-report` |
 | Cover group bins, testbench and bound | all | 551 of 551 | `make coverage-report` |
 | Mutants | all killed but two waived and the equivalent | 30 of 33 killed, rows 4 and 12 waived, row 10 equivalent | `make mutants-ci` |
