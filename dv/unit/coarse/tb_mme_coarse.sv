@@ -21,6 +21,8 @@ module tb_mme_coarse;
   localparam int     ReadLatencyMin = 6;
   localparam int     ReadLatencyMax = 200;
   localparam int     KillDelayMax   = 40;
+  localparam int     LineJobs       = 10;
+  localparam int     ColumnTiesMin  = 200;
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -98,7 +100,8 @@ module tb_mme_coarse;
     PlaneFlat,
     PlaneTwoLevel,
     PlaneDiagonal,
-    PlaneRows
+    PlaneRows,
+    PlaneLine
   } plane_e;
 
   typedef enum int {
@@ -135,6 +138,9 @@ module tb_mme_coarse;
   } job_t;
 
   job_t       jobs    [$];
+  int         line_x_step;
+  int         line_y_step;
+  int         line_shift;
   int         job_of  [int];
   int         next_seq[NumSessions];
   logic [7:0] mem     [longint];
@@ -151,9 +157,20 @@ module tb_mme_coarse;
   // The directed planes repeat along a line, so that the source matches the
   // reference exactly at chosen offsets and nowhere else within 33 samples:
   // the diagonal plane at every dx + 2 dy = -1, the row plane at dy = -2.
+  // The line plane matches at every offset on one line chosen for each job.
+  // Source samples carry a bias below half a level step, so the tied minimum
+  // is not zero and every other offset scores higher on every sample.
   function automatic int plane_value(plane_e plane, bit bd10, int base, int x, int y,
                                      bit source);
+    int step;
+    int phase;
     case (plane)
+      PlaneLine: begin
+        step  = bd10 ? 12 : 3;
+        phase = line_x_step * x + line_y_step * y + (source ? line_shift : 0);
+        phase = ((phase % 61 + 61) % 61 * 23) % 61;
+        return (bd10 ? 100 : 20) + step * phase + (source ? (bd10 ? 5 : 1) : 0);
+      end
       PlaneFlat:     return base;
       PlaneTwoLevel: return base + $urandom_range(1);
       PlaneDiagonal: return 120 + ((x + 2 * y - (source ? 1 : 0) + 97) * 37) % 97;
@@ -238,6 +255,30 @@ module tb_mme_coarse;
     jobs[jobs.size()-1].expect_first.y  = IntMvW'(first_y);
     jobs[jobs.size()-1].expect_second.x = IntMvW'(second_x);
     jobs[jobs.size()-1].expect_second.y = IntMvW'(second_y);
+  endfunction
+
+  // A line job matches at every offset with dx + b dy = c. For b > 0 the
+  // first of these in raster order has the highest dx, where a column-first
+  // order would take the lowest, and every quadrant whose window stays inside
+  // the frame shares its minimum that way. A job with b < 0 ties as well, but
+  // there the two orders agree.
+  function automatic void add_line_job(int session, longint ref_addr);
+    int reach_x;
+    int reach_y;
+    int width;
+    int height;
+
+    // Lines near the zero offset keep three or more points in range, so that
+    // a clamp at the frame edge seldom leaves a quadrant with one.
+    reach_x     = $urandom_range(4, 3);
+    reach_y     = $urandom_range(3, 1);
+    line_x_step = 1;
+    line_y_step = ($urandom_range(7) == 0) ? -$urandom_range(2, 1) : $urandom_range(3, 1);
+    line_shift  = $urandom_range(4) - 2;
+    width       = $urandom_range(200, 128);
+    height     = $urandom_range(192, 128);
+    add_job(session, width, height, 1'($urandom), 1'b1, 4 * reach_x, 4 * reach_y, PlaneLine,
+            ref_addr, $urandom_range(1), KillNone, 0, 0, ErrNone);
   endfunction
 
   function automatic int ref_avg(int job, int ax, int ay);
@@ -606,6 +647,7 @@ module tb_mme_coarse;
   int quad_checks = 0;
   int quad_ties = 0;
   int quad_column_ties = 0;
+  int line_column_ties = 0;
   int quad_outside = 0;
   int zero_reach = 0;
   int block_checks = 0;
@@ -868,6 +910,7 @@ module tb_mme_coarse;
           check_blocks(entry.job, entry.sb, sx, sy);
           quad_ties += ties;
           quad_column_ties += column_ties;
+          if (jobs[entry.job].plane == PlaneLine) line_column_ties += column_ties;
           quad_outside += outside;
           if (jobs[entry.job].range_x < 4 && jobs[entry.job].range_y < 4) zero_reach++;
           searched++;
@@ -883,7 +926,8 @@ module tb_mme_coarse;
                                        jobs[entry.job].range_x);
           pred_pending.mv.y  = IntMvW'($urandom_range(2 * jobs[entry.job].range_y) -
                                        jobs[entry.job].range_y);
-          case ($urandom_range(3))
+          // line jobs answer within 400 cycles, to keep the run short
+          case ($urandom_range(jobs[entry.job].plane == PlaneLine ? 1 : 3))
             0:       pred_pending.due = cycle + $urandom_range(3, 1);
             1:       pred_pending.due = cycle + $urandom_range(400, 20);
             default: pred_pending.due = cycle + $urandom_range(4000, 1000);
@@ -1282,6 +1326,10 @@ module tb_mme_coarse;
     add_job(16, 128, 64, 1'b0, 1'b1, 8, 8, PlaneRandom, 40'h00_0170_0000, 0, KillAtTake, 0, 0,
             ErrReadError);
 
+    // killed while its job-end waits in the unit behind the last SB
+    add_job(17, 128, 64, 1'b0, 1'b1, 16, 8, PlaneRandom, 40'h00_0180_0000, 0, KillAtOutput, 1, 0,
+            ErrAborted);
+
     // directed block centers on the middle SB, whose window is not clamped
     add_job(11, 192, 192, 1'b0, 1'b1, 4, 4, PlaneDiagonal, 40'h00_0120_0000, 0, KillNone, 0, 0,
             ErrNone);
@@ -1295,6 +1343,11 @@ module tb_mme_coarse;
     add_job(14, 256, 192, 1'b0, 1'b1, 64, 32, PlaneDiagonal, 40'h00_0150_0000, 0, KillNone, 0, 0,
             ErrNone);
     expect_centers(5, 60, -32, 52, -28);
+
+    // line planes, quadrant minima tied across rows
+    for (int index = 0; index < LineJobs; index++) begin
+      add_line_job(21 + index, 40'h00_0200_0000 + 40'(index) * 40'h00_0010_0000);
+    end
     build_sequence();
     $display("jobs %0d, tokens %0d", jobs.size(), tokens.size());
 
@@ -1310,7 +1363,11 @@ module tb_mme_coarse;
     if (kill_history.size() < 2) $fatal(1, "FAIL the kills were not all sent");
     if (pred_waits == 0) $fatal(1, "FAIL no output waited for a predictor");
     if (pred_early == 0) $fatal(1, "FAIL no predictor arrived before the next SB was ready");
-    if (quad_ties == 0 || quad_column_ties == 0) $fatal(1, "FAIL no quadrant minimum was tied");
+    if (quad_ties == 0) $fatal(1, "FAIL no quadrant minimum was tied");
+    if (quad_column_ties < ColumnTiesMin) begin
+      $fatal(1, "FAIL %0d quadrant minima tied where a column-first order differs, below %0d",
+             quad_column_ties, ColumnTiesMin);
+    end
     if (quad_outside == 0) $fatal(1, "FAIL no quadrant lay outside the frame");
     if (zero_reach == 0) $fatal(1, "FAIL no SB was searched with CX = CY = 0");
     if (block_ties == 0 || block_triples == 0) $fatal(1, "FAIL no block minimum was tied");
@@ -1327,8 +1384,10 @@ module tb_mme_coarse;
     $display("read bursts %0d, averaged rows served %0d, kills %0d", read_bursts, avg_reads,
              kill_history.size());
     $display("predictor waits %0d, early predictors %0d", pred_waits, pred_early);
-    $display("quadrants checked %0d, tied %0d, tied further left %0d, outside the frame %0d",
-             quad_checks, quad_ties, quad_column_ties, quad_outside);
+    $display("quadrants checked %0d, tied %0d, outside the frame %0d", quad_checks, quad_ties,
+             quad_outside);
+    $display("quadrant minima tied where a column-first order differs %0d (line planes %0d, floor %0d)",
+             quad_column_ties, line_column_ties, ColumnTiesMin);
     $display("SBs searched with CX = CY = 0: %0d", zero_reach);
     $display("blocks checked %0d, lowest sum shared by two %0d, by three or more %0d, outside the frame %0d",
              block_checks, block_ties, block_triples, block_outside);
