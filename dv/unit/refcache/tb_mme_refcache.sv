@@ -27,6 +27,9 @@ module tb_mme_refcache;
   localparam int SlowPeriod = 2900;
   localparam int CandReads = 12;
   localparam int WinStripsTb = 14;
+  localparam int ChainSession = 24;
+  localparam int ChainSessions = 4;
+  localparam int BackToBackMin = 100;
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -214,6 +217,9 @@ module tb_mme_refcache;
   int        abort_token_first;
   int        reset_first;
   int        reset_token_first;
+  int        chain_first;
+  int        chain_token_first;
+  int        chain_sbs_left = 0;
   bit        pipe_idle = 1'b0;
 
   function automatic void add_job(int session, int frame, bit search_en, bit slow, int fault_burst);
@@ -372,9 +378,39 @@ module tb_mme_refcache;
 
     // a block reset in the copy of one SB, then the next job's SB, one at a time
     reset_token_first = tokens.size();
-    for (int index = reset_first; index < jobs.size(); index++) begin
+    for (int index = reset_first; index < chain_first; index++) begin
       tokens.push_back(make_token(index, 6, 1'b0));
       tokens.push_back(make_token(index, 0, 1'b1));
+    end
+
+    // chain sessions in turn, one SB each, every job ended after its last SB
+    chain_token_first = tokens.size();
+    begin
+      int chain_jobs[ChainSessions][$];
+      int chain_next[ChainSessions];
+      int left;
+      left = 0;
+      for (int index = chain_first; index < jobs.size(); index++) begin
+        chain_jobs[jobs[index].session-ChainSession].push_back(index);
+        left += jobs[index].sb_cols * jobs[index].sb_rows;
+      end
+      chain_sbs_left = left;
+      for (int session = 0; session < ChainSessions; session++) chain_next[session] = 0;
+      while (left != 0) begin
+        for (int session = 0; session < ChainSessions; session++) begin
+          int job_index;
+          if (chain_jobs[session].size() == 0) continue;
+          job_index = chain_jobs[session][0];
+          tokens.push_back(make_token(job_index, chain_next[session], 1'b0));
+          chain_next[session]++;
+          left--;
+          if (chain_next[session] == jobs[job_index].sb_cols * jobs[job_index].sb_rows) begin
+            tokens.push_back(make_token(job_index, 0, 1'b1));
+            void'(chain_jobs[session].pop_front());
+            chain_next[session] = 0;
+          end
+        end
+      end
     end
   endtask
 
@@ -427,7 +463,8 @@ module tb_mme_refcache;
     foreach (tokens[index]) begin
       sb_token_t token;
       token = tokens[index];
-      if ((index >= lru_token_first && index < abort_token_first) || index >= reset_token_first) begin
+      if ((index >= lru_token_first && index < abort_token_first) ||
+          (index >= reset_token_first && index <= chain_token_first)) begin
         wait (pipe_idle);
         repeat (20) @(negedge clk_i);
       end
@@ -609,7 +646,7 @@ module tb_mme_refcache;
   endfunction
 
   initial begin
-    for (int index = 0; index < 64; index++) job_bursts.push_back(0);
+    for (int index = 0; index < 128; index++) job_bursts.push_back(0);
   end
 
   always @(posedge clk_i) begin
@@ -981,6 +1018,8 @@ module tb_mme_refcache;
   int        aborts_block = 0;
   int        aborts_ignored = 0;
   int        complete_copies = 0;
+  int        back_to_back_accepts = 0;
+  bit        request_in_copy = 1'b0;
   bit        frac_active = 1'b0;
   int        frac_slot_now = 0;
   bit        b_throughout = 1'b0;
@@ -1060,10 +1099,17 @@ module tb_mme_refcache;
 
   always @(posedge clk_i) begin
     if (!rst_ni) begin
-      copy_active = 1'b0;
+      copy_active     = 1'b0;
+      request_in_copy = 1'b0;
     end else begin
       if (copy_req_valid_i && copy_req_ready_o) begin
         if (copy_active) $fatal(1, "FAIL copy request accepted while a copy runs");
+
+        // raised while the copy before ran, or at most a cycle after it ended
+        if (request_in_copy || (copies_finished != 0 && cycle <= last_copy.block_done + 2)) begin
+          back_to_back_accepts++;
+        end
+        request_in_copy            = 1'b0;
         copy_rec.accept            = cycle;
         copy_rec.abort_at          = -1;
         copy_rec.ab_done           = -1;
@@ -1083,6 +1129,7 @@ module tb_mme_refcache;
         copy_active                = 1'b1;
         b_throughout = frac_active && (frac_slot_now != copy_rec.slot);
       end else if (copy_active) begin
+        if (copy_req_valid_i) request_in_copy = 1'b1;
         if (copy_abort_i && copy_rec.abort_at < 0) copy_rec.abort_at = cycle;
         if (dut.u_copy.read_go) begin
           if (copy_abort_i) copy_rec.reads_in_abort++;
@@ -1293,14 +1340,15 @@ module tb_mme_refcache;
   endfunction
 
   // Holds copy_abort from its planned cycle until copy_block_done, or for
-  // three cycles when it rises after that pulse.
+  // three cycles when it rises after that pulse. Copies cut by a block reset
+  // count as ended, because the request index counts them.
   task automatic drive_abort(longint rise, int copy_index);
     while (cycle < rise) @(negedge clk_i);
     copy_abort_i = 1'b1;
-    if (copies_finished > copy_index) begin
+    if (copies_finished + copies_reset > copy_index) begin
       repeat (3) @(negedge clk_i);
     end else begin
-      while (copies_finished <= copy_index && rst_ni) @(negedge clk_i);
+      while (copies_finished + copies_reset <= copy_index && rst_ni) @(negedge clk_i);
     end
     copy_abort_i = 1'b0;
   endtask
@@ -1427,7 +1475,7 @@ module tb_mme_refcache;
   endtask
 
   // window and candidate rows of one SB
-  task automatic open_window(sb_token_t token, int job_index);
+  task automatic open_window(sb_token_t token, int job_index, bit candidates = 1'b1);
     longint start;
     longint key;
     start               = cycle;
@@ -1449,7 +1497,7 @@ module tb_mme_refcache;
       lead_last[key]  = start - fill_stats[key].last_issue;
       lead_first[key] = start - fill_stats[key].first_issue;
     end
-    if (killed[token.job.session][token.job.job_seq]) return;
+    if (killed[token.job.session][token.job.job_seq] || !candidates) return;
 
     for (int read = 0; read < CandReads; read++) begin
       cand_rd_valid_i = 1'b1;
@@ -1577,6 +1625,106 @@ module tb_mme_refcache;
     frac_slot_q.push_back(slot);
   endtask
 
+  // ==========================================================================
+  // Chain of back-to-back copies
+  // ==========================================================================
+
+  int chain_copies = 0;
+  int chain_aborts = 0;
+
+  // next SB token of the chain, passing over job ends
+  task automatic next_chain_token(output sb_token_t token, output bit counted);
+    forever begin
+      while (pipe_q.size() == 0) @(negedge clk_i);
+      token   = pipe_q.pop_front();
+      counted = pipe_counted_q.pop_front();
+      in_flight++;
+      if (token.kind == TokSb) break;
+      in_flight--;
+      tokens_done++;
+    end
+    if (token.kill || !token.job.search_en || !token_live(token)) begin
+      $fatal(1, "FAIL chain SB %0d of session %0d arrived killed or without search",
+             token.sb_index, token.job.session);
+    end
+  endtask
+
+  task automatic sweep_slot(int slot, slot_info_t info);
+    if (info.ab_ok) sweep_regions(slot, info);
+    if (info.block_ok) sweep_blocks(slot, info);
+  endtask
+
+  // The copy of each SB is requested while the copy before it runs, and
+  // port A sweeps the slot of that copy while the next one writes the other
+  // slot. Port B stays off both slots, because each is written again right
+  // after its sweep. About one copy in eight is stopped late in its block
+  // copy, when the next request is already held.
+  task automatic chain_copies_from(sb_token_t first, bit first_counted);
+    sb_token_t  token;
+    sb_token_t  next;
+    sb_token_t  previous;
+    bit         counted;
+    bit         next_counted;
+    bit         previous_counted;
+    bit         have_previous;
+    slot_info_t info[2];
+    int         slot;
+    while (frac_active || frac_q.size() != 0 || slot_busy[0] || slot_busy[1]) @(negedge clk_i);
+    slot_busy[0]  = 1'b1;
+    slot_busy[1]  = 1'b1;
+    token         = first;
+    counted       = first_counted;
+    have_previous = 1'b0;
+    slot          = 0;
+    open_window(token, token_job(token), 1'b0);
+    forever begin
+      plan_t plan;
+      plan.kind   = PlanNone;
+      plan.offset = 0;
+      if ($urandom_range(7) == 0) begin
+        plan.kind   = PlanAccept;
+        plan.offset = $urandom_range(BlockDoneAt - 8, BlockDoneAt - 100);
+        chain_aborts++;
+      end
+      info[slot] = new_slot_info(token_job(token), token);
+      request_copy(slot, info[slot], token, plan);
+      chain_copies++;
+      sbs_searched++;
+      chain_sbs_left--;
+
+      // outcome of the copy before, which ended as this one was accepted
+      if (have_previous) begin
+        info[1-slot].ab_ok    = (last_copy.region_writes == RegionReads);
+        info[1-slot].block_ok = (last_copy.block_writes == BlockReads / 4);
+      end
+
+      if (chain_sbs_left != 0) begin
+        next_chain_token(next, next_counted);
+        open_window(next, token_job(next), 1'b0);
+      end
+      if (have_previous) begin
+        sweep_slot(1 - slot, info[1-slot]);
+        release_token(previous, previous_counted, 1'b1);
+        @(negedge clk_i);
+        part_done_valid_i = 1'b0;
+      end
+      previous         = token;
+      previous_counted = counted;
+      have_previous    = 1'b1;
+      if (chain_sbs_left == 0) break;
+      token   = next;
+      counted = next_counted;
+      slot    = 1 - slot;
+    end
+    wait_copies();
+    info[slot].ab_ok    = (last_copy.region_writes == RegionReads);
+    info[slot].block_ok = (last_copy.block_writes == BlockReads / 4);
+    sweep_slot(slot, info[slot]);
+    release_token(previous, previous_counted, 1'b1);
+    slot_busy[0] = 1'b0;
+    slot_busy[1] = 1'b0;
+  endtask
+
   initial begin
     int region_slot;
     win_req_valid_i   = 1'b0;
@@ -1622,6 +1770,11 @@ module tb_mme_refcache;
       if (token.kill || !token.job.search_en || !token_live(token)) begin
         repeat ($urandom_range(6, 1)) @(negedge clk_i);
         release_token(token, counted, 1'b0);
+        continue;
+      end
+
+      if (job_index >= chain_first) begin
+        chain_copies_from(token, counted);
         continue;
       end
 
@@ -1895,8 +2048,10 @@ module tb_mme_refcache;
              bursts_total, beats_total, error_bursts, kills_sent, switches);
     $display("candidate rows checked %0d, region rows checked %0d, SBs searched %0d", cand_checked,
              region_rows_checked, sbs_searched);
-    $display("region copies %0d, back to back %0d, reaching a frame edge %0d", copies_finished,
-             back_to_back_copies, edge_copies);
+    $display("region copies %0d, pairs %0d, chained %0d (%0d stopped), reaching a frame edge %0d",
+             copies_finished, back_to_back_copies, chain_copies, chain_aborts, edge_copies);
+    $display("copies requested while the copy before ran or as it ended %0d, floor %0d",
+             back_to_back_accepts, BackToBackMin);
     $display("region rows written beside a read of the other slot: port A %0d, port B %0d",
              copy_rows_beside_a, copy_rows_beside_b);
     for (int form = 0; form < NumForms; form++) begin
@@ -1980,6 +2135,13 @@ module tb_mme_refcache;
     add_job(19, 7, 1'b1, 1'b0, -1);
     reset_first = jobs.size();
     for (int index = 0; index < 4; index++) add_job(20, 8, 1'b1, 1'b0, -1);
+    chain_first = jobs.size();
+    for (int session = ChainSession; session < ChainSession + ChainSessions; session++) begin
+      add_job(session, 1, 1'b1, 1'b0, -1);
+      add_job(session, 10, 1'b1, 1'b0, -1);
+      add_job(session, 9, 1'b1, 1'b0, -1);
+      add_job(session, 1, 1'b1, 1'b0, -1);
+    end
     build_sequence();
     $display("jobs %0d, tokens %0d", jobs.size(), tokens.size());
 
@@ -2015,6 +2177,9 @@ module tb_mme_refcache;
     end
     for (int edge_index = 0; edge_index < 4; edge_index++) begin
       if (block_edges[edge_index] == 0) $fatal(1, "FAIL no block region past frame edge %0d", edge_index);
+    end
+    if (back_to_back_accepts < BackToBackMin) begin
+      $fatal(1, "FAIL %0d back-to-back copies, below %0d", back_to_back_accepts, BackToBackMin);
     end
     $display("PASS");
     $finish;
