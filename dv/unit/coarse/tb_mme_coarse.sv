@@ -659,6 +659,7 @@ module tb_mme_coarse;
   int block_directed = 0;
   int pred_early = 0;
   int take_kills = 0;
+  int kill_cycle_passes = 0;
   int read_bursts = 0;
   int avg_reads = 0;
   int last_job = -1;
@@ -853,7 +854,11 @@ module tb_mme_coarse;
                  expected_killed.status);
         end
         tokens_out++;
-        if (got.kind == TokSb && got.job.search_en && !got.kill) begin
+
+        // A token handed on in the cycle of its kill leaves without it, and
+        // the next stage applies that kill, so its candidates mean nothing.
+        if (got.kind == TokSb && got.job.search_en && !got.kill &&
+            !(kill_valid_i && apply_kill(got, kill_i).kill)) begin
           int_mv_t    c0;
           int_mv_t    c1;
           quad_list_t quads;
@@ -945,6 +950,7 @@ module tb_mme_coarse;
           sink_busy = 1'b1;
         end else begin
           passed++;
+          if (!got.kill && kill_valid_i && apply_kill(got, kill_i).kill) kill_cycle_passes++;
         end
         if (got.kind == TokSb) begin
           slots[got.src_slot].free_at = cycle + $urandom_range(300);
@@ -1383,6 +1389,7 @@ module tb_mme_coarse;
              passed);
     $display("read bursts %0d, averaged rows served %0d, kills %0d", read_bursts, avg_reads,
              kill_history.size());
+    $display("tokens handed on in the cycle of their kill %0d", kill_cycle_passes);
     $display("predictor waits %0d, early predictors %0d", pred_waits, pred_early);
     $display("quadrants checked %0d, tied %0d, outside the frame %0d", quad_checks, quad_ties,
              quad_outside);
