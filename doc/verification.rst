@@ -2638,3 +2638,140 @@ only the first two came in time. The testbench's CMD writes are six cycles
 apart, where the design allows four. The S + 2 cycles of item 1 of section
 8.4.1 need all 31 other sessions' faults pending in their turn, and no case
 reaches them.
+
+5.16 Reach of the coarse and reference cache unit tests
+-------------------------------------------------------
+
+Coarse search keeps, for each quadrant, the first of its tied offsets in
+raster order (lowest dy, then lowest dx). A rule written column-first
+(lowest dx, then lowest dy) gives another quadrant vector only where an
+offset on a later row and further left ties with that first offset.
+``tb_mme_coarse`` counts these quadrants among those it checks, and it fails
+below 200 a run. Ten jobs on line planes supply most of them. A line plane
+matches the source at every offset (dx, dy) with dx + b dy = c, where b and
+c are drawn for each job. b is 1 to 3 in about seven jobs of eight and −1
+or −2 otherwise, c is −2 to 2, and the reach is 3 or 4 averaged samples in x
+and 1 to 3 in y, so a line holds at least two offsets in range. Source
+samples lie a fixed bias from the matching reference samples (1 at 8 bits, 5
+at 10 bits), less than half the level step of the plane, so every quadrant
+whose window stays inside the frame has a nonzero minimum that every offset
+of the line shares. The predictor answers of these jobs come within 400
+cycles, to keep the run short. A job with b below zero ties as well, but
+there the raster and column-first orders agree.
+
+The same change adds a job that is killed 200 to 600 cycles after its last
+SB is handed on, while its job-end waits in the unit behind that SB, because
+the line jobs moved the random stream and with it the kill that reached a
+held job-end before. The testbench also no longer checks the candidates of
+an SB that the kill of the same cycle reaches as it is handed on. Such a
+token leaves without the kill, and the next stage applies it
+(``architecture.rst`` section 8.1). With seed 3 one SB of job 18 left in the
+cycle of its kill, unscanned, and the old check failed on its candidates.
+
+``tb_mme_refcache`` counts the copies whose request was raised while the
+copy before ran, or which were accepted at most 2 cycles after that copy's
+``copy_block_done``, and it fails below 100 a run. A chain phase at the end
+of the test gives most of them. Sessions 24 to 27 each run four jobs
+(200 × 140 at 8 bits, 256 × 64 at 10 bits, 100 × 70 at 8 bits and
+200 × 140 at 8 bits again), 128 SBs in all, whose tokens arrive one SB of
+each session in turn. The refinement model raises each copy request while
+the copy before runs and, once that copy has ended, sweeps its slot through
+port A while the next copy writes the other slot. Port B reads neither slot
+in the chain, because each is written again right after its sweep. The
+chain issues no candidate reads, so the pulse cycles of every chain copy are
+checked (+275 and +1,107). About one copy in eight is stopped by
+``copy_abort`` 8 to 100 cycles before its ``copy_block_done`` is due, with
+the next request already held. The abort driver used to count only the
+copies that ended with their pulses, and after the two block resets of the
+test it would have held ``copy_abort`` over the two copies that followed.
+It now counts the copies cut by a reset as well. No abort followed the
+resets before the chain was added.
+
+The following table gives the counts of ``make test-coarse`` and ``make
+test-refcache`` (seed 1, coverage on) before and after this change, and of
+the same simulators run with other seeds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Count
+     - Before
+     - After, seed 1
+     - After, other seeds
+   * - Quadrants tied where a column-first order differs
+     - 101
+     - 360 (259 from line planes)
+     - 256 to 371 (seeds 2 to 7)
+   * - Copies requested while the copy before ran or as it ended
+     - 5 (the pairs)
+     - 132 (5 pairs, 127 in the chain)
+     - 135 (seed 2), 132 (seed 3)
+
+Run times were measured with ``JOBS=2`` on the 8-core machine beside two
+layout runs, each with the build of the testbench. The runs before the
+change were repeated in the same session, with a load average of 6 to 13
+throughout. The following table gives the wall time of the make target and
+the simulator's own CPU time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Target
+     - Wall before
+     - Wall after
+     - CPU before
+     - CPU after
+   * - ``make test-coarse``
+     - 44.6 s
+     - 49.3 s
+     - 25.5 s
+     - 31.3 s
+   * - ``make test-refcache``
+     - 191.0 s
+     - 259.0 s
+     - 140.1 s
+     - 212.6 s
+
+The coarse run now takes 189,472 cycles, against 159,391 before. Line and
+branch coverage of each unit, from the data file of its own test, did not
+fall. The coarse unit went from 542 to 545 of 548 lines and from 183 to 184
+of 184 branches, and the reference cache unit stayed at 738 of 751 lines
+and 173 of 174 branches. These figures were read by the figure code of
+``dv/tb/cov_report.py`` from each data file alone, because the script as a
+whole needs the merged data of ``make test``.
+
+Three deliberate test bugs, each a change of line 480 of
+``rtl/coarse/mme_coarse_scan.sv`` applied to a copy of the repository outside
+it and never to the design, were run through ``make test-coarse`` on the
+copy. The following table gives them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 50
+
+   * - New text
+     - Testbench
+     - Result
+   * - ``if (!quad_valid_q || qsad_q[quad] < quad_sad_q[quad] ||
+       (qsad_q[quad] == quad_sad_q[quad] && quad_vector.x <
+       quad_best_q[quad].x)) begin`` (column-first)
+     - this change
+     - fails at cycle 373, line job 25, SB 0, quadrant 0: got (−4, 0),
+       expected (0, −4)
+   * - ``if (!quad_valid_q || qsad_q[quad] <= quad_sad_q[quad]) begin``
+       (last tied offset kept)
+     - this change
+     - fails at cycle 373 with the same quadrant
+   * - column-first, as in the first row
+     - before this change
+     - fails at cycle 19,543, job 16 (a plane of two levels), SB 0,
+       quadrant 2
+
+With the quadrant check turned into a count in a further copy, the
+column-first bug gave a wrong quadrant vector on exactly the 360 quadrants
+that the test counts (259 on line planes), and the bug of the second row on
+586 (339 on line planes). That count was taken on the testbench before the
+candidate check change above, whose seed 1 stream and counts are the same.
+No deliberate bug was run against the reference cache chain.
