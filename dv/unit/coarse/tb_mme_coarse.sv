@@ -268,7 +268,7 @@ module tb_mme_coarse;
     int width;
     int height;
 
-    // Lines near the zero offset keep three or more points in range, so that
+    // Lines near the zero offset keep two or more points in range, so that
     // a clamp at the frame edge seldom leaves a quadrant with one.
     reach_x     = $urandom_range(4, 3);
     reach_y     = $urandom_range(3, 1);
@@ -276,7 +276,7 @@ module tb_mme_coarse;
     line_y_step = ($urandom_range(7) == 0) ? -$urandom_range(2, 1) : $urandom_range(3, 1);
     line_shift  = $urandom_range(4) - 2;
     width       = $urandom_range(200, 128);
-    height     = $urandom_range(192, 128);
+    height      = $urandom_range(192, 128);
     add_job(session, width, height, 1'($urandom), 1'b1, 4 * reach_x, 4 * reach_y, PlaneLine,
             ref_addr, $urandom_range(1), KillNone, 0, 0, ErrNone);
   endfunction
