@@ -668,9 +668,13 @@ gate-level runs of ``make gl`` and a test run, with no layout running.
        several records that each take a fault, and the check exempts every
        one of them (``verification.rst`` sections 5.7 and 5.14).
    * - Unit test reach
-     - The coarse unit test sees only 5 quadrant minima tied where a
-       column-first order would choose differently. The reference cache
-       test copies two SBs back to back only 5 times a run. The fractional
+     - The coarse unit test counts 360 quadrant minima tied where a
+       column-first order would choose differently (seed 1) and fails below
+       200. The reference cache test requests 132 copies while the copy
+       before runs or as it ends and fails below 100. Its chain issues no
+       candidate reads, so no candidate read stalls a running copy, and no
+       deliberate test bug has been run against the back-to-back copies
+       (``verification.rst`` section 5.16). The fractional
        search test never issues a pair read; pair reads are checked by the
        refinement and reference cache tests. The refinement test's region
        model is its own, so the cache's real pair read meets refinement
