@@ -25,9 +25,8 @@ run, and ``make formal`` reads ``known-failing: formal-<task>`` the same
 way. No such line is listed at present.
 
 ``make gl`` passes as a whole on the unit netlists of this build, and the
-whole ``mme_top`` meets the period before placement on them. One layout of
-the present RTL is missing, ``mme_refcache_part``, whose detailed route does
-not fit in the memory of this machine (section 3.2).
+whole ``mme_top`` meets the period before placement on them. Every layout
+in the README's table is clean and of the present RTL (section 3.2).
 
 2 Checks and measured figures
 =============================
@@ -252,8 +251,8 @@ gate-level runs of ``make gl`` and a test run, with no layout running.
        GB peak on a quiet machine, because each of its 368 filter instances
        is mapped on its own.
    * - Layout (``make pnr``)
-     - Ten builds have clean routed layouts of the present RTL (table in
-       the README): ``mme_desc`` and ``mme_axi_port`` at 4 sessions (38 min
+     - Eleven builds have clean routed layouts of the present RTL (table
+       in the README): ``mme_desc`` and ``mme_axi_port`` at 4 sessions (38 min
        9 s at 6.8 GB and 55 min 14 s at 12.2 GB), ``mme_result`` at 4
        sessions (34 min 11 s at 8.3 GB), ``mme_sched`` and ``mme_regs`` at 4
        sessions, and the module builds
@@ -263,19 +262,21 @@ gate-level runs of ``make gl`` and a test run, with no layout running.
        lane), ``mme_coarse_row`` (one of the 16 rows of the coarse SAD
        array, 15 min 51 s at 3.4 GB) and ``mme_interp_line`` (one of the 46
        lines of the interpolator, 22 min 6 s at 7.1 GB at 25% utilization).
-       ``mme_refcache_part`` (one
-       of the four partitions) has no layout. It reached 16.1 GB in the
-       first pass of detailed routing beside another layout and test builds
-       and was stopped by the out-of-memory killer. Its netlist on the
-       present RTL is byte-identical to the one of that run, so it was
-       resumed from its global route alone on the machine in this build. With
-       8 router threads it reached 22.8 GB at 80% of the first pass, and with
-       3 threads 18.8 GB at 10% of it, so both runs were stopped before the
-       machine's 24 GB ran out. The router's memory does not fall with its
-       threads, and earlier runs of an older netlist took 4 to 5.5 GB, so the
-       build needs another floorplan (its 10 um RAM halo or its utilization)
-       or a machine with more memory. No run of it has ended, so none counts
-       as an attempt. ``mme_coarse`` is laid out as one row of its SAD
+       ``mme_refcache_part`` (one of the four partitions, with its 16
+       strip RAMs) has a clean layout at 40% utilization and a 10 um RAM
+       halo. Its detailed route peaks at 23.3 GB whatever the number of
+       router threads, and four earlier runs were stopped before the
+       machine's 24 GB ran out. The run of this build was resumed from the
+       global route of an earlier run whose netlist is byte-identical to
+       the present one (``make synth UNIT=refcache MODULE=refcache_part``
+       on this build, compared byte for byte), with 4 router threads, no
+       other layout and a 24 GB swap file added as a margin, of which at
+       most 0.14 GB was used. Its detailed route took 1 h 11 min (10,265
+       violations after the first pass, none after the seventh), and the
+       resumed run 1 h 18 min. A run at 25% utilization reached 15 GB
+       within two minutes of detailed routing beside another layout and was
+       stopped, so the larger die does not lower the router's memory.
+       ``mme_coarse`` is laid out as one row of its SAD
        array, whose inputs are registered inside the row, and the unit
        meets the period with the 16 rows kept as modules (+434.0 ps, ``make
        synth UNIT=coarse``). The source bank needed a 4 um RAM halo at 25%

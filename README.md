@@ -277,6 +277,7 @@ each corner. `SESSIONS=4` builds a unit with 4 sessions instead of 32.
 | mme_regs at 4 sessions | 21,666 | 2,961.0 um2 | 44.4% | +877.3 ps | +1,154.9 ps | +20.3 ps | +29.4 ps | 0 | 0 | `make pnr UNIT=regs SESSIONS=4` |
 | mme_result at 4 sessions | 17,581 | 2,446.8 um2 | 12.9% | +961.9 ps | +1,222.7 ps | +27.9 ps | +29.6 ps | 0 | 0 | `make pnr UNIT=result SESSIONS=4` |
 | mme_source_bank of mme_source | 3,619 | 575.2 um2 | 27.8% | +1,466.0 ps | +1,477.2 ps | +39.7 ps | +34.9 ps | 0 | 0 | `make pnr UNIT=source MODULE=source_bank` |
+| mme_refcache_part of mme_refcache | 25,947 | 3,131.2 um2 | 41.3% | +967.0 ps | +1,172.6 ps | +59.4 ps | +59.2 ps | 0 | 0 | `make pnr UNIT=refcache MODULE=refcache_part` |
 | mme_intref_sad_row of mme_intref | 19,678 | 2,383.3 um2 | 42.8% | +194.7 ps | +784.4 ps | +69.5 ps | +49.8 ps | 0 | 0 | `make pnr UNIT=intref MODULE=intref_sad_row` |
 | mme_frac_sad of mme_frac | 28,277 | 4,330.0 um2 | 43.0% | +1,487.5 ps | +1,492.3 ps | +11.0 ps | +17.9 ps | 0 | 0 | `make pnr UNIT=frac MODULE=frac_sad` |
 | mme_coarse_row of mme_coarse | 4,812 | 595.7 um2 | 44.5% | +1,097.4 ps | +1,302.9 ps | +25.9 ps | +31.6 ps | 0 | 0 | `make pnr UNIT=coarse MODULE=coarse_row` |
@@ -293,8 +294,12 @@ route took 1 h 46 min at 7.6 GB. The mme_result layout at 4 sessions took
 5.7 GB peak, the mme_intref_sad_row layout 55 min 21 s at 7.0 GB, and the
 mme_frac_sad layout was resumed from its global route after the
 out-of-memory killer stopped its detailed route, which then took 14 min 54 s
-at 10.5 GB. These three module layouts are of the present RTL of their
-modules. doc/known_issues.rst gives what was laid out, at which size, and
+at 10.5 GB. The mme_refcache_part layout (one of the four partitions of
+the reference cache, with its 16 strip RAMs) was resumed from its global
+route with 4 router threads and no other layout running. Its detailed route
+took 1 h 11 min at a 23.3 GB peak, so a 24 GB swap file was added to the
+machine as a margin, of which at most 0.14 GB was used. Every layout in the
+table is of the present RTL. doc/known_issues.rst gives what was laid out, at which size, and
 what was not.
 
 `make gl-reset` runs dv/gl/tb_gl_reset.sv in Icarus on each unit's netlist
