@@ -245,9 +245,10 @@ units is below zero.
 
 The following table gives the module builds, each synthesized alone from its
 unit's file list with `MODULE=<name>`, where the unit is too large to lay out
-whole. The rows marked before the block rule were synthesized from
-the module as it was before the block center rule changed it, and have not
-been built again.
+whole. The row marked before the block rule was synthesized from
+the module as it was before the block center rule changed it, and has not
+been built again. mme_refcache_part was synthesized again on this build and
+gave the same netlist, byte for byte.
 
 | Build | Worst setup slack, WC | Cells | Flops | Macros | Make target |
 |---|---|---|---|---|---|
@@ -259,7 +260,7 @@ been built again.
 | mme_intref_sad_tree of mme_intref | +545.8 ps | 10,313 | 1,404 | 0 | `make synth UNIT=intref MODULE=intref_sad_tree` |
 | mme_intref_scan of mme_intref | +731.2 ps | 6,082 | 421 | 0 | `make synth UNIT=intref MODULE=intref_scan` |
 | mme_coarse_row of mme_coarse (16 in the SAD array) | +758.7 ps | 4,129 | 384 | 0 | `make synth UNIT=coarse MODULE=coarse_row` |
-| mme_refcache_part of mme_refcache (4 per unit), before the block rule | +516.1 ps | 15,852 | 865 | 16 | `make synth UNIT=refcache MODULE=refcache_part` |
+| mme_refcache_part of mme_refcache (4 per unit) | +516.1 ps | 15,852 | 865 | 16 | `make synth UNIT=refcache MODULE=refcache_part` |
 | mme_source_avg of mme_source | +502.1 ps | 56,668 | 5,779 | 0 | `make synth UNIT=source MODULE=source_avg` |
 | mme_source_store of mme_source | +1,144.0 ps | 48,855 | 5,364 | 96 | `make synth UNIT=source MODULE=source_store` |
 | mme_source_bank of mme_source (8 in the store) | +1,282.8 ps | 676 | 669 | 12 | `make synth UNIT=source MODULE=source_bank` |
