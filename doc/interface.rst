@@ -360,7 +360,7 @@ global reset.
      - VERSION
      - RO
      - 0x00010000
-     - [31:0] block version
+     - [31:16] major release, [15:0] minor release (release 1.0)
    * - 0x08
      - CTRL
      - RW

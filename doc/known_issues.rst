@@ -27,6 +27,10 @@ way. No such line is listed at present.
 ``make gl`` passes as a whole on the unit netlists of this build, and the
 whole ``mme_top`` meets the period before placement on them. Every layout
 in the README's table is clean and of the present RTL (section 3.2).
+This build is release 1.0 of the block (VERSION 0x00010000). No item on this
+page is a known corruption of data, a hang or a break of a rule of
+``interface.rst``. The items of section 3 are missed plan figures, checks
+that are not finished and weaknesses of performance or of verification.
 
 2 Checks and measured figures
 =============================

@@ -12,6 +12,16 @@ deficit-weighted round robin. The block has an APB4 slave, one 256-bit AXI4
 master and one interrupt line per session, and runs on one clock with a
 533 MHz target on ASAP7.
 
+## Release
+
+This is release 1.0 of the block, which the VERSION register gives as
+0x00010000 (major release in bits 31:16, minor release in bits 15:0). Every
+feature below is in the RTL and tested at the top level, every layout in the
+table of measured results is clean, the whole mme_top meets the period on
+the unit netlists before placement, and `make gl` passes.
+doc/known_issues.rst lists the targets that are missed, the checks that are
+not finished and the weaknesses found by review.
+
 ## Block diagram
 
 ```
