@@ -287,6 +287,7 @@ module mme_sched
   logic                    size_regulated_q;
   logic                    size_resident_q;
   logic     [ BwRateW-1:0] size_rate_q;
+  logic     [ WeightW-1:0] size_weight_q;
   deficit_t                visit_deficit;
   logic     [QuantumW-1:0] covered;
 
@@ -320,6 +321,7 @@ module mme_sched
     size_regulated_q <= load_regulated_q;
     size_resident_q  <= load_resident_q;
     size_rate_q      <= load_rate_q;
+    size_weight_q    <= load_weight_q;
     case (load_kind_q)
       KindToken: size_limit_q <= min_count(load_tokens_q, FullQuantum);
       KindVod:
@@ -338,6 +340,7 @@ module mme_sched
   logic                count_regulated_q;
   logic                count_resident_q;
   logic [ BwRateW-1:0] count_rate_q;
+  logic [ WeightW-1:0] count_weight_q;
   logic [QuantumW-1:0] avail_now;
 
   assign avail_now = sess_avail_i[size_session_q];
@@ -358,6 +361,7 @@ module mme_sched
     count_regulated_q <= size_regulated_q;
     count_resident_q  <= size_resident_q;
     count_rate_q      <= size_rate_q;
+    count_weight_q    <= size_weight_q;
   end
 
   // ==========================================================================
@@ -370,6 +374,7 @@ module mme_sched
   logic                       grant_regulated_q;
   logic                       grant_resident_q;
   logic        [ BwRateW-1:0] grant_rate_q;
+  logic        [ WeightW-1:0] grant_weight_q;
   logic                       grant_continue_q;
   deficit_t                   granted_deficit;
   deficit_t                   granted_weight;
@@ -401,6 +406,7 @@ module mme_sched
       grant_regulated_q <= count_regulated_q;
       grant_resident_q  <= count_resident_q;
       grant_rate_q      <= count_rate_q;
+      grant_weight_q    <= count_weight_q;
     end
   end
 
@@ -436,9 +442,11 @@ module mme_sched
   deficit_t   deficit_d  [NumSess];
 
   // The visit deficit is taken again from the deficit at the grant, because
-  // the session may have lost its deficit since the pick read it.
+  // the session may have lost its deficit since the pick read it. The weight
+  // is the one that sized the quantum, so that a WEIGHT write landing between
+  // the pick and the grant cannot give the visit more deficit than its size.
   assign granted_deficit = deficit_q[granted_session_q];
-  assign granted_weight  = deficit_t'(weight_q[granted_session_q]);
+  assign granted_weight  = deficit_t'(grant_weight_q);
 
   // A session clear from the offer of a token quantum to its charge fills
   // the bucket, and the charge at the end is then dropped, so the bucket
