@@ -10,6 +10,12 @@
 // state of any cycle between the last quantum end and the offer, within
 // DecisionWindow cycles of the offer.
 
+// sess_cfg_i carries the configuration as written, and the decision of each
+// cycle reads it as it stands then. Until the next grant, and for
+// SettleCycles after it, CAP, DEPTH, RATE, BW_DEPTH and the class may still
+// act with any value written since the grant before, so the buckets are
+// filled and capped with the range of those values.
+
 // Counters and state are kept in variables updated by blocking assignment
 // inside one clocked block, and int arithmetic mixes with field widths.
 /* verilator lint_off BLKSEQ */
@@ -25,6 +31,7 @@ module tb_mme_sched_ref
   parameter int unsigned DecisionWindow = 16,
   parameter int unsigned IdleLimit      = 64,
   parameter int unsigned ReportLimit    = 20,
+  parameter int unsigned SettleCycles   = 2,
   parameter bit          AlwaysOn       = 1'b0
 ) (
   input logic                clk_i,
@@ -67,6 +74,9 @@ module tb_mme_sched_ref
   int unsigned resyncs;
   int unsigned age_histogram [DecisionWindow + 1];
   int unsigned age_max;
+  int unsigned config_changes;
+  int unsigned grants_after_write;
+  int unsigned old_config_grants;
 
   initial begin
     active = AlwaysOn || $test$plusargs("sched_check");
@@ -79,6 +89,9 @@ module tb_mme_sched_ref
     clears_seen = 0;
     resyncs = 0;
     age_max = 0;
+    config_changes = 0;
+    grants_after_write = 0;
+    old_config_grants = 0;
     for (int r = 0; r < 4; r++) rule_grants[r] = 0;
     for (int a = 0; a <= DecisionWindow; a++) age_histogram[a] = 0;
   end
@@ -156,16 +169,19 @@ module tb_mme_sched_ref
   bit     quantum_open;
   int     quantum_session;
   int     quantum_rule;
+  bit     quantum_either;
   int     quantum_count;
   bit     quantum_reset;
   bit     offer_checked;
   bit     match_found;
   int     match_rule;
   bit     match_new_visit;
+  bit     match_either;
   bit     match_refill_seen;
   bit     match_resident_seen;
   longint match_first_cycle;
   int     match_plain_min;
+  int     match_weight;
 
   // candidates of the cycles since the last quantum end
   typedef struct {
@@ -178,6 +194,8 @@ module tb_mme_sched_ref
     int     plain_low;
     bit     resident;
     bit     certain;
+    int     weight;
+    int     changes;
   } cand_t;
 
   cand_t  window [$];
@@ -189,8 +207,106 @@ module tb_mme_sched_ref
   int     bw_low_count [NumSess];
   int     bw_high_count[NumSess];
 
+  // ==========================================================================
+  // Configuration that may still act on the buckets
+  // ==========================================================================
+
+  sess_cfg_t cfg_seen         [NumSess];
+  bit        cfg_moving       [NumSess];
+  int        cfg_settle       [NumSess];
+  bit        live_all         [NumSess];
+  bit        live_any         [NumSess];
+  int        cap_add_low      [NumSess];
+  int        cap_add_high     [NumSess];
+  int        cap_top_low      [NumSess];
+  int        cap_top_high     [NumSess];
+  longint    rate_low         [NumSess];
+  longint    rate_high        [NumSess];
+  longint    bw_top_low       [NumSess];
+  longint    bw_top_high      [NumSess];
+  bit        unregulated_grant[NumSess];
+  longint    changed_cycle    [NumSess];
+
+  function automatic bit sched_fields_differ(sess_cfg_t a, sess_cfg_t b);
+    return a.sess_class != b.sess_class || a.priority_level != b.priority_level || a.weight != b.weight
+           || a.live_cap != b.live_cap || a.live_depth != b.live_depth || a.bw_rate != b.bw_rate
+           || a.bw_depth != b.bw_depth;
+  endfunction
+
+  function automatic void settle_config(int s);
+    cfg_seen[s]     = sess_cfg_i[s];
+    cfg_moving[s]   = 1'b0;
+    cfg_settle[s]   = 0;
+    live_all[s]     = is_live(s);
+    live_any[s]     = is_live(s);
+    cap_add_low[s]  = int'(sess_cfg_i[s].live_cap);
+    cap_add_high[s] = int'(sess_cfg_i[s].live_cap);
+    cap_top_low[s]  = cap_full(s);
+    cap_top_high[s] = cap_full(s);
+    rate_low[s]     = bw_rate(s);
+    rate_high[s]    = bw_rate(s);
+    bw_top_low[s]   = bw_full(s);
+    bw_top_high[s]  = bw_full(s);
+  endfunction
+
+  function automatic void widen_config(int s);
+    live_all[s]     = live_all[s] && is_live(s);
+    live_any[s]     = live_any[s] || is_live(s);
+    cap_add_low[s]  = min2(cap_add_low[s], int'(sess_cfg_i[s].live_cap));
+    cap_add_high[s] = max2(cap_add_high[s], int'(sess_cfg_i[s].live_cap));
+    cap_top_low[s]  = min2(cap_top_low[s], cap_full(s));
+    cap_top_high[s] = max2(cap_top_high[s], cap_full(s));
+    rate_low[s]     = (bw_rate(s) < rate_low[s]) ? bw_rate(s) : rate_low[s];
+    rate_high[s]    = (bw_rate(s) > rate_high[s]) ? bw_rate(s) : rate_high[s];
+    bw_top_low[s]   = (bw_full(s) < bw_top_low[s]) ? bw_full(s) : bw_top_low[s];
+    bw_top_high[s]  = (bw_full(s) > bw_top_high[s]) ? bw_full(s) : bw_top_high[s];
+  endfunction
+
+  // A bucket that was not kept while RATE was 0 and its session had a grant
+  // is unknown when RATE is set again, because the rules give it no level.
+  function automatic void follow_config();
+    for (int s = 0; s < NumSess; s++) begin
+      if (sched_fields_differ(sess_cfg_i[s], cfg_seen[s])) begin
+        config_changes++;
+        if (trace) begin
+          $display("sched_ref cycle %0d: s%0d written, class %0d priority %0d weight %0d cap %0d depth %0d rate %0d bw depth %0d",
+                   cycle, s, sess_cfg_i[s].sess_class, sess_cfg_i[s].priority_level, sess_cfg_i[s].weight,
+                   sess_cfg_i[s].live_cap, sess_cfg_i[s].live_depth, sess_cfg_i[s].bw_rate, sess_cfg_i[s].bw_depth);
+        end
+        if (cfg_seen[s].bw_rate == '0 && bw_rate(s) != 0 && unregulated_grant[s]) begin
+          bw_low[s]            = 0;
+          bw_high[s]           = (bw_full(s) > bw_top_high[s]) ? bw_full(s) : bw_top_high[s];
+          unregulated_grant[s] = 1'b0;
+        end
+        widen_config(s);
+        cfg_seen[s]      = sess_cfg_i[s];
+        cfg_moving[s]    = 1'b1;
+        cfg_settle[s]    = 0;
+        changed_cycle[s] = cycle;
+      end else if (cfg_settle[s] > 0) begin
+        cfg_settle[s]--;
+        if (cfg_settle[s] == 0) settle_config(s);
+      end
+    end
+  endfunction
+
+  // A write in the cycle of the handshake waits for the grant after it.
+  function automatic bit config_passes_grant();
+    bit moving;
+    moving = 1'b0;
+    for (int s = 0; s < NumSess; s++) begin
+      if (!cfg_moving[s] || changed_cycle[s] >= cycle) continue;
+      moving        = 1'b1;
+      cfg_moving[s] = 1'b0;
+      cfg_settle[s] = SettleCycles;
+    end
+    return moving;
+  endfunction
+
   function automatic void reset_state();
     for (int s = 0; s < NumSess; s++) begin
+      settle_config(s);
+      unregulated_grant[s] = 1'b0;
       cap_low[s]  = cap_full(s);
       cap_high[s] = cap_full(s);
       deficit[s]  = 0;
@@ -249,6 +365,8 @@ module tb_mme_sched_ref
     c.count_high = min2(min2(min2(QuantumMax, avail), bound_high), bw_high_count[s]);
     c.resident   = resident_i[s];
     c.certain    = certain;
+    c.weight     = weight_of(s);
+    c.changes    = config_changes;
     window.push_back(c);
   endfunction
 
@@ -370,6 +488,8 @@ module tb_mme_sched_ref
       int     plain_min;
       longint first;
       longint newest_fit;
+      int     fit_weight;
+      int     fit_changes;
       bit     refill_seen;
       bit     resident_seen;
       if (window[i].cycle < oldest || window[i].session != s) continue;
@@ -378,6 +498,8 @@ module tb_mme_sched_ref
       plain_min     = window[i].plain_low;
       first         = window[i].cycle;
       newest_fit    = -1;
+      fit_weight    = window[i].weight;
+      fit_changes   = window[i].changes;
       refill_seen   = 1'b0;
       resident_seen = 1'b0;
       for (int j = 0; j < window.size(); j++) begin
@@ -389,8 +511,11 @@ module tb_mme_sched_ref
         if (window[j].cycle < first) first = window[j].cycle;
         if (window[j].resident) resident_seen = 1'b1;
         else refill_seen = 1'b1;
-        if (n >= window[j].count_low && n <= window[j].count_high && window[j].cycle > newest_fit)
-          newest_fit = window[j].cycle;
+        if (n >= window[j].count_low && n <= window[j].count_high && window[j].cycle > newest_fit) begin
+          newest_fit  = window[j].cycle;
+          fit_weight  = window[j].weight;
+          fit_changes = window[j].changes;
+        end
       end
       if (n >= low && n <= high) begin
         int age;
@@ -401,6 +526,8 @@ module tb_mme_sched_ref
         match_plain_min     = plain_min;
         match_refill_seen   = refill_seen;
         match_resident_seen = resident_seen;
+        match_weight        = fit_weight;
+        if (fit_changes != config_changes) old_config_grants++;
         age = (newest_fit < 0) ? int'(cycle - window[i].cycle) : int'(cycle - newest_fit);
         if (age > int'(DecisionWindow)) age = DecisionWindow;
         age_histogram[age]++;
@@ -409,6 +536,24 @@ module tb_mme_sched_ref
       end
     end
     match_found = found;
+
+    // A live grant that fits both the token rule and the rotation leaves
+    // the bucket and the rotation pointer open to both.
+    match_either = 1'b0;
+    if (found && (match_rule == RuleToken || match_rule == RuleRotation)) begin
+      int other;
+      int low;
+      int high;
+      other = (match_rule == RuleToken) ? RuleRotation : RuleToken;
+      low   = QuantumMax + 1;
+      high  = 0;
+      foreach (window[j]) begin
+        if (window[j].cycle < oldest || window[j].session != s || window[j].rule != other) continue;
+        low  = min2(low, window[j].count_low);
+        high = max2(high, window[j].count_high);
+      end
+      match_either = n >= low && n <= high;
+    end
     if (!found) begin
       mismatch($sformatf("grant to session %0d of %0d SBs, expected%s; session %0d %s", s, n,
                          describe_window(), s, describe_state(s)));
@@ -434,6 +579,7 @@ module tb_mme_sched_ref
       match_plain_min     = n;
       match_refill_seen   = !resident_i[s];
       match_resident_seen = resident_i[s];
+      match_weight        = weight_of(s);
     end
     if (trace) begin
       $display("sched_ref cycle %0d: grant s%0d n %0d rule %0d%s, expected%s; %s", cycle, s, n, match_rule,
@@ -452,41 +598,50 @@ module tb_mme_sched_ref
     quantum_open    = 1'b1;
     quantum_session = s;
     quantum_rule    = match_rule;
+    quantum_either  = match_either;
     quantum_count   = n;
 
-    // bandwidth charge, at a cycle between the decision and the handshake
-    if (bw_rate(s) != 0) begin
+    // Bandwidth charge, at a cycle between the decision and the handshake. A
+    // RATE written since the last grant may or may not regulate this one.
+    if (rate_high[s] == 0) begin
+      unregulated_grant[s] = 1'b1;
+    end else begin
       longint charge_low;
       longint charge_high;
       longint drift;
+      bit     regulated;
+      regulated   = rate_low[s] != 0 && bw_rate(s) != 0;
       charge_high = charge(n, match_refill_seen);
       charge_low  = charge(n, !match_resident_seen);
-      drift       = bw_rate(s) * (cycle - match_first_cycle + 2);
-      if (bw_low[s] < charge_low) bw_low[s] = charge_low;
-      if (n < match_plain_min && n < QuantumMax) begin
+      drift       = rate_high[s] * (cycle - match_first_cycle + 2);
+      if (regulated && bw_low[s] < charge_low) bw_low[s] = charge_low;
+      if (regulated && rate_low[s] == rate_high[s] && n < match_plain_min && n < QuantumMax) begin
         longint below;
         below = charge(n + 1, !match_resident_seen) - 1 + drift;
         if (bw_high[s] > below) bw_high[s] = below;
       end
-      bw_low[s]  = bw_low[s] - charge_high - 2 * bw_rate(s);
+      bw_low[s] = bw_low[s] - charge_high - 2 * rate_high[s];
       if (bw_low[s] < 0) bw_low[s] = 0;
-      bw_high[s] = bw_high[s] - charge_low + drift;
-      if (bw_high[s] > bw_full(s)) bw_high[s] = bw_full(s);
+      bw_high[s] = bw_high[s] - (regulated ? charge_low : 0) + drift;
+      if (bw_high[s] > bw_top_high[s]) bw_high[s] = bw_top_high[s];
       if (bw_high[s] < bw_low[s]) bw_high[s] = bw_low[s];
-      if (quantum_reset) bw_high[s] = bw_full(s);
+      if (quantum_reset) bw_high[s] = bw_top_high[s];
     end
 
     case (match_rule)
-      RuleToken: begin
-        if (cap_low[s] < 256 * n) cap_low[s] = min2(256 * n, cap_high[s]);
-      end
-      RuleRotation: begin
-        if (cap_high[s] > 255) cap_high[s] = max2(255, cap_low[s]);
-        rotation = s;
+      RuleToken, RuleRotation: begin
+        if (match_either) begin
+          rotation = Unknown;
+        end else if (match_rule == RuleToken) begin
+          if (cap_low[s] < 256 * n) cap_low[s] = min2(256 * n, cap_high[s]);
+        end else begin
+          if (cap_high[s] > 255) cap_high[s] = max2(255, cap_low[s]);
+          rotation = s;
+        end
       end
       default: begin
         if (match_new_visit || !(visit_open && pointer == s)) begin
-          deficit[s] = min2(deficit[s], weight_of(s)) + weight_of(s);
+          deficit[s] = min2(deficit[s], match_weight) + match_weight;
           pointer    = s;
           visit_open = 1'b1;
         end
@@ -505,28 +660,35 @@ module tb_mme_sched_ref
     if (k == 0) empty_ends++;
     s = quantum_session;
 
-    // every searched SB fills every live bucket
+    // Every searched SB fills every live bucket. A token quantum takes its
+    // SBs from its own bucket even when a write has made the session VoD
+    // since, and may still add CAP to it as a live session's own searches.
     for (int t = 0; t < NumSess; t++) begin
-      int add;
-      if (!is_live(t)) continue;
-      add = k * int'(sess_cfg_i[t].live_cap);
-      if (t == s && quantum_rule == RuleToken) begin
-        cap_low[t]  = max2(min2(cap_low[t] + add, cap_full(t)) - 256 * k, 0);
-        cap_high[t] = min2(max2(cap_high[t] - 256 * k, 0) + add, cap_full(t));
+      int add_low;
+      int add_high;
+      bit own;
+      own = t == s && (quantum_rule == RuleToken || quantum_either);
+      if (!live_any[t] && !own) continue;
+      add_low  = live_all[t] ? k * cap_add_low[t] : 0;
+      add_high = k * cap_add_high[t];
+      if (own) begin
+        cap_low[t]  = max2(min2(cap_low[t] + add_low, cap_top_low[t]) - 256 * k, 0);
+        cap_high[t] = quantum_either ? min2(cap_high[t] + add_high, cap_top_high[t])
+                                     : min2(max2(cap_high[t] - 256 * k, 0) + add_high, cap_top_high[t]);
       end else begin
-        cap_low[t]  = min2(cap_low[t] + add, cap_full(t));
-        cap_high[t] = min2(cap_high[t] + add, cap_full(t));
+        cap_low[t]  = min2(cap_low[t] + add_low, cap_top_low[t]);
+        cap_high[t] = min2(cap_high[t] + add_high, cap_top_high[t]);
       end
       // a session leaves a reset with its buckets full, whatever it searched
       if (t == s && quantum_reset) begin
-        cap_low[t]  = cap_full(t);
-        cap_high[t] = cap_full(t);
+        cap_low[t]  = cap_top_low[t];
+        cap_high[t] = cap_top_high[t];
       end
     end
 
     if (quantum_reset) begin
-      bw_low[s]  = bw_full(s);
-      bw_high[s] = bw_full(s);
+      bw_low[s]  = bw_top_low[s];
+      bw_high[s] = bw_top_high[s];
     end
     if (quantum_rule == RuleVod) begin
       deficit[s] = quantum_reset ? 0 : max2(deficit[s] - k, 0);
@@ -555,16 +717,19 @@ module tb_mme_sched_ref
     end else begin
       bit settled;
 
+      follow_config();
+
       // session resets
       for (int s = 0; s < NumSess; s++) begin
         if (!sess_clear_i[s]) continue;
         clears_seen++;
         if (trace) $display("sched_ref cycle %0d: session reset s%0d", cycle, s);
-        cap_low[s]  = cap_full(s);
-        cap_high[s] = cap_full(s);
-        bw_low[s]   = bw_full(s);
-        bw_high[s]  = bw_full(s);
-        deficit[s]  = 0;
+        cap_low[s]           = cap_top_low[s];
+        cap_high[s]          = cap_top_high[s];
+        bw_low[s]            = bw_top_low[s];
+        bw_high[s]           = bw_top_high[s];
+        deficit[s]           = 0;
+        unregulated_grant[s] = 1'b0;
         if ((quantum_open || offer_open) && quantum_session == s) quantum_reset = 1'b1;
         else if (offer_seen_q && int'(grant_i.session) == s) quantum_reset = 1'b1;
         else close_visit(s);
@@ -589,14 +754,14 @@ module tb_mme_sched_ref
 
       // bucket limits and bandwidth refill
       for (int s = 0; s < NumSess; s++) begin
-        cap_low[s]  = min2(cap_low[s], cap_full(s));
-        cap_high[s] = min2(cap_high[s], cap_full(s));
-        if (bw_rate(s) != 0) begin
-          bw_low[s]  = bw_low[s] + bw_rate(s);
-          bw_high[s] = bw_high[s] + bw_rate(s);
+        cap_low[s]  = min2(cap_low[s], cap_top_low[s]);
+        cap_high[s] = min2(cap_high[s], cap_top_high[s]);
+        if (rate_high[s] != 0) begin
+          bw_low[s]  = bw_low[s] + rate_low[s];
+          bw_high[s] = bw_high[s] + rate_high[s];
         end
-        if (bw_low[s] > bw_full(s)) bw_low[s] = bw_full(s);
-        if (bw_high[s] > bw_full(s)) bw_high[s] = bw_full(s);
+        if (bw_low[s] > bw_top_low[s]) bw_low[s] = bw_top_low[s];
+        if (bw_high[s] > bw_top_high[s]) bw_high[s] = bw_top_high[s];
       end
 
       // candidates while no quantum is offered or running
@@ -616,6 +781,7 @@ module tb_mme_sched_ref
       offer_seen_q = grant_valid_i && !grant_ready_i;
 
       if (grant_valid_i && grant_ready_i) begin
+        if (config_passes_grant()) grants_after_write++;
         take_grant(int'(grant_i.session), int'(grant_i.count));
         offer_open = 1'b0;
         window.delete();
@@ -645,6 +811,8 @@ module tb_mme_sched_ref
              name, grants_checked, rule_grants[1], rule_grants[2], rule_grants[3], ambiguous_grants, early_ends,
              empty_ends, clears_seen, errors, resyncs);
     $display("%s: decision age in cycles before the offer:%s", name, ages);
+    $display("%s: %0d configuration changes, %0d grants the first after one, %0d decided on a configuration changed before the offer",
+             name, config_changes, grants_after_write, old_config_grants);
   endfunction
 
   final begin
