@@ -235,6 +235,10 @@ module tb_mme_sched;
                                   ($signed({1'b0, u_dut.bw_level_q[u_dut.granted_session_q]}) + u_dut.bw_delta_q >= 0))
     else fail("bandwidth bucket charged below zero");
 
+  // The bounds hold for a configuration that stays as set at reset, so runs
+  // that write it while sessions run leave them to the reference.
+  bit config_written = 1'b0;
+
   // (c) bounded wait, counted in grants to other sessions
   int unsigned live_wait [NumSess];
   int unsigned vod_wait  [NumSess];
@@ -277,8 +281,8 @@ module tb_mme_sched;
         else if (grant_valid && grant_ready) live_wait[x] += 1;
         if (!vod_waits[x] || (grant_valid && grant_ready && grant.session == SessionW'(x))) vod_wait[x] = 0;
         else if (grant_valid && grant_ready) vod_wait[x] += 1;
-        if (live_wait[x] > live_wait_max) live_wait_max = live_wait[x];
-        if (vod_wait[x] > vod_wait_max) vod_wait_max = vod_wait[x];
+        if (!config_written && live_wait[x] > live_wait_max) live_wait_max = live_wait[x];
+        if (!config_written && vod_wait[x] > vod_wait_max) vod_wait_max = vod_wait[x];
       end
     end
   end
@@ -305,27 +309,27 @@ module tb_mme_sched;
   end
 
   for (genvar x = 0; x < NumSess; x++) begin : g_wait
-    a_live_wait : assert property (@(posedge clk) disable iff (!rst_n) live_wait[x] <= LiveBound)
+    a_live_wait : assert property (@(posedge clk) disable iff (!rst_n || config_written) live_wait[x] <= LiveBound)
       else fail($sformatf("live session %0d waited past %0d grants", x, LiveBound));
-    a_vod_wait : assert property (@(posedge clk) disable iff (!rst_n) vod_wait[x] <= vod_bound[x])
+    a_vod_wait : assert property (@(posedge clk) disable iff (!rst_n || config_written) vod_wait[x] <= vod_bound[x])
       else fail($sformatf("on-demand session %0d waited past %0d grants", x, vod_bound[x]));
-    a_vod_pointer : assert property (@(posedge clk) disable iff (!rst_n)
+    a_vod_pointer : assert property (@(posedge clk) disable iff (!rst_n || config_written)
                                      offer_rise && vod_waits[x] && (vod_age[x] >= 8)
                                      && (u_dut.granted_kind_q == 2'd1) && (grant.session != SessionW'(x))
                                      |-> 5'(grant.session - pointer) < 5'(5'(x) - pointer))
       else fail($sformatf("pointer passed over waiting session %0d", x));
-    a_vod_first : assert property (@(posedge clk) disable iff (!rst_n)
+    a_vod_first : assert property (@(posedge clk) disable iff (!rst_n || config_written)
                                    offer_rise && vod_waits[x] && (vod_age[x] >= 8) |-> u_dut.granted_kind_q != 2'd2)
       else fail($sformatf("live session without a token served ahead of waiting session %0d", x));
     // invariants of the formal proof of the on-demand bound
-    a_deficit_bound : assert property (@(posedge clk) disable iff (!rst_n)
+    a_deficit_bound : assert property (@(posedge clk) disable iff (!rst_n || config_written)
                                        u_dut.deficit_q[x] <= 9'(2) * 9'(u_dut.weight_q[x]))
       else fail($sformatf("deficit of session %0d above two weights", x));
     a_vod_running : assert property (@(posedge clk) disable iff (!rst_n)
                                      (u_dut.outstanding_q || u_dut.end_valid_q)
                                      && (u_dut.granted_session_q == 5'(x)) |-> vod_wait[x] == 0)
       else fail($sformatf("session %0d counted a wait during its own quantum", x));
-    a_vod_holder : assert property (@(posedge clk) disable iff (!rst_n)
+    a_vod_holder : assert property (@(posedge clk) disable iff (!rst_n || config_written)
                                     u_dut.visit_open_q && (pointer == 5'(x)) |-> vod_wait[x] <= 1)
       else fail($sformatf("session %0d holds the pointer after more than one other grant", x));
   end
@@ -383,9 +387,9 @@ module tb_mme_sched;
   end
 
   for (genvar x = 0; x < NumSess; x++) begin : g_gap
-    a_grant_gap : assert property (@(posedge clk) disable iff (!rst_n) not (gap_run[x] [* GrantGap + 1]))
+    a_grant_gap : assert property (@(posedge clk) disable iff (!rst_n || config_written) not (gap_run[x] [* GrantGap + 1]))
       else fail($sformatf("session %0d waited %0d cycles without a grant", x, GrantGap + 1));
-    a_visit_grants : assert property (@(posedge clk) disable iff (!rst_n)
+    a_visit_grants : assert property (@(posedge clk) disable iff (!rst_n || config_written)
                                       u_dut.visit_open_q && (pointer == 5'(x))
                                       |-> visit_grants[x] <= 2 * int'(u_dut.weight_q[x]))
       else fail($sformatf("visit of session %0d took more than two weights of grants", x));
@@ -743,6 +747,7 @@ module tb_mme_sched;
   // sessions, and toggles ENABLE, QUIESCE, halts, residency and session
   // resets in any cycle.
   localparam int unsigned RandomRuns   = 16;
+  localparam int unsigned WriteRuns    = 8;
   localparam int unsigned RandomCycles = 3000;
 
   int unsigned weight_picks [10] = '{0, 1, 2, 3, 4, 8, 16, 64, 200, 255};
@@ -755,12 +760,29 @@ module tb_mme_sched;
     return ($urandom % 2 == 0) ? 1000000 : $urandom % 40;
   endfunction
 
-  task automatic random_rules(int unsigned run);
+  // One scheduling field of a session, written while it runs. CLASS is left
+  // out, because a grant that fits a live and a VoD rule of its session
+  // leaves the reference with one of two visit states.
+  task automatic write_config(int unsigned session);
+    case ($urandom % 6)
+      0: sess_cfg[session].weight = WeightW'(($urandom % 2 == 0) ? weight_picks[$urandom % 10] : $urandom % 256);
+      1: sess_cfg[session].bw_rate = ($urandom % 3 == 0) ? '0 : BwRateW'(rate_picks[$urandom % 7]);
+      2: sess_cfg[session].bw_depth = BwDepthW'(bucket_picks[$urandom % 8]);
+      3: sess_cfg[session].live_cap = CapW'($urandom % 256);
+      4: sess_cfg[session].live_depth = 4'($urandom % 16);
+      default: sess_cfg[session].priority_level = PriorityW'($urandom % 16);
+    endcase
+  endtask
+
+  task automatic random_rules(int unsigned run, bit writes = 1'b0);
     int unsigned busy_share;
     int unsigned errors_before;
     int unsigned grants_before;
     int unsigned live_count;
+    string       kind;
+    kind = writes ? " with writes" : "";
     start_scenario();
+    config_written = writes;
     busy_share   = (run % 4 == 3) ? 6 : 4 + $urandom % 29;
     sb_period    = 1 + $urandom % SbPeriod;
     halt_percent = $urandom % 4;
@@ -836,8 +858,15 @@ module tb_mme_sched;
       if ($urandom % 250 == 0 && !resetting[victim]) halted[victim] = ~halted[victim];
       if ($urandom % 40 == 0) resident[victim] = ~resident[victim];
       if ($urandom % 60 == 0 && remaining[victim] == 0) remaining[victim] = 1 + $urandom % 30;
+
+      // Writes draw their own numbers only in write runs, so that the runs
+      // before them keep their sequence.
+      if (writes) begin
+        if ($urandom % 25 == 0) write_config($urandom % NumSess);
+      end
     end
-    $display("random %0d: %0d live sessions, SB period %0d, %0d grants checked, %0d mismatches", run, live_count,
+    $display("random %0d%s: %0d live sessions, SB period %0d, %0d grants checked, %0d mismatches", run,
+             kind, live_count,
              sb_period, u_ref.grants_checked - grants_before, u_ref.errors - errors_before);
   endtask
 
@@ -862,6 +891,7 @@ module tb_mme_sched;
     live_zero_quantum();
     live_clear_in_quantum();
     for (int run = 0; run < RandomRuns; run++) random_rules(run);
+    for (int run = RandomRuns; run < RandomRuns + WriteRuns; run++) random_rules(run, 1'b1);
     u_ref.report("reference");
     if (u_ref.errors != 0) fail($sformatf("%0d grants differ from the scheduling rules", u_ref.errors));
 
