@@ -172,7 +172,7 @@ TEST_ORDER   := top-build test-frac_interp test-frac test-interp test-refcache t
                 test-source test-top-slow_neighbour test-top-corners test-sched \
                 test-top-reset_with_memory_traffic test-top-kill_behind_other_session \
                 test-top-reset_quiesce_traffic test-top-fault_after_resume test-top-live_rotation \
-                test-top-abort_fault_same_job test-top-abort_put_back test-coarse \
+                test-top-rate_change test-top-abort_fault_same_job test-top-abort_put_back test-coarse \
                 test-top-bad_desc_after_valid test-desc \
                 test-top-quad_ties test-top-fault_mid_quantum test-top-cost_table_rewrite \
                 test-top-write_fault_mid_record test-top-uniform_motion \
@@ -274,9 +274,10 @@ TOP_SHORT  := smoke corners fault reset_with_memory_traffic reset_quiesce_traffi
               apb_first_cycle_after_reset session_reset_backpressure fault_on_next_job \
               bad_desc_after_valid abort_between_quanta fault_mid_quantum write_fault \
               write_fault_mid_record completion_write_fault desc_fetch_fault slow_neighbour \
-              live_rotation cost_table_rewrite job_overlap_latency small_frames_back_to_back \
-              avg_then_search narrow_frame_w48 narrow_frame_w64 edge_vectors irq_sessions \
-              quad_motion quad_motion_interleaved uniform_motion range_limit_edges \
+              live_rotation rate_change cost_table_rewrite job_overlap_latency \
+              small_frames_back_to_back avg_then_search narrow_frame_w48 narrow_frame_w64 \
+              edge_vectors irq_sessions quad_motion quad_motion_interleaved uniform_motion \
+              range_limit_edges \
               small_range_quarter_stop quad_ties fault_after_resume abort_own_sb_in_interp \
               kill_behind_other_session candidate_ties_vy write_fault_after_resume \
               every_session_and_mode bilinear_fraction_phases stride_rules read_write_responses \

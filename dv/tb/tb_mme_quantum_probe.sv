@@ -18,6 +18,8 @@ package tb_probe_pkg;
   int     last_end_grant [ProbeSessions];
   int     empty_ends     [ProbeSessions];
   longint probe_cycle;
+  longint grants_seen;
+  longint ends_seen;
 
 endpackage
 
@@ -68,6 +70,7 @@ module tb_mme_quantum_probe
 
       // quantum end, reported with the SBs accepted
       if (quantum_end_valid_i && open_session >= 0) begin
+        ends_seen++;
         last_end_count[open_session] = int'(quantum_end_i.count);
         last_end_grant[open_session] = quantum_count[open_session];
         if (quantum_end_i.count == '0) empty_ends[open_session]++;
@@ -81,6 +84,7 @@ module tb_mme_quantum_probe
 
       // grant taken
       if (grant_valid_i && grant_ready_i) begin
+        grants_seen++;
         open_session                = int'(grant_i.session);
         quantum_open[open_session]  = 1'b1;
         quantum_taken[open_session] = 0;

@@ -1247,6 +1247,25 @@ module tb_mme_top;
                    v[0], tb_probe_pkg::quantum_count[v[0]],
                    tb_probe_pkg::probe_cycle - tb_probe_pkg::quantum_since[v[0]], cycles);
         end
+        // the next grant (0) or quantum end (1) of any session, then a delay
+        "quantumwait": begin
+          longint start;
+          longint seen;
+          fields(command, 3, v);
+          start = cycles;
+          seen  = (v[0] == 0) ? tb_probe_pkg::grants_seen : tb_probe_pkg::ends_seen;
+          while (((v[0] == 0) ? tb_probe_pkg::grants_seen : tb_probe_pkg::ends_seen) == seen &&
+                 cycles - start <= v[2]) begin
+            @(posedge clk_i);
+          end
+          if (((v[0] == 0) ? tb_probe_pkg::grants_seen : tb_probe_pkg::ends_seen) == seen) begin
+            $display("FAIL no %s within %0d cycles", (v[0] == 0) ? "grant" : "quantum end", v[2]);
+            fail_count++;
+          end
+          repeat (v[1]) @(posedge clk_i);
+          $display("%s %0d: delay %0d ends at cycle %0d", (v[0] == 0) ? "grant" : "quantum end",
+                   (v[0] == 0) ? tb_probe_pkg::grants_seen : tb_probe_pkg::ends_seen, v[1], cycles);
+        end
         // The second field makes an end with SBs accepted a failure; without it
         // the count is only printed.
         "emptyend": begin

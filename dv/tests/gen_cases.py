@@ -1383,6 +1383,69 @@ def case_live_rotation():
     return case
 
 
+def case_rate_change():
+    """Sections 3.5 and 8: a live session's RATE and BW_DEPTH and a VoD session's WEIGHT
+    written while all three sessions have work, each write placed after the next grant or
+    quantum end of any session, so that it completes before, inside or after the decision
+    of the next grant. The RATE is low enough for the bucket to hold the live session back,
+    and the reference takes every value from the APB writes."""
+    case = Case("rate_change", 70)
+    rng = case.rng
+    live, vod, other = 3, 5, 6
+    case.add_session(live, sched=1 | 4 << 4, live_cap=0x280)
+    case.add_session(vod, sched=1 << 8)
+    case.add_session(other, sched=1 << 8)
+    case.apbw(reg(live, "BW_RATE"), 0x0100)
+    case.apbw(reg(live, "BW_DEPTH"), 3000)
+    frame = smooth(rng, 64, 256, 8)
+    for session, jobs in ((live, 4), (vod, 6), (other, 3)):
+        for number in range(jobs):
+            moved = shifted(rng, frame, number - 1, 1 + session % 3, 8)
+            case.put_job(session, case.make_job(session, moved, frame, range_x=16,
+                                                range_y=8, lam=16))
+    case.enable()
+    for session in (live, vod, other):
+        case.ring(session)
+
+    # Event 0 is a grant and 1 a quantum end of any session. The write starts after
+    # the delay and completes 7 to 8 cycles later, where the next grant is offered
+    # about 10 cycles after a quantum end.
+    grant, end = 0, 1
+
+    # WEIGHT writes that complete 1 or 2 cycles before the next grant, alternately
+    # raising and lowering it
+    for number in range(16):
+        case.emit("quantumwait", end, 1 + number // 2 % 2, 0x100000)
+        case.apbw(reg(vod, "SCHED"), (4 if number % 2 == 0 else 1) << 8)
+
+    # Writes of both sessions at several points. The last write leaves the live
+    # session unregulated, so that its last SBs do not wait for the bucket.
+    writes = [(end, 0, vod, "SCHED", 6 << 8),
+              (end, 2, live, "BW_RATE", 0x0040),
+              (end, 4, vod, "SCHED", 1 << 8),
+              (grant, 0, live, "BW_RATE", 0x0200),
+              (end, 6, vod, "SCHED", 0),
+              (grant, 300, live, "BW_RATE", 0),
+              (end, 1, vod, "SCHED", 3 << 8),
+              (end, 3, live, "BW_RATE", 0x0100),
+              (end, 5, vod, "SCHED", 8 << 8),
+              (grant, 2, live, "BW_DEPTH", 4000),
+              (end, 0, live, "BW_RATE", 0x0080),
+              (end, 8, vod, "SCHED", 2 << 8),
+              (end, 7, live, "BW_RATE", 0x0400),
+              (grant, 1, vod, "SCHED", 4 << 8),
+              (end, 2, live, "BW_RATE", 0x0060),
+              (end, 4, vod, "SCHED", 1 << 8),
+              (end, 0, live, "BW_RATE", 0)]
+    for event, delay, session, name, value in writes:
+        case.emit("quantumwait", event, delay, 0x100000)
+        case.apbw(reg(session, name), value)
+    for session in (live, vod, other):
+        case.wait_completions(session, case.tails[session])
+        case.expect_jobs(session, 0, case.tails[session])
+    return case
+
+
 def case_cost_table_rewrite():
     case = Case("cost_table_rewrite", 32)
     rng = case.rng
@@ -4558,6 +4621,7 @@ CASES = {"smoke": case_smoke, "perf_single_session": case_perf_single_session,
          "desc_fetch_fault": case_desc_fetch_fault,
          "slow_neighbour": case_slow_neighbour,
          "live_rotation": case_live_rotation,
+         "rate_change": case_rate_change,
          "live_start_slow_pipeline": case_live_start_slow_pipeline,
          "abort_during_other_sb": case_abort_during_other_sb,
          "irq_sessions": case_irq_sessions,
