@@ -41,13 +41,24 @@ from 0 to 15, WEIGHT from 0 to 255, CAP 0 and 255, RATE and BW_DEPTH
 including 0, and live sessions with and without tokens. They switch ENABLE,
 QUIESCE, halts, residency and session resets in any cycle and end quanta
 early with and without SBs searched. Every fourth run has live sessions
-only, with small caps, so that rule 3 rotates among several sessions.
+only, with small caps, so that rule 3 rotates among several sessions. Eight
+more runs of the same kind also write one scheduling field of a random
+session (WEIGHT, RATE, BW_DEPTH, CAP, DEPTH or PRIORITY) in about one cycle
+of 25 while sessions run. The bounds of section 8.6 are given for a
+configuration that does not change, so the testbench does not check them in
+these eight runs, and the reference checks every grant.
 
-The top-level simulator binds the reference to the scheduler instance. The
-short cases of ``make test`` and the fair-sharing cases run it with
-``+sched_check``, and ``+sched_trace`` prints every grant and quantum end
-with the state behind it. The acceptance and isolation cases run without
-it.
+The top-level simulator binds the reference to ``mme_top``
+(``dv/tb/tb_mme_sched_check.sv``), where it watches the scheduler's ports.
+It takes CLASS, PRIORITY, WEIGHT, CAP, DEPTH, RATE and BW_DEPTH of every
+session from the reset values of section 3.4 of ``interface.rst`` and from
+the APB writes at the top's ports, each in the cycle after PREADY completes
+it without PSLVERR. CTRL is read from the register file. In the unit
+testbench the scheduler's configuration inputs take the place of the
+writes. The short cases of ``make test`` and the fair-sharing cases run the
+reference with ``+sched_check``, and ``+sched_trace`` prints every grant,
+quantum end and configuration change with the state behind it. The
+acceptance and isolation cases run without it.
 
 The specification leaves the points in the following table open, and the
 reference accepts every choice listed there.
@@ -74,13 +85,26 @@ reference accepts every choice listed there.
      - A VoD session loses its deficit in any cycle in which it has no SB,
        except while its own grant is offered or its quantum runs, including
        the cycle of the quantum end
+   * - Configuration written during a run
+     - Each decision cycle reads the values written before it. From a write
+       to 2 cycles after the next grant the buckets are filled and capped
+       with any value written since the grant before, so they are held as a
+       range. A grant that starts a visit is sized and sets its deficit with
+       one WEIGHT, that of the newest decision cycle whose size it matches.
+   * - Live grant that fits the token rule and the rotation
+     - Both. The grant's SBs are taken from the low bound of the cap bucket
+       only, and the rotation pointer may then stand anywhere.
    * - RATE of 0
-     - No bucket is kept. A change of RATE within a run is not modelled.
+     - No bucket is kept. When RATE is set again after a grant went to the
+       session while it was 0, the bucket may hold any level up to BW_DEPTH,
+       because section 8.5 gives none.
 
 A quantum cut by a session reset must leave its session with full cap and
 bandwidth buckets and a deficit of 0 (section 9.4), whatever it searched.
-Configuration registers are read in every cycle, so the timing of section
-3.5 is not checked. The unit runs set them while reset is asserted.
+A write that completes in the cycle of a handshake is taken as written
+after that grant. The reference counts the grants that match only a
+decision cycle before the last write, which the first row of the table
+allows.
 
 1.2 Region codes of the search passes
 -------------------------------------
@@ -2775,3 +2799,121 @@ that the test counts (259 on line planes), and the bug of the second row on
 586 (339 on line planes). That count was taken on the testbench before the
 candidate check change above, whose seed 1 stream and counts are the same.
 No deliberate bug was run against the reference cache chain.
+
+5.17 Register writes during a run
+---------------------------------
+
+``rate_change`` (``make test-top-rate_change``) runs one live session (3,
+PRIORITY 4, CAP 0x80, DEPTH 2, RATE 0x0100, BW_DEPTH 3,000) and two VoD
+sessions (5 and 6, WEIGHT 1) with 4, 6 and 3 jobs of four SBs each. Its
+script waits for the next grant or quantum end of any session and a fixed
+delay, and then writes a register (``quantumwait``). A write completes 7 to
+8 cycles after the delay, and the next grant is offered about 10 cycles
+after a quantum end. The first 16 writes set session 5's WEIGHT,
+alternately 4 and 1, 1 or 2 cycles after a quantum end, so that they
+complete in the last few cycles before the next grant. The next 17 write session 3's
+RATE (0x0040 to 0x0400, 0 twice), its BW_DEPTH (4,000) and session 5's
+WEIGHT (0 to 8), 0 to 8 cycles after a quantum end or 0 to 300 cycles after
+a grant. The last of them sets RATE to 0, so that the live session's last
+SBs do not wait for its bucket.
+
+The following table gives the reference's counts in ``make
+test-top-rate_change`` with seed 1, which runs 196,137 cycles. Every record
+and completion equals the model's.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Count
+     - ``rate_change``
+   * - Grants checked (rule 1, 2, 3)
+     - 34 (12, 20, 2)
+   * - Configuration changes
+     - 37
+   * - Grants that were the first after a change
+     - 30
+   * - Grants that match only a decision before the last change
+     - 4
+   * - Grants against the rules
+     - 2
+
+The case fails on the present RTL, and both grants against the rules have
+one cause. The design sizes a quantum with the WEIGHT that its pick read a
+few cycles before the offer, and sets the visit's deficit with the WEIGHT
+in force at the handshake. In the first instance session 6 ends a one-SB
+visit, a write of WEIGHT 4 (from 1) to session 5 completes one cycle before
+the grant that starts session 5's visit, and that grant is of 1 SB. With
+WEIGHT 4 the grant would be of 4 SBs. With WEIGHT 1 the visit would end
+after its SB, and the next VoD grant would go to session 6. Instead session
+5's visit goes on and its next grant, 14 cycles later, is of 3 SBs ahead of
+session 6. The second instance, about 22,000 cycles later, is the same.
+
+Each of the other 59 short cases passes with this reference through
+``make test-top-<case>`` with seed 1, two cases at a time. Together they
+check 1,113 grants with none against the rules, and see 58 configuration
+changes. None of their grants matches only a decision before the last
+change.
+
+``make test-sched`` writes the configuration in its last eight random runs,
+with the results below. These runs leave out CLASS: when a grant fits both
+a live rule and a VoD rule of its session, the reference takes one of them,
+and its visit state can then differ from the design's. A CLASS write during
+a run is therefore modelled for the buckets only and not checked by any
+run.
+
+The following table gives the reference's counts in the eight write runs
+of ``make test-sched`` (seed 1, with coverage, as ``make test`` builds it).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Count
+     - Runs 16 to 23
+   * - Grants checked
+     - 1,020
+   * - Configuration changes
+     - 841
+   * - Grants that were the first after a change
+     - 547
+   * - Grants that match only a decision before the last change
+     - 5
+   * - Grants against the rules
+     - 0
+
+Five deliberate test bugs, each applied by hand to its own copy of
+``mme_sched.sv`` and never to the product, check that the reference sees
+writes that take effect late or never. The first three keep one registered
+field at the value it had one cycle after reset, and the last two load it
+only in the cycle of a grant handshake. The copies were built without coverage, which
+draws a different random sequence, and on that sequence the unchanged
+design has no grant against the rules in any run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Deliberate test bug
+     - Grants against the rules, runs 0 to 15
+     - Grants against the rules, runs 16 to 23
+   * - WEIGHT kept from reset (``weight_q``)
+     - 0
+     - 16 of 994
+   * - RATE kept from reset (``rate_q``)
+     - 0
+     - 85 of 1,095
+   * - CAP kept from reset (``cap_q``)
+     - 0
+     - 166 of 945
+   * - WEIGHT taken only at a grant handshake
+     - 0
+     - 9 of 838
+   * - RATE taken only at a grant handshake
+     - 0
+     - 0 of 864
+
+The last bug is not seen, because the reference lets the buckets refill
+with the old RATE until the next grant, as section 3.5 allows, and a grant
+decided with the old RATE is accepted when its decision cycle may come
+before the write.
