@@ -363,6 +363,16 @@ module mme_sched_formal
       if (u_dut.offer_q) assert (gap_q >= 5'd10);
     end
   end
+
+  // the weight carried with a quantum is its session's weight
+  always @(posedge clk_i) begin
+    if (rst_ni && !init_q && settled_q) begin
+      if (u_dut.load_valid_q) assert (u_dut.load_weight_q == u_dut.weight_q[u_dut.load_session_q]);
+      if (u_dut.size_valid_q) assert (u_dut.size_weight_q == u_dut.weight_q[u_dut.size_session_q]);
+      if (u_dut.count_valid_q) assert (u_dut.count_weight_q == u_dut.weight_q[u_dut.count_session_q]);
+      if (u_dut.offer_q) assert (u_dut.grant_weight_q == u_dut.weight_q[u_dut.granted_session_q]);
+    end
+  end
 `endif
 
   always @(posedge clk_i) begin
