@@ -540,7 +540,12 @@ Offsets of a session block that the table does not list hold no register.
 3.5 When register writes take effect
 ------------------------------------
 
-SCHED, LIVE_CAP, BW_RATE, BW_DEPTH, OUT_LIMIT and OUT_MIN take effect no
+SCHED, LIVE_CAP, BW_RATE and BW_DEPTH take effect for every grant offered
+16 cycles or more after the write completes. A grant offered sooner may have
+been sized from the values before the write, and the visit it starts and its
+charges then follow those values too. The cap and bandwidth buckets may go
+on refilling and be capped with the values before the write until 2 cycles
+after the next grant of any session. OUT_LIMIT and OUT_MIN take effect no
 later than the next grant of any session. The cost table is copied into a job
 when the job is admitted, so a write to COSTm affects only jobs admitted after
 the write has completed. Each COSTm write is atomic, and a job admitted
