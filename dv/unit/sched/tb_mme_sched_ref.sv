@@ -8,7 +8,9 @@
 // free, and a bandwidth bucket because the cycle of the charge is free. A
 // grant passes when its session, rule and size follow the rules from the
 // state of any cycle between the last quantum end and the offer, within
-// DecisionWindow cycles of the offer.
+// DecisionWindow cycles of the offer. A visit that two WEIGHTs could size
+// takes the WEIGHT of the newest fitting cycle DecisionLag cycles or more
+// before the offer, where the scheduler's pick reads it.
 
 // sess_cfg_i carries the configuration as written, and the decision of each
 // cycle reads it as it stands then. Until the next grant, and for
@@ -29,6 +31,7 @@ module tb_mme_sched_ref
 #(
   parameter int unsigned NumSess        = NumSessions,
   parameter int unsigned DecisionWindow = 16,
+  parameter int unsigned DecisionLag    = 4,
   parameter int unsigned IdleLimit      = 64,
   parameter int unsigned ReportLimit    = 20,
   parameter int unsigned SettleCycles   = 2,
@@ -488,8 +491,12 @@ module tb_mme_sched_ref
       int     plain_min;
       longint first;
       longint newest_fit;
+      longint lagged_fit;
+      longint oldest_fit;
       int     fit_weight;
       int     fit_changes;
+      int     lagged_weight;
+      int     oldest_weight;
       bit     refill_seen;
       bit     resident_seen;
       if (window[i].cycle < oldest || window[i].session != s) continue;
@@ -498,8 +505,12 @@ module tb_mme_sched_ref
       plain_min     = window[i].plain_low;
       first         = window[i].cycle;
       newest_fit    = -1;
+      lagged_fit    = -1;
+      oldest_fit    = -1;
       fit_weight    = window[i].weight;
       fit_changes   = window[i].changes;
+      lagged_weight = window[i].weight;
+      oldest_weight = window[i].weight;
       refill_seen   = 1'b0;
       resident_seen = 1'b0;
       for (int j = 0; j < window.size(); j++) begin
@@ -516,6 +527,16 @@ module tb_mme_sched_ref
           fit_weight  = window[j].weight;
           fit_changes = window[j].changes;
         end
+        if (n >= window[j].count_low && n <= window[j].count_high
+            && window[j].cycle + longint'(DecisionLag) <= cycle && window[j].cycle > lagged_fit) begin
+          lagged_fit    = window[j].cycle;
+          lagged_weight = window[j].weight;
+        end
+        if (n >= window[j].count_low && n <= window[j].count_high
+            && (oldest_fit < 0 || window[j].cycle < oldest_fit)) begin
+          oldest_fit    = window[j].cycle;
+          oldest_weight = window[j].weight;
+        end
       end
       if (n >= low && n <= high) begin
         int age;
@@ -526,7 +547,10 @@ module tb_mme_sched_ref
         match_plain_min     = plain_min;
         match_refill_seen   = refill_seen;
         match_resident_seen = resident_seen;
-        match_weight        = fit_weight;
+        // When sizes of two WEIGHTs fit the grant, the visit takes the one the
+        // scheduler read, at its pick DecisionLag cycles before the offer.
+        match_weight        = (lagged_fit >= 0) ? lagged_weight
+                              : (oldest_fit >= 0) ? oldest_weight : fit_weight;
         if (fit_changes != config_changes) old_config_grants++;
         age = (newest_fit < 0) ? int'(cycle - window[i].cycle) : int'(cycle - newest_fit);
         if (age > int'(DecisionWindow)) age = DecisionWindow;
