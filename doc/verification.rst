@@ -2817,9 +2817,34 @@ WEIGHT (0 to 8), 0 to 8 cycles after a quantum end or 0 to 300 cycles after
 a grant. The last of them sets RATE to 0, so that the live session's last
 SBs do not wait for its bucket.
 
+The case first failed on the design with two grants against the rules,
+both of one cause. The scheduler sized a quantum with the WEIGHT that its
+pick read a few cycles before the offer, and set the visit's deficit with
+the WEIGHT in force at the handshake. In the first instance session 6 ended
+a one-SB visit, a write of WEIGHT 4 (from 1) to session 5 completed one
+cycle before the grant that started session 5's visit, and that grant was of
+1 SB. With WEIGHT 4 the grant would have been of 4 SBs, and with WEIGHT 1
+the visit would have ended after its SB. Instead session 5's visit went on
+and its next grant, 14 cycles later, was of 3 SBs ahead of session 6. The
+scheduler now carries the WEIGHT that sized the quantum to the handshake and
+sets the deficit with it, and section 3.5 of ``interface.rst`` gives the
+timing it keeps: a grant offered less than 16 cycles after a write may still
+follow the values before it, together with the visit it starts.
+
+With that change the reference met an open choice of its own. When the
+sizes of both WEIGHTs fit a grant, for example a grant of 1 SB for a job
+with one SB left, the reference took the WEIGHT of the newest fitting
+decision cycle, which was written one cycle before the offer, and so kept
+the visit open where the scheduler had closed it. The reference now takes
+the WEIGHT of the newest fitting decision cycle at least ``DecisionLag`` (4)
+cycles before the offer, where the scheduler's pick reads it, or of the
+oldest fitting cycle when none is that old. This rests on the scheduler's
+pipeline depth, so the reference does not check the other choice that
+section 3.5 allows.
+
 The following table gives the reference's counts in ``make
-test-top-rate_change`` with seed 1, which runs 196,137 cycles. Every record
-and completion equals the model's.
+test-top-rate_change`` with seed 1 on the present design, which runs
+196,110 cycles. Every record and completion equals the model's.
 
 .. list-table::
    :header-rows: 1
@@ -2828,26 +2853,19 @@ and completion equals the model's.
    * - Count
      - ``rate_change``
    * - Grants checked (rule 1, 2, 3)
-     - 34 (12, 20, 2)
+     - 39 (15, 24, 0)
    * - Configuration changes
      - 37
    * - Grants that were the first after a change
-     - 30
+     - 31
    * - Grants that match only a decision before the last change
      - 4
    * - Grants against the rules
-     - 2
+     - 0
 
-The case fails on the present RTL, and both grants against the rules have
-one cause. The design sizes a quantum with the WEIGHT that its pick read a
-few cycles before the offer, and sets the visit's deficit with the WEIGHT
-in force at the handshake. In the first instance session 6 ends a one-SB
-visit, a write of WEIGHT 4 (from 1) to session 5 completes one cycle before
-the grant that starts session 5's visit, and that grant is of 1 SB. With
-WEIGHT 4 the grant would be of 4 SBs. With WEIGHT 1 the visit would end
-after its SB, and the next VoD grant would go to session 6. Instead session
-5's visit goes on and its next grant, 14 cycles later, is of 3 SBs ahead of
-session 6. The second instance, about 22,000 cycles later, is the same.
+The scheduler before the change, applied by hand to a copy as a deliberate
+test bug and never to the product, fails the case with the present reference,
+with 2 grants against the rules of 34 checked.
 
 Each of the other 59 short cases passes with this reference through
 ``make test-top-<case>`` with seed 1, two cases at a time. Together they

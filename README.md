@@ -210,7 +210,7 @@ a quiet machine, and the others beside test runs and one or two layouts.
 
 | Unit | Worst setup slack, WC | Cells | Flops | Macros | Run time | Peak memory | Make target |
 |---|---|---|---|---|---|---|---|
-| mme_sched | +635.4 ps | 57,900 | 5,344 | 0 | 2 min 32 s | 0.55 GB | `make synth UNIT=sched` |
+| mme_sched | +633.3 ps | 56,925 | 5,365 | 0 | 3 min 27 s | 0.54 GB | `make synth UNIT=sched` |
 | mme_desc | +109.6 ps | 55,035 | 5,575 | 8 | 5 min 3 s | 0.59 GB | `make synth UNIT=desc` |
 | mme_axi_port | +73.8 ps | 89,588 | 7,102 | 0 | 2 min 28 s | 0.78 GB | `make synth UNIT=axi_port` |
 | mme_result | +541.6 ps | 19,465 | 3,439 | 4 | 1 min 28 s | 0.40 GB | `make synth UNIT=result` |
@@ -238,7 +238,7 @@ table above.
 
 | Build | Worst setup slack, WC | Worst slack between units | Cells | Flops | Macros | Run time | Peak memory | Make target |
 |---|---|---|---|---|---|---|---|---|
-| mme_top | +113.8 ps | +168.3 ps | 2,068,548 | 177,748 | 268 | 1 min 10 s | 2.34 GB | `make synth` |
+| mme_top | +113.8 ps | +168.3 ps | 2,067,573 | 177,769 | 268 | 1 min 21 s | 2.23 GB | `make synth` |
 
 The worst path of the top lies inside mme_desc, from the session register of
 the descriptor fetch to the command queue count. The following table gives
@@ -284,7 +284,7 @@ each corner. `SESSIONS=4` builds a unit with 4 sessions instead of 32.
 |---|---|---|---|---|---|---|---|---|---|---|
 | mme_desc at 4 sessions | 16,091 | 1,978.9 um2 | 42.3% | +983.8 ps | +1,250.7 ps | +29.2 ps | +31.5 ps | 0 | 0 | `make pnr UNIT=desc SESSIONS=4` |
 | mme_axi_port at 4 sessions | 36,422 | 4,774.0 um2 | 43.4% | +1,028.1 ps | +1,230.4 ps | +30.1 ps | +33.5 ps | 0 | 0 | `make pnr UNIT=axi_port SESSIONS=4` |
-| mme_sched at 4 sessions | 8,677 | 1,156.6 um2 | 26.8% | +1,058.4 ps | +1,257.6 ps | +33.1 ps | +33.9 ps | 0 | 0 | `make pnr UNIT=sched SESSIONS=4` |
+| mme_sched at 4 sessions | 8,637 | 1,152.3 um2 | 26.7% | +1,154.9 ps | +1,302.9 ps | +17.5 ps | +25.9 ps | 0 | 0 | `make pnr UNIT=sched SESSIONS=4` |
 | mme_regs at 4 sessions | 21,666 | 2,961.0 um2 | 44.4% | +877.3 ps | +1,154.9 ps | +20.3 ps | +29.4 ps | 0 | 0 | `make pnr UNIT=regs SESSIONS=4` |
 | mme_result at 4 sessions | 17,581 | 2,446.8 um2 | 12.9% | +961.9 ps | +1,222.7 ps | +27.9 ps | +29.6 ps | 0 | 0 | `make pnr UNIT=result SESSIONS=4` |
 | mme_source_bank of mme_source | 3,619 | 575.2 um2 | 27.8% | +1,466.0 ps | +1,477.2 ps | +39.7 ps | +34.9 ps | 0 | 0 | `make pnr UNIT=source MODULE=source_bank` |
@@ -298,8 +298,8 @@ The mme_desc layout at 4 sessions took 38 min 9 s with a 6.8 GB peak, the
 mme_axi_port layout at 4 sessions 55 min 14 s with a 12.2 GB peak, the
 mme_interp_line layout 22 min 6 s with a 7.1 GB peak at its 25% utilization,
 and the mme_coarse_row layout 15 min 51 s with a 3.4 GB peak, each from the
-RTL of this build beside one other layout. The mme_sched layout took 2 h 5 min with
-a 3.7 GB peak. The mme_regs layout was resumed from its global route, and its detailed
+RTL of this build beside one other layout. The mme_sched layout at 4 sessions took 10 min
+with a 4.9 GB peak beside test runs. The mme_regs layout was resumed from its global route, and its detailed
 route took 1 h 46 min at 7.6 GB. The mme_result layout at 4 sessions took
 34 min 11 s with an 8.3 GB peak, beside one other layout and test builds. The mme_source_bank layout took 16 min 54 s at a
 5.7 GB peak, the mme_intref_sad_row layout 55 min 21 s at 7.0 GB, and the
