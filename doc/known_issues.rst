@@ -258,8 +258,8 @@ gate-level runs of ``make gl`` and a test run, with no layout running.
      - Eleven builds have clean routed layouts of the present RTL (table
        in the README): ``mme_desc`` and ``mme_axi_port`` at 4 sessions (38 min
        9 s at 6.8 GB and 55 min 14 s at 12.2 GB), ``mme_result`` at 4
-       sessions (34 min 11 s at 8.3 GB), ``mme_sched`` and ``mme_regs`` at 4
-       sessions, and the module builds
+       sessions (34 min 11 s at 8.3 GB), ``mme_sched`` at 4 sessions (10 min
+       at 4.9 GB), ``mme_regs`` at 4 sessions, and the module builds
        ``mme_source_bank`` (one of the eight banks of the source store),
        ``mme_intref_sad_row`` (one of the four rows of the integer SAD
        array), ``mme_frac_sad`` (the SAD array of one fractional search
@@ -313,7 +313,10 @@ gate-level runs of ``make gl`` and a test run, with no layout running.
        UNIT=<unit>`` of every unit, made in one checkout from RTL identical
        to that of this build: ``gl-top`` and ``gl-reset`` pass for all 11
        units, ``mme_interp`` included (43 min 56 s, ``JOBS=8``,
-       ``verification.rst`` section 5.9). The smoke case runs one session,
+       ``verification.rst`` section 5.9). That run was at an earlier commit
+       whose RTL differs only in ``mme_sched``, and ``gl-top`` and
+       ``gl-reset`` of ``mme_sched`` were run again on its netlist of this
+       build and pass. The smoke case runs one session,
        one job and four grants, so a pass is a spot check of a netlist's
        function. The function model is two-state in Verilator, so ``gl-top``
        checks the function of a netlist and not its unknown values.
@@ -367,11 +370,20 @@ gate-level runs of ``make gl`` and a test run, with no layout running.
        of 16-beat window-failed reads, another client's read stream kept
        1,644 of its 1,665 requests in 4,000 cycles (``make test-axi_port``).
    * - Scheduler reference
-     - The grant reference reads the session configuration every cycle, so
-       the timing of register writes (``interface.rst`` section 3.5) is not
-       checked by it, and a change of RATE during a run is not modelled. It
+     - The grant reference takes the scheduling fields from the APB writes at
+       the top's ports and models a RATE change during a run
+       (``verification.rst`` sections 1.1 and 5.17). A CLASS write during a
+       run is not checked, because a grant that fits a live and a VoD rule
+       leaves two visit states. After RATE goes from 0 to nonzero with a
+       grant in between, the bucket level is unknown to it. When the sizes
+       of two WEIGHTs fit a grant that starts a visit, it takes the WEIGHT
+       read at the scheduler's pick, 4 cycles before the offer, so the other
+       choice that ``interface.rst`` section 3.5 allows is not checked. It
        runs in the short top-level cases and the fair-sharing cases, not in
-       the acceptance and isolation cases.
+       the acceptance and isolation cases. ``rate_change`` found that the
+       scheduler sized a visit's first quantum and set its deficit with two
+       different WEIGHTs when a write landed between its pick and its grant,
+       which is corrected.
    * - 8-bit reference fills
      - A steady SB takes four beats a row instead of three, because a
        32-byte beat covers a strip pair that is not aligned to the new strips.

@@ -322,7 +322,12 @@ mme_axi_port netlists sit behind port adapters in dv/gl, because synthesis
 flattens their unpacked array ports. `make gl` passes as a whole on the unit
 netlists of the synthesis table above: gl-top and gl-reset pass for all 11
 units, mme_interp included (43 min 56 s with `JOBS=8`, largest process 5.9
-GB, commit f9045b0, whose RTL and testbench are those of this build).
+GB, commit f9045b0). The RTL of this build differs from that commit only in
+mme_sched, whose gl-top and gl-reset were run again on its netlist of this
+build (`make gl-top GL_UNITS=sched` and `make gl-reset GL_UNITS=sched`) and
+pass. The testbench of this build adds top-level cases, script commands and
+checks that the smoke case and the gate-level builds do not use, and the
+other units were not run again.
 `make gl-top-interp_line` runs the smoke case with the netlist of `make synth
 UNIT=interp MODULE=interp_line` in place of every mme_interp_line instance
 inside the RTL of mme_interp, and `make gl-reset-interp_line` checks that the
