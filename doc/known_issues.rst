@@ -71,10 +71,12 @@ The following table lists what ``make ci`` runs.
 
 The following table gives the figures measured so far. Targets are those of
 the requirements. The figures of ``make accept``, ``make quality``, ``make
-fairness`` and ``make isolation`` come from commit ``104acf2``, which holds
+fairness`` and ``make isolation`` come from commit ``730c6e9``, which holds
 the RTL of this build, every case run to its end, side by side, with the
-top-level simulator built without coverage (``COVERAGE=0``), beside the
-gate-level runs of ``make gl`` and a test run, with no layout running.
+top-level simulator built without coverage (``COVERAGE=0``) and nothing
+else running. Every figure of those runs equals that of the runs on the
+scheduler before its WEIGHT change, whose cases write no WEIGHT during a
+run.
 
 .. list-table::
    :header-rows: 1
