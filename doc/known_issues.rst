@@ -75,8 +75,7 @@ fairness`` and ``make isolation`` come from commit ``730c6e9``, which holds
 the RTL of this build, every case run to its end, side by side, with the
 top-level simulator built without coverage (``COVERAGE=0``) and nothing
 else running. Every figure of those runs equals that of the runs on the
-scheduler before its WEIGHT change, whose cases write no WEIGHT during a
-run.
+scheduler before its WEIGHT change.
 
 .. list-table::
    :header-rows: 1
