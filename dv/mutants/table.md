@@ -95,7 +95,7 @@ proved equivalent while listed so, or survives while waived.
 | 18 | refcache | rtl/refcache/mme_refcache_copy.sv:127 | datapath | `assign sb_col = coord_t'({copy_req_i.sb_x, 6'b0}) - coord_t'(RegionMargin);` | `assign sb_col = coord_t'({copy_req_i.sb_x, 6'b0}) + coord_t'(RegionMargin);` | test-refcache | killed |
 | 19 | regs | rtl/regs/mme_regs.sv:407 | datapath | `pslverr_q <= !mapped \|\| (write_q && write_error);` | `pslverr_q <= !mapped && (write_q && write_error);` | test-regs | killed |
 | 20 | result | rtl/result/mme_result.sv:142 | control | `assign part_last             = part_idx_q == PartIdxW'(NumParts - 1);` | `assign part_last             = part_idx_q == PartIdxW'(NumParts + 1);` | test-result | killed |
-| 21 | sched | rtl/sched/mme_sched.sv:572 | control | `if ((end_count_q == '0) \|\| (deficit_q[granted_session_q] <= deficit_t'(end_count_q))) begin` | `if ((end_count_q == '1) \|\| (deficit_q[granted_session_q] <= deficit_t'(end_count_q))) begin` | test-sched | killed by a new test |
+| 21 | sched | rtl/sched/mme_sched.sv:580 | control | `if ((end_count_q == '0) \|\| (deficit_q[granted_session_q] <= deficit_t'(end_count_q))) begin` | `if ((end_count_q == '1) \|\| (deficit_q[granted_session_q] <= deficit_t'(end_count_q))) begin` | test-sched | killed by a new test |
 | 22 | source | rtl/source/mme_source_avg.sv:138 | datapath | `+ (job_q.bd10 ? AxiAddrW'({sb_x_q, 5'd0}) : AxiAddrW'({sb_x_q, 4'd0}));` | `+ (job_q.bd10 ? AxiAddrW'({sb_x_q, 4'd0}) : AxiAddrW'({sb_x_q, 5'd0}));` | test-source | killed |
 | 23 | axi_port | rtl/axi_port/mme_axi_rd.sv:509 | datapath | `rd_rsp_o[c].err   = beat_error_q ? ErrReadError : ErrNone;` | `rd_rsp_o[c].err   = beat_error_q ? ErrNone : ErrReadError;` | test-axi_port | killed |
 | 24 | common | rtl/common/mme_fifo.sv:39 | control | `assign in_ready_o  = (count_q != CountW'(Depth));` | `assign in_ready_o  = (count_q == CountW'(Depth));` | test-common | killed |
