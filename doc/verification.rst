@@ -2867,11 +2867,12 @@ The scheduler before the change, applied by hand to a copy as a deliberate
 test bug and never to the product, fails the case with the present reference,
 with 2 grants against the rules of 34 checked.
 
-Each of the other 59 short cases passes with this reference through
-``make test-top-<case>`` with seed 1, two cases at a time. Together they
-check 1,113 grants with none against the rules, and see 58 configuration
-changes. None of their grants matches only a decision before the last
-change.
+Before the two changes, each of the other 59 short cases passed with this
+reference through ``make test-top-<case>`` with seed 1, two cases at a
+time. Together they checked 1,113 grants with none against the rules, and
+saw 58 configuration changes. None of their grants matched only a decision
+before the last change. After the two changes every short case passes in
+``make test``, where each runs the reference.
 
 ``make test-sched`` writes the configuration in its last eight random runs,
 with the results below. These runs leave out CLASS: when a grant fits both
