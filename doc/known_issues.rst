@@ -223,7 +223,7 @@ scheduler before its WEIGHT change.
        tasks run in ``make ci``.
    * - Coverage (``make coverage-report``)
      - Lines 98.7%, branches 99.0% and cover bins 551 of 551, toggles
-       88.9% of the unit testbenches. The top-level simulator is built
+       89.0% of the unit testbenches. The top-level simulator is built
        without toggle coverage, because it made the top-level cases about 20
        times slower. ``mme_interp_pkg.sv`` is excluded, because its
        functions run only at elaboration to build a constant select table,
@@ -298,16 +298,15 @@ scheduler before its WEIGHT change.
        others. A run stopped for memory is not counted as an attempt at a
        layout.
    * - CI wall time
-     - ``.ci/run`` on a clean clone of this build with an empty HOME and
-       nothing else on the machine passed on eight cores in 17 min 59 s: lint
-       40 s, test 485 s (75 passed, 0 failed), elab 93 s, coverage-report
-       10 s, mutants-ci 309 s (30 of 33 killed), formal-ci 142 s (14 tasks
-       pass), with a 5.2 GB peak. An earlier run of the same RTL and testbench
-       took 18 min 9 s. It has not been timed on two cores in this
-       build. On the build before, with 71 tests and 57 short cases, it took
-       35 min 47 s on two cores (``taskset -c 0,1``, job counts from
-       ``nproc``) and 14 min 28 s on eight. The test stage is one queue led
-       by the top-level simulator build, longest first, and a top-level case
+     - ``.ci/run`` on a clean clone of commit ``7225387`` (the RTL and
+       testbench of this build) with an empty HOME and nothing else on the
+       machine passed on two cores (``taskset -c 0,1``, job counts from
+       ``nproc``) in 39 min 28 s: lint 23 s, test 1,391 s (78 passed, 0
+       failed), elab 122 s, coverage-report 9 s, mutants-ci 612 s (30 of 33
+       killed), formal-ci 210 s (14 tasks pass), with a 5.2 GB peak. A run
+       on eight cores of the commit before took 15 min 37 s and failed only
+       because mutant row 21 named the line of the scheduler before its
+       WEIGHT change, which the next commit corrects. The test stage is one queue led
        waits for that build only.
    * - Gate-level simulation (``make gl``)
      - ``make gl`` passes as a whole on the netlists of ``make synth

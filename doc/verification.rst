@@ -657,9 +657,9 @@ on a clean clone of the RTL before the fault order changes of
 against the interpolator RTL, the model self-test and the 53 short
 top-level cases. The later ``.ci/run`` of ``known_issues.rst`` section 3.2,
 with 57 short cases, gave 98.7% of lines, 99.0% of branches, 88.6% of
-toggles and every bin. The ``.ci/run`` of the present build, with 61 short
-cases, gave 98.7% of lines (4,758 of 4,820), 97.2% of line blocks, 99.0% of
-branches (1,430 of 1,444), 88.9% of toggles and 551 of 551 cover bins. The
+toggles and every bin. The ``.ci/run`` of the present build, with 64 short
+cases, gave 98.7% of lines (4,761 of 4,823), 97.2% of line blocks, 99.0% of
+branches (1,430 of 1,444), 89.0% of toggles and 551 of 551 cover bins. The
 figures per unit of those two runs are not given here. The following table gives the figures over ``rtl/``.
 
 .. list-table::

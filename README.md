@@ -198,7 +198,7 @@ with the checks that are not finished.
 | Mutants | all killed but two waived and the equivalent | 30 of 33 killed, rows 4 and 12 waived, row 10 equivalent | `make mutants-ci` |
 | Search quality in the model, the quadrant rule that the block rule replaced | within 4% | 6.04%, 6.35%, 3.71%, 8.43% testsrc2; 0.28%, 0.69%, 0.93%, 0.54% mandelbrot | `make quality-rules` |
 | Proofs at four sessions | all proved | all 14 tasks pass | `make formal` |
-| `.ci/run` wall time | 20 min on 8 cores, 60 min on 2 | eight cores: 17 min 59 s (lint 40 s, test 485 s, elab 93 s, coverage-report 10 s, mutants-ci 309 s, formal-ci 142 s), 5.2 GB peak; two cores not timed on this build (35 min 47 s on the build before, with 4 fewer top-level cases) | `.ci/run` |
+| `.ci/run` wall time | 20 min on 8 cores, 60 min on 2 | two cores: 39 min 28 s (lint 23 s, test 1,391 s with 78 passed, elab 122 s, coverage-report 9 s, mutants-ci 612 s, formal-ci 210 s), 5.2 GB peak; eight cores not timed to a pass on this build (15 min 37 s on the commit before, which failed only on a mutant row's line number) | `.ci/run` |
 
 The following table gives the synthesis of each unit at the slow corner of
 ASAP7, against the 1,876 ps period of 533 MHz, before placement, with the
