@@ -923,7 +923,7 @@ def case_fault_on_next_job():
         case.wait_completions(session, 2)
         case.check_status(session, HALTED, code)
         case.apbr(reg(session, "IRQ_PENDING"), 2, 2)
-        case.expect_flushed(session, 2, jobs[session][2])
+        case.expect_flushed(session, 2, jobs[session][2], records=True)
     case.expect_jobs(0, 0, 1)
     case.expect_killed(0, 1, jobs[0][1], model.READ_ERROR)
     case.expect_jobs(1, 0, 2)
@@ -1141,7 +1141,7 @@ def case_write_fault_mid_record():
         sb_index = faults[session][0]
         case.expect_faulted_records(session, jobs[session][1], started=sb_index,
                                     failed={sb_index})
-        case.expect_flushed(session, 2, jobs[session][2])
+        case.expect_flushed(session, 2, jobs[session][2], records=True)
     return case
 
 
@@ -3249,7 +3249,7 @@ def case_late_faults():
     case.emit("wait", 2000)
     case.check_status(0, HALTED, model.READ_ERROR)
     case.expect_killed(0, 0, late, model.READ_ERROR)
-    case.expect_flushed(0, 1, after)
+    case.expect_flushed(0, 1, after, records=True)
 
     # job k ran to its end, its completion slot is left undefined
     case.wait_state(1, HALTED, timeout=0x100000)
