@@ -15,8 +15,9 @@ job searches one source frame against one reference frame. The engine cuts
 the frame into 64×64 superblocks (SB), searches each SB over up to ±64 × ±32
 full pel with a hierarchical integer search and an eighth-pel refinement, and
 writes one record per SB with a motion vector and a SAD for each of the 85
-square partitions. It then writes one completion record for the job. A job can
-also write the 4×4-averaged plane of its source frame, which later jobs read
+square partitions, and for the 84 rectangular partitions that halve a square
+of 16×16 or more when the job asks for them. It then writes one completion
+record for the job. A job can also write the 4×4-averaged plane of its source frame, which later jobs read
 as the coarse-search reference.
 
 The block has one clock, one reset, an APB4 slave for its registers, one AXI4
@@ -360,7 +361,8 @@ global reset.
      - VERSION
      - RO
      - 0x00010000
-     - [31:16] major release, [15:0] minor release (release 1.0)
+     - [31:16] major release, [15:0] minor release (release 1.0). Minor
+       release 1 and later support the RECT flag of section 5.2.
    * - 0x08
      - CTRL
      - RW
@@ -746,7 +748,7 @@ byte of word 5 or word 11.
    * - 0
      - [0] SEARCH_EN. [1] AVG_WRITEBACK. [2] QUARTER_STOP. [4:3] FAMILY
        (0 regular, 1 sharp, 2 smooth, 3 bilinear). [5] BD10, 1 for 10-bit
-       samples. [23:6] reserved, 0. [31:24] MAGIC, 0x4D.
+       samples. [6] RECT. [23:7] reserved, 0. [31:24] MAGIC, 0x4D.
    * - 1
      - [15:0] WIDTH. [31:16] HEIGHT. Both in luma samples.
    * - 2
@@ -779,6 +781,9 @@ byte of word 5 or word 11.
 The flags select the work of a job. SEARCH_EN searches every SB and writes
 its record. AVG_WRITEBACK writes the averaged source plane. A job may set
 both. QUARTER_STOP ends the fractional search after the quarter-pel step.
+RECT adds the rectangular partitions to the search and to every record of the
+job. RECT has no effect without SEARCH_EN, and a job with RECT clear runs as
+in release 1.0.
 
 5.3 Descriptor validation
 -------------------------
@@ -805,9 +810,11 @@ is admitted before RESUME.
 5.4 SB record
 -------------
 
-A job with SEARCH_EN writes one record of 768 bytes (24 beats) for each SB,
-at ``RECORD_ADDR + 768 × sb_index`` with ``sb_index = sb_y × sb_cols + sb_x``
-and ``sb_cols = ceil(W / 64)``. The record layout is given below.
+A job with SEARCH_EN writes one record for each SB at
+``RECORD_ADDR + RB × sb_index`` with ``sb_index = sb_y × sb_cols + sb_x`` and
+``sb_cols = ceil(W / 64)``. The record size RB is 768 bytes (24 beats) with
+RECT clear and 1,408 bytes (44 beats) with RECT set. The record layout is
+given below.
 
 .. list-table::
    :header-rows: 1
@@ -826,7 +833,11 @@ and ``sb_cols = ceil(W / 64)``. The record layout is given below.
    * - 32 + 8p to 39 + 8p
      - Partition entry p, for p = 0 to 84
    * - 712 to 767
-     - 0
+     - 0, RECT clear
+   * - 712 + 8 (p − 85) to 719 + 8 (p − 85)
+     - Partition entry p, for p = 85 to 168, RECT set
+   * - 1,384 to 1,407
+     - 0, RECT set
 
 A partition entry is one little-endian 64-bit word with the fields below.
 
@@ -876,6 +887,32 @@ the SB. Offsets are in samples from the top-left corner of the SB.
    * - 21 to 84
      - 8×8
      - q = p − 21 at (8 × (q mod 8), 8 × floor(q / 8))
+   * - 85 to 86
+     - 64×32
+     - q = p − 85 at (0, 32 × q)
+   * - 87 to 88
+     - 32×64
+     - q = p − 87 at (32 × q, 0)
+   * - 89 to 96
+     - 32×16
+     - q = p − 89 at (32 × (q mod 2), 16 × floor(q / 2))
+   * - 97 to 104
+     - 16×32
+     - q = p − 97 at (16 × (q mod 4), 32 × floor(q / 4))
+   * - 105 to 136
+     - 16×8
+     - q = p − 105 at (16 × (q mod 4), 8 × floor(q / 4))
+   * - 137 to 168
+     - 8×16
+     - q = p − 137 at (8 × (q mod 8), 16 × floor(q / 8))
+
+Partitions 85 to 168 are the rectangles and are present only in a record of a
+RECT job. Each rectangle halves one square, its parent. The parent of a
+64×32 or 32×64 rectangle is the 64×64 partition, that of a 32×16 or 16×32
+rectangle the 32×32 partition that contains it, and that of a 16×8 or 8×16
+rectangle the 16×16 partition that contains it. The two squares of the next
+size down that tile a rectangle are its children. A 16×8 or 8×16 rectangle
+has two 8×8 children.
 
 5.5 Completion record
 ---------------------
@@ -1154,7 +1191,8 @@ inside it are those that cover its samples.
      - Square of A, square of Bq, and the block squares of K0(k) and K1(k)
 
 A vector that lies in more than one of these sets is the same vector with the
-same J, so overlaps never change a choice.
+same J, so overlaps never change a choice. A rectangle of a RECT job has the
+evaluated set of its parent.
 
 Each valid partition takes the best vector of its evaluated set by its own
 J, using its own SAD and the prediction ``P(x, y) = R(x + ix, y + iy)``. The
@@ -1163,7 +1201,7 @@ ABOVE read.
 
 Every final integer vector therefore lies within ±4 of A, within ±4 of Bq for
 a partition of quadrant q, or within ±1 of K0(k) or K1(k) for a 16×16 or 8×8
-partition of block k. Fractional refinement moves a vector by at most 7/8 pel
+partition of block k, or of a rectangle inside block k. Fractional refinement moves a vector by at most 7/8 pel
 and the filter reaches 3 samples left or above and 4 right or below, so the
 reference samples of a partition lie in the region of a center whose square
 holds its integer vector. The regions are given below.
@@ -1195,7 +1233,21 @@ At each step the eight neighbours ``v + s × (dx, dy)``, for dx and dy in
 ``|vy'| ≤ 8 × RANGE_Y``. The kept neighbours and v itself are compared in the
 order of section 6.5, and the best becomes v for the next step. The SAD of a
 vector with a nonzero phase uses the interpolated prediction of section 6.8,
-block by block over the 8×8 blocks of the partition.
+block by block over the 8×8 blocks of the partition. These steps apply to the
+square partitions.
+
+A valid rectangle of a RECT job takes no steps of its own. Its candidates are
+given below, and it reports the best of them in the order of section 6.5,
+with J computed from the rectangle's own SAD.
+
+#. Its integer result vR of section 6.6, with its SAD.
+#. Every neighbour that its parent keeps at any of the parent's steps (the
+   first two steps with QUARTER_STOP), with the SAD of the rectangle at that
+   vector.
+
+A vector that is a candidate more than once is the same vector with the same
+J, so repeats never change the choice. The parent of a valid rectangle is
+always valid.
 
 6.8 Interpolation
 -----------------
@@ -1584,7 +1636,8 @@ The bilinear family has the following taps.
 6.10 Reported values
 --------------------
 
-Each valid partition reports its final vector v and the SAD of v, not J. The
+Each valid partition reports its final vector v and the SAD of v, not J. A
+rectangle reports the best of its candidates and the SAD of that vector. The
 search never evaluates or reports a vector outside ``|vx| ≤ 8 × RANGE_X`` and
 ``|vy| ≤ 8 × RANGE_Y``. The following checks hold for every record and are
 the basis of the top-level scoreboard.
@@ -1698,8 +1751,8 @@ follows only the rules of section 7.1.
      - One burst of 1 beat per row
    * - SB record
      - 5
-     - 768 bytes at ``RECORD_ADDR + 768 × sb_index``
-     - 24 beats, free
+     - RB bytes at ``RECORD_ADDR + RB × sb_index`` (section 5.4)
+     - 24 beats with RECT clear, 44 with RECT set, free
    * - Completion
      - 5
      - 32 bytes at ``CPL_BASE + 32 × (i mod E)``
@@ -1941,13 +1994,18 @@ job. No part of a charge is returned when a quantum ends early.
 
 .. code-block:: text
 
-   charge(n) = 968 × n              session holding a window partition
-             = 968 × n + 2016       session that needs a partition (refill)
+   charge(n) = b × n              session holding a window partition
+             = b × n + 2016       session that needs a partition (refill)
 
-The 968 beats are the traffic of one 10-bit SB and the 2,016 beats a full
-refill of a window partition. The bucket is full after a global reset and
-after a session reset. A session whose BW_DEPTH is below 2,984 beats may
-never be eligible when it needs a partition.
+   b = 968                          job with RECT clear
+     = 988                          job with RECT set
+
+The SB charge b is the traffic of one 10-bit SB of the session's current
+job, whose record is 24 or 44 beats, and the 2,016 beats are a full refill
+of a window partition. The bucket is full after a global reset and after a
+session reset. A session whose BW_DEPTH is below 2,984 beats, or below 3,004
+beats while its current job has RECT set, may never be eligible when it
+needs a partition.
 
 The charge bounds the traffic of an SB in the middle of an SB row. A quantum
 that starts a job or an SB row can move more beats than it is charged, so
@@ -2514,9 +2572,10 @@ backpressure.
    * - SB search rate
      - At most 4,387 cycles per SB-reference on average
      - One session, 640×360 sequences at 8 and 10 bits, one and three
-       references, every family. The measure is the cycles from the first
-       DOORBELL write to the last completion, divided by the SB searches
-       with SEARCH_EN.
+       references, every family, with RECT clear and with RECT set. The
+       measure is the cycles from the first DOORBELL write to the last
+       completion, divided by the SB searches with SEARCH_EN, for each of
+       the two sets of jobs.
    * - VoD share
      - Within 3% of the weighted share
      - Eight backlogged VoD sessions weighted 1, 1, 2, 2, 4, 4, 8, 8 and one
@@ -2542,4 +2601,6 @@ backpressure.
      - Mean SAD within 4% of an exhaustive search
      - The model's exhaustive search evaluates every full-pel vector within
        ±64 × ±32 for each partition and then the three fractional steps of
-       section 6.7. Sequences that miss are listed.
+       section 6.7 around the partition's own best, rectangles included.
+       For a RECT job the target holds for the squares, for the rectangles
+       alone and for all 169 partitions. Sequences that miss are listed.

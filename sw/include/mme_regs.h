@@ -15,6 +15,7 @@
 #define MME_NUM_WINDOWS         4u
 #define MME_COST_ENTRIES        16u
 #define MME_NUM_PARTS           85u
+#define MME_NUM_PARTS_RECT      169u
 #define MME_QUANTUM_MAX         8u
 
 #define MME_ID_VALUE            0x4D4D4531u
@@ -217,7 +218,9 @@ struct mme_desc {
 #define MME_DESC_FAMILY_MASK            0x00000018u
 #define MME_DESC_BD10_SHIFT             5u
 #define MME_DESC_BD10_MASK              0x00000020u
-#define MME_DESC_CONTROL_RSVD_MASK      0x00FFFFC0u
+#define MME_DESC_RECT_SHIFT             6u
+#define MME_DESC_RECT_MASK              0x00000040u
+#define MME_DESC_CONTROL_RSVD_MASK      0x00FFFF80u
 #define MME_DESC_MAGIC_SHIFT            24u
 #define MME_DESC_MAGIC_MASK             0xFF000000u
 
@@ -280,8 +283,10 @@ struct mme_desc {
 
 #define MME_SB_SIZE                 64u
 #define MME_RECORD_BYTES            768u
+#define MME_RECORD_RECT_BYTES       1408u
 #define MME_RECORD_PART_OFFSET      32u
 
+/* record of a job with RECT clear */
 struct mme_sb_record {
     uint16_t sb_x;
     uint16_t sb_y;
@@ -289,6 +294,16 @@ struct mme_sb_record {
     uint8_t  reserved0[24];
     uint64_t part[MME_NUM_PARTS];
     uint8_t  reserved1[56];
+};
+
+/* record of a job with RECT set, squares first, then rectangles */
+struct mme_sb_record_rect {
+    uint16_t sb_x;
+    uint16_t sb_y;
+    uint32_t tag;
+    uint8_t  reserved0[24];
+    uint64_t part[MME_NUM_PARTS_RECT];
+    uint8_t  reserved1[24];
 };
 
 /* partition entry */
@@ -311,6 +326,12 @@ struct mme_sb_record {
 #define MME_PART_32X32              1u
 #define MME_PART_16X16              5u
 #define MME_PART_8X8                21u
+#define MME_PART_64X32              85u
+#define MME_PART_32X64              87u
+#define MME_PART_32X16              89u
+#define MME_PART_16X32              97u
+#define MME_PART_16X8               105u
+#define MME_PART_8X16               137u
 
 /* ==========================================================================
  * Completion record
@@ -334,6 +355,7 @@ struct mme_completion {
 /* The structs match memory only on a little-endian host. */
 typedef char mme_desc_size_check[(sizeof(struct mme_desc) == MME_DESC_BYTES) ? 1 : -1];
 typedef char mme_record_size_check[(sizeof(struct mme_sb_record) == MME_RECORD_BYTES) ? 1 : -1];
+typedef char mme_record_rect_size_check[(sizeof(struct mme_sb_record_rect) == MME_RECORD_RECT_BYTES) ? 1 : -1];
 typedef char mme_completion_size_check[(sizeof(struct mme_completion) == MME_CPL_BYTES) ? 1 : -1];
 
 #endif /* MME_REGS_H */
