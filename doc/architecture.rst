@@ -2768,3 +2768,796 @@ one to three region rows held in the assembly register, because the block
 macros have no write mask. Only whole words and the rows of A and Bq read
 before the abort are written. The dropped rows belong to a killed SB, whose
 regions are never read.
+
+12 Rectangular partitions
+=========================
+
+A job with RECT set also searches the six rectangular sizes that halve a
+square of 16×16 or more (64×32, 32×64, 32×16, 16×32, 16×8 and 8×16), which
+are 84 partitions an SB beside the 85 squares, numbered 85 to 168 as
+section 5.4 of the interface specification gives. The 8×4 and 4×8 sizes of
+VP9 are left out, because an 8×8 block is the smallest unit of both SAD
+arrays. A job with RECT clear runs exactly as before the change, with the
+same records, the same memory traffic and the same cycles, because every
+added path is selected by the flag that the job's tokens carry.
+
+Each rectangle halves one square, its parent, and takes the parent's
+evaluated set in integer refinement. Its fractional candidates come from
+work that the squares already do (section 12.2), so a RECT job adds no scan
+cycle to integer refinement and no region read to fractional search.
+
+12.1 Interfaces between the units
+---------------------------------
+
+The change to the shared definitions of ``mme_pkg`` and to the streams
+between units is given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Change
+   * - ``job_params_t.rect``
+     - One bit, copied from descriptor word 0 bit 6 at admission, carried by
+       every token of the job
+   * - desc to sched
+     - ``sess_rect[s]``, the RECT flag of the job whose SBs
+       ``sess_avail[s]`` counts (section 12.3)
+   * - intref to frac, frac to result
+     - 169 ``part_result_t`` beats in index order for a searched SB of a
+       RECT job, 85 otherwise
+   * - Record write
+     - 44 beats at ``RECORD_ADDR + 1,408 × sb_index`` for a RECT job,
+       24 beats at ``RECORD_ADDR + 768 × sb_index`` otherwise
+   * - Constants
+     - ``NumRects`` = 84, ``NumPartsRect`` = 169, ``PartIdxRectW`` = 8,
+       ``RecordBeatsRect`` = 44, ``BeatsPerSbRect`` = 988
+
+12.2 Fractional candidates and search quality
+---------------------------------------------
+
+A full three-step search on the 84 rectangles would add 384 block
+evaluations to each of the 24 candidates, 9,216 an SB, which is 4,608 more
+cycles on the two lanes and a period near 7,700 cycles. The stage is bound
+as much by its region reads as by its lanes, because a block's 15-row window
+takes four region reads, which serve all eight neighbours of a step. An
+evaluation of a single vector on a block therefore costs four read cycles.
+A rectangle's candidates are taken from work that the squares already do,
+as listed below.
+
+#. Its own integer result vR, with the SAD from integer refinement.
+#. Every neighbour that its parent evaluates at each of the parent's steps,
+   with the rectangle's SAD summed from the block SADs of its own blocks.
+   These neighbours always have a nonzero phase, and vR is the best integer
+   vector of the rectangle's evaluated set, so no other integer vector is
+   needed. QUARTER_STOP limits this item to the parent's first two steps.
+#. For the 64×32, 32×64, 32×16 and 16×32 sizes only, the final vector of
+   each of its two children, evaluated on the other child's blocks and added
+   to the child's own final SAD. A child's vector is taken only when the
+   child is valid and its code names a region that holds the whole
+   rectangle (code A for any rectangle, code B for a rectangle inside that
+   quadrant).
+
+Items 1 and 2 cost no region read. Item 3 costs a pass of about 272 region
+reads and 192 source reads after the squares' last step (section 12.5.6),
+and the 16×8 and 8×16 sizes never take it, because their 128 single-vector
+block evaluations would cost 512 read cycles.
+
+The rule was chosen from the reference model's figures before any RTL was
+written. ``make quality-rules`` grades the model's own search with RECT set
+on every acceptance job, under items 1 and 2 and under all three items. The
+table below gives the mean SAD of the reported vectors above the exhaustive
+search of each partition, for the squares, the rectangles alone and all 169
+partitions, against the 4% target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Job
+     - Items 1 and 2
+     - Items 1 to 3
+   * - testsrc2 8-bit, 3 from 2, regular
+     - 3.52, 5.86, 4.92
+     - 3.52, 5.79, 4.88
+   * - testsrc2 10-bit, 3 from 2, sharp
+     - 3.84, 6.03, 5.15
+     - 3.84, 5.98, 5.12
+   * - testsrc2 10-bit, 3 from 1, smooth, quarter stop
+     - 2.21, 7.86, 5.59
+     - 2.21, 7.78, 5.54
+   * - testsrc2 10-bit, 3 from 0, bilinear
+     - 3.35, 13.43, 9.31
+     - 3.35, 13.32, 9.24
+   * - mandelbrot 8-bit, 3 from 2, smooth
+     - 0.18, 0.49, 0.37
+     - 0.18, 0.43, 0.33
+   * - mandelbrot 8-bit, 3 from 1, bilinear, quarter stop
+     - 0.57, 0.90, 0.76
+     - 0.57, 0.84, 0.73
+   * - mandelbrot 8-bit, 3 from 0, sharp
+     - 0.58, 1.43, 1.07
+     - 0.58, 1.40, 1.05
+   * - mandelbrot 10-bit, 3 from 2, bilinear, quarter stop
+     - 0.44, 0.61, 0.54
+     - 0.44, 0.58, 0.52
+
+Neither rule meets the target on the four testsrc2 jobs, where the
+rectangles alone miss by 1.8 to 9.3 points. The rule with all three items is
+therefore built, within the budget of section 12.7, and the miss is listed
+in ``known_issues.rst`` with both rules' figures. Item 3 gains at most 0.11
+points, because most of the excess lies at integer pel. A rectangle shares
+its parent's evaluated set, and its own exhaustive best often lies outside
+it, so no choice among fractional candidates reaches it. The squares keep
+their figures, since the rectangles change none of their choices.
+
+12.3 Descriptor engine and scheduler
+------------------------------------
+
+The descriptor engine decodes RECT from bit 6 of descriptor word 0 in the
+validation stage of ``mme_desc_fetch``. The bit is no longer part of the
+reserved field, and bits [23:7] must still be 0. RECT is written with the
+other job parameters into ``job_params_t.rect`` in the job parameter RAM, so
+every SB token and job-end token of the job carries it. RECT is accepted
+without SEARCH_EN and then changes no result, but the job is still charged
+as a RECT job.
+
+The scheduler reads no job parameters, so the engine also keeps RECT per
+session beside the SB counts that ``sess_avail`` is made from. The flops
+are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Register
+     - Flops
+     - Use
+   * - ``rect_q``
+     - 32
+     - RECT of the current job, the job whose SBs ``sbs_left`` counts
+   * - ``pend_rect_q``
+     - 32
+     - RECT of the admitted job behind it, the job of ``pend_total``
+   * - ``sess_rect_q``
+     - 32
+     - ``sess_rect_o``, registered next to ``avail_q``
+
+``rect_q`` and ``pend_rect_q`` change exactly where ``sbs_left`` and
+``pend_total`` are loaded. An admission into a session with no current job
+writes ``rect_q``, and any other admission writes ``pend_rect_q``. The
+job-end of the current job copies ``pend_rect_q`` into ``rect_q`` when a
+pending job exists. An admission in the same cycle as that job-end writes
+``rect_q`` directly. The return of a session reset to IDLE clears
+``rect_q``. ``sess_rect_q`` and ``avail_q`` are loaded from the same
+session state in the same cycle, so the scheduler always sees the RECT of
+the job whose SBs it is offered.
+
+``sess_rect_o`` changes only after a cycle in which ``sess_avail_o`` is
+0. A job-end is issued only after the job's last SB has left, or through
+the flush path while the job is not runnable, and in both cases the SB
+count is already 0. An admission makes a job current only when the session
+has none. The engine asserts this (``a_rect_follows_avail``).
+
+The scheduler charges an SB of a RECT job ``BeatsPerSbRect`` (988) beats,
+which includes the 44-beat record, and an SB of any other job
+``BeatsPerSb`` (968) beats, as shown below. The charge is the same for
+8-bit and 10-bit jobs.
+
+.. code-block:: text
+
+   b         = 988 if sess_rect[s] else 968
+   charge(n) = b × n + (resident[s] ? 0 : 2016)
+
+The charge is used in three places, which all take b from the same
+session state:
+
+#. Eligibility compares the bucket with charge(1). The four possible
+   constants (968, 988, 2,984 and 3,004) are selected by ``sess_rect_i``
+   and ``resident_i`` before the compare, so the path gains one 4-to-1
+   select of constants ahead of the 20-bit compare.
+#. The quantum size stage compares the bucket with charge(k) for k = 1 to
+   8, from ``load_rect_q``, which the load stage takes from
+   ``sess_rect_i`` together with ``resident_i``.
+#. The charge at the grant is computed from the same RECT bit, carried
+   with the quantum through the size and count stages. The multiply of the
+   4-bit count by b is split into the count times 968 plus the count times
+   20 when RECT is set, which adds one adder to the path from
+   ``granted_count_q`` to ``bw_delta_q``.
+
+A session at BW_DEPTH 3,003 beats with a RECT job and no partition is
+therefore never eligible, and one at 3,004 beats is granted one SB. A job
+with RECT clear is charged and scheduled as in release 1.0.
+
+12.3.1 Job end, admission and a grant
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A grant is at most ``sess_avail``, which never exceeds the SBs left in the
+current job, so a quantum never spans two jobs and every SB of it has the
+RECT of its own job. The job-end of the current job is issued inside the
+quantum that issues its last SB. The quantum end is reported in the cycle
+after the job-end token is accepted, when the session state already holds
+the next job, and ``sess_avail`` and ``sess_rect`` follow one cycle later.
+The scheduler settles for three cycles after every quantum end before it
+probes again, so the next pick reads the next job's count and RECT.
+
+A job admitted while the session has a current job only fills
+``pend_rect_q`` and changes neither output. A job admitted into a session
+without one makes ``sess_avail`` nonzero and sets ``sess_rect`` in the
+same cycle, so no pick can see the count without the RECT. A job that is
+killed between the pick and the grant leaves the offer standing, and the
+grant is charged with the RECT that the pick read. The quantum then ends
+with no SB, and no part of the charge is returned, as for any early end.
+
+The scheduler takes RECT once, at the load stage of a pick, and sizes and
+charges the quantum from that copy. Should RECT change between the
+eligibility register and the load stage, the size stage covers only the
+SBs that the bucket holds at the new charge, so the bucket is never
+charged below zero (``a_bw_charge``).
+
+12.4 Integer refinement
+-----------------------
+
+Integer refinement gives the 84 rectangles of a RECT job from the sums that
+its SAD tree already forms, so the scan, its read order and its cycle count
+do not change. Each rectangle is the sum of two squares of the next size
+down. A wide rectangle (64×32, 32×16, 16×8) is the sum of two neighbours in
+one row of squares, which the tree adds in the stage after those squares
+arrive. A tall rectangle (32×64, 16×32, 8×16) adds the square of the lower
+row to the square above it, which the tree keeps from the upper row, and it
+is ready in the same cycle as the parent square. The sums are given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 20 14 18 34
+
+   * - Size
+     - Sum of
+     - Width
+     - Tree stage
+     - Valid with
+   * - 16×8
+     - two 8×8 of a row
+     - 17 bits
+     - 7
+     - every 8×8 row, ``sad16x8_row_o``
+   * - 8×16
+     - two 8×8 of a column
+     - 17 bits
+     - 7
+     - ``sad16_valid_o``
+   * - 32×16
+     - two 16×16 of a row
+     - 19 bits
+     - 8
+     - every 16×16 row, ``sad32x16_row_o``
+   * - 16×32
+     - two 16×16 of a column
+     - 19 bits
+     - 8
+     - ``sad32_valid_o``
+   * - 64×32
+     - two 32×32 of a row
+     - 21 bits
+     - 9
+     - every 32×32 row, ``sad64x32_row_o``
+   * - 32×64
+     - two 32×32 of a column
+     - 21 bits
+     - 9
+     - ``sad64_valid_o``
+
+A rectangle sum leaves the tree in the same stage as the square of its own
+size class (16×16, 32×32 or 64×64), so it shares that square's tag and needs
+no tag register of its own. Its register is loaded only in its valid cycle
+and holds for at least one more cycle, because a row of 8×8 sums never
+follows another in the next cycle. The select therefore takes the SAD of a
+new winner from the tree's register and registers only J, in the same cost
+stage that the squares use.
+
+Every rectangle keeps one running best under ``make_key`` (J, then C, then
+vy, then vx), and a pass replaces it only with a strictly lower key, as for
+the squares. A rectangle is updated in exactly the passes that update its
+parent, and it takes the vector, cost, live bit and region code of its
+parent's quarter of the array. A sum that mixes vectors is never used. The
+rule for each group is given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 14 22 36
+
+   * - p
+     - Size
+     - Parent
+     - Passes
+     - Quarter of the tag
+   * - 85 to 86
+     - 64×32
+     - 64×64
+     - A
+     - 0, region code always A
+   * - 87 to 88
+     - 32×64
+     - 64×64
+     - A
+     - 0, region code always A
+   * - 89 to 96
+     - 32×16
+     - 32×32
+     - A and its quadrant's B
+     - 2 (q mod 2)
+   * - 97 to 104
+     - 16×32
+     - 32×32
+     - A and its quadrant's B
+     - 2 floor((q mod 4) / 2)
+   * - 105 to 136
+     - 16×8
+     - 16×16
+     - A, its quadrant's B, K0 and K1 of its block
+     - q mod 4
+   * - 137 to 168
+     - 8×16
+     - 16×16
+     - A, its quadrant's B, K0 and K1 of its block
+     - floor((q mod 8) / 2)
+
+A 64×32 or 32×64 sum is ignored in quadrant and block passes, and a 32×16 or
+16×32 sum in block passes, exactly as their parents ignore them. Because a
+rectangle sees the same ordered passes and the same square of vectors as its
+parent, the argument of section 11.5.3 holds for it unchanged: the winner of
+a pass lies outside every earlier square, and the code of the pass that
+found it is the code of the first square that contains it. A rectangle is
+valid when its top-left sample lies inside the frame.
+
+The output buffer of the unit holds 169 results. A searched SB of a RECT job
+sends all 169 beats in index order, and any other searched SB sends beats 0
+to 84 exactly as before. The select and the output buffer ignore
+``job.rect`` in every other respect, so a RECT-clear job issues the same
+reads, takes the same cycles and sends the same 85 beats as before. No port
+of ``mme_intref`` changes, and ``out_part_o`` keeps its type. The internal
+ports that change are given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 22 36
+
+   * - Port
+     - Module
+     - Type
+     - Use
+   * - ``sad16x8_valid_o``, ``_row_o``, ``sad16x8_o``
+     - tree
+     - 4 × 17 bits
+     - one 8×8 row of 16×8 sums
+   * - ``sad8x16_o``
+     - tree
+     - 8 × 17 bits
+     - valid with ``sad16_valid_o``
+   * - ``sad32x16_valid_o``, ``_row_o``, ``sad32x16_o``
+     - tree
+     - 2 × 19 bits
+     - one 16×16 row of 32×16 sums
+   * - ``sad16x32_o``
+     - tree
+     - 4 × 19 bits
+     - valid with ``sad32_valid_o``
+   * - ``sad64x32_valid_o``, ``_row_o``, ``sad64x32_o``
+     - tree
+     - 21 bits
+     - one 32×32 row of the 64×32 sum
+   * - ``sad32x64_o``
+     - tree
+     - 2 × 21 bits
+     - valid with ``sad64_valid_o``
+   * - ``results_o``
+     - select
+     - 169 × ``part_result_t``
+     - was 85 wide
+   * - ``load_results_i``
+     - emit
+     - 169 × ``part_result_t``
+     - was 85 wide
+
+The added flops are estimated below from the widths above, with a key of 48
+bits (J 23, C 9 and the vector 16).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Register
+     - Flops
+     - Count
+   * - Tree sums and the upper-row copies of the tall sizes
+     - about 630
+     - stages 7 to 9
+   * - J of each new sum in the cost stage of the select
+     - 644
+     - 28 × 23
+   * - Running bests, key, region code and SAD
+     - 5,676
+     - 64 × 67, 16 × 69, 4 × 71
+   * - Output buffer entries
+     - 3,948
+     - 84 × 47
+   * - Total
+     - about 10,900
+     - unit today 19,852
+
+The compare of a rectangle is the same 48-bit compare and enable as that of
+a square, after a registered J, so the rectangles add no logic level to the
+paths of the select. Each new tree sum is a single two-input add of at most
+21 bits from a register to a register, which is shorter than the three-input
+adds of the squares in the same stages.
+
+The scan is unchanged, so ``make test-intref`` must still measure 3,626.0
+cycles per SB at full range for a RECT job and for a RECT-clear job. The
+output buffer of a RECT SB stays busy for 84 more beats, about 170 cycles
+when fractional search takes a beat a cycle. The next SB reaches its handoff
+at least about 1,880 cycles after it is accepted (RANGE_X = RANGE_Y = 0), so
+within a job the longer buffer never holds the stage. A token that carries
+no beats (a job end, a killed SB or an SB without search) is handed over
+as soon as the buffer is empty, so when one follows a RECT SB directly it
+leaves integer refinement up to 84 cycles later than after a RECT-clear SB,
+and the next token is accepted that much later. At a job end this costs at
+most 84 cycles per job.
+
+12.5 Fractional search
+----------------------
+
+Fractional search takes no step of its own for a rectangle. The walker, the
+block issue, the region reads and the lanes run the 85 squares exactly as in
+release 1.0, whatever the RECT flag. The lanes also keep the sums of the top
+and left halves of each neighbour's partition, and a rectangle select
+offers every neighbour of a 64×64, 32×32 or 16×16 parent to the parent's
+four rectangles. A job with RECT clear never starts the rectangle select, so
+its beats, reads and cycles do not change.
+
+12.5.1 Intake and state
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A searched SB of a RECT job brings 169 partition beats in index order. The
+intake counter grows to 8 bits (``PartIdxRectW``) and stops at 169 or 85 by
+the token's RECT flag. Beats 0 to 84 are written to the square state RAM as
+today. Beats 85 to 168 go to a rectangle state RAM with the J of their
+integer vector, computed by the intake's cost pipeline as for a square. A
+rectangle beat with VALID clear is stored as zeros.
+
+The rectangle state RAM of each bank holds one word per parent p = 0 to 20,
+and each word holds four entries of the square entry's format (79 bits),
+one for each half of the parent. The RAM is an ``mme_ram_1r1w_be`` of 21
+words of 316 bits with one write enable per entry, so intake writes one
+entry and the rectangle select rewrites a whole word. The mapping of a
+rectangle to its parent and half is given below, with q = p minus the
+group's first number.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 36 32
+
+   * - p
+     - Size
+     - Parent
+     - Half
+   * - 85 to 86
+     - 64×32
+     - 0
+     - top for q = 0, bottom for q = 1
+   * - 87 to 88
+     - 32×64
+     - 0
+     - left for q = 0, right for q = 1
+   * - 89 to 96
+     - 32×16
+     - 1 + 2 ⌊q / 4⌋ + (q mod 2)
+     - top or bottom by ⌊q / 2⌋ mod 2
+   * - 97 to 104
+     - 16×32
+     - 1 + 2 ⌊q / 4⌋ + ⌊(q mod 4) / 2⌋
+     - left or right by q mod 2
+   * - 105 to 136
+     - 16×8
+     - 5 + 4 ⌊q / 8⌋ + (q mod 4)
+     - top or bottom by ⌊q / 4⌋ mod 2
+   * - 137 to 168
+     - 8×16
+     - 5 + 4 ⌊q / 8⌋ + ⌊(q mod 8) / 2⌋
+     - left or right by q mod 2
+
+The square state RAM keeps its 128 words of 79 bits, so each bank adds
+21 × 316 = 6,636 bits, which map to five 64 × 64 register-file macros.
+
+12.5.2 Half sums
+~~~~~~~~~~~~~~~~
+
+The block context gains two bits, ``bottom`` and ``right``, which give the
+half of its partition that the block lies in. For a 64×64 partition they are
+bits 5 and 2 of the block number, for a 32×32 bits 3 and 1, and for a 16×16
+bits 1 and 0. Beside the partition share of each neighbour, each lane keeps
+a top share and a left share, which add the block SAD only for a block with
+``bottom`` or ``right`` clear. The lane that finishes the partition adds the
+other lane's top and left shares in the same stage as the partition sum, and
+the final beat carries the partition SAD S, the top sum T and the left sum
+L. The rectangle select forms the bottom sum S − T and the right sum S − L.
+The added accumulators are 2 lanes × 8 neighbours × 2 halves × 22 bits =
+704 flops, with 88 more for the share and final registers.
+
+12.5.3 Rectangle select
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The parent's final beats leave a lane as eight consecutive neighbours, as
+for the square select. The final beats of two parents are at least 16 cycles
+apart, because a parent has at least four blocks and a block is issued at
+most every four cycles, so one rectangle select serves both lanes. It takes
+the beats of partitions 0 to 20 from the lane that presents them, and only
+for a RECT job. Its pipeline has the depth of the square select, so the
+rectangle word of a parent is written in the cycle of the parent's own
+update. The stages are given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Work
+   * - 1
+     - Neighbour vector from the parent's best and the step, SAD sums
+       registered
+   * - 2
+     - Range check, bottom and right sums, cost table lookup
+   * - 3
+     - J of the four halves with the shared term (λ × C(v)) >> 8, and the
+       read of the parent's rectangle word for the first neighbour
+   * - 4
+     - Four compares of J, then C, then vy, then vx, each against the
+       running best of its rectangle, which is the word read for the first
+       neighbour
+   * - 5
+     - Write of the word after the eighth neighbour
+
+A candidate takes part only when it is within the range, and a rectangle
+with VALID clear keeps its entry. A rectangle whose best becomes a parent's
+neighbour takes the parent's region code, which names the region that the
+parent's step read. Otherwise it keeps the code of its integer result. The
+next read of the same word comes only after the walker has read the parent
+again and its blocks have gone through the lanes, far more than the two
+cycles that the write needs. An assertion checks that no read meets a write
+of the same word in flight. The select adds about 1,250 flops, of which 608
+hold the four candidates and the four running bests.
+
+12.5.4 Output
+~~~~~~~~~~~~~
+
+The drain reads 169 entries with RECT set and 85 with RECT clear. Entries 0
+to 84 come from the square state RAM and 85 to 168 from the rectangle word
+of the mapping above, selected by the half one cycle after the read. The
+drain of one bank and the intake of the next token overlap the search of the
+other bank, and together take about 340 cycles, so the 84 added beats each
+way never hold the search in the steady state.
+
+12.5.5 Cycle budget
+~~~~~~~~~~~~~~~~~~~
+
+The cycles per SB at full range are counted in region reads, which bind the
+stage, and are given below. The rectangles add no read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Figure
+     - Full steps
+     - QUARTER_STOP
+     - Basis
+   * - Region reads per SB, RECT clear or set
+     - 3,072
+     - 2,048
+     - 256 blocks × 4 reads per step
+   * - Measured per SB in release 1.0
+     - 3,112
+     - 2,088
+     - ``make test-frac``
+   * - Intake and drain of 169 beats
+     - hidden
+     - hidden
+     - about 340 cycles beside the other bank's search
+   * - Limit, integer refinement per SB
+     - 3,626.0
+     - 3,626.0
+     - ``make test-intref``
+
+12.5.6 Children's pass
+~~~~~~~~~~~~~~~~~~~~~~
+
+The children's vectors of the 64×32, 32×64, 32×16 and 16×32 rectangles, if
+they are needed, fit as a fourth walker phase after the squares' last step.
+It reads the final entries of the two children of each of the 20 rectangles
+from the square state RAM, and a band issue reads each 4-row band of the
+other child once at the child's vector. That takes 272 region reads and 192
+source reads per SB. The lanes evaluate one vector a block instead of eight
+neighbours, and the final beat adds the child's own SAD. The rectangle
+select takes these beats as one-candidate bursts with the child's code, and
+its read, compare and write stages are used as they are. With the pass the
+stage would count about 3,072 + 400 = 3,472 read cycles at full range,
+against 3,626.0 for integer refinement.
+
+12.6 Result writer
+------------------
+
+The result writer takes the RECT flag from the job parameters of each SB
+token and sizes the record from it. A searched SB of a RECT job brings 169
+partition results in index order and is written as a 44-beat record at
+``RECORD_ADDR + 1,408 × sb_index``. A job with RECT clear takes the path of
+release 1.0 with 85 results and 24 beats, and its records, bursts and cycles
+do not change.
+
+12.6.1 Record assembly
+~~~~~~~~~~~~~~~~~~~~~~
+
+The token stage packs four 64-bit entries into each 256-bit beat, as it does
+today. Entry p goes to lane p mod 4 of record beat 1 + floor(p / 4). The
+first three lanes of a beat wait in flops, and the beat is written to the
+record buffer with its fourth entry or with the last entry of the SB. Lanes
+above the last entry are written as 0. The layout that follows is given
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 20 22 44
+
+   * - Beat
+     - RECT clear
+     - RECT set
+     - Source
+   * - 0
+     - Header
+     - Header
+     - Slot registers (SB_X, SB_Y, TAG)
+   * - 1 to 21
+     - Entries 0 to 83
+     - Entries 0 to 83
+     - Buffer
+   * - 22
+     - Entry 84, lanes 1 to 3 zero
+     - Entries 84 to 87
+     - Buffer
+   * - 23
+     - Zero
+     - Entries 88 to 91
+     - Constant 0 with RECT clear, buffer with RECT set
+   * - 24 to 42
+     - None
+     - Entries 92 to 167
+     - Buffer
+   * - 43
+     - None
+     - Entry 168, lanes 1 to 3 zero
+     - Buffer
+
+Lanes 1 to 3 of beat 43 are bytes 1,384 to 1,407, which are 0. The last
+entry is index 84 with RECT clear and 168 with RECT set, so the part index
+grows from 7 to 8 bits (``PartIdxRectW``). The record offset is formed in
+the token stage as ``(sb_index × 3) << 8`` with RECT clear and
+``(sb_index × 11) << 7`` with RECT set. The product takes 16 bits, and the
+offset 23 bits. The two shifted terms or three shifted terms are added in
+the cycle the token is accepted and registered, as today.
+
+12.6.2 Record buffer
+~~~~~~~~~~~~~~~~~~~~
+
+The buffer keeps its two record slots in one ``mme_ram_1r1w``. A slot is
+addressed ``{slot, beat}`` with a 6-bit beat, so the buffer grows from 64 to
+128 words of 256 bits (16 to 32 Kbit). Beats 1 to 43 of each slot are used.
+Each slot also keeps its RECT flag beside its address, header, session and
+job sequence number. Filling and sending overlap across the two slots as
+before.
+
+12.6.3 Burst split
+~~~~~~~~~~~~~~~~~~
+
+The burst generator loads 24 or 44 beats from the slot's RECT flag and cuts
+them as today. Every burst is at most 16 beats long and stops at a 4 KiB
+boundary. A 44-beat record therefore takes three bursts (16, 16 and 12) when
+no boundary falls inside it and four when one does, and at most one boundary
+can, because the record is shorter than a page. A 24-beat record takes two
+or three. Each burst in the burst FIFO carries its first beat (6 bits),
+its length and the RECT flag, and the beat stage reads the buffer for beats 1
+to 22 with RECT clear and 1 to 43 with RECT set. The slot is freed when its
+last beat (23 or 43) is issued.
+
+A record's tracker counts its bursts that wait for a write response. Four
+bursts can be open at once, so the count grows from 2 to 3 bits. The record
+is complete when its last burst has been issued and the response of its last
+open burst arrives.
+
+12.6.4 Counts and faults
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+RECORDS counts a record when the last partition result of its SB is taken
+and the SB has not been killed, whatever its size. The first error response
+of any burst of a record, WRITE_ERROR or WINDOW_FAULT, becomes the job's code
+if the job has none yet. The other bursts of that record are still issued
+and written, because a burst is never withdrawn once its record is queued.
+Only the record whose burst failed can be missing or partly written. A kill
+that arrives while an SB's results are being taken drops the record before
+any of its bursts is requested, as today. The job-end waits for the
+responses of every burst of every record of its session, so a fault on the
+second or third burst of a split record still reaches the engine before the
+completion is issued.
+
+12.6.5 Added state
+~~~~~~~~~~~~~~~~~~
+
+The change adds the following state, beside the buffer growth given above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - State
+     - Bits
+     - Note
+   * - Part index
+     - 1
+     - 7 to 8 bits
+   * - Record offset
+     - 1
+     - 22 to 23 bits
+   * - Slot RECT flags
+     - 2
+     - One per slot
+   * - Generator beats left and base beat
+     - 2
+     - 5 to 6 bits each
+   * - Burst FIFO entries
+     - 8
+     - First beat and RECT flag, 4 entries
+   * - Tracker open counts
+     - 8
+     - 2 to 3 bits, 8 trackers
+
+
+12.7 Budget
+-----------
+
+The following table gives the per-SB figures at full range for a RECT job
+against a job with RECT clear. Fractional search is counted in region reads,
+which bind it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - RECT clear
+     - RECT set
+   * - Integer refinement cycles
+     - 3,626.0 (``make test-intref``)
+     - unchanged, no scan cycle added
+   * - Fractional search region reads, full steps and QUARTER_STOP
+     - 3,072 and 2,048
+     - unchanged with items 1 and 2, and about 400 read cycles more with
+       the children's pass of section 12.5.6
+   * - Partition beats from refinement to fractional search, and from
+       fractional search to the result writer
+     - 85
+     - 169
+   * - Record beats
+     - 24
+     - 44
+   * - Grant charge per SB, read and write beats
+     - 968
+     - 988
+   * - Least BW_DEPTH that lets a session run one SB with a partition
+       refill
+     - 2,984
+     - 3,004
+
+Fractional search must stay below integer refinement's cycles per SB at full
+range, with and without QUARTER_STOP, so that integer refinement still sets
+the period. The acceptance average, the 40,000-cycle live start bound and
+its margin for fault holds then do not move. ``make test-frac`` measures
+the stage against ``make test-intref``, and ``make accept`` runs the
+acceptance jobs with RECT clear and with RECT set.

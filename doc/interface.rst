@@ -1244,10 +1244,17 @@ with J computed from the rectangle's own SAD.
 #. Every neighbour that its parent keeps at any of the parent's steps (the
    first two steps with QUARTER_STOP), with the SAD of the rectangle at that
    vector.
+#. For a 64×32, 32×64, 32×16 or 16×32 rectangle, the final vector of each
+   valid child whose integer result lies in a region that holds the whole
+   rectangle, with the SAD of the rectangle at that vector. The region is
+   that of the first center in the order A, Bq, K0(k), K1(k) whose square
+   holds the child's integer result (section 6.6). Region A holds every
+   rectangle, region Bq holds the rectangles inside quadrant q, and the
+   region of a block center holds no rectangle of these sizes.
 
 A vector that is a candidate more than once is the same vector with the same
 J, so repeats never change the choice. The parent of a valid rectangle is
-always valid.
+always valid. A 16×8 or 8×16 rectangle takes items 1 and 2 only.
 
 6.8 Interpolation
 -----------------
