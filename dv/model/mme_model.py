@@ -18,7 +18,10 @@ from numpy.lib.stride_tricks import sliding_window_view
 
 SB = 64
 NUM_PARTS = 85
+NUM_RECTS = 84
+NUM_PARTS_RECT = NUM_PARTS + NUM_RECTS
 RECORD_BYTES = 768
+RECORD_BYTES_RECT = 1408
 CPL_BYTES = 32
 DESC_BYTES = 64
 DESC_MAGIC = 0x4D
@@ -28,6 +31,12 @@ OK, BAD_DESCRIPTOR, WINDOW_FAULT, READ_ERROR, WRITE_ERROR, ABORTED, FLUSHED = ra
 
 # block squares of the specified search: radius and centers per 16x16 block
 BLOCK_RULE = (1, 2)
+
+# fractional candidates of a rectangle: its integer result and its parent's
+# neighbours (items12), or those and its children's final vectors (items123,
+# the specified rule)
+RECT_RULES = ("items12", "items123")
+RECT_RULE = "items123"
 
 # 1/8, 2/8, 3/8 and 4/8 taps of regular, sharp, smooth and bilinear, from
 # Table 1 of the interpolator paper (sharp 1/8 with its missing comma restored)
@@ -64,18 +73,48 @@ def filter_bank():
 
 TAPS = filter_bank()
 
-# partition geometry in record order: (size, row, column) in samples
+# square geometry in record order: (size, row, column) in samples
 PARTS = [(64, 0, 0)]
 for _size in (32, 16, 8):
     _grid = SB // _size
     PARTS += [(_size, _size * (i // _grid), _size * (i % _grid)) for i in range(_grid * _grid)]
-PART_SIZE = np.array([p[0] for p in PARTS])
-PART_ROW = np.array([p[1] for p in PARTS])
-PART_COL = np.array([p[2] for p in PARTS])
-PART_QUAD = np.where(PART_SIZE == 64, -1, PART_ROW // 32 * 2 + PART_COL // 32)
-QUAD_PARTS = [np.nonzero(PART_QUAD == q)[0] for q in range(4)]
-PART_BLOCK = np.where(PART_SIZE <= 16, PART_ROW // 16 * 4 + PART_COL // 16, -1)
-BLOCK_PARTS = [np.nonzero(PART_BLOCK == b)[0] for b in range(16)]
+SQUARE_BASE = {64: 0, 32: 1, 16: 5, 8: 21}
+
+# every partition of a RECT record: (width, height, row, column) in samples
+RECT_SIZES = ((64, 32), (32, 64), (32, 16), (16, 32), (16, 8), (8, 16))
+SHAPES = [(size, size, row, col) for size, row, col in PARTS]
+for _width, _height in RECT_SIZES:
+    _cols = SB // _width
+    SHAPES += [(_width, _height, _height * (i // _cols), _width * (i % _cols))
+               for i in range(_cols * (SB // _height))]
+PART_WIDTH = np.array([s[0] for s in SHAPES])
+PART_HEIGHT = np.array([s[1] for s in SHAPES])
+PART_ROW = np.array([s[2] for s in SHAPES])
+PART_COL = np.array([s[3] for s in SHAPES])
+PART_SIZE = PART_WIDTH[:NUM_PARTS]
+PART_QUAD = np.where((PART_WIDTH == 64) | (PART_HEIGHT == 64), -1,
+                     PART_ROW // 32 * 2 + PART_COL // 32)
+QUAD_PARTS = [np.nonzero(PART_QUAD[:NUM_PARTS] == q)[0] for q in range(4)]
+PART_BLOCK = np.where((PART_WIDTH <= 16) & (PART_HEIGHT <= 16),
+                      PART_ROW // 16 * 4 + PART_COL // 16, -1)
+BLOCK_PARTS = [np.nonzero(PART_BLOCK[:NUM_PARTS] == b)[0] for b in range(16)]
+
+
+def square_at(size, row, col):
+    return SQUARE_BASE[size] + row // size * (SB // size) + col // size
+
+
+# parent (the square a rectangle halves) and children (the two squares that tile it)
+PART_PARENT = np.array([-1] * NUM_PARTS + [
+    square_at(max(w, h), r // max(w, h) * max(w, h), c // max(w, h) * max(w, h))
+    for w, h, r, c in SHAPES[NUM_PARTS:]])
+PART_CHILDREN = np.array([(-1, -1)] * NUM_PARTS + [
+    (square_at(min(w, h), r, c), square_at(min(w, h), r + (h > w) * w, c + (w > h) * h))
+    for w, h, r, c in SHAPES[NUM_PARTS:]])
+
+# rectangles that take their children's vectors under items123
+CHILD_RECTS = np.nonzero(np.maximum(PART_WIDTH, PART_HEIGHT) >= 32)[0]
+CHILD_RECTS = CHILD_RECTS[CHILD_RECTS >= NUM_PARTS]
 
 
 # =============================================================================
@@ -152,6 +191,9 @@ def average_plane(plane):
 # Superblock search
 # =============================================================================
 
+RING = [(dx, dy) for dy in (-1, 0, 1) for dx in (-1, 0, 1) if (dx, dy) != (0, 0)]
+
+
 class SuperblockSearch:
     """Search state of one SB: source block, reference window, phase planes."""
 
@@ -168,7 +210,9 @@ class SuperblockSearch:
         self.mask = inside.astype(np.int32)
         self.source = src[np.minimum(rows, height - 1)][:, np.minimum(cols, width - 1)]
         self.source = (self.source * self.mask).astype(np.int32)
-        self.part_valid = (self.y0 + PART_ROW < height) & (self.x0 + PART_COL < width)
+        self.count = NUM_PARTS_RECT if job.rect else NUM_PARTS
+        self.part_valid = (self.y0 + PART_ROW[:self.count] < height) & \
+            (self.x0 + PART_COL[:self.count] < width)
 
         win_rows = np.clip(np.arange(self.y0 - self.margin_y, self.y0 + SB + self.margin_y),
                            0, height - 1)
@@ -189,9 +233,9 @@ class SuperblockSearch:
         return self.planes[key]
 
     def sads85(self, vectors, chunk=384):
-        """SADs of all 85 partitions for each eighth-pel vector, shape (N, 85)."""
+        """SADs of every partition for each eighth-pel vector, shape (N, 85) or (N, 169)."""
         vectors = np.asarray(vectors, dtype=np.int64).reshape(-1, 2)
-        out = np.zeros((len(vectors), NUM_PARTS), dtype=np.int64)
+        out = np.zeros((len(vectors), self.count), dtype=np.int64)
         phase = (vectors[:, 1] & 7) * 8 + (vectors[:, 0] & 7)
         for key in np.unique(phase):
             picked = np.nonzero(phase == key)[0]
@@ -201,7 +245,7 @@ class SuperblockSearch:
                 off_y = (vectors[index, 1] >> 3) + self.margin_y - 3
                 off_x = (vectors[index, 0] >> 3) + self.margin_x - 3
                 diff = np.abs(views[off_y, off_x] - self.source) * self.mask
-                out[index] = tree_sums(diff)
+                out[index] = tree_sums(diff, self.count > NUM_PARTS)
         return out
 
     def part_sads(self, parts, vectors):
@@ -209,15 +253,13 @@ class SuperblockSearch:
         parts = np.asarray(parts, dtype=np.int64)
         vectors = np.asarray(vectors, dtype=np.int64).reshape(-1, 2)
         out = np.zeros(len(parts), dtype=np.int64)
-        for size in (64, 32, 16, 8):
-            level = np.nonzero(PART_SIZE[parts] == size)[0]
-            if len(level) == 0:
-                continue
-            span = np.arange(size)
+        shape = PART_WIDTH[parts] * 128 + PART_HEIGHT[parts]
+        for kind in np.unique(shape):
+            level = np.nonzero(shape == kind)[0]
             row0 = PART_ROW[parts[level]]
             col0 = PART_COL[parts[level]]
-            src_rows = row0[:, None, None] + span[None, :, None]
-            src_cols = col0[:, None, None] + span[None, None, :]
+            src_rows = row0[:, None, None] + np.arange(kind % 128)[None, :, None]
+            src_cols = col0[:, None, None] + np.arange(kind // 128)[None, None, :]
             source = self.source[src_rows, src_cols]
             mask = self.mask[src_rows, src_cols]
             vec = vectors[level]
@@ -244,26 +286,31 @@ class SuperblockSearch:
         vectors = np.asarray(vectors, dtype=np.int64).reshape(-1, 2)
         sads = self.sads85(vectors)
         pick = np.argmin(self.keys(sads, vectors), axis=0)
-        return vectors[pick].copy(), sads[pick, np.arange(NUM_PARTS)]
+        return vectors[pick].copy(), sads[pick, np.arange(self.count)]
 
     def in_range(self, vectors):
         return (np.abs(vectors[..., 0]) <= 8 * self.job.range_x) & \
             (np.abs(vectors[..., 1]) <= 8 * self.job.range_y)
 
     def refine(self, best, best_sad, offsets):
-        """Replace each partition's vector by the best of itself and its neighbours."""
-        parts = np.repeat(np.arange(NUM_PARTS), len(offsets))
+        """Replace each partition's vector by the best of itself and its neighbours.
+
+        The first len(best) partitions take part, so the squares of a RECT job can
+        step alone.
+        """
+        count = len(best)
+        parts = np.repeat(np.arange(count), len(offsets))
         cands = (best[:, None, :] + np.asarray(offsets)[None, :, :]).reshape(-1, 2)
         usable = self.in_range(cands) & self.part_valid[parts]
         cand_sad = np.zeros(len(cands), dtype=np.int64)
         cand_sad[usable] = self.part_sads(parts[usable], cands[usable])
         key = np.full(len(cands), np.iinfo(np.int64).max)
         key[usable] = self.keys(cand_sad[usable], cands[usable])
-        key = key.reshape(NUM_PARTS, len(offsets))
+        key = key.reshape(count, len(offsets))
         own_key = self.keys(best_sad, best)
         choice = np.argmin(key, axis=1)
-        better = (key[np.arange(NUM_PARTS), choice] < own_key) & self.part_valid
-        flat = np.arange(NUM_PARTS) * len(offsets) + choice
+        better = (key[np.arange(count), choice] < own_key) & self.part_valid[:count]
+        flat = np.arange(count) * len(offsets) + choice
         best = np.where(better[:, None], cands[flat], best)
         best_sad = np.where(better, cand_sad[flat], best_sad)
         return best, best_sad
@@ -281,11 +328,35 @@ class SuperblockSearch:
         best[parts[win]], best_sad[parts[win]] = cands[win], sads[win]
         return best, best_sad
 
-    def fractional(self, best, best_sad, steps):
-        ring = [(dx, dy) for dy in (-1, 0, 1) for dx in (-1, 0, 1) if (dx, dy) != (0, 0)]
+    def fractional(self, best, best_sad, steps, centers=None):
+        """The steps around each partition's vector. centers, if given, gets the
+        vectors that each step started from."""
         for step in steps:
-            best, best_sad = self.refine(best, best_sad, [(step * dx, step * dy) for dx, dy in ring])
+            if centers is not None:
+                centers.append(best.copy())
+            best, best_sad = self.refine(best, best_sad, [(step * dx, step * dy) for dx, dy in RING])
         return best, best_sad
+
+    def rectangles(self, best, best_sad, steps, centers, takes=None):
+        """Fractional choice of every rectangle from its candidates.
+
+        best holds the squares' final vectors and the rectangles' integer results,
+        and centers the squares' vectors at the start of each step. A rectangle
+        takes the neighbours its parent evaluated at every step and, where takes
+        (rectangles, 2) allows, its children's final vectors.
+        """
+        rects = np.arange(NUM_PARTS, NUM_PARTS_RECT)
+        parents = PART_PARENT[rects]
+        ring = np.array(RING, dtype=np.int64)
+        cands = np.concatenate([centers[number][parents][:, None, :] + step * ring[None, :, :]
+                                for number, step in enumerate(steps)], axis=1)
+        parts = np.repeat(rects, cands.shape[1])
+        cands = cands.reshape(-1, 2)
+        if takes is not None:
+            children = PART_CHILDREN[rects]
+            parts = np.concatenate([parts, np.broadcast_to(rects[:, None], takes.shape)[takes]])
+            cands = np.concatenate([cands, best[children[takes]]])
+        return self.keep_best(best, best_sad, parts, cands)
 
     def finish(self, best, best_sad):
         best = np.where(self.part_valid[:, None], best, 0)
@@ -332,15 +403,22 @@ def block_candidates(job, avg_src, avg_ref, sb_x, sb_y, count=1):
     return [offsets(picks[:, block]) for block in range(16)]
 
 
-def tree_sums(diff):
-    """85 partition SADs from (N, 64, 64) absolute differences, in record order."""
+def tree_sums(diff, rect=False):
+    """85 partition SADs, or 169 with rect, from (N, 64, 64) absolute differences, in
+    record order."""
     count = diff.shape[0]
     b8 = diff.reshape(count, 8, 8, 8, 8).sum(axis=(2, 4), dtype=np.int64)
     b16 = b8.reshape(count, 4, 2, 4, 2).sum(axis=(2, 4))
     b32 = b16.reshape(count, 2, 2, 2, 2).sum(axis=(2, 4))
     b64 = b32.sum(axis=(1, 2))
-    return np.concatenate([b64[:, None], b32.reshape(count, 4), b16.reshape(count, 16),
-                           b8.reshape(count, 64)], axis=1)
+    sums = [b64[:, None], b32.reshape(count, 4), b16.reshape(count, 16), b8.reshape(count, 64)]
+    if rect:
+        sums += [b32.sum(axis=2), b32.sum(axis=1),
+                 b16.reshape(count, 4, 2, 2).sum(axis=3).reshape(count, 8),
+                 b16.reshape(count, 2, 2, 4).sum(axis=2).reshape(count, 8),
+                 b8.reshape(count, 8, 4, 2).sum(axis=3).reshape(count, 32),
+                 b8.reshape(count, 4, 2, 8).sum(axis=2).reshape(count, 32)]
+    return np.concatenate(sums, axis=1)
 
 
 def square(center, reach, range_x, range_y):
@@ -367,13 +445,15 @@ def refinement_centers(search, coarse, left, above):
 
 
 def search_superblock(job, src, ref, avg_src, avg_ref, sb_x, sb_y, left, above,
-                      block_rule=BLOCK_RULE):
-    """Engine search of one SB. Returns vectors (85, 2), SADs, valid, 64x64 integer result.
+                      block_rule=BLOCK_RULE, rect_rule=RECT_RULE):
+    """Engine search of one SB. Returns vectors (85, 2), or (169, 2) for a RECT job,
+    SADs, valid and the 64x64 integer result.
 
     block_rule (r, n) adds a ±r square around each of the n best coarse offsets of
     every 16x16 block, seen by the block's 16x16 and 8x8 partitions. BLOCK_RULE is
     the specified search, and None keeps the squares of A and Bq alone (the
-    quadrant rule).
+    quadrant rule). A rectangle sees its parent's squares, and rect_rule names its
+    fractional candidates.
     """
     search = SuperblockSearch(job, src, ref, sb_x, sb_y)
     coarse = coarse_candidates(job, avg_src, avg_ref, sb_x, sb_y)
@@ -385,14 +465,16 @@ def search_superblock(job, src, ref, avg_src, avg_ref, sb_x, sb_y, left, above,
     for quad, center_b in enumerate(centers_b):
         points = square_a | set(square(center_b, 4, job.range_x, job.range_y))
         vectors, sads = search.best_of_set(np.array(sorted(points), dtype=np.int64) * 8)
-        parts = QUAD_PARTS[quad]
+        parts = np.nonzero(PART_QUAD[:search.count] == quad)[0]
         best[parts], best_sad[parts] = vectors[parts], sads[parts]
+    blocks = None
     if block_rule is not None:
         radius, count = block_rule
         blocks = block_candidates(job, avg_src, avg_ref, sb_x, sb_y, count)
+        block_parts = [np.nonzero(PART_BLOCK[:search.count] == block)[0] for block in range(16)]
         pairs = [(part, point) for block, centers in enumerate(blocks) for center in centers
                  for point in square(center, radius, job.range_x, job.range_y)
-                 for part in BLOCK_PARTS[block]]
+                 for part in block_parts[block]]
         parts = np.array([part for part, _ in pairs], dtype=np.int64)
         cands = np.array([point for _, point in pairs], dtype=np.int64).reshape(-1, 2) * 8
         best, best_sad = search.keep_best(best, best_sad, parts, cands)
@@ -400,9 +482,50 @@ def search_superblock(job, src, ref, avg_src, avg_ref, sb_x, sb_y, left, above,
 
     # fractional steps
     steps = (4, 2) if job.quarter_stop else (4, 2, 1)
-    best, best_sad = search.fractional(best, best_sad, steps)
+    if search.count == NUM_PARTS:
+        best, best_sad = search.fractional(best, best_sad, steps)
+        vectors, sads, valid = search.finish(best, best_sad)
+        return vectors, sads, valid, integer_64
+
+    # squares step alone, then each rectangle picks from its candidates
+    centers = []
+    squares, square_sads = search.fractional(best[:NUM_PARTS], best_sad[:NUM_PARTS], steps,
+                                             centers)
+    takes = None
+    if rect_rule == "items123":
+        # a child's vector counts when its region holds the whole rectangle
+        codes = region_codes(best[:NUM_PARTS] >> 3, center_a, centers_b, blocks, block_rule)
+        rects = np.arange(NUM_PARTS, NUM_PARTS_RECT)
+        children = PART_CHILDREN[rects]
+        takes = search.part_valid[children] & np.isin(rects, CHILD_RECTS)[:, None] & (
+            (codes[children] == REGION_A)
+            | ((codes[children] == REGION_B) & (PART_QUAD[rects, None] >= 0)))
+    best, best_sad = search.rectangles(np.concatenate([squares, best[NUM_PARTS:]]),
+                                       np.concatenate([square_sads, best_sad[NUM_PARTS:]]),
+                                       steps, centers, takes)
     vectors, sads, valid = search.finish(best, best_sad)
     return vectors, sads, valid, integer_64
+
+
+REGION_A, REGION_B, REGION_K0, REGION_K1 = range(4)
+
+
+def region_codes(integer, center_a, centers_b, blocks, block_rule):
+    """Region code of each square's full-pel integer result: the first square of its
+    evaluated set that holds it, in the order A, Bq, K0(k), K1(k)."""
+    def distance(centers):
+        return np.abs(integer - np.asarray(centers, dtype=np.int64)).max(axis=-1)
+
+    quads = PART_QUAD[:NUM_PARTS]
+    codes = np.full(NUM_PARTS, REGION_K1)
+    if blocks is not None:
+        block = PART_BLOCK[:NUM_PARTS]
+        first = [blocks[k][0] if k >= 0 else center_a for k in block]
+        codes[(block >= 0) & (distance(first) <= block_rule[0])] = REGION_K0
+    quad_centers = [centers_b[q] if q >= 0 else center_a for q in quads]
+    codes[(quads >= 0) & (distance(quad_centers) <= 4)] = REGION_B
+    codes[distance(center_a) <= 4] = REGION_A
+    return codes
 
 
 def exhaustive_superblock(job, src, ref, sb_x, sb_y):
@@ -416,7 +539,7 @@ def exhaustive_superblock(job, src, ref, sb_x, sb_y):
                       dtype=np.int64) * 8
     all_sads = search.sads85(points)
     pick = np.argmin(search.keys(all_sads, points), axis=0)
-    best, best_sad = points[pick].copy(), all_sads[pick, np.arange(NUM_PARTS)]
+    best, best_sad = points[pick].copy(), all_sads[pick, np.arange(search.count)]
     uncorrelated = 5 * best_sad >= 2 * np.median(all_sads, axis=0)
     best, best_sad = search.fractional(best, best_sad, (4, 2, 1))
     vectors, sads, valid = search.finish(best, best_sad)
@@ -512,9 +635,9 @@ def write_plane(memory, addr, stride, plane, bd10):
 # =============================================================================
 
 class Job:
-    FIELDS = ("search_en", "avg_writeback", "quarter_stop", "family", "bd10", "width", "height",
-              "range_x", "range_y", "lam", "src_stride", "ref_stride", "avg_stride", "src_addr",
-              "ref_addr", "src_avg_addr", "ref_avg_addr", "record_addr", "tag")
+    FIELDS = ("search_en", "avg_writeback", "quarter_stop", "rect", "family", "bd10", "width",
+              "height", "range_x", "range_y", "lam", "src_stride", "ref_stride", "avg_stride",
+              "src_addr", "ref_addr", "src_avg_addr", "ref_avg_addr", "record_addr", "tag")
 
     def __init__(self, **fields):
         self.magic = DESC_MAGIC
@@ -535,6 +658,10 @@ class Job:
         return 2 if self.bd10 else 1
 
     @property
+    def record_bytes(self):
+        return RECORD_BYTES_RECT if self.rect else RECORD_BYTES
+
+    @property
     def sb_cols(self):
         return -(-self.width // SB)
 
@@ -545,7 +672,7 @@ class Job:
     def encode(self):
         words = [0] * 16
         words[0] = (self.search_en | self.avg_writeback << 1 | self.quarter_stop << 2
-                    | self.family << 3 | self.bd10 << 5 | self.magic << 24)
+                    | self.family << 3 | self.bd10 << 5 | self.rect << 6 | self.magic << 24)
         words[1] = self.width | self.height << 16
         words[2] = self.range_x | self.range_y << 8 | self.lam << 16
         words[3] = self.src_stride | self.ref_stride << 16
@@ -571,7 +698,8 @@ class Job:
         w = np.frombuffer(bytes(raw), dtype="<u4").astype(np.int64)
         job = cls(search_en=int(w[0] & 1), avg_writeback=int(w[0] >> 1 & 1),
                   quarter_stop=int(w[0] >> 2 & 1), family=int(w[0] >> 3 & 3),
-                  bd10=int(w[0] >> 5 & 1), width=int(w[1] & 0xFFFF), height=int(w[1] >> 16),
+                  bd10=int(w[0] >> 5 & 1), rect=int(w[0] >> 6 & 1),
+                  width=int(w[1] & 0xFFFF), height=int(w[1] >> 16),
                   range_x=int(w[2] & 0xFF), range_y=int(w[2] >> 8 & 0xFF), lam=int(w[2] >> 16),
                   src_stride=int(w[3] & 0xFFFF), ref_stride=int(w[3] >> 16),
                   avg_stride=int(w[4] & 0xFFFF),
@@ -581,7 +709,7 @@ class Job:
                   ref_avg_addr=int(w[5] >> 24 & 0xFF) << 32 | int(w[9]),
                   record_addr=int(w[11] & 0xFF) << 32 | int(w[10]), tag=int(w[15]))
         job.magic = int(w[0] >> 24)
-        job.reserved = {0: int(w[0]) & 0x00FFFFC0, 4: int(w[4]) & 0xFFFF0000,
+        job.reserved = {0: int(w[0]) & 0x00FFFF80, 4: int(w[4]) & 0xFFFF0000,
                         11: int(w[11]) & 0xFFFFFF00, 12: int(w[12]), 13: int(w[13]),
                         14: int(w[14])}
         return job
@@ -605,14 +733,16 @@ class Job:
 
 
 def record_image(sb_x, sb_y, tag, vectors, sads, valid):
-    raw = np.zeros(RECORD_BYTES, dtype=np.uint8)
+    """SB record of 85 partitions, or of 169 for a RECT job."""
+    raw = np.zeros(RECORD_BYTES if len(vectors) == NUM_PARTS else RECORD_BYTES_RECT,
+                   dtype=np.uint8)
     raw[0:8] = np.frombuffer(np.array([sb_x, sb_y], dtype="<u2").tobytes()
                              + np.array([tag], dtype="<u4").tobytes(), dtype=np.uint8)
     entries = ((vectors[:, 0].astype(np.int64) & 0xFFFF)
                | (vectors[:, 1].astype(np.int64) & 0xFFFF) << 16
                | (sads.astype(np.int64) & 0x3FFFFF) << 32
                | valid.astype(np.int64) << 63)
-    raw[32:32 + 8 * NUM_PARTS] = np.frombuffer(entries.astype("<u8").tobytes(), dtype=np.uint8)
+    raw[32:32 + 8 * len(entries)] = np.frombuffer(entries.astype("<u8").tobytes(), dtype=np.uint8)
     return raw
 
 
@@ -625,7 +755,8 @@ def completion_image(status, records, tag, index):
 
 
 def decode_record(raw):
-    entries = np.frombuffer(bytes(raw[32:32 + 8 * NUM_PARTS]), dtype="<u8").astype(np.uint64)
+    count = NUM_PARTS_RECT if len(raw) == RECORD_BYTES_RECT else NUM_PARTS
+    entries = np.frombuffer(bytes(raw[32:32 + 8 * count]), dtype="<u8").astype(np.uint64)
     vx = (entries & np.uint64(0xFFFF)).astype(np.int64)
     vy = (entries >> np.uint64(16) & np.uint64(0xFFFF)).astype(np.int64)
     vx = np.where(vx >= 0x8000, vx - 0x10000, vx)
@@ -678,7 +809,8 @@ def job_window_ok(session, job):
         ok &= plane_in_windows(windows, job.ref_addr, job.ref_stride, job.width * bps,
                                job.height, False)
         ok &= plane_in_windows(windows, job.ref_avg_addr, job.avg_stride, avg_w * bps, avg_h, False)
-        ok &= covered(windows, job.record_addr, RECORD_BYTES * job.sb_cols * job.sb_rows, True)
+        ok &= covered(windows, job.record_addr, job.record_bytes * job.sb_cols * job.sb_rows,
+                      True)
     if job.avg_writeback:
         ok &= plane_in_windows(windows, job.src_avg_addr, job.avg_stride, avg_w * bps, avg_h, True)
     return ok
@@ -687,7 +819,7 @@ def job_window_ok(session, job):
 _search_cache = {}
 
 
-def search_job(memory, job, exhaustive=False, block_rule=BLOCK_RULE):
+def search_job(memory, job, exhaustive=False, block_rule=BLOCK_RULE, rect_rule=RECT_RULE):
     """Search every SB of a job. Returns a list of (sb_x, sb_y, vectors, sads, valid).
 
     The exhaustive search adds the uncorrelated flags to each entry.
@@ -699,7 +831,8 @@ def search_job(memory, job, exhaustive=False, block_rule=BLOCK_RULE):
                          avg_src.shape[0], job.bd10)
     key = (hash(src.tobytes()), hash(ref.tobytes()), hash(avg_ref.tobytes()), job.width,
            job.height, job.bd10, job.family, job.range_x, job.range_y, job.lam,
-           job.quarter_stop, tuple(job.cost), exhaustive, block_rule)
+           job.quarter_stop, tuple(job.cost), exhaustive, block_rule, job.rect,
+           rect_rule if job.rect else None)
     if key in _search_cache:
         return _search_cache[key]
     results = []
@@ -712,7 +845,7 @@ def search_job(memory, job, exhaustive=False, block_rule=BLOCK_RULE):
             left = line[(sb_x - 1, sb_y)] if sb_x > 0 else (0, 0)
             above = line[(sb_x, sb_y - 1)] if sb_y > 0 else (0, 0)
             vectors, sads, valid, integer_64 = search_superblock(
-                job, src, ref, avg_src, avg_ref, sb_x, sb_y, left, above, block_rule)
+                job, src, ref, avg_src, avg_ref, sb_x, sb_y, left, above, block_rule, rect_rule)
             line[(sb_x, sb_y)] = integer_64
             results.append((sb_x, sb_y, vectors, sads, valid))
     _search_cache[key] = results
@@ -751,7 +884,7 @@ def run_job(memory, expect, job, index, optional=False):
     if job.search_en:
         for sb_x, sb_y, vectors, sads, valid in search_job(memory, job):
             sb_index = sb_y * job.sb_cols + sb_x
-            expect.put(job.record_addr + RECORD_BYTES * sb_index,
+            expect.put(job.record_addr + job.record_bytes * sb_index,
                        record_image(sb_x, sb_y, job.tag, vectors, sads, valid), optional=optional)
             records += 1
     if job.avg_writeback:
@@ -879,8 +1012,8 @@ def held_whole(windows, start, length, write):
 def error_records(job, write_errors):
     """SB indices of the records that hold a beat with an error response."""
     count = job.sb_cols * job.sb_rows
-    return {(addr - job.record_addr) // RECORD_BYTES for addr in write_errors
-            if job.record_addr <= addr < job.record_addr + RECORD_BYTES * count}
+    return {(addr - job.record_addr) // job.record_bytes for addr in write_errors
+            if job.record_addr <= addr < job.record_addr + job.record_bytes * count}
 
 
 def faulted_records(job, status, write_errors):
@@ -897,8 +1030,8 @@ def faulted_records(job, status, write_errors):
     count = job.sb_cols * job.sb_rows
     skipped = error_records(job, write_errors)
     skipped.update(sb_index for sb_index in range(count)
-                   if not held_whole(job.windows, job.record_addr + RECORD_BYTES * sb_index,
-                                     RECORD_BYTES, True))
+                   if not held_whole(job.windows, job.record_addr + job.record_bytes * sb_index,
+                                     job.record_bytes, True))
     return skipped
 
 
@@ -927,19 +1060,20 @@ def check_records(memory, actual, jobs, write_errors=(), summary=None):
         skipped = faulted_records(job, status, write_errors)
         erred = error_records(job, write_errors)
         count = job.sb_cols * job.sb_rows
+        size, beats = job.record_bytes, job.record_bytes // 32
         tally = dict(read=0, whole=0, untouched=0, exempt=0, partial=0)
         for sb_y in range(job.sb_rows):
             for sb_x in range(job.sb_cols):
                 sb_index = sb_y * job.sb_cols + sb_x
-                addr = job.record_addr + RECORD_BYTES * sb_index
-                raw = actual.read(addr, RECORD_BYTES)
+                addr = job.record_addr + size * sb_index
+                raw = actual.read(addr, size)
                 where = "tag %08x sb (%d,%d)" % (job.tag, sb_x, sb_y)
                 if raw.any():
                     tally["read"] += 1
                 blank = int((raw.reshape(-1, 32) == POISON).all(axis=1).sum())
-                held = "untouched" if blank == RECORD_BYTES // 32 else \
+                held = "untouched" if blank == beats else \
                     "written whole" if blank == 0 else \
-                    "partly written, %d of 24 beats untouched" % blank
+                    "partly written, %d of %d beats untouched" % (blank, beats)
 
                 # the faulted write may leave its record missing or partly written
                 if sb_index in skipped and (started is None or sb_index < started):
@@ -957,7 +1091,7 @@ def check_records(memory, actual, jobs, write_errors=(), summary=None):
                         notes.append("UNSEEN %s: started record not in the memory image"
                                      % where)
                     continue
-                untouched = blank == RECORD_BYTES // 32
+                untouched = blank == beats
                 if started is not None and sb_index >= started:
                     if not untouched or sb_index in erred:
                         failures.append("%s: written, but RECORDS is %d" % (where, started))
@@ -1011,8 +1145,15 @@ def load_write_errors(path):
         return [int(line, 16) for line in lines if line.strip()]
 
 
+EXHAUSTIVE_NAMES = ("sb_x", "sb_y", "vectors", "sads", "valid", "uncorrelated")
+
+
 def exhaustive_job(memory, job, cache=None):
-    """Exhaustive search of a job, kept as one file per job in the cache folder if given."""
+    """Exhaustive search of a job, kept as one file per job in the cache folder if given.
+
+    A RECT job has a file of its own, and it also writes the squares' file, whose
+    figures are those of its first 85 partitions.
+    """
     if cache is None:
         return search_job(memory, job, exhaustive=True)
     planes = [read_plane(memory, job.src_addr, job.src_stride, job.width, job.height, job.bd10),
@@ -1021,53 +1162,63 @@ def exhaustive_job(memory, job, cache=None):
     digest.update(repr((job.width, job.height, job.bd10, job.family, job.range_x, job.range_y,
                         job.lam, tuple(job.cost))).encode())
     path = os.path.join(cache, "exhaustive_%s.npz" % digest.hexdigest()[:16])
-    if os.path.exists(path):
-        saved = np.load(path)
+    rect_path = os.path.join(cache, "exhaustive_rect_%s.npz" % digest.hexdigest()[:16])
+    own = rect_path if job.rect else path
+    if os.path.exists(own):
+        saved = np.load(own)
         return [(int(x), int(y), v, s, ok, u) for x, y, v, s, ok, u in
-                zip(*(saved[name] for name in ("sb_x", "sb_y", "vectors", "sads", "valid",
-                                               "uncorrelated")))]
+                zip(*(saved[name] for name in EXHAUSTIVE_NAMES))]
     results = search_job(memory, job, exhaustive=True)
     os.makedirs(cache, exist_ok=True)
-    columns = zip(*results)
-    np.savez(path + ".tmp.npz", **dict(zip(("sb_x", "sb_y", "vectors", "sads", "valid",
-                                             "uncorrelated"), map(np.array, columns))))
-    os.replace(path + ".tmp.npz", path)
+    columns = [np.array(column) for column in zip(*results)]
+    files = [(own, columns)]
+    if job.rect and not os.path.exists(path):
+        files.append((path, columns[:2] + [column[:, :NUM_PARTS] for column in columns[2:]]))
+    for name, arrays in files:
+        np.savez(name + ".%d.tmp.npz" % os.getpid(), **dict(zip(EXHAUSTIVE_NAMES, arrays)))
+        os.replace(name + ".%d.tmp.npz" % os.getpid(), name)
     return results
 
 
-def grade_job(memory, actual, job, block_rule=BLOCK_RULE, cache=None):
+def grade_job(memory, actual, job, block_rule=BLOCK_RULE, cache=None, rect_rule=RECT_RULE):
     """SAD sums of the graded search and the exhaustive one, and the missing records.
 
-    Returns (found, best, missing, uncorrelated excess).
+    Returns (found, best, missing, uncorrelated excess), with found and best as
+    [squares, rectangles].
     """
-    engine = None if actual is not None else search_job(memory, job, block_rule=block_rule)
-    found = best = missing = floor = 0
+    engine = None if actual is not None else search_job(memory, job, block_rule=block_rule,
+                                                         rect_rule=rect_rule)
+    found, best = [0, 0], [0, 0]
+    missing = floor = 0
     for number, (sb_x, sb_y, _, sads, valid, uncorrelated) in enumerate(
             exhaustive_job(memory, job, cache)):
         if engine is None:
-            raw = actual.read(job.record_addr + RECORD_BYTES * (sb_y * job.sb_cols + sb_x),
-                              RECORD_BYTES)
+            raw = actual.read(job.record_addr + job.record_bytes * (sb_y * job.sb_cols + sb_x),
+                              job.record_bytes)
             if (raw == POISON).all() or not raw.any():
                 missing += 1
                 continue
             _, got, got_valid = decode_record(raw)
         else:
             _, _, _, got, got_valid = engine[number]
-        found += int(got[got_valid].sum())
-        best += int(sads[valid].sum())
+        for group, parts in enumerate((slice(0, NUM_PARTS), slice(NUM_PARTS, None))):
+            found[group] += int(got[parts][got_valid[parts]].sum())
+            best[group] += int(sads[parts][valid[parts]].sum())
         floor += int((got - sads)[uncorrelated & got_valid].sum())
     return found, best, missing, floor
 
 
 def search_quality(memory, actual, jobs, limit=0.04, block_rule=BLOCK_RULE, floor=False,
-                   cache=None, processes=1):
+                   cache=None, processes=1, rect_rule=RECT_RULE):
     """Mean SAD of the reported vectors against the exhaustive search, one line per job.
 
     actual is the memory image of a run, or None to grade the model's own search.
-    With floor, each line adds the excess on uncorrelated partitions.
+    With floor, each line adds the excess on uncorrelated partitions. A RECT job is
+    graded on its squares, its rectangles and all its partitions, each against the
+    limit.
     """
     jobs = [job for job in jobs if job.search_en]
-    tasks = [(memory, actual, job, block_rule, cache) for job in jobs]
+    tasks = [(memory, actual, job, block_rule, cache, rect_rule) for job in jobs]
     if processes > 1:
         with multiprocessing.get_context("fork").Pool(processes) as pool:
             grades = pool.starmap(grade_job, tasks)
@@ -1075,17 +1226,27 @@ def search_quality(memory, actual, jobs, limit=0.04, block_rule=BLOCK_RULE, floo
         grades = [grade_job(*task) for task in tasks]
     misses = []
     for job, (found, best, missing, excess) in zip(jobs, grades):
-        ratio = found / best - 1.0 if best else 0.0
-        miss = ratio > limit or missing > 0
+        groups = [(found[0], best[0])]
+        if job.rect:
+            groups += [(found[1], best[1]), (sum(found), sum(best))]
+        ratios = [part / whole - 1.0 if whole else 0.0 for part, whole in groups]
+        over = [ratio > limit for ratio in ratios]
+        miss = any(over) or missing > 0
         share = ""
         if floor:
-            points = 100.0 * excess / best if best else 0.0
+            points = 100.0 * excess / sum(best) if sum(best) else 0.0
             share = ", uncorrelated %.2f points (%.0f%% of the excess)" \
-                % (points, 100.0 * points / (100.0 * ratio) if ratio > 0 else 0.0)
-        print("job tag %08x %dx%d %d-bit family %d%s: mean SAD %.2f%% above exhaustive, "
-              "limit %.2f%%%s%s %s"
+                % (points, 100.0 * points / (100.0 * ratios[-1]) if ratios[-1] > 0 else 0.0)
+        if job.rect:
+            figures = ", ".join("%s %.2f%%%s" % (name, 100.0 * ratio, " MISS" if high else "")
+                                for name, ratio, high in zip(("squares", "rectangles", "all"),
+                                                             ratios, over))
+            text = " rect: mean SAD above exhaustive, %s" % figures
+        else:
+            text = ": mean SAD %.2f%% above exhaustive" % (100.0 * ratios[0])
+        print("job tag %08x %dx%d %d-bit family %d%s%s, limit %.2f%%%s%s %s"
               % (job.tag, job.width, job.height, job.bd, job.family,
-                 " quarter stop" if job.quarter_stop else "", 100.0 * ratio, 100.0 * limit,
+                 " quarter stop" if job.quarter_stop else "", text, 100.0 * limit,
                  ", %d records missing" % missing if missing else "", share,
                  "MISS" if miss else "ok"))
         if miss:
@@ -1178,6 +1339,9 @@ def main(argv=None):
     quality.add_argument("--radius", type=int, default=2, help="block16 square radius")
     quality.add_argument("--centers", type=int, default=1, choices=(1, 2),
                          help="block16 centers per block")
+    quality.add_argument("--rect", choices=RECT_RULES,
+                         help="grade the model's own search with RECT set on every job, with "
+                         "this rule for the rectangles' fractional candidates")
     quality.add_argument("--floor", action="store_true",
                          help="report the excess on uncorrelated partitions")
     quality.add_argument("--cache", help="folder that keeps the exhaustive search per job")
@@ -1187,11 +1351,15 @@ def main(argv=None):
     memory = Memory.load(args.mem)
     actual = Memory.load(args.actual) if args.actual else None
     if args.command == "quality":
-        if args.rule != "spec" and actual is not None:
-            parser.error("--rule grades the model's own search, without --actual")
+        if (args.rule != "spec" or args.rect) and actual is not None:
+            parser.error("--rule and --rect grade the model's own search, without --actual")
         rule = rule_of(args.rule, args.radius, args.centers)
-        misses = search_quality(memory, actual, load_jobs(args.jobs), block_rule=rule,
-                                floor=args.floor, cache=args.cache, processes=args.processes)
+        jobs = load_jobs(args.jobs)
+        for job in jobs:
+            job.rect = job.rect or int(args.rect is not None)
+        misses = search_quality(memory, actual, jobs, block_rule=rule, floor=args.floor,
+                                cache=args.cache, processes=args.processes,
+                                rect_rule=args.rect or RECT_RULE)
         for tag in misses:
             print("FAIL job tag %08x misses the search quality target" % tag)
         print("PASS" if not misses else "FAIL %d jobs" % len(misses))

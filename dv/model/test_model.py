@@ -3,7 +3,9 @@
 # test_model.py : self-test of the reference model
 # =============================================================================
 
+import contextlib
 import inspect
+import io
 import math
 import sys
 from functools import lru_cache
@@ -1201,7 +1203,7 @@ def test_descriptor():
     check("desc word0", raw[0:4] == bytes([0x37, 0, 0, 0x4D]))
     for name, value in (("magic", 0x4C), ("width", 15), ("height", 2305), ("range_x", 65),
                         ("range_y", 33), ("src_stride", 1248), ("avg_stride", 288),
-                        ("ref_addr", 0x10), ("reserved", {12: 1}), ("reserved", {0: 1 << 6})):
+                        ("ref_addr", 0x10), ("reserved", {12: 1}), ("reserved", {0: 1 << 7})):
         bad = model.Job.decode(raw)
         setattr(bad, name, value)
         check("desc invalid %s" % name, not model.Job.decode(bad.encode()).valid())
@@ -1437,6 +1439,448 @@ def test_record_check(rng):
           summary)
 
 
+# =============================================================================
+# Rectangular partitions
+# =============================================================================
+
+# first number, count, width, height and position of q for each group of the
+# numbering table
+NUMBERING = [(0, 1, 64, 64, lambda q: (0, 0)),
+             (1, 4, 32, 32, lambda q: (32 * (q % 2), 32 * (q // 2))),
+             (5, 16, 16, 16, lambda q: (16 * (q % 4), 16 * (q // 4))),
+             (21, 64, 8, 8, lambda q: (8 * (q % 8), 8 * (q // 8))),
+             (85, 2, 64, 32, lambda q: (0, 32 * q)),
+             (87, 2, 32, 64, lambda q: (32 * q, 0)),
+             (89, 8, 32, 16, lambda q: (32 * (q % 2), 16 * (q // 2))),
+             (97, 8, 16, 32, lambda q: (16 * (q % 4), 32 * (q // 4))),
+             (105, 32, 16, 8, lambda q: (16 * (q % 4), 8 * (q // 4))),
+             (137, 32, 8, 16, lambda q: (8 * (q % 8), 16 * (q // 8)))]
+BOXES = [None] * 169
+for _first, _count, _width, _height, _place in NUMBERING:
+    for _q in range(_count):
+        BOXES[_first + _q] = _place(_q) + (_width, _height)
+
+
+def inside(inner, outer):
+    return (outer[0] <= inner[0] and inner[0] + inner[2] <= outer[0] + outer[2]
+            and outer[1] <= inner[1] and inner[1] + inner[3] <= outer[1] + outer[3])
+
+
+def parent_of(part):
+    _, _, width, height = BOXES[part]
+    return next(p for p in range(85) if BOXES[p][2] == max(width, height)
+                and inside(BOXES[part], BOXES[p]))
+
+
+def children_of(part):
+    _, _, width, height = BOXES[part]
+    return [p for p in range(85) if BOXES[p][2] == min(width, height)
+            and inside(BOXES[p], BOXES[part])]
+
+
+def test_rect_geometry():
+    shapes = [(w, h, y, x) for x, y, w, h in BOXES]
+    check("rect shapes", shapes == [tuple(int(v) for v in s) for s in model.SHAPES])
+    check("rect parents", [parent_of(p) for p in range(85, 169)]
+          == model.PART_PARENT[85:].tolist())
+    check("rect children", [children_of(p) for p in range(85, 169)]
+          == model.PART_CHILDREN[85:].tolist())
+    check("rect tiles", all(sum(BOXES[p][2] * BOXES[p][3] for p in range(first, first + count))
+                            == 64 * 64 for first, count, *_ in NUMBERING))
+
+
+class BruteRect(BruteForce):
+    """Direct search of squares and rectangles, from the partitions' boxes."""
+
+    def box_sad(self, part, sb_x, sb_y, vx, vy):
+        x, y, width, height = BOXES[part]
+        total = 0
+        for by in range(y, y + height, 8):
+            for bx in range(x, x + width, 8):
+                x0, y0 = 64 * sb_x + bx, 64 * sb_y + by
+                if x0 >= self.width or y0 >= self.height:
+                    continue
+                pred = self.block(x0, y0, vx, vy)
+                rows, cols = min(8, self.height - y0), min(8, self.width - x0)
+                total += int(np.abs(self.src[y0:y0 + rows, x0:x0 + cols]
+                                    - pred[:rows, :cols]).sum())
+        return total
+
+    def box_valid(self, part, sb_x, sb_y):
+        x, y, _, _ = BOXES[part]
+        return 64 * sb_x + x < self.width and 64 * sb_y + y < self.height
+
+    def best(self, part, sb_x, sb_y, options):
+        return min(options, key=lambda v: self.key(self.box_sad(part, sb_x, sb_y, *v), *v))
+
+    def search_rect(self, avg_ref, rule, block_rule=(1, 2)):
+        job = self.job
+        avg_src = model.average_plane(self.src)
+        steps = (4, 2) if job.quarter_stop else (4, 2, 1)
+        ring = [(dx, dy) for dy in (-1, 0, 1) for dx in (-1, 0, 1) if (dx, dy) != (0, 0)]
+        out, line, taken = {}, {}, {"taken": 0, "refused": 0}
+        for sb_y in range(job.sb_rows):
+            for sb_x in range(job.sb_cols):
+                coarse = self.coarse(avg_src, avg_ref, sb_x, sb_y)
+                cands = coarse[:2] + [line.get((sb_x - 1, sb_y), (0, 0)),
+                                      line.get((sb_x, sb_y - 1), (0, 0)), (0, 0)]
+                center_a = min(cands, key=lambda c: self.part_key(0, sb_x, sb_y, c))
+                blocks = self.blocks(avg_src, avg_ref, sb_x, sb_y, block_rule[1])
+                centers_b = []
+                for quad in range(4):
+                    pool = [c for c in cands + [coarse[2 + quad]] if c != center_a]
+                    centers_b.append(min(pool, key=lambda c: self.part_key(1 + quad, sb_x, sb_y,
+                                                                           c))
+                                     if pool else center_a)
+
+                # squares: evaluated set, integer result, region code, step centers
+                state = {}
+                for part in range(85):
+                    x, y, size, _ = BOXES[part]
+                    squares = [("A", center_a, 4)]
+                    if size < 64:
+                        squares.append(("B", centers_b[y // 32 * 2 + x // 32], 4))
+                    if size <= 16:
+                        squares += [(name, center, block_rule[0]) for name, center in
+                                    zip(("K0", "K1"), blocks[y // 16 * 4 + x // 16])]
+                    points = {(8 * ix, 8 * iy) for _, (cx, cy), reach in squares
+                              for iy in range(cy - reach, cy + reach + 1)
+                              for ix in range(cx - reach, cx + reach + 1)
+                              if abs(ix) <= job.range_x and abs(iy) <= job.range_y}
+                    if not self.box_valid(part, sb_x, sb_y):
+                        state[part] = dict(points=points, valid=False)
+                        continue
+                    best = self.best(part, sb_x, sb_y, points)
+                    code = next(name for name, (cx, cy), reach in squares
+                                if abs(best[0] // 8 - cx) <= reach
+                                and abs(best[1] // 8 - cy) <= reach)
+                    centers = []
+                    for step in steps:
+                        centers.append(best)
+                        options = [best] + [(best[0] + step * dx, best[1] + step * dy)
+                                            for dx, dy in ring]
+                        best = self.best(part, sb_x, sb_y,
+                                         [v for v in options if self.in_range(*v)])
+                    state[part] = dict(points=points, valid=True, code=code, centers=centers,
+                                       final=best, sad=self.box_sad(part, sb_x, sb_y, *best))
+                    if part == 0:
+                        line[(sb_x, sb_y)] = (centers[0][0] // 8, centers[0][1] // 8)
+
+                # rectangles: integer result on the parent's set, then the candidates
+                result = [(*state[p]["final"], state[p]["sad"], True) if state[p]["valid"]
+                          else (0, 0, 0, False) for p in range(85)]
+                for part in range(85, 169):
+                    if not self.box_valid(part, sb_x, sb_y):
+                        result.append((0, 0, 0, False))
+                        continue
+                    parent = state[parent_of(part)]
+                    integer = self.best(part, sb_x, sb_y, parent["points"])
+                    sads = {integer: self.box_sad(part, sb_x, sb_y, *integer)}
+                    for center, step in zip(parent["centers"], steps):
+                        for dx, dy in ring:
+                            vector = (center[0] + step * dx, center[1] + step * dy)
+                            if self.in_range(*vector):
+                                sads[vector] = self.box_sad(part, sb_x, sb_y, *vector)
+                    x, y, width, height = BOXES[part]
+                    one_quadrant = width < 64 and height < 64
+                    if rule == "items123" and max(width, height) >= 32:
+                        pair = children_of(part)
+                        for child, other in (pair, pair[::-1]):
+                            held = state[child]
+                            if not held["valid"]:
+                                continue
+                            if held["code"] == "A" or held["code"] == "B" and one_quadrant:
+                                sads[held["final"]] = held["sad"] + self.box_sad(
+                                    other, sb_x, sb_y, *held["final"])
+                                taken["taken"] += 1
+                            else:
+                                taken["refused"] += 1
+                    best = min(sads, key=lambda v: self.key(sads[v], *v))
+                    result.append((best[0], best[1], sads[best], True))
+                out[(sb_x, sb_y)] = result
+        return out, taken
+
+    def exhaustive_rect(self, sb_x, sb_y):
+        job = self.job
+        result = []
+        for part in range(169):
+            if not self.box_valid(part, sb_x, sb_y):
+                result.append((0, 0, 0, False))
+                continue
+            best = self.best(part, sb_x, sb_y, [(8 * ix, 8 * iy)
+                                                for iy in range(-job.range_y, job.range_y + 1)
+                                                for ix in range(-job.range_x, job.range_x + 1)])
+            for step in (4, 2, 1):
+                options = [(best[0] + step * dx, best[1] + step * dy)
+                           for dy in (-1, 0, 1) for dx in (-1, 0, 1)]
+                best = self.best(part, sb_x, sb_y, [v for v in options if self.in_range(*v)])
+            result.append((best[0], best[1], self.box_sad(part, sb_x, sb_y, *best), True))
+        return result
+
+
+def rect_frames(rng, job):
+    """Smooth reference, source moved by one vector with a patch moved by another, so
+    the two halves of some rectangles prefer different vectors."""
+    ref = smooth_frame(rng, job.height, job.width, job.bd)
+    src = np.roll(ref, (1, -2), axis=(0, 1))
+    patch = np.roll(ref, (-1, 1), axis=(0, 1))
+    src[8:24, 16:40] = patch[8:24, 16:40]
+    src[32:48, 0:16] = patch[32:48, 0:16]
+    noise = rng.integers(-2, 3, size=src.shape)
+    return np.clip(src + noise, 0, (1 << job.bd) - 1), ref
+
+
+def split_frames(rng, job, top, bottom):
+    """Smooth reference, and a source whose 8x8 blocks are predictions at the eighth-pel
+    vector top, or bottom in the lower 16 rows of each 32x32 quadrant."""
+    ref = bilinear_frame(rng, job.height, job.width, job.bd)
+    src = np.zeros_like(ref)
+    for by in range(0, job.height, 8):
+        for bx in range(0, job.width, 8):
+            vx, vy = bottom if by % 32 >= 16 else top
+            block = window_block(ref, bx, by, vx, vy, job.family, job.bd)
+            src[by:by + 8, bx:bx + 8] = block[:job.height - by, :job.width - bx]
+    noise = rng.integers(-1, 2, size=src.shape)
+    return np.clip(src + noise, 0, (1 << job.bd) - 1), ref
+
+
+def rows_of(vectors, sads, valid):
+    return [(int(v[0]), int(v[1]), int(s), bool(ok)) for v, s, ok in zip(vectors, sads, valid)]
+
+
+def test_rect_vs_brute(rng):
+    # partial SB column and row, every small range, quarter stop
+    cases = [
+        dict(width=72, height=40, family=0, bd10=0, quarter_stop=0, range_x=6, range_y=5, lam=16),
+        dict(width=40, height=72, family=1, bd10=1, quarter_stop=1, range_x=4, range_y=3, lam=0),
+        dict(width=48, height=44, family=2, bd10=0, quarter_stop=0, range_x=0, range_y=0, lam=8),
+        dict(width=48, height=40, family=3, bd10=0, quarter_stop=0, range_x=1, range_y=2, lam=40),
+        dict(width=40, height=48, family=0, bd10=1, quarter_stop=1, range_x=2, range_y=1, lam=4),
+        dict(width=24, height=20, family=1, bd10=0, quarter_stop=0, range_x=2, range_y=0, lam=0),
+        dict(width=64, height=40, family=0, bd10=0, quarter_stop=0, range_x=6, range_y=6, lam=0),
+        dict(width=64, height=64, family=2, bd10=0, quarter_stop=0, range_x=12, range_y=8, lam=0),
+    ]
+    taken, refused, moved = 0, 0, 0
+    for number, fields in enumerate(cases):
+        job = model.Job(search_en=1, rect=1, **fields)
+        job.cost = [int(v) for v in rng.integers(0, 60, size=16)]
+        plain = model.Job(search_en=1, **fields)
+        plain.cost = job.cost
+        if number < 6:
+            src, ref = rect_frames(rng, job)
+        elif number == 6:
+            # halves of each quadrant at different fractional vectors, for the children
+            src, ref = split_frames(rng, job, (13, -6), (-11, 5))
+        else:
+            # a quadrant and a block far from the rest, so children hold codes B and K
+            ref = bilinear_frame(rng, job.height, job.width, job.bd)
+            src = np.roll(ref, (0, -1), axis=(0, 1))
+            src[32:64, 32:64] = np.roll(ref, (0, -9), axis=(0, 1))[32:64, 32:64]
+            src[0:16, 0:16] = np.roll(ref, (6, 10), axis=(0, 1))[0:16, 0:16]
+        avg_src, avg_ref = model.average_plane(src), model.average_plane(ref)
+        brute = BruteRect(job, src, ref)
+        results = {}
+        for rule in model.RECT_RULES:
+            expected, count = brute.search_rect(avg_ref, rule)
+            taken, refused = taken + count["taken"], refused + count["refused"]
+            line, results[rule] = {}, {}
+            for sb_y in range(job.sb_rows):
+                for sb_x in range(job.sb_cols):
+                    left = line.get((sb_x - 1, sb_y), (0, 0))
+                    above = line.get((sb_x, sb_y - 1), (0, 0))
+                    vectors, sads, valid, line[(sb_x, sb_y)] = model.search_superblock(
+                        job, src, ref, avg_src, avg_ref, sb_x, sb_y, left, above,
+                        rect_rule=rule)
+                    fast = results[rule][(sb_x, sb_y)] = rows_of(vectors, sads, valid)
+                    want = expected[(sb_x, sb_y)]
+                    bad = [p for p in range(169) if fast[p] != want[p]]
+                    check("rect %s case %d sb (%d,%d)" % (rule, number, sb_x, sb_y), not bad,
+                          "parts %s: %s vs %s" % (bad[:3], [fast[p] for p in bad[:3]],
+                                                  [want[p] for p in bad[:3]]))
+                    squares = model.search_superblock(plain, src, ref, avg_src, avg_ref, sb_x,
+                                                      sb_y, left, above)
+                    check("rect squares case %d sb (%d,%d)" % (number, sb_x, sb_y),
+                          rows_of(*squares[:3]) == fast[:85])
+        moved += sum(a != b for sb in results["items12"]
+                     for a, b in zip(results["items12"][sb], results["items123"][sb]))
+
+        # valid rectangles of the partial SBs, counted from the boxes
+        width, height = job.width, job.height
+        for (sb_x, sb_y), rows in results["items12"].items():
+            want = [64 * sb_x + BOXES[p][0] < width and 64 * sb_y + BOXES[p][1] < height
+                    for p in range(169)]
+            check("rect valid case %d sb (%d,%d)" % (number, sb_x, sb_y),
+                  [row[3] for row in rows] == want)
+    check("rect children taken and refused", taken > 0 and refused > 0, (taken, refused))
+    check("rect children move a vector", moved > 0, str(moved))
+
+
+def test_rect_exhaustive_vs_brute(rng):
+    job = model.Job(search_en=1, rect=1, width=72, height=24, family=2, bd10=0, range_x=3,
+                    range_y=2, lam=12)
+    job.cost = [int(v) for v in rng.integers(0, 40, size=16)]
+    src, ref = rect_frames(rng, job)
+    brute = BruteRect(job, src, ref)
+    plain = model.Job(search_en=1, width=72, height=24, family=2, range_x=3, range_y=2, lam=12)
+    plain.cost = job.cost
+    for sb_x in range(2):
+        vectors, sads, valid, uncorrelated = model.exhaustive_superblock(job, src, ref, sb_x, 0)
+        fast = rows_of(vectors, sads, valid)
+        want = brute.exhaustive_rect(sb_x, 0)
+        bad = [p for p in range(169) if fast[p] != want[p]]
+        check("rect exhaustive sb %d" % sb_x, not bad, "parts %s" % bad[:5])
+        squares = model.exhaustive_superblock(plain, src, ref, sb_x, 0)
+        check("rect exhaustive squares sb %d" % sb_x, rows_of(*squares[:3]) == fast[:85]
+              and np.array_equal(squares[3], uncorrelated[:85]))
+
+
+def test_rect_descriptor():
+    job = model.Job(search_en=1, rect=1, quarter_stop=1, family=1, width=640, height=360,
+                    range_x=64, range_y=32, src_stride=640, ref_stride=640, avg_stride=160,
+                    record_addr=0x1000, tag=3)
+    raw = job.encode()
+    check("rect word0", raw[0:4] == bytes([0x4D, 0, 0, 0x4D]))
+    back = model.Job.decode(raw)
+    check("rect decode", back.rect == 1 and back.valid() and back.record_bytes == 1408)
+    clear = model.Job.decode(raw)
+    clear.rect = 0
+    check("rect clear", clear.encode()[0] == 0x0D and clear.record_bytes == 768)
+    for bit in range(7, 24):
+        bad = bytearray(raw)
+        bad[0:4] = (int.from_bytes(raw[0:4], "little") | 1 << bit).to_bytes(4, "little")
+        check("rect reserved bit %d" % bit, not model.Job.decode(bytes(bad)).valid())
+    writeback = model.Job.decode(raw)
+    writeback.search_en, writeback.avg_writeback = 0, 1
+    check("rect without search", model.Job.decode(writeback.encode()).valid())
+
+
+def test_rect_record_layout(rng):
+    vectors = rng.integers(-512, 512, size=(169, 2))
+    sads = rng.integers(0, 1 << 22, size=169)
+    valid = rng.integers(0, 2, size=169).astype(bool)
+    raw = model.record_image(9, 4, 0xA1B2C3D4, vectors, sads, valid)
+    check("rect record size", len(raw) == 1408)
+    check("rect record header", bytes(raw[0:8]) == bytes([9, 0, 4, 0, 0xD4, 0xC3, 0xB2, 0xA1])
+          and not raw[8:32].any())
+    for part in (0, 84, 85, 104, 136, 168):
+        word = int.from_bytes(bytes(raw[32 + 8 * part:40 + 8 * part]), "little")
+        want = (int(vectors[part, 0]) & 0xFFFF | (int(vectors[part, 1]) & 0xFFFF) << 16
+                | int(sads[part]) << 32 | int(valid[part]) << 63)
+        check("rect record entry %d" % part, word == want)
+    check("rect record tail", not raw[1384:].any())
+    back_vectors, back_sads, back_valid = model.decode_record(raw)
+    check("rect record decode", np.array_equal(back_vectors, vectors)
+          and np.array_equal(back_sads, sads) and np.array_equal(back_valid, valid))
+    short = model.record_image(9, 4, 0xA1B2C3D4, vectors[:85], sads[:85], valid[:85])
+    check("rect clear record", len(short) == 768 and np.array_equal(short[:712], raw[:712])
+          and not short[712:].any())
+
+
+def rect_memory(rng, record_addr):
+    memory = model.Memory()
+    frame = rng.integers(0, 256, size=(40, 130))
+    model.write_plane(memory, 0x10000, 160, frame, False)
+    model.write_plane(memory, 0x20000, 160, np.roll(frame, 2, axis=1), False)
+    model.write_plane(memory, 0x30000, 64, model.average_plane(frame), False)
+    job = model.Job(search_en=1, rect=1, width=130, height=40, range_x=8, range_y=8,
+                    src_stride=160, ref_stride=160, avg_stride=64, src_addr=0x10000,
+                    ref_addr=0x20000, ref_avg_addr=0x30000, record_addr=record_addr, tag=0x77)
+    return memory, job
+
+
+def test_rect_records(rng):
+    # record 1 runs from 0x40DA0 to 0x4131F, across the 4 KiB boundary at 0x41000
+    memory, job = rect_memory(rng, 0x40820)
+    job.index, job.cpl_addr = 2, 0x2040
+    records = model.search_job(memory, job)
+    check("rect job records", len(records) == 3 and all(len(r[2]) == 169 for r in records))
+    second = job.record_addr + 1408
+    check("rect record crosses 4 KiB", second >> 12 != (second + 1407) >> 12)
+    high = [addr for addr in range(second, second + 1408, 32) if addr >= 0x41000]
+    low = [addr for addr in range(second, second + 1408, 32) if addr < 0x41000]
+
+    def run(status, started, poisoned=(), errors=(), windows=None, sad_error=False):
+        job.windows = windows or [(0, 0xFFFFF, 1, 1)]
+        actual = model.Memory()
+        for sb_x, sb_y, vectors, sads, valid in records:
+            actual.write(job.record_addr + 1408 * sb_x,
+                         model.record_image(sb_x, sb_y, job.tag, vectors, sads + sad_error,
+                                            valid).tobytes())
+        for addr in poisoned:
+            actual.write(addr, bytes([model.POISON]) * 32)
+        if status is None:
+            actual.write(job.cpl_addr, bytes([model.POISON]) * model.CPL_BYTES)
+        else:
+            actual.write(job.cpl_addr,
+                         model.completion_image(status, started, job.tag, 2).tobytes())
+        return model.check_records(memory, actual, [job], errors)
+
+    failures, notes = run(model.OK, 3)
+    check("rect check clean", not failures and not notes, failures[:2])
+    failures, _ = run(model.OK, 3, sad_error=True)
+    check("rect check SAD", any(" part 104:" in f for f in failures), failures[:2])
+    failures, notes = run(model.WRITE_ERROR, 3, high, high[:1])
+    check("rect check second burst exempt", not failures and len(notes) == 1
+          and "%d of 44 beats untouched" % len(high) in notes[0], (failures[:2], notes))
+    failures, notes = run(model.WRITE_ERROR, 3, low, low[:1])
+    check("rect check first burst exempt", not failures and len(notes) == 1, (failures, notes))
+    failures, _ = run(model.OK, 3, high)
+    check("rect check second burst missing", failures and all("sb (1,0)" in f for f in failures)
+          and "of 44 beats" in failures[0], failures[:2])
+    failures, _ = run(model.WRITE_ERROR, 1, high, high[:1])
+    check("rect check past RECORDS", failures, failures[:2])
+    third = list(range(second + 1408, second + 2 * 1408, 32))
+    failures, notes = run(model.WINDOW_FAULT, 2, high + third, windows=[(0, 0x40FFF, 1, 1)])
+    check("rect check window at the boundary", not failures and len(notes) == 1
+          and "single write window" in notes[0], (failures[:2], notes))
+
+    # a session reset leaves the second burst of the crossing record unissued
+    job.reset_kill = True
+    failures, notes = run(None, 0, high + third)
+    check("rect check reset partial", not failures and len(notes) == 1
+          and notes[0].startswith("PARTIAL") and "sb (1,0)" in notes[0], (failures[:2], notes))
+    job.reset_kill = False
+    failures, _ = run(None, 0, high + third)
+    check("rect check no completion partial", failures)
+
+    # the record window follows the record size
+    session = model.Session(windows=[(0, 0x2FFFFF, 1, 0), (0x40800, 0x40820 + 3 * 768 - 1, 0, 1)])
+    check("rect record window", not model.job_window_ok(session, job))
+    job.rect = 0
+    check("rect clear record window", model.job_window_ok(session, job))
+    job.rect = 1
+    expect = model.Expectation()
+    check("rect run job", model.run_job(memory, expect, job, 0) == 3)
+    check("rect expected records", np.array_equal(
+        expect.exact.read(job.record_addr + 2 * 1408, 1408),
+        model.record_image(*records[2][:2], job.tag, *records[2][2:])))
+
+
+def test_rect_quality(rng):
+    memory, job = rect_memory(rng, 0x40000)
+    job.cost = [int(v) for v in rng.integers(0, 30, size=16)]
+    actual = model.Memory()
+    for sb_x, sb_y, vectors, sads, valid in model.search_job(memory, job):
+        actual.write(job.record_addr + 1408 * sb_x,
+                     model.record_image(sb_x, sb_y, job.tag, vectors, sads, valid).tobytes())
+    own = model.grade_job(memory, None, job)
+    graded = model.grade_job(memory, actual, job)
+    check("rect grade of a run", own == graded and own[2] == 0 and own[1][1] > 0, (own, graded))
+    check("rect grade at least exhaustive", all(f >= b for f, b in zip(own[0], own[1])), own)
+    job.rect = 0
+    plain = model.grade_job(memory, None, job)
+    check("rect grade squares", plain[0][0] == own[0][0] and plain[1][0] == own[1][0]
+          and plain[0][1] == plain[1][1] == 0, (plain, own))
+    job.rect = 1
+    printed = io.StringIO()
+    with contextlib.redirect_stdout(printed):
+        misses = model.search_quality(memory, actual, [job], limit=-1.0)
+    text = printed.getvalue()
+    check("rect quality line", misses == [job.tag] and " rect: mean SAD above exhaustive, "
+          "squares " in text and ", rectangles " in text and ", all " in text
+          and text.count("MISS") == 4, text)
+
+
 def main():
     rng = np.random.default_rng(2026)
     test_filter_table()
@@ -1461,6 +1905,13 @@ def main():
     test_block_rule_vs_brute(np.random.default_rng(16))
     test_region_edges(np.random.default_rng(7))
     test_large_frame_vs_brute(np.random.default_rng(11))
+    test_rect_geometry()
+    test_rect_descriptor()
+    test_rect_record_layout(rng)
+    test_rect_records(rng)
+    test_rect_quality(rng)
+    test_rect_exhaustive_vs_brute(np.random.default_rng(5))
+    test_rect_vs_brute(np.random.default_rng(3))
     print("%d passed, %d failed" % (results["passed"], results["failed"]))
     return 1 if results["failed"] else 0
 
