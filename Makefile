@@ -288,13 +288,16 @@ TOP_SHORT  := smoke corners fault reset_with_memory_traffic reset_quiesce_traffi
               abort_fault_same_job late_completion_fault_idle fault_order_two_jobs \
               abort_two_faults resume_beside_fault \
               bad_desc_recoded_by_older_fault refill_wait_behind_aborts abort_beside_killed_fault \
-              bad_fetch_beside_fault abort_put_back hold_crowd
+              bad_fetch_beside_fault abort_put_back hold_crowd \
+              rect_mixed rect_edges rect_ranges rect_write_fault rect_bw_depth rect_abort_reset
 FAIRNESS   := fair_share_full_range fair_share_short_jobs fair_share_live_below_cap \
               live_start_slow_pipeline
 ISOLATION  := isolation abort_during_other_sb
 # races at exact cycles that take too long for the short list
 RACES      := completion_write_fault_race
-TOP_LONG   := perf_single_session $(FAIRNESS) $(ISOLATION) $(RACES)
+# use case 1 with RECT clear and with RECT set in every job
+ACCEPT     := perf_single_session perf_single_session_rect
+TOP_LONG   := $(ACCEPT) $(FAIRNESS) $(ISOLATION) $(RACES)
 # cases whose every grant is checked against the scheduling rules
 SCHED_CHECK := $(TOP_SHORT) $(FAIRNESS) $(RACES)
 # cases that fail unless an ABORT waited for a fault and was put back
@@ -355,35 +358,48 @@ top-tests: $(TOP_SIM)
 	echo "top-tests: $$pass passed, $$fail failed"; \
 	test $$fail -eq 0
 
-# use case 1, measured from the first doorbell to the last completion
+# use case 1, measured from the first doorbell to the last completion, each set
+# run even when the other fails, and both averages printed at the end
 accept:
-	@status=0; $(MAKE) --no-print-directory test-top-perf_single_session || status=1; \
-	grep '^timer 0' $(TOP_BUILD)/run/perf_single_session.log \
-	  || { echo "FAIL accept: no measurement"; status=1; }; \
-	test $$status -eq 0
+	@status=0; for t in $(ACCEPT); do \
+	  $(MAKE) --no-print-directory test-top-$$t || status=1; done; \
+	for t in $(ACCEPT); do \
+	  line=$$(grep -m 1 '^timer 0: .* limit' $(TOP_BUILD)/run/$$t.log) \
+	    && echo "accept $$t: $${line#timer 0: }" \
+	    || { echo "FAIL accept $$t: no measurement"; status=1; }; \
+	done; test $$status -eq 0
 
 # use cases 2 and 3, each case run even when an earlier one fails
 fairness isolation:
 	@status=0; for t in $(if $(filter fairness,$@),$(FAIRNESS),$(ISOLATION)); do \
 	  $(MAKE) --no-print-directory test-top-$$t || status=1; done; test $$status -eq 0
 
-# search quality of the acceptance run's records, rerun if older than the build
-quality: $(TOP_SIM) $(TOP_BUILD)/cases/perf_single_session/script.txt
-	@dir=$(TOP_BUILD)/cases/perf_single_session; \
-	if [ ! $$dir/actual.hex -nt $(TOP_SIM) ]; then \
-	  $(MAKE) --no-print-directory test-top-perf_single_session || true; fi; \
-	test -f $$dir/actual.hex || { echo "FAIL quality: no memory image from the acceptance run"; exit 1; }; \
-	$(PYTHON) dv/model/mme_model.py quality --mem $$dir/mem.hex --actual $$dir/actual.hex \
-	  --jobs $$dir/jobs.txt --cache $(BUILD)/quality --processes 2
+# Search quality of the records of both acceptance runs, each rerun if older
+# than the build. A RECT job is graded on its squares, its rectangles and all
+# 169 partitions.
+QUALITY_CASES := perf_single_session perf_single_session_rect
+quality: $(TOP_SIM) $(foreach c,$(QUALITY_CASES),$(TOP_BUILD)/cases/$(c)/script.txt)
+	@status=0; for case in $(QUALITY_CASES); do \
+	  dir=$(TOP_BUILD)/cases/$$case; echo "$$case"; \
+	  if [ ! $$dir/actual.hex -nt $(TOP_SIM) ]; then \
+	    $(MAKE) --no-print-directory test-top-$$case || true; fi; \
+	  if [ ! -f $$dir/actual.hex ]; then \
+	    echo "FAIL quality: no memory image from $$case"; status=1; continue; fi; \
+	  $(PYTHON) dv/model/mme_model.py quality --mem $$dir/mem.hex --actual $$dir/actual.hex \
+	    --jobs $$dir/jobs.txt --cache $(BUILD)/quality --processes 2 || status=1; \
+	done; test $$status -eq 0
 
-# Model search quality of the specified rule, the quadrant rule it replaced and
-# the trial block rules of architecture section 11, with the exhaustive search
-# kept in $(BUILD)/quality. A rule passes when it prints its figures, whether
-# or not they meet the limit. The trial with two centers of radius 1 is the
-# specified rule, so the run fails when their figures differ.
-QUALITY_RULES := "--rule spec" "--rule quadrant" "--rule block16 --radius 2" \
-                 "--rule block16 --radius 3" "--rule block16 --radius 1 --centers 2" \
-                 "--rule block16 --radius 2 --centers 2"
+# Model search quality of the two candidate rules of the rectangles, with RECT
+# set on every acceptance job, then of the specified rule, the quadrant rule it
+# replaced and the trial block rules of architecture section 11, with the
+# exhaustive search kept in $(BUILD)/quality. A rule passes when it prints its
+# figures, whether or not they meet the limit. The trial with two centers of
+# radius 1 is the specified rule, so the run fails when their figures differ.
+# The rectangles take items12 when it meets the limit on every job, and
+# otherwise items123.
+QUALITY_RULES := "--rect items12" "--rect items123" "--rule spec" "--rule quadrant" \
+                 "--rule block16 --radius 2" "--rule block16 --radius 3" \
+                 "--rule block16 --radius 1 --centers 2" "--rule block16 --radius 2 --centers 2"
 quality-rules: $(TOP_BUILD)/cases/perf_single_session/script.txt
 	@mkdir -p $(BUILD)/quality; dir=$(TOP_BUILD)/cases/perf_single_session; status=0; \
 	for rule in $(QUALITY_RULES); do \
@@ -394,6 +410,10 @@ quality-rules: $(TOP_BUILD)/cases/perf_single_session/script.txt
 	done; \
 	cmp -s $(BUILD)/quality/rulespec.log $(BUILD)/quality/ruleblock16radius1centers2.log \
 	  || { echo "FAIL quality-rules: --rule spec differs from its block16 trial"; status=1; }; \
+	choice="items123, which misses the limit on the jobs marked MISS"; \
+	for rule in items123 items12; do \
+	  tail -n 1 $(BUILD)/quality/rect$$rule.log | grep -qx PASS && choice=$$rule; done; \
+	echo "rectangle rule by the model's figures: $$choice"; \
 	test $$status -eq 0
 
 # Deliberate test bugs of the cross checks, one a line in dv/tb/cross_bugs.txt.

@@ -2936,3 +2936,99 @@ The last bug is not seen, because the reference lets the buckets refill
 with the old RATE until the next grant, as section 3.5 allows, and a grant
 decided with the old RATE is accepted when its decision cycle may come
 before the write.
+
+5.18 Rectangular partitions
+---------------------------
+
+Six short cases and a second acceptance set run RECT jobs at the top level.
+Each case compares every record, completion and averaged plane with the
+model and runs the model's record check on the memory image, as every other
+case does. The record of a RECT job is 1,408 bytes, and the testbench's range
+check reads 169 entries at that stride when bit 6 of the job's descriptor
+word 0 is set. The AXI memory model checks every burst against the 4 KiB rule
+whatever the record size, and the checks across units count record write
+requests rather than beats, so neither assumes a record length.
+
+The sources of these cases move every SB by its own vector and each half of
+every 16×16 block by up to 3 pel more, split across and down by turns, so
+that a rectangle seldom takes its parent's vector. The generator of
+``rect_mixed`` fails unless, in the model, at least a fifth of the valid
+rectangles of each of its RECT jobs report a vector other than their
+parent's. The following table gives the cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 48 32
+
+   * - Case
+     - Stimulus
+     - Checks beyond the records
+   * - ``rect_mixed``
+     - Two sessions of WEIGHT 1, which alternate SB by SB, each with three
+       jobs of 3 or 4 SBs: RECT, clear and RECT in session 0, clear, RECT
+       and clear in session 1. The first jobs of the two sessions differ
+       only in RECT. The 10-bit RECT job of session 1 has QUARTER_STOP.
+     - Both sessions IDLE at the end
+   * - ``rect_edges``
+     - RECT jobs on frames of 100×40, 136×80, 40×100, 72×24 and 17×16
+       samples, 8 and 10 bit, in every family, whose sources are moved by
+       up to 40 pel. Rectangles and their children lie half or wholly out
+       of frame, and vectors point past the frame edges.
+     - None
+   * - ``rect_ranges``
+     - Eight RECT jobs of 2 SBs with RANGE_X × RANGE_Y of 0×0, 1×1, 2×2,
+       0×2, 2×0, 1×2, 2×1 and 64×32, four of them with QUARTER_STOP and
+       three of them 10-bit
+     - None
+   * - ``rect_write_fault``
+     - Three sessions run three RECT jobs of 3 SBs each. The second job
+       takes SLVERR on beat 30 of the record of SB 1, a window fault from a
+       write window whose limit ends before beat 20 of the record of SB 2,
+       or DECERR on beat 40 of the record of SB 2, the first beat past the
+       4 KiB boundary that this record crosses. A fourth session runs a
+       clean RECT job of 6 SBs whose records 2 and 5 cross a 4 KiB boundary.
+     - WRITE_ERROR or WINDOW_FAULT, the records before the faulted one
+       exact, the faulted one not compared, the third job FLUSHED. The
+       memory model keeps the whole window, and a fence fails the run on any
+       write beat past the register limit.
+   * - ``rect_bw_depth``
+     - Three sessions with BW_RATE 0x0400, a full bucket, no window
+       partition and a job of 2 SBs: session 0 RECT at BW_DEPTH 3,003,
+       session 1 RECT at 3,004 and session 2 RECT clear at 3,003. Once
+       sessions 1 and 2 have completed, 300,000 cycles pass and session 0's
+       BW_DEPTH is then raised to 3,004.
+     - After the wait session 0 is RUNNING with HEAD 1 and CPL_COUNT 0, and
+       PERF_SB is 4. Session 0 then completes.
+   * - ``rect_abort_reset``
+     - Session 1 is aborted and session 3 reset in three rounds each,
+       beside session 2. A round puts a RECT job of 2 SBs in the killed
+       session, which has WEIGHT 8 and takes it as one quantum, and then
+       one in session 2. The command is sent 400, 1,100 or 1,700 cycles
+       after session 2's first SB has copied its regions A and B0 to B3.
+       After each reset the rings move to fresh slots.
+     - ABORTED, or no completion with HEAD and CPL_COUNT at 0 after the
+       reset. The copy probe is armed, and each kill must meet session 2's
+       block copy (400 cycles) or no copy, and cover no token in integer
+       refinement. Session 2's records exact.
+
+The kills of ``rect_abort_reset`` are placed by time. Session 2's first SB
+enters integer refinement as the killed session's second SB leaves it, and
+fractional search takes about 3,000 cycles, so each kill finds that SB in
+fractional search with session 2's SB behind it. The copy probe confirms at
+each kill that the killed session has no SB in integer refinement. A copy of
+the case with RECT clear, run on the design of release 1.0, passed with
+every kill leaving the killed job's first record whole and its second
+untouched.
+
+``perf_single_session_rect`` is ``perf_single_session`` with RECT set in
+every job, on the same sequences, references, families and QUARTER_STOP
+settings. It is a long case. ``make accept`` runs both sets, each even when
+the other fails, and prints the average cycles per SB-reference of each
+against the specification's limit of 4,387. It fails when either set is
+over the limit, fails its records or leaves no measurement.
+
+With the record size taken from each job, the generator writes the inputs of
+the 72 earlier cases byte for byte as before, and the 64 earlier short cases
+passed through ``make test-top-<case>`` on the design of release 1.0 with
+the changed testbench. The six cases above and ``perf_single_session_rect``
+have not yet been run on a design with RECT.

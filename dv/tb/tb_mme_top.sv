@@ -25,6 +25,12 @@ module tb_mme_top;
   localparam int unsigned RegStatus   = 32'hC4;
   localparam logic [7:0]  Poison      = 8'hEE;
 
+  // SB record size and partition count, without and with RECT
+  localparam int unsigned RecordBytes     = 768;
+  localparam int unsigned RecordBytesRect = 1408;
+  localparam int unsigned Parts           = 85;
+  localparam int unsigned PartsRect       = 169;
+
   // The block and the memory side have separate resets, so that the block can
   // be reset alone after a quiesce.
   logic clk_i      = 1'b0;
@@ -571,6 +577,8 @@ module tb_mme_top;
       int          range_x;
       int          range_y;
       longint      record;
+      int          record_bytes;
+      int          parts;
       int          sbs;
       for (int i = 0; i < 16; i++) begin
         for (int b = 0; b < 4; b++) w[i][8*b+:8] = desc[511-8*(4*i+b)-:8];
@@ -582,9 +590,16 @@ module tb_mme_top;
       range_y = int'(w[2][15:8]);
       record  = longint'({w[11][7:0], w[10]});
       sbs     = ((width + 63) / 64) * ((height + 63) / 64);
+      if (w[0][6]) begin
+        record_bytes = RecordBytesRect;
+        parts        = PartsRect;
+      end else begin
+        record_bytes = RecordBytes;
+        parts        = Parts;
+      end
       for (int sb = 0; sb < sbs; sb++) begin
-        for (int p = 0; p < 85; p++) begin
-          longint       entry_addr = record + 768 * sb + 32 + 8 * p;
+        for (int p = 0; p < parts; p++) begin
+          longint       entry_addr = record + longint'(record_bytes) * sb + 32 + 8 * p;
           logic [255:0] beat       = memory.peek(entry_addr & ~longint'(31));
           logic [63:0]  entry      = beat[8*int'(entry_addr%32)+:64];
           int           mv_x       = int'($signed(entry[15:0]));

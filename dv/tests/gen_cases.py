@@ -51,6 +51,10 @@ def reg(session, name):
     return SESSION_BLOCK + 0x100 * session + REG[name]
 
 
+def record_bytes(job):
+    return model.RECORD_BYTES_RECT if job.rect else model.RECORD_BYTES
+
+
 # =============================================================================
 # Frames
 # =============================================================================
@@ -202,13 +206,13 @@ class Case:
         return self.frames[key]
 
     def make_job(self, session, src, ref, bd10=0, family=0, range_x=64, range_y=32, lam=0,
-                 quarter_stop=0, search_en=1, avg_writeback=0, tag=None):
+                 quarter_stop=0, search_en=1, avg_writeback=0, rect=0, tag=None):
         height, width = src.shape
         src_addr, src_stride, _, avg_stride = self.add_frame(session, src, bd10)
         ref_addr, ref_stride, ref_avg_addr, _ = self.add_frame(session, ref, bd10)
         job = model.Job(search_en=search_en, avg_writeback=avg_writeback,
-                        quarter_stop=quarter_stop, family=family, bd10=bd10, width=width,
-                        height=height, range_x=range_x, range_y=range_y, lam=lam,
+                        quarter_stop=quarter_stop, rect=rect, family=family, bd10=bd10,
+                        width=width, height=height, range_x=range_x, range_y=range_y, lam=lam,
                         src_stride=src_stride, ref_stride=ref_stride, avg_stride=avg_stride,
                         src_addr=src_addr, ref_addr=ref_addr, ref_avg_addr=ref_avg_addr)
         # Number tags by the jobs made rather than by the ring tail, because a helper may
@@ -216,11 +220,11 @@ class Case:
         number = self.made.get(session, 0)
         self.made[session] = number + 1
         job.tag = tag if tag is not None else (session << 24) | 0x5A0000 | number
-        record_bytes = model.RECORD_BYTES * job.sb_cols * job.sb_rows
-        job.record_addr = self.alloc(self.write_next, session, record_bytes)
+        area = record_bytes(job) * job.sb_cols * job.sb_rows
+        job.record_addr = self.alloc(self.write_next, session, area)
         job.src_avg_addr = self.alloc(self.write_next, session,
                                       avg_stride * -(-height // 4))
-        self.memory.write(job.record_addr, bytes([model.POISON]) * record_bytes)
+        self.memory.write(job.record_addr, bytes([model.POISON]) * area)
         self.memory.write(job.src_avg_addr, bytes([model.POISON]) * avg_stride * -(-height // 4))
         return job
 
@@ -291,12 +295,12 @@ class Case:
         job.cost = self.sessions[session].cost
         for sb_x, sb_y, vectors, sads, valid in model.search_job(self.memory, job):
             sb_index = sb_y * job.sb_cols + sb_x
-            addr = job.record_addr + model.RECORD_BYTES * sb_index
+            addr = job.record_addr + record_bytes(job) * sb_index
             image = model.record_image(sb_x, sb_y, job.tag, vectors, sads, valid)
             if sb_index in failed:
                 # A record whose write took an error response may be missing or partly
                 # written, so none of its bytes is compared. The record check exempts it.
-                care = np.zeros(model.RECORD_BYTES, dtype=np.uint8)
+                care = np.zeros(record_bytes(job), dtype=np.uint8)
                 self.expect.put(addr, image, care=care)
             else:
                 self.expect.put(addr, image, optional=sb_index >= started)
@@ -321,8 +325,7 @@ class Case:
 
     def expect_no_records(self, job):
         """Record area of a job that has no SBs, such as an invalid descriptor's."""
-        self.expect_untouched(job.record_addr,
-                              model.RECORD_BYTES * job.sb_cols * job.sb_rows)
+        self.expect_untouched(job.record_addr, record_bytes(job) * job.sb_cols * job.sb_rows)
 
     def expect_untouched(self, addr, length):
         self.expect.put(addr, np.full(length, model.POISON, dtype=np.uint8))
@@ -343,7 +346,7 @@ class Case:
         self.emit("pacejob", low, high, job.sb_cols * job.sb_rows, before)
 
     def record_area(self, job):
-        return job.record_addr, job.record_addr + model.RECORD_BYTES * job.sb_cols * job.sb_rows - 1
+        return job.record_addr, job.record_addr + record_bytes(job) * job.sb_cols * job.sb_rows - 1
 
     def save(self, root):
         folder = os.path.join(root, self.name)
@@ -392,8 +395,9 @@ def case_smoke():
     return case
 
 
-def case_perf_single_session():
-    case = Case("perf_single_session", 2)
+def acceptance(name, rect):
+    """The acceptance jobs of use case 1, with RECT clear or set in every job."""
+    case = Case(name, 2)
     case.add_session(0, ring_log2=4)
     plan = [("testsrc2", 8, [(0, 0)]),
             ("testsrc2", 10, [(1, 0), (2, 1), (3, 0)]),
@@ -404,7 +408,7 @@ def case_perf_single_session():
         frames = ffmpeg_frames(source, bd, 4)
         for number, (family, quarter_stop) in enumerate(refs):
             job = case.make_job(0, frames[3], frames[2 - number], bd10=int(bd == 10),
-                                family=family, quarter_stop=quarter_stop, lam=64)
+                                family=family, quarter_stop=quarter_stop, lam=64, rect=rect)
             case.put_job(0, job)
             searches += job.sb_cols * job.sb_rows
     case.enable()
@@ -416,6 +420,14 @@ def case_perf_single_session():
     case.apbr(reg(0, "STATUS"), IDLE, 0xF03)
     case.expect_jobs(0, 0, case.tails[0])
     return case
+
+
+def case_perf_single_session():
+    return acceptance("perf_single_session", 0)
+
+
+def case_perf_single_session_rect():
+    return acceptance("perf_single_session_rect", 1)
 
 
 def case_corners():
@@ -4601,6 +4613,320 @@ def case_hold_crowd():
     return case
 
 
+# =============================================================================
+# Rectangular partitions
+# =============================================================================
+
+# first partition, width and height of each rectangle group
+RECT_GROUPS = ((85, 64, 32), (87, 32, 64), (89, 32, 16), (97, 16, 32), (105, 16, 8),
+               (137, 8, 16))
+SQUARE_FIRST = {64: 0, 32: 1, 16: 5}
+
+# SB charge of a RECT job plus a partition refill, the least BW_DEPTH that runs it
+RECT_CHARGE = 988 + 2016
+
+
+def rect_parent(part):
+    """The square that a rectangle halves."""
+    first, width, height = [group for group in RECT_GROUPS if group[0] <= part][-1]
+    q = part - first
+    x, y = width * (q % (64 // width)), height * (q // (64 // width))
+    size = max(width, height)
+    return SQUARE_FIRST[size] + y // size * (64 // size) + x // size
+
+
+RECT_PARENTS = np.array([rect_parent(part) for part in range(85, 169)])
+
+
+def split_source(rng, ref, bd, reach, spread=3):
+    """Every SB moved by its own vector of up to reach pel, and each half of every 16x16
+    block by up to spread pel more, split across and down by turns, edges replicated."""
+    height, width = ref.shape
+    src = np.zeros_like(ref)
+    for sb_y in range(0, height, 64):
+        for sb_x in range(0, width, 64):
+            dx, dy = (int(v) for v in rng.integers(-reach, reach + 1, size=2))
+            for y0 in range(sb_y, min(sb_y + 64, height), 16):
+                for x0 in range(sb_x, min(sb_x + 64, width), 16):
+                    tall = (x0 + y0) // 16 % 2
+                    half_w, half_h = (8, 16) if tall else (16, 8)
+                    for half in range(2):
+                        x1, y1 = x0 + 8 * half * tall, y0 + 8 * half * (1 - tall)
+                        if x1 >= width or y1 >= height:
+                            continue
+                        ex, ey = (int(v) for v in rng.integers(-spread, spread + 1, size=2))
+                        rows = np.clip(y1 + dy + ey + np.arange(half_h), 0, height - 1)
+                        cols = np.clip(x1 + dx + ex + np.arange(half_w), 0, width - 1)
+                        src[y1:y1 + half_h, x1:x1 + half_w] = \
+                            ref[rows][:, cols][:height - y1, :width - x1]
+    noise = rng.integers(-2, 3, size=src.shape)
+    return np.clip(src + noise, 0, (1 << bd) - 1)
+
+
+def rect_spread(case, session, job, share=0.2):
+    """Fail unless a share of the job's valid rectangles report a vector other than their
+    parent's in the model, so that the rectangles do not merely repeat the squares."""
+    job.cost = case.sessions[session].cost
+    valid_rects = apart = 0
+    for _, _, vectors, _, valid in model.search_job(case.memory, job):
+        rects = valid[85:169]
+        valid_rects += int(rects.sum())
+        apart += int((rects & np.any(vectors[85:169] != vectors[RECT_PARENTS], axis=1)).sum())
+    if apart < share * valid_rects:
+        raise RuntimeError("tag %08x: %d of %d valid rectangles leave their parent's vector"
+                           % (job.tag, apart, valid_rects))
+
+
+def case_rect_mixed():
+    """RECT and RECT-clear jobs back to back in each of two sessions, which alternate SB by
+    SB, so that every job runs beside a job of the other kind. Both kinds search the same
+    frames."""
+    case = Case("rect_mixed", 80)
+    rng = case.rng
+    for session in (0, 1):
+        case.add_session(session, sched=1 << 8)
+    ref = smooth(rng, 128, 128, 8, cell=4)
+    ref10 = smooth(rng, 64, 192, 10, cell=4)
+    src = split_source(rng, ref, 8, 12)
+    src10 = split_source(rng, ref10, 10, 12)
+    plan = {0: [(src, ref, 0, 0, 16, 1), (src, ref, 0, 1, 16, 0), (src10, ref10, 1, 2, 40, 1)],
+            1: [(src, ref, 0, 0, 16, 0), (src10, ref10, 1, 1, 40, 1), (src, ref, 0, 2, 16, 0)]}
+    for session, jobs in plan.items():
+        for frame, reference, bd10, family, lam, rect in jobs:
+            job = case.make_job(session, frame, reference, bd10=bd10, family=family, lam=lam,
+                                quarter_stop=int(session == 1 and rect), rect=rect)
+            case.put_job(session, job)
+            if rect:
+                rect_spread(case, session, job)
+    case.enable()
+    case.ring(0)
+    case.ring(1)
+    for session in (0, 1):
+        case.wait_completions(session, case.tails[session])
+    for session in (0, 1):
+        case.check_status(session, IDLE)
+        case.expect_jobs(session, 0, case.tails[session])
+    return case
+
+
+def case_rect_edges():
+    """RECT jobs on frames that are not a multiple of 64, so that rectangles and their
+    children lie half or wholly out of frame, with vectors past the frame edges."""
+    case = Case("rect_edges", 81)
+    rng = case.rng
+    case.add_session(0)
+    plan = [(100, 40, 8, 0, 30, -12, 64, 32),
+            (136, 80, 10, 1, -40, 20, 64, 32),
+            (40, 100, 8, 2, 6, -30, 32, 32),
+            (72, 24, 10, 3, -20, 5, 24, 16),
+            (17, 16, 8, 0, 5, 3, 16, 8)]
+    for width, height, bd, family, dx, dy, range_x, range_y in plan:
+        ref = smooth(rng, height, width, bd, cell=4)
+        src = split_source(rng, shifted(rng, ref, dx, dy, bd, noise=0), bd, 2)
+        case.put_job(0, case.make_job(0, src, ref, bd10=int(bd == 10), family=family,
+                                      range_x=range_x, range_y=range_y, lam=8, rect=1))
+    case.enable()
+    case.ring(0)
+    case.wait_completions(0, case.tails[0])
+    case.check_status(0, IDLE)
+    case.expect_jobs(0, 0, case.tails[0])
+    return case
+
+
+def case_rect_ranges():
+    """RECT jobs with RANGE_X and RANGE_Y of 0, 1 and 2, with and without QUARTER_STOP, and
+    one at full range with QUARTER_STOP."""
+    case = Case("rect_ranges", 82)
+    rng = case.rng
+    case.add_session(0)
+    ref = smooth(rng, 64, 128, 8, cell=4)
+    ref10 = smooth(rng, 72, 96, 10, cell=4)
+    plan = [(0, 0, 0), (1, 1, 0), (2, 2, 1), (0, 2, 0), (2, 0, 1), (1, 2, 1), (2, 1, 0),
+            (64, 32, 1)]
+    for number, (range_x, range_y, quarter_stop) in enumerate(plan):
+        frame, bd = (ref10, 10) if number % 3 == 2 else (ref, 8)
+        src = split_source(rng, frame, bd, 2, spread=2)
+        case.put_job(0, case.make_job(0, src, frame, bd10=int(bd == 10), family=number % 4,
+                                      range_x=range_x, range_y=range_y, lam=8,
+                                      quarter_stop=quarter_stop, rect=1))
+    case.enable()
+    case.ring(0)
+    case.wait_completions(0, case.tails[0])
+    case.check_status(0, IDLE)
+    case.expect_jobs(0, 0, case.tails[0])
+    return case
+
+
+def case_rect_write_fault():
+    """Faults inside 44-beat records of RECT jobs of 3 SBs: SLVERR on beat 30 of SB 1's
+    record, a write window that ends before beat 20 of SB 2's record, and DECERR on beat
+    40 of SB 2's record, the first beat past the 4 KiB boundary that the record crosses.
+    A clean RECT job of 6 SBs writes two records that cross a 4 KiB boundary."""
+    case = Case("rect_write_fault", 83)
+    rng = case.rng
+    ref = smooth(rng, 64, 192, 8, cell=4)
+    size = model.RECORD_BYTES_RECT
+    faults = {0: (1, 30, SLVERR, model.WRITE_ERROR), 1: (2, 20, None, model.WINDOW_FAULT),
+              2: (2, 40, DECERR, model.WRITE_ERROR)}
+    jobs = {}
+    for session, (sb_index, beat, resp, _) in faults.items():
+        case.add_session(session)
+        jobs[session] = [case.make_job(session, split_source(rng, ref, 8, 6), ref,
+                                       range_x=16, range_y=8, lam=16, family=n, rect=1)
+                         for n in range(3)]
+        addr = jobs[session][1].record_addr + size * sb_index + 32 * beat
+        if resp is not None:
+            case.emit("injectw", addr, resp)
+        else:
+            # The window registers end at the faulting beat, and the memory model keeps
+            # the wider window, so that a beat past the limit is caught by the fence.
+            low, high, read_en, write_en = case.sessions[session].windows[2]
+            case.sessions[session].windows[2] = (low, addr - 1, read_en, write_en)
+            case.emit("winreg", session, 2, low, addr - 1, read_en, write_en)
+            case.emit("fence", addr, high)
+    if (jobs[2][1].record_addr + 2 * size) // 4096 * 4096 + 4096 != \
+            jobs[2][1].record_addr + 2 * size + 32 * 40:
+        raise RuntimeError("beat 40 of SB 2's record is not the first past a 4 KiB boundary")
+
+    case.add_session(3)
+    wide = smooth(rng, 64, 384, 8, cell=4)
+    clean = case.make_job(3, split_source(rng, wide, 8, 6), wide, range_x=16, range_y=8,
+                          lam=16, rect=1)
+    crossing = [n for n in range(6) if (clean.record_addr + size * n) // 4096
+                != (clean.record_addr + size * (n + 1) - 1) // 4096]
+    if len(crossing) != 2:
+        raise RuntimeError("%d records of the clean job cross a 4 KiB boundary" % len(crossing))
+
+    for session in faults:
+        for job in jobs[session]:
+            case.put_job(session, job)
+        case.ring(session)
+    case.put_job(3, clean)
+    case.ring(3)
+    case.enable()
+    for session, (sb_index, _, _, code) in faults.items():
+        case.wait_state(session, HALTED)
+        case.wait_completions(session, 2)
+        case.check_status(session, HALTED, code)
+        case.expect_jobs(session, 0, 1)
+        case.expect_code(session, 1, jobs[session][1], code)
+
+        # records ahead of the faulted one were started before it, the later ones may be
+        case.expect_faulted_records(session, jobs[session][1], started=sb_index,
+                                    failed={sb_index})
+        case.expect_flushed(session, 2, jobs[session][2], records=True)
+    case.wait_completions(3, 1)
+    case.check_status(3, IDLE)
+    case.expect_jobs(3, 0, 1)
+    return case
+
+
+def case_rect_bw_depth():
+    """BW_DEPTH one beat below and at the charge of one RECT SB with a partition refill.
+    Session 0 (RECT, 3,003 beats) is never granted while sessions 1 (RECT, 3,004 beats)
+    and 2 (RECT clear, 3,003 beats) run and for a long bound after, and runs once its
+    BW_DEPTH is raised to 3,004."""
+    case = Case("rect_bw_depth", 84)
+    rng = case.rng
+    frame = smooth(rng, 64, 128, 8, cell=4)
+    plan = {0: (RECT_CHARGE - 1, 1), 1: (RECT_CHARGE, 1), 2: (RECT_CHARGE - 1, 0)}
+    for session, (depth, rect) in plan.items():
+        case.add_session(session)
+        case.apbw(reg(session, "BW_RATE"), 0x400)
+        case.apbw(reg(session, "BW_DEPTH"), depth)
+        case.apbw(reg(session, "CMD"), CMD_RESET)
+        case.wait_state(session, IDLE)
+        case.put_job(session, case.make_job(session, split_source(rng, frame, 8, 6), frame,
+                                            range_x=16, range_y=8, lam=16, rect=rect))
+    case.enable()
+    for session in plan:
+        case.ring(session)
+    case.wait_completions(1, 1)
+    case.wait_completions(2, 1)
+    case.emit("wait", 300000)
+    case.apbr(reg(0, "HEAD"), 1)
+    case.apbr(reg(0, "CPL_COUNT"), 0)
+    case.check_status(0, RUNNING)
+    case.apbr(PERF_SB, 4)
+
+    case.apbw(reg(0, "BW_DEPTH"), RECT_CHARGE)
+    case.wait_completions(0, 1, timeout=0x100000)
+    case.wait_state(0, IDLE)
+    for session in plan:
+        case.check_status(session, IDLE)
+        case.expect_jobs(session, 0, 1)
+    return case
+
+
+def case_rect_abort_reset():
+    """A RECT SB of one session is aborted, or its session reset, in fractional search,
+    while a RECT SB of another session is in integer refinement behind it. Each round
+    puts a job of 2 SBs in both sessions. The killed session's job is granted first as one
+    quantum, and the command is sent a delay after the other session's first SB has copied
+    its regions A and B0 to B3, which it does as the killed session's second SB enters
+    fractional search. The kill meets the other session's block copy after the first
+    delay and no copy after the others. The other session's records stay exact."""
+    case = Case("rect_abort_reset", 85)
+    rng = case.rng
+    busy, aborted, reset = 2, 1, 3
+    case.add_session(busy)
+    for session in (aborted, reset):
+        case.add_session(session, sched=8 << 8)
+    ref = smooth(rng, 64, 128, 8, cell=4)
+    first_ring = case.sessions[reset]
+    rounds = [(killed, delay, phase) for killed in (aborted, reset)
+              for delay, phase in ((400, 2), (1100, 0), (1700, 0))]
+    copies = resets = 0
+    case.emit("copycheck", 1)
+    case.enable()
+    for number, (killed, delay, phase) in enumerate(rounds):
+        job = case.make_job(killed, split_source(rng, ref, 8, 10), ref, lam=16,
+                            family=number % 4, rect=1)
+        index = case.put_job(killed, job)
+        other = case.make_job(busy, split_source(rng, ref, 8, 10), ref, lam=16,
+                              family=(number + 1) % 4, rect=1)
+        case.put_job(busy, other)
+        case.ring(killed)
+        case.emit("pollge", reg(killed, "HEAD"), index + 1, 0x10000)
+        case.ring(busy)
+        case.emit("copywait", busy, copies + 1, COPY_TIMEOUT)
+        copies += other.sb_cols * other.sb_rows
+        case.emit("wait", delay)
+        case.emit("killarm", killed)
+        if killed == aborted:
+            case.apbw(reg(killed, "CMD"), CMD_ABORT)
+            case.wait_state(killed, HALTED, timeout=0x20000)
+            case.wait_completions(killed, index + 1, timeout=0x40000)
+            case.check_status(killed, HALTED, model.ABORTED)
+            case.emit("killphase", killed, phase, 0)
+            case.expect_killed(killed, index, job, model.ABORTED)
+            case.apbw(reg(killed, "CMD"), CMD_RESUME)
+            case.wait_state(killed, IDLE, timeout=0x20000)
+        else:
+            old_ring = case.sessions[killed]
+            case.apbw(reg(killed, "CMD"), CMD_RESET)
+            case.wait_state(killed, IDLE, timeout=0x20000)
+            case.apbr(reg(killed, "HEAD"), 0)
+            case.apbr(reg(killed, "CPL_COUNT"), 0)
+            case.emit("killphase", killed, phase, 0)
+
+            # records of the reset job may land, its completion never does
+            job.cost = old_ring.cost
+            model.run_job(case.memory, case.expect, job, index, optional=True)
+            slot = case.cpl_addr(killed, index)
+            case.emit("fence", slot, slot + 31)
+            case.expect_untouched(slot, 32)
+            resets += 1
+            case.second_ring(killed, ring_log2=old_ring.ring_log2,
+                             desc_base=first_ring.desc_base + 64 * first_ring.entries * resets,
+                             cpl_base=first_ring.cpl_base + 32 * first_ring.entries * resets)
+        case.wait_completions(busy, number + 1, timeout=0x80000)
+    case.emit("copyend")
+    case.check_status(busy, IDLE)
+    case.expect_jobs(busy, 0, len(rounds))
+    return case
+
+
 CASES = {"smoke": case_smoke, "perf_single_session": case_perf_single_session,
          "corners": case_corners, "fault": case_fault, "isolation": case_isolation,
          "fair_share_full_range": case_fair_share_full_range,
@@ -4669,7 +4995,14 @@ CASES = {"smoke": case_smoke, "perf_single_session": case_perf_single_session,
          "abort_beside_killed_fault": case_abort_beside_killed_fault,
          "bad_fetch_beside_fault": case_bad_fetch_beside_fault,
          "abort_put_back": case_abort_put_back,
-         "hold_crowd": case_hold_crowd}
+         "hold_crowd": case_hold_crowd,
+         "perf_single_session_rect": case_perf_single_session_rect,
+         "rect_mixed": case_rect_mixed,
+         "rect_edges": case_rect_edges,
+         "rect_ranges": case_rect_ranges,
+         "rect_write_fault": case_rect_write_fault,
+         "rect_bw_depth": case_rect_bw_depth,
+         "rect_abort_reset": case_rect_abort_reset}
 
 
 def main():
