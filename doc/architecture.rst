@@ -2899,9 +2899,9 @@ The descriptor engine decodes RECT from bit 6 of descriptor word 0 in the
 validation stage of ``mme_desc_fetch``. The bit is no longer part of the
 reserved field, and bits [23:7] must still be 0. RECT is written with the
 other job parameters into ``job_params_t.rect`` in the job parameter RAM, so
-every SB token and job-end token of the job carries it. RECT is accepted
-without SEARCH_EN and then changes no result, but the job is still charged
-as a RECT job.
+every SB token and job-end token of the job carries it. The engine stores
+RECT AND SEARCH_EN, so a job without SEARCH_EN carries RECT clear and is
+charged as any other job of its kind.
 
 The scheduler reads no job parameters, so the engine also keeps RECT per
 session beside the SB counts that ``sess_avail`` is made from. The flops
@@ -2929,7 +2929,8 @@ are listed below.
 writes ``rect_q``, and any other admission writes ``pend_rect_q``. The
 job-end of the current job copies ``pend_rect_q`` into ``rect_q`` when a
 pending job exists. An admission in the same cycle as that job-end writes
-``rect_q`` directly. The return of a session reset to IDLE clears
+``rect_q`` directly only when no job is pending, and ``pend_rect_q``
+otherwise, exactly as ``sbs_left`` and ``pend_total`` are loaded. The return of a session reset to IDLE clears
 ``rect_q``. ``sess_rect_q`` and ``avail_q`` are loaded from the same
 session state in the same cycle, so the scheduler always sees the RECT of
 the job whose SBs it is offered.
@@ -3194,7 +3195,8 @@ adds of the squares in the same stages.
 
 The scan is unchanged, so ``make test-intref`` must still measure 3,626.0
 cycles per SB at full range for a RECT job and for a RECT-clear job. The
-output buffer of a RECT SB stays busy for 84 more beats, about 170 cycles
+output buffer of a RECT SB stays busy for 169 beats, about 170 cycles and
+84 more than for a RECT-clear SB,
 when fractional search takes a beat a cycle. The next SB reaches its handoff
 at least about 1,880 cycles after it is accepted (RANGE_X = RANGE_Y = 0), so
 within a job the longer buffer never holds the stage. A token that carries
@@ -3274,7 +3276,7 @@ The square state RAM keeps its 128 words of 79 bits, so each bank adds
 
 The block context gains two bits, ``bottom`` and ``right``, which give the
 half of its partition that the block lies in. For a 64×64 partition they are
-bits 5 and 2 of the block number, for a 32×32 bits 3 and 1, and for a 16×16
+bits 5 and 2 of the block's raster index within its partition, for a 32×32 bits 3 and 1, and for a 16×16
 bits 1 and 0. Beside the partition share of each neighbour, each lane keeps
 a top share and a left share, which add the block SAD only for a block with
 ``bottom`` or ``right`` clear. The lane that finishes the partition adds the
@@ -3380,7 +3382,9 @@ source reads per SB. The lanes evaluate one vector a block instead of eight
 neighbours, and the final beat adds the child's own SAD. The rectangle
 select takes these beats as one-candidate bursts with the child's code, and
 its read, compare and write stages are used as they are. With the pass the
-stage would count about 3,072 + 400 = 3,472 read cycles at full range,
+stage would count about 3,072 + 384 = 3,456 read cycles at full range,
+because its 192 source reads are held to two cycles in four on fractional
+search's source copy, so the pass takes at least 384 cycles,
 against 3,626.0 for integer refinement.
 
 12.6 Result writer
@@ -3538,7 +3542,7 @@ which bind it.
      - unchanged, no scan cycle added
    * - Fractional search region reads, full steps and QUARTER_STOP
      - 3,072 and 2,048
-     - unchanged with items 1 and 2, and about 400 read cycles more with
+     - unchanged by items 1 and 2, and about 384 read cycles more with
        the children's pass of section 12.5.6
    * - Partition beats from refinement to fractional search, and from
        fractional search to the result writer

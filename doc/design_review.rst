@@ -682,7 +682,135 @@ change made to section 11.5, which was then built.
        corner of the full range and at range 0, reporting the wait (to be
        written, not run)
 
-4 Status
+4 Review of the rectangular partitions
+======================================
+
+The plan of the rectangular partitions was reviewed against the
+requirements before its design, and rows 1 and 2 below come from that
+review. The design of ``architecture.rst`` section 12 and the RECT text of
+``interface.rst`` were then reviewed, before any RTL of the feature was
+written, against the requirements and those documents alone, and rows 3 to
+11 come from that review. Every case was worked from the documents, so
+nothing below was simulated when it was written. The table below gives
+each failing case, its severity, the fix and the test or run that covers
+it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 1
+     - A RECT job at full range evaluates the children's vectors on the
+       other child's blocks. Each single-vector block evaluation takes four
+       region reads, so 384 evaluations take about 1,536 cycles, not 192.
+       Fractional search rises to about 4,650 cycles an SB, the acceptance
+       average to about 4,546 (over 4,387) and the live start to about
+       47,700 cycles (over 40,000).
+     - High
+     - The children's vectors are limited to 64×32, 32×64, 32×16 and
+       16×32, each 4-row band of the other child is read once, and the pass
+       is built only if items 1 and 2 miss the quality target. Fractional
+       search must stay below integer refinement's cycles per SB, counted in
+       region reads (sections 12.2, 12.5.6 and 12.7).
+     - ``make test-frac`` cycles per SB for a RECT job at full range and
+       with QUARTER_STOP, below ``make test-intref``'s; ``make accept`` with
+       RECT jobs at most 4,387; ``make fairness`` live start with RECT jobs
+   * - 2
+     - A session with BW_DEPTH = 2,990 runs a RECT job without a resident
+       partition. One SB charges 988 + 2,016 = 3,004 beats, which the
+       bucket never holds, so the session stays RUNNING and is never
+       granted, also mid-frame after another session's load takes its
+       partition.
+     - High
+     - The grant charge counts 44 record beats for a RECT job, and the
+       least BW_DEPTH of a session that runs RECT jobs is 3,004 beats
+       (``interface.rst`` section 8.5).
+     - ``make test-sched`` and the top-level case ``rect_bw_depth`` at
+       BW_DEPTH 3,003 (never granted) and 3,004 (granted)
+   * - 3
+     - An AVG_WRITEBACK job with RECT set and SEARCH_EN clear, BW_DEPTH
+       2,990 and no partition is charged 988 + 2,016 = 3,004 and never runs,
+       although RECT has no effect without SEARCH_EN.
+     - High
+     - The engine stores RECT AND SEARCH_EN at admission, and the charge
+       is 988 only for a job with both set (``interface.rst`` section 8.5,
+       ``architecture.rst`` section 12.3).
+     - ``make test-desc`` checks the stored flag of a RECT job without
+       SEARCH_EN
+   * - 4
+     - The specification says minor release 1 and later support RECT, but
+       VERSION still reads 0x00010000, so software cannot discover the
+       feature on this block.
+     - Medium
+     - VERSION becomes 0x00010001 in the release that meets the release
+       bar with RECT jobs, and ``known_issues.rst`` lists the gap until
+       then.
+     - The register reset checks of ``make test-regs`` and of the top-level
+       cases, with the new value at the release
+   * - 5
+     - The one rectangle select serves both lanes because the final beats
+       of two parents are at least 16 cycles apart. That holds only if the
+       walker issues every block of a valid partition and never interleaves
+       two partitions. If it skipped out-of-frame blocks, a 136×72 frame at
+       SB (2, 1) would give partitions 0, 1 and 5 one block each, and their
+       8-beat bursts would overlap in the select.
+     - Medium
+     - Section 12.5.3 states the walker rule, and the select asserts the
+       gap between the bursts of two parents.
+     - ``make test-frac`` and the top-level case ``rect_edges`` with frames
+       of 100×40 and 136×80, with the assertion on
+   * - 6
+     - The half bits of a block are defined by bits of an unnamed block
+       number. Read as the block's index in the SB, ``bottom`` is wrong for
+       the 32×32 and 16×16 parents, and every 32×16, 16×32, 16×8 and 8×16
+       candidate of item 2 would take wrong half sums.
+     - Low
+     - Section 12.5.2 names the block's raster index within its partition.
+     - ``make test-frac`` checks every rectangle against its own model
+   * - 7
+     - Section 12.4 gave the output buffer's busy time for 84 more beats as
+       about 170 cycles. It is about 84 cycles more, 170 in all.
+     - Low
+     - Text corrected.
+     - None needed
+   * - 8
+     - An admission in the cycle of the current job's job-end wrote
+       ``rect_q`` directly even with a job pending, so the pending RECT job
+       would be charged 968.
+     - Low
+     - The admission follows the loads of ``sbs_left`` and ``pend_total``,
+       and the engine asserts that ``sess_rect`` is the flag of the job that
+       ``sess_avail`` counts.
+     - ``make test-desc`` and the assertion in every run
+   * - 9
+     - The scheduler proofs did not list the RECT input among their
+       assumptions, so a harness that tied it to 0 would leave the RECT
+       charge unproved.
+     - Low
+     - ``interface.rst`` section 8.6 lists it, free in any cycle.
+     - ``make formal`` with the input free
+   * - 10
+     - The children's pass makes 192 source reads in about 272 cycles, but
+       fractional search may read its source copy at most two cycles in
+       four, so the pass takes at least 384 cycles.
+     - Low
+     - Sections 12.5.6 and 12.7 count the pass as 384 cycles.
+     - ``make test-frac`` cycles of a RECT SB against ``make test-intref``
+   * - 11
+     - The charge at the grant adds one adder (count × 20) to the path from
+       the granted count to the bucket, where a table of 18 constants would
+       need none.
+     - Low
+     - None. The path is kept if ``make synth UNIT=sched`` meets the
+       period, and otherwise replaced by the table.
+     - ``make synth UNIT=sched``
+
+5 Status
 ========
 
 Every test named as passing in section 1 runs in ``make test``, or in

@@ -2004,15 +2004,16 @@ job. No part of a charge is returned when a quantum ends early.
    charge(n) = b × n              session holding a window partition
              = b × n + 2016       session that needs a partition (refill)
 
-   b = 968                          job with RECT clear
-     = 988                          job with RECT set
+   b = 988                          job with SEARCH_EN and RECT set
+     = 968                          any other job
 
 The SB charge b is the traffic of one 10-bit SB of the session's current
 job, whose record is 24 or 44 beats, and the 2,016 beats are a full refill
-of a window partition. The bucket is full after a global reset and after a
-session reset. A session whose BW_DEPTH is below 2,984 beats, or below 3,004
-beats while its current job has RECT set, may never be eligible when it
-needs a partition.
+of a window partition. A job with RECT set and SEARCH_EN clear writes no
+record and is charged 968. The bucket is full after a global reset and after
+a session reset. A session whose BW_DEPTH is below 2,984 beats, or below
+3,004 beats while its current job has SEARCH_EN and RECT set, may never be
+eligible when it needs a partition.
 
 The charge bounds the traffic of an SB in the middle of an SB row. A quantum
 that starts a job or an SB row can move more beats than it is charged, so
@@ -2083,6 +2084,8 @@ that these proofs show.
      - Any value in any cycle.
    * - SBs left and partition residency
      - Any value in any cycle, SBs left from 0 to 8.
+   * - RECT of the current job
+     - Any value in any cycle.
    * - Grant handshake
      - Ready in any cycle.
    * - Quantum end
