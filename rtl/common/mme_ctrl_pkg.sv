@@ -38,7 +38,6 @@ package mme_ctrl_pkg;
   // Result writer
   // ==========================================================================
 
-  localparam int unsigned RecordBeats = 24;
   localparam int unsigned PartBeatLast = 22;
   localparam int unsigned NumRecSlots = 2;
   localparam int unsigned RecCountW = SbIdxW + 1;

@@ -45,6 +45,9 @@ package mme_pkg;
   localparam int unsigned StrideW = 16;
   localparam int unsigned NumParts = 85;
   localparam int unsigned PartIdxW = 7;
+  localparam int unsigned NumRects = 84;
+  localparam int unsigned NumPartsRect = NumParts + NumRects;
+  localparam int unsigned PartIdxRectW = 8;
   localparam int unsigned NumCands = 5;
   localparam int unsigned NumQuads = 4;
 
@@ -81,8 +84,13 @@ package mme_pkg;
   localparam int unsigned BwRateW = 16;
   localparam int unsigned BwDepthW = 20;
 
+  // SB record beats, without and with the rectangles
+  localparam int unsigned RecordBeats = 24;
+  localparam int unsigned RecordBeatsRect = 44;
+
   // worst-case beats charged per SB at grant (10-bit job)
-  localparam int unsigned BeatsPerSb = 256 + 576 + 96 + 16 + 24;
+  localparam int unsigned BeatsPerSb = 256 + 576 + 96 + 16 + RecordBeats;
+  localparam int unsigned BeatsPerSbRect = BeatsPerSb - RecordBeats + RecordBeatsRect;
   localparam int unsigned BeatsRefill = 2016;
 
   // ==========================================================================
@@ -225,6 +233,7 @@ package mme_pkg;
     logic                search_en;
     logic                avg_writeback;
     logic                quarter_stop;
+    logic                rect;
     family_e             family;
     logic                bd10;
     logic [DimW-1:0]     width;
