@@ -128,17 +128,17 @@ module mme_intref
   // Datapath hookup
   // ==========================================================================
 
-  logic                        pipe_busy;
-  logic                        array_busy;
-  logic                        tree_busy;
-  logic                        select_busy;
-  logic                        issue_valid_q;
-  meta_t                       issue_meta_q;
-  part_result_t [NumParts-1:0] results;
-  logic                        rank_busy;
-  int_mv_t                     best64;
-  int_mv_t                     ranked_a;
-  quad_list_t                  ranked_b;
+  logic                            pipe_busy;
+  logic                            array_busy;
+  logic                            tree_busy;
+  logic                            select_busy;
+  logic                            issue_valid_q;
+  meta_t                           issue_meta_q;
+  part_result_t [NumPartsRect-1:0] results;
+  logic                            rank_busy;
+  int_mv_t                         best64;
+  int_mv_t                         ranked_a;
+  quad_list_t                      ranked_b;
 
   assign pipe_busy = issue_valid_q || array_busy || tree_busy || select_busy || rank_busy;
 
@@ -459,77 +459,113 @@ module mme_intref
       .busy_o     (array_busy)
   );
 
-  logic                              sad8_valid;
-  logic  [          2:0]             sad8_row;
-  meta_t                             sad8_meta;
-  logic  [BlockCols-1:0][ Sad8W-1:0] sad8;
-  logic                              sad16_valid;
-  logic  [          1:0]             sad16_row;
-  meta_t                             sad16_meta;
-  logic  [          3:0][Sad16W-1:0] sad16;
-  logic                              sad32_valid;
-  logic                              sad32_row;
-  meta_t                             sad32_meta;
-  logic  [          1:0][Sad32W-1:0] sad32;
-  logic                              sad64_valid;
-  meta_t                             sad64_meta;
-  logic  [   Sad64W-1:0]             sad64;
-  logic                              check_valid;
-  meta_t                             check_meta;
-  logic  [   Sad64W-1:0]             check_sad;
-  logic  [ NumQuads-1:0][Sad32W-1:0] check_quad;
+  logic                                 sad8_valid;
+  logic  [          2:0]                sad8_row;
+  meta_t                                sad8_meta;
+  logic  [BlockCols-1:0][    Sad8W-1:0] sad8;
+  logic                                 sad16_valid;
+  logic  [          1:0]                sad16_row;
+  meta_t                                sad16_meta;
+  logic  [          3:0][   Sad16W-1:0] sad16;
+  logic                                 sad32_valid;
+  logic                                 sad32_row;
+  meta_t                                sad32_meta;
+  logic  [          1:0][   Sad32W-1:0] sad32;
+  logic                                 sad64_valid;
+  meta_t                                sad64_meta;
+  logic  [   Sad64W-1:0]                sad64;
+  logic                                 check_valid;
+  meta_t                                check_meta;
+  logic  [   Sad64W-1:0]                check_sad;
+  logic  [ NumQuads-1:0][   Sad32W-1:0] check_quad;
+  logic                                 sad16x8_valid;
+  logic  [          2:0]                sad16x8_row;
+  logic  [          3:0][ Sad16x8W-1:0] sad16x8;
+  logic  [BlockCols-1:0][ Sad16x8W-1:0] sad8x16;
+  logic                                 sad32x16_valid;
+  logic  [          1:0]                sad32x16_row;
+  logic  [          1:0][Sad32x16W-1:0] sad32x16;
+  logic  [          3:0][Sad32x16W-1:0] sad16x32;
+  logic                                 sad64x32_valid;
+  logic                                 sad64x32_row;
+  logic  [Sad64x32W-1:0]                sad64x32;
+  logic  [          1:0][Sad64x32W-1:0] sad32x64;
 
   mme_intref_sad_tree u_sad_tree (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .valid_i      (sum4_valid),
-      .meta_i       (sum4_meta),
-      .sum4_i       (sum4),
-      .sad8_valid_o (sad8_valid),
-      .sad8_row_o   (sad8_row),
-      .sad8_meta_o  (sad8_meta),
-      .sad8_o       (sad8),
-      .sad16_valid_o(sad16_valid),
-      .sad16_row_o  (sad16_row),
-      .sad16_meta_o (sad16_meta),
-      .sad16_o      (sad16),
-      .sad32_valid_o(sad32_valid),
-      .sad32_row_o  (sad32_row),
-      .sad32_meta_o (sad32_meta),
-      .sad32_o      (sad32),
-      .sad64_valid_o(sad64_valid),
-      .sad64_meta_o (sad64_meta),
-      .sad64_o      (sad64),
-      .check_valid_o(check_valid),
-      .check_meta_o (check_meta),
-      .check_sad_o  (check_sad),
-      .check_quad_o (check_quad),
-      .busy_o       (tree_busy)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .valid_i         (sum4_valid),
+      .meta_i          (sum4_meta),
+      .sum4_i          (sum4),
+      .sad8_valid_o    (sad8_valid),
+      .sad8_row_o      (sad8_row),
+      .sad8_meta_o     (sad8_meta),
+      .sad8_o          (sad8),
+      .sad16_valid_o   (sad16_valid),
+      .sad16_row_o     (sad16_row),
+      .sad16_meta_o    (sad16_meta),
+      .sad16_o         (sad16),
+      .sad32_valid_o   (sad32_valid),
+      .sad32_row_o     (sad32_row),
+      .sad32_meta_o    (sad32_meta),
+      .sad32_o         (sad32),
+      .sad64_valid_o   (sad64_valid),
+      .sad64_meta_o    (sad64_meta),
+      .sad64_o         (sad64),
+      .sad16x8_valid_o (sad16x8_valid),
+      .sad16x8_row_o   (sad16x8_row),
+      .sad16x8_o       (sad16x8),
+      .sad8x16_o       (sad8x16),
+      .sad32x16_valid_o(sad32x16_valid),
+      .sad32x16_row_o  (sad32x16_row),
+      .sad32x16_o      (sad32x16),
+      .sad16x32_o      (sad16x32),
+      .sad64x32_valid_o(sad64x32_valid),
+      .sad64x32_row_o  (sad64x32_row),
+      .sad64x32_o      (sad64x32),
+      .sad32x64_o      (sad32x64),
+      .check_valid_o   (check_valid),
+      .check_meta_o    (check_meta),
+      .check_sad_o     (check_sad),
+      .check_quad_o    (check_quad),
+      .busy_o          (tree_busy)
   );
 
   mme_intref_select u_select (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .sad8_valid_i (sad8_valid),
-      .sad8_row_i   (sad8_row),
-      .sad8_meta_i  (sad8_meta),
-      .sad8_i       (sad8),
-      .sad16_valid_i(sad16_valid),
-      .sad16_row_i  (sad16_row),
-      .sad16_meta_i (sad16_meta),
-      .sad16_i      (sad16),
-      .sad32_valid_i(sad32_valid),
-      .sad32_row_i  (sad32_row),
-      .sad32_meta_i (sad32_meta),
-      .sad32_i      (sad32),
-      .sad64_valid_i(sad64_valid),
-      .sad64_meta_i (sad64_meta),
-      .sad64_i      (sad64),
-      .cols_in_i    (cols_in_q),
-      .rows_in_i    (rows_in_q),
-      .results_o    (results),
-      .best64_o     (best64),
-      .busy_o       (select_busy)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .sad8_valid_i    (sad8_valid),
+      .sad8_row_i      (sad8_row),
+      .sad8_meta_i     (sad8_meta),
+      .sad8_i          (sad8),
+      .sad16_valid_i   (sad16_valid),
+      .sad16_row_i     (sad16_row),
+      .sad16_meta_i    (sad16_meta),
+      .sad16_i         (sad16),
+      .sad32_valid_i   (sad32_valid),
+      .sad32_row_i     (sad32_row),
+      .sad32_meta_i    (sad32_meta),
+      .sad32_i         (sad32),
+      .sad64_valid_i   (sad64_valid),
+      .sad64_meta_i    (sad64_meta),
+      .sad64_i         (sad64),
+      .sad16x8_valid_i (sad16x8_valid),
+      .sad16x8_row_i   (sad16x8_row),
+      .sad16x8_i       (sad16x8),
+      .sad8x16_i       (sad8x16),
+      .sad32x16_valid_i(sad32x16_valid),
+      .sad32x16_row_i  (sad32x16_row),
+      .sad32x16_i      (sad32x16),
+      .sad16x32_i      (sad16x32),
+      .sad64x32_valid_i(sad64x32_valid),
+      .sad64x32_row_i  (sad64x32_row),
+      .sad64x32_i      (sad64x32),
+      .sad32x64_i      (sad32x64),
+      .cols_in_i       (cols_in_q),
+      .rows_in_i       (rows_in_q),
+      .results_o       (results),
+      .best64_o        (best64),
+      .busy_o          (select_busy)
   );
 
   mme_intref_rank u_rank (

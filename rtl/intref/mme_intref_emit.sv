@@ -13,11 +13,11 @@ module mme_intref_emit
     input logic  kill_valid_i,
     input kill_t kill_i,
 
-    input  logic                          load_valid_i,
-    output logic                          load_ready_o,
-    input  sb_token_t                     load_tok_i,
-    input  block_centers_t                load_blocks_i,
-    input  part_result_t   [NumParts-1:0] load_results_i,
+    input  logic                              load_valid_i,
+    output logic                              load_ready_o,
+    input  sb_token_t                         load_tok_i,
+    input  block_centers_t                    load_blocks_i,
+    input  part_result_t   [NumPartsRect-1:0] load_results_i,
 
     output logic           out_tok_valid_o,
     input  logic           out_tok_ready_i,
@@ -41,24 +41,28 @@ module mme_intref_emit
   function automatic logic has_beats(sb_token_t tok);
     return tok.kind == TokSb && tok.job.search_en && !tok.kill;
   endfunction
+
+  function automatic logic [PartIdxRectW-1:0] beat_count(sb_token_t tok);
+    return tok.job.rect ? PartIdxRectW'(NumPartsRect) : PartIdxRectW'(NumParts);
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
   // State
   // ==========================================================================
 
-  emit_state_e                   state_q;
-  sb_token_t                     tok_q;
-  sb_token_t                     tok_killed;
-  block_centers_t                blocks_q;
-  part_result_t   [NumParts-1:0] bank_q;
-  logic           [PartIdxW-1:0] beats_left_q;
-  logic                          release_valid_q;
-  logic                          release_slot_q;
-  logic                          tok_fire;
-  logic                          part_fire;
-  logic                          load_fire;
-  logic                          lost_beats;
+  emit_state_e                       state_q;
+  sb_token_t                         tok_q;
+  sb_token_t                         tok_killed;
+  block_centers_t                    blocks_q;
+  part_result_t   [NumPartsRect-1:0] bank_q;
+  logic           [PartIdxRectW-1:0] beats_left_q;
+  logic                              release_valid_q;
+  logic                              release_slot_q;
+  logic                              tok_fire;
+  logic                              part_fire;
+  logic                              load_fire;
+  logic                              lost_beats;
 
   assign load_ready_o = (state_q == EmitIdle);
   assign load_fire    = load_valid_i && load_ready_o;
@@ -91,7 +95,7 @@ module mme_intref_emit
           if (tok_fire) begin
             if (has_beats(tok_q)) begin
               state_q      <= EmitBeats;
-              beats_left_q <= PartIdxW'(NumParts);
+              beats_left_q <= beat_count(tok_q);
             end else begin
               state_q <= EmitIdle;
             end
@@ -99,8 +103,8 @@ module mme_intref_emit
         end
         EmitBeats: begin
           if (part_fire) begin
-            beats_left_q <= beats_left_q - PartIdxW'(1);
-            if (beats_left_q == PartIdxW'(1)) begin
+            beats_left_q <= beats_left_q - PartIdxRectW'(1);
+            if (beats_left_q == PartIdxRectW'(1)) begin
               state_q <= EmitIdle;
             end
           end
@@ -125,7 +129,7 @@ module mme_intref_emit
       blocks_q <= load_blocks_i;
       bank_q   <= load_results_i;
     end else if (part_fire) begin
-      for (int p = 0; p < NumParts - 1; p++) begin
+      for (int p = 0; p < NumPartsRect - 1; p++) begin
         bank_q[p] <= bank_q[p+1];
       end
     end
@@ -154,7 +158,7 @@ module mme_intref_emit
   `MME_ASSERT_HANDSHAKE(a_out_tok, out_tok_valid_o, out_tok_ready_i, tok_fixed, clk_i, rst_ni)
   `MME_ASSERT_HANDSHAKE(a_out_blocks, out_tok_valid_o, out_tok_ready_i, out_blocks_o, clk_i, rst_ni)
   `MME_ASSERT_HANDSHAKE(a_out_part, out_part_valid_o, out_part_ready_i, out_part_o, clk_i, rst_ni)
-  `MME_ASSERT(a_beats_bound, beats_left_q <= PartIdxW'(NumParts), clk_i, rst_ni)
+  `MME_ASSERT(a_beats_bound, beats_left_q <= beat_count(tok_q), clk_i, rst_ni)
   `MME_ASSERT(a_one_channel, !(out_tok_valid_o && out_part_valid_o), clk_i, rst_ni)
 
 endmodule

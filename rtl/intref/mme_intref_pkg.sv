@@ -40,10 +40,21 @@ package mme_intref_pkg;
   localparam int unsigned Sad32W = 20;
   localparam int unsigned Sad64W = SadW;
 
+  // SAD widths per rectangle size, tall and wide alike
+  localparam int unsigned Sad16x8W = Sad8W + 1;
+  localparam int unsigned Sad32x16W = Sad16W + 1;
+  localparam int unsigned Sad64x32W = Sad32W + 1;
+
   // first partition index of each size
   localparam int unsigned Part32Base = 1;
   localparam int unsigned Part16Base = 5;
   localparam int unsigned Part8Base = 21;
+  localparam int unsigned Part64x32Base = 85;
+  localparam int unsigned Part32x64Base = 87;
+  localparam int unsigned Part32x16Base = 89;
+  localparam int unsigned Part16x32Base = 97;
+  localparam int unsigned Part16x8Base = 105;
+  localparam int unsigned Part8x16Base = 137;
 
   // ==========================================================================
   // Pipeline tag

@@ -11,7 +11,7 @@ module tb_mme_intref;
 
   import mme_pkg::*;
 
-  localparam int NumJobs       = 45;
+  localparam int NumJobs       = 46;
   localparam int MaxW          = 320;
   localparam int MaxH          = 200;
   localparam int CopyCycles    = 272;
@@ -20,7 +20,9 @@ module tb_mme_intref;
   localparam int Watchdog      = 1500000;
   localparam int StallLimit    = 30000;
   localparam int Parts         = 85;
+  localparam int RectParts     = 169;
   localparam int MeasureJob    = 7;
+  localparam int MeasureRectJob = 45;
   localparam int ResetCycle    = 20000;
   localparam int MotionJob     = 19;
   localparam int CornerJob     = 20;
@@ -147,6 +149,7 @@ module tb_mme_intref;
     int          lambda;
     int          cost[16];
     bit          search_en;
+    bit          rect;
     int          partition;
     frame_kind_e frame;
     int          cand_limit_x;
@@ -195,8 +198,8 @@ module tb_mme_intref;
   // also keeps the pass that took each result and the differences K - A,
   // K - Bq and K1 - K0 of every block.
   typedef struct {
-    part_result_t   results [Parts];
-    part_region_e   took [Parts];
+    part_result_t   results [RectParts];
+    part_region_e   took [RectParts];
     block_centers_t blocks;
     offset_t        from_a [2][16];
     offset_t        from_b [2][16];
@@ -216,6 +219,8 @@ module tb_mme_intref;
     int             region_k0;
     int             region_k1;
     int             block_tie;
+    int             rect_codes [4];
+    int             rect_invalid;
   } expect_t;
 
 
@@ -331,59 +336,70 @@ module tb_mme_intref;
              ay - int'(center.y) <= 1 && int'(center.y) - ay <= 1;
     endfunction
 
-    // 16x16 block of a 16x16 or 8x8 partition, -1 for the larger ones
-    function int part_block(int p);
-      if (p < 5) return -1;
-      if (p < 21) return p - 5;
-      return 4 * ((p - 21) / 16) + ((p - 21) % 8) / 2;
+    // Position and size of partition p in samples, from the numbering of the
+    // squares and of the six rectangle groups, each in raster order.
+    function void part_geometry(input int p, output int x, output int y, output int w,
+                                output int h);
+      int first [10] = '{0, 1, 5, 21, 85, 87, 89, 97, 105, 137};
+      int width [10] = '{64, 32, 16, 8, 64, 32, 32, 16, 16, 8};
+      int height [10] = '{64, 32, 16, 8, 32, 64, 16, 32, 8, 16};
+      int g;
+      int q;
+      g = 0;
+      for (int k = 1; k < 10; k++) if (p >= first[k]) g = k;
+      q = p - first[g];
+      w = width[g];
+      h = height[g];
+      x = w * (q % (64 / w));
+      y = h * (q / (64 / w));
     endfunction
 
-    // quadrant of a partition, -1 for the 64x64
+    // 16x16 block of a partition within one, -1 for the larger ones
+    function int part_block(int p);
+      int x;
+      int y;
+      int w;
+      int h;
+      part_geometry(p, x, y, w, h);
+      if (w > 16 || h > 16) return -1;
+      return 4 * (y / 16) + x / 16;
+    endfunction
+
+    // quadrant of a partition within one, -1 for the larger ones
     function int part_quad(int p);
-      if (p == 0) return -1;
-      if (p < 5) return p - 1;
-      if (p < 21) return ((p - 5) / 8) * 2 + ((p - 5) % 4) / 2;
-      return ((p - 21) / 32) * 2 + ((p - 21) % 8) / 4;
+      int x;
+      int y;
+      int w;
+      int h;
+      part_geometry(p, x, y, w, h);
+      if (w > 32 || h > 32) return -1;
+      return 2 * (y / 32) + x / 32;
     endfunction
 
     function int part_sad(int p, int sad8 [8][8]);
       int sum;
-      int size;
-      int index;
-      int row0;
-      int col0;
-      if (p == 0) begin
-        size  = 8;
-        index = 0;
-      end else if (p < 5) begin
-        size  = 4;
-        index = p - 1;
-      end else if (p < 21) begin
-        size  = 2;
-        index = p - 5;
-      end else begin
-        size  = 1;
-        index = p - 21;
-      end
-      row0 = (index / (8 / size)) * size;
-      col0 = (index % (8 / size)) * size;
-      sum  = 0;
-      for (int a = row0; a < row0 + size; a++) begin
-        for (int b = col0; b < col0 + size; b++) sum += sad8[a][b];
+      int x;
+      int y;
+      int w;
+      int h;
+      part_geometry(p, x, y, w, h);
+      sum = 0;
+      for (int a = y / 8; a < (y + h) / 8; a++) begin
+        for (int b = x / 8; b < (x + w) / 8; b++) sum += sad8[a][b];
       end
       return sum;
     endfunction
 
-    // every partition of one quadrant (or all 85) against one vector
-    score_t       best [Parts];
-    bit           have [Parts];
-    part_region_e took [Parts];
+    // every partition of one quadrant (or all 169) against one vector
+    score_t       best [RectParts];
+    bit           have [RectParts];
+    part_region_e took [RectParts];
 
     function void offer(int j, int sx, int sy, int ix, int iy, int quad);
       int sad8 [8][8];
       if (quad < 0) block_sads(j, sx, sy, ix, iy, 0, 0, 64, sad8);
       else block_sads(j, sx, sy, ix, iy, 32 * (quad / 2), 32 * (quad % 2), 32, sad8);
-      for (int p = 0; p < Parts; p++) begin
+      for (int p = 0; p < RectParts; p++) begin
         score_t candidate;
         if (quad >= 0 && part_quad(p) != quad) continue;
         candidate = score(j, ix, iy, part_sad(p, sad8));
@@ -395,11 +411,11 @@ module tb_mme_intref;
       end
     endfunction
 
-    // the 16x16 partition of block k and its four 8x8 partitions
+    // the 16x16 partition of block k and its 8x8, 16x8 and 8x16 partitions
     function void offer_block(int j, int sx, int sy, int ix, int iy, int k, int n);
       int sad8 [8][8];
       block_sads(j, sx, sy, ix, iy, 16 * (k / 4), 16 * (k % 4), 16, sad8);
-      for (int p = 5; p < Parts; p++) begin
+      for (int p = 5; p < RectParts; p++) begin
         score_t candidate;
         if (part_block(p) != k) continue;
         candidate = score(j, ix, iy, part_sad(p, sad8));
@@ -434,6 +450,8 @@ module tb_mme_intref;
       ex.region_k0       = 0;
       ex.region_k1       = 0;
       ex.block_tie       = 0;
+      ex.rect_codes      = '{0, 0, 0, 0};
+      ex.rect_invalid    = 0;
 
       // SB candidates on the 64x64 and on each quadrant, Qq on its quadrant
       for (int k = 0; k < 5; k++) begin
@@ -486,7 +504,7 @@ module tb_mme_intref;
       end
 
       // square of A on every partition, square of Bq on quadrant q
-      for (int p = 0; p < Parts; p++) have[p] = 1'b0;
+      for (int p = 0; p < RectParts; p++) have[p] = 1'b0;
       ex.positions = 0;
       for (int iy = ex.ay - 4; iy <= ex.ay + 4; iy++) begin
         for (int ix = ex.ax - 4; ix <= ex.ax + 4; ix++) begin
@@ -546,27 +564,13 @@ module tb_mme_intref;
                              int'(e.blocks.second[k].y) - int'(e.blocks.first[k].y)};
       end
 
-      // partition entries
-      for (int p = 0; p < Parts; p++) begin
-        int size;
-        int index;
+      // partition entries, of which a RECT-clear SB sends the first 85
+      for (int p = 0; p < RectParts; p++) begin
         int px;
         int py;
-        if (p == 0) begin
-          size = 64;
-          index = 0;
-        end else if (p < 5) begin
-          size = 32;
-          index = p - 1;
-        end else if (p < 21) begin
-          size = 16;
-          index = p - 5;
-        end else begin
-          size = 8;
-          index = p - 21;
-        end
-        px = (index % (64 / size)) * size;
-        py = (index / (64 / size)) * size;
+        int pw;
+        int ph;
+        part_geometry(p, px, py, pw, ph);
         ex.results[p] = '0;
         ex.took[p]    = took[p];
         if (64 * sx + px < jobs[j].width && 64 * sy + py < jobs[j].height) begin
@@ -576,13 +580,17 @@ module tb_mme_intref;
           ex.results[p].sad    = SadW'(best[p].sad);
           if (near(best[p].x, best[p].y, ex.ax, ex.ay)) begin
             ex.results[p].region = PartRegionA;
-          end else if (near(best[p].x, best[p].y, ex.bx[part_quad(p)], ex.by[part_quad(p)])) begin
+          end else if (part_quad(p) >= 0 &&
+                       near(best[p].x, best[p].y, ex.bx[part_quad(p)], ex.by[part_quad(p)])) begin
             ex.results[p].region = PartRegionB;
-          end else if (p >= 5 && adjacent(best[p].x, best[p].y, e.blocks.first[part_block(p)])) begin
+          end else if (part_block(p) >= 0 &&
+                       adjacent(best[p].x, best[p].y, e.blocks.first[part_block(p)])) begin
             ex.results[p].region = PartRegionK0;
           end else begin
             ex.results[p].region = PartRegionK1;
           end
+          if (p >= Parts) ex.rect_codes[int'(ex.results[p].region)]++;
+          if (p >= Parts) continue;
           if (p != 0 && near(best[p].x, best[p].y, ex.bx[part_quad(p)], ex.by[part_quad(p)]) &&
               !(ex.bx[part_quad(p)] == ex.ax && ex.by[part_quad(p)] == ex.ay)) begin
             if (ex.results[p].region == PartRegionB) ex.region_b++;
@@ -595,6 +603,8 @@ module tb_mme_intref;
                adjacent(best[p].x, best[p].y, e.blocks.second[part_block(p)]))) begin
             ex.block_tie++;
           end
+        end else if (p >= Parts) begin
+          ex.rect_invalid++;
         end
       end
       return ex;
@@ -817,6 +827,11 @@ module tb_mme_intref;
     return low + int'($urandom_range(high - low));
   endfunction
 
+  // the throughput jobs, one RECT-clear and one RECT, take no random stalls
+  function automatic bit is_measure(int j);
+    return j == MeasureJob || j == MeasureRectJob;
+  endfunction
+
   // ==========================================================================
   // Reference implementation
   // ==========================================================================
@@ -879,6 +894,7 @@ module tb_mme_intref;
     params.job_seq   = JobSeqW'(world.jobs[j].seq);
     params.tag       = 32'(j);
     params.search_en = world.jobs[j].search_en;
+    params.rect      = world.jobs[j].rect;
     params.width     = DimW'(world.jobs[j].width);
     params.height    = DimW'(world.jobs[j].height);
     cols             = (world.jobs[j].width + 63) / 64;
@@ -1018,7 +1034,7 @@ module tb_mme_intref;
         // every SB candidate at zero, so a quadrant whose own candidate is
         // zero too has no center other than A (never in the throughput job,
         // which must scan both quadrant rows, or in the job killed in them)
-        if (j != MeasureJob && j != 14 && !world.jobs[j].corners && !world.jobs[j].fixed_copy &&
+        if (!is_measure(j) && j != 14 && !world.jobs[j].corners && !world.jobs[j].fixed_copy &&
             $urandom_range(7) == 0) begin
           e.cands = '0;
           for (int q = 0; q < 4; q++) begin
@@ -1058,6 +1074,7 @@ module tb_mme_intref;
     world.jobs[j].lambda        = rand_range(0, 65535);
     for (int k = 0; k < 16; k++) world.jobs[j].cost[k] = rand_range(0, 255);
     world.jobs[j].search_en     = 1'b1;
+    world.jobs[j].rect          = 1'b0;
     world.jobs[j].partition     = rand_range(0, 3);
     world.jobs[j].frame         = frame;
     world.jobs[j].cand_limit_x  = range_x;
@@ -1228,7 +1245,7 @@ module tb_mme_intref;
       out_tok_ready  <= 1'b0;
       out_part_ready <= 1'b0;
     end else begin
-      frac_stall     = (current_job == MeasureJob) ? 0 : world.jobs[current_job].stall_percent;
+      frac_stall     = is_measure(current_job) ? 0 : world.jobs[current_job].stall_percent;
       out_tok_ready  <= (rand_range(0, 99) >= frac_stall) && cycle >= frac_hold_until;
       out_part_ready <= (rand_range(0, 99) >= frac_stall);
     end
@@ -1266,7 +1283,7 @@ module tb_mme_intref;
       end else if (pending.size() != 0 &&
                    !(await_pred && pending[0].job == await_job && searched(pending[0].tok) &&
                      !world.jobs[await_job].ungated) &&
-                   (pending[0].job == MeasureJob || offer_now || $urandom_range(3) != 0)) begin
+                   (is_measure(pending[0].job) || offer_now || $urandom_range(3) != 0)) begin
         entry_t e;
         e = pending.pop_front();
         offer_now = 1'b0;
@@ -1314,6 +1331,10 @@ module tb_mme_intref;
   int      region_a_from_b;
   int      block_winners;
   int      quad_winners;
+  int      rect_accepts [$];
+  int      rect_codes [4];
+  int      rect_invalid;
+  int      rect_sbs;
 
   function automatic bit in_reach(offset_t difference, offset_t step, int reach);
     return difference.x + step.x <= reach && -(difference.x + step.x) <= reach &&
@@ -1716,7 +1737,12 @@ module tb_mme_intref;
               e.job, int'(want.sb_x), int'(want.sb_y), world.jobs[e.job].range_x,
               world.jobs[e.job].range_y, expected[e.id].ax, expected[e.id].ay,
               last_search_read[e.id] - ab_done_cycle[e.id], block_wait));
-          beats_left = Parts;
+          beats_left = want.job.rect ? RectParts : Parts;
+          if (want.job.rect) begin
+            for (int c = 0; c < 4; c++) rect_codes[c] += expected[e.id].rect_codes[c];
+            rect_invalid += expected[e.id].rect_invalid;
+            rect_sbs++;
+          end
           beat_index = 0;
           beats_id   = e.id;
           beats_job  = e.job;
@@ -1797,6 +1823,7 @@ module tb_mme_intref;
           measure_positions += expected[e.id].positions;
           measure_sbs++;
         end
+        if (e.job == MeasureRectJob && e.tok.kind == TokSb) rect_accepts.push_back(cycle);
         foreach (kill_plans[p]) begin
           if (kill_plans[p].trigger_id == e.id) begin
             kill_due.push_back(cycle + kill_plans[p].delay);
@@ -1873,6 +1900,10 @@ module tb_mme_intref;
     automatic string required_phases [8] = '{"StWindow", "StCheck", "StCopy", "StSearch",
                                              "quadrant rows", "block wait", "block scan",
                                              "output"};
+    automatic int rect_jobs [16] = '{0, 2, 3, 5, 6, 8, 12, 15, 16, 17, MotionJob, CornerJob,
+                                     ScanKillJob, SweepFirst + 1, SweepFirst + 8, MeasureRectJob};
+    real clear_period;
+    real rect_period;
 
     rst_n           = 1'b0;
     kill_valid      = 1'b0;
@@ -1921,6 +1952,9 @@ module tb_mme_intref;
     probe_offset    = '{-1000, -1000, -1000};
     accept_kills    = 0;
     slot_state      = '{SlotFree, SlotFree};
+    rect_codes      = '{0, 0, 0, 0};
+    rect_invalid    = 0;
+    rect_sbs        = 0;
 
     // 0: moving content, full range, partial SBs on the right and bottom
     setup_job(0, 3, 10, 200, 136, 64, 32, FrameShifted);
@@ -1985,6 +2019,16 @@ module tb_mme_intref;
       world.jobs[j].stall_percent = 0;
     end
     world.jobs[MeasureJob].fixed_copy = 1'b1;
+    // 45: throughput of a RECT job, set up as job 7
+    setup_job(MeasureRectJob, 1, 52, 256, 128, 64, 32, FrameSmooth);
+    world.jobs[MeasureRectJob].cand_limit_x = 40;
+    world.jobs[MeasureRectJob].cand_limit_y = 20;
+    world.jobs[MeasureRectJob].win_delay    = 0;
+    world.jobs[MeasureRectJob].fixed_copy   = 1'b1;
+
+    // RECT jobs among the others: partial SBs, ties, small and zero ranges,
+    // kills, a held output stage, moving blocks and corners
+    foreach (rect_jobs[k]) world.jobs[rect_jobs[k]].rect = 1'b1;
 
     for (int j = 0; j < NumJobs; j++) world.fill_frames(j);
 
@@ -2021,7 +2065,7 @@ module tb_mme_intref;
         scan_kill    = make_kill(10, 61, 61, ErrAborted);
       end
       if (j == ProbeJob) probe_id = first_id;
-      if (j >= SweepFirst) begin
+      if (j >= SweepFirst && j < SweepFirst + SweepCases) begin
         sweep_event[first_id]  = (j - SweepFirst) / 7;
         sweep_offset[first_id] = (j - SweepFirst) % 7 - 3;
       end
@@ -2058,9 +2102,21 @@ module tb_mme_intref;
     if (accept_kills == 0) fail("no kill landed with a token accept");
     $display("intref: tokens %0d, results checked %0d, killed tokens %0d, lost to reset %0d",
              tokens_out, results_checked, killed_out, lost_tokens);
+    clear_period = real'(measure_accepts[$] - measure_accepts[0]) /
+                   real'(measure_accepts.size() - 1);
     $display("intref: throughput job %0d SBs, %0d positions, %0.1f cycles per SB",
-             measure_sbs, measure_positions,
-             real'(measure_accepts[$] - measure_accepts[0]) / real'(measure_accepts.size() - 1));
+             measure_sbs, measure_positions, clear_period);
+    if (rect_accepts.size() < 2) fail("RECT throughput job did not run");
+    rect_period = real'(rect_accepts[$] - rect_accepts[0]) / real'(rect_accepts.size() - 1);
+    $display("intref: RECT throughput job %0d SBs, %0.1f cycles per SB", rect_accepts.size(),
+             rect_period);
+    if (rect_period != clear_period) fail("a RECT SB takes other cycles than a RECT-clear SB");
+    $display("intref: RECT SBs %0d, rectangle results of code A %0d, B %0d, K0 %0d, K1 %0d, outside the frame %0d",
+             rect_sbs, rect_codes[0], rect_codes[1], rect_codes[2], rect_codes[3], rect_invalid);
+    if (rect_codes[0] == 0 || rect_codes[1] == 0 || rect_codes[2] == 0 || rect_codes[3] == 0) begin
+      fail("rectangle region codes not all reached");
+    end
+    if (rect_invalid == 0) fail("no rectangle lay outside the frame");
     foreach (state_cycles[name]) begin
       $display("intref: throughput job, %s %0.1f cycles per SB", name,
                real'(state_cycles[name]) / real'(measure_accepts.size() - 1));
