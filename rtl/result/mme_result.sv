@@ -55,6 +55,20 @@ module mme_result
 );
 
   localparam int unsigned EndWaitCycles = 3;
+  localparam int unsigned BeatIdxW = 6;
+  localparam int unsigned OffsetW = SbIdxW + 11;
+  localparam logic [PartIdxRectW-1:0] LastPart = PartIdxRectW'(NumParts - 1);
+  localparam logic [PartIdxRectW-1:0] LastPartRect = PartIdxRectW'(NumPartsRect - 1);
+
+  // record offset, 768 or 1,408 bytes per SB
+  function automatic logic [OffsetW-1:0] record_offset(logic [SbIdxW-1:0] sb_index, logic rect);
+    logic [OffsetW-1:0] index;
+    index = OffsetW'(sb_index);
+    if (rect) begin
+      return ((index << 3) + (index << 1) + index) << 7;
+    end
+    return ((index << 1) + index) << 8;
+  endfunction
 
   typedef enum logic [2:0] {
     TokIdle,
@@ -68,56 +82,56 @@ module mme_result
   // Token stage
   // ==========================================================================
 
-  tok_state_e                       tok_state_q;
-  sb_token_t                        tok_q;
-  sb_token_t                        tok_killed;
-  logic                             tok_fire;
-  logic                             parts_expected;
-  logic       [   SbIdxW+9:0]       rec_offset_q;
-  logic       [ PartIdxW-1:0]       part_idx_q;
-  logic       [          2:0][63:0] lanes_q;
-  logic       [          1:0]       end_wait_q;
-  logic       [ AxiAddrW-6:0]       cpl_base_q;
-  logic                             cpl_rd_pend_q;
-  logic                             cpl_rd_data_q;
-  logic                             cpl_base_ok_q;
-  logic       [RingLog2W-1:0]       ring_log2_q;
-  logic       [ AxiAddrW-1:0]       cpl_addr_q;
-  logic                             retire_q;
-  logic       [ SessionW-1:0]       retire_session_q;
-  logic                             perf_q;
+  tok_state_e                          tok_state_q;
+  sb_token_t                           tok_q;
+  sb_token_t                           tok_killed;
+  logic                                tok_fire;
+  logic                                parts_expected;
+  logic       [     OffsetW-1:0]       rec_offset_q;
+  logic       [PartIdxRectW-1:0]       part_idx_q;
+  logic       [             2:0][63:0] lanes_q;
+  logic       [             1:0]       end_wait_q;
+  logic       [    AxiAddrW-6:0]       cpl_base_q;
+  logic                                cpl_rd_pend_q;
+  logic                                cpl_rd_data_q;
+  logic                                cpl_base_ok_q;
+  logic       [   RingLog2W-1:0]       ring_log2_q;
+  logic       [    AxiAddrW-1:0]       cpl_addr_q;
+  logic                                retire_q;
+  logic       [    SessionW-1:0]       retire_session_q;
+  logic                                perf_q;
 
-  logic                             fill_free;
-  logic                             claim;
-  logic                             part_fire;
-  logic                             part_last;
-  logic                             part_we;
-  logic       [ AxiDataW-1:0]       part_data;
-  logic       [         63:0]       part_entry;
-  logic                             fill_done;
-  logic                             fill_keep;
-  logic                             pending;
-  logic                             cpl_req_open;
-  logic                             cpl_req_valid;
-  logic                             cpl_req_ready;
-  cpl_req_t                         cpl_req;
-  logic                             cpl_handoff;
-  logic                             kill_now;
+  logic                                fill_free;
+  logic                                claim;
+  logic                                part_fire;
+  logic                                part_last;
+  logic                                part_we;
+  logic       [    AxiDataW-1:0]       part_data;
+  logic       [            63:0]       part_entry;
+  logic                                fill_done;
+  logic                                fill_keep;
+  logic                                pending;
+  logic                                cpl_req_open;
+  logic                                cpl_req_valid;
+  logic                                cpl_req_ready;
+  cpl_req_t                            cpl_req;
+  logic                                cpl_handoff;
+  logic                                kill_now;
 
-  logic                             rec_err;
-  logic       [ SessionW-1:0]       rec_err_session;
-  err_e                             rec_err_code;
-  logic                             rec_done;
-  logic                             cpl_done;
-  logic       [ SessionW-1:0]       cpl_session;
-  err_e                             cpl_status;
-  logic       [ RingIdxW-1:0]       cpl_desc_index;
+  logic                                rec_err;
+  logic       [    SessionW-1:0]       rec_err_session;
+  err_e                                rec_err_code;
+  logic                                rec_done;
+  logic                                cpl_done;
+  logic       [    SessionW-1:0]       cpl_session;
+  err_e                                cpl_status;
+  logic       [    RingIdxW-1:0]       cpl_desc_index;
 
-  err_e                             werr_q           [NumSessions];
-  logic       [RecCountW-1:0]       count_q          [NumSessions];
-  logic       [ SessionW-1:0]       session;
-  err_e                             end_status;
-  logic                             end_silent;
+  err_e                                werr_q           [NumSessions];
+  logic       [   RecCountW-1:0]       count_q          [NumSessions];
+  logic       [    SessionW-1:0]       session;
+  err_e                                end_status;
+  logic                                end_silent;
 
   assign session               = tok_q.job.session;
   assign tok_killed            = apply_kill(tok_q, kill_valid_i, kill_i);
@@ -133,13 +147,13 @@ module mme_result
   assign tok_fire              = in_tok_valid_i && in_tok_ready_o;
 
   // The part count follows the token as it was passed on. A kill in the same
-  // cycle marks the token but frac still sends the 85 results.
+  // cycle marks the token but frac still sends the 85 or 169 results.
   assign parts_expected        = in_tok_i.kind == TokSb && in_tok_i.job.search_en && !in_tok_i.kill;
 
   assign claim                 = (tok_state_q == TokSlot) && fill_free;
   assign in_part_ready_o       = (tok_state_q == TokParts);
   assign part_fire             = in_part_valid_i && in_part_ready_o;
-  assign part_last             = part_idx_q == PartIdxW'(NumParts - 1);
+  assign part_last             = part_idx_q == (tok_q.job.rect ? LastPartRect : LastPart);
   assign part_we               = part_fire && (part_idx_q[1:0] == 2'd3 || part_last);
   assign fill_done             = part_fire && part_last;
   assign fill_keep             = !tok_killed.kill;
@@ -254,8 +268,7 @@ module mme_result
         TokIdle: begin
           if (tok_fire) begin
             tok_q <= apply_kill(in_tok_i, kill_valid_i, kill_i);
-            rec_offset_q <= ((SbIdxW + 10)'(in_tok_i.sb_index) << 9) +
-                            ((SbIdxW + 10)'(in_tok_i.sb_index) << 8);
+            rec_offset_q <= record_offset(in_tok_i.sb_index, in_tok_i.job.rect);
             if (in_tok_i.kind == TokJobEnd) begin
               end_wait_q    <= '0;
               cpl_rd_pend_q <= 1'b1;
@@ -277,7 +290,7 @@ module mme_result
         end
         TokParts: begin
           if (part_fire) begin
-            part_idx_q <= part_idx_q + PartIdxW'(1);
+            part_idx_q <= part_idx_q + PartIdxRectW'(1);
             if (part_last) begin
               if (fill_keep) begin
                 count_q[session] <= count_q[session] + RecCountW'(1);
@@ -326,7 +339,7 @@ module mme_result
     end
   end
 
-  // lanes 0 to 2 wait here, lane 3 and entry 84 go with them
+  // lanes 0 to 2 wait here, lane 3 and the last entry go with them
   always_ff @(posedge clk_i) begin
     if (part_fire && part_idx_q[1:0] != 2'd3) begin
       lanes_q[part_idx_q[1:0]] <= part_entry;
@@ -350,8 +363,9 @@ module mme_result
       .claim_job_seq_i  (tok_q.job.job_seq),
       .claim_addr_i     (tok_q.job.record_addr + AxiAddrW'(rec_offset_q)),
       .claim_header_i   (header),
+      .claim_rect_i     (tok_q.job.rect),
       .part_we_i        (part_we),
-      .part_beat_i      (5'(part_idx_q[PartIdxW-1:2]) + 5'd1),
+      .part_beat_i      (BeatIdxW'(part_idx_q[PartIdxRectW-1:2]) + BeatIdxW'(1)),
       .part_data_i      (part_data),
       .fill_done_i      (fill_done),
       .fill_keep_i      (fill_keep),

@@ -18,8 +18,9 @@ module mme_result_writer
     input  logic           [ JobSeqW-1:0] claim_job_seq_i,
     input  logic           [AxiAddrW-1:0] claim_addr_i,
     input  record_header_t                claim_header_i,
+    input  logic                          claim_rect_i,
     input  logic                          part_we_i,
-    input  logic           [         4:0] part_beat_i,
+    input  logic           [         5:0] part_beat_i,
     input  logic           [AxiDataW-1:0] part_data_i,
     input  logic                          fill_done_i,
     input  logic                          fill_keep_i,
@@ -58,7 +59,9 @@ module mme_result_writer
   localparam int unsigned TagIdxW = $clog2(NumTags);
   localparam int unsigned NumTrackers = 8;
   localparam int unsigned TrackerW = $clog2(NumTrackers);
-  localparam int unsigned BufDepth = NumRecSlots * 32;
+  localparam int unsigned BeatW = 6;
+  localparam int unsigned SlotBeats = 2 ** BeatW;
+  localparam int unsigned BufDepth = NumRecSlots * SlotBeats;
   localparam int unsigned BufAddrW = $clog2(BufDepth);
   localparam int unsigned BurstDepth = 4;
   localparam int unsigned OutDepth = 4;
@@ -86,11 +89,12 @@ module mme_result_writer
   } beat_kind_e;
 
   typedef struct packed {
-    logic         is_cpl;
-    logic         slot;
-    logic [4:0]   first_beat;
-    logic [4:0]   count;
-    cpl_payload_t payload;
+    logic             is_cpl;
+    logic             slot;
+    logic             rect;
+    logic [BeatW-1:0] first_beat;
+    logic [4:0]       count;
+    cpl_payload_t     payload;
   } burst_t;
 
   typedef struct packed {
@@ -102,10 +106,11 @@ module mme_result_writer
     logic [RingIdxW-1:0] desc_index;
   } tag_entry_t;
 
+  // A 44-beat record crossing a page has four bursts open at most.
   typedef struct packed {
     logic       busy;
     logic       issued;
-    logic [1:0] open;
+    logic [2:0] open;
   } tracker_t;
 
   // ==========================================================================
@@ -117,6 +122,7 @@ module mme_result_writer
   logic           [ JobSeqW-1:0] slot_job_seq_q   [NumRecSlots];
   logic           [AxiAddrW-1:0] slot_addr_q      [NumRecSlots];
   record_header_t                slot_header_q    [NumRecSlots];
+  logic                          slot_rect_q      [NumRecSlots];
   logic                          fill_ptr_q;
   logic                          gen_ptr_q;
   logic                          slot_release;
@@ -133,6 +139,7 @@ module mme_result_writer
         slot_job_seq_q[k] <= '0;
         slot_addr_q[k]    <= '0;
         slot_header_q[k]  <= '0;
+        slot_rect_q[k]    <= 1'b0;
       end
       fill_ptr_q <= 1'b0;
     end else begin
@@ -142,6 +149,7 @@ module mme_result_writer
         slot_job_seq_q[fill_ptr_q] <= claim_job_seq_i;
         slot_addr_q[fill_ptr_q]    <= claim_addr_i;
         slot_header_q[fill_ptr_q]  <= claim_header_i;
+        slot_rect_q[fill_ptr_q]    <= claim_rect_i;
       end
       if (fill_done_i) begin
         slot_state_q[fill_ptr_q] <= fill_keep_i ? SlotQueued : SlotFree;
@@ -217,8 +225,9 @@ module mme_result_writer
   logic                         gen_is_cpl_q;
   logic                         gen_slot_q;
   logic         [ AxiAddrW-1:0] gen_addr_q;
-  logic         [          4:0] gen_left_q;
-  logic         [          4:0] gen_base_q;
+  logic                         gen_rect_q;
+  logic         [    BeatW-1:0] gen_left_q;
+  logic         [    BeatW-1:0] gen_base_q;
   logic         [          4:0] gen_len_q;
   logic         [ SessionW-1:0] gen_session_q;
   logic         [  JobSeqW-1:0] gen_job_seq_q;
@@ -239,7 +248,7 @@ module mme_result_writer
   // bursts stop at 16 beats and at every 4 KiB page
   assign page_left = PageBeatW'(PageBeats) - PageBeatW'(gen_addr_q[11:5]);
   always_comb begin
-    calc_len = (gen_left_q > 5'(AxiMaxBeats)) ? 5'(AxiMaxBeats) : gen_left_q;
+    calc_len = (gen_left_q > BeatW'(AxiMaxBeats)) ? 5'(AxiMaxBeats) : 5'(gen_left_q);
     if (PageBeatW'(calc_len) > page_left) begin
       calc_len = 5'(page_left);
     end
@@ -255,6 +264,7 @@ module mme_result_writer
       gen_is_cpl_q  <= 1'b0;
       gen_slot_q    <= 1'b0;
       gen_addr_q    <= '0;
+      gen_rect_q    <= 1'b0;
       gen_left_q    <= '0;
       gen_base_q    <= '0;
       gen_len_q     <= '0;
@@ -270,7 +280,8 @@ module mme_result_writer
             gen_is_cpl_q  <= 1'b0;
             gen_slot_q    <= gen_ptr_q;
             gen_addr_q    <= slot_addr_q[gen_ptr_q];
-            gen_left_q    <= 5'(RecordBeats);
+            gen_rect_q    <= slot_rect_q[gen_ptr_q];
+            gen_left_q    <= slot_rect_q[gen_ptr_q] ? BeatW'(RecordBeatsRect) : BeatW'(RecordBeats);
             gen_base_q    <= '0;
             gen_session_q <= slot_session_q[gen_ptr_q];
             gen_job_seq_q <= slot_job_seq_q[gen_ptr_q];
@@ -282,7 +293,8 @@ module mme_result_writer
             gen_is_cpl_q  <= 1'b1;
             gen_slot_q    <= 1'b0;
             gen_addr_q    <= cpl_req_i.addr;
-            gen_left_q    <= 5'd1;
+            gen_rect_q    <= 1'b0;
+            gen_left_q    <= BeatW'(1);
             gen_base_q    <= '0;
             gen_session_q <= cpl_req_i.session;
             gen_job_seq_q <= cpl_req_i.job_seq;
@@ -300,9 +312,9 @@ module mme_result_writer
         GenReq: begin
           if (req_fire) begin
             gen_addr_q <= gen_addr_q + (AxiAddrW'(gen_len_q) << 5);
-            gen_left_q <= gen_left_q - gen_len_q;
-            gen_base_q <= gen_base_q + gen_len_q;
-            gen_q      <= (gen_left_q == gen_len_q) ? GenIdle : GenCalc;
+            gen_left_q <= gen_left_q - BeatW'(gen_len_q);
+            gen_base_q <= gen_base_q + BeatW'(gen_len_q);
+            gen_q      <= (gen_left_q == BeatW'(gen_len_q)) ? GenIdle : GenCalc;
           end
         end
         default: begin
@@ -326,6 +338,7 @@ module mme_result_writer
     burst_in            = '0;
     burst_in.is_cpl     = gen_is_cpl_q;
     burst_in.slot       = gen_slot_q;
+    burst_in.rect       = gen_rect_q;
     burst_in.first_beat = gen_base_q;
     burst_in.count      = gen_len_q;
     burst_in.payload    = gen_payload_q;
@@ -341,7 +354,7 @@ module mme_result_writer
 
   assign rsp_entry  = tags_q[wr_rsp_i.tag[TagIdxW-1:0]];
   assign rsp_record = wr_rsp_valid_i && !rsp_entry.is_cpl;
-  assign last_burst = req_fire && (gen_left_q == gen_len_q);
+  assign last_burst = req_fire && (gen_left_q == BeatW'(gen_len_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -372,13 +385,13 @@ module mme_result_writer
         up   = req_fire && !gen_is_cpl_q && gen_tracker_q == TrackerW'(i);
         down = rsp_record && rsp_entry.tracker == TrackerW'(i);
         if (gen_take_record && tracker_free_idx == TrackerW'(i)) begin
-          trackers_q[i] <= '{busy: 1'b1, issued: 1'b0, open: 2'd0};
+          trackers_q[i] <= '{busy: 1'b1, issued: 1'b0, open: 3'd0};
         end else begin
-          trackers_q[i].open <= trackers_q[i].open + 2'(up) - 2'(down);
+          trackers_q[i].open <= trackers_q[i].open + 3'(up) - 3'(down);
           if (up && last_burst) begin
             trackers_q[i].issued <= 1'b1;
           end
-          if (down && !up && trackers_q[i].open == 2'd1 && trackers_q[i].issued) begin
+          if (down && !up && trackers_q[i].open == 3'd1 && trackers_q[i].issued) begin
             trackers_q[i].busy <= 1'b0;
           end
         end
@@ -418,7 +431,7 @@ module mme_result_writer
       rec_err_session_q <= rsp_entry.session;
       rec_err_code_q <= wr_rsp_i.err;
       rec_done_q        <= rsp_record && trackers_q[rsp_entry.tracker].issued &&
-                           trackers_q[rsp_entry.tracker].open == 2'd1;
+                           trackers_q[rsp_entry.tracker].open == 3'd1;
     end
   end
 
@@ -464,7 +477,9 @@ module mme_result_writer
   burst_t                                    burst_head;
   logic           [$clog2(BurstDepth+1)-1:0] burst_count;
   logic           [                     4:0] beat_off_q;
-  logic           [                     4:0] beat;
+  logic           [               BeatW-1:0] beat;
+  logic           [               BeatW-1:0] stored_last;
+  logic           [               BeatW-1:0] record_last;
   logic                                      beat_issue;
   logic                                      st_valid_q;
   beat_kind_e                                st_kind_q;
@@ -491,13 +506,17 @@ module mme_result_writer
       .count_o    (burst_count)
   );
 
-  assign beat = burst_head.first_beat + beat_off_q;
+  // last buffered beat and last beat of the record at the burst head
+  assign stored_last = burst_head.rect ? BeatW'(RecordBeatsRect - 1) : BeatW'(PartBeatLast);
+  assign record_last = burst_head.rect ? BeatW'(RecordBeatsRect - 1) : BeatW'(RecordBeats - 1);
+
+  assign beat = burst_head.first_beat + BeatW'(beat_off_q);
   assign beat_issue = burst_valid && (32'(out_count) + 32'(st_valid_q) < OutDepth);
   assign burst_pop = beat_issue && (beat_off_q + 5'd1 == burst_head.count);
-  assign ram_re = beat_issue && !burst_head.is_cpl && beat >= 5'd1 && beat <= 5'(PartBeatLast);
+  assign ram_re = beat_issue && !burst_head.is_cpl && beat >= BeatW'(1) && beat <= stored_last;
   assign ram_raddr = {burst_head.slot, beat};
 
-  assign slot_release = beat_issue && !burst_head.is_cpl && beat == 5'(RecordBeats - 1);
+  assign slot_release = beat_issue && !burst_head.is_cpl && beat == record_last;
   assign slot_release_idx = burst_head.slot;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -581,6 +600,9 @@ module mme_result_writer
               clk_i, rst_ni)
   // verilog_format: on
   `MME_ASSERT(a_burst_count, burst_count <= ($bits(burst_count))'(BurstDepth), clk_i, rst_ni)
+  for (genvar i = 0; i < NumTrackers; i++) begin : g_tracker_checks
+    `MME_ASSERT(a_tracker_open, trackers_q[i].open <= 3'd4, clk_i, rst_ni)
+  end
   `MME_ASSERT_KNOWN(a_req_known, wr_req_valid_o, clk_i, rst_ni)
   `MME_ASSERT_KNOWN(a_dat_known, wr_dat_valid_o, clk_i, rst_ni)
 

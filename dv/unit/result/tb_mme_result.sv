@@ -7,7 +7,9 @@ module tb_mme_result;
   import mme_pkg::*;
   import mme_ctrl_pkg::*;
 
-  localparam int unsigned Watchdog = 100000;
+  localparam int unsigned Watchdog = 400000;
+  localparam int unsigned RecordBytes = RecordBeats * AxiBeatBytes;
+  localparam int unsigned RecordBytesRect = RecordBeatsRect * AxiBeatBytes;
   localparam logic [AxiAddrW-1:0] CplRegion = 40'h80_0000_0000;
 
   logic clk;
@@ -106,14 +108,35 @@ module tb_mme_result;
     logic               cpl;
   } b_t;
 
+  typedef struct {
+    logic [AxiAddrW-1:0] lo;
+    logic [AxiAddrW-1:0] hi;
+    err_e                err;
+  } fault_t;
+
+  // page boundary inside a record: record size and beat of the boundary
+  typedef struct {
+    logic rect;
+    int   beat;
+  } split_t;
+
   logic [7:0]          mem [logic [AxiAddrW-1:0]];
   aw_t                 aw_queue[$];
   b_t                  b_pending[$];
   int                  open_writes [NumSessions];
   logic [AxiAddrW-1:0] err_lo;
   logic [AxiAddrW-1:0] err_hi;
+  err_e                err_code;
+  fault_t              faults[$];
+  split_t              split_at [logic [AxiAddrW-1:0]];
+  logic                split_seen [2][RecordBeatsRect];
   int                  b_min;
   logic                aw_hold;
+  logic                w_hold;
+  logic [AxiAddrW-1:0] stall_addr;
+  int                  stall_delay;
+  int                  stall_left;
+  int                  stall_count;
   int                  b_max;
   int                  cycle;
   int                  bursts;
@@ -158,6 +181,9 @@ module tb_mme_result;
         if (wr_req.addr[4:0] != 0) $fatal(1, "burst not 32-byte aligned");
         if (first_page != last_page) $fatal(1, "burst crosses 4 KiB at %h", wr_req.addr);
         if (wr_req.addr[11:0] == 0 && wr_req.addr < CplRegion) splits++;
+        if (split_at.exists(wr_req.addr)) begin
+          split_seen[split_at[wr_req.addr].rect][split_at[wr_req.addr].beat] = 1'b1;
+        end
         if (wr_req.addr >= CplRegion) begin
           if (open_writes[wr_req.session] != 0)
             $fatal(1, "completion of session %0d issued with %0d writes open", wr_req.session,
@@ -171,10 +197,19 @@ module tb_mme_result;
 
       if (wr_dat_valid && wr_dat_ready) begin
         logic [AxiAddrW-1:0] base;
+        logic [AxiAddrW-1:0] first;
+        logic [AxiAddrW-1:0] after;
+        logic                hit;
         if (aw_queue.size() == 0) $fatal(1, "write data before its address");
-        base = aw_queue[0].req.addr + 40'(32 * aw_queue[0].beat);
+        first = aw_queue[0].req.addr;
+        after = first + 40'(32 * (int'(aw_queue[0].req.len) + 1));
+        hit   = (first < err_hi && after > err_lo);
+        base  = first + 40'(32 * aw_queue[0].beat);
         if (wr_dat.strb != '1) $fatal(1, "partial strobe");
-        for (int b = 0; b < 32; b++) mem[base + 40'(b)] = wr_dat.data[8*b+:8];
+        // a window fault drops the data as the AXI port does
+        if (!(hit && err_code == ErrWindowFault)) begin
+          for (int b = 0; b < 32; b++) mem[base + 40'(b)] = wr_dat.data[8*b+:8];
+        end
         aw_queue[0].beat++;
         aw_queue[0].beats_left--;
         if (wr_dat.last != (aw_queue[0].beats_left == 0)) $fatal(1, "WLAST misplaced");
@@ -184,13 +219,13 @@ module tb_mme_result;
           resp.due     = cycle + int'($urandom_range(b_min, b_max));
           resp.session = int'(aw_queue[0].req.session);
           resp.cpl     = (aw_queue[0].req.addr >= CplRegion);
-          resp.err     = (aw_queue[0].req.addr >= err_lo && aw_queue[0].req.addr < err_hi) ?
-                         ErrWriteError : ErrNone;
+          resp.err     = hit ? err_code : ErrNone;
+          if (hit && !resp.cpl) faults.push_back('{lo: first, hi: after, err: err_code});
           b_pending.push_back(resp);
           void'(aw_queue.pop_front());
         end
       end
-      wr_dat_ready <= ($urandom_range(0, 3) != 0);
+      wr_dat_ready <= !w_hold && ($urandom_range(0, 3) != 0);
 
       // any due response, not only the oldest
       if (b_pending.size() != 0) begin
@@ -205,6 +240,19 @@ module tb_mme_result;
           b_pending.delete(pick);
         end
       end
+    end
+  end
+
+  // The W channel stops for 400 cycles, stall_delay cycles after the address
+  // of a burst at stall_addr is taken.
+  always @(posedge clk) begin
+    if (stall_left > 0) begin
+      stall_left <= stall_left - 1;
+      if (stall_left == 401) w_hold <= 1'b1;
+      if (stall_left == 1) w_hold <= 1'b0;
+    end else if (wr_req_valid && wr_req_ready && wr_req.addr == stall_addr) begin
+      stall_left <= stall_delay + 401;
+      stall_count <= stall_count + 1;
     end
   end
 
@@ -241,15 +289,17 @@ module tb_mme_result;
 
   typedef struct {
     logic [AxiAddrW-1:0] addr;
-    logic [7:0]          bytes [768];
+    logic                partial;
+    logic [7:0]          bytes[];
   } record_t;
 
   typedef struct {
-    int   session;
-    int   index;
-    err_e status;
-    int   records;
-    int   tag;
+    logic [AxiAddrW-1:0] addr;
+    int                  session;
+    int                  index;
+    err_e                status;
+    int                  records;
+    int                  tag;
   } exp_cpl_t;
 
   record_t  records[$];
@@ -289,7 +339,8 @@ module tb_mme_result;
   end
 
   function automatic job_params_t job_of(int s, int seq, int index, int width, int height,
-                                         logic search, logic [AxiAddrW-1:0] record_addr, int tag);
+                                         logic search, logic [AxiAddrW-1:0] record_addr, int tag,
+                                         logic rect = 1'b0);
     job_params_t job;
     job             = '0;
     job.session     = SessionW'(s);
@@ -297,6 +348,7 @@ module tb_mme_result;
     job.desc_index  = RingIdxW'(index);
     job.tag         = 32'(tag);
     job.search_en   = search;
+    job.rect        = rect;
     job.width       = DimW'(width);
     job.height      = DimW'(height);
     job.sb_cols     = 7'((width + 63) / 64);
@@ -305,12 +357,18 @@ module tb_mme_result;
     return job;
   endfunction
 
-  // one SB: token, 85 parts when searched, and its expected record
-  task automatic send_sb(job_params_t job, int index, logic keep);
+  // One SB: token, 85 or 169 parts when searched, and its expected record.
+  // A partial record may lose the bursts that take a fault.
+  task automatic send_sb(job_params_t job, int index, logic keep, logic partial = 1'b0);
     sb_token_t token;
     record_t   rec;
     int        cols;
+    int        size;
+    int        parts;
+    int        page_left;
     cols           = int'(job.sb_cols);
+    size           = job.rect ? RecordBytesRect : RecordBytes;
+    parts          = job.rect ? NumPartsRect : NumParts;
     token          = '0;
     token.kind     = TokSb;
     token.job      = job;
@@ -320,12 +378,18 @@ module tb_mme_result;
     tok_queue.push_back(token);
     tokens_sent++;
     if (!job.search_en) return;
-    rec.addr = job.record_addr + 40'(768 * index);
+    rec.addr    = job.record_addr + 40'(size * index);
+    rec.partial = partial;
+    rec.bytes   = new[size];
     foreach (rec.bytes[b]) rec.bytes[b] = 8'h00;
+    page_left = 4096 - int'(rec.addr[11:0]);
+    if (page_left < size) begin
+      split_at[rec.addr + 40'(page_left)] = '{rect: job.rect, beat: page_left / 32};
+    end
     rec.bytes[0] = 8'(index % cols);
     rec.bytes[2] = 8'(index / cols);
     for (int b = 0; b < 4; b++) rec.bytes[4 + b] = job.tag[8*b+:8];
-    for (int p = 0; p < NumParts; p++) begin
+    for (int p = 0; p < parts; p++) begin
       part_result_t r;
       logic [63:0]  entry;
       r.valid  = ($urandom_range(0, 7) != 0);
@@ -355,6 +419,7 @@ module tb_mme_result;
     tok_queue.push_back(token);
     tokens_sent++;
     if (expect_cpl) begin
+      entry.addr    = cpl_addr(int'(job.session), int'(job.desc_index));
       entry.session = int'(job.session);
       entry.index   = int'(job.desc_index);
       entry.status  = expect_status;
@@ -363,6 +428,19 @@ module tb_mme_result;
       exp_cpls.push_back(entry);
     end
   endtask
+
+  // next job of a session, in sequence and descriptor order
+  int next_seq  [NumSessions];
+  int next_index[NumSessions];
+
+  function automatic job_params_t next_job(int s, int width, int height, logic search,
+                                           logic [AxiAddrW-1:0] record_addr, int tag, logic rect);
+    job_params_t job;
+    job = job_of(s, next_seq[s], next_index[s], width, height, search, record_addr, tag, rect);
+    next_seq[s]++;
+    next_index[s]++;
+    return job;
+  endfunction
 
   task automatic tick(int n);
     repeat (n) @(posedge clk);
@@ -400,24 +478,40 @@ module tb_mme_result;
     kill_valid = 1'b0;
   endtask
 
+  // the completion ring of a session fills its own 4 KiB
   function automatic logic [AxiAddrW-1:0] cpl_addr(int s, int index);
-    return CplRegion + 40'(s) * 40'h1000 + 40'(32 * (index % 4));
+    return CplRegion + 40'(s) * 40'h1000 + 40'(32 * (index % (1 << int'(cfg[s].ring_log2))));
   endfunction
 
+  // fault on the burst that holds a byte, if any
+  function automatic err_e fault_of(logic [AxiAddrW-1:0] a);
+    foreach (faults[i]) begin
+      if (a >= faults[i].lo && a < faults[i].hi) return faults[i].err;
+    end
+    return ErrNone;
+  endfunction
+
+  // Bytes of a failed burst are free after a write error and never written
+  // after a window fault. Every other byte of a partial record is checked.
   task automatic check_memory();
     foreach (records[i]) begin
-      for (int b = 0; b < 768; b++) begin
+      foreach (records[i].bytes[b]) begin
         logic [AxiAddrW-1:0] a;
-        a = records[i].addr + 40'(b);
-        if (!mem.exists(a) || mem[a] != records[i].bytes[b])
+        err_e                fault;
+        a     = records[i].addr + 40'(b);
+        fault = records[i].partial ? fault_of(a) : ErrNone;
+        if (fault == ErrWindowFault) begin
+          if (mem.exists(a)) $fatal(1, "window fault at %h wrote byte %0d", records[i].addr, b);
+        end else if (fault == ErrNone && (!mem.exists(a) || mem[a] != records[i].bytes[b])) begin
           $fatal(1, "record at %h byte %0d: %h, expected %h", records[i].addr, b,
                  mem.exists(a) ? mem[a] : 8'hxx, records[i].bytes[b]);
+        end
       end
     end
     foreach (exp_cpls[i]) begin
       logic [AxiAddrW-1:0] a;
       logic [255:0]        beat;
-      a = cpl_addr(exp_cpls[i].session, exp_cpls[i].index);
+      a = exp_cpls[i].addr;
       for (int b = 0; b < 32; b++) beat[8*b+:8] = mem.exists(a + 40'(b)) ? mem[a + 40'(b)] : 8'hEE;
       if (beat[7:0] != 8'(exp_cpls[i].status) || beat[31:8] != 0 ||
           beat[63:32] != 32'(exp_cpls[i].records) || beat[95:64] != 32'(exp_cpls[i].tag) ||
@@ -449,9 +543,16 @@ module tb_mme_result;
     cfg        = '0;
     err_lo     = '0;
     err_hi     = '0;
+    err_code   = ErrWriteError;
+    foreach (split_seen[r, k]) split_seen[r][k] = 1'b0;
     b_min      = 1;
     b_max      = 40;
     aw_hold    = 1'b0;
+    w_hold     = 1'b0;
+    stall_addr = '1;
+    stall_delay = 0;
+    stall_left = 0;
+    stall_count = 0;
     reset_waits = 0;
     cycle      = 0;
     for (int s = 0; s < NumSessions; s++) begin
@@ -684,6 +785,151 @@ module tb_mme_result;
       check_memory();
     end
     $display("late completion fault beside a killed job-end: 3 rounds");
+
+    // ------------------------------------------------------------------------
+    // RECT records
+    // ------------------------------------------------------------------------
+
+    // Sessions 16 to 27 take rings of 128 completions from here on, so that
+    // the completions of these jobs keep their own slots.
+    for (int s = 16; s < 28; s++) begin
+      cfg[s].ring_log2 = RingLog2W'(7);
+      next_seq[s]      = done_seq[s];
+      next_index[s]    = 64;
+    end
+
+    // RECT and release records interleaved, with a 4 KiB boundary after every
+    // beat of a record that can hold one
+    for (int k = 1; k < RecordBeatsRect; k++) begin
+      logic [AxiAddrW-1:0] page;
+      page  = 40'h00_B000_0000 + 40'(k) * 40'h1_0000;
+      job_a = next_job(16 + k % 4, 128, 64, 1'b1, page + 40'h1000 - 40'(32 * k), 'h1000 + k, 1'b1);
+      send_sb(job_a, 0, 1'b1);
+      if (k < RecordBeats) begin
+        job_b = next_job(20 + k % 4, 128, 64, 1'b1, page + 40'h9000 - 40'(32 * k), 'h2000 + k,
+                         1'b0);
+        send_sb(job_b, 0, 1'b1);
+        send_sb(job_b, 1, 1'b1);
+        send_end(job_b, ErrNone, 2, ErrNone, 1'b1);
+      end
+      send_sb(job_a, 1, 1'b1);
+      send_end(job_a, ErrNone, 2, ErrNone, 1'b1);
+      if (k % 8 == 0) wait_drained();
+    end
+
+    // RECT without SEARCH_EN writes no record
+    job_c = next_job(24, 128, 128, 1'b0, 40'h00_B100_0000, 'h3000, 1'b1);
+    for (int i = 0; i < 4; i++) send_sb(job_c, i, 1'b0);
+    send_end(job_c, ErrNone, 0, ErrNone, 1'b1);
+    wait_drained();
+    check_memory();
+    for (int k = 1; k < RecordBeatsRect; k++) begin
+      if (!split_seen[1][k]) $fatal(1, "no RECT record with a page boundary after beat %0d", k);
+      if (k < RecordBeats && !split_seen[0][k])
+        $fatal(1, "no record with a page boundary after beat %0d", k);
+    end
+    $display("RECT records: %0d bursts, %0d page splits", bursts, splits);
+
+    // A write error on the middle burst of a RECT record, then window faults
+    // on the second burst of a split record, on every burst past the page
+    // (a window that ends there) and on the middle burst of a whole record.
+    // The other bursts of the record are written, and the job takes the code.
+    for (int round = 0; round < 4; round++) begin
+      logic [AxiAddrW-1:0] base;
+      int                  first_fault;
+      base = 40'h00_C000_0000 + 40'(round) * 40'h10_0000;
+      unique case (round)
+        0: begin
+          job_a    = next_job(24, 192, 64, 1'b1, base, 'h4000, 1'b1);
+          err_code = ErrWriteError;
+          err_lo   = base + 40'(RecordBytesRect + 16 * 32);
+          err_hi   = base + 40'(RecordBytesRect + 32 * 32);
+        end
+        1: begin
+          job_a    = next_job(25, 192, 64, 1'b1, base + 40'h1000 - 40'(RecordBytesRect + 10 * 32),
+                              'h4001, 1'b1);
+          err_code = ErrWindowFault;
+          err_lo   = base + 40'h1000;
+          err_hi   = base + 40'h1020;
+        end
+        2: begin
+          job_a    = next_job(26, 192, 64, 1'b1, base + 40'h1000 - 40'(RecordBytesRect + 27 * 32),
+                              'h4002, 1'b1);
+          err_code = ErrWindowFault;
+          err_lo   = base + 40'h1000;
+          err_hi   = base + 40'h2000;
+        end
+        default: begin
+          job_a    = next_job(27, 192, 64, 1'b1, base, 'h4003, 1'b1);
+          err_code = ErrWindowFault;
+          err_lo   = base + 40'(RecordBytesRect + 20 * 32);
+          err_hi   = base + 40'(RecordBytesRect + 21 * 32);
+        end
+      endcase
+      first_fault = faults.size();
+      send_sb(job_a, 0, 1'b1);
+      send_sb(job_a, 1, 1'b1, 1'b1);
+      send_sb(job_a, 2, 1'b1, round == 2);
+      send_end(job_a, ErrNone, 3, err_code, 1'b1);
+      wait_drained();
+      check_memory();
+      if (faults.size() - first_fault != (round == 2 ? 5 : 1))
+        $fatal(1, "fault round %0d: %0d bursts failed", round, faults.size() - first_fault);
+      if (!mem.exists(faults[first_fault].lo - 40'd1))
+        $fatal(1, "fault round %0d: burst before the fault not written", round);
+      if (round != 2 && !mem.exists(faults[first_fault].hi))
+        $fatal(1, "fault round %0d: burst after the fault not written", round);
+      err_lo   = '0;
+      err_hi   = '0;
+      err_code = ErrWriteError;
+    end
+    $display("RECT record faults: 4 rounds");
+
+    // a kill in the middle of a RECT SB's results, past entry 84, drops it
+    job_a = next_job(18, 192, 64, 1'b1, 40'h00_C100_0000, 'h5000, 1'b1);
+    send_sb(job_a, 0, 1'b1);
+    send_sb(job_a, 1, 1'b0);
+    wait (part_queue.size() == 60);
+    pulse_kill(18, int'(job_a.job_seq), int'(job_a.job_seq), ErrReadError);
+    wait_drained();
+    send_end(job_a, ErrReadError, 1, ErrReadError, 1'b1);
+    wait_drained();
+    check_memory();
+    if (mem.exists(40'h00_C100_0000 + 40'(RecordBytesRect)))
+      $fatal(1, "killed RECT record was written");
+
+    // a kill after the results are in leaves the record whole
+    job_a = next_job(19, 64, 64, 1'b1, 40'h00_C200_0F00, 'h5001, 1'b1);
+    @(negedge clk);
+    aw_hold = 1'b1;
+    send_sb(job_a, 0, 1'b1);
+    wait (part_queue.size() == 0 && retired == tokens_sent);
+    pulse_kill(19, int'(job_a.job_seq), int'(job_a.job_seq), ErrAborted);
+    tick(10);
+    aw_hold = 1'b0;
+    send_end(job_a, ErrAborted, 1, ErrAborted, 1'b1);
+    wait_drained();
+    check_memory();
+    $display("RECT kills: 2 rounds");
+
+    // The W channel stops for 400 cycles at 64 delays after the first burst
+    // of a RECT record, while the other slot is queued and the next SB can
+    // refill the first one. At odd delays the record's last beat lies alone
+    // past a page.
+    for (int delay = 0; delay < 64; delay++) begin
+      logic [AxiAddrW-1:0] base;
+      base  = 40'h00_D000_0000 + 40'(delay) * 40'h1_0000;
+      if (delay % 2 == 1) base = base + 40'h1000 - 40'(RecordBytesRect - 32);
+      job_a = next_job(20 + delay % 4, 192, 64, 1'b1, base, 'h6000 + delay, 1'b1);
+      stall_addr  = base;
+      stall_delay = delay;
+      for (int i = 0; i < 3; i++) send_sb(job_a, i, 1'b1);
+      send_end(job_a, ErrNone, 3, ErrNone, 1'b1);
+      wait_drained();
+      check_memory();
+    end
+    if (stall_count != 64) $fatal(1, "%0d W stalls of 64", stall_count);
+    $display("RECT records under W stalls: 64 rounds");
 
     if (cpl_events != exp_cpls.size() || done_events != exp_cpls.size())
       $fatal(1, "%0d completion events and %0d job done events for %0d completions", cpl_events,
