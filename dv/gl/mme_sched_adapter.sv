@@ -18,6 +18,7 @@ module mme_sched
     input logic                     quiesce_i,
     input logic      [QuantumW-1:0] sess_avail_i[NumSess],
     input logic                     resident_i  [NumSess],
+    input logic                     sess_rect_i [NumSess],
     input logic                     sess_clear_i[NumSess],
 
     output logic   grant_valid_o,
@@ -31,11 +32,13 @@ module mme_sched
   logic [NumSess*$bits(sess_cfg_t)-1:0] sess_cfg;
   logic [         NumSess*QuantumW-1:0] sess_avail;
   logic [                  NumSess-1:0] resident;
+  logic [                  NumSess-1:0] sess_rect;
   logic [                  NumSess-1:0] sess_clear;
 
   assign sess_cfg   = {>>{sess_cfg_i}};
   assign sess_avail = {>>{sess_avail_i}};
   assign resident   = {>>{resident_i}};
+  assign sess_rect  = {>>{sess_rect_i}};
   assign sess_clear = {>>{sess_clear_i}};
 
   mme_sched_netlist u_netlist (
@@ -46,6 +49,7 @@ module mme_sched
       .quiesce_i          (quiesce_i),
       .sess_avail_i       (sess_avail),
       .resident_i         (resident),
+      .sess_rect_i        (sess_rect),
       .sess_clear_i       (sess_clear),
       .grant_valid_o      (grant_valid_o),
       .grant_ready_i      (grant_ready_i),

@@ -5,7 +5,9 @@
 // The reference runs only with +sched_check, and +sched_trace prints every
 // grant and quantum end with the rule state behind it. It takes the session
 // configuration from the APB writes at the top's ports, in the cycle PREADY
-// completes each write, and not from the register file.
+// completes each write, and not from the register file. Like the SB counts
+// and residency, the RECT bit of each session's current job is taken from
+// the scheduler's inputs, so an SB of a RECT job is charged 988 beats.
 /* verilator lint_off BLKSEQ */
 module tb_mme_sched_check
   import mme_pkg::*;
@@ -27,6 +29,7 @@ module tb_mme_sched_check
   input logic                quiesce_i,
   input logic [QuantumW-1:0] sess_avail_i        [NumSessions],
   input logic                resident_i          [NumSessions],
+  input logic                sess_rect_i         [NumSessions],
   input logic                sess_clear_i        [NumSessions],
   input logic                grant_valid_i,
   input logic                grant_ready_i,
@@ -106,6 +109,7 @@ module tb_mme_sched_check
     .quiesce_i          (quiesce_i),
     .sess_avail_i       (sess_avail_i),
     .resident_i         (resident_i),
+    .sess_rect_i        (sess_rect_i),
     .sess_clear_i       (sess_clear_i),
     .grant_valid_i      (grant_valid_i),
     .grant_ready_i      (grant_ready_i),
@@ -132,6 +136,7 @@ bind mme_top tb_mme_sched_check sched_check_bind (
   .quiesce_i          (quiesce),
   .sess_avail_i       (sched_avail),
   .resident_i         (sched_resident),
+  .sess_rect_i        (sched_rect),
   .sess_clear_i       (sched_clear),
   .grant_valid_i      (grant_valid),
   .grant_ready_i      (grant_ready),

@@ -35,6 +35,7 @@ module mme_desc
 
     // scheduler
     output logic   [NumSessions-1:0][QuantumW-1:0] sess_avail_o,
+    output logic   [NumSessions-1:0]               sess_rect_o,
     input  logic                                   grant_valid_i,
     output logic                                   grant_ready_o,
     input  grant_t                                 grant_i,
@@ -74,6 +75,12 @@ module mme_desc
 
   desc_sess_t sess_q[NumSessions];
   desc_sess_t sess_d[NumSessions];
+
+  // RECT of the current and the pending job, beside sbs_left and pend_total
+  logic [NumSessions-1:0] rect_q;
+  logic [NumSessions-1:0] rect_d;
+  logic [NumSessions-1:0] pend_rect_q;
+  logic [NumSessions-1:0] pend_rect_d;
 
   // ==========================================================================
   // Job slots
@@ -715,6 +722,8 @@ module mme_desc
       pending_next = (JobSeqW'(sess_q[s].next_seq - sess_q[s].issue_seq) == JobSeqW'(2));
 
       sess_d[s] = sess_q[s];
+      rect_d[s] = rect_q[s];
+      pend_rect_d[s] = pend_rect_q[s];
       reset_done[s] = 1'b0;
       reset_start[s] = here_cmd && cmd_reset;
       park_count_d[s] = park_count_q[s];
@@ -745,6 +754,7 @@ module mme_desc
         sess_d[s].pos_y     = '0;
         sess_d[s].pos_index = '0;
         sess_d[s].sbs_left  = pending_next ? sess_q[s].pend_total : '0;
+        rect_d[s]           = pending_next && pend_rect_q[s];
         if (out_tok.status == ErrBadDescriptor && sess_q[s].state == SessRunning) begin
           sess_d[s].state = SessHalted;
           sess_d[s].error = ErrBadDescriptor;
@@ -760,8 +770,10 @@ module mme_desc
         sess_d[s].killed[sess_q[s].next_seq[JobWindowW-1:0]] = 1'b0;
         if (sess_d[s].issue_seq == sess_q[s].next_seq) begin
           sess_d[s].sbs_left = admit_total;
+          rect_d[s]          = admit_job.rect;
         end else begin
           sess_d[s].pend_total = admit_total;
+          pend_rect_d[s]       = admit_job.rect;
         end
       end
 
@@ -833,6 +845,8 @@ module mme_desc
             sess_d[s].pos_y     = '0;
             sess_d[s].pos_index = '0;
             sess_d[s].sbs_left  = '0;
+            rect_d[s]           = 1'b0;
+            pend_rect_d[s]      = 1'b0;
           end
         end
         default: begin
@@ -876,6 +890,8 @@ module mme_desc
   logic [NumSessions-1:0]               reset_done_q;
   logic [NumSessions-1:0]               clear_q;
   logic [NumSessions-1:0][QuantumW-1:0] avail_q;
+  logic [NumSessions-1:0]               sess_rect_q;
+  logic [NumSessions-1:0]               avail_nonzero;
   logic [  TotalTokW-1:0]               total_q;
   logic                                 empty_d;
   logic                                 empty_q;
@@ -897,6 +913,9 @@ module mme_desc
       reset_done_q  <= '0;
       clear_q       <= '0;
       avail_q       <= '0;
+      rect_q        <= '0;
+      pend_rect_q   <= '0;
+      sess_rect_q   <= '0;
       park_count_q  <= '0;
       park_resume_q <= '0;
       total_q       <= '0;
@@ -911,6 +930,9 @@ module mme_desc
           avail_q[s] <= '0;
         end
       end
+      rect_q        <= rect_d;
+      pend_rect_q   <= pend_rect_d;
+      sess_rect_q   <= rect_q;
       reset_done_q  <= reset_done;
       clear_q       <= reset_start;
       park_count_q  <= park_count_d;
@@ -935,7 +957,14 @@ module mme_desc
   assign reset_done_o = reset_done_q;
   assign sess_clear_o = clear_q;
   assign sess_avail_o = avail_q;
+  assign sess_rect_o  = sess_rect_q;
   assign pipe_empty_o = empty_q;
+
+  always_comb begin
+    for (int s = 0; s < NumSessions; s++) begin
+      avail_nonzero[s] = avail_q[s] != '0;
+    end
+  end
 
   // ==========================================================================
   // Checks
@@ -968,6 +997,11 @@ module mme_desc
   // a waiting ABORT heads the queue in RUNNING, or behind a RESUME put back
   `MME_ASSERT(a_abort_waits_running, (park_abort & ~running_state & ~cmd_here) == '0, clk_i, rst_ni)
   `MME_ASSERT(a_queue_depth, (park_three & ~park_resume_q) == '0, clk_i, rst_ni)
+  // RECT of a session changes only after a cycle without SBs to grant
+  // verilog_format: off
+  `MME_ASSERT(a_rect_follows_avail,
+              ((sess_rect_q ^ $past(sess_rect_q)) & $past(avail_nonzero)) == '0, clk_i, rst_ni)
+  // verilog_format: on
   // kill of the event's own session
   `MME_ASSERT(a_kill_session, kill_valid_d |-> kill_d.session == kill_session, clk_i, rst_ni)
 

@@ -209,7 +209,7 @@ module mme_desc_fetch
   assign avg_row_bytes = bd10 ? {1'b0, (width_field[15:2] + 14'(|width_field[1:0])), 1'b0} :
                                 {2'b0, (width_field[15:2] + 14'(|width_field[1:0]))};
 
-  assign reserved_clear = (words_q[0][23:6] == '0) && (words_q[4][31:16] == '0) &&
+  assign reserved_clear = (words_q[0][23:7] == '0) && (words_q[4][31:16] == '0) &&
                           (words_q[11][31:8] == '0) && (words_q[12] == '0) &&
                           (words_q[13] == '0) && (words_q[14] == '0);
 
@@ -262,6 +262,7 @@ module mme_desc_fetch
     admit_job_o.search_en     = search_en;
     admit_job_o.avg_writeback = avg_writeback;
     admit_job_o.quarter_stop  = words_q[0][2];
+    admit_job_o.rect          = words_q[0][6] && search_en;
     admit_job_o.family        = family_e'(words_q[0][4:3]);
     admit_job_o.bd10          = bd10;
     admit_job_o.width         = DimW'(width_field);

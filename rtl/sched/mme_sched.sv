@@ -18,6 +18,7 @@ module mme_sched
     input logic                     quiesce_i,
     input logic      [QuantumW-1:0] sess_avail_i[NumSess],
     input logic                     resident_i  [NumSess],
+    input logic                     sess_rect_i [NumSess],
     input logic                     sess_clear_i[NumSess],
 
     output logic   grant_valid_o,
@@ -48,6 +49,12 @@ module mme_sched
   typedef logic [BwLevelW-1:0] bw_level_t;
   typedef logic [CapLevelW-1:0] cap_level_t;
   typedef logic [DeficitW-1:0] deficit_t;
+
+  // beats charged for n SBs of a session's current job
+  function automatic logic [BwDepthW-1:0] charge_of(int n, logic rect, logic resident);
+    return BwDepthW'(n * (rect ? BeatsPerSbRect : BeatsPerSb)) +
+        (resident ? '0 : BwDepthW'(BeatsRefill));
+  endfunction
 
   function automatic logic [QuantumW-1:0] min_count(logic [QuantumW-1:0] a, logic [QuantumW-1:0] b);
     return (a < b) ? a : b;
@@ -189,7 +196,7 @@ module mme_sched
       eligible[s] = running && (sess_avail_i[s] != '0)
                     && ((rate_q[s] == '0)
                         || (bw_level_q[s][BwLevelW-1:BwFracW]
-                            >= BwDepthW'(BeatsPerSb) + (resident_i[s] ? '0 : BwDepthW'(BeatsRefill))));
+                            >= charge_of(1, sess_rect_i[s], resident_i[s])));
     end
   end
 
@@ -249,6 +256,7 @@ module mme_sched
   logic     [BwDepthW-1:0] load_level_q;
   logic                    load_regulated_q;
   logic                    load_resident_q;
+  logic                    load_rect_q;
   logic     [ BwRateW-1:0] load_rate_q;
   deficit_t                load_deficit_q;
   logic     [ WeightW-1:0] load_weight_q;
@@ -269,6 +277,7 @@ module mme_sched
     load_level_q <= bw_level_q[pick_session][BwLevelW-1:BwFracW];
     load_regulated_q <= (rate_q[pick_session] != '0);
     load_resident_q <= resident_i[pick_session];
+    load_rect_q <= sess_rect_i[pick_session];
     load_rate_q <= rate_q[pick_session];
     load_deficit_q <= deficit_q[pick_session];
     load_weight_q <= weight_q[pick_session];
@@ -286,6 +295,7 @@ module mme_sched
   logic                    size_continue_q;
   logic                    size_regulated_q;
   logic                    size_resident_q;
+  logic                    size_rect_q;
   logic     [ BwRateW-1:0] size_rate_q;
   logic     [ WeightW-1:0] size_weight_q;
   deficit_t                visit_deficit;
@@ -294,8 +304,7 @@ module mme_sched
   always_comb begin
     covered = '0;
     for (int k = 1; k <= QuantumMax; k++) begin
-      if (load_level_q >= BwDepthW'(k * BeatsPerSb) + (load_resident_q ? '0 : BwDepthW'(BeatsRefill)))
-        covered = QuantumW'(k);
+      if (load_level_q >= charge_of(k, load_rect_q, load_resident_q)) covered = QuantumW'(k);
     end
     if (!load_regulated_q) covered = FullQuantum;
   end
@@ -320,6 +329,7 @@ module mme_sched
     size_continue_q  <= load_continue_q;
     size_regulated_q <= load_regulated_q;
     size_resident_q  <= load_resident_q;
+    size_rect_q      <= load_rect_q;
     size_rate_q      <= load_rate_q;
     size_weight_q    <= load_weight_q;
     case (load_kind_q)
@@ -339,6 +349,7 @@ module mme_sched
   logic                count_continue_q;
   logic                count_regulated_q;
   logic                count_resident_q;
+  logic                count_rect_q;
   logic [ BwRateW-1:0] count_rate_q;
   logic [ WeightW-1:0] count_weight_q;
   logic [QuantumW-1:0] avail_now;
@@ -360,6 +371,7 @@ module mme_sched
     count_continue_q  <= size_continue_q;
     count_regulated_q <= size_regulated_q;
     count_resident_q  <= size_resident_q;
+    count_rect_q      <= size_rect_q;
     count_rate_q      <= size_rate_q;
     count_weight_q    <= size_weight_q;
   end
@@ -373,6 +385,8 @@ module mme_sched
   logic                       charge_pending_q;
   logic                       grant_regulated_q;
   logic                       grant_resident_q;
+  logic                       grant_rect_q;
+  logic        [  BeatsW-1:0] sb_beats;
   logic        [ BwRateW-1:0] grant_rate_q;
   logic        [ WeightW-1:0] grant_weight_q;
   logic                       grant_continue_q;
@@ -405,15 +419,18 @@ module mme_sched
       grant_continue_q  <= count_continue_q;
       grant_regulated_q <= count_regulated_q;
       grant_resident_q  <= count_resident_q;
+      grant_rect_q      <= count_rect_q;
       grant_rate_q      <= count_rate_q;
       grant_weight_q    <= count_weight_q;
     end
   end
 
   // The bandwidth charge lands one cycle after the grant, from a delta that
-  // is ready by the first offer cycle.
-  assign charge_beats = BeatsW'(granted_count_q) * BeatsW'(BeatsPerSb)
-                        + (grant_resident_q ? '0 : BeatsW'(BeatsRefill));
+  // is ready by the first offer cycle. Both products are by constants, so the
+  // RECT select adds no multiplier.
+  assign sb_beats = grant_rect_q ? BeatsW'(granted_count_q) * BeatsW'(BeatsPerSbRect)
+                                 : BeatsW'(granted_count_q) * BeatsW'(BeatsPerSb);
+  assign charge_beats = sb_beats + (grant_resident_q ? '0 : BeatsW'(BeatsRefill));
 
   always_ff @(posedge clk_i) begin
     bw_delta_q <= $signed({1'b0, BwLevelW'(grant_rate_q)}) -

@@ -126,6 +126,7 @@ module mme_top
   logic           [ NumSessions-1:0]               sess_busy;
   logic           [ NumSessions-1:0]               sess_clear;
   logic           [ NumSessions-1:0][QuantumW-1:0] sess_avail;
+  logic           [ NumSessions-1:0]               sess_rect;
   logic           [ NumSessions-1:0]               resident;
 
   // scheduler
@@ -308,6 +309,7 @@ module mme_top
       .rd_rsp_valid_i     (rd_rsp_valid[RdClientDesc]),
       .rd_rsp_i           (rd_rsp[RdClientDesc]),
       .sess_avail_o       (sess_avail),
+      .sess_rect_o        (sess_rect),
       .grant_valid_i      (grant_valid),
       .grant_ready_o      (grant_ready),
       .grant_i            (grant),
@@ -340,12 +342,14 @@ module mme_top
   sess_cfg_t                sched_cfg     [NumSessions];
   logic      [QuantumW-1:0] sched_avail   [NumSessions];
   logic                     sched_resident[NumSessions];
+  logic                     sched_rect    [NumSessions];
   logic                     sched_clear   [NumSessions];
 
   for (genvar session = 0; session < NumSessions; session++) begin : g_sched_view
     assign sched_cfg[session]      = sess_cfg[session];
     assign sched_avail[session]    = sess_avail[session];
     assign sched_resident[session] = resident[session];
+    assign sched_rect[session]     = sess_rect[session];
     assign sched_clear[session]    = sess_clear[session];
   end
 
@@ -359,6 +363,7 @@ module mme_top
       .quiesce_i          (quiesce),
       .sess_avail_i       (sched_avail),
       .resident_i         (sched_resident),
+      .sess_rect_i        (sched_rect),
       .sess_clear_i       (sched_clear),
       .grant_valid_o      (grant_valid),
       .grant_ready_i      (grant_ready),

@@ -67,6 +67,7 @@ module mme_desc_formal
   logic                                         rd_req_valid;
   axi_rd_req_t                                  rd_req;
   logic        [NumSessions-1:0][QuantumW-1:0]  avail;
+  logic        [NumSessions-1:0]                sess_rect;
   logic                                         grant_ready;
   logic                                         qend_valid;
   grant_t                                       qend;
@@ -122,6 +123,7 @@ module mme_desc_formal
     .rd_rsp_valid_i     (rd_rsp_valid_i),
     .rd_rsp_i           (rd_rsp_i),
     .sess_avail_o       (avail),
+    .sess_rect_o        (sess_rect),
     .grant_valid_i      (grant_valid_i),
     .grant_ready_o      (grant_ready),
     .grant_i            (grant),
@@ -555,6 +557,7 @@ module mme_desc_formal
       for (int s = NumActive; s < NumSessions; s++) begin
         assert (u_dut.sess_q[s] == '0);
         assert (u_dut.park_count_q[s] == '0);
+        assert (!u_dut.rect_q[s] && !u_dut.pend_rect_q[s]);
       end
       for (int s = 0; s < NumActive; s++) begin
         if (reset_done[s]) assert ((head[s] == '0) && (state[s] == SessIdle));
@@ -568,6 +571,19 @@ module mme_desc_formal
         assert (seq_t'(admitted[s] - retired_q[s]) <= seq_t'(JobWindow));
         assert (seq_t'(ends_q[s] - retired_q[s]) <= seq_t'(admitted[s] - retired_q[s]));
         if (u_dut.sess_q[s].state != SessResetting) assert (u_dut.sess_q[s].done_seq == retired_q[s]);
+        // RECT of the current and the pending job, which changes only while
+        // the session has no SB to grant
+        if (admitted[s] != ends_q[s])
+          assert (u_dut.rect_q[s] == job_params_t'(u_dut.u_job_ram.g_model.mem_q[{SessionW'(s), 2'(ends_q[s])}]).rect);
+        if (seq_t'(admitted[s] - ends_q[s]) == seq_t'(2))
+          assert (u_dut.pend_rect_q[s]
+                  == job_params_t'(u_dut.u_job_ram.g_model.mem_q[{SessionW'(s), 2'(ends_q[s] + seq_t'(1))}]).rect);
+        if (u_dut.rect_d[s] != u_dut.rect_q[s]) assert (!u_dut.runnable[s]);
+        // an invalid job has no SBs, current or pending
+        if (u_dut.sess_q[s].bad && (u_dut.sess_q[s].issue_seq == u_dut.sess_q[s].next_seq - seq_t'(1)))
+          assert (u_dut.sess_q[s].sbs_left == '0);
+        if (u_dut.sess_q[s].bad && (u_dut.sess_q[s].issue_seq == u_dut.sess_q[s].next_seq - seq_t'(2)))
+          assert (u_dut.sess_q[s].pend_total == '0);
         for (int d = 0; d < 2; d++) begin
           if (seq_t'(d) < seq_t'(admitted[s] - ends_q[s])) begin
             assert (job_params_t'(u_dut.u_job_ram.g_model.mem_q[{SessionW'(s), 2'(ends_q[s] + seq_t'(d))}]).session
@@ -597,6 +613,17 @@ module mme_desc_formal
         if (u_dut.u_issue.iss_q == 3'd3) begin
           assert (!u_dut.u_issue.iss_flush_q && (u_dut.u_issue.iss_count_q != '0) && (u_dut.u_issue.iss_left_q != '0));
           assert (u_dut.u_issue.iss_left_q == u_dut.sess_q[u_dut.u_issue.iss_session_q].sbs_left);
+        end
+        // a job-end leaves only from a job that cannot issue: one with no SB
+        // left, a killed one or one of a resetting session
+        if (u_dut.u_issue.iss_q == 3'd4) begin
+          if (!u_dut.u_issue.iss_flush_q) assert (u_dut.sess_q[u_dut.u_issue.iss_session_q].sbs_left == '0);
+          else
+            assert ((u_dut.sess_q[u_dut.u_issue.iss_session_q].sbs_left == '0)
+                    || u_dut.sess_q[u_dut.u_issue.iss_session_q].killed[
+                         u_dut.sess_q[u_dut.u_issue.iss_session_q].issue_seq[JobWindowW-1:0]]
+                    || (u_dut.sess_q[u_dut.u_issue.iss_session_q].state == SessResetting));
+          assert (!u_dut.runnable[u_dut.u_issue.iss_session_q]);
         end
       end else begin
         assert ((u_dut.u_issue.iss_q != 3'd3) && (u_dut.u_issue.iss_q != 3'd4));

@@ -12,6 +12,7 @@ module mme_sched_formal
   input  logic                               quiesce_i,
   input  logic [3:0][QuantumW-1:0]           sess_avail_i,
   input  logic [3:0]                         resident_i,
+  input  logic [3:0]                         sess_rect_i,
   input  logic [3:0]                         sess_clear_i,
   input  logic                               grant_ready_i,
   input  logic                               quantum_end_valid_i,
@@ -34,6 +35,7 @@ module mme_sched_formal
   sess_cfg_t           cfg      [NumSess];
   logic [QuantumW-1:0] avail    [NumSess];
   logic                resident [NumSess];
+  logic                rect     [NumSess];
   logic                clear    [NumSess];
   logic                grant_valid;
   grant_t              grant;
@@ -44,6 +46,7 @@ module mme_sched_formal
       cfg[s]      = sess_cfg_i[s];
       avail[s]    = sess_avail_i[s];
       resident[s] = resident_i[s];
+      rect[s]     = sess_rect_i[s];
       clear[s]    = sess_clear_i[s];
     end
   end
@@ -58,6 +61,7 @@ module mme_sched_formal
     .quiesce_i          (quiesce_i),
     .sess_avail_i       (avail),
     .resident_i         (resident),
+    .sess_rect_i        (rect),
     .sess_clear_i       (clear),
     .grant_valid_o      (grant_valid),
     .grant_ready_i      (grant_ready_i),
@@ -450,19 +454,21 @@ module mme_sched_formal
 
   logic [AgeW-1:0] quantum_age_q;
   logic [AgeW-1:0] grant_gap_q [NumSess];
-  logic [9:0]      inputs;
-  logic [9:0]      inputs_q;
+  logic [13:0]     inputs;
+  logic [13:0]     inputs_q;
   logic            inputs_moved;
 
   // The gap restarts when the inputs that eligibility reads change (a
-  // session's SBs left going to or from zero, its residency, ENABLE, QUIESCE)
-  // or a session is cleared, because each of these restarts the pick.
+  // session's SBs left going to or from zero, its residency or RECT, ENABLE,
+  // QUIESCE) or a session is cleared, because each of these restarts the
+  // pick.
   always @(*) begin
     inputs[0] = enable_i;
     inputs[1] = quiesce_i;
     for (int s = 0; s < NumSess; s++) begin
       inputs[2 + s] = (sess_avail_i[s] != '0);
       inputs[6 + s] = resident_i[s];
+      inputs[10 + s] = sess_rect_i[s];
     end
   end
 

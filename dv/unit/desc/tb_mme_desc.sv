@@ -41,6 +41,7 @@ module tb_mme_desc;
   logic                                         rd_rsp_valid;
   axi_rd_rsp_t                                  rd_rsp;
   logic        [NumSessions-1:0][QuantumW-1:0]  avail;
+  logic        [NumSessions-1:0]                sess_rect;
   logic                                         grant_valid;
   logic                                         grant_ready;
   grant_t                                       grant;
@@ -87,6 +88,7 @@ module tb_mme_desc;
     .rd_rsp_valid_i     (rd_rsp_valid),
     .rd_rsp_i           (rd_rsp),
     .sess_avail_o       (avail),
+    .sess_rect_o        (sess_rect),
     .grant_valid_i      (grant_valid),
     .grant_ready_o      (grant_ready),
     .grant_i            (grant),
@@ -147,6 +149,8 @@ module tb_mme_desc;
     words[10] = 32'h5000_0000;
     words[11] = 32'h0000_0005;
     words[15] = 32'(tag);
+    // RECT on every job with an odd tag
+    words[0][6] = 1'(tag);
     return words;
   endfunction
 
@@ -234,6 +238,8 @@ module tb_mme_desc;
   int                     quantum_count;
   int                     quantum_seen;
   int                     quanta;
+  logic                   quantum_rect;
+  int                     rect_quanta [2];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -241,6 +247,7 @@ module tb_mme_desc;
       grant        <= '0;
       quantum_open = 1'b0;
       quanta       = 0;
+      rect_quanta  = '{0, 0};
     end else begin
       if (grant_valid && grant_ready) begin
         grant_valid <= 1'b0;
@@ -262,6 +269,8 @@ module tb_mme_desc;
             quantum_session = s;
             quantum_count   = int'($urandom_range(1, int'(avail[s])));
             quantum_seen    = 0;
+            quantum_rect    = sess_rect[s];
+            rect_quanta[sess_rect[s]]++;
             grant_valid    <= 1'b1;
             grant          <= '{session: SessionW'(s), count: QuantumW'(quantum_count)};
           end
@@ -340,6 +349,9 @@ module tb_mme_desc;
     if (int'(t.job.desc_index) != exp_job[s])
       $fatal(1, "session %0d token of index %0d, expected %0d", s, t.job.desc_index, exp_job[s]);
     if (t.job.tag != w[15]) $fatal(1, "session %0d tag %h", s, t.job.tag);
+    if (t.job.rect != (w[0][6] && w[0][0]))
+      $fatal(1, "session %0d RECT %0b, descriptor RECT %0b SEARCH_EN %0b", s, t.job.rect, w[0][6],
+             w[0][0]);
     cols = (int'(w[1][15:0]) + 63) / 64;
     rows = (int'(w[1][31:16]) + 63) / 64;
     if (t.kind == TokSb) begin
@@ -400,6 +412,10 @@ module tb_mme_desc;
         flight.push_back(entry);
         if (tok.kind == TokSb && quantum_open && int'(tok.job.session) == quantum_session) begin
           quantum_seen++;
+          // the RECT the scheduler saw at the grant is that of the SBs granted
+          if (tok.job.rect != quantum_rect)
+            $fatal(1, "session %0d SB of RECT %0b in a quantum granted with RECT %0b", quantum_session,
+                   tok.job.rect, quantum_rect);
         end
       end
       if (tok_stop) tok_ready <= 1'b0;
@@ -591,11 +607,11 @@ module tb_mme_desc;
       wait_state(1, SessIdle, 20000);
       for (int i = 0; i < 4; i++) expect_cpl(1, i, ErrNone);
       index = 4;
-      for (int rule = 0; rule < 20; rule++) begin
+      for (int rule = 0; rule < 21; rule++) begin
         w = make_desc(128, 64, rule % 2, 'h200 + rule);
         case (rule)
           0:  w[0][31:24] = 8'h4C;
-          1:  w[0][6]     = 1'b1;
+          1:  w[0][7]     = 1'b1;
           2:  w[4][20]    = 1'b1;
           3:  w[11][8]    = 1'b1;
           4:  w[13][0]    = 1'b1;
@@ -618,6 +634,7 @@ module tb_mme_desc;
           17: w[9][0]     = 1'b1;
           18: w[3][16]    = 1'b1;
           19: w[12][31]   = 1'b1;
+          20: w[0][23]    = 1'b1;
           default: ;
         endcase
         if (rule == 15) w[0][0] = 1'b1;
@@ -644,7 +661,7 @@ module tb_mme_desc;
         expect_cpl(1, index + 1, ErrNone);
         index += 2;
       end
-      $display("validation: 20 rules");
+      $display("validation: 21 rules");
     end
 
     // ------------------------------------------------------------------------
@@ -846,6 +863,8 @@ module tb_mme_desc;
 
     tick(50);
     if (!pipe_empty) $fatal(1, "pipe not empty at the end");
+    $display("RECT: %0d quanta granted with RECT clear, %0d with RECT set", rect_quanta[0], rect_quanta[1]);
+    if (rect_quanta[0] == 0 || rect_quanta[1] == 0) $fatal(1, "quanta of one RECT value only");
     for (int s = 0; s < NumSessions; s++) begin
       if (cpls[s].size() != 0) $fatal(1, "session %0d: unexpected completions", s);
     end

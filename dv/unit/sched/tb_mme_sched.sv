@@ -45,6 +45,7 @@ module tb_mme_sched;
   logic                quiesce;
   logic [QuantumW-1:0] sess_avail [NumSess];
   logic                resident   [NumSess];
+  logic                sess_rect  [NumSess];
   logic                sess_clear [NumSess];
   logic                grant_valid;
   logic                grant_ready;
@@ -60,6 +61,7 @@ module tb_mme_sched;
     .quiesce_i          (quiesce),
     .sess_avail_i       (sess_avail),
     .resident_i         (resident),
+    .sess_rect_i        (sess_rect),
     .sess_clear_i       (sess_clear),
     .grant_valid_o      (grant_valid),
     .grant_ready_i      (grant_ready),
@@ -80,6 +82,7 @@ module tb_mme_sched;
     .quiesce_i          (quiesce),
     .sess_avail_i       (sess_avail),
     .resident_i         (resident),
+    .sess_rect_i        (sess_rect),
     .sess_clear_i       (sess_clear),
     .grant_valid_i      (grant_valid),
     .grant_ready_i      (grant_ready),
@@ -94,6 +97,8 @@ module tb_mme_sched;
 
   // Each SB takes SbPeriod cycles to be accepted. A session halts when the
   // model is told to, which ends its quantum early and drops its SBs to zero.
+  // With rect_percent set, each new job draws its RECT bit, which changes
+  // only while the session has no SB to grant, as in the descriptor engine.
   int unsigned remaining   [NumSess];
   int unsigned accepted_sb [NumSess];
   int unsigned granted_sb  [NumSess];
@@ -102,6 +107,7 @@ module tb_mme_sched;
   int unsigned total_grants;
   int unsigned early_ends;
   int unsigned halt_percent;
+  int unsigned rect_percent;
   int unsigned live_demand_period;
   int          live_demand_session;
   logic        halted      [NumSess];
@@ -174,6 +180,7 @@ module tb_mme_sched;
                 finish = 1'b1;
                 job_left[quantum_session] = job_sbs[quantum_session];
                 job_gap[quantum_session]  = JobGap;
+                if (rect_percent != 0) sess_rect[quantum_session] = ($urandom % 100 < rect_percent);
               end
             end
             total_sb += 1;
@@ -351,6 +358,7 @@ module tb_mme_sched;
   logic               quiesce_q;
   logic [NumSess-1:0] avail_q;
   logic [NumSess-1:0] resident_q;
+  logic [NumSess-1:0] rect_q;
 
   always @(posedge clk) begin
     enable_q  <= enable;
@@ -358,6 +366,7 @@ module tb_mme_sched;
     for (int s = 0; s < NumSess; s++) begin
       avail_q[s]    <= (sess_avail[s] != '0);
       resident_q[s] <= resident[s];
+      rect_q[s]     <= sess_rect[s];
     end
     quantum_age <= (outstanding_q && !end_valid) ? quantum_age + 1 : 0;
   end
@@ -365,7 +374,8 @@ module tb_mme_sched;
   always_comb begin
     inputs_moved = (enable != enable_q) || (quiesce != quiesce_q);
     for (int s = 0; s < NumSess; s++) begin
-      if (((sess_avail[s] != '0) != avail_q[s]) || (resident[s] != resident_q[s]) || sess_clear[s])
+      if (((sess_avail[s] != '0) != avail_q[s]) || (resident[s] != resident_q[s])
+          || (sess_rect[s] != rect_q[s]) || sess_clear[s])
         inputs_moved = 1'b1;
     end
     for (int x = 0; x < NumSess; x++) begin
@@ -435,12 +445,14 @@ module tb_mme_sched;
       job_left[s]    = 0;
       job_gap[s]     = 0;
       resident[s]    = 1'b1;
+      sess_rect[s]   = 1'b0;
       sess_cfg[s]    = vod_cfg(1);
     end
     total_sb            = 0;
     total_grants        = 0;
     early_ends          = 0;
     halt_percent        = 0;
+    rect_percent        = 0;
     live_demand_session = -1;
     live_demand_period  = 1;
     zero_end_session    = -1;
@@ -525,11 +537,16 @@ module tb_mme_sched;
     check_share("two live, low priority", accepted_sb[20], total_sb, 0.5, 0.1);
   endtask
 
-  task automatic bandwidth_limited();
+  task automatic bandwidth_limited(bit rect);
     longint unsigned allowed_beats;
     longint unsigned charged_beats;
+    longint unsigned sb_beats;
     int unsigned     cycles;
+    string           name;
+    sb_beats = rect ? BeatsPerSbRect : BeatsPerSb;
+    name     = rect ? "bandwidth, RECT job" : "bandwidth";
     start_scenario();
+    sess_rect[1] = rect;
     for (int s = 0; s < 4; s++) begin
       sess_cfg[s]  = vod_cfg(2);
       remaining[s] = 1000000;
@@ -545,17 +562,70 @@ module tb_mme_sched;
       @(posedge clk);
       cycles++;
     end
-    charged_beats = longint'(granted_sb[1]) * BeatsPerSb + longint'(grants_to[1]) * BeatsRefill;
+    charged_beats = longint'(granted_sb[1]) * sb_beats + longint'(grants_to[1]) * BeatsRefill;
     allowed_beats = 12000 + longint'(cycles);
-    $display("bandwidth: session 1 granted %0d SBs in %0d grants, %0d beats charged, %0d allowed in %0d cycles",
-             granted_sb[1], grants_to[1], charged_beats, allowed_beats, cycles);
-    if (charged_beats > allowed_beats) fail("bandwidth-limited session exceeded its bucket");
+    $display("%s: session 1 granted %0d SBs in %0d grants, %0d beats charged, %0d allowed in %0d cycles",
+             name, granted_sb[1], grants_to[1], charged_beats, allowed_beats, cycles);
+    if (charged_beats > allowed_beats) fail({name, ": bandwidth-limited session exceeded its bucket"});
     // it must also use its budget, short of one bucket and one largest quantum
-    if (charged_beats + 12000 + 8 * BeatsPerSb + BeatsRefill < allowed_beats)
-      fail("bandwidth-limited session granted less than its bucket allows");
+    if (charged_beats + 12000 + 8 * sb_beats + BeatsRefill < allowed_beats)
+      fail({name, ": bandwidth-limited session granted less than its bucket allows"});
     for (int s = 0; s < 4; s++) begin
-      if (s != 1) check_share($sformatf("bandwidth, session %0d", s), accepted_sb[s], total_sb - accepted_sb[1],
+      if (s != 1) check_share($sformatf("%s, session %0d", name, s), accepted_sb[s], total_sb - accepted_sb[1],
                               1.0 / 3.0, 0.05);
+    end
+  endtask
+
+  // The least BW_DEPTH that lets a session run. Each session is regulated at
+  // the lowest RATE, which adds under one beat in the run, and its bucket
+  // starts full. A RECT job charges 988 beats an SB, and 3,004 with the
+  // refill of a partition, so 3,003 beats are never enough. Sessions 6 and 7
+  // check the size of a first quantum at 8 x 988 beats and one beat less.
+  typedef struct {
+    logic        rect;
+    logic        resident;
+    int unsigned depth;
+    int unsigned grants;
+    int unsigned first;
+  } bound_case_t;
+
+  task automatic rect_charge();
+    bound_case_t cases [8] = '{
+      '{1'b1, 1'b0, 3003, 0, 0},
+      '{1'b1, 1'b0, 3004, 1, 1},
+      '{1'b0, 1'b0, 2983, 0, 0},
+      '{1'b0, 1'b0, 2984, 1, 1},
+      '{1'b1, 1'b1, 987, 0, 0},
+      '{1'b1, 1'b1, 988, 1, 1},
+      '{1'b1, 1'b1, 7904, 1, 8},
+      '{1'b1, 1'b1, 7903, 1, 7}
+    };
+    int unsigned first_count [8];
+    start_scenario();
+    for (int s = 0; s < 8; s++) begin
+      sess_cfg[s]          = vod_cfg(8);
+      sess_cfg[s].bw_rate  = BwRateW'(1);
+      sess_cfg[s].bw_depth = BwDepthW'(cases[s].depth);
+      sess_rect[s]         = cases[s].rect;
+      resident[s]          = cases[s].resident;
+      remaining[s]         = 1000000;
+      first_count[s]       = 0;
+    end
+    // a session without a bandwidth limit keeps the engine busy
+    sess_cfg[8]  = vod_cfg(1);
+    remaining[8] = 1000000;
+    release_reset();
+    repeat (2000) begin
+      @(posedge clk);
+      if (grant_valid && grant_ready && grant.session < 8 && first_count[grant.session] == 0)
+        first_count[grant.session] = grant.count;
+    end
+    for (int s = 0; s < 8; s++) begin
+      $display("rect charge: session %0d RECT %0b resident %0b BW_DEPTH %0d, %0d grants, first of %0d SBs", s,
+               cases[s].rect, cases[s].resident, cases[s].depth, grants_to[s], first_count[s]);
+      if (grants_to[s] != cases[s].grants || first_count[s] != cases[s].first)
+        fail($sformatf("rect charge: session %0d had %0d grants, the first of %0d SBs, expected %0d and %0d", s,
+                       grants_to[s], first_count[s], cases[s].grants, cases[s].first));
     end
   endtask
 
@@ -752,7 +822,7 @@ module tb_mme_sched;
 
   int unsigned weight_picks [10] = '{0, 1, 2, 3, 4, 8, 16, 64, 200, 255};
   int unsigned rate_picks   [7]  = '{1, 20, 300, 1500, 4096, 12000, 65535};
-  int unsigned bucket_picks [8]  = '{0, 100, 968, 2983, 2984, 6000, 30000, 20'hFFFFF};
+  int unsigned bucket_picks [12] = '{0, 100, 968, 988, 2983, 2984, 3003, 3004, 6000, 7904, 30000, 20'hFFFFF};
   int unsigned clear_left   [NumSess];
   logic        resetting    [NumSess];
 
@@ -767,7 +837,7 @@ module tb_mme_sched;
     case ($urandom % 6)
       0: sess_cfg[session].weight = WeightW'(($urandom % 2 == 0) ? weight_picks[$urandom % 10] : $urandom % 256);
       1: sess_cfg[session].bw_rate = ($urandom % 3 == 0) ? '0 : BwRateW'(rate_picks[$urandom % 7]);
-      2: sess_cfg[session].bw_depth = BwDepthW'(bucket_picks[$urandom % 8]);
+      2: sess_cfg[session].bw_depth = BwDepthW'(bucket_picks[$urandom % 12]);
       3: sess_cfg[session].live_cap = CapW'($urandom % 256);
       4: sess_cfg[session].live_depth = 4'($urandom % 16);
       default: sess_cfg[session].priority_level = PriorityW'($urandom % 16);
@@ -786,6 +856,7 @@ module tb_mme_sched;
     busy_share   = (run % 4 == 3) ? 6 : 4 + $urandom % 29;
     sb_period    = 1 + $urandom % SbPeriod;
     halt_percent = $urandom % 4;
+    rect_percent = 1 + $urandom % 99;
     live_count   = 0;
     for (int s = 0; s < NumSess; s++) begin
       sess_cfg_t cfg;
@@ -806,10 +877,11 @@ module tb_mme_sched;
       cfg.live_depth = 4'((s + run) % 16);
       if ($urandom % 3 == 0) begin
         cfg.bw_rate  = BwRateW'(rate_picks[$urandom % 7]);
-        cfg.bw_depth = BwDepthW'(bucket_picks[$urandom % 8]);
+        cfg.bw_depth = BwDepthW'(bucket_picks[$urandom % 12]);
       end
       sess_cfg[s]   = cfg;
       resident[s]   = 1'($urandom % 2);
+      sess_rect[s]  = ($urandom % 100 < rect_percent);
       clear_left[s] = 0;
       resetting[s]  = 1'b0;
       if ($urandom % 32 < busy_share) begin
@@ -845,6 +917,7 @@ module tb_mme_sched;
           halted[s]    = 1'b0;
           remaining[s] = new_work();
           job_left[s]  = job_sbs[s];
+          sess_rect[s] = ($urandom % 100 < rect_percent);
         end
       end
       if ($urandom % 200 == 0 && !resetting[victim]) begin
@@ -857,7 +930,10 @@ module tb_mme_sched;
       // halts, residency and new jobs
       if ($urandom % 250 == 0 && !resetting[victim]) halted[victim] = ~halted[victim];
       if ($urandom % 40 == 0) resident[victim] = ~resident[victim];
-      if ($urandom % 60 == 0 && remaining[victim] == 0) remaining[victim] = 1 + $urandom % 30;
+      if ($urandom % 60 == 0 && remaining[victim] == 0) begin
+        remaining[victim] = 1 + $urandom % 30;
+        sess_rect[victim] = ($urandom % 100 < rect_percent);
+      end
 
       // Writes draw their own numbers only in write runs, so that the runs
       // before them keep their sequence.
@@ -865,9 +941,9 @@ module tb_mme_sched;
         if ($urandom % 25 == 0) write_config($urandom % NumSess);
       end
     end
-    $display("random %0d%s: %0d live sessions, SB period %0d, %0d grants checked, %0d mismatches", run,
-             kind, live_count,
-             sb_period, u_ref.grants_checked - grants_before, u_ref.errors - errors_before);
+    $display("random %0d%s: %0d live sessions, RECT jobs %0d%%, SB period %0d, %0d grants checked, %0d mismatches",
+             run, kind, live_count, rect_percent, sb_period, u_ref.grants_checked - grants_before,
+             u_ref.errors - errors_before);
   endtask
 
   // ==========================================================================
@@ -883,7 +959,9 @@ module tb_mme_sched;
     fairness(1'b1);
     fairness(1'b0);
     two_live();
-    bandwidth_limited();
+    bandwidth_limited(1'b0);
+    bandwidth_limited(1'b1);
+    rect_charge();
     halts();
     zero_quantum();
     short_jobs();

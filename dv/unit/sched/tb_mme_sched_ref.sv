@@ -44,6 +44,7 @@ module tb_mme_sched_ref
   input logic                quiesce_i,
   input logic [QuantumW-1:0] sess_avail_i        [NumSess],
   input logic                resident_i          [NumSess],
+  input logic                sess_rect_i         [NumSess],
   input logic                sess_clear_i        [NumSess],
   input logic                grant_valid_i,
   input logic                grant_ready_i,
@@ -135,14 +136,17 @@ module tb_mme_sched_ref
     return longint'(sess_cfg_i[s].bw_rate);
   endfunction
 
-  function automatic longint charge(int n, bit refill);
-    return (longint'(BeatsPerSb) * longint'(n) + (refill ? longint'(BeatsRefill) : 0)) << 12;
+  // An SB of a RECT job also writes the 20 record beats of the rectangles.
+  function automatic longint charge(int n, bit refill, bit rect);
+    longint sb_beats;
+    sb_beats = rect ? longint'(BeatsPerSbRect) : longint'(BeatsPerSb);
+    return (sb_beats * longint'(n) + (refill ? longint'(BeatsRefill) : 0)) << 12;
   endfunction
 
-  function automatic int bw_count(longint level, bit refill);
+  function automatic int bw_count(longint level, bit refill, bit rect);
     int n;
     n = 0;
-    for (int k = 1; k <= QuantumMax; k++) if (charge(k, refill) <= level) n = k;
+    for (int k = 1; k <= QuantumMax; k++) if (charge(k, refill, rect) <= level) n = k;
     return n;
   endfunction
 
@@ -182,6 +186,8 @@ module tb_mme_sched_ref
   bit     match_either;
   bit     match_refill_seen;
   bit     match_resident_seen;
+  bit     match_rect_seen;
+  bit     match_plain_seen;
   longint match_first_cycle;
   int     match_plain_min;
   int     match_weight;
@@ -196,6 +202,7 @@ module tb_mme_sched_ref
     int     count_high;
     int     plain_low;
     bit     resident;
+    bit     rect;
     bit     certain;
     int     weight;
     int     changes;
@@ -367,6 +374,7 @@ module tb_mme_sched_ref
     c.count_low  = max2(min2(c.plain_low, bw_low_count[s]), 1);
     c.count_high = min2(min2(min2(QuantumMax, avail), bound_high), bw_high_count[s]);
     c.resident   = resident_i[s];
+    c.rect       = sess_rect_i[s];
     c.certain    = certain;
     c.weight     = weight_of(s);
     c.changes    = config_changes;
@@ -380,20 +388,22 @@ module tb_mme_sched_ref
     running = enable_i && !quiesce_i;
     for (int s = 0; s < NumSess; s++) begin
       bit refill;
+      bit rect;
       refill = !resident_i[s];
+      rect   = sess_rect_i[s];
       if (!running || sess_avail_i[s] == '0) begin
         eligible[s] = No;
       end else if (bw_rate(s) == 0) begin
         eligible[s] = Yes;
-      end else if (bw_low[s] >= charge(1, refill)) begin
+      end else if (bw_low[s] >= charge(1, refill, rect)) begin
         eligible[s] = Yes;
-      end else if (bw_high[s] >= charge(1, refill)) begin
+      end else if (bw_high[s] >= charge(1, refill, rect)) begin
         eligible[s] = Maybe;
       end else begin
         eligible[s] = No;
       end
-      bw_low_count[s]  = (bw_rate(s) == 0) ? QuantumMax : bw_count(bw_low[s], refill);
-      bw_high_count[s] = (bw_rate(s) == 0) ? QuantumMax : bw_count(bw_high[s], refill);
+      bw_low_count[s]  = (bw_rate(s) == 0) ? QuantumMax : bw_count(bw_low[s], refill, rect);
+      bw_high_count[s] = (bw_rate(s) == 0) ? QuantumMax : bw_count(bw_high[s], refill, rect);
       token[s]         = (cap_low[s] >= 256) ? Yes : ((cap_high[s] >= 256) ? Maybe : No);
     end
 
@@ -469,9 +479,9 @@ module tb_mme_sched_ref
   endfunction
 
   function automatic string describe_state(int s);
-    return $sformatf("cap %0d..%0d deficit %0d pointer %0d visit %0b rotation %0d bw %0d..%0d beats avail %0d resident %0b",
+    return $sformatf("cap %0d..%0d deficit %0d pointer %0d visit %0b rotation %0d bw %0d..%0d beats avail %0d resident %0b rect %0b",
                      cap_low[s], cap_high[s], deficit[s], pointer, visit_open, rotation,
-                     bw_low[s] >>> 12, bw_high[s] >>> 12, sess_avail_i[s], resident_i[s]);
+                     bw_low[s] >>> 12, bw_high[s] >>> 12, sess_avail_i[s], resident_i[s], sess_rect_i[s]);
   endfunction
 
   // ==========================================================================
@@ -499,6 +509,8 @@ module tb_mme_sched_ref
       int     oldest_weight;
       bit     refill_seen;
       bit     resident_seen;
+      bit     rect_seen;
+      bit     plain_seen;
       if (window[i].cycle < oldest || window[i].session != s) continue;
       low           = window[i].count_low;
       high          = window[i].count_high;
@@ -513,6 +525,8 @@ module tb_mme_sched_ref
       oldest_weight = window[i].weight;
       refill_seen   = 1'b0;
       resident_seen = 1'b0;
+      rect_seen     = 1'b0;
+      plain_seen    = 1'b0;
       for (int j = 0; j < window.size(); j++) begin
         if (window[j].cycle < oldest || window[j].session != s || window[j].rule != window[i].rule
             || window[j].new_visit != window[i].new_visit) continue;
@@ -522,6 +536,8 @@ module tb_mme_sched_ref
         if (window[j].cycle < first) first = window[j].cycle;
         if (window[j].resident) resident_seen = 1'b1;
         else refill_seen = 1'b1;
+        if (window[j].rect) rect_seen = 1'b1;
+        else plain_seen = 1'b1;
         if (n >= window[j].count_low && n <= window[j].count_high && window[j].cycle > newest_fit) begin
           newest_fit  = window[j].cycle;
           fit_weight  = window[j].weight;
@@ -547,6 +563,8 @@ module tb_mme_sched_ref
         match_plain_min     = plain_min;
         match_refill_seen   = refill_seen;
         match_resident_seen = resident_seen;
+        match_rect_seen     = rect_seen;
+        match_plain_seen    = plain_seen;
         // When sizes of two WEIGHTs fit the grant, the visit takes the one the
         // scheduler read, at its pick DecisionLag cycles before the offer.
         match_weight        = (lagged_fit >= 0) ? lagged_weight
@@ -603,6 +621,8 @@ module tb_mme_sched_ref
       match_plain_min     = n;
       match_refill_seen   = !resident_i[s];
       match_resident_seen = resident_i[s];
+      match_rect_seen     = sess_rect_i[s];
+      match_plain_seen    = !sess_rect_i[s];
       match_weight        = weight_of(s);
     end
     if (trace) begin
@@ -635,13 +655,13 @@ module tb_mme_sched_ref
       longint drift;
       bit     regulated;
       regulated   = rate_low[s] != 0 && bw_rate(s) != 0;
-      charge_high = charge(n, match_refill_seen);
-      charge_low  = charge(n, !match_resident_seen);
+      charge_high = charge(n, match_refill_seen, match_rect_seen);
+      charge_low  = charge(n, !match_resident_seen, !match_plain_seen);
       drift       = rate_high[s] * (cycle - match_first_cycle + 2);
       if (regulated && bw_low[s] < charge_low) bw_low[s] = charge_low;
       if (regulated && rate_low[s] == rate_high[s] && n < match_plain_min && n < QuantumMax) begin
         longint below;
-        below = charge(n + 1, !match_resident_seen) - 1 + drift;
+        below = charge(n + 1, !match_resident_seen, !match_plain_seen) - 1 + drift;
         if (bw_high[s] > below) bw_high[s] = below;
       end
       bw_low[s] = bw_low[s] - charge_high - 2 * rate_high[s];
@@ -754,8 +774,10 @@ module tb_mme_sched_ref
         bw_high[s]           = bw_top_high[s];
         deficit[s]           = 0;
         unregulated_grant[s] = 1'b0;
+        // An offer in its first cycle is already the scheduler's, so a clear
+        // then also voids the quantum.
         if ((quantum_open || offer_open) && quantum_session == s) quantum_reset = 1'b1;
-        else if (offer_seen_q && int'(grant_i.session) == s) quantum_reset = 1'b1;
+        else if ((offer_seen_q || grant_valid_i) && int'(grant_i.session) == s) quantum_reset = 1'b1;
         else close_visit(s);
       end
 
