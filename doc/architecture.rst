@@ -326,7 +326,7 @@ grant. A quantum ends early when its session halts or is reset or its job
 runs out of SBs, so a halted session never holds the engine.
 
 Bandwidth buckets are updated every cycle for all sessions. The charge at
-grant is 968 beats per SB and 2,016 more when the session holds no partition,
+grant is 968 beats per SB (988 for a RECT job, section 12.3) and 2,016 more when the session holds no partition,
 which the reference cache reports as ``resident[s]``. The charge is the same
 for 8-bit jobs. Regulation at grant time keeps granted reads unthrottled, so a
 slow session never slows the sessions queued behind it.
@@ -2937,9 +2937,12 @@ the job whose SBs it is offered.
 
 ``sess_rect_o`` changes only after a cycle in which ``sess_avail_o`` is
 0. A job-end is issued only after the job's last SB has left, or through
-the flush path while the job is not runnable, and in both cases the SB
-count is already 0. An admission makes a job current only when the session
-has none. The engine asserts this (``a_rect_follows_avail``).
+the flush path while the job is not runnable, and in both cases
+``sess_avail`` is already 0. An admission makes a job current only when the
+session has none. The engine asserts this (``a_rect_follows_avail``), and
+the engine's proof shows that ``rect_q`` changes only while the session is
+not runnable and that ``rect_q`` and ``pend_rect_q`` equal the RECT bit held
+in the job parameter RAM for the current and the pending job.
 
 The scheduler charges an SB of a RECT job ``BeatsPerSbRect`` (988) beats,
 which includes the 44-beat record, and an SB of any other job
@@ -2962,10 +2965,10 @@ session state:
    8, from ``load_rect_q``, which the load stage takes from
    ``sess_rect_i`` together with ``resident_i``.
 #. The charge at the grant is computed from the same RECT bit, carried
-   with the quantum through the size and count stages. The multiply of the
-   4-bit count by b is split into the count times 968 plus the count times
-   20 when RECT is set, which adds one adder to the path from
-   ``granted_count_q`` to ``bw_delta_q``.
+   with the quantum through the size and count stages (``grant_rect_q``).
+   The 4-bit count is multiplied by each constant and one product is
+   selected, so the path from ``granted_count_q`` to ``bw_delta_q`` gains
+   a 2-to-1 select and no multiplier.
 
 A session at BW_DEPTH 3,003 beats with a RECT job and no partition is
 therefore never eligible, and one at 3,004 beats is granted one SB. A job

@@ -806,8 +806,8 @@ it.
        the granted count to the bucket, where a table of 18 constants would
        need none.
      - Low
-     - None. The path is kept if ``make synth UNIT=sched`` meets the
-       period, and otherwise replaced by the table.
+     - The count is multiplied by each constant and one product is
+       selected, so the path gains a 2-to-1 select and no adder.
      - ``make synth UNIT=sched``
 
 5 Status
