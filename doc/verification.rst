@@ -2217,14 +2217,14 @@ on its bug (9 min 13 s in all, ``JOBS=3``, beside other test runs).
      - New text
      - Case
      - Assertion fired
-   * - ``rtl/desc/mme_desc.sv`` 165
+   * - ``rtl/desc/mme_desc.sv`` 191
      - ``assign fault_ready_o = !fault_valid_q || (fault_fire_choice[0] &&
        fault_fire_choice[1]);``
      - ``assign fault_ready_o = 1'b1;``
      - ``abort_fault_same_job``
      - ``a_cross_fault_register`` at cycle 18,514, a fault of session 0 in
        the register not acted on
-   * - ``rtl/result/mme_result.sv`` 292
+   * - ``rtl/result/mme_result.sv`` 307
      - ``end else if (!pending && cpl_base_ok_q && (end_silent ||
        !fault_hold)) begin``
      - ``end else if (cpl_base_ok_q && (end_silent || !fault_hold)) begin``

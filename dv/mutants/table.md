@@ -78,12 +78,12 @@ proved equivalent while listed so, or survives while waived.
 |----|------|----------|-------|----------|----------|------|--------|
 | 1 | axi_port | rtl/axi_port/mme_axi_wr.sv:423 | control | `wr_rsp_valid_o[w] = drop_send && (order_head.client == WrClientW'(w));` | `wr_rsp_valid_o[w] = drop_send && (order_head.client != WrClientW'(w));` | test-axi_port | killed |
 | 2 | common | rtl/common/mme_ctrl_pkg.sv:109 | control | `if (kill_valid && kill_hits(kill, token.job.session, token.job.job_seq)) begin` | `if (kill_valid \|\| kill_hits(kill, token.job.session, token.job.job_seq)) begin` | test-common | killed by a new test |
-| 3 | desc | rtl/desc/mme_desc.sv:293 | datapath | `found   = 1'b0;` | `found   = 1'b1;` | test-desc | killed |
+| 3 | desc | rtl/desc/mme_desc.sv:300 | datapath | `found   = 1'b0;` | `found   = 1'b1;` | test-desc | killed |
 | 4 | frac | rtl/frac/mme_frac_window.sv:336 | datapath | `load_q[s].block_x <= load_q[s-1].block_x;` | `load_q[s].block_x <= load_q[s+1].block_x;` | test-frac | waived, see section 5 |
 | 6 | intref | rtl/intref/mme_intref.sv:311 | control | `state_d = emit_ready ? StIdle : StHandoff;` | `state_d = emit_ready ? StHandoff : StIdle;` | test-intref | killed |
 | 7 | refcache | rtl/refcache/mme_refcache.sv:163 | datapath | `if (PartitionW'(part) == assigned) begin` | `if (PartitionW'(part) != assigned) begin` | test-refcache | killed by a new test |
 | 8 | regs | rtl/regs/mme_regs.sv:440 | datapath | `perf_sb_q     <= perf_sb_q + 32'(perf_sb_i);` | `perf_sb_q     <= perf_sb_q - 32'(perf_sb_i);` | test-regs | killed |
-| 9 | result | rtl/result/mme_result.sv:143 | control | `assign part_we               = part_fire && (part_idx_q[1:0] == 2'd3 \|\| part_last);` | `assign part_we               = part_fire && (part_idx_q[1:0] != 2'd3 \|\| part_last);` | test-result | killed |
+| 9 | result | rtl/result/mme_result.sv:157 | control | `assign part_we               = part_fire && (part_idx_q[1:0] == 2'd3 \|\| part_last);` | `assign part_we               = part_fire && (part_idx_q[1:0] != 2'd3 \|\| part_last);` | test-result | killed |
 | 10 | sched | rtl/sched/mme_sched_pick.sv:92 | datapath | `live_after[i]   = 1'b0;` | `live_after[i]   = 1'b1;` | test-sched | equivalent, eqy |
 | 11 | source | rtl/source/mme_source_store.sv:115 | control | `read_enable = 1'b1;` | `read_enable = 1'b0;` | test-source | killed |
 | 12 | axi_port | rtl/axi_port/mme_axi_wr.sv:136 | datapath | `picked_client = '0;` | `picked_client = '1;` | test-axi_port | waived, see section 5 |
@@ -94,8 +94,7 @@ proved equivalent while listed so, or survives while waived.
 | 17 | intref | rtl/intref/mme_intref.sv:342 | datapath | `part_released_q <= 1'b1;` | `part_released_q <= 1'b0;` | test-intref | killed |
 | 18 | refcache | rtl/refcache/mme_refcache_copy.sv:127 | datapath | `assign sb_col = coord_t'({copy_req_i.sb_x, 6'b0}) - coord_t'(RegionMargin);` | `assign sb_col = coord_t'({copy_req_i.sb_x, 6'b0}) + coord_t'(RegionMargin);` | test-refcache | killed |
 | 19 | regs | rtl/regs/mme_regs.sv:407 | datapath | `pslverr_q <= !mapped \|\| (write_q && write_error);` | `pslverr_q <= !mapped && (write_q && write_error);` | test-regs | killed |
-| 20 | result | rtl/result/mme_result.sv:142 | control | `assign part_last             = part_idx_q == PartIdxW'(NumParts - 1);` | `assign part_last             = part_idx_q == PartIdxW'(NumParts + 1);` | test-result | killed |
-| 21 | sched | rtl/sched/mme_sched.sv:580 | control | `if ((end_count_q == '0) \|\| (deficit_q[granted_session_q] <= deficit_t'(end_count_q))) begin` | `if ((end_count_q == '1) \|\| (deficit_q[granted_session_q] <= deficit_t'(end_count_q))) begin` | test-sched | killed by a new test |
+| 21 | sched | rtl/sched/mme_sched.sv:597 | control | `if ((end_count_q == '0) \|\| (deficit_q[granted_session_q] <= deficit_t'(end_count_q))) begin` | `if ((end_count_q == '1) \|\| (deficit_q[granted_session_q] <= deficit_t'(end_count_q))) begin` | test-sched | killed by a new test |
 | 22 | source | rtl/source/mme_source_avg.sv:138 | datapath | `+ (job_q.bd10 ? AxiAddrW'({sb_x_q, 5'd0}) : AxiAddrW'({sb_x_q, 4'd0}));` | `+ (job_q.bd10 ? AxiAddrW'({sb_x_q, 4'd0}) : AxiAddrW'({sb_x_q, 5'd0}));` | test-source | killed |
 | 23 | axi_port | rtl/axi_port/mme_axi_rd.sv:509 | datapath | `rd_rsp_o[c].err   = beat_error_q ? ErrReadError : ErrNone;` | `rd_rsp_o[c].err   = beat_error_q ? ErrNone : ErrReadError;` | test-axi_port | killed |
 | 24 | common | rtl/common/mme_fifo.sv:39 | control | `assign in_ready_o  = (count_q != CountW'(Depth));` | `assign in_ready_o  = (count_q == CountW'(Depth));` | test-common | killed |
@@ -108,7 +107,7 @@ proved equivalent while listed so, or survives while waived.
 | 31 | axi_port | rtl/axi_port/mme_axi_fault.sv:130 | datapath | `) \|\| ((source_fault_i[j].job_seq == source_fault_i[k].job_seq) && (j < k)))) begin` | `) \|\| ((source_fault_i[j].job_seq == source_fault_i[k].job_seq) \|\| (j < k)))) begin` | test-axi_port | killed by a new test |
 | 32 | coarse | rtl/coarse/mme_coarse_scan.sv:272 | control | `band_ready_q     <= '0;` | `band_ready_q     <= '1;` | test-coarse | killed |
 | 33 | common | rtl/common/mme_reset_sync.sv:23 | datapath | `assign rst_no = sync_q[Stages-1];` | `assign rst_no = sync_q[Stages+1];` | test-common | killed |
-| 34 | desc | rtl/desc/mme_desc.sv:501 | control | `kill_choice[c].seq_last  = fault_sess.next_seq - JobSeqW'(1);` | `kill_choice[c].seq_last  = fault_sess.next_seq + JobSeqW'(1);` | test-desc | killed |
+| 34 | desc | rtl/desc/mme_desc.sv:508 | control | `kill_choice[c].seq_last  = fault_sess.next_seq - JobSeqW'(1);` | `kill_choice[c].seq_last  = fault_sess.next_seq + JobSeqW'(1);` | test-desc | killed |
 
 ## 5 Survivors
 
@@ -140,6 +139,7 @@ following table gives the analysis of each survivor.
 
 | Id | Resolution |
 |----|------------|
+| 20 | Left the table. The result writer's last-partition compare now selects the last index by the job's RECT flag, so the line that the row changed no longer exists. No row has been drawn in its place. |
 | 5 | Left the table. The interpolator's filters were rewritten to share sample multiples per line, and the sample reversal of mirrored phases that the row changed no longer exists. No row has been drawn in its place. |
 | 2, 13 | `tb_mme_common` now checks `apply_kill` on 4,000 random tokens against the kill rule of the interface specification (sections 9.2 to 9.4). Both rows are killed. |
 | 30 | `tb_mme_regs` now writes the two enables of a window apart and reads them back. The row is killed. |
