@@ -60,7 +60,6 @@ module mme_frac
   localparam int unsigned WorkDepth = 4;
   localparam int unsigned DrainDepth = 4;
   localparam int unsigned FlightW = 5;
-  localparam int unsigned LastPart = NumParts - 1;
 
   typedef enum logic [2:0] {
     BankFree  = 3'd0,
@@ -93,19 +92,22 @@ module mme_frac
   logic out_accept;
 
   // load pipeline
-  logic [PartIdxW-1:0] load_count_q;
+  logic [PartIdxRectW-1:0] load_count_q;
+  logic [PartIdxRectW-1:0] load_count_end;
   logic load1_valid_q;
   logic load2_valid_q;
   logic load3_valid_q;
   part_result_t load1_q;
   part_result_t load2_q;
   part_result_t load3_q;
-  logic [PartIdxW-1:0] load1_idx_q;
-  logic [PartIdxW-1:0] load2_idx_q;
-  logic [PartIdxW-1:0] load3_idx_q;
+  logic [PartIdxRectW-1:0] load1_idx_q;
+  logic [PartIdxRectW-1:0] load2_idx_q;
+  logic [PartIdxRectW-1:0] load3_idx_q;
   logic [CostSumW-1:0] load_csum;
   logic [WeightedW-1:0] load_weighted;
   part_state_t load_entry;
+  logic load_rect;
+  rect_slot_t load_slot;
   logic load_last;
 
   // state RAMs
@@ -115,6 +117,12 @@ module mme_frac
   logic [NumBanks-1:0] ram_re;
   logic [NumBanks-1:0][PartIdxW-1:0] ram_raddr;
   part_state_t [NumBanks-1:0] ram_rdata;
+  logic [NumBanks-1:0][NumHalves-1:0] rect_we;
+  logic [NumBanks-1:0][ParentW-1:0] rect_waddr;
+  rect_word_t [NumBanks-1:0] rect_wdata;
+  logic [NumBanks-1:0] rect_re;
+  logic [NumBanks-1:0][ParentW-1:0] rect_raddr;
+  rect_word_t [NumBanks-1:0] rect_rdata;
 
   // walker
   logic run_start;
@@ -129,15 +137,20 @@ module mme_frac
 
   // engine
   logic block_start;
+  logic block_child;
+  logic [NumLanes-1:0] child_fin;
+  logic [NumLanes-1:0] square_fin_valid;
   logic issue_busy;
   logic [FlightW-1:0] in_flight_q;
   logic signed [DimW+1:0] remain_x_q;
   logic signed [DimW+1:0] remain_y_q;
   logic [NumLanes-1:0] ring_we;
-  logic [RingW-1:0] ring_slot;
-  block8_t ring_block;
-  block_ctx_t ring_ctx;
+  logic [NumLanes-1:0][RingW-1:0] ring_slot;
+  block_pair_t [NumLanes-1:0] ring_block;
+  block_ctx_t [NumLanes-1:0] ring_ctx;
   logic [NumLanes-1:0][NumNeighbours-1:0][SadW-1:0] lane_acc;
+  logic [NumLanes-1:0][NumNeighbours-1:0][SadW-1:0] lane_acc_top;
+  logic [NumLanes-1:0][NumNeighbours-1:0][SadW-1:0] lane_acc_left;
   logic [NumLanes-1:0] fin_valid;
   part_sad_t [NumLanes-1:0] fin;
   logic [NumLanes-1:0] sad_retire;
@@ -152,10 +165,23 @@ module mme_frac
   best_t upd_any_best;
   part_region_e upd_any_region;
 
+  // rectangles
+  logic rect_read;
+  logic [ParentW-1:0] rect_read_parent;
+  logic [NumHalves-1:0] rect_write;
+  logic [ParentW-1:0] rect_write_parent;
+  rect_word_t rect_write_word;
+  logic rect_busy;
+
   // drain
   logic drain_read;
-  logic [PartIdxW-1:0] drain_part;
+  logic [PartIdxRectW-1:0] drain_part;
   logic drain_last;
+  logic drain_rect;
+  rect_slot_t drain_slot;
+  logic drain_rect_q;
+  half_e drain_half_q;
+  part_state_t drain_state;
 
   // frees
   logic region_free_valid_q;
@@ -190,7 +216,8 @@ module mme_frac
 
   assign in_tok_ready_o = (bank_state_q[in_ptr_q] == BankFree) && !load_busy;
   assign tok_accept = in_tok_valid_i && in_tok_ready_o;
-  assign in_part_ready_o = load_busy && (load_count_q != PartIdxW'(NumParts));
+  assign load_count_end = load_tok.job.rect ? PartIdxRectW'(NumPartsRect) : PartIdxRectW'(NumParts);
+  assign in_part_ready_o = load_busy && (load_count_q != load_count_end);
 
   assign out_tok_valid_o = (bank_state_q[out_ptr_q] == BankDone);
   assign out_tok_o = bank_tok_q[out_ptr_q];
@@ -200,7 +227,7 @@ module mme_frac
                   && !bank_tok_q[run_ptr_q].kill;
   assign abort = (bank_state_q[run_ptr_q] == BankRun) && run_tok.kill;
   assign run_done  = (bank_state_q[run_ptr_q] == BankRun) && !walk_busy && !issue_busy
-                  && (in_flight_q == '0);
+                  && (in_flight_q == '0) && !rect_busy;
 
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
@@ -212,7 +239,7 @@ module mme_frac
       end
     end
 
-    // intake: a searched, unkilled SB brings 85 partition beats
+    // intake: a searched, unkilled SB brings 85 or 169 partition beats
     if (tok_accept) begin
       bank_tok_d[in_ptr_q] = apply_kill(in_tok_i, kill_valid_i, kill_i);
       bank_parts_d[in_ptr_q] = (in_tok_i.kind == TokSb) && !in_tok_i.kill && in_tok_i.job.search_en;
@@ -347,7 +374,9 @@ module mme_frac
       .weighted_o(load_weighted)
   );
 
-  assign load_last = (load3_idx_q == PartIdxW'(LastPart));
+  assign load_last = (load3_idx_q == load_count_end - 1'b1);
+  assign load_rect = (load3_idx_q >= PartIdxRectW'(NumParts));
+  assign load_slot = rect_slot(load3_idx_q);
 
   always_comb begin
     load_entry.valid      = load3_q.valid;
@@ -370,9 +399,9 @@ module mme_frac
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     always_comb begin
       ram_we[b]    = 1'b0;
-      ram_waddr[b] = load3_idx_q;
+      ram_waddr[b] = PartIdxW'(load3_idx_q);
       ram_wdata[b] = load_entry;
-      if (load3_valid_q && (load_bank == 1'(b))) begin
+      if (load3_valid_q && !load_rect && (load_bank == 1'(b))) begin
         ram_we[b] = 1'b1;
       end else if (upd_any && (run_ptr_q == 1'(b))) begin
         ram_we[b]    = 1'b1;
@@ -384,9 +413,9 @@ module mme_frac
       ram_raddr[b] = walk_part;
       if (walk_read && (run_ptr_q == 1'(b))) begin
         ram_re[b] = 1'b1;
-      end else if (drain_read && (out_ptr_q == 1'(b))) begin
+      end else if (drain_read && !drain_rect && (out_ptr_q == 1'(b))) begin
         ram_re[b]    = 1'b1;
-        ram_raddr[b] = drain_part;
+        ram_raddr[b] = PartIdxW'(drain_part);
       end
     end
 
@@ -402,6 +431,43 @@ module mme_frac
         .raddr_i(ram_raddr[b]),
         .rdata_o(ram_rdata[b])
     );
+
+    // rectangles: intake writes one half, the select a whole parent word
+    always_comb begin
+      rect_we[b]    = '0;
+      rect_waddr[b] = load_slot.parent;
+      rect_wdata[b] = {NumHalves{load_entry}};
+      if (load3_valid_q && load_rect && (load_bank == 1'(b))) begin
+        rect_we[b][load_slot.half] = 1'b1;
+      end else if ((|rect_write) && (run_ptr_q == 1'(b))) begin
+        rect_we[b]    = rect_write;
+        rect_waddr[b] = rect_write_parent;
+        rect_wdata[b] = rect_write_word;
+      end
+
+      rect_re[b]    = 1'b0;
+      rect_raddr[b] = rect_read_parent;
+      if (rect_read && (run_ptr_q == 1'(b))) begin
+        rect_re[b] = 1'b1;
+      end else if (drain_read && drain_rect && (out_ptr_q == 1'(b))) begin
+        rect_re[b]    = 1'b1;
+        rect_raddr[b] = drain_slot.parent;
+      end
+    end
+
+    mme_ram_1r1w_be #(
+        .Depth  (NumParents),
+        .Width  ($bits(rect_word_t)),
+        .Granule(StateW)
+    ) u_rect_ram (
+        .clk_i  (clk_i),
+        .we_i   (rect_we[b]),
+        .waddr_i(rect_waddr[b]),
+        .wdata_i(rect_wdata[b]),
+        .re_i   (rect_re[b]),
+        .raddr_i(rect_raddr[b]),
+        .rdata_o(rect_rdata[b])
+    );
   end
 
   // ==========================================================================
@@ -416,6 +482,7 @@ module mme_frac
       .start_i       (run_start),
       .abort_i       (abort),
       .quarter_stop_i(run_tok.job.quarter_stop),
+      .rect_i        (run_tok.job.rect),
       .center_a_i    (run_tok.center_a),
       .center_b_i    (run_tok.center_b),
       .blocks_i      (bank_blocks_q[run_ptr_q]),
@@ -457,6 +524,7 @@ module mme_frac
       .work_i        (work),
       .work_pop_o    (work_pop),
       .block_start_o (block_start),
+      .block_child_o (block_child),
       .issue_busy_o  (issue_busy),
       .reg_rd_valid_o(reg_rd_valid_o),
       .reg_rd_o      (reg_rd_o),
@@ -472,24 +540,34 @@ module mme_frac
       .ring_ctx_o    (ring_ctx)
   );
 
+  // the children's pass ends in the rectangle select alone
+  for (genvar l = 0; l < NumLanes; l++) begin : g_fin
+    assign child_fin[l]        = fin_valid[l] && fin[l].ctx.child;
+    assign square_fin_valid[l] = fin_valid[l] && !fin[l].ctx.child;
+  end
+
   for (genvar l = 0; l < NumLanes; l++) begin : g_lane
     mme_frac_sad #(
         .RingDepth(RingDepth)
     ) u_sad (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .ring_we_i   (ring_we[l]),
-        .ring_slot_i (ring_slot),
-        .ring_block_i(ring_block),
-        .ring_ctx_i  (ring_ctx),
-        .rsp_valid_i (interp_valid_i[l]),
-        .rsp_i       (interp_rsp_i[l]),
-        .acc_o       (lane_acc[l]),
-        .acc_other_i (lane_acc[1-l]),
-        .fin_valid_o (fin_valid[l]),
-        .fin_o       (fin[l]),
-        .retire_o    (sad_retire[l]),
-        .busy_o      (sad_busy[l])
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .ring_we_i       (ring_we[l]),
+        .ring_slot_i     (ring_slot[l]),
+        .ring_block_i    (ring_block[l]),
+        .ring_ctx_i      (ring_ctx[l]),
+        .rsp_valid_i     (interp_valid_i[l]),
+        .rsp_i           (interp_rsp_i[l]),
+        .acc_o           (lane_acc[l]),
+        .acc_top_o       (lane_acc_top[l]),
+        .acc_left_o      (lane_acc_left[l]),
+        .acc_other_i     (lane_acc[1-l]),
+        .acc_top_other_i (lane_acc_top[1-l]),
+        .acc_left_other_i(lane_acc_left[1-l]),
+        .fin_valid_o     (fin_valid[l]),
+        .fin_o           (fin[l]),
+        .retire_o        (sad_retire[l]),
+        .busy_o          (sad_busy[l])
     );
 
     mme_frac_select u_select (
@@ -499,7 +577,7 @@ module mme_frac
         .cost_i      (run_tok.job.cost),
         .range_x_i   (run_tok.job.range_x),
         .range_y_i   (run_tok.job.range_y),
-        .fin_valid_i (fin_valid[l]),
+        .fin_valid_i (square_fin_valid[l]),
         .fin_i       (fin[l]),
         .upd_valid_o (upd_valid[l]),
         .upd_part_o  (upd_part[l]),
@@ -509,20 +587,55 @@ module mme_frac
     );
   end
 
+  // The rectangle select runs in step with the square selects, and the
+  // search ends only once it is empty.
+  mme_frac_rect u_rect (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .enable_i      (run_tok.job.rect),
+      .lambda_i      (run_tok.job.lambda),
+      .cost_i        (run_tok.job.cost),
+      .range_x_i     (run_tok.job.range_x),
+      .range_y_i     (run_tok.job.range_y),
+      .fin_valid_i   (fin_valid),
+      .fin_i         (fin),
+      .read_o        (rect_read),
+      .read_parent_o (rect_read_parent),
+      .word_i        (rect_rdata[run_ptr_q]),
+      .write_o       (rect_write),
+      .write_parent_o(rect_write_parent),
+      .write_word_o  (rect_write_word),
+      .busy_o        (rect_busy)
+  );
+
   // blocks between issue and their last result
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_flight_q <= '0;
     end else begin
-      in_flight_q <= in_flight_q + FlightW'(block_start)
+      // a children's row feeds both lanes and retires on each
+      in_flight_q <= in_flight_q + FlightW'(block_start) + FlightW'(block_start && block_child)
                    - FlightW'(sad_retire[0]) - FlightW'(sad_retire[1])
-                   - FlightW'(upd_valid[0]) - FlightW'(upd_valid[1]);
+                   - FlightW'(upd_valid[0]) - FlightW'(upd_valid[1])
+                   - FlightW'(child_fin[0]) - FlightW'(child_fin[1]);
     end
   end
 
   // ==========================================================================
   // Result drain
   // ==========================================================================
+
+  assign drain_rect = (drain_part >= PartIdxRectW'(NumParts));
+  assign drain_slot = rect_slot(drain_part);
+
+  always_ff @(posedge clk_i) begin
+    if (drain_read) begin
+      drain_rect_q <= drain_rect;
+      drain_half_q <= drain_slot.half;
+    end
+  end
+
+  assign drain_state = drain_rect_q ? rect_rdata[out_ptr_q][drain_half_q] : ram_rdata[out_ptr_q];
 
   mme_frac_drain #(
       .DrainDepth(DrainDepth)
@@ -531,10 +644,11 @@ module mme_frac
       .rst_ni          (rst_ni),
       .start_i         (out_accept),
       .active_i        (bank_state_q[out_ptr_q] == BankDrain),
+      .rect_i          (out_tok_o.job.rect),
       .last_o          (drain_last),
       .read_o          (drain_read),
       .read_part_o     (drain_part),
-      .state_i         (ram_rdata[out_ptr_q]),
+      .state_i         (drain_state),
       .out_part_valid_o(out_part_valid_o),
       .out_part_ready_i(out_part_ready_i),
       .out_part_o      (out_part_o)
@@ -549,12 +663,15 @@ module mme_frac
   /* verilator lint_off SYNCASYNCNET */
 
   `MME_ASSERT(a_one_update, !(upd_valid[0] && upd_valid[1]), clk_i, rst_ni)
-  `MME_ASSERT(a_flight_bound, in_flight_q < FlightW'(16), clk_i, rst_ni)
+  // children's rows count twice and overlap the last square blocks
+  `MME_ASSERT(a_flight_bound, in_flight_q < FlightW'(24), clk_i, rst_ni)
   `MME_ASSERT(a_part_beats_in_order, in_part_valid_i && in_part_ready_o |-> load_busy, clk_i,
               rst_ni)
   `MME_ASSERT(a_drain_idle, out_part_valid_o |-> (bank_state_q[out_ptr_q] == BankDrain), clk_i,
               rst_ni)
-  `MME_ASSERT(a_engine_empty, run_done |-> !(|sad_busy) && !(|select_busy), clk_i, rst_ni)
+  `MME_ASSERT(a_engine_empty, run_done |-> !(|sad_busy) && !(|select_busy) && !rect_busy, clk_i,
+              rst_ni)
+  `MME_ASSERT(a_rect_quiet, !run_tok.job.rect |-> !rect_busy && !rect_read, clk_i, rst_ni)
   `MME_ASSERT_KNOWN(a_tok_valid_known, in_tok_valid_i, clk_i, rst_ni)
   `MME_ASSERT_KNOWN(a_part_valid_known, in_part_valid_i, clk_i, rst_ni)
 

@@ -16,12 +16,13 @@ module mme_frac_drain
     // bank being drained
     input  logic start_i,
     input  logic active_i,
+    input  logic rect_i,
     output logic last_o,
 
-    // partition state reads
-    output logic                       read_o,
-    output logic        [PartIdxW-1:0] read_part_o,
-    input  part_state_t                state_i,
+    // partition state reads, squares then rectangles
+    output logic                           read_o,
+    output logic        [PartIdxRectW-1:0] read_part_o,
+    input  part_state_t                    state_i,
 
     // partition results
     output logic         out_part_valid_o,
@@ -29,10 +30,9 @@ module mme_frac_drain
     output part_result_t out_part_o
 );
 
-  localparam int unsigned LastPart = NumParts - 1;
-
-  logic         [            PartIdxW-1:0] drain_rd_q;
-  logic         [            PartIdxW-1:0] drain_out_q;
+  logic         [        PartIdxRectW-1:0] drain_rd_q;
+  logic         [        PartIdxRectW-1:0] drain_out_q;
+  logic         [        PartIdxRectW-1:0] drain_count_end;
   logic                                    drain_read;
   logic                                    drain1_valid_q;
   part_result_t                            drain_beat;
@@ -44,12 +44,13 @@ module mme_frac_drain
   // Read and output counters
   // ==========================================================================
 
-  assign drain_read = active_i && (drain_rd_q != PartIdxW'(NumParts))
+  assign drain_count_end = rect_i ? PartIdxRectW'(NumPartsRect) : PartIdxRectW'(NumParts);
+  assign drain_read = active_i && (drain_rd_q != drain_count_end)
                    && ((32'(drain_count) + 32'(drain1_valid_q)) < DrainDepth);
 
   assign read_o = drain_read;
   assign read_part_o = drain_rd_q;
-  assign last_o = drain_ready && (drain_out_q == PartIdxW'(LastPart));
+  assign last_o = drain_ready && (drain_out_q == drain_count_end - 1'b1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -19,9 +19,19 @@ package mme_frac_pkg;
   localparam int unsigned WinSize = 16;
   localparam int unsigned WinOriginW = 8;
   localparam int unsigned BlockIdxW = 6;
-  localparam int unsigned ExtentW = 4;
+  localparam int unsigned ExtentW = 6;
   localparam int unsigned RegionGroups = WinSize / PortRows;
   localparam int unsigned SourceGroups = BlockSize / PortRows;
+
+  // rectangles, kept as the four halves of their parent square
+  localparam int unsigned NumParents = 21;
+  localparam int unsigned ParentW = 5;
+  localparam int unsigned NumHalves = 4;
+  localparam int unsigned NumPairs = 40;
+  localparam int unsigned RectW = 5;
+
+  // step number of the children's pass, after the squares' last step
+  localparam logic [1:0] ChildStep = 2'd3;
 
   // ==========================================================================
   // Types
@@ -30,6 +40,17 @@ package mme_frac_pkg;
   typedef logic [WinSize-1:0][WinSize-1:0][SampleW-1:0] window16_t;
   typedef logic [PortRows-1:0][WinSize-1:0][SampleW-1:0] window_rows_t;
   typedef logic [PortRows-1:0][BlockSize-1:0][SampleW-1:0] block_rows_t;
+
+  // The children's pass loads a row of up to four blocks at once and gives
+  // each lane two of them, so these hold more columns than a square needs.
+  localparam int unsigned AsmWinW = 40;
+  localparam int unsigned LaneWinW = 24;
+  localparam int unsigned AsmSrcW = 32;
+  localparam int unsigned PairSrcW = 2 * BlockSize;
+
+  typedef logic [WinSize-1:0][AsmWinW-1:0][SampleW-1:0] wide_window_t;
+  typedef logic [WinSize-1:0][LaneWinW-1:0][SampleW-1:0] lane_window_t;
+  typedef logic [BlockSize-1:0][PairSrcW-1:0][SampleW-1:0] block_pair_t;
 
   // best vector of a partition with its cost terms
   typedef struct packed {
@@ -46,6 +67,21 @@ package mme_frac_pkg;
     best_t        best;
   } part_state_t;
 
+  typedef enum logic [1:0] {
+    HalfTop    = 2'd0,
+    HalfBottom = 2'd1,
+    HalfLeft   = 2'd2,
+    HalfRight  = 2'd3
+  } half_e;
+
+  // the four rectangles of one parent, indexed by half_e
+  typedef part_state_t [NumHalves-1:0] rect_word_t;
+
+  typedef struct packed {
+    logic [ParentW-1:0] parent;
+    half_e              half;
+  } rect_slot_t;
+
   // window placement along one axis for one partition and step
   typedef struct packed {
     logic signed [WinOriginW-1:0] base;
@@ -54,9 +90,12 @@ package mme_frac_pkg;
   } axis_geom_t;
 
   // partition work item from the walker to the block issuer
+  // A children's pass item names the other child in part and carries the
+  // child's final entry in best.
   typedef struct packed {
     logic [PartIdxW-1:0] part;
     logic [StepW-1:0]    step;
+    logic [RectW-1:0]    rect;
     part_region_e        region;
     best_t               best;
     axis_geom_t          geom_x;
@@ -72,6 +111,11 @@ package mme_frac_pkg;
     logic                first_share;
     logic                last_block;
     logic                shared;
+    logic                bottom;
+    logic                right;
+    logic                child;
+    logic                wide;
+    logic [RectW-1:0]    rect;
     logic [ExtentW-1:0]  cols;
     logic [ExtentW-1:0]  rows;
   } block_ctx_t;
@@ -88,6 +132,8 @@ package mme_frac_pkg;
   typedef struct packed {
     logic [NeighbourW-1:0] neighbour;
     logic [SadW-1:0]       sad;
+    logic [SadW-1:0]       sad_top;
+    logic [SadW-1:0]       sad_left;
     block_ctx_t            ctx;
   } part_sad_t;
 
@@ -179,6 +225,59 @@ package mme_frac_pkg;
       end
       default: return '0;
     endcase
+  endfunction
+
+  // children of pair n, rectangle 85 + (n >> 1): the child whose vector is
+  // taken (n & 1) and the other child, whose blocks are evaluated
+  function automatic logic [PartIdxW-1:0] pair_child(logic [5:0] pair, logic other);
+    logic [4:0] rect;
+    logic       c;
+    logic [2:0] q;
+    rect = pair[5:1];
+    c    = pair[0] ^ other;
+    q    = 3'(rect - 5'd4);
+    if (rect == 5'd0) return PartIdxW'(1) + PartIdxW'(c);
+    if (rect == 5'd1) return PartIdxW'(3) + PartIdxW'(c);
+    if (rect == 5'd2) return PartIdxW'(1) + PartIdxW'({c, 1'b0});
+    if (rect == 5'd3) return PartIdxW'(2) + PartIdxW'({c, 1'b0});
+    // 32x16: block row q >> 1, block column 2 (q & 1) + c
+    if (rect < 5'd12) return PartIdxW'(5) + PartIdxW'({q[2:1], q[0], c});
+    // 16x32: block column q & 3, block row 2 (q >> 2) + c
+    q = 3'(rect - 5'd12);
+    return PartIdxW'(5) + PartIdxW'({q[2], c, q[1:0]});
+  endfunction
+
+  // parent and half of rectangle p, p = 85 to 168
+  function automatic rect_slot_t rect_slot(logic [PartIdxRectW-1:0] part);
+    rect_slot_t slot;
+    logic [5:0] q;
+    slot = '0;
+    if (part < PartIdxRectW'(87)) begin
+      q           = 6'(part - PartIdxRectW'(85));
+      slot.parent = '0;
+      slot.half   = q[0] ? HalfBottom : HalfTop;
+    end else if (part < PartIdxRectW'(89)) begin
+      q           = 6'(part - PartIdxRectW'(87));
+      slot.parent = '0;
+      slot.half   = q[0] ? HalfRight : HalfLeft;
+    end else if (part < PartIdxRectW'(97)) begin
+      q           = 6'(part - PartIdxRectW'(89));
+      slot.parent = ParentW'(1) + ParentW'({q[2], q[0]});
+      slot.half   = q[1] ? HalfBottom : HalfTop;
+    end else if (part < PartIdxRectW'(105)) begin
+      q           = 6'(part - PartIdxRectW'(97));
+      slot.parent = ParentW'(1) + ParentW'({q[2], q[1]});
+      slot.half   = q[0] ? HalfRight : HalfLeft;
+    end else if (part < PartIdxRectW'(137)) begin
+      q           = 6'(part - PartIdxRectW'(105));
+      slot.parent = ParentW'(5) + ParentW'({q[4:3], q[1:0]});
+      slot.half   = q[2] ? HalfBottom : HalfTop;
+    end else begin
+      q           = 6'(part - PartIdxRectW'(137));
+      slot.parent = ParentW'(5) + ParentW'({q[4:3], q[2:1]});
+      slot.half   = q[0] ? HalfRight : HalfLeft;
+    end
+    return slot;
   endfunction
 
 endpackage
