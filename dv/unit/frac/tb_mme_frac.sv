@@ -11,10 +11,16 @@ module tb_mme_frac;
 
   import mme_pkg::*;
 
+  // Release 1.0 cycles per SB of the throughput runs below with RECT clear,
+  // which a RECT-clear job must repeat exactly.
 `ifdef TB_RTL_INTERP
-  localparam int unsigned Latency = 7;
+  localparam int unsigned Latency        = 7;
+  localparam real         FullRelease    = 3111.0;
+  localparam real         QuarterRelease = 2087.0;
 `else
-  localparam int unsigned Latency = 8;
+  localparam int unsigned Latency        = 8;
+  localparam real         FullRelease    = 3112.0;
+  localparam real         QuarterRelease = 2088.0;
 `endif
 
   localparam int unsigned FrameWLimit  = 232;
@@ -23,6 +29,9 @@ module tb_mme_frac;
   localparam longint     StallLimit   = 40_000;
   localparam int unsigned FullTarget   = 3072;
   localparam int unsigned QuarterTarget = 2048;
+
+  // integer refinement cycles per SB at full range (make test-intref)
+  localparam real         IntrefPerSb   = 3626.0;
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -426,37 +435,112 @@ module tb_mme_frac;
     return sad;
   endfunction
 
-  function automatic void part_geometry(int p, output int px, output int py, output int size);
-    if (p == 0) begin
-      px = 0; py = 0; size = 64;
-    end else if (p < 5) begin
-      px = 32 * ((p - 1) % 2); py = 32 * ((p - 1) / 2); size = 32;
-    end else if (p < 21) begin
-      px = 16 * ((p - 5) % 4); py = 16 * ((p - 5) / 4); size = 16;
-    end else begin
-      px = 8 * ((p - 21) % 8); py = 8 * ((p - 21) / 8); size = 8;
-    end
+  // first number and size of each partition group, squares then rectangles
+  localparam int NumGroups = 10;
+  localparam int GroupFirst  [NumGroups] = '{0, 1, 5, 21, 85, 87, 89, 97, 105, 137};
+  localparam int GroupWidth  [NumGroups] = '{64, 32, 16, 8, 64, 32, 32, 16, 16, 8};
+  localparam int GroupHeight [NumGroups] = '{64, 32, 16, 8, 32, 64, 16, 32, 8, 16};
+
+  // first rectangle inside a quadrant and first inside a 16x16 block
+  localparam int FirstQuadRect  = 89;
+  localparam int FirstBlockRect = 105;
+
+  function automatic void part_geometry(int p, output int px, output int py, output int width,
+                                        output int height);
+    int group;
+    int q;
+    int columns;
+    group = 0;
+    for (int g = 1; g < NumGroups; g++) if (p >= GroupFirst[g]) group = g;
+    q       = p - GroupFirst[group];
+    width   = GroupWidth[group];
+    height  = GroupHeight[group];
+    columns = 64 / width;
+    px      = width * (q % columns);
+    py      = height * (q / columns);
   endfunction
+
+  // square partition of one size whose top-left sample is (px, py)
+  function automatic int square_at(int px, int py, int size);
+    case (size)
+      64:      return 0;
+      32:      return 1 + px / 32 + 2 * (py / 32);
+      16:      return 5 + px / 16 + 4 * (py / 16);
+      default: return 21 + px / 8 + 8 * (py / 8);
+    endcase
+  endfunction
+
+  // the square that a rectangle halves
+  function automatic int parent_of(int p);
+    int px;
+    int py;
+    int width;
+    int height;
+    part_geometry(p, px, py, width, height);
+    return square_at(px, py, (width > height) ? width : height);
+  endfunction
+
+  // the two squares that tile a rectangle, top or left first
+  function automatic void children_of(int p, output int first, output int second);
+    int px;
+    int py;
+    int width;
+    int height;
+    int size;
+    part_geometry(p, px, py, width, height);
+    size   = (width < height) ? width : height;
+    first  = square_at(px, py, size);
+    second = square_at(px + width - size, py + height - size, size);
+  endfunction
+
+  // Block SADs are kept per job, because a rectangle and its parent read the
+  // same blocks at the same vectors.
+  int block_memo [longint];
 
   function automatic int part_sad(int sx, int sy, int p, int vx, int vy, job_params_t job);
     int px;
     int py;
-    int size;
+    int width;
+    int height;
     int sad;
-    part_geometry(p, px, py, size);
+    part_geometry(p, px, py, width, height);
     sad = 0;
-    for (int by = 0; by < size; by += 8) begin
-      for (int bx = 0; bx < size; bx += 8) begin
-        sad += block_sad(64 * sx + px + bx, 64 * sy + py + by, vx, vy, job);
+    for (int by = 0; by < height; by += 8) begin
+      for (int bx = 0; bx < width; bx += 8) begin
+        longint key;
+        int     ox;
+        int     oy;
+        ox  = 64 * sx + px + bx;
+        oy  = 64 * sy + py + by;
+        key = {16'(ox), 16'(oy), 16'(vx), 16'(vy)};
+        if (!block_memo.exists(key)) block_memo[key] = block_sad(ox, oy, vx, vy, job);
+        sad += block_memo[key];
       end
     end
     return sad;
   endfunction
 
+  // rectangles partly or wholly outside the frame in searched SBs, the
+  // candidate item that won each valid one, and children taken or refused
+  // by their code
+  int unsigned rect_edges;
+  int unsigned rect_outside;
+  int unsigned rect_wins [4];
+  int unsigned rect_child_taken;
+  int unsigned rect_child_refused;
+
+  // neighbours kept by each square's steps, in the order evaluated
+  localparam int unsigned MaxKept = 24;
+
+  int walk_x [NumParts][MaxKept];
+  int walk_y [NumParts][MaxKept];
+  int walk_n [NumParts];
+
   function automatic part_result_t reference_search(sb_token_t tok, int p, part_result_t given);
     part_result_t result;
     cand_t        best;
     int           steps;
+    walk_n[p] = 0;
     if (!given.valid) return given;
     best.x   = int'(given.mv.x);
     best.y   = int'(given.mv.y);
@@ -476,6 +560,9 @@ module tb_mme_frac;
           cand.y = centre.y + s * dy;
           if (cand.x > 8 * int'(tok.job.range_x) || cand.x < -8 * int'(tok.job.range_x)) continue;
           if (cand.y > 8 * int'(tok.job.range_y) || cand.y < -8 * int'(tok.job.range_y)) continue;
+          walk_x[p][walk_n[p]] = cand.x;
+          walk_y[p][walk_n[p]] = cand.y;
+          walk_n[p]++;
           cand.sad = part_sad(int'(tok.sb_x), int'(tok.sb_y), p, cand.x, cand.y, tok.job);
           cost_of(cand, tok.job);
           if (cand_better(cand, best)) best = cand;
@@ -489,19 +576,91 @@ module tb_mme_frac;
     return result;
   endfunction
 
+  // A rectangle takes the best by its own J of its integer result, the
+  // neighbours that its parent kept, and for the four larger sizes the final
+  // vector of a child whose code names a region that holds the rectangle.
+  // It reports the code of the partition whose search gave the winner, its
+  // own, its parent's or the child's, and the item that won in winner (1 to
+  // 3).
+  function automatic part_result_t rect_search(sb_token_t tok, int p, part_result_t given,
+                                               part_result_t parent_given,
+                                               part_result_t child_given[2],
+                                               part_result_t child_final[2], output int winner);
+    part_result_t result;
+    cand_t        best;
+    part_region_e region;
+    int           parent;
+    winner = 0;
+    if (!given.valid) return given;
+    best.x   = int'(given.mv.x);
+    best.y   = int'(given.mv.y);
+    best.sad = int'(given.sad);
+    cost_of(best, tok.job);
+    winner = 1;
+    region = given.region;
+
+    // neighbours of the parent's steps
+    parent = parent_of(p);
+    for (int i = 0; i < walk_n[parent]; i++) begin
+      cand_t cand;
+      cand.x   = walk_x[parent][i];
+      cand.y   = walk_y[parent][i];
+      cand.sad = part_sad(int'(tok.sb_x), int'(tok.sb_y), p, cand.x, cand.y, tok.job);
+      cost_of(cand, tok.job);
+      if (cand_better(cand, best)) begin
+        best   = cand;
+        winner = 2;
+        region = parent_given.region;
+      end
+    end
+
+    // final vectors of the children, code A always and code B within a quadrant
+    if (p < FirstBlockRect) begin
+      for (int c = 0; c < 2; c++) begin
+        cand_t cand;
+        if (!child_given[c].valid) continue;
+        if (child_given[c].region != PartRegionA
+            && !(child_given[c].region == PartRegionB && p >= FirstQuadRect)) begin
+          rect_child_refused++;
+          continue;
+        end
+        rect_child_taken++;
+        cand.x   = int'(child_final[c].mv.x);
+        cand.y   = int'(child_final[c].mv.y);
+        cand.sad = part_sad(int'(tok.sb_x), int'(tok.sb_y), p, cand.x, cand.y, tok.job);
+        cost_of(cand, tok.job);
+        if (cand_better(cand, best)) begin
+          best   = cand;
+          winner = 3;
+          region = child_given[c].region;
+        end
+      end
+    end
+
+    result        = given;
+    result.region = region;
+    result.mv.x   = MvW'(best.x);
+    result.mv.y   = MvW'(best.y);
+    result.sad    = SadW'(best.sad);
+    return result;
+  endfunction
+
   // ==========================================================================
   // Scoreboard
   // ==========================================================================
 
   localparam int unsigned MaxItems = 512;
 
-  part_result_t expected [MaxItems][NumParts];
+  part_result_t expected [MaxItems][NumPartsRect];
   sb_token_t    exp_tok_q  [$];
   int           exp_id_q   [$];
-  bit           exp_beats_q [$];
+  int           exp_beats_q [$];
   part_result_t exp_beat_q [$];
+  int           exp_index_q [$];
+  int           exp_item_q [$];
+  sb_token_t    item_tok [MaxItems];
   int           in_item_id;
-  bit           in_item_beats;
+  int           in_item_beats;
   int unsigned  region_alloc [2];
   int unsigned  region_freed [2];
   int unsigned  source_alloc [4];
@@ -516,7 +675,34 @@ module tb_mme_frac;
   int unsigned  tok_accepts;
   int unsigned  part_accepts;
   int unsigned  aborts;
+  int unsigned  rect_aborts;
   logic         abort_q;
+
+  // Vector components are copied to int first, because Verilator 5.052
+  // prints a signed member of this struct unextended.
+  function automatic void show_beat(string label, part_result_t beat);
+    int x;
+    int y;
+    x = int'(beat.mv.x);
+    y = int'(beat.mv.y);
+    $display("%s valid %0d region %0d mv (%0d,%0d) sad %0d", label, beat.valid, beat.region, x, y,
+             beat.sad);
+  endfunction
+
+  function automatic void show_mismatch(part_result_t got, part_result_t want, int index,
+                                        int item);
+    sb_token_t tok;
+    tok = item_tok[item];
+    show_beat("got ", got);
+    show_beat("want", want);
+    $display("item %0d sb %0d,%0d rect %0d quarter stop %0d family %0d bd10 %0d range %0d,%0d",
+             item, tok.sb_x, tok.sb_y, tok.job.rect, tok.job.quarter_stop, tok.job.family,
+             tok.job.bd10, tok.job.range_x, tok.job.range_y);
+    if (got.valid && tok.job.tag == job.tag && tok.job.job_seq == job.job_seq) begin
+      $display("model SAD of the got vector %0d", part_sad(int'(tok.sb_x), int'(tok.sb_y), index,
+                                                        int'(got.mv.x), int'(got.mv.y), tok.job));
+    end
+  endfunction
 
   function automatic sb_token_t kill_model(sb_token_t tok, kill_t k);
     logic [JobSeqW-1:0] offset;
@@ -552,6 +738,7 @@ module tb_mme_frac;
     if (!rst_n) begin
       last_progress <= 0;
       aborts        <= 0;
+      rect_aborts   <= 0;
       abort_q       <= 1'b0;
       tok_accepts   <= 0;
       part_accepts  <= 0;
@@ -564,6 +751,7 @@ module tb_mme_frac;
       // searches cut short by a kill broadcast
       abort_q <= u_dut.abort;
       if (u_dut.abort && !abort_q) aborts <= aborts + 1;
+      if (u_dut.abort && !abort_q && u_dut.run_tok.job.rect) rect_aborts <= rect_aborts + 1;
 
       if (in_part_valid && in_part_ready) part_accepts <= part_accepts + 1;
       if (in_tok_valid && in_tok_ready) begin
@@ -576,7 +764,7 @@ module tb_mme_frac;
       if (out_tok_valid && out_tok_ready) begin
         sb_token_t want;
         int        id;
-        bit        beats;
+        int        beats;
         last_progress <= cycle;
         if (exp_tok_q.size() == 0) $fatal(1, "FAIL token out with none expected");
         want  = exp_tok_q.pop_front();
@@ -594,23 +782,28 @@ module tb_mme_frac;
         end
         tokens_out <= tokens_out + 1;
         if (out_tok.kill) killed_out <= killed_out + 1;
-        if (beats && !out_tok.kill) begin
-          for (int p = 0; p < NumParts; p++) exp_beat_q.push_back(expected[id][p]);
+        if (beats != 0 && !out_tok.kill) begin
+          for (int p = 0; p < beats; p++) begin
+            exp_beat_q.push_back(expected[id][p]);
+            exp_index_q.push_back(p);
+            exp_item_q.push_back(id);
+          end
           if (measuring) sb_out_time.push_back(cycle);
         end
       end
 
       if (out_part_valid && out_part_ready) begin
         part_result_t want;
+        int           index;
+        int           item;
         if (exp_beat_q.size() == 0) $fatal(1, "FAIL partition beat with none expected");
-        want = exp_beat_q.pop_front();
+        want  = exp_beat_q.pop_front();
+        index = exp_index_q.pop_front();
+        item  = exp_item_q.pop_front();
         beats_out <= beats_out + 1;
         if (out_part !== want) begin
-          $display("got  valid %0d region %0d mv (%0d,%0d) sad %0d", out_part.valid,
-                   out_part.region, out_part.mv.x, out_part.mv.y, out_part.sad);
-          $display("want valid %0d region %0d mv (%0d,%0d) sad %0d", want.valid, want.region,
-                   want.mv.x, want.mv.y, want.sad);
-          $fatal(1, "FAIL partition beat %0d mismatch", beats_out % NumParts);
+          show_mismatch(out_part, want, index, item);
+          $fatal(1, "FAIL partition beat %0d mismatch", index);
         end
       end
 
@@ -706,6 +899,7 @@ module tb_mme_frac;
     frame_bd10 = bd10;
     top        = bd10 ? 1023 : 255;
     ref_frame  = new[w * h];
+    block_memo.delete();
     src_frame  = new[w * h];
     for (int y = 0; y < h; y++) begin
       for (int x = 0; x < w; x++) begin
@@ -730,7 +924,9 @@ module tb_mme_frac;
   endtask
 
   task automatic new_job(int session, bit search_en, bit quarter_stop, int family, bit bd10,
-                         int w, int h, int range_x, int range_y, int lambda, int cost_mode);
+                         int w, int h, int range_x, int range_y, int lambda, int cost_mode,
+                         bit rect);
+    block_memo.delete();
     job                  = '0;
     job.session          = SessionW'(session);
     job.job_seq          = session_seq[session];
@@ -738,6 +934,7 @@ module tb_mme_frac;
     job.tag              = $urandom;
     job.search_en        = search_en;
     job.quarter_stop     = quarter_stop;
+    job.rect             = rect;
     job.family           = family_e'(family);
     job.bd10             = bd10;
     job.width            = DimW'(w);
@@ -843,7 +1040,7 @@ module tb_mme_frac;
     repeat (count) @(negedge clk);
   endtask
 
-  task automatic send_token(sb_token_t tok, bit beats, int id);
+  task automatic send_token(sb_token_t tok, int beats, int id);
     int unsigned count_before;
     count_before        = tok_accepts;
     in_tok        = tok;
@@ -876,8 +1073,8 @@ module tb_mme_frac;
   task automatic send_sb(int sx, int sy, bit killed);
     sb_token_t    tok;
     block_centers_t blocks;
-    part_result_t given [NumParts];
-    bit           beats;
+    part_result_t given [NumPartsRect];
+    int           beats;
     int           id;
     int           src_slot;
     int           region_slot;
@@ -911,7 +1108,7 @@ module tb_mme_frac;
       end
     end
     tok.region_slot = 1'($urandom);
-    beats           = job.search_en && !killed;
+    beats           = (!job.search_en || killed) ? 0 : job.rect ? NumPartsRect : NumParts;
 
     // source slot
     src_slot = -1;
@@ -926,7 +1123,7 @@ module tb_mme_frac;
     source_alloc[src_slot] = source_alloc[src_slot] + 1;
 
     // region slot, taken only for searched SBs
-    if (beats) begin
+    if (beats != 0) begin
       region_slot = -1;
       while (region_slot < 0) begin
         for (int s = 0; s < 2; s++) begin
@@ -939,12 +1136,18 @@ module tb_mme_frac;
       region_alloc[region_slot] = region_alloc[region_slot] + 1;
     end
 
-    // integer results as refinement would give them
-    for (int p = 0; p < NumParts; p++) begin
+    // Integer results as refinement would give them. A rectangle draws from
+    // the evaluated set of its parent, and takes the parent's vector a third
+    // of the time.
+    for (int p = 0; p < ((job.rect != 0) ? NumPartsRect : NumParts); p++) begin
       int px;
       int py;
-      int size;
-      part_geometry(p, px, py, size);
+      int width;
+      int height;
+      int level;
+      part_geometry(p, px, py, width, height);
+      // centers of the evaluated set: A, then Bq, then K0 and K1
+      level = (width == 64 || height == 64) ? 0 : (width == 32 || height == 32) ? 1 : 2;
       if (64 * sx + px < frame_w && 64 * sy + py < frame_h) begin
         int_mv_t center;
         int      q;
@@ -956,14 +1159,18 @@ module tb_mme_frac;
         k      = px / 16 + 4 * (py / 16);
         center = tok.center_a;
         radius = 4;
-        if (p >= 5 && $urandom_range(99) < block_percent) begin
+        if (level == 2 && $urandom_range(99) < block_percent) begin
           center = ($urandom_range(1) == 0) ? blocks.first[k] : blocks.second[k];
           radius = 1;
-        end else if (p != 0 && $urandom_range(99) < quad_percent) begin
+        end else if (level != 0 && $urandom_range(99) < quad_percent) begin
           center = tok.center_b[q];
         end
-        ix             = pick_int(int'(center.x), radius, int'(job.range_x));
-        iy             = pick_int(int'(center.y), radius, int'(job.range_y));
+        ix = pick_int(int'(center.x), radius, int'(job.range_x));
+        iy = pick_int(int'(center.y), radius, int'(job.range_y));
+        if (p >= NumParts && $urandom_range(2) == 0) begin
+          ix = int'(given[parent_of(p)].mv.x) >>> 3;
+          iy = int'(given[parent_of(p)].mv.y) >>> 3;
+        end
         given[p].valid = 1'b1;
 
         // code as refinement sets it: the first of A, Bq, K0 and K1 whose
@@ -972,14 +1179,14 @@ module tb_mme_frac;
         else if (in_square(ix, iy, tok.center_b[q], 4)) given[p].region = PartRegionB;
         else if (in_square(ix, iy, blocks.first[k], 1)) given[p].region = PartRegionK0;
         else given[p].region = PartRegionK1;
-        if (given[p].region == PartRegionB && beats) begin
+        if (given[p].region == PartRegionB && beats != 0) begin
           quad_parts[q]++;
           if ((ix - int'(center.x)) * (ix - int'(center.x)) == 16
               && (iy - int'(center.y)) * (iy - int'(center.y)) == 16) begin
             quad_corners[q]++;
           end
         end
-        if (given[p].region inside {PartRegionK0, PartRegionK1} && beats) begin
+        if (given[p].region inside {PartRegionK0, PartRegionK1} && beats != 0) begin
           int      n;
           int_mv_t code_center;
           n           = (given[p].region == PartRegionK1) ? 1 : 0;
@@ -993,18 +1200,41 @@ module tb_mme_frac;
         given[p].mv.x   = MvW'(8 * ix);
         given[p].mv.y   = MvW'(8 * iy);
         given[p].sad    = SadW'(part_sad(sx, sy, p, 8 * ix, 8 * iy, job));
+        if (p >= NumParts && beats != 0
+            && (64 * sx + px + width > frame_w || 64 * sy + py + height > frame_h)) begin
+          rect_edges++;
+        end
       end else begin
         given[p]       = part_result_t'({$urandom, $urandom});
         given[p].valid = 1'b0;
+        if (p >= NumParts && beats != 0) rect_outside++;
       end
-      expected[id][p] = beats ? reference_search(tok, p, given[p]) : given[p];
+
+      // expected results
+      if (beats == 0) begin
+        expected[id][p] = given[p];
+      end else if (p < NumParts) begin
+        expected[id][p] = reference_search(tok, p, given[p]);
+      end else begin
+        part_result_t child_given [2];
+        part_result_t child_final [2];
+        int           child [2];
+        int           winner;
+        children_of(p, child[0], child[1]);
+        for (int c = 0; c < 2; c++) begin
+          child_given[c] = given[child[c]];
+          child_final[c] = expected[id][child[c]];
+        end
+        expected[id][p] = rect_search(tok, p, given[p], given[parent_of(p)], child_given,
+                                      child_final, winner);
+        rect_wins[winner]++;
+      end
     end
 
-    in_blocks = blocks;
+    item_tok[id] = tok;
+    in_blocks    = blocks;
     send_token(tok, beats, id);
-    if (beats) begin
-      for (int p = 0; p < NumParts; p++) send_beat(given[p]);
-    end
+    for (int p = 0; p < beats; p++) send_beat(given[p]);
   endtask
 
   task automatic send_job_end();
@@ -1016,7 +1246,7 @@ module tb_mme_frac;
     tok.kind   = TokJobEnd;
     tok.status = ErrNone;
     tok.job    = job;
-    send_token(tok, 1'b0, id);
+    send_token(tok, 0, id);
   endtask
 
   task automatic drain();
@@ -1028,11 +1258,11 @@ module tb_mme_frac;
   // Tests
   // ==========================================================================
 
-  task automatic throughput(bit quarter_stop, output real per_sb);
+  task automatic throughput(bit quarter_stop, bit rect, output real per_sb);
     longint first;
     longint last;
     new_frames(FrameWLimit, FrameHLimit, 1'b0, 2);
-    new_job(3, 1'b1, quarter_stop, 0, 1'b0, FrameWLimit, FrameHLimit, 64, 32, 900, 0);
+    new_job(3, 1'b1, quarter_stop, 0, 1'b0, FrameWLimit, FrameHLimit, 64, 32, 900, 0, rect);
     ready_percent = 100;
     gap_percent   = 0;
     measuring     = 1'b1;
@@ -1085,7 +1315,7 @@ module tb_mme_frac;
     search_en = ($urandom_range(9) != 0);
     session   = pick(0, NumSessions - 1);
     new_job(session, search_en, 1'($urandom), pick(0, 3), frame_bd10, w, h, range_x, range_y,
-            lambda, int'($urandom_range(1)));
+            lambda, int'($urandom_range(1)), 1'($urandom));
     seq           = job.job_seq;
     ready_percent = ($urandom_range(1) == 0) ? 100 : pick(20, 90);
     gap_percent   = ($urandom_range(1) == 0) ? 0 : pick(5, 40);
@@ -1104,9 +1334,9 @@ module tb_mme_frac;
   endtask
 
   // a kill broadcast that reaches one SB in its search and the next one loaded
-  task automatic kill_in_search();
+  task automatic kill_in_search(bit rect);
     new_frames(FrameWLimit, FrameHLimit, 1'b1, 0);
-    new_job(9, 1'b1, 1'b0, 1, 1'b1, FrameWLimit, FrameHLimit, 16, 8, 300, 0);
+    new_job(9, 1'b1, 1'b0, 1, 1'b1, FrameWLimit, FrameHLimit, 16, 8, 300, 0, rect);
     ready_percent = 100;
     gap_percent   = 0;
     pulse_kill(9, job.job_seq, 0, 1500);
@@ -1118,13 +1348,13 @@ module tb_mme_frac;
   // Every partition but the 64x64 starts in the square of its quadrant's
   // center. The centers differ per quadrant and point past the frame edges
   // or overlap the square of A.
-  task automatic quadrant_regions();
+  task automatic quadrant_regions(bit rect);
     int_mv_t    a [4];
     quad_list_t b [4];
     int         sb_x [4];
     int         sb_y [4];
     new_frames(200, 150, 1'b1, 0);
-    new_job(5, 1'b1, 1'b0, 1, 1'b1, 200, 150, 64, 32, 200, 1);
+    new_job(5, 1'b1, 1'b0, 1, 1'b1, 200, 150, 64, 32, 200, 1, rect);
     ready_percent  = 100;
     gap_percent    = 0;
     quad_percent   = 100;
@@ -1156,11 +1386,11 @@ module tb_mme_frac;
   // a corner of its square more often than not. A and the Bq lie apart from
   // most block centers, which sit at the range corners, overlap each other or
   // coincide, and SBs at the frame edges clamp the block regions.
-  task automatic block_regions(bit bd10, int family, int first_sb);
+  task automatic block_regions(bit bd10, int family, int first_sb, bit rect);
     int sb_x [5];
     int sb_y [5];
     new_frames(200, 150, bd10, 0);
-    new_job(6, 1'b1, 1'b0, family, bd10, 200, 150, 64, 32, 150, 1);
+    new_job(6, 1'b1, 1'b0, family, bd10, 200, 150, 64, 32, 150, 1, rect);
     ready_percent  = 100;
     gap_percent    = 0;
     quad_percent   = 0;
@@ -1203,8 +1433,52 @@ module tb_mme_frac;
     corner_percent = 20;
   endtask
 
+  // RECT SBs at the corners of a 200x150 frame, where the last SB column
+  // holds 8 columns and the last row 22 rows, for each range class and
+  // family, with and without quarter stop, 10-bit then 8-bit, with output
+  // backpressure and input gaps
+  task automatic rect_ranges();
+    int ranges_x [4];
+    int ranges_y [4];
+    ranges_x = '{0, 1, 2, 64};
+    ranges_y = '{0, 1, 2, 32};
+    for (int r = 0; r < 8; r++) begin
+      if (r % 4 == 0) new_frames(200, 150, 1'(r == 0), 2);
+      new_job(7, 1'b1, 1'((r / 2) % 2), (r + r / 4) % 4, frame_bd10, 200, 150, ranges_x[r%4],
+              ranges_y[r%4], (r % 2 == 0) ? 0 : 700, r % 2, 1'b1);
+      ready_percent = 60;
+      gap_percent   = 20;
+      send_sb(3, 2, 1'b0);
+      send_sb(2 - (r % 3), r % 3, 1'b0);
+      send_job_end();
+    end
+    drain();
+    ready_percent = 100;
+    gap_percent   = 0;
+  endtask
+
+  // kill broadcasts at three delays into a RECT job of two SBs, with output
+  // backpressure
+  task automatic rect_kills();
+    int delays [3];
+    delays = '{150, 1800, 3400};
+    new_frames(FrameWLimit, FrameHLimit, 1'b0, 0);
+    for (int i = 0; i < 3; i++) begin
+      new_job(11, 1'b1, 1'(i == 1), 2, 1'b0, FrameWLimit, FrameHLimit, 64, 32, 500, 0, 1'b1);
+      ready_percent = 30;
+      gap_percent   = 0;
+      pulse_kill(11, job.job_seq, 0, delays[i]);
+      for (int n = 0; n < 2; n++) send_sb(n, 1, 1'b0);
+      send_job_end();
+      drain();
+    end
+    ready_percent = 100;
+  endtask
+
   real full_per_sb;
   real quarter_per_sb;
+  real rect_full_per_sb;
+  real rect_quarter_per_sb;
 
   initial begin
     rst_n         = 1'b0;
@@ -1215,7 +1489,7 @@ module tb_mme_frac;
     in_part_valid = 1'b0;
     in_part       = '0;
     in_item_id    = 0;
-    in_item_beats = 1'b0;
+    in_item_beats = 0;
     ready_percent = 100;
     gap_percent   = 0;
     measuring     = 1'b0;
@@ -1233,6 +1507,11 @@ module tb_mme_frac;
     corner_percent = 20;
     quad_parts     = '{default: 0};
     quad_corners   = '{default: 0};
+    rect_edges         = 0;
+    rect_outside       = 0;
+    rect_wins          = '{default: 0};
+    rect_child_taken   = 0;
+    rect_child_refused = 0;
     for (int s = 0; s < 2; s++) region_alloc[s] = 0;
     for (int s = 0; s < 4; s++) source_alloc[s] = 0;
     for (int s = 0; s < NumSessions; s++) session_seq[s] = JobSeqW'($urandom);
@@ -1241,17 +1520,28 @@ module tb_mme_frac;
     rst_n = 1'b1;
     repeat (5) @(negedge clk);
 
-    throughput(1'b0, full_per_sb);
-    $display("throughput: %0.1f cycles per SB at full search (target %0d + 5%%)", full_per_sb,
-             FullTarget);
-    throughput(1'b1, quarter_per_sb);
-    $display("throughput: %0.1f cycles per SB with quarter stop (target %0d + 5%%)",
-             quarter_per_sb, QuarterTarget);
+    throughput(1'b0, 1'b0, full_per_sb);
+    $display("throughput: %0.1f cycles per SB at full search (target %0d + 5%%, release %0.1f)",
+             full_per_sb, FullTarget, FullRelease);
+    throughput(1'b1, 1'b0, quarter_per_sb);
+    $display("throughput: %0.1f cycles per SB with quarter stop (target %0d + 5%%, release %0.1f)",
+             quarter_per_sb, QuarterTarget, QuarterRelease);
+    throughput(1'b0, 1'b1, rect_full_per_sb);
+    $display("throughput: %0.1f cycles per SB at full search with RECT (below %0.1f)",
+             rect_full_per_sb, IntrefPerSb);
+    throughput(1'b1, 1'b1, rect_quarter_per_sb);
+    $display("throughput: %0.1f cycles per SB with quarter stop and RECT (below %0.1f)",
+             rect_quarter_per_sb, IntrefPerSb);
 
-    kill_in_search();
-    quadrant_regions();
-    block_regions(1'b1, 1, 0);
-    block_regions(1'b0, 3, 2);
+    kill_in_search(1'b0);
+    quadrant_regions(1'b0);
+    block_regions(1'b1, 1, 0, 1'b0);
+    block_regions(1'b0, 3, 2, 1'b0);
+    kill_in_search(1'b1);
+    quadrant_regions(1'b1);
+    block_regions(1'b0, 2, 1, 1'b1);
+    rect_ranges();
+    rect_kills();
     for (int j = 0; j < 40; j++) random_job(j);
     drain();
     wait_cycles(7000);
@@ -1267,9 +1557,27 @@ module tb_mme_frac;
     if (quarter_per_sb > 1.05 * QuarterTarget) begin
       $fatal(1, "FAIL quarter stop exceeds the cycle target");
     end
+    if (full_per_sb != FullRelease || quarter_per_sb != QuarterRelease) begin
+      $fatal(1, "FAIL RECT-clear cycles differ from release 1.0");
+    end
+    if (rect_full_per_sb >= IntrefPerSb || rect_quarter_per_sb >= IntrefPerSb) begin
+      $fatal(1, "FAIL RECT cycles not below integer refinement");
+    end
     $display("%0d tokens, %0d killed, %0d searches aborted, %0d partition beats checked in %0d cycles",
              tokens_out, killed_out, aborts, beats_out, cycle);
     if (aborts == 0) $fatal(1, "FAIL no kill broadcast reached a running search");
+    if (rect_aborts == 0) $fatal(1, "FAIL no kill broadcast reached a running RECT search");
+    $display("rectangles: %0d partly and %0d wholly outside the frame, %0d aborted searches",
+             rect_edges, rect_outside, rect_aborts);
+    $display("rectangle winners: %0d integer results, %0d parent neighbours, %0d child vectors",
+             rect_wins[1], rect_wins[2], rect_wins[3]);
+    $display("child vectors: %0d taken, %0d refused by their code", rect_child_taken,
+             rect_child_refused);
+    if (rect_edges == 0 || rect_outside == 0) $fatal(1, "FAIL no rectangle at the frame edge");
+    for (int i = 1; i < 4; i++) begin
+      if (rect_wins[i] == 0) $fatal(1, "FAIL rectangle candidate item %0d never won", i);
+    end
+    if (rect_child_refused == 0) $fatal(1, "FAIL no child vector refused by its code");
     for (int q = 0; q < NumQuads; q++) begin
       $display("quadrant %0d: %0d partitions from region B%0d, %0d of them at a square corner",
                q, quad_parts[q], q, quad_corners[q]);
