@@ -24,6 +24,7 @@ PLAN_GROUPS = (
     "cg_apb", "cg_command", "cg_state", "cg_global", "cg_irq", "cg_read", "cg_write",
     "cg_stall", "cg_job", "cg_rule", "cg_frame", "cg_sb", "cg_entry", "cg_completion",
     "cg_quantum", "cg_grant", "cg_partition", "cg_cache_wait", "cg_abort", "cg_tie",
+    "cg_rect", "cg_rect_entry", "cg_rect_record", "cg_rect_flight",
 )
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 

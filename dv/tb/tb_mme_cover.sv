@@ -28,6 +28,7 @@ module tb_mme_cover (
   input logic [7:0]   bid_i,
   input logic [1:0]   bresp_i,
   input logic         bvalid_i,
+  input logic         bready_i,
   input logic [7:0]   arid_i,
   input logic [39:0]  araddr_i,
   input logic [7:0]   arlen_i,
@@ -44,8 +45,10 @@ module tb_mme_cover (
   localparam int unsigned NumSessions = 32;
   localparam int unsigned SessionBase = 32'h1000;
   localparam int unsigned SessionEnd  = 32'h3000;
-  localparam int unsigned NumEntries  = 85;
-  localparam int unsigned RecordBeats = 24;
+  localparam int unsigned NumEntries      = 85;
+  localparam int unsigned NumEntriesRect  = 169;
+  localparam int unsigned RecordBeats     = 24;
+  localparam int unsigned RecordBeatsRect = 44;
 
   typedef enum logic [2:0] {
     ClientDesc   = 3'd0,
@@ -346,7 +349,10 @@ module tb_mme_cover (
 
   typedef struct {
     int     session;
+    longint desc;
     longint record;
+    int     record_bytes;
+    bit     rect;
     int     sbs;
     int     sb_cols;
     int     width;
@@ -467,7 +473,7 @@ module tb_mme_cover (
 
     // validation rules of the descriptor, in the order of the specification
     broken[1] = w[0][31:24] != 8'h4D;
-    broken[2] = w[0][23:6] != '0 || w[4][31:16] != '0 || w[11][31:8] != '0 || w[12] != '0 ||
+    broken[2] = w[0][23:7] != '0 || w[4][31:16] != '0 || w[11][31:8] != '0 || w[12] != '0 ||
                 w[13] != '0 || w[14] != '0;
     broken[3] = width < 16 || width > 4096 || height < 16 || height > 2304;
     broken[4] = range_x > 64 || range_y > 32;
@@ -493,7 +499,10 @@ module tb_mme_cover (
     if (!search) return;
 
     job.session      = session;
+    job.desc         = addr;
     job.record       = longint'({w[11][7:0], w[10]});
+    job.rect         = w[0][6];
+    job.record_bytes = 32 * int'(job.rect ? RecordBeatsRect : RecordBeats);
     job.sb_cols      = (width + 63) / 64;
     job.sbs          = job.sb_cols * ((height + 63) / 64);
     job.width        = width;
@@ -628,9 +637,60 @@ module tb_mme_cover (
     }
   endgroup
 
-  cg_sb         sb_cover         = new();
-  cg_entry      entry_cover      = new();
-  cg_completion completion_cover = new();
+  // The first 64x32 and 32x64 rectangles hold the first sample of their SB,
+  // and every other rectangle can lie outside a partial SB.
+  covergroup cg_rect_entry with function sample(int group, bit valid);
+    cp_entry : coverpoint 2 * group + int'(valid) {
+      bins b64x32_invalid = {0};
+      bins b64x32_valid   = {1};
+      bins b32x64_invalid = {2};
+      bins b32x64_valid   = {3};
+      bins b32x16_invalid = {4};
+      bins b32x16_valid   = {5};
+      bins b16x32_invalid = {6};
+      bins b16x32_valid   = {7};
+      bins b16x8_invalid  = {8};
+      bins b16x8_valid    = {9};
+      bins b8x16_invalid  = {10};
+      bins b8x16_valid    = {11};
+    }
+  endgroup
+
+  // A record of a RECT job is taken when every beat of it has its write
+  // response, or at its first error response, and by whether its 1,408 bytes
+  // cross a 4 KiB boundary. A RECT job that completes with a fault after it
+  // started records is taken by its STATUS.
+  covergroup cg_rect_record with function sample(bit completion, bit crossing, bit error,
+                                                 int status);
+    cp_write   : coverpoint 2 * int'(crossing) + int'(error) iff (!completion) {
+      bins inside_okay    = {0};
+      bins inside_error   = {1};
+      bins crossing_okay  = {2};
+      bins crossing_error = {3};
+    }
+    cp_faulted : coverpoint status iff (completion) {
+      bins window_fault = {2};
+      bins read_error   = {3};
+      bins write_error  = {4};
+      bins aborted      = {5};
+    }
+  endgroup
+
+  cg_sb          sb_cover          = new();
+  cg_entry       entry_cover       = new();
+  cg_completion  completion_cover  = new();
+  cg_rect_entry  rect_entry_cover  = new();
+  cg_rect_record rect_record_cover = new();
+
+  // rectangle group of entry p, from the first entry of each group
+  function automatic int rect_group(int p);
+    if (p < 87) return 0;
+    if (p < 89) return 1;
+    if (p < 97) return 2;
+    if (p < 105) return 3;
+    if (p < 137) return 4;
+    return 5;
+  endfunction
 
   function automatic place_e place(int index, int count);
     if (count == 1) return PlaceSingle;
@@ -653,9 +713,10 @@ module tb_mme_cover (
   endfunction
 
   task automatic take_record_beat(job_t job, longint addr, logic [255:0] data);
-    int offset = int'((addr - job.record) % (RecordBeats * 32));
-    int sb     = int'((addr - job.record) / (RecordBeats * 32));
-    int beat   = offset / 32;
+    int offset  = int'((addr - job.record) % longint'(job.record_bytes));
+    int sb      = int'((addr - job.record) / longint'(job.record_bytes));
+    int beat    = offset / 32;
+    int entries = int'(job.rect ? NumEntriesRect : NumEntries);
     int sb_x   = sb % job.sb_cols;
     int sb_y   = sb / job.sb_cols;
     if (beat == 0) begin
@@ -670,8 +731,12 @@ module tb_mme_cover (
       int          q;
       int          mv_x;
       int          mv_y;
-      if (beat == 0 || p >= int'(NumEntries)) continue;
+      if (beat == 0 || p >= entries) continue;
       entry = data[64*lane+:64];
+      if (p >= int'(NumEntries)) begin
+        rect_entry_cover.sample(rect_group(p), entry[63]);
+        continue;
+      end
       if (p == 0) begin
         size = 0;
         q    = 0;
@@ -695,17 +760,45 @@ module tb_mme_cover (
     end
   endtask
 
+  // the job of a completion, found by the ring slot of its INDEX
+  task automatic take_completion(int session, int status, int records, int index);
+    longint desc;
+    int     slot;
+    slot = index % int'(ring_size[session]);
+    desc = longint'(desc_base[session]) + 64 * longint'(slot);
+    for (int j = jobs.size() - 1; j >= 0; j--) begin
+      if (jobs[j].session != session || jobs[j].desc != desc) continue;
+      if (jobs[j].rect && status != 0 && records != 0) begin
+        rect_record_cover.sample(1'b1, 1'b0, 1'b0, status);
+      end
+      return;
+    end
+  endtask
+
+  // first byte of the RECT record that holds addr, -1 for any other address
+  function automatic longint rect_record_of(longint addr);
+    for (int j = jobs.size() - 1; j >= 0; j--) begin
+      if (addr >= jobs[j].record &&
+          addr < jobs[j].record + longint'(jobs[j].record_bytes) * longint'(jobs[j].sbs)) begin
+        if (!jobs[j].rect) return -1;
+        return addr - (addr - jobs[j].record) % longint'(jobs[j].record_bytes);
+      end
+    end
+    return -1;
+  endfunction
+
   task automatic take_write_beat(longint addr, logic [255:0] data);
     for (int s = 0; s < NumSessions; s++) begin
       if (addr >= longint'(cpl_base[s]) &&
           addr < longint'(cpl_base[s]) + 32 * longint'(ring_size[s]) && cpl_set[s]) begin
         completion_cover.sample(int'(data[7:0]), live[s], int'(data[63:32]));
+        take_completion(s, int'(data[7:0]), int'(data[63:32]), int'(data[111:96]));
         return;
       end
     end
     for (int j = jobs.size() - 1; j >= 0; j--) begin
       if (addr >= jobs[j].record &&
-          addr < jobs[j].record + longint'(RecordBeats * 32) * longint'(jobs[j].sbs)) begin
+          addr < jobs[j].record + longint'(jobs[j].record_bytes) * longint'(jobs[j].sbs)) begin
         take_record_beat(jobs[j], addr, data);
         return;
       end
@@ -715,6 +808,7 @@ module tb_mme_cover (
   // ==========================================================================
   // AXI monitors
   // ==========================================================================
+
 
   typedef struct {
     longint addr;
@@ -727,6 +821,30 @@ module tb_mme_cover (
   bit           mid_burst;
   burst_t       aw_queue [$];
   logic [255:0] w_queue  [$];
+
+  // write bursts of each ID awaiting their response, and the beats of every
+  // RECT record answered so far, by its first byte (-1 once taken)
+  burst_t       b_queue  [logic [7:0]][$];
+  int           answered [longint];
+
+  // A record is taken once, at its first error response or when all of its
+  // beats are answered. Its entry starts with the burst at its first byte.
+  task automatic take_response(burst_t burst, bit error);
+    for (int beat = 0; beat < burst.len; beat++) begin
+      longint addr;
+      longint record;
+      bit     crossing;
+      addr   = burst.addr + 32 * longint'(beat);
+      record = rect_record_of(addr);
+      if (record < 0 || !answered.exists(record) || answered[record] < 0) continue;
+      crossing = (record >> 12) != ((record + 32 * longint'(RecordBeatsRect) - 1) >> 12);
+      answered[record]++;
+      if (error || answered[record] == int'(RecordBeatsRect)) begin
+        rect_record_cover.sample(1'b0, crossing, error, 0);
+        answered[record] = -1;
+      end
+    end
+  endtask
   logic [255:0] half_low [longint];
   bit           half_bad [longint];
 
@@ -737,6 +855,8 @@ module tb_mme_cover (
       w_queue.delete();
       half_low.delete();
       half_bad.delete();
+      b_queue.delete();
+      answered.delete();
       jobs.delete();
       mid_burst = 1'b0;
     end else begin
@@ -788,6 +908,8 @@ module tb_mme_cover (
         burst.len  = int'(awlen_i) + 1;
         burst.beat = 0;
         aw_queue.push_back(burst);
+        b_queue[awid_i].push_back(burst);
+        if (rect_record_of(burst.addr) == burst.addr) answered[burst.addr] = 0;
       end
       if (wvalid_i && wready_i) w_queue.push_back(wdata_i);
       while (aw_queue.size() != 0 && w_queue.size() != 0) begin
@@ -796,6 +918,9 @@ module tb_mme_cover (
         if (aw_queue[0].beat == aw_queue[0].len) void'(aw_queue.pop_front());
       end
       if (bvalid_i) write_cover.sample(client_e'(bid_i[7:5]), bresp_i);
+      if (bvalid_i && bready_i && b_queue.exists(bid_i) && b_queue[bid_i].size() != 0) begin
+        take_response(b_queue[bid_i].pop_front(), bresp_i[1]);
+      end
     end
   end
 
@@ -825,6 +950,7 @@ bind tb_mme_top tb_mme_cover functional_cover (
   .bid_i         (m_axi_bid),
   .bresp_i       (m_axi_bresp),
   .bvalid_i      (m_axi_bvalid),
+  .bready_i      (m_axi_bready),
   .arid_i        (m_axi_arid),
   .araddr_i      (m_axi_araddr),
   .arlen_i       (m_axi_arlen),

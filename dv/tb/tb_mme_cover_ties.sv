@@ -4,9 +4,10 @@
 
 // For every searched SB that reaches the result writer, the coarse ranking,
 // the block centers, the choice of center A and of the quadrant centers, each
-// partition's integer choice and its fractional steps are computed again from
-// the planes in the testbench memory, and every tie that the order of the
-// specification has to break is sampled with the key that breaks it.
+// partition's integer choice, its fractional steps and each rectangle's
+// fractional choice are computed again from the planes in the testbench
+// memory, and every tie that the order of the specification has to break is
+// sampled with the key that breaks it.
 /* verilator lint_off BLKSEQ */
 module tb_mme_cover_ties
   import mme_pkg::*;
@@ -42,7 +43,10 @@ module tb_mme_cover_ties
     StageBlockPartition,
     StageBlockWithA,
     StageBlockWithB,
-    StageBlockBoth
+    StageBlockBoth,
+    StageRectInteger,
+    StageRectFraction,
+    StageRectItem
   } stage_e;
 
   typedef enum int {
@@ -50,6 +54,14 @@ module tb_mme_cover_ties
     DecideY,
     DecideX
   } decide_e;
+
+  // candidate item of a rectangle's fractional choice, the step for a neighbour
+  localparam int ItemOwn     = 0;
+  localparam int ItemEighth  = 1;
+  localparam int ItemQuarter = 2;
+  localparam int ItemHalf    = 4;
+  localparam int ItemChild   = 8;
+  localparam int ItemShared  = 9;
 
   covergroup cg_tie with function sample(stage_e stage, decide_e decide, int size, int step);
     cp_coarse_first    : coverpoint decide iff (stage == StageCoarseFirst) {
@@ -118,7 +130,58 @@ module tb_mme_cover_ties
     }
   endgroup
 
-  cg_tie tie_cover = new();
+  // A rectangle's winner is sampled by the item that offers its vector. A
+  // child's vector that another item offers too has the same J from both, so
+  // the record cannot tell which one the design took, and it is sampled as
+  // shared.
+  covergroup cg_rect with function sample(stage_e stage, decide_e decide, int group, int item);
+    cp_item     : coverpoint 16 * group + item iff (stage == StageRectItem) {
+      bins b64x32_own     = {16 * 0 + ItemOwn};
+      bins b64x32_half    = {16 * 0 + ItemHalf};
+      bins b64x32_quarter = {16 * 0 + ItemQuarter};
+      bins b64x32_eighth  = {16 * 0 + ItemEighth};
+      bins b64x32_child   = {16 * 0 + ItemChild};
+      bins b32x64_own     = {16 * 1 + ItemOwn};
+      bins b32x64_half    = {16 * 1 + ItemHalf};
+      bins b32x64_quarter = {16 * 1 + ItemQuarter};
+      bins b32x64_eighth  = {16 * 1 + ItemEighth};
+      bins b32x64_child   = {16 * 1 + ItemChild};
+      bins b32x16_own     = {16 * 2 + ItemOwn};
+      bins b32x16_half    = {16 * 2 + ItemHalf};
+      bins b32x16_quarter = {16 * 2 + ItemQuarter};
+      bins b32x16_eighth  = {16 * 2 + ItemEighth};
+      bins b32x16_child   = {16 * 2 + ItemChild};
+      bins b16x32_own     = {16 * 3 + ItemOwn};
+      bins b16x32_half    = {16 * 3 + ItemHalf};
+      bins b16x32_quarter = {16 * 3 + ItemQuarter};
+      bins b16x32_eighth  = {16 * 3 + ItemEighth};
+      bins b16x32_child   = {16 * 3 + ItemChild};
+      bins b16x8_own      = {16 * 4 + ItemOwn};
+      bins b16x8_half     = {16 * 4 + ItemHalf};
+      bins b16x8_quarter  = {16 * 4 + ItemQuarter};
+      bins b16x8_eighth   = {16 * 4 + ItemEighth};
+      bins b8x16_own      = {16 * 5 + ItemOwn};
+      bins b8x16_half     = {16 * 5 + ItemHalf};
+      bins b8x16_quarter  = {16 * 5 + ItemQuarter};
+      bins b8x16_eighth   = {16 * 5 + ItemEighth};
+    }
+    cp_shared   : coverpoint item iff (stage == StageRectItem) {
+      bins child_and_other = {ItemShared};
+    }
+    cp_integer  : coverpoint decide iff (stage == StageRectInteger) {
+      bins by_cost = {DecideCost};
+      bins by_vy   = {DecideY};
+      bins by_vx   = {DecideX};
+    }
+    cp_fraction : coverpoint decide iff (stage == StageRectFraction) {
+      bins by_cost = {DecideCost};
+      bins by_vy   = {DecideY};
+      bins by_vx   = {DecideX};
+    }
+  endgroup
+
+  cg_tie  tie_cover  = new();
+  cg_rect rect_cover = new();
 
   // Ties are held with the number of their SB and sampled at the end of the
   // run, only for SBs whose recomputed record equals the one in memory.
@@ -400,7 +463,7 @@ module tb_mme_cover_ties
   bit     set_in_a [MaxSet];
   bit     set_in_b [MaxSet][4];
   bit     set_in_k [MaxSet][2][NumBlocks];
-  longint set_sad  [MaxSet][NumParts];
+  longint set_sad  [MaxSet][NumPartsRect];
   int     sum8     [8][8];
 
   // center A, then B of quadrants 0 to 3, in full pel
@@ -408,10 +471,19 @@ module tb_mme_cover_ties
   int     center_y [5];
 
   // integer result of every partition, then its fractional result, in eighth pel
-  int     best_x   [NumParts];
-  int     best_y   [NumParts];
-  longint best_sad [NumParts];
-  bit     valid    [NumParts];
+  int     best_x   [NumPartsRect];
+  int     best_y   [NumPartsRect];
+  longint best_sad [NumPartsRect];
+  bit     valid    [NumPartsRect];
+
+  // integer result of every partition, and the squares of a square's result
+  int         integer_x    [NumPartsRect];
+  int         integer_y    [NumPartsRect];
+  longint     integer_sad  [NumPartsRect];
+  logic [3:0] integer_code [NumParts];
+
+  // partitions of the SB being computed, 169 for a RECT job
+  int     part_count;
 
   // SADs of every partition of vector (ix, iy), 8x8 blocks summed upward
   task automatic partition_sads(int index, int ix, int iy);
@@ -439,6 +511,9 @@ module tb_mme_cover_ties
         set_sad[index][21 + 8 * by + bx]          += longint'(sum8[by][bx]);
       end
     end
+    for (int p = int'(NumParts); p < int'(NumPartsRect); p++) begin
+      set_sad[index][p] = set_sad[index][children[p][0]] + set_sad[index][children[p][1]];
+    end
   endtask
 
   function automatic int part_size(int p);
@@ -451,14 +526,85 @@ module tb_mme_cover_ties
     return size == 0 ? 0 : size == 1 ? 1 : size == 2 ? 5 : 21;
   endfunction
 
+  // ==========================================================================
+  // Rectangles
+  // ==========================================================================
+
+  // groups 64x32, 32x64, 32x16, 16x32, 16x8 and 8x16
+  localparam int RectFirst  [6] = '{85, 87, 89, 97, 105, 137};
+  localparam int RectWidth  [6] = '{64, 32, 32, 16, 16, 8};
+  localparam int RectHeight [6] = '{32, 64, 16, 32, 8, 16};
+
+  function automatic int rect_group(int p);
+    int group;
+    group = 0;
+    for (int g = 1; g < 6; g++) begin
+      if (p >= RectFirst[g]) group = g;
+    end
+    return group;
+  endfunction
+
+  function automatic int part_width(int p);
+    return p < int'(NumParts) ? 64 >> part_size(p) : RectWidth[rect_group(p)];
+  endfunction
+
+  function automatic int part_height(int p);
+    return p < int'(NumParts) ? 64 >> part_size(p) : RectHeight[rect_group(p)];
+  endfunction
+
   // top-left sample of partition p within the SB
   function automatic int part_left(int p);
-    return (64 >> part_size(p)) * ((p - part_first(p)) % (1 << part_size(p)));
+    int group;
+    if (p < int'(NumParts)) begin
+      return (64 >> part_size(p)) * ((p - part_first(p)) % (1 << part_size(p)));
+    end
+    group = rect_group(p);
+    return RectWidth[group] * ((p - RectFirst[group]) % (64 / RectWidth[group]));
   endfunction
 
   function automatic int part_top(int p);
-    return (64 >> part_size(p)) * ((p - part_first(p)) / (1 << part_size(p)));
+    int group;
+    if (p < int'(NumParts)) begin
+      return (64 >> part_size(p)) * ((p - part_first(p)) / (1 << part_size(p)));
+    end
+    group = rect_group(p);
+    return RectHeight[group] * ((p - RectFirst[group]) / (64 / RectWidth[group]));
   endfunction
+
+  // square of side span whose top-left sample is (x, y)
+  function automatic int square_at(int span, int x, int y);
+    if (span == 64) return 0;
+    if (span == 32) return 1 + 2 * (y / 32) + x / 32;
+    if (span == 16) return 5 + 4 * (y / 16) + x / 16;
+    return 21 + 8 * (y / 8) + x / 8;
+  endfunction
+
+  // the square that rectangle p halves
+  function automatic int rect_parent(int p);
+    int span;
+    span = part_width(p) > part_height(p) ? part_width(p) : part_height(p);
+    return square_at(span, span * (part_left(p) / span), span * (part_top(p) / span));
+  endfunction
+
+  // child 0 or 1 of rectangle p, the squares that tile it
+  function automatic int rect_child(int p, int child);
+    int span;
+    span = part_width(p) < part_height(p) ? part_width(p) : part_height(p);
+    if (part_width(p) > part_height(p)) begin
+      return square_at(span, part_left(p) + span * child, part_top(p));
+    end
+    return square_at(span, part_left(p), part_top(p) + span * child);
+  endfunction
+
+  // children of every rectangle, looked up for each vector of the set
+  int children [NumPartsRect][2];
+
+  initial begin
+    for (int p = int'(NumParts); p < int'(NumPartsRect); p++) begin
+      children[p][0] = rect_child(p, 0);
+      children[p][1] = rect_child(p, 1);
+    end
+  end
 
   // quadrant of a partition, -1 for the 64x64 partition
   function automatic int part_quad(int p);
@@ -629,18 +775,25 @@ module tb_mme_cover_ties
     end
     for (int v = 0; v < count; v++) partition_sads(v, set_x[v], set_y[v]);
 
-    // every valid partition: best and runner-up of its evaluated set
-    for (int p = 0; p < int'(NumParts); p++) begin
+    // Every valid partition: best and runner-up of its evaluated set. A
+    // rectangle has the set of its parent.
+    for (int p = 0; p < part_count; p++) begin
       logic [3:0] best_in;
       logic [3:0] next_in;
       int     best;
       int     next;
+      int     owner;
       longint best_j;
       longint next_j;
-      valid[p] = in_frame[part_top(p)][part_left(p)];
+      owner       = p < int'(NumParts) ? p : rect_parent(p);
+      valid[p]    = in_frame[part_top(p)][part_left(p)];
       best_x[p]   = 0;
       best_y[p]   = 0;
       best_sad[p] = 0;
+      integer_x[p]   = 0;
+      integer_y[p]   = 0;
+      integer_sad[p] = 0;
+      if (p < int'(NumParts)) integer_code[p] = 4'b0000;
       if (!valid[p]) continue;
       best   = -1;
       next   = -1;
@@ -648,7 +801,7 @@ module tb_mme_cover_ties
       next_j = 0;
       for (int v = 0; v < count; v++) begin
         longint jv;
-        if (squares_of(v, p) == 4'b0000) continue;
+        if (squares_of(v, owner) == 4'b0000) continue;
         jv = j_of(job, set_sad[v][p], 8 * set_x[v], 8 * set_y[v]);
         if (best < 0 || precedes(job, jv, 8 * set_x[v], 8 * set_y[v], best_j, 8 * set_x[best],
                                  8 * set_y[best])) begin
@@ -662,8 +815,23 @@ module tb_mme_cover_ties
           next_j = jv;
         end
       end
-      best_in = squares_of(best, p);
-      next_in = next < 0 ? 4'b0000 : squares_of(next, p);
+      best_in = squares_of(best, owner);
+      next_in = next < 0 ? 4'b0000 : squares_of(next, owner);
+      best_x[p]      = 8 * set_x[best];
+      best_y[p]      = 8 * set_y[best];
+      best_sad[p]    = set_sad[best][p];
+      integer_x[p]   = best_x[p];
+      integer_y[p]   = best_y[p];
+      integer_sad[p] = best_sad[p];
+      if (p >= int'(NumParts)) begin
+        if (next >= 0 && next_j == best_j) begin
+          note_tie(StageRectInteger, decider(job, 8 * set_x[best], 8 * set_y[best],
+                                             8 * set_x[next], 8 * set_y[next]), rect_group(p),
+                   0);
+        end
+        continue;
+      end
+      integer_code[p] = best_in;
       if (next >= 0 && next_j == best_j) begin
         note_tie(StagePartition, decider(job, 8 * set_x[best], 8 * set_y[best], 8 * set_x[next],
                                          8 * set_y[next]), part_size(p), 0);
@@ -680,9 +848,6 @@ module tb_mme_cover_ties
         else if (best_in[1]) note_tie(StageBlockWithB, DecideCost, part_size(p), 0);
         if (best_in[3:2] == 2'b11) note_tie(StageBlockBoth, DecideCost, part_size(p), 0);
       end
-      best_x[p]   = 8 * set_x[best];
-      best_y[p]   = 8 * set_y[best];
-      best_sad[p] = set_sad[best][p];
     end
     final_x = best_x[0] / 8;
     final_y = best_y[0] / 8;
@@ -710,11 +875,12 @@ module tb_mme_cover_ties
     return Taps[family][8-phase-1][7-k];
   endfunction
 
-  // SAD of partition p at eighth-pel vector (vx, vy), block by block
-  function automatic longint fraction_sad(job_params_t job, int p, int vx, int vy);
-    int     top;
-    int     left;
-    int     span;
+  // SAD of block-aligned samples at eighth-pel vector (vx, vy), also kept per
+  // 8x8 block in block_sad
+  int block_sad [8][8];
+
+  function automatic longint region_sad(job_params_t job, int top, int left, int width,
+                                        int height, int vx, int vy);
     int     ix;
     int     iy;
     int     fx;
@@ -723,9 +889,6 @@ module tb_mme_cover_ties
     int     family;
     longint sad;
     int     hpass [15][8];
-    top    = part_top(p);
-    left   = part_left(p);
-    span   = 64 >> part_size(p);
     ix     = vx >>> 3;
     iy     = vy >>> 3;
     fx     = vx & 7;
@@ -733,8 +896,10 @@ module tb_mme_cover_ties
     limit  = job.bd10 ? 1023 : 255;
     family = int'(job.family);
     sad    = 0;
-    for (int by = top; by < top + span; by += 8) begin
-      for (int bx = left; bx < left + span; bx += 8) begin
+    for (int by = top; by < top + height; by += 8) begin
+      for (int bx = left; bx < left + width; bx += 8) begin
+        int block;
+        block = 0;
         for (int r = 0; r < 15; r++) begin
           for (int c = 0; c < 8; c++) begin
             int acc;
@@ -754,20 +919,40 @@ module tb_mme_cover_ties
             acc = 64;
             for (int k = 0; k < 8; k++) acc += tap(family, fy, k) * hpass[r+k][c];
             diff = source[by+r][bx+c] - clamp(acc >>> 7, 0, limit);
-            sad += longint'(diff < 0 ? -diff : diff);
+            block += diff < 0 ? -diff : diff;
           end
         end
+        block_sad[by/8][bx/8] = block;
+        sad += longint'(block);
       end
     end
     return sad;
   endfunction
 
+  function automatic longint fraction_sad(job_params_t job, int p, int vx, int vy);
+    return region_sad(job, part_top(p), part_left(p), part_width(p), part_height(p), vx, vy);
+  endfunction
+
+  // Neighbours that each parent square keeps at steps 4, 2 and 1, with the
+  // SAD of each of its 8x8 blocks, for the rectangles' second item
+  localparam int Parents = 21;
+
+  int kept_count  [Parents][3];
+  int kept_x      [Parents][3][8];
+  int kept_y      [Parents][3][8];
+  int kept_blocks [Parents][3][8][8][8];
+
   // steps 4, 2 and 1, or 4 and 2 with quarter stop, for every valid partition
   task automatic fractional(job_params_t job);
     int last_step;
     last_step = job.quarter_stop ? 2 : 1;
+    for (int p = 0; p < Parents; p++) begin
+      for (int level = 0; level < 3; level++) kept_count[p][level] = 0;
+    end
     for (int p = 0; p < int'(NumParts); p++) begin
+      int level;
       if (!valid[p]) continue;
+      level = 0;
       for (int step = 4; step >= last_step; step /= 2) begin
         int     cand_x   [9];
         int     cand_y   [9];
@@ -793,9 +978,16 @@ module tb_mme_cover_ties
             cand_x[count]   = nx;
             cand_y[count]   = ny;
             cand_sad[count] = fraction_sad(job, p, nx, ny);
+            if (p < Parents) begin
+              kept_x[p][level][count-1]      = nx;
+              kept_y[p][level][count-1]      = ny;
+              kept_blocks[p][level][count-1] = block_sad;
+            end
             count++;
           end
         end
+        if (p < Parents) kept_count[p][level] = count - 1;
+        level++;
         best   = 0;
         next   = -1;
         best_j = j_of(job, cand_sad[0], cand_x[0], cand_y[0]);
@@ -825,6 +1017,121 @@ module tb_mme_cover_ties
     end
   endtask
 
+  // Every valid rectangle takes the best of its own integer result, its
+  // parent's kept neighbours and, for the four larger groups, the final
+  // vector of each valid child whose integer result lies in region A, or in
+  // region Bq for a rectangle inside quadrant q.
+  localparam int MaxRectCands = 1 + 3 * 8 + 2;
+
+  task automatic rect_fractional(job_params_t job);
+    for (int p = int'(NumParts); p < part_count; p++) begin
+      int     cand_x    [MaxRectCands];
+      int     cand_y    [MaxRectCands];
+      longint cand_sad  [MaxRectCands];
+      int     cand_step [MaxRectCands];
+      bit     cand_own  [MaxRectCands];
+      bit     cand_child[MaxRectCands];
+      int     count;
+      int     parent;
+      int     group;
+      int     best;
+      int     next;
+      int     item;
+      longint best_j;
+      longint next_j;
+      if (!valid[p]) continue;
+      parent = rect_parent(p);
+      group  = rect_group(p);
+
+      // own integer result
+      cand_x[0]     = integer_x[p];
+      cand_y[0]     = integer_y[p];
+      cand_sad[0]   = integer_sad[p];
+      cand_step[0]  = 0;
+      cand_own[0]   = 1'b1;
+      cand_child[0] = 1'b0;
+      count         = 1;
+
+      // parent's kept neighbours, summed over the rectangle's blocks
+      for (int level = 0; level < 3; level++) begin
+        for (int n = 0; n < kept_count[parent][level]; n++) begin
+          longint sad;
+          sad = 0;
+          for (int by = part_top(p) / 8; by < (part_top(p) + part_height(p)) / 8; by++) begin
+            for (int bx = part_left(p) / 8; bx < (part_left(p) + part_width(p)) / 8; bx++) begin
+              sad += longint'(kept_blocks[parent][level][n][by][bx]);
+            end
+          end
+          cand_x[count]     = kept_x[parent][level][n];
+          cand_y[count]     = kept_y[parent][level][n];
+          cand_sad[count]   = sad;
+          cand_step[count]  = 4 >> level;
+          cand_own[count]   = 1'b0;
+          cand_child[count] = 1'b0;
+          count++;
+        end
+      end
+
+      // children's final vectors
+      if (group < 4) begin
+        for (int child = 0; child < 2; child++) begin
+          int c;
+          c = rect_child(p, child);
+          if (!valid[c] || !(integer_code[c][0] || group >= 2 && integer_code[c][1])) continue;
+          cand_x[count]     = best_x[c];
+          cand_y[count]     = best_y[c];
+          cand_sad[count]   = region_sad(job, part_top(p), part_left(p), part_width(p),
+                                         part_height(p), best_x[c], best_y[c]);
+          cand_step[count]  = 0;
+          cand_own[count]   = 1'b0;
+          cand_child[count] = 1'b1;
+          count++;
+        end
+      end
+
+      // best and the next distinct vector
+      best   = 0;
+      next   = -1;
+      best_j = j_of(job, cand_sad[0], cand_x[0], cand_y[0]);
+      next_j = 0;
+      for (int n = 1; n < count; n++) begin
+        longint jn;
+        if (cand_x[n] == cand_x[best] && cand_y[n] == cand_y[best]) continue;
+        if (next >= 0 && cand_x[n] == cand_x[next] && cand_y[n] == cand_y[next]) continue;
+        jn = j_of(job, cand_sad[n], cand_x[n], cand_y[n]);
+        if (precedes(job, jn, cand_x[n], cand_y[n], best_j, cand_x[best], cand_y[best])) begin
+          next   = best;
+          next_j = best_j;
+          best   = n;
+          best_j = jn;
+        end else if (next < 0 || precedes(job, jn, cand_x[n], cand_y[n], next_j, cand_x[next],
+                                          cand_y[next])) begin
+          next   = n;
+          next_j = jn;
+        end
+      end
+      if (next >= 0 && next_j == best_j) begin
+        note_tie(StageRectFraction, decider(job, cand_x[best], cand_y[best], cand_x[next],
+                                            cand_y[next]), group, 0);
+      end
+
+      // the items that offer the winner
+      item = -1;
+      for (int n = 0; n < count; n++) begin
+        if (cand_x[n] != cand_x[best] || cand_y[n] != cand_y[best] || cand_child[n]) continue;
+        item = cand_own[n] ? ItemOwn : cand_step[n];
+      end
+      for (int n = 0; n < count; n++) begin
+        if (cand_x[n] != cand_x[best] || cand_y[n] != cand_y[best] || !cand_child[n]) continue;
+        item = item < 0 || item == ItemChild ? ItemChild : ItemShared;
+      end
+      note_tie(StageRectItem, DecideCost, group, item);
+      best_x[p]   = cand_x[best];
+      best_y[p]   = cand_y[best];
+      best_sad[p] = cand_sad[best];
+    end
+  endtask
+
   // ==========================================================================
   // SB tokens
   // ==========================================================================
@@ -836,7 +1143,8 @@ module tb_mme_cover_ties
   // One entry for every recomputed SB, checked against memory at the end.
   // The record area is read as the token is taken, before the result writer
   // can write it, so a beat that is still the same at the end was not written.
-  localparam int RecordWords = 96;
+  localparam int RecordWords     = 96;
+  localparam int RecordWordsRect = 176;
 
   typedef struct {
     longint         addr;
@@ -844,6 +1152,8 @@ module tb_mme_cover_ties
     int             sb_x;
     int             sb_y;
     logic [31:0]    tag;
+    int             words;
+    int             parts;
     int             center_x      [5];
     int             center_y      [5];
     int             token_x       [5];
@@ -852,8 +1162,8 @@ module tb_mme_cover_ties
     int             block_y       [2][NumBlocks];
     bit             handed;
     block_centers_t handed_blocks;
-    logic [63:0]    entries       [NumParts];
-    logic [63:0]    earlier       [RecordWords];
+    logic [63:0]    entries       [NumPartsRect];
+    logic [63:0]    earlier       [RecordWordsRect];
   } recomputed_t;
 
   recomputed_t recomputed [$];
@@ -915,6 +1225,7 @@ module tb_mme_cover_ties
       // predictors of SBs that never reached this point are unknown
       if ((sb_x == 0 || final_x.exists(left)) && (sb_y == 0 || final_x.exists(above))) begin
         current_sb = recomputed.size();
+        part_count = tok_i.job.rect ? int'(NumPartsRect) : int'(NumParts);
         load_planes(tok_i.job, sb_x, sb_y);
         coarse(tok_i.job);
         cand_x[0] = coarse_x[0];
@@ -931,7 +1242,11 @@ module tb_mme_cover_ties
         final_x[sb_key(tok_i, index)] = chosen_x;
         final_y[sb_key(tok_i, index)] = chosen_y;
         fractional(tok_i.job);
-        entry.addr = longint'(tok_i.job.record_addr) + 768 * longint'(index);
+        rect_fractional(tok_i.job);
+        entry.words = tok_i.job.rect ? RecordWordsRect : RecordWords;
+        entry.parts = part_count;
+        entry.addr  = longint'(tok_i.job.record_addr) + 8 * longint'(entry.words) *
+            longint'(index);
         entry.key  = sb_key(tok_i, index);
         entry.sb_x = sb_x;
         entry.sb_y = sb_y;
@@ -948,11 +1263,11 @@ module tb_mme_cover_ties
         entry.block_y = block_y;
         entry.handed  = coarse_blocks.exists(entry.key);
         if (entry.handed) entry.handed_blocks = coarse_blocks[entry.key];
-        for (int p = 0; p < int'(NumParts); p++) begin
+        for (int p = 0; p < part_count; p++) begin
           entry.entries[p] = valid[p] ? {1'b1, 9'd0, 22'(best_sad[p]), 16'(best_y[p]),
                                          16'(best_x[p])} : 64'd0;
         end
-        for (int w = 0; w < RecordWords; w++) entry.earlier[w] = memory_word(entry.addr + 8 * w);
+        for (int w = 0; w < entry.words; w++) entry.earlier[w] = memory_word(entry.addr + 8 * w);
         recomputed.push_back(entry);
       end
     end
@@ -962,11 +1277,12 @@ module tb_mme_cover_ties
   // Check against the records
   // ==========================================================================
 
-  // the 768-byte record of a recomputed SB, as 64-bit words
-  function automatic void expected_record(recomputed_t sb, output logic [63:0] words[RecordWords]);
+  // the record of a recomputed SB, as 64-bit words
+  function automatic void expected_record(recomputed_t sb,
+                                          output logic [63:0] words[RecordWordsRect]);
     foreach (words[w]) words[w] = '0;
     words[0] = {sb.tag, 16'(sb.sb_y), 16'(sb.sb_x)};
-    for (int p = 0; p < int'(NumParts); p++) words[4+p] = sb.entries[p];
+    for (int p = 0; p < sb.parts; p++) words[4+p] = sb.entries[p];
   endfunction
 
   function automatic string entry_text(logic [63:0] entry);
@@ -994,8 +1310,9 @@ module tb_mme_cover_ties
     return 1'b1;
   endfunction
 
-  function automatic void report_difference(recomputed_t sb, logic [63:0] seen[RecordWords],
-                                            logic [63:0] expected[RecordWords], bit record_wrong);
+  function automatic void report_difference(recomputed_t sb, logic [63:0] seen[RecordWordsRect],
+                                            logic [63:0] expected[RecordWordsRect],
+                                            bit record_wrong);
     $display("FAIL cover ties: record at %010h, session %0d SB (%0d, %0d) tag %08h, %s differ from its recomputation",
              sb.addr, sb.key >> (SbIdxW + JobSeqW), sb.sb_x, sb.sb_y, sb.tag,
              record_wrong ? string'("record beats") : string'("block centers only"));
@@ -1017,7 +1334,7 @@ module tb_mme_cover_ties
     if (record_wrong && seen[0] != expected[0]) begin
       $display("FAIL cover ties:   header %016h, recomputed %016h", seen[0], expected[0]);
     end
-    for (int p = 0; p < int'(NumParts); p++) begin
+    for (int p = 0; p < sb.parts; p++) begin
       if (!record_wrong || seen[4+p] == expected[4+p]) continue;
       $display("FAIL cover ties:   partition %0d record %s, recomputed %s", p,
                entry_text(seen[4+p]), entry_text(expected[4+p]));
@@ -1034,8 +1351,8 @@ module tb_mme_cover_ties
     int          differ;
     int          unwritten;
     bit          checked [];
-    logic [63:0] seen     [RecordWords];
-    logic [63:0] expected [RecordWords];
+    logic [63:0] seen     [RecordWordsRect];
+    logic [63:0] expected [RecordWordsRect];
     same      = 0;
     differ    = 0;
     unwritten = 0;
@@ -1046,8 +1363,10 @@ module tb_mme_cover_ties
       open  = 1'b0;
       wrong = 1'b0;
       expected_record(recomputed[i], expected);
-      for (int w = 0; w < RecordWords; w++) seen[w] = memory_word(recomputed[i].addr + 8 * w);
-      for (int b = 0; b < RecordWords / 4; b++) begin
+      for (int w = 0; w < recomputed[i].words; w++) begin
+        seen[w] = memory_word(recomputed[i].addr + 8 * w);
+      end
+      for (int b = 0; b < recomputed[i].words / 4; b++) begin
         bit equal;
         bit unchanged;
         equal     = 1'b1;
@@ -1072,7 +1391,11 @@ module tb_mme_cover_ties
     end
 
     foreach (held_ties[i]) begin
-      if (checked[held_ties[i].sb]) begin
+      if (!checked[held_ties[i].sb]) continue;
+      if (held_ties[i].stage inside {StageRectInteger, StageRectFraction, StageRectItem}) begin
+        rect_cover.sample(held_ties[i].stage, held_ties[i].decide, held_ties[i].size,
+                          held_ties[i].step);
+      end else begin
         tie_cover.sample(held_ties[i].stage, held_ties[i].decide, held_ties[i].size,
                          held_ties[i].step);
       end

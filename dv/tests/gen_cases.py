@@ -4927,6 +4927,30 @@ def case_rect_abort_reset():
     return case
 
 
+def case_rect_late_read_fault():
+    """A source read fault on the last SB of a RECT job of 8 SBs, after records of the job
+    were started, and a RECT job behind it that is flushed."""
+    case = Case("rect_late_read_fault", 86)
+    rng = case.rng
+    wide = smooth(rng, 64, 512, 8)
+    case.add_session(0, sched=8 << 8)
+    late = case.make_job(0, shifted(rng, wide, 3, 2, 8), wide, range_x=16, range_y=8, rect=1)
+    after = case.make_job(0, shifted(rng, wide, -2, 1, 8), wide, range_x=16, range_y=8, rect=1)
+    case.put_job(0, late)
+    case.put_job(0, after)
+    case.emit("inject", late.src_addr + 7 * 64, SLVERR)
+    case.enable()
+    case.ring(0)
+
+    case.wait_state(0, HALTED, timeout=0x100000)
+    case.wait_completions(0, 1, timeout=0x100000)
+    case.emit("wait", 2000)
+    case.check_status(0, HALTED, model.READ_ERROR)
+    case.expect_killed(0, 0, late, model.READ_ERROR)
+    case.expect_flushed(0, 1, after, records=True)
+    return case
+
+
 CASES = {"smoke": case_smoke, "perf_single_session": case_perf_single_session,
          "corners": case_corners, "fault": case_fault, "isolation": case_isolation,
          "fair_share_full_range": case_fair_share_full_range,
@@ -5002,7 +5026,8 @@ CASES = {"smoke": case_smoke, "perf_single_session": case_perf_single_session,
          "rect_ranges": case_rect_ranges,
          "rect_write_fault": case_rect_write_fault,
          "rect_bw_depth": case_rect_bw_depth,
-         "rect_abort_reset": case_rect_abort_reset}
+         "rect_abort_reset": case_rect_abort_reset,
+         "rect_late_read_fault": case_rect_late_read_fault}
 
 
 def main():
