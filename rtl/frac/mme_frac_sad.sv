@@ -43,8 +43,11 @@ module mme_frac_sad
     block_ctx_t            ctx;
   } tag_stage_t;
 
-  // source blocks and contexts, indexed by the ring slot in the tag
-  block_pair_t                                        ring_block_q  [RingDepth];
+  // Source blocks and contexts, indexed by the ring slot in the tag. The pair
+  // is held as two arrays of single blocks to keep each array below the
+  // synthesis limit for inferred memories.
+  block8_t                                            ring_first_q  [RingDepth];
+  block8_t                                            ring_second_q [RingDepth];
   block_ctx_t                                         ring_ctx_q    [RingDepth];
 
   logic                                               rsp_valid_q;
@@ -82,8 +85,11 @@ module mme_frac_sad
 
   always_ff @(posedge clk_i) begin
     if (ring_we_i) begin
-      ring_block_q[ring_slot_i] <= ring_block_i;
-      ring_ctx_q[ring_slot_i]   <= ring_ctx_i;
+      for (int r = 0; r < BlockSize; r++) begin
+        ring_first_q[ring_slot_i][r]  <= ring_block_i[r][BlockSize-1:0];
+        ring_second_q[ring_slot_i][r] <= ring_block_i[r][PairSrcW-1:BlockSize];
+      end
+      ring_ctx_q[ring_slot_i] <= ring_ctx_i;
     end
   end
 
@@ -113,22 +119,22 @@ module mme_frac_sad
   // A children's pass response takes the block of its request number from the
   // pair, and the lane's row extent less the blocks before it.
   always_comb begin
-    logic        [ExtentW-1:0] rows;
-    logic        [ExtentW-1:0] cols;
-    logic        [  ExtentW:0] lane_cols;
-    logic                      second;
-    block_pair_t               source;
+    logic    [ExtentW-1:0] rows;
+    logic    [ExtentW-1:0] cols;
+    logic    [  ExtentW:0] lane_cols;
+    logic                  second;
+    block8_t               source;
     second    = ring_ctx_q[rsp_slot].child && rsp_neighbour[0];
     rows      = ring_ctx_q[rsp_slot].rows;
     lane_cols = (ExtentW + 1)'(ring_ctx_q[rsp_slot].cols) - (second ? (ExtentW + 1)'(8) : '0);
     cols      = lane_cols[ExtentW] ? '0 : ExtentW'(lane_cols);
-    source    = ring_block_q[rsp_slot];
+    source    = second ? ring_second_q[rsp_slot] : ring_first_q[rsp_slot];
     for (int r = 0; r < BlockSize; r++) begin
       for (int c = 0; c < BlockSize; c++) begin
         logic [SampleW-1:0] pred;
         logic [SampleW-1:0] src;
         pred = rsp_q.block[r][c];
-        src = second ? source[r][BlockSize+c] : source[r][c];
+        src = source[r][c];
         diff_d[r*BlockSize+c] = (pred > src) ? pred - src : src - pred;
         if ((ExtentW'(r) >= rows) || (ExtentW'(c) >= cols)) begin
           diff_d[r*BlockSize+c] = '0;
