@@ -2839,8 +2839,8 @@ as listed below.
    rectangle (code A for any rectangle, code B for a rectangle inside that
    quadrant).
 
-Items 1 and 2 cost no region read. Item 3 costs a pass of about 272 region
-reads and 192 source reads after the squares' last step (section 12.5.6),
+Items 1 and 2 cost no region read. Item 3 costs a pass of at most 384
+region reads after the squares' last step (sections 12.5.6 and 12.5.7),
 and the 16×8 and 8×16 sizes never take it, because their 128 single-vector
 block evaluations would cost 512 read cycles.
 
@@ -3214,10 +3214,11 @@ most 84 cycles per job.
 
 Fractional search takes no step of its own for a rectangle. The walker, the
 block issue, the region reads and the lanes run the 85 squares exactly as in
-release 1.0, whatever the RECT flag. The lanes also keep the sums of the top
-and left halves of each neighbour's partition, and a rectangle select
-offers every neighbour of a 64×64, 32×32 or 16×16 parent to the parent's
-four rectangles. A job with RECT clear never starts the rectangle select, so
+release 1.0, whatever the RECT flag, and a RECT job adds one short pass for
+the children's vectors after the squares' last step. The lanes also keep the
+sums of the top and left halves of each neighbour's partition, and a
+rectangle select offers every neighbour of a 64×64, 32×32 or 16×16 parent to
+the parent's four rectangles. A job with RECT clear never starts the rectangle select, so
 its beats, reads and cycles do not change.
 
 12.5.1 Intake and state
@@ -3228,7 +3229,8 @@ intake counter grows to 8 bits (``PartIdxRectW``) and stops at 169 or 85 by
 the token's RECT flag. Beats 0 to 84 are written to the square state RAM as
 today. Beats 85 to 168 go to a rectangle state RAM with the J of their
 integer vector, computed by the intake's cost pipeline as for a square. A
-rectangle beat with VALID clear is stored as zeros.
+beat with VALID clear is kept as it arrives and is never updated, as for a
+square, and the result writer writes its entry as zeros.
 
 The rectangle state RAM of each bank holds one word per parent p = 0 to 20,
 and each word holds four entries of the square entry's format (79 bits),
@@ -3278,9 +3280,10 @@ The square state RAM keeps its 128 words of 79 bits, so each bank adds
 ~~~~~~~~~~~~~~~~
 
 The block context gains two bits, ``bottom`` and ``right``, which give the
-half of its partition that the block lies in. For a 64×64 partition they are
-bits 5 and 2 of the block's raster index within its partition, for a 32×32 bits 3 and 1, and for a 16×16
-bits 1 and 0. Beside the partition share of each neighbour, each lane keeps
+half of its partition that the block lies in. They are taken from the
+block's raster index within its own partition, which has 8, 4 or 2 blocks a
+row: bits 5 and 2 for a 64×64, bits 3 and 1 for a 32×32, and bits 1 and 0
+for a 16×16. Beside the partition share of each neighbour, each lane keeps
 a top share and a left share, which add the block SAD only for a block with
 ``bottom`` or ``right`` clear. The lane that finishes the partition adds the
 other lane's top and left shares in the same stage as the partition sum, and
@@ -3293,9 +3296,14 @@ The added accumulators are 2 lanes × 8 neighbours × 2 halves × 22 bits =
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The parent's final beats leave a lane as eight consecutive neighbours, as
-for the square select. The final beats of two parents are at least 16 cycles
-apart, because a parent has at least four blocks and a block is issued at
-most every four cycles, so one rectangle select serves both lanes. It takes
+for the square select. The block issue sends every block of a valid
+partition, also a block with no sample in the frame, whose SAD is masked to
+0. It never interleaves the blocks of two partitions and issues at most one
+block every four cycles. The final beats of two parents are therefore at
+least 16 cycles apart, because a parent has at least four blocks, so one
+rectangle select serves both lanes. Assertions check that a parent's eight
+beats arrive in one burst and that the two lanes never present a parent in
+the same cycle. It takes
 the beats of partitions 0 to 20 from the lane that presents them, and only
 for a RECT job. Its pipeline has the depth of the square select, so the
 rectangle word of a parent is written in the cycle of the parent's own
@@ -3311,10 +3319,11 @@ update. The stages are given below.
      - Neighbour vector from the parent's best and the step, SAD sums
        registered
    * - 2
-     - Range check, bottom and right sums, cost table lookup
+     - Range check, bottom and right sums, cost table lookup, and the read
+       of the parent's rectangle word for the first neighbour
    * - 3
      - J of the four halves with the shared term (λ × C(v)) >> 8, and the
-       read of the parent's rectangle word for the first neighbour
+       word registered, so the compare does not start from the RAM output
    * - 4
      - Four compares of J, then C, then vy, then vx, each against the
        running best of its rectangle, which is the word read for the first
@@ -3346,7 +3355,8 @@ way never hold the search in the steady state.
 ~~~~~~~~~~~~~~~~~~~
 
 The cycles per SB at full range are counted in region reads, which bind the
-stage, and are given below. The rectangles add no read.
+stage, and are given below. Items 1 and 2 add no read, and the children's
+pass adds the reads of the next section.
 
 .. list-table::
    :header-rows: 1
@@ -3356,10 +3366,14 @@ stage, and are given below. The rectangles add no read.
      - Full steps
      - QUARTER_STOP
      - Basis
-   * - Region reads per SB, RECT clear or set
+   * - Region reads per SB, RECT clear
      - 3,072
      - 2,048
      - 256 blocks × 4 reads per step
+   * - Region reads per SB, RECT set, at most
+     - 3,456
+     - 2,432
+     - 384 more for the children's pass
    * - Measured per SB in release 1.0
      - 3,112
      - 2,088
@@ -3376,19 +3390,99 @@ stage, and are given below. The rectangles add no read.
 12.5.6 Children's pass
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The children's vectors of the 64×32, 32×64, 32×16 and 16×32 rectangles, if
-they are needed, fit as a fourth walker phase after the squares' last step.
-It reads the final entries of the two children of each of the 20 rectangles
-from the square state RAM, and a band issue reads each 4-row band of the
-other child once at the child's vector. That takes 272 region reads and 192
-source reads per SB. The lanes evaluate one vector a block instead of eight
-neighbours, and the final beat adds the child's own SAD. The rectangle
-select takes these beats as one-candidate bursts with the child's code, and
-its read, compare and write stages are used as they are. With the pass the
-stage would count about 3,072 + 384 = 3,456 read cycles at full range,
-because its 192 source reads are held to two cycles in four on fractional
-search's source copy, so the pass takes at least 384 cycles,
-against 3,626.0 for integer refinement.
+A RECT job adds a pass after the squares' last step, which offers each
+64×32, 32×64, 32×16 and 16×32 rectangle the final vector of each of its two
+children. The walker counts the 40 pairs (rectangle 85 + n / 2, child
+n mod 2) as a fourth step, reads the child's final entry from the square
+state RAM once the child's last update is written, and pushes a work item
+when the child is valid and its code is A, or B for a 32×16 or 16×32. The
+item carries the child's entry and names the other child, whose blocks are
+evaluated at the child's vector, with the window placed at the vector's own
+integer position. The other child is a 32×32 for the two largest sizes and a
+16×16 otherwise, and no window is clamped along a row, because the vector
+lies within 4 7/8 pel of the center of its code.
+
+The block issue takes the other child one row of blocks at a time. A row
+takes the four region reads and two source reads of a square block, and the
+assembly registers hold 40 columns and 32 source columns for it. One cycle
+after the last read both lanes take the row, lane 0 the left half and lane 1
+the right half, which is two blocks each for a 32×32 and one block each for
+a 16×16. A lane sends one request a block, at offset 0 or 8 in its
+24-column window, and its ring entry holds the source of its two blocks. A
+row waits until the lane of the last square block has sent all eight
+neighbours, which costs at most four cycles once a search.
+
+Both lanes add their blocks to accumulator entry 0. They finish a row in
+the same cycle, so lane 1 adds lane 0's share in the final stage and sends
+one final beat for the pair. The rectangle select takes that beat as one
+candidate for one rectangle: the child's vector, with the child's final SAD
+added to the other child's, and the child's code. It reads, compares and
+writes the rectangle's word in the stages of the neighbour beats, and the
+other three entries of the word are written back unchanged. A pair's beat
+follows the previous one by at least eight cycles, so a word is never read
+before the write of the pair before it.
+
+The pass adds the following state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - State
+     - Bits
+     - Note
+   * - Region assembly, 16 × 40 samples
+     - 3,840
+     - was 16 × 16
+   * - Coarse column select, 4 × 48 samples
+     - 960
+     - was 4 × 24
+   * - Source select and assembly, 4 × 32 and 8 × 32 samples
+     - 3,840
+     - was 4 × 8 and 8 × 8
+   * - Lane windows, 2 × 16 × 24 samples
+     - 2,560
+     - was 2 × 16 × 16
+   * - Ring sources, 2 lanes × 4 entries × 8 × 16 samples
+     - 5,120
+     - was 8 × 8
+   * - Block context, walker and select fields
+     - about 150
+     - pair, rectangle, row and lane fields
+
+12.5.7 Cycle budget of the pass
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every row costs four region reads. The worst case, with every child valid
+and of a qualifying code, is given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Rectangles
+     - Pairs
+     - Rows per pair
+     - Region reads
+   * - 64×32 and 32×64
+     - 8
+     - 4
+     - 128
+   * - 32×16 and 16×32
+     - 32
+     - 2
+     - 256
+   * - Total
+     - 40
+     -
+     - 384
+
+A RECT SB therefore counts 3,072 + 384 = 3,456 region reads at full range
+and 2,048 + 384 = 2,432 with QUARTER_STOP, against 3,626.0 cycles for integer
+refinement. A row reads the source in two of its four cycles, as a square
+block does, so the pass keeps the source share of today. A band issue that reads each 4-row band of the other child only
+once would need 272 reads, but it would also need a 16-row band ring and a
+second transfer per row, so it is not built.
 
 12.6 Result writer
 ------------------

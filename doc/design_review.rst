@@ -760,8 +760,11 @@ it.
        SB (2, 1) would give partitions 0, 1 and 5 one block each, and their
        8-beat bursts would overlap in the select.
      - Medium
-     - Section 12.5.3 states the walker rule, and the select asserts the
-       gap between the bursts of two parents.
+     - The block issue sends every block of a valid partition, also one
+       wholly out of frame, one block every four cycles at most, and never
+       interleaves two partitions. Section 12.5.3 states this, and the
+       select asserts that a parent's eight beats arrive in one burst and
+       that the two lanes never present a parent in the same cycle.
      - ``make test-frac`` and the top-level case ``rect_edges`` with frames
        of 100×40 and 136×80, with the assertion on
    * - 6
@@ -799,7 +802,10 @@ it.
        fractional search may read its source copy at most two cycles in
        four, so the pass takes at least 384 cycles.
      - Low
-     - Sections 12.5.6 and 12.7 count the pass as 384 cycles.
+     - The pass reads one row of the other child's blocks per four region
+       reads, two of them with a source read, so the source share is kept
+       and the pass takes at most 384 region reads (sections 12.5.6 and
+       12.5.7).
      - ``make test-frac`` cycles of a RECT SB against ``make test-intref``
    * - 11
      - The charge at the grant adds one adder (count × 20) to the path from

@@ -24,10 +24,12 @@ this file and reports such a test as a known failure instead of failing the
 run, and ``make formal`` reads ``known-failing: formal-<task>`` the same
 way. No such line is listed at present.
 
-``make gl`` passes as a whole on the unit netlists of this build, and the
-whole ``mme_top`` meets the period before placement on them. Every layout
-in the README's table is clean and of the present RTL (section 3.2).
-This build is release 1.0 of the block (VERSION 0x00010000). No item on this
+This build is release 1.0 of the block (VERSION 0x00010000) with the
+rectangular partitions of the RECT flag added, which are not yet released
+(section 3.4). On release 1.0, ``make gl`` passed as a whole on the unit
+netlists of that release, the whole ``mme_top`` met the period before
+placement on them, and every layout in the README's table was clean. Those
+runs have not been made again on the RTL of this build. No item on this
 page is a known corruption of data, a hang or a break of a rule of
 ``interface.rst``. The items of section 3 are missed plan figures, checks
 that are not finished and weaknesses of performance or of verification.
@@ -70,12 +72,13 @@ The following table lists what ``make ci`` runs.
      - Every task of ``make formal`` (section 3.2), one per core
 
 The following table gives the figures measured so far. Targets are those of
-the requirements. The figures of ``make accept``, ``make quality``, ``make
-fairness`` and ``make isolation`` come from commit ``730c6e9``, which holds
-the RTL of this build, every case run to its end, side by side, with the
-top-level simulator built without coverage (``COVERAGE=0``) and nothing
-else running. Every figure of those runs equals that of the runs on the
-scheduler before its WEIGHT change.
+the requirements. The figures of ``make accept`` and ``make quality`` come
+from the RTL of commit ``a05dd5b``, which differs from this build only in
+the storage of the source ring of ``mme_frac_sad``, split into two arrays of
+single blocks so that synthesis accepts it. Those of ``make fairness`` and
+``make isolation`` come from commit ``730c6e9``, the RTL of release 1.0,
+with RECT-clear jobs. Every case was run to its end with the top-level
+simulator built without coverage (``COVERAGE=0``).
 
 .. list-table::
    :header-rows: 1
@@ -89,7 +92,13 @@ scheduler before its WEIGHT change.
        640×360 8-bit and 10-bit sequences, one and three references, every
        family, read latency 100 to 400 cycles, random backpressure)
      - at most 4,387
-     - 3,522.3, every record equal to the model's
+     - 3,522.3, every record equal to the model's, the same figure as
+       release 1.0
+     - ``make accept``
+   * - Average cycles per SB-reference, use case 1 with RECT set in every
+       job (480 SB searches)
+     - at most 4,387
+     - 3,566.3, every record equal to the model's
      - ``make accept``
    * - Read beats per SB, same run
      - none given
@@ -136,6 +145,14 @@ scheduler before its WEIGHT change.
      - 3,226 and 2,150 (3,072 and 2,048 plus 5%)
      - 3,112 and 2,088
      - ``make test-frac``
+   * - Fractional search cycles per SB of a RECT job, full and quarter stop
+     - below integer refinement's 3,626.0
+     - 3,369.0 and 2,353.0
+     - ``make test-frac``
+   * - Integer refinement cycles per SB of a RECT job, full range
+     - unchanged, 3,626.0
+     - 3,626.0
+     - ``make test-intref``
    * - Worst setup slack after synthesis, slow corner, per unit
      - 0 or more at 1,876 ps
      - every unit meets on the RTL of this build (table in the README), the
@@ -703,6 +720,60 @@ scheduler before its WEIGHT change.
        centers from the model's own functions and checks the windows
        relative to the SB, without the frame clamp.
    * - Module length
-     - ``mme_top.sv`` (610 lines of logic, mostly instances) is past the
-       600-line guide. ``mme_regs.sv`` is at 564 and ``mme_intref.sv`` at 554
-       lines of logic.
+     - Counted as lines that are neither blank nor comments, ``mme_top.sv``
+       (637, mostly instances) and ``mme_intref.sv`` (615, with the wiring of
+       the rectangle sums) are past the 600-line guide, and ``mme_frac.sv``
+       (556) and ``mme_regs.sv`` are close to it.
+
+3.4 Rectangular partitions
+--------------------------
+
+The following table lists what stands between the rectangular partitions
+and a release of them, each item with its reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - State and reason
+   * - Search quality of RECT jobs (``make quality``)
+     - Missed. The rectangles alone reach 5.79%, 5.98%, 7.78% and 13.32%
+       above the exhaustive search on the four testsrc2 acceptance jobs, and
+       all 169 partitions 4.88%, 5.12%, 5.54% and 9.24%, against 4%. The
+       mandelbrot jobs and the squares of every job are within 4%. With
+       items 1 and 2 alone the model gives 5.86%, 6.03%, 7.86% and 13.43%
+       for the rectangles (``make quality-rules``). The excess lies at
+       integer pel, because a rectangle searches its parent's evaluated set
+       and its own exhaustive best often lies outside it, so no choice of
+       fractional candidates reaches it (``architecture.rst`` section 12.2).
+   * - VERSION
+     - Still 0x00010000, although ``interface.rst`` section 3.3 gives RECT
+       to minor release 1, so software cannot discover the feature on this
+       build. VERSION becomes 0x00010001 in the release that meets the bar
+       with RECT jobs (``design_review.rst`` section 4, row 4).
+   * - Use cases 2 and 3 with RECT jobs
+     - ``make fairness`` and ``make isolation`` have not been run with RECT
+       jobs, or on this RTL at all. The live start bound with RECT jobs
+       ahead is not measured.
+   * - Synthesis, layout and gate level
+     - ``make synth UNIT=<unit>`` meets the period for the five changed
+       units (README). The whole ``mme_top`` has not been timed on the
+       netlists of this build, the changed units and their module builds
+       have not been laid out again, ``make gl`` has not been run on the
+       new netlists, and the other six units have not been synthesized with
+       the wider job parameters.
+   * - Mutants over the rectangle lines
+     - No row has been drawn over the lines that the rectangles added or
+       changed. Row 20 left the table because its line is gone.
+   * - Job end after a RECT SB in integer refinement
+     - A token without partition beats (a job-end, a killed SB) that
+       directly follows a RECT SB waits for the 169 beats of the output
+       buffer, so it leaves up to 84 cycles later than after a RECT-clear
+       SB. That costs at most 84 cycles a job, found by reasoning and not
+       measured. A second token register in the output buffer would remove
+       it.
+   * - Cover bin ``cg_rect_record.cp_faulted.read_error``
+     - Named as a hole in ``verification.rst`` section 5.2.
+       ``rect_late_read_fault`` was written to reach it and had not been
+       run in the coverage build before this page was written.

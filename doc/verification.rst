@@ -390,8 +390,10 @@ the testbench sees at the ports: APB accesses, AXI traffic, the descriptors
 that the block reads and the records and completions that it writes. The
 session of a descriptor or a completion is found from the ring registers
 that software wrote. A record is matched to its job by the record address of
-the descriptor. The groups and their points are listed in the following
-table.
+the descriptor, at a stride of 768 bytes, or of 1,408 bytes when bit 6 of
+descriptor word 0 (RECT) is set. A completion is matched to its job by the
+ring slot of its INDEX. The groups and their points are listed in the
+following table.
 
 .. list-table::
    :header-rows: 1
@@ -452,6 +454,16 @@ table.
    * - ``cg_stall``
      - Every cycle
      - AR, AW and W held by the slave
+   * - ``cg_rect_entry``
+     - Every rectangle entry of a RECT record written
+     - Group (64×32, 32×64, 32×16, 16×32, 16×8, 8×16) × VALID
+   * - ``cg_rect_record``
+     - Every RECT record, at its first error response or once all 44
+       beats are answered, and every completion of a RECT job with RECORDS
+       above 0 and a STATUS other than OK
+     - The record inside one 4 KiB page or across a boundary, each written
+       whole or with an error response. The STATUS of the faulted job
+       (WINDOW_FAULT, READ_ERROR, WRITE_ERROR, ABORTED).
 
 The testbench drives PSTRB as 0xF in every access, so the refused partial
 write of section 3.1 is not stimulated and has no point. A cross whose bins
@@ -522,6 +534,21 @@ internal signal that is read. The groups are listed in the following table.
        by C, vy or vx. A 16×16 or 8×8 partition whose chosen vector lies
        in a block square and also in the square of A, in the square of Bq
        but not of A, or in both block squares of its block.
+   * - ``cg_rect``
+     - ``mme_result``
+     - For each rectangle group, the candidate item of section 6.7 that
+       offers the reported vector: the rectangle's own integer result, a
+       neighbour that its parent keeps at step 4, 2 or 1, or, for the four
+       larger groups, a child's final vector. A child's vector that another
+       item offers as well. A rectangle whose best vector of its evaluated
+       set has the same J as the next, and a rectangle whose best candidate
+       has the same J as the next distinct one, each decided by C, vy or vx.
+   * - ``cg_rect_flight``
+     - ``mme_result``
+     - As a searched SB token leaves coarse search, a RECT token of another
+       session between coarse search and the result writer (for a RECT
+       token), and the token just ahead of it from another session with
+       RECT clear (for a RECT token) or set (for a token with RECT clear)
 
 ``cg_tie`` takes each searched SB as it enters the result writer and
 computes it again from the planes in the testbench memory. It computes the
@@ -533,17 +560,32 @@ LEFT and ABOVE come from this computation for the earlier SBs of the job.
 Ties are found between the chosen vector and the next in the order, and in
 the rankings between neighbours in the order.
 
+For a RECT job the monitor also computes every rectangle. Its integer choice
+is taken over the evaluated set of its parent with the sum of its two
+children's SADs. Its fractional candidates are built as section 6.7 gives
+them: its integer result, every neighbour that the parent keeps at each of
+its steps with the SAD of the rectangle's own 8×8 blocks, and, for 64×32,
+32×64, 32×16 and 16×32, the final vector of each valid child whose integer
+result lies in the square of A, or in the square of Bq for a 32×16 or
+16×32 rectangle. A child's vector is interpolated again over the whole
+rectangle. The item of the reported vector is decided from these candidates
+and not from its phase, because a child's final vector can have any phase.
+A vector that a child and another item both offer has the same J from
+either, and the record cannot tell which one the design took, so it is
+sampled in ``cp_shared`` alone and in no item bin.
+
 The block centers never reach memory, and two offsets that tie for the
 first place of a block give the same evaluated set in either order. The
 monitor therefore also reads the top's nets between coarse search and
 integer refinement (``coarse_tok_valid``, ``coarse_tok_ready``,
 ``coarse_tok`` and ``coarse_blocks``) and keeps K0 and K1 of every SB that
-coarse search hands on.
+coarse search hands on. ``cg_rect_flight`` reads the same nets to follow
+each searched SB token from coarse search to the result writer.
 
-The computed record of each SB is compared with memory at the end of the
-run, one 32-byte beat at a time. The record area is read as the token enters
-the result writer, before any of its beats can be written, so a beat that
-still holds that content was not written. A beat that was written and
+The computed record of each SB, 1,408 bytes for a RECT job, is compared
+with memory at the end of the run, one 32-byte beat at a time. The record
+area is read as the token enters the result writer, before any of its beats
+can be written, so a beat that still holds that content was not written. A beat that was written and
 differs from the computation prints a FAIL line with the SB, the centers of
 the computation and of the token, and every partition that differs, so the
 case fails. Block centers from coarse search that differ from the
@@ -587,6 +629,50 @@ block centers.
      - ``quad_ties``, ``candidate_ties_vy``, ``quad_motion``
    * - ``cp_block_same.k0_and_k1``
      - ``small_range_quarter_stop`` (RANGE_X and RANGE_Y below 4)
+
+The six RECT cases of section 5.18 were run one at a time with seed 1 on the
+coverage build (``make test-top-<case>``), and every one passed. Of the 102
+SBs that the monitor computed in them, 99 equalled their records, and the
+other 3 were the faulted records of ``rect_write_fault``, which were not
+written in full. Every bin of ``cg_rect``, ``cg_rect_entry`` and
+``cg_rect_flight`` and seven of the eight bins of ``cg_rect_record`` were
+hit. The bins not named in the following table were hit by all six cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Bins
+     - Short cases that reach them
+   * - ``cg_rect`` ``cp_item.b64x32_half``, ``cp_item.b64x32_quarter``,
+       ``cp_item.b16x32_quarter``, ``cp_item.b8x16_quarter``
+     - All but ``rect_bw_depth``
+   * - ``cg_rect`` ``cp_item.b64x32_eighth``
+     - All but ``rect_ranges``
+   * - ``cg_rect`` ``cp_item.b16x32_half``
+     - All but ``rect_edges``
+   * - ``cg_rect`` ``cp_item.b32x64_quarter``
+     - ``rect_mixed``, ``rect_ranges``, ``rect_abort_reset``
+   * - ``cg_rect`` ``cp_integer.by_cost``
+     - All but ``rect_bw_depth``
+   * - ``cg_rect`` ``cp_integer.by_vx``
+     - ``rect_mixed``, ``rect_edges``, ``rect_write_fault``,
+       ``rect_abort_reset``
+   * - ``cg_rect`` ``cp_fraction.by_cost``
+     - ``rect_mixed``, ``rect_edges``, ``rect_ranges``, ``rect_abort_reset``
+   * - ``cg_rect_entry`` invalid entries of every group
+     - ``rect_edges``, ``rect_ranges``
+   * - ``cg_rect_flight`` ``two_sessions``
+     - ``rect_mixed``, ``rect_write_fault``, ``rect_abort_reset``
+   * - ``cg_rect_flight`` ``rect_behind_clear`` and ``clear_behind_rect``
+     - ``rect_mixed``, ``rect_bw_depth``
+   * - ``cg_rect_record`` ``crossing_okay``
+     - ``rect_mixed``, ``rect_edges``, ``rect_ranges``, ``rect_write_fault``
+   * - ``cg_rect_record`` ``inside_error``, ``crossing_error``,
+       ``window_fault`` and ``write_error``
+     - ``rect_write_fault``
+   * - ``cg_rect_record`` ``aborted``
+     - ``rect_abort_reset``
 
 4.2 Bins left out
 -----------------
@@ -639,6 +725,9 @@ have no bin for them. The following table gives the reason for each.
        block issued no burst of 16 beats in it, in any other short case or
        in ``make accept`` (10-bit rows of 640 samples at full range). The
        monitor prints such a burst if it sees one.
+   * - ``cg_rect``
+     - A child's vector reported by a 16×8 or 8×16 rectangle
+     - These rectangles take items 1 and 2 only (section 6.7).
    * - ``cg_quantum``
      - Quantum ended by its job running out of SBs, also with no SB
        accepted
@@ -801,7 +890,22 @@ it was stopped.
 
 ``make coverage-report`` reads the bins that ``make test`` does not hit
 from this section (section 2), and fails on a hole that it does not name.
-``make test`` hits every bin of the plan, so no hole is named here.
+The following table names the open holes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Bin
+     - Reason, and the test that would close it
+   * - ``cg_rect_record.cp_faulted.read_error``
+     - No short case faults a read of a RECT job after the job has started
+       a record. The RECT jobs of ``rect_write_fault`` fault on their record
+       writes, and those of ``rect_abort_reset`` are aborted or reset. A RECT
+       job of 8 SBs with SLVERR on the source row of SB 7, as ``late_faults``
+       gives a job with RECT clear, would close it.
+
+Before the rectangular partitions, ``make test`` hit every bin of the plan.
 ``open_quantum_kill`` hits the two early quantum ends of ``cg_quantum``
 (ABORT and session reset before the first SB is accepted), and
 ``reset_own_sb_in_interp`` hits a session reset that meets the interpolator
@@ -3027,8 +3131,55 @@ the other fails, and prints the average cycles per SB-reference of each
 against the specification's limit of 4,387. It fails when either set is
 over the limit, fails its records or leaves no measurement.
 
+``rect_late_read_fault`` gives a RECT job of 8 SBs SLVERR on the source
+read of its last SB, after its first records were started, with a RECT job
+behind it that is FLUSHED. It expects READ_ERROR and the records of the
+faulted job by the rules of section 5.14.
+
 With the record size taken from each job, the generator writes the inputs of
 the 72 earlier cases byte for byte as before, and the 64 earlier short cases
 passed through ``make test-top-<case>`` on the design of release 1.0 with
-the changed testbench. The six cases above and ``perf_single_session_rect``
-have not yet been run on a design with RECT.
+the changed testbench. On the RTL of this build the seven RECT cases and
+both acceptance sets pass, with every record equal to the model's.
+
+The unit testbenches check the rectangles against their own models, as
+given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - RECT checks
+   * - ``make test-intref``
+     - Vector, SAD, region code and VALID of every rectangle of 51 RECT SBs
+       (9,979 results) among RECT-clear SBs, with frames of 200×136, 100×40,
+       16×16 and 70×20, ranges of 0, 1×0 and 3×2, kills and a held output.
+       A RECT copy of the throughput job must measure the same cycles per SB
+       as the RECT-clear one (3,626.0), and the test fails when a rectangle
+       region code (A, B, K0 or K1) or an out-of-frame rectangle is never
+       checked.
+   * - ``make test-frac``
+     - The 169 output beats of RECT SBs against the testbench's own model of
+       the three candidate items, with RECT and RECT-clear SBs mixed, small
+       frames, every range class, QUARTER_STOP, every family and both bit
+       depths. It prints the cycles per SB of RECT and RECT-clear SBs with
+       and without QUARTER_STOP and fails when a RECT figure is not below
+       3,626.0 or a RECT-clear figure differs from release 1.0.
+   * - ``make test-result``
+     - 44-beat records mixed with 24-beat ones, every entry and the padding,
+       a 4 KiB boundary after every beat of both record sizes, a RECT job
+       without SEARCH_EN, a write error in the middle burst and window
+       faults on the second and later bursts of a 44-beat record, kills in
+       the middle of the 169 results, and write-data stalls while the next
+       SB refills the slot
+   * - ``make test-sched``
+     - ``rect_charge``: BW_DEPTH 3,003 with a RECT job and no partition is
+       never granted and 3,004 is granted once, with the RECT-clear and
+       resident thresholds beside them, and random RECT bits in every random
+       run against the reference's 988-beat charge
+   * - ``make test-desc``
+     - RECT on every job with an odd tag, the stored flag of every token
+       against its descriptor (RECT AND SEARCH_EN), validation of bits 7
+       and 23, and the RECT that the scheduler saw at each grant against
+       every SB of the quantum

@@ -77,9 +77,9 @@ proved equivalent while listed so, or survives while waived.
 | Id | Unit | Location | Class | Old text | New text | Test | Result |
 |----|------|----------|-------|----------|----------|------|--------|
 | 1 | axi_port | rtl/axi_port/mme_axi_wr.sv:423 | control | `wr_rsp_valid_o[w] = drop_send && (order_head.client == WrClientW'(w));` | `wr_rsp_valid_o[w] = drop_send && (order_head.client != WrClientW'(w));` | test-axi_port | killed |
-| 2 | common | rtl/common/mme_ctrl_pkg.sv:109 | control | `if (kill_valid && kill_hits(kill, token.job.session, token.job.job_seq)) begin` | `if (kill_valid \|\| kill_hits(kill, token.job.session, token.job.job_seq)) begin` | test-common | killed by a new test |
+| 2 | common | rtl/common/mme_ctrl_pkg.sv:108 | control | `if (kill_valid && kill_hits(kill, token.job.session, token.job.job_seq)) begin` | `if (kill_valid \|\| kill_hits(kill, token.job.session, token.job.job_seq)) begin` | test-common | killed by a new test |
 | 3 | desc | rtl/desc/mme_desc.sv:300 | datapath | `found   = 1'b0;` | `found   = 1'b1;` | test-desc | killed |
-| 4 | frac | rtl/frac/mme_frac_window.sv:336 | datapath | `load_q[s].block_x <= load_q[s-1].block_x;` | `load_q[s].block_x <= load_q[s+1].block_x;` | test-frac | waived, see section 5 |
+| 4 | frac | rtl/frac/mme_frac_window.sv:400 | datapath | `load_q[s].block_x <= load_q[s-1].block_x;` | `load_q[s].block_x <= load_q[s+1].block_x;` | test-frac | waived, see section 5 |
 | 6 | intref | rtl/intref/mme_intref.sv:311 | control | `state_d = emit_ready ? StIdle : StHandoff;` | `state_d = emit_ready ? StHandoff : StIdle;` | test-intref | killed |
 | 7 | refcache | rtl/refcache/mme_refcache.sv:163 | datapath | `if (PartitionW'(part) == assigned) begin` | `if (PartitionW'(part) != assigned) begin` | test-refcache | killed by a new test |
 | 8 | regs | rtl/regs/mme_regs.sv:440 | datapath | `perf_sb_q     <= perf_sb_q + 32'(perf_sb_i);` | `perf_sb_q     <= perf_sb_q - 32'(perf_sb_i);` | test-regs | killed |
@@ -87,9 +87,9 @@ proved equivalent while listed so, or survives while waived.
 | 10 | sched | rtl/sched/mme_sched_pick.sv:92 | datapath | `live_after[i]   = 1'b0;` | `live_after[i]   = 1'b1;` | test-sched | equivalent, eqy |
 | 11 | source | rtl/source/mme_source_store.sv:115 | control | `read_enable = 1'b1;` | `read_enable = 1'b0;` | test-source | killed |
 | 12 | axi_port | rtl/axi_port/mme_axi_wr.sv:136 | datapath | `picked_client = '0;` | `picked_client = '1;` | test-axi_port | waived, see section 5 |
-| 13 | common | rtl/common/mme_ctrl_pkg.sv:110 | control | `result.kill = 1'b1;` | `result.kill = 1'b0;` | test-common | killed by a new test |
+| 13 | common | rtl/common/mme_ctrl_pkg.sv:109 | control | `result.kill = 1'b1;` | `result.kill = 1'b0;` | test-common | killed by a new test |
 | 14 | desc | rtl/desc/mme_desc_issue.sv:249 | datapath | `iss_accepted_q <= iss_accepted_q + QuantumW'(1);` | `iss_accepted_q <= iss_accepted_q - QuantumW'(1);` | test-desc | killed |
-| 15 | frac | rtl/frac/mme_frac.sv:195 | control | `assign out_tok_valid_o = (bank_state_q[out_ptr_q] == BankDone);` | `assign out_tok_valid_o = (bank_state_q[out_ptr_q] != BankDone);` | test-frac | killed |
+| 15 | frac | rtl/frac/mme_frac.sv:222 | control | `assign out_tok_valid_o = (bank_state_q[out_ptr_q] == BankDone);` | `assign out_tok_valid_o = (bank_state_q[out_ptr_q] != BankDone);` | test-frac | killed |
 | 16 | interp | rtl/interp/mme_interp_lane.sv:134 | datapath | `assign rsp_o.tag   = control_q[Latency-1].tag;` | `assign rsp_o.tag   = control_q[Latency+1].tag;` | test-interp | killed |
 | 17 | intref | rtl/intref/mme_intref.sv:342 | datapath | `part_released_q <= 1'b1;` | `part_released_q <= 1'b0;` | test-intref | killed |
 | 18 | refcache | rtl/refcache/mme_refcache_copy.sv:127 | datapath | `assign sb_col = coord_t'({copy_req_i.sb_x, 6'b0}) - coord_t'(RegionMargin);` | `assign sb_col = coord_t'({copy_req_i.sb_x, 6'b0}) + coord_t'(RegionMargin);` | test-refcache | killed |
@@ -99,7 +99,6 @@ proved equivalent while listed so, or survives while waived.
 | 23 | axi_port | rtl/axi_port/mme_axi_rd.sv:509 | datapath | `rd_rsp_o[c].err   = beat_error_q ? ErrReadError : ErrNone;` | `rd_rsp_o[c].err   = beat_error_q ? ErrNone : ErrReadError;` | test-axi_port | killed |
 | 24 | common | rtl/common/mme_fifo.sv:39 | control | `assign in_ready_o  = (count_q != CountW'(Depth));` | `assign in_ready_o  = (count_q == CountW'(Depth));` | test-common | killed |
 | 25 | desc | rtl/desc/mme_desc_fetch.sv:208 | datapath | `assign row_bytes = bd10 ? {width_field[14:0], 1'b0} : width_field;` | `assign row_bytes = bd10 ? width_field : {width_field[14:0], 1'b0};` | test-desc | killed |
-| 26 | frac | rtl/frac/mme_frac.sv:387 | control | `end else if (drain_read && (out_ptr_q == 1'(b))) begin` | `end else if (drain_read && (out_ptr_q != 1'(b))) begin` | test-frac | killed |
 | 27 | interp | rtl/interp/mme_interp_lane.sv:61 | control | `if (valid_q[s-1]) begin` | `if (valid_q[s+1]) begin` | test-interp | killed |
 | 28 | intref | rtl/intref/mme_intref_count.sv:125 | control | `if (column_last && row_last) begin` | `if (column_last \|\| row_last) begin` | test-intref | killed |
 | 29 | refcache | rtl/refcache/mme_refcache_fill.sv:327 | control | `unit_total_q <= UnitCntW'(unit_last - unit_first + StripW'(1));` | `unit_total_q <= UnitCntW'(unit_last + unit_first + StripW'(1));` | test-refcache | killed |
@@ -139,6 +138,7 @@ following table gives the analysis of each survivor.
 
 | Id | Resolution |
 |----|------------|
+| 26 | Left the table. The fractional search drains its square and rectangle state in two branches selected by the RECT part of the drain, so the line that the row changed no longer exists. No row has been drawn in its place. |
 | 20 | Left the table. The result writer's last-partition compare now selects the last index by the job's RECT flag, so the line that the row changed no longer exists. No row has been drawn in its place. |
 | 5 | Left the table. The interpolator's filters were rewritten to share sample multiples per line, and the sample reversal of mirrored phases that the row changed no longer exists. No row has been drawn in its place. |
 | 2, 13 | `tb_mme_common` now checks `apply_kill` on 4,000 random tokens against the kill rule of the interface specification (sections 9.2 to 9.4). Both rows are killed. |
