@@ -120,6 +120,9 @@ module mme_frac
   logic [NumBanks-1:0][NumHalves-1:0] rect_we;
   logic [NumBanks-1:0][ParentW-1:0] rect_waddr;
   rect_word_t [NumBanks-1:0] rect_wdata;
+  logic [NumBanks-1:0][NumHalves-1:0] rect_we_q;
+  logic [NumBanks-1:0][ParentW-1:0] rect_waddr_q;
+  rect_word_t [NumBanks-1:0] rect_wdata_q;
   logic [NumBanks-1:0] rect_re;
   logic [NumBanks-1:0][ParentW-1:0] rect_raddr;
   rect_word_t [NumBanks-1:0] rect_rdata;
@@ -455,15 +458,34 @@ module mme_frac
       end
     end
 
+    // The write port is registered so that the granule enables, which fan
+    // out to every mask bit of the macros, start at a flop. A word is read
+    // again only many cycles after its write.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rect_we_q[b] <= '0;
+      end else begin
+        rect_we_q[b] <= rect_we[b];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      rect_waddr_q[b] <= rect_waddr[b];
+      rect_wdata_q[b] <= rect_wdata[b];
+    end
+
+    `MME_ASSERT(a_rect_read_after_write,
+                rect_re[b] && (|rect_we_q[b]) |-> (rect_raddr[b] != rect_waddr_q[b]), clk_i, rst_ni)
+
     mme_ram_1r1w_be #(
         .Depth  (NumParents),
         .Width  ($bits(rect_word_t)),
         .Granule(StateW)
     ) u_rect_ram (
         .clk_i  (clk_i),
-        .we_i   (rect_we[b]),
-        .waddr_i(rect_waddr[b]),
-        .wdata_i(rect_wdata[b]),
+        .we_i   (rect_we_q[b]),
+        .waddr_i(rect_waddr_q[b]),
+        .wdata_i(rect_wdata_q[b]),
         .re_i   (rect_re[b]),
         .raddr_i(rect_raddr[b]),
         .rdata_o(rect_rdata[b])
