@@ -223,6 +223,10 @@ test: runtime
 run-%:
 	@$(MAKE) --no-print-directory $* > $(BUILD)/$*.log 2>&1 && touch $(BUILD)/status/$*.pass || true
 
+# The two fractional search builds take about 9 GB each to compile, so the
+# variant waits for the first to keep the queue within the machine's memory.
+run-test-frac_interp: run-test-frac
+
 # A case fails without running when the top-level simulator did not build,
 # because each case would otherwise try the build again.
 run-test-top-%: run-top-build

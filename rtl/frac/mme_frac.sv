@@ -458,9 +458,9 @@ module mme_frac
       end
     end
 
-    // The write port is registered so that the granule enables, which fan
-    // out to every mask bit of the macros, start at a flop. A word is read
-    // again only many cycles after its write.
+    // The write port is registered so that every enable of the half RAMs
+    // starts at a flop. A word is read again only many cycles after its
+    // write.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         rect_we_q[b] <= '0;
@@ -477,19 +477,22 @@ module mme_frac
     `MME_ASSERT(a_rect_read_after_write,
                 rect_re[b] && (|rect_we_q[b]) |-> (rect_raddr[b] != rect_waddr_q[b]), clk_i, rst_ni)
 
-    mme_ram_1r1w_be #(
-        .Depth  (NumParents),
-        .Width  ($bits(rect_word_t)),
-        .Granule(StateW)
-    ) u_rect_ram (
-        .clk_i  (clk_i),
-        .we_i   (rect_we_q[b]),
-        .waddr_i(rect_waddr_q[b]),
-        .wdata_i(rect_wdata_q[b]),
-        .re_i   (rect_re[b]),
-        .raddr_i(rect_raddr[b]),
-        .rdata_o(rect_rdata[b])
-    );
+    // one RAM a half, so that every write is a whole word and no enable
+    // drives a write mask
+    for (genvar h = 0; h < NumHalves; h++) begin : g_half
+      mme_ram_1r1w #(
+          .Depth(NumParents),
+          .Width(StateW)
+      ) u_rect_ram (
+          .clk_i  (clk_i),
+          .we_i   (rect_we_q[b][h]),
+          .waddr_i(rect_waddr_q[b]),
+          .wdata_i(rect_wdata_q[b][h]),
+          .re_i   (rect_re[b]),
+          .raddr_i(rect_raddr[b]),
+          .rdata_o(rect_rdata[b][h])
+      );
+    end
   end
 
   // ==========================================================================
