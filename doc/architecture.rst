@@ -3234,9 +3234,10 @@ square, and the result writer writes its entry as zeros.
 
 The rectangle state RAM of each bank holds one word per parent p = 0 to 20,
 and each word holds four entries of the square entry's format (79 bits),
-one for each half of the parent. The RAM is an ``mme_ram_1r1w_be`` of 21
-words of 316 bits with one write enable per entry, so intake writes one
-entry and the rectangle select rewrites a whole word. The mapping of a
+one for each half of the parent. Each half is held in its own
+``mme_ram_1r1w`` of 21 words of 79 bits behind a registered write port, so
+intake writes one half RAM, the rectangle select writes all four, and no
+write enable drives a write mask. The mapping of a
 rectangle to its parent and half is given below, with q = p minus the
 group's first number.
 
@@ -3274,7 +3275,10 @@ group's first number.
      - left or right by q mod 2
 
 The square state RAM keeps its 128 words of 79 bits, so each bank adds
-21 × 316 = 6,636 bits, which map to five 64 × 64 register-file macros.
+21 × 316 = 6,636 bits, held in flops because each half RAM is below the
+macro threshold of 4,096 bits. A single RAM with a write mask was tried
+first and missed the period by 1,565 ps in ``make synth UNIT=frac``,
+because a granule enable drove 79 mask pins of the register-file macros.
 
 12.5.2 Half sums
 ~~~~~~~~~~~~~~~~

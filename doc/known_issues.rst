@@ -766,6 +766,14 @@ and a release of them, each item with its reason.
    * - Mutants over the rectangle lines
      - No row has been drawn over the lines that the rectangles added or
        changed. Row 20 left the table because its line is gone.
+   * - Size of the fractional search
+     - ``mme_frac`` grows from 30,508 to 62,458 flops and from 164,527 to
+       348,389 cells (``make synth UNIT=frac``). About 13,300 flops hold the
+       rectangle state, four flop RAMs of 21 words of 79 bits a bank, kept
+       out of macros so that no write enable drives a write mask. About
+       16,000 hold the wider assembly, lane windows and ring sources of the
+       children's pass, and the rest the rectangle select and half sums.
+       The module builds of the unit have not been synthesized again.
    * - Job end after a RECT SB in integer refinement
      - A token without partition beats (a job-end, a killed SB) that
        directly follows a RECT SB waits for the 169 beats of the output

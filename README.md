@@ -245,7 +245,7 @@ netlists of this build differ by that bit and have not been made again.
 | mme_refcache | +383.0 ps | 361,322 | 16,936 | 136 | 8 min 7 s | 1.88 GB | `make synth UNIT=refcache` |
 | mme_intref | +534.2 ps | 230,070 | 30,140 | 0 | 8 min 24 s | 1.49 GB | `make synth UNIT=intref` |
 | mme_coarse | +434.0 ps | 195,848 | 26,933 | 13 | 13 min 24 s | 1.14 GB | `make synth UNIT=coarse` |
-| mme_frac | +469.4 ps | 164,527 | 30,508 | 4 | 3 min 53 s | 0.97 GB | `make synth UNIT=frac` |
+| mme_frac | +527.3 ps | 348,389 | 62,458 | 4 | 8 min 35 s | 1.72 GB | `make synth UNIT=frac` |
 | mme_source | +596.5 ps | 147,975 | 17,131 | 99 | 3 min 34 s | 1.05 GB | `make synth UNIT=source` |
 | mme_interp | +488.3 ps | 719,922 | 31,576 | 0 | 46 min 15 s | 3.29 GB | `make synth UNIT=interp` |
 
