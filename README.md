@@ -190,8 +190,12 @@ this build (commit named in doc/known_issues.rst section 2), and those of
 `make fairness` and `make isolation` from commit 730c6e9, the RTL of release
 1.0, with RECT-clear jobs, because they have not been run on this RTL. Each
 case was run to its end with the top-level simulator built without
-coverage. The coverage, mutant, proof and CI figures come from `.ci/run` on
-a clean clone of this build with an empty HOME and nothing else running. The model's figures of the quadrant rule come from an
+coverage. The coverage, mutant, proof and CI figures are those of release
+1.0, from `.ci/run` on a clean clone with an empty HOME and nothing else
+running. On this build `.ci/run` was run once on a clean clone beside one
+unit synthesis, and its lint, every unit test and the 71 short top-level
+cases passed, each read from its own log; its later stages and its times
+were not recorded before this landing. The model's figures of the quadrant rule come from an
 earlier run, and the model's search has not changed since.
 doc/known_issues.rst lists every target that is missed or not yet measured,
 with the checks that are not finished.
@@ -219,7 +223,7 @@ with the checks that are not finished.
 | ABORT or RESUME waiting for its session's faults, descriptor fetch held by them, longest | none | 0 cycles in every use-case run; a command wait of 8 cycles and an ABORT put back 5 cycles after the last fault in `abort_put_back` | `make fairness`, `make isolation`, `make accept`, `make test-top-abort_put_back` |
 | Line and branch coverage of rtl/ | 90% | 98.7%, 99.0% | `make coverage-report` |
 | Cover group bins, testbench and bound | all | 551 of 551 | `make coverage-report` |
-| Mutants | all killed but two waived and the equivalent | 30 of 33 killed, rows 4 and 12 waived, row 10 equivalent | `make mutants-ci` |
+| Mutants, release 1.0 | all killed but two waived and the equivalent | 30 of 33 killed, rows 4 and 12 waived, row 10 equivalent; rows 20 and 26 have since left the table because their lines are gone | `make mutants-ci` |
 | Search quality in the model, the quadrant rule that the block rule replaced | within 4% | 6.04%, 6.35%, 3.71%, 8.43% testsrc2; 0.28%, 0.69%, 0.93%, 0.54% mandelbrot | `make quality-rules` |
 | Proofs at four sessions | all proved | all 14 tasks pass | `make formal` |
 | `.ci/run` wall time | 20 min on 8 cores, 60 min on 2 | two cores: 39 min 28 s (lint 23 s, test 1,391 s with 78 passed, elab 122 s, coverage-report 9 s, mutants-ci 612 s, formal-ci 210 s), 5.2 GB peak; eight cores not timed to a pass on this build (15 min 37 s on the commit before, which failed only on a mutant row's line number) | `.ci/run` |

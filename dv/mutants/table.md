@@ -89,7 +89,7 @@ proved equivalent while listed so, or survives while waived.
 | 12 | axi_port | rtl/axi_port/mme_axi_wr.sv:136 | datapath | `picked_client = '0;` | `picked_client = '1;` | test-axi_port | waived, see section 5 |
 | 13 | common | rtl/common/mme_ctrl_pkg.sv:109 | control | `result.kill = 1'b1;` | `result.kill = 1'b0;` | test-common | killed by a new test |
 | 14 | desc | rtl/desc/mme_desc_issue.sv:249 | datapath | `iss_accepted_q <= iss_accepted_q + QuantumW'(1);` | `iss_accepted_q <= iss_accepted_q - QuantumW'(1);` | test-desc | killed |
-| 15 | frac | rtl/frac/mme_frac.sv:222 | control | `assign out_tok_valid_o = (bank_state_q[out_ptr_q] == BankDone);` | `assign out_tok_valid_o = (bank_state_q[out_ptr_q] != BankDone);` | test-frac | killed |
+| 15 | frac | rtl/frac/mme_frac.sv:225 | control | `assign out_tok_valid_o = (bank_state_q[out_ptr_q] == BankDone);` | `assign out_tok_valid_o = (bank_state_q[out_ptr_q] != BankDone);` | test-frac | killed |
 | 16 | interp | rtl/interp/mme_interp_lane.sv:134 | datapath | `assign rsp_o.tag   = control_q[Latency-1].tag;` | `assign rsp_o.tag   = control_q[Latency+1].tag;` | test-interp | killed |
 | 17 | intref | rtl/intref/mme_intref.sv:342 | datapath | `part_released_q <= 1'b1;` | `part_released_q <= 1'b0;` | test-intref | killed |
 | 18 | refcache | rtl/refcache/mme_refcache_copy.sv:127 | datapath | `assign sb_col = coord_t'({copy_req_i.sb_x, 6'b0}) - coord_t'(RegionMargin);` | `assign sb_col = coord_t'({copy_req_i.sb_x, 6'b0}) + coord_t'(RegionMargin);` | test-refcache | killed |
