@@ -781,7 +781,3 @@ and a release of them, each item with its reason.
        SB. That costs at most 84 cycles a job, found by reasoning and not
        measured. A second token register in the output buffer would remove
        it.
-   * - Cover bin ``cg_rect_record.cp_faulted.read_error``
-     - Named as a hole in ``verification.rst`` section 5.2.
-       ``rect_late_read_fault`` was written to reach it and had not been
-       run in the coverage build before this page was written.

@@ -890,28 +890,15 @@ it was stopped.
 
 ``make coverage-report`` reads the bins that ``make test`` does not hit
 from this section (section 2), and fails on a hole that it does not name.
-The following table names the open holes.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Bin
-     - Reason, and the test that would close it
-   * - ``cg_rect_record.cp_faulted.read_error``
-     - No short case faults a read of a RECT job after the job has started
-       a record. The RECT jobs of ``rect_write_fault`` fault on their record
-       writes, and those of ``rect_abort_reset`` are aborted or reset. A RECT
-       job of 8 SBs with SLVERR on the source row of SB 7, as ``late_faults``
-       gives a job with RECT clear, would close it.
-
-Before the rectangular partitions, ``make test`` hit every bin of the plan.
-``open_quantum_kill`` hits the two early quantum ends of ``cg_quantum``
-(ABORT and session reset before the first SB is accepted), and
-``reset_own_sb_in_interp`` hits a session reset that meets the interpolator
-busy with the reset session's own SB (bin ``reset_x_same`` of ``cg_abort``), at
-one of its three resets, 6,000, 8,500 and 11,000 cycles after the first
-source read of a job of 8 SBs. These were the last holes of the plan.
+``make test`` hits every bin of the plan, so no hole is named here.
+``rect_late_read_fault`` hits the bin read_error of cp_faulted in cg_rect_record, a
+RECT job that takes a read fault after it has started records, which was
+the last hole of the rectangle groups. ``open_quantum_kill`` hits the two
+early quantum ends of ``cg_quantum`` (ABORT and session reset before the
+first SB is accepted), and ``reset_own_sb_in_interp`` hits a session reset
+that meets the interpolator busy with the reset session's own SB (bin
+``reset_x_same`` of ``cg_abort``), at one of its three resets, 6,000, 8,500
+and 11,000 cycles after the first source read of a job of 8 SBs.
 
 
 5.3 Interpolator unit test with coverage

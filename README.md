@@ -192,10 +192,12 @@ this build (commit named in doc/known_issues.rst section 2), and those of
 case was run to its end with the top-level simulator built without
 coverage. The coverage, mutant, proof and CI figures are those of release
 1.0, from `.ci/run` on a clean clone with an empty HOME and nothing else
-running. On this build `.ci/run` was run once on a clean clone beside one
-unit synthesis, and its lint, every unit test and the 71 short top-level
-cases passed, each read from its own log; its later stages and its times
-were not recorded before this landing. The model's figures of the quadrant rule come from an
+running, except the coverage figures. On this build `.ci/run` was run once
+on a clean clone of commit 34dc5ac beside one unit synthesis. Its lint,
+every unit test, the 71 short top-level cases (each read from its own log),
+elaboration and coverage report passed, with the coverage figures of the
+table. Its mutant and proof stages and a time on two cores were not
+recorded before this landing. The model's figures of the quadrant rule come from an
 earlier run, and the model's search has not changed since.
 doc/known_issues.rst lists every target that is missed or not yet measured,
 with the checks that are not finished.
@@ -221,8 +223,8 @@ with the checks that are not finished.
 | Isolation: other sessions' records, throughput | identical, within 5% | byte-identical, 0.92% slower, and the abort swept over two SB periods passes | `make isolation` |
 | Job-end held only for a pending fault, longest | none | 0 cycles in every use-case run, 23 cycles in `hold_crowd` against its bound of 197, at most 4 cycles in the other short cases | `make fairness`, `make isolation`, `make test` |
 | ABORT or RESUME waiting for its session's faults, descriptor fetch held by them, longest | none | 0 cycles in every use-case run; a command wait of 8 cycles and an ABORT put back 5 cycles after the last fault in `abort_put_back` | `make fairness`, `make isolation`, `make accept`, `make test-top-abort_put_back` |
-| Line and branch coverage of rtl/ | 90% | 98.7%, 99.0% | `make coverage-report` |
-| Cover group bins, testbench and bound | all | 551 of 551 | `make coverage-report` |
+| Line and branch coverage of rtl/ | 90% | 98.2%, 99.1% | `make coverage-report` |
+| Cover group bins, testbench and bound | all | 609 of 609 | `make coverage-report` |
 | Mutants, release 1.0 | all killed but two waived and the equivalent | 30 of 33 killed, rows 4 and 12 waived, row 10 equivalent; rows 20 and 26 have since left the table because their lines are gone | `make mutants-ci` |
 | Search quality in the model, the quadrant rule that the block rule replaced | within 4% | 6.04%, 6.35%, 3.71%, 8.43% testsrc2; 0.28%, 0.69%, 0.93%, 0.54% mandelbrot | `make quality-rules` |
 | Proofs at four sessions | all proved | all 14 tasks pass | `make formal` |
