@@ -166,11 +166,11 @@ simulator built without coverage (``COVERAGE=0``).
      - ``make synth``
    * - Line and branch coverage of ``rtl/``
      - 90% each
-     - 98.7% and 99.0%
+     - 98.2% and 99.1%
      - ``make coverage-report``
    * - Cover bins of the verification plan
      - every bin
-     - 551 of 551
+     - 609 of 609
      - ``make coverage-report``
    * - Mutants killed
      - all but at most two waived and the proved equivalent
@@ -239,7 +239,7 @@ simulator built without coverage (``COVERAGE=0``).
        between the two units and the record writer are in no proof. The
        tasks run in ``make ci``.
    * - Coverage (``make coverage-report``)
-     - Lines 98.7%, branches 99.0% and cover bins 551 of 551, toggles
+     - Lines 98.2%, branches 99.1% and cover bins 609 of 609 on this build, toggles
        89.0% of the unit testbenches. The top-level simulator is built
        without toggle coverage, because it made the top-level cases about 20
        times slower. ``mme_interp_pkg.sv`` is excluded, because its
