@@ -11,6 +11,11 @@ module tb_mme_frac;
 
   import mme_pkg::*;
 
+  // The model's tables and queues are large, and toggle coverage of them
+  // slows every cycle and swells the build, so the testbench is left out of
+  // code coverage. The coverage of the RTL below it is kept.
+  /* verilator coverage_off */
+
   // Release 1.0 cycles per SB of the throughput runs below with RECT clear,
   // which a RECT-clear job must repeat exactly.
 `ifdef TB_RTL_INTERP
@@ -521,11 +526,12 @@ module tb_mme_frac;
   endfunction
 
   // rectangles partly or wholly outside the frame in searched SBs, the
-  // candidate item that won each valid one, and children taken or refused
-  // by their code
+  // candidate item that won and the region code reported for each valid
+  // one, and children taken or refused by their code
   int unsigned rect_edges;
   int unsigned rect_outside;
   int unsigned rect_wins [4];
+  int unsigned rect_codes [4];
   int unsigned rect_child_taken;
   int unsigned rect_child_refused;
 
@@ -1069,20 +1075,9 @@ module tb_mme_frac;
         && y >= int'(center.y) - radius && y <= int'(center.y) + radius;
   endfunction
 
-  // one SB token of the current job, with its partitions when searched
-  task automatic send_sb(int sx, int sy, bit killed);
-    sb_token_t    tok;
-    block_centers_t blocks;
-    part_result_t given [NumPartsRect];
-    int           beats;
-    int           id;
-    int           src_slot;
-    int           region_slot;
-
-    id = item_count;
-    item_count++;
-    if (item_count > MaxItems) $fatal(1, "FAIL testbench item table full");
-
+  // token fields and refinement centers of one SB of the current job
+  function automatic void new_sb(int sx, int sy, bit killed, output sb_token_t tok,
+                                 output block_centers_t blocks);
     tok             = '0;
     tok.kind        = TokSb;
     tok.kill        = killed;
@@ -1108,37 +1103,18 @@ module tb_mme_frac;
       end
     end
     tok.region_slot = 1'($urandom);
-    beats           = (!job.search_en || killed) ? 0 : job.rect ? NumPartsRect : NumParts;
+  endfunction
 
-    // source slot
-    src_slot = -1;
-    while (src_slot < 0) begin
-      for (int s = 0; s < 4; s++) begin
-        if (src_slot < 0 && !source_busy[s]) src_slot = s;
-      end
-      if (src_slot < 0) @(negedge clk);
-    end
-    tok.src_slot = SourceSlotW'(src_slot);
-    fill_source(src_slot, sx, sy);
-    source_alloc[src_slot] = source_alloc[src_slot] + 1;
+  // integer results of one SB as refinement would give them
+  function automatic void integer_results(sb_token_t tok, block_centers_t blocks, int beats,
+                                          output part_result_t given [NumPartsRect]);
+    int sx;
+    int sy;
+    sx = int'(tok.sb_x);
+    sy = int'(tok.sb_y);
 
-    // region slot, taken only for searched SBs
-    if (beats != 0) begin
-      region_slot = -1;
-      while (region_slot < 0) begin
-        for (int s = 0; s < 2; s++) begin
-          if (region_slot < 0 && !region_busy[s]) region_slot = s;
-        end
-        if (region_slot < 0) @(negedge clk);
-      end
-      tok.region_slot = 1'(region_slot);
-      fill_region(region_slot, sx, sy, tok.center_a, tok.center_b, blocks);
-      region_alloc[region_slot] = region_alloc[region_slot] + 1;
-    end
-
-    // Integer results as refinement would give them. A rectangle draws from
-    // the evaluated set of its parent, and takes the parent's vector a third
-    // of the time.
+    // A rectangle draws from the evaluated set of its parent, and takes the
+    // parent's vector a third of the time.
     for (int p = 0; p < ((job.rect != 0) ? NumPartsRect : NumParts); p++) begin
       int px;
       int py;
@@ -1209,8 +1185,14 @@ module tb_mme_frac;
         given[p].valid = 1'b0;
         if (p >= NumParts && beats != 0) rect_outside++;
       end
+    end
+  endfunction
 
-      // expected results
+  // expected outputs of one SB, squares before the rectangles that take
+  // their walks and final vectors
+  function automatic void expected_results(sb_token_t tok, int id, int beats,
+                                           part_result_t given [NumPartsRect]);
+    for (int p = 0; p < ((tok.job.rect != 0) ? NumPartsRect : NumParts); p++) begin
       if (beats == 0) begin
         expected[id][p] = given[p];
       end else if (p < NumParts) begin
@@ -1228,9 +1210,55 @@ module tb_mme_frac;
         expected[id][p] = rect_search(tok, p, given[p], given[parent_of(p)], child_given,
                                       child_final, winner);
         rect_wins[winner]++;
+        if (expected[id][p].valid) rect_codes[int'(expected[id][p].region)]++;
       end
     end
+  endfunction
 
+  // one SB token of the current job, with its partitions when searched
+  task automatic send_sb(int sx, int sy, bit killed);
+    sb_token_t      tok;
+    block_centers_t blocks;
+    part_result_t   given [NumPartsRect];
+    int             beats;
+    int             id;
+    int             src_slot;
+    int             region_slot;
+
+    id = item_count;
+    item_count++;
+    if (item_count > MaxItems) $fatal(1, "FAIL testbench item table full");
+    new_sb(sx, sy, killed, tok, blocks);
+    beats = (!job.search_en || killed) ? 0 : job.rect ? NumPartsRect : NumParts;
+
+    // source slot
+    src_slot = -1;
+    while (src_slot < 0) begin
+      for (int s = 0; s < 4; s++) begin
+        if (src_slot < 0 && !source_busy[s]) src_slot = s;
+      end
+      if (src_slot < 0) @(negedge clk);
+    end
+    tok.src_slot = SourceSlotW'(src_slot);
+    fill_source(src_slot, sx, sy);
+    source_alloc[src_slot] = source_alloc[src_slot] + 1;
+
+    // region slot, taken only for searched SBs
+    if (beats != 0) begin
+      region_slot = -1;
+      while (region_slot < 0) begin
+        for (int s = 0; s < 2; s++) begin
+          if (region_slot < 0 && !region_busy[s]) region_slot = s;
+        end
+        if (region_slot < 0) @(negedge clk);
+      end
+      tok.region_slot = 1'(region_slot);
+      fill_region(region_slot, sx, sy, tok.center_a, tok.center_b, blocks);
+      region_alloc[region_slot] = region_alloc[region_slot] + 1;
+    end
+
+    integer_results(tok, blocks, beats, given);
+    expected_results(tok, id, beats, given);
     item_tok[id] = tok;
     in_blocks    = blocks;
     send_token(tok, beats, id);
@@ -1448,8 +1476,9 @@ module tb_mme_frac;
               ranges_y[r%4], (r % 2 == 0) ? 0 : 700, r % 2, 1'b1);
       ready_percent = 60;
       gap_percent   = 20;
-      send_sb(3, 2, 1'b0);
-      send_sb(2 - (r % 3), r % 3, 1'b0);
+      for (int n = 0; n < 2; n++) begin
+        send_sb((n == 0) ? 3 : 2 - (r % 3), (n == 0) ? 2 : r % 3, 1'b0);
+      end
       send_job_end();
     end
     drain();
@@ -1475,10 +1504,7 @@ module tb_mme_frac;
     ready_percent = 100;
   endtask
 
-  real full_per_sb;
-  real quarter_per_sb;
-  real rect_full_per_sb;
-  real rect_quarter_per_sb;
+  real per_sb [4];
 
   initial begin
     rst_n         = 1'b0;
@@ -1510,6 +1536,7 @@ module tb_mme_frac;
     rect_edges         = 0;
     rect_outside       = 0;
     rect_wins          = '{default: 0};
+    rect_codes         = '{default: 0};
     rect_child_taken   = 0;
     rect_child_refused = 0;
     for (int s = 0; s < 2; s++) region_alloc[s] = 0;
@@ -1520,26 +1547,30 @@ module tb_mme_frac;
     rst_n = 1'b1;
     repeat (5) @(negedge clk);
 
-    throughput(1'b0, 1'b0, full_per_sb);
-    $display("throughput: %0.1f cycles per SB at full search (target %0d + 5%%, release %0.1f)",
-             full_per_sb, FullTarget, FullRelease);
-    throughput(1'b1, 1'b0, quarter_per_sb);
-    $display("throughput: %0.1f cycles per SB with quarter stop (target %0d + 5%%, release %0.1f)",
-             quarter_per_sb, QuarterTarget, QuarterRelease);
-    throughput(1'b0, 1'b1, rect_full_per_sb);
-    $display("throughput: %0.1f cycles per SB at full search with RECT (below %0.1f)",
-             rect_full_per_sb, IntrefPerSb);
-    throughput(1'b1, 1'b1, rect_quarter_per_sb);
-    $display("throughput: %0.1f cycles per SB with quarter stop and RECT (below %0.1f)",
-             rect_quarter_per_sb, IntrefPerSb);
+    // Each task that sends SBs is called from one place, because Verilator
+    // inlines a task with delays at every call and the C++ of the testbench
+    // grows with each copy.
 
-    kill_in_search(1'b0);
-    quadrant_regions(1'b0);
-    block_regions(1'b1, 1, 0, 1'b0);
-    block_regions(1'b0, 3, 2, 1'b0);
-    kill_in_search(1'b1);
-    quadrant_regions(1'b1);
-    block_regions(1'b0, 2, 1, 1'b1);
+    // full search, quarter stop, then both with RECT
+    for (int run = 0; run < 4; run++) throughput(1'(run % 2), 1'(run / 2), per_sb[run]);
+    $display("throughput: %0.1f cycles per SB at full search (target %0d + 5%%, release %0.1f)",
+             per_sb[0], FullTarget, FullRelease);
+    $display("throughput: %0.1f cycles per SB with quarter stop (target %0d + 5%%, release %0.1f)",
+             per_sb[1], QuarterTarget, QuarterRelease);
+    $display("throughput: %0.1f cycles per SB at full search with RECT (below %0.1f)", per_sb[2],
+             IntrefPerSb);
+    $display("throughput: %0.1f cycles per SB with quarter stop and RECT (below %0.1f)",
+             per_sb[3], IntrefPerSb);
+
+    // directed cases with RECT clear, then set
+    for (int rect = 0; rect < 2; rect++) begin
+      kill_in_search(1'(rect));
+      quadrant_regions(1'(rect));
+    end
+    for (int run = 0; run < 3; run++) begin
+      block_regions(1'(run == 0), (run == 0) ? 1 : (run == 1) ? 3 : 2,
+                    (run == 0) ? 0 : (run == 1) ? 2 : 1, 1'(run == 2));
+    end
     rect_ranges();
     rect_kills();
     for (int j = 0; j < 40; j++) random_job(j);
@@ -1553,14 +1584,14 @@ module tb_mme_frac;
     for (int s = 0; s < 4; s++) begin
       if (source_busy[s]) $fatal(1, "FAIL source slot %0d never released", s);
     end
-    if (full_per_sb > 1.05 * FullTarget) $fatal(1, "FAIL full search exceeds the cycle target");
-    if (quarter_per_sb > 1.05 * QuarterTarget) begin
+    if (per_sb[0] > 1.05 * FullTarget) $fatal(1, "FAIL full search exceeds the cycle target");
+    if (per_sb[1] > 1.05 * QuarterTarget) begin
       $fatal(1, "FAIL quarter stop exceeds the cycle target");
     end
-    if (full_per_sb != FullRelease || quarter_per_sb != QuarterRelease) begin
+    if (per_sb[0] != FullRelease || per_sb[1] != QuarterRelease) begin
       $fatal(1, "FAIL RECT-clear cycles differ from release 1.0");
     end
-    if (rect_full_per_sb >= IntrefPerSb || rect_quarter_per_sb >= IntrefPerSb) begin
+    if (per_sb[2] >= IntrefPerSb || per_sb[3] >= IntrefPerSb) begin
       $fatal(1, "FAIL RECT cycles not below integer refinement");
     end
     $display("%0d tokens, %0d killed, %0d searches aborted, %0d partition beats checked in %0d cycles",
@@ -1578,6 +1609,11 @@ module tb_mme_frac;
       if (rect_wins[i] == 0) $fatal(1, "FAIL rectangle candidate item %0d never won", i);
     end
     if (rect_child_refused == 0) $fatal(1, "FAIL no child vector refused by its code");
+    $display("rectangle codes: %0d A, %0d B, %0d K0, %0d K1", rect_codes[0], rect_codes[1],
+             rect_codes[2], rect_codes[3]);
+    foreach (rect_codes[c]) begin
+      if (rect_codes[c] == 0) $fatal(1, "FAIL no rectangle reported with region code %0d", c);
+    end
     for (int q = 0; q < NumQuads; q++) begin
       $display("quadrant %0d: %0d partitions from region B%0d, %0d of them at a square corner",
                q, quad_parts[q], q, quad_corners[q]);
