@@ -390,8 +390,8 @@ global reset.
      - PERF_SB
      - RO
      - 0x00000000
-     - [31:0] SB record writes that have received their write response since
-       reset, wrapping at 2^32
+     - [31:0] SB records whose bursts have all received their write
+       responses, OKAY or not, since reset, wrapping at 2^32
    * - 0x1C
      - PERF_CYCLES
      - RO
@@ -594,8 +594,8 @@ then writes the new TAIL to DOORBELL. Three counters describe the ring.
      - Descriptors admitted. A descriptor is admitted when its fetch has
        completed without fault. Its cost table is copied then.
    * - CPL_COUNT
-     - Completions written. It advances when the write of a completion
-       record receives its write response.
+     - Completions written. It advances, and IRQ_PENDING.COMPLETION is set,
+       within 4 cycles of the write response of a completion record.
 
 The counters always satisfy ``(HEAD − CPL_COUNT) mod 2^16 ≤
 (TAIL − CPL_COUNT) mod 2^16 ≤ E``. A DOORBELL write with value T is accepted
@@ -704,11 +704,14 @@ state.
      - Resumes fetching
      - Ignored
 
-An ABORT given in RUNNING or a RESUME given in HALTED waits while the AXI
-port still holds a fault of its session raised before the command's write
-(R8, R18). A later ABORT or RESUME of the same session waits behind it, so
-the commands take effect in the order of their writes. A RESET never waits,
-and the commands that wait when it is given have no effect.
+A command takes effect no later than the cycle after its write completes,
+unless it waits. An ABORT given in RUNNING or a RESUME given in HALTED waits
+while the AXI port still holds a fault of its session raised before the
+command's write (R8, R18). A later ABORT or RESUME of the same session waits
+behind it, so the commands take effect in the order of their writes. A RESET
+never waits, and the commands that wait when it is given have no effect. A
+descriptor fetch that a command discards can still issue its read up to 6
+cycles after the write completes.
 
 A RESET given in IDLE passes through RESETTING and returns to IDLE as soon as
 nothing of the session is outstanding, which is at once unless reads of
@@ -790,7 +793,7 @@ in release 1.0.
 
 A descriptor is checked when it is admitted. It is valid when every rule
 below holds. Fields that the job does not use are checked as well, except
-REF_STRIDE, which is checked only when SEARCH_EN is set.
+that rule 8 applies only when SEARCH_EN is set.
 
 #. MAGIC is 0x4D.
 #. Every reserved bit is 0.
@@ -804,8 +807,9 @@ REF_STRIDE, which is checked only when SEARCH_EN is set.
 #. AVG_STRIDE ≥ ceil(WIDTH / 4) × bps.
 
 An invalid descriptor is admitted as a job without SBs. It completes with
-BAD_DESCRIPTOR and RECORDS = 0, and the session halts. No descriptor after it
-is admitted before RESUME.
+BAD_DESCRIPTOR and RECORDS = 0. It halts the session only after every SB of
+the jobs admitted before it has been granted. No descriptor after it is
+admitted before RESUME.
 
 5.4 SB record
 -------------
@@ -1880,7 +1884,9 @@ counted.
 
 The reset value of OUT_MIN sustains one SB per SB period at the longest read
 latency of section 12, so the limit never slows a session left at the reset
-values. A session at its limit never delays another session's reads.
+values. A request of a session at its limit waits in its client's park
+slot, and later requests of other sessions pass it. A second request of that
+session holds the client until the session is below its limit.
 
 Bandwidth is regulated at grant time (section 8.5). A granted quantum's reads
 are never throttled, so a regulated session never slows the sessions behind
@@ -1915,8 +1921,8 @@ it, and the SB is handed on killed once the pipeline takes it.
 A session is eligible for a grant while all the conditions below hold.
 
 * CTRL.ENABLE is 1 and CTRL.QUIESCE is 0.
-* STATE is RUNNING and an admitted job of the session has SBs not yet
-  granted.
+* STATE is RUNNING or HALTED, and an admitted job of the session that has
+  not been killed has SBs not yet granted.
 * The bandwidth bucket covers the charge of at least one SB (section 8.5).
 
 8.2 Order of service
@@ -1930,8 +1936,8 @@ finds one.
 #. VoD sessions by deficit-weighted round robin (section 8.4).
 #. Only when no live session holds a token and no VoD session is eligible,
    live sessions without a token, in rotation. The rotation starts after the
-   session that last had such a grant and visits sessions in increasing
-   number, wrapping from 31 to 0.
+   session that last had such a grant, or at session 0 after a global
+   reset, and visits sessions in increasing number, wrapping from 31 to 0.
 
 Rule 3 keeps the engine busy with pending live work. It goes in rotation so
 that a busy high-priority live session cannot starve a lower-priority one.
@@ -1960,8 +1966,9 @@ charge the bucket covers.
 Each live session has a cap bucket counted in 1/256 of an SB. Every SB
 search of any session, including its own, adds CAP to the bucket of every
 live session, up to 256 × DEPTH. Every SB that the session searches under a
-token grant takes 256 from it. A grant under rule 3 takes nothing. The bucket
-is full after a global reset and after a session reset.
+token grant takes 256 from it before the SB's CAP is added. A grant under
+rule 3 takes nothing. The bucket is full after a global reset and after a
+session reset.
 
 A live session therefore gets at most CAP/256 of the engine's SB searches
 over any interval, plus DEPTH SBs, while other sessions have work. When its
@@ -1986,10 +1993,11 @@ session. At the start of a visit the session's deficit is cut to at most
 WEIGHT and WEIGHT is then added, so a visit starts with at most 2 × WEIGHT. A
 visit therefore holds at most 2 × WEIGHT quanta.
 
-A session that has no SB left to grant, or that is not RUNNING, loses its
-deficit. A session that is passed over only for its bandwidth bucket, or
-whose visit ends with no SB searched, keeps its deficit for its next visit.
-The deficit is 0 after a global reset and after a session reset.
+A session that fails the second condition of section 8.1 loses its deficit.
+A session that is passed over only for its bandwidth bucket, or whose visit
+ends with no SB searched, keeps its deficit for its next visit. The deficit
+is 0 after a global reset and after a session reset. After a global reset
+the pointer is at session 0.
 
 8.5 Bandwidth regulation
 ------------------------
@@ -2106,8 +2114,7 @@ if the session is aborted or reset. A completion is issued only after every
 SB record and every averaged writeback of the job has its write response, and
 after the completion of the previous job of the session has its write
 response. Completions of a session are therefore written in
-index order, exactly once, and CPL_COUNT counts them in that order. When
-CPL_COUNT advances, IRQ_PENDING.COMPLETION is set.
+index order, exactly once, and CPL_COUNT counts them in that order.
 
 For a job that completes with OK, every read and write of the job has its
 response before the completion is issued. For a killed job, reads may still
@@ -2317,9 +2324,10 @@ session's state.
    * - R1
      - DOORBELL write while a descriptor fetch of the same session is in
        flight
-     - The fetch completes and is admitted as usual. TAIL takes the new value
-       at the write, and fetching continues up to it. No descriptor is
-       fetched twice or skipped.
+     - A write that moves TAIL back to the index being fetched discards that
+       fetch, and HEAD does not count it. Otherwise the fetch completes and is
+       admitted as usual. TAIL takes the new value at the write, and fetching
+       continues up to it. No descriptor is admitted twice or skipped.
    * - R2
      - DOORBELL write in the cycle in which CPL_COUNT or HEAD advances
      - The ring check uses the values before the change. A write that fits
@@ -2550,10 +2558,10 @@ response may or may not have landed.
 -----------------------------
 
 To reset the block while the memory and interconnect keep running, software
-sets CTRL.QUIESCE, waits for STATUS.IDLE, and then asserts ``rst_ni``. No
-transaction is then outstanding. Asserting ``rst_ni`` while IDLE is 0 without
-resetting the memory side as well breaks the AXI protocol and is not
-supported.
+sets CTRL.QUIESCE, waits for STATUS.IDLE, makes sure that no APB access to
+the block is in progress, and then asserts ``rst_ni``. No transaction is
+then outstanding. Asserting ``rst_ni`` while IDLE is 0 without resetting the
+memory side as well breaks the AXI protocol and is not supported.
 
 11.3 Session reset
 ------------------
@@ -2605,8 +2613,10 @@ backpressure.
        5%
      - Against a run without the rogue session, which issues out-of-window
        references and corrupt descriptors, takes SLVERR and is aborted mid
-       frame. The rogue halts with the right code, and no beat leaves its
-       windows.
+       frame. Throughput is the other sessions' SB searches per cycle from
+       the first DOORBELL to their last completion, with the other sessions
+       at WEIGHT 8 and the rogue at WEIGHT 1. The rogue halts with the right
+       code, and no beat leaves its windows.
    * - Search quality
      - Mean SAD within 4% of an exhaustive search
      - The model's exhaustive search evaluates every full-pel vector within
