@@ -26,11 +26,14 @@ way. No such line is listed at present.
 
 This build is release 1.0 of the block (VERSION 0x00010000) with the
 rectangular partitions of the RECT flag added, which are not yet released
-(section 3.4). On release 1.0, ``make gl`` passed as a whole on the unit
-netlists of that release, the whole ``mme_top`` met the period before
-placement on them, and every layout in the README's table was clean. Those
-runs have not been made again on the RTL of this build. No item on this
-page is a known corruption of data, a hang or a break of a rule of
+(section 3.4). The layouts in the README, the whole-top timing of ``make
+synth`` and ``make gl`` were run on the RTL of release 1.0, commit
+``730c6e9`` (``make gl`` at ``f9045b0``, section 3.2). The rectangles then
+changed the RTL of ``mme_desc``, ``mme_sched``, ``mme_intref``, ``mme_frac``
+and ``mme_result`` (21 files of ``rtl/`` differ from release 1.0). Those five
+units were synthesized again on this build but not laid out again, and the
+whole-top timing and ``make gl`` were not run again. No item on this page is
+a known corruption of data, a hang or a break of a rule of
 ``interface.rst``. The items of section 3 are missed plan figures, checks
 that are not finished and weaknesses of performance or of verification.
 
@@ -158,14 +161,15 @@ simulator built without coverage (``COVERAGE=0``).
      - ``make test-intref``
    * - Worst setup slack after synthesis, slow corner, per unit
      - 0 or more at 1,876 ps
-     - every unit meets on the RTL of this build (table in the README), the
-       least margin +73.8 ps in ``mme_axi_port``
+     - every unit meets, the five changed units on this build and the other
+       six on release 1.0 (table in the README), the least margin +34.8 ps in
+       ``mme_desc``
      - ``make synth UNIT=<unit>``
    * - Worst setup slack of the whole ``mme_top``, slow corner, before
        placement
      - 0 or more at 1,876 ps
      - +113.8 ps, and +168.3 ps on the worst path between units, on the
-       unit netlists of this build
+       unit netlists of release 1.0
      - ``make synth``
    * - Line and branch coverage of ``rtl/``
      - 90% each
@@ -271,13 +275,18 @@ simulator built without coverage (``COVERAGE=0``).
        about 9 to 10 GB, and on a link of three units the interface netlists
        gave the same worst paths between units as the full ones. Reset paths
        through the asynchronous clear arcs are not timed before placement.
-       Every unit netlist of the last ``make synth`` was made from the RTL of
-       this build in one checkout. ``mme_interp`` took 46 min 15 s at a 3.29
-       GB peak on a quiet machine, because each of its 368 filter instances
-       is mapped on its own.
+       The last whole-top run linked the unit netlists of release 1.0.
+       ``mme_interp`` took 46 min 15 s at a 3.29 GB peak on a quiet machine,
+       because each of its 368 filter instances is mapped on its own.
    * - Layout (``make pnr``)
-     - Eleven builds have clean routed layouts of the present RTL (table
-       in the README): ``mme_desc`` and ``mme_axi_port`` at 4 sessions (38 min
+     - Eleven builds of release 1.0 are routed with no router violation and
+       no unrouted net (table in the README). For the nine builds whose flops
+       have an asynchronous reset, the timing check read only the first path
+       group at each corner, which holds the recovery and removal checks of
+       ``rst_ni``, so their ``clk_i`` setup and hold slack has not been
+       compared with zero. ``mme_intref_sad_row`` and ``mme_interp_line``
+       have no reset flops, and their figures are of ``clk_i`` paths. The
+       builds are ``mme_desc`` and ``mme_axi_port`` at 4 sessions (38 min
        9 s at 6.8 GB and 55 min 14 s at 12.2 GB), ``mme_result`` at 4
        sessions (34 min 11 s at 8.3 GB), ``mme_sched`` at 4 sessions (10 min
        at 4.9 GB), ``mme_regs`` at 4 sessions, and the module builds
@@ -288,15 +297,14 @@ simulator built without coverage (``COVERAGE=0``).
        array, 15 min 51 s at 3.4 GB) and ``mme_interp_line`` (one of the 46
        lines of the interpolator, 22 min 6 s at 7.1 GB at 25% utilization).
        ``mme_refcache_part`` (one of the four partitions, with its 16
-       strip RAMs) has a clean layout at 40% utilization and a 10 um RAM
-       halo. Its detailed route peaks at 23.3 GB whatever the number of
+       strip RAMs) is routed with no violation at 40% utilization and a 10
+       um RAM halo. Its detailed route peaks at 23.3 GB whatever the number of
        router threads, and four earlier runs were stopped before the
-       machine's 24 GB ran out. The run of this build was resumed from the
-       global route of an earlier run whose netlist is byte-identical to
-       the present one (``make synth UNIT=refcache MODULE=refcache_part``
-       on this build, compared byte for byte), with 4 router threads, no
-       other layout and a 24 GB swap file added as a margin, of which at
-       most 0.14 GB was used. Its detailed route took 1 h 11 min (10,265
+       machine's 24 GB ran out. Its last run was resumed from the global route
+       of an earlier run whose netlist is byte-identical to that of release
+       1.0 (``make synth UNIT=refcache MODULE=refcache_part``, compared byte
+       for byte), with 4 router threads, no other layout and a 24 GB swap
+       file added as a margin, of which at most 0.14 GB was used. Its detailed route took 1 h 11 min (10,265
        violations after the first pass, none after the seventh), and the
        resumed run 1 h 18 min. A run at 25% utilization reached 15 GB
        within two minutes of detailed routing beside another layout and was
@@ -319,25 +327,22 @@ simulator built without coverage (``COVERAGE=0``).
        layout.
    * - CI wall time
      - ``.ci/run`` on a clean clone of commit ``7225387`` (the RTL and
-       testbench of this build) with an empty HOME and nothing else on the
+       testbench of release 1.0) with an empty HOME and nothing else on the
        machine passed on two cores (``taskset -c 0,1``, job counts from
        ``nproc``) in 39 min 28 s: lint 23 s, test 1,391 s (78 passed, 0
        failed), elab 122 s, coverage-report 9 s, mutants-ci 612 s (30 of 33
        killed), formal-ci 210 s (14 tasks pass), with a 5.2 GB peak. A run
        on eight cores of the commit before took 15 min 37 s and failed only
        because mutant row 21 named the line of the scheduler before its
-       WEIGHT change, which the next commit corrects. The test stage is one queue led
-       waits for that build only.
+       WEIGHT change, which the next commit corrects.
    * - Gate-level simulation (``make gl``)
-     - ``make gl`` passes as a whole on the netlists of ``make synth
-       UNIT=<unit>`` of every unit, made in one checkout from RTL identical
-       to that of this build: ``gl-top`` and ``gl-reset`` pass for all 11
-       units, ``mme_interp`` included (43 min 56 s, ``JOBS=8``,
-       ``verification.rst`` section 5.9). That run was at an earlier commit
-       whose RTL differs only in ``mme_sched``, and ``gl-top`` and
-       ``gl-reset`` of ``mme_sched`` were run again on its netlist of this
-       build and pass. The smoke case runs one session,
-       one job and four grants, so a pass is a spot check of a netlist's
+     - ``make gl`` passed as a whole at commit ``f9045b0`` on the netlists
+       of ``make synth UNIT=<unit>`` of every unit: ``gl-top`` and
+       ``gl-reset`` pass for all 11 units, ``mme_interp`` included (43 min
+       56 s, ``JOBS=8``, ``verification.rst`` section 5.9). The RTL of that
+       commit differs from release 1.0 only in ``mme_sched``, whose
+       ``gl-top`` and ``gl-reset`` were run again on its release 1.0 netlist
+       and pass. The smoke case runs one session, one job and four grants, so a pass is a spot check of a netlist's
        function. The function model is two-state in Verilator, so ``gl-top``
        checks the function of a netlist and not its unknown values.
        ``gl-reset`` ignores the specify timing of the flop models and holds
@@ -378,8 +383,9 @@ simulator built without coverage (``COVERAGE=0``).
      - A read whose session is at its limit moves to its client's park slot,
        and the client's next request for another session passes it. A second
        request of the same session behind the parked one still blocks the
-       client. Removing this needs one request slot per session or partition
-       in the source unit, the reference cache fill and the coarse search.
+       client, as ``interface.rst`` section 7.6 states. Removing this needs
+       one request slot per session or partition in the source unit, the
+       reference cache fill and the coarse search.
        Beside a session at its lowest bandwidth rate and outstanding limit,
        the other sessions run 2.87% slower (``make test-top-slow_neighbour``).
    * - Window faults on a shared read client
@@ -437,12 +443,12 @@ simulator built without coverage (``COVERAGE=0``).
    * - Result writer kill path
      - The worst path of ``mme_result`` runs combinationally from the kill
        input to ``job_done_valid_o``, through 13 levels and the job-order
-       re-code, at +541.6 ps on its own (``make synth UNIT=result``). The
-       descriptor engine selects between kills computed with and without a
-       completion only at its registers. An OpenSTA query of the whole top
-       gave +528.9 ps for the path through both units before the job-order
-       re-code. On the present unit netlists no path between units of the
-       whole top is below +168.3 ps (``make synth``).
+       re-code, at +541.6 ps on its own in release 1.0 (``make synth
+       UNIT=result``). The descriptor engine selects between kills computed
+       with and without a completion only at its registers. An OpenSTA query
+       of the whole top gave +528.9 ps for the path through both units before
+       the job-order re-code. On the unit netlists of release 1.0 no path
+       between units of the whole top is below +168.3 ps (``make synth``).
    * - Job-end held for a pending fault
      - The result writer holds every job-end that is not FLUSHED while the
        AXI port or the descriptor engine's fault register may hold a fault
@@ -580,8 +586,8 @@ simulator built without coverage (``COVERAGE=0``).
      - ``copy_abort`` of ``mme_intref`` is combinational from the kill
        broadcast and ``copy_block_done``, as the handshake requires, and
        drives the read issue of the reference cache's copy engine. The
-       whole top meets the period with it (``make synth``), and it is not
-       registered.
+       whole top of release 1.0 meets the period with it (``make synth``),
+       and it is not registered.
    * - Window wait behind kills
      - ``refill_wait_behind_aborts`` produces a window wait behind kills and
        checks it against the refill bound of ``verification.rst`` section
@@ -761,11 +767,10 @@ and a release of them, each item with its reason.
        ahead is not measured.
    * - Synthesis, layout and gate level
      - ``make synth UNIT=<unit>`` meets the period for the five changed
-       units (README). The whole ``mme_top`` has not been timed on the
-       netlists of this build, the changed units and their module builds
-       have not been laid out again, ``make gl`` has not been run on the
-       new netlists, and the other six units have not been synthesized with
-       the wider job parameters.
+       units (README). Still to be made on this build: the layouts, the
+       whole-top timing and ``make gl`` (section 1), the module builds of
+       ``mme_intref`` and ``mme_frac``, and the syntheses of the other six
+       units with the wider job parameters.
    * - Mutants over the rectangle lines
      - No row has been drawn over the lines that the rectangles added or
        changed. Row 20 left the table because its line is gone.
@@ -776,7 +781,6 @@ and a release of them, each item with its reason.
        out of macros so that no write enable drives a write mask. About
        16,000 hold the wider assembly, lane windows and ring sources of the
        children's pass, and the rest the rectangle select and half sums.
-       The module builds of the unit have not been synthesized again.
    * - Job end after a RECT SB in integer refinement
      - A token without partition beats (a job-end, a killed SB) that
        directly follows a RECT SB waits for the 169 beats of the output

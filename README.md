@@ -23,13 +23,15 @@ RECT clear runs exactly as in release 1.0. The rectangles are in the RTL of
 every unit they touch and tested at the top level, every record of a RECT
 job equals the model's, and a RECT job meets the cycle target. They are not
 yet a release. Their search quality misses the 4% target on four acceptance
-jobs, the five changed units have been synthesized again but not laid out
-again, and `make gl`, `make fairness`, `make isolation` and the whole-top
-`make synth` have not been run on this RTL. Until those are done the
-VERSION minor number stays 0, and the layouts, the whole-top figure and the
-gate-level result below are those of release 1.0. doc/known_issues.rst lists
-the targets that are missed, the checks that are not finished and the
-weaknesses found by review.
+jobs, and `make fairness`, `make isolation`, the layouts, the whole-top
+`make synth` and `make gl` have not been run on this RTL. The layouts, the
+whole-top figure and the gate-level result below are those of release 1.0,
+the RTL of commit 730c6e9. The rectangles then changed the RTL of mme_desc,
+mme_sched, mme_intref, mme_frac and mme_result (21 files of rtl/ differ from
+release 1.0), and only these five units were synthesized again. Until the
+quality target is met and those runs are done, the VERSION minor number
+stays 0. doc/known_issues.rst lists the targets that are missed, the checks
+that are not finished and the weaknesses found by review.
 
 ## Block diagram
 
@@ -228,7 +230,7 @@ with the checks that are not finished.
 | Mutants, release 1.0 | all killed but two waived and the equivalent | 30 of 33 killed, rows 4 and 12 waived, row 10 equivalent; rows 20 and 26 have since left the table because their lines are gone | `make mutants-ci` |
 | Search quality in the model, the quadrant rule that the block rule replaced | within 4% | 6.04%, 6.35%, 3.71%, 8.43% testsrc2; 0.28%, 0.69%, 0.93%, 0.54% mandelbrot | `make quality-rules` |
 | Proofs at four sessions | all proved | all 14 tasks pass | `make formal` |
-| `.ci/run` wall time | 20 min on 8 cores, 60 min on 2 | two cores: 39 min 28 s (lint 23 s, test 1,391 s with 78 passed, elab 122 s, coverage-report 9 s, mutants-ci 612 s, formal-ci 210 s), 5.2 GB peak; eight cores not timed to a pass on this build (15 min 37 s on the commit before, which failed only on a mutant row's line number) | `.ci/run` |
+| `.ci/run` wall time | 20 min on 8 cores, 60 min on 2 | two cores: 39 min 28 s (lint 23 s, test 1,391 s with 78 passed, elab 122 s, coverage-report 9 s, mutants-ci 612 s, formal-ci 210 s), 5.2 GB peak; eight cores not timed to a pass on release 1.0 (15 min 37 s on the commit before, which failed only on a mutant row's line number) | `.ci/run` |
 
 The following table gives the synthesis of each unit at the slow corner of
 ASAP7, against the 1,876 ps period of 533 MHz, before placement, with the
@@ -267,8 +269,7 @@ OpenSTA links an interface netlist of each unit (every cell on a path from
 an input or to an output) under mme_top and times the whole at the slow
 corner. Paths between registers of one unit are taken from that unit's own
 run. The following table gives the result of release 1.0, on the unit
-netlists of that release. It has not been run again on the netlists of this
-build.
+netlists of that release.
 
 | Build | Worst setup slack, WC | Worst slack between units | Cells | Flops | Macros | Run time | Peak memory | Make target |
 |---|---|---|---|---|---|---|---|---|
@@ -289,10 +290,10 @@ units is below zero.
 
 The following table gives the module builds, each synthesized alone from its
 unit's file list with `MODULE=<name>`, where the unit is too large to lay out
-whole. The row marked before the block rule was synthesized from
-the module as it was before the block center rule changed it, and has not
-been built again. mme_refcache_part was synthesized again on this build and
-gave the same netlist, byte for byte.
+whole. The row marked before the block rule was synthesized from the module
+as it was before the block center rule changed it, and has not been built
+again. The other rows are those of release 1.0. mme_refcache_part was
+synthesized again on release 1.0 and gave the same netlist, byte for byte.
 
 | Build | Worst setup slack, WC | Cells | Flops | Macros | Make target |
 |---|---|---|---|---|---|
@@ -309,30 +310,37 @@ gave the same netlist, byte for byte.
 | mme_source_store of mme_source | +1,144.0 ps | 48,855 | 5,364 | 96 | `make synth UNIT=source MODULE=source_store` |
 | mme_source_bank of mme_source (8 in the store) | +1,282.8 ps | 676 | 669 | 12 | `make synth UNIT=source MODULE=source_bank` |
 
-The following table gives each routed layout against the 1,876 ps period at
-both corners of ASAP7. Port delays are given from the clock pin of one of
-the build's registers, so they start at the built tree's insertion delay at
-each corner. `SESSIONS=4` builds a unit with 4 sessions instead of 32.
+The following table gives each routed layout of release 1.0 against the
+1,876 ps period at both corners of ASAP7. Port delays are given from the
+clock pin of one of the build's registers, so they start at the built tree's
+insertion delay at each corner. `SESSIONS=4` builds a unit with 4 sessions
+instead of 32. The timing check read only the first path group at each
+corner. The nine builds marked rst_ni in the Paths column have flops with an
+asynchronous reset, so that group holds the recovery and removal checks, and
+their setup and hold columns give the recovery and removal slack of rst_ni.
+Their clk_i setup and hold slack has not been compared with zero.
+mme_intref_sad_row and mme_interp_line have no reset flops, and their
+columns give clk_i setup and hold.
 
-| Build | Standard cells | Cell area | Utilization | Setup WC | Setup BC | Hold WC | Hold BC | Router violations | Unrouted nets | Make target |
-|---|---|---|---|---|---|---|---|---|---|---|
-| mme_desc at 4 sessions | 16,091 | 1,978.9 um2 | 42.3% | +983.8 ps | +1,250.7 ps | +29.2 ps | +31.5 ps | 0 | 0 | `make pnr UNIT=desc SESSIONS=4` |
-| mme_axi_port at 4 sessions | 36,422 | 4,774.0 um2 | 43.4% | +1,028.1 ps | +1,230.4 ps | +30.1 ps | +33.5 ps | 0 | 0 | `make pnr UNIT=axi_port SESSIONS=4` |
-| mme_sched at 4 sessions | 8,637 | 1,152.3 um2 | 26.7% | +1,154.9 ps | +1,302.9 ps | +17.5 ps | +25.9 ps | 0 | 0 | `make pnr UNIT=sched SESSIONS=4` |
-| mme_regs at 4 sessions | 21,666 | 2,961.0 um2 | 44.4% | +877.3 ps | +1,154.9 ps | +20.3 ps | +29.4 ps | 0 | 0 | `make pnr UNIT=regs SESSIONS=4` |
-| mme_result at 4 sessions | 17,581 | 2,446.8 um2 | 12.9% | +961.9 ps | +1,222.7 ps | +27.9 ps | +29.6 ps | 0 | 0 | `make pnr UNIT=result SESSIONS=4` |
-| mme_source_bank of mme_source | 3,619 | 575.2 um2 | 27.8% | +1,466.0 ps | +1,477.2 ps | +39.7 ps | +34.9 ps | 0 | 0 | `make pnr UNIT=source MODULE=source_bank` |
-| mme_refcache_part of mme_refcache | 25,947 | 3,131.2 um2 | 41.3% | +967.0 ps | +1,172.6 ps | +59.4 ps | +59.2 ps | 0 | 0 | `make pnr UNIT=refcache MODULE=refcache_part` |
-| mme_intref_sad_row of mme_intref | 19,678 | 2,383.3 um2 | 42.8% | +194.7 ps | +784.4 ps | +69.5 ps | +49.8 ps | 0 | 0 | `make pnr UNIT=intref MODULE=intref_sad_row` |
-| mme_frac_sad of mme_frac | 28,277 | 4,330.0 um2 | 43.0% | +1,487.5 ps | +1,492.3 ps | +11.0 ps | +17.9 ps | 0 | 0 | `make pnr UNIT=frac MODULE=frac_sad` |
-| mme_coarse_row of mme_coarse | 4,812 | 595.7 um2 | 44.5% | +1,097.4 ps | +1,302.9 ps | +25.9 ps | +31.6 ps | 0 | 0 | `make pnr UNIT=coarse MODULE=coarse_row` |
-| mme_interp_line of mme_interp | 15,305 | 2,069.5 um2 | 25.8% | +270.3 ps | +1,049.8 ps | +80.0 ps | +51.2 ps | 0 | 0 | `make pnr UNIT=interp MODULE=interp_line` |
+| Build | Standard cells | Cell area | Utilization | Paths | Setup WC | Setup BC | Hold WC | Hold BC | Router violations | Unrouted nets | Make target |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| mme_desc at 4 sessions | 16,091 | 1,978.9 um2 | 42.3% | rst_ni | +983.8 ps | +1,250.7 ps | +29.2 ps | +31.5 ps | 0 | 0 | `make pnr UNIT=desc SESSIONS=4` |
+| mme_axi_port at 4 sessions | 36,422 | 4,774.0 um2 | 43.4% | rst_ni | +1,028.1 ps | +1,230.4 ps | +30.1 ps | +33.5 ps | 0 | 0 | `make pnr UNIT=axi_port SESSIONS=4` |
+| mme_sched at 4 sessions | 8,637 | 1,152.3 um2 | 26.7% | rst_ni | +1,154.9 ps | +1,302.9 ps | +17.5 ps | +25.9 ps | 0 | 0 | `make pnr UNIT=sched SESSIONS=4` |
+| mme_regs at 4 sessions | 21,666 | 2,961.0 um2 | 44.4% | rst_ni | +877.3 ps | +1,154.9 ps | +20.3 ps | +29.4 ps | 0 | 0 | `make pnr UNIT=regs SESSIONS=4` |
+| mme_result at 4 sessions | 17,581 | 2,446.8 um2 | 12.9% | rst_ni | +961.9 ps | +1,222.7 ps | +27.9 ps | +29.6 ps | 0 | 0 | `make pnr UNIT=result SESSIONS=4` |
+| mme_source_bank of mme_source | 3,619 | 575.2 um2 | 27.8% | rst_ni | +1,466.0 ps | +1,477.2 ps | +39.7 ps | +34.9 ps | 0 | 0 | `make pnr UNIT=source MODULE=source_bank` |
+| mme_refcache_part of mme_refcache | 25,947 | 3,131.2 um2 | 41.3% | rst_ni | +967.0 ps | +1,172.6 ps | +59.4 ps | +59.2 ps | 0 | 0 | `make pnr UNIT=refcache MODULE=refcache_part` |
+| mme_intref_sad_row of mme_intref | 19,678 | 2,383.3 um2 | 42.8% | clk_i | +194.7 ps | +784.4 ps | +69.5 ps | +49.8 ps | 0 | 0 | `make pnr UNIT=intref MODULE=intref_sad_row` |
+| mme_frac_sad of mme_frac | 28,277 | 4,330.0 um2 | 43.0% | rst_ni | +1,487.5 ps | +1,492.3 ps | +11.0 ps | +17.9 ps | 0 | 0 | `make pnr UNIT=frac MODULE=frac_sad` |
+| mme_coarse_row of mme_coarse | 4,812 | 595.7 um2 | 44.5% | rst_ni | +1,097.4 ps | +1,302.9 ps | +25.9 ps | +31.6 ps | 0 | 0 | `make pnr UNIT=coarse MODULE=coarse_row` |
+| mme_interp_line of mme_interp | 15,305 | 2,069.5 um2 | 25.8% | clk_i | +270.3 ps | +1,049.8 ps | +80.0 ps | +51.2 ps | 0 | 0 | `make pnr UNIT=interp MODULE=interp_line` |
 
 The mme_desc layout at 4 sessions took 38 min 9 s with a 6.8 GB peak, the
 mme_axi_port layout at 4 sessions 55 min 14 s with a 12.2 GB peak, the
 mme_interp_line layout 22 min 6 s with a 7.1 GB peak at its 25% utilization,
-and the mme_coarse_row layout 15 min 51 s with a 3.4 GB peak, each from the
-RTL of this build beside one other layout. The mme_sched layout at 4 sessions took 10 min
+and the mme_coarse_row layout 15 min 51 s with a 3.4 GB peak, each beside
+one other layout. The mme_sched layout at 4 sessions took 10 min
 with a 4.9 GB peak beside test runs. The mme_regs layout was resumed from its global route, and its detailed
 route took 1 h 46 min at 7.6 GB. The mme_result layout at 4 sessions took
 34 min 11 s with an 8.3 GB peak, beside one other layout and test builds. The mme_source_bank layout took 16 min 54 s at a
@@ -343,11 +351,9 @@ at 10.5 GB. The mme_refcache_part layout (one of the four partitions of
 the reference cache, with its 16 strip RAMs) was resumed from its global
 route with 4 router threads and no other layout running. Its detailed route
 took 1 h 11 min at a 23.3 GB peak, so a 24 GB swap file was added to the
-machine as a margin, of which at most 0.14 GB was used. Every layout in the
-table was made on the RTL of release 1.0. The rectangles change the RTL of
-mme_desc, mme_sched, mme_result, mme_intref and mme_frac, and their layouts
-have not been made again. doc/known_issues.rst gives what was laid out, at
-which size, and what was not.
+machine as a margin, of which at most 0.14 GB was used.
+doc/known_issues.rst gives what was laid out, at which size, and what was
+not.
 
 `make gl-reset` runs dv/gl/tb_gl_reset.sv in Icarus on each unit's netlist
 from X and checks that every valid, ready, done and interrupt output and
@@ -355,16 +361,12 @@ every AXI and APB handshake output is known after reset. `make gl-top` runs
 the smoke case with one unit's netlist, written by dv/gl/gl_model.py as the
 Liberty functions of its cells, in place of its RTL. mme_sched and
 mme_axi_port netlists sit behind port adapters in dv/gl, because synthesis
-flattens their unpacked array ports. On release 1.0, `make gl` passed as a
-whole on the unit netlists of that release: gl-top and gl-reset pass for all 11
-units, mme_interp included (43 min 56 s with `JOBS=8`, largest process 5.9
-GB, commit f9045b0). The RTL of this build differs from that commit only in
-mme_sched, whose gl-top and gl-reset were run again on its netlist of this
-build (`make gl-top GL_UNITS=sched` and `make gl-reset GL_UNITS=sched`) and
-pass. The testbench of this build adds top-level cases, script commands and
-checks that the smoke case and the gate-level builds do not use, and the
-other units were not run again. `make gl` has not been run on the netlists
-of this build.
+flattens their unpacked array ports. `make gl` passed as a whole at commit
+f9045b0: gl-top and gl-reset pass for all 11 units, mme_interp included (43
+min 56 s with `JOBS=8`, largest process 5.9 GB). The RTL of that commit
+differs from release 1.0 only in mme_sched, whose gl-top and gl-reset were
+run again on its release 1.0 netlist (`make gl-top GL_UNITS=sched` and
+`make gl-reset GL_UNITS=sched`) and pass.
 `make gl-top-interp_line` runs the smoke case with the netlist of `make synth
 UNIT=interp MODULE=interp_line` in place of every mme_interp_line instance
 inside the RTL of mme_interp, and `make gl-reset-interp_line` checks that the
