@@ -478,6 +478,7 @@ SYN_TARGET   = $(if $(filter-out top,$(1)), UNIT=$(1))$(if $(MODULE), MODULE=$(M
 SYN_ROW      = awk -v unit="$(call SYN_BUILD,$(1))" -v target="$(call SYN_TARGET,$(1))" \
                  '$$1 == "WC" && $$2 == "max" && $$3 == "slack" && NF == 5 { slack = sprintf("%+.1f ps", $$4); next } \
                  $$1 == "WC" && $$2 == "max" && $$3 ~ /^(from|to|levels)$$/ { next } \
+                 $$1 == "WC" && $$2 == "recovery" && $$3 == "not" { next } \
                  $$1 == "between" || $$1 == "paths" && $$2 == "between" { next } \
                  $$1 == "run" && $$2 == "time" || $$1 == "peak" && $$2 == "memory" { next } \
                  $$1 == "internal" || $$1 == "interface" { next } \
@@ -489,11 +490,14 @@ SYN_ROW      = awk -v unit="$(call SYN_BUILD,$(1))" -v target="$(call SYN_TARGET
                    unit, slack, n["cells"], n["flops"], n["macros"], target }' \
                  $(call ORFS_SUMMARY,$(1),synth)
 
-# One layout row: cells, area, utilization, setup and hold per corner after
-# routing, router violations and unrouted nets.
+# One layout row: cells, area, utilization, setup, hold, recovery and removal
+# per corner after routing, router violations and unrouted nets. A build
+# without reset flops shows none for recovery and removal.
 PNR_ROW      = awk -v unit="$(call SYN_BUILD,$(1))" -v target="$(call SYN_TARGET,$(1))" \
-                 '$$1 ~ /^(WC|BC)$$/ && $$2 ~ /^(max|min)$$/ && $$3 == "slack" && NF == 5 { t[$$1 " " $$2] = sprintf("%+.1f ps", $$4); next } \
-                 $$1 ~ /^(WC|BC)$$/ && $$2 ~ /^(max|min)$$/ && $$3 ~ /^(from|to|levels)$$/ { next } \
+                 'BEGIN { split("WC BC", c); split("max min recovery removal", k) } \
+                 $$1 ~ /^(WC|BC)$$/ && $$2 ~ /^(max|min|recovery|removal)$$/ && $$3 == "slack" && NF == 5 { t[$$1 " " $$2] = sprintf("%+.1f ps", $$4); next } \
+                 $$1 ~ /^(WC|BC)$$/ && $$2 ~ /^(max|min|recovery|removal)$$/ && $$3 ~ /^(from|to|levels)$$/ { next } \
+                 $$1 ~ /^(WC|BC)$$/ && $$2 ~ /^(recovery|removal)$$/ && $$0 ~ / none, no reset flops$$/ { t[$$1 " " $$2] = "none"; next } \
                  $$1 == "router" && $$2 == "violations" { drc = $$3; next } \
                  $$1 == "unrouted" && $$2 == "nets" { open = $$3; next } \
                  $$1 == "cell" && $$2 == "area" { area = $$3; next } \
@@ -502,14 +506,16 @@ PNR_ROW      = awk -v unit="$(call SYN_BUILD,$(1))" -v target="$(call SYN_TARGET
                  $$1 ~ /^(die|core|macro)$$/ { next } \
                  $$1 ~ /^(cells|flops|macros|latches|loop|result)$$/ { n[$$1] = $$2; next } \
                  { bad = bad " " NR } \
-                 END { if (bad != "" || !("WC max" in t) || !("BC max" in t) || !("WC min" in t) || !("BC min" in t) || \
-                         drc == "" || open == "" || area == "" || util == "" || std == "") { \
+                 END { for (corner in c) for (check in k) if (!((c[corner] " " k[check]) in t)) missing = 1; \
+                   if (bad != "" || missing || drc == "" || open == "" || area == "" || util == "" || std == "") { \
                    print "FAIL pnr " unit ": timing summary missing, incomplete or not parsed (lines" bad ")"; exit 1 } \
-                   printf "| %s | %s | %s um2 | %s%% | %s | %s | %s | %s | %s | %s | `make pnr%s` |\n", \
-                   unit, std, area, util, t["WC max"], t["BC max"], t["WC min"], t["BC min"], drc, open, target }' \
+                   printf "| %s | %s | %s um2 | %s%% | %s | %s | %s | %s | %s | %s | %s | %s | %s | %s | `make pnr%s` |\n", \
+                   unit, std, area, util, t["WC max"], t["BC max"], t["WC min"], t["BC min"], \
+                   t["WC recovery"], t["BC recovery"], t["WC removal"], t["BC removal"], drc, open, target }' \
                  $(call ORFS_SUMMARY,$(1),final)
 
-.PHONY: synth synth-table pnr pnr-table flow-home $(addprefix synth-,$(LINT_UNITS)) $(addprefix pnr-,$(LINT_UNITS))
+.PHONY: synth synth-table pnr pnr-table pnr-timing flow-home $(addprefix synth-,$(LINT_UNITS)) \
+  $(addprefix pnr-,$(LINT_UNITS)) $(addprefix pnr-timing-,$(LINT_UNITS))
 
 synth: $(addprefix synth-,$(SYN_UNITS))
 	@echo "synth: $(words $(SYN_UNITS)) builds timed"
@@ -522,13 +528,17 @@ synth-table:
 	  $(call SYN_ROW,$$u) || status=1; done; test $$status -eq 0
 
 pnr-table:
-	@echo "| Build | Standard cells | Cell area | Utilization | Setup WC | Setup BC | Hold WC | Hold BC | Router violations | Unrouted nets | Make target |"
-	@echo "|---|---|---|---|---|---|---|---|---|---|---|"
+	@echo "| Build | Standard cells | Cell area | Utilization | Setup WC | Setup BC | Hold WC | Hold BC | Recovery WC | Recovery BC | Removal WC | Removal BC | Router violations | Unrouted nets | Make target |"
+	@echo "|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|"
 	@status=0; for u in $(PNR_UNITS); do \
 	  $(call PNR_ROW,$$u) || status=1; done; test $$status -eq 0
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 	@echo "pnr: $(words $(PNR_UNITS)) layouts clean"
+
+# times the routed layouts on hand again without running the flow
+pnr-timing: $(addprefix pnr-timing-,$(PNR_UNITS))
+	@echo "pnr-timing: $(words $(PNR_UNITS)) layouts timed"
 
 flow-home:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "FAIL: FLOW_HOME does not hold the OpenROAD flow"; exit 1; }
@@ -572,8 +582,14 @@ synth-top: flow-home
 $(addprefix pnr-,$(LINT_UNITS)): pnr-%: flow-home
 	@mkdir -p $(BUILD)/syn && rm -f $(call ORFS_SUMMARY,$*,final)
 	$(call ORFS,$*) finish > $(call SYN_DIR,$*)-pnr.log 2>&1 || { tail -n 30 $(call SYN_DIR,$*)-pnr.log; exit 1; }
+	@$(MAKE) --no-print-directory pnr-timing-$*
+
+$(addprefix pnr-timing-,$(LINT_UNITS)): pnr-timing-%: flow-home
+	@test -f $(call SYN_DIR,$*)/results/asap7/$(call SYN_DESIGN,$*)/base/6_final.odb || \
+	  { echo "FAIL pnr-timing-$*: no routed layout in $(call SYN_DIR,$*), run make pnr"; exit 1; }
+	@rm -f $(call ORFS_SUMMARY,$*,final)
 	MME_STAGE=final timeout $(SYN_TIMEOUT) $(call ORFS,$*) RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=mme_timing run \
-	  >> $(call SYN_DIR,$*)-pnr.log 2>&1 || { tail -n 30 $(call SYN_DIR,$*)-pnr.log; echo "FAIL pnr-$*: timing run"; exit 1; }
+	  >> $(call SYN_DIR,$*)-pnr.log 2>&1 || { tail -n 30 $(call SYN_DIR,$*)-pnr.log; echo "FAIL pnr-timing-$*: timing run"; exit 1; }
 	@cat $(call ORFS_SUMMARY,$*,final)
 	@$(call PNR_ROW,$*)
 	@grep -q '^result *PASS' $(call ORFS_SUMMARY,$*,final)

@@ -2,6 +2,7 @@
 # timing.tcl : corner timing, latches and loops of one run
 # ============================================================================
 
+source [file join [file dirname [info script]] worst_path.tcl]
 source $::env(SCRIPTS_DIR)/load.tcl
 
 set stage    [expr {[info exists ::env(MME_STAGE)] ? $::env(MME_STAGE) : "synth"}]
@@ -35,6 +36,7 @@ if {$stage eq "synth"} {
     puts "FAIL: no extracted parasitics in $spef"
     exit 1
   }
+  set sta_recovery_removal_checks_enabled 1
   set corners {WC BC}
   # Read without a corner, the parasitics do not fully annotate the fast
   # corner, so they are read once per corner.
@@ -157,46 +159,64 @@ if {$stage ne "synth"} {
 # Worst paths per corner
 # ============================================================================
 
+# Prints the slack, ends and logic levels of a path end and returns its slack.
+proc put_path {out label end} {
+  set pins [[$end path] pins]
+  # a register launch starts at its clock pin, not at the clock port
+  while {[llength $pins] > 1 && [sta::is_clock [lindex $pins end-1]]} {
+    set pins [lrange $pins 0 end-1]
+  }
+  set names {}
+  foreach pin [lrange $pins 1 end-1] {
+    set inst [$pin instance]
+    if {$inst ne "NULL" && [lsearch -exact $names [get_full_name $inst]] < 0} {
+      lappend names [get_full_name $inst]
+    }
+  }
+  # the launching flop is not a logic level
+  set launch [[lindex $pins end] instance]
+  if {$launch ne "NULL"} {
+    set names [lsearch -all -inline -not -exact $names [get_full_name $launch]]
+  }
+  set slack [sta::time_sta_ui [$end slack]]
+  puts $out [format "%-24s %.1f ps" "$label slack" $slack]
+  puts $out [format "%-24s %s" "$label from" [get_full_name [lindex $pins end]]]
+  puts $out [format "%-24s %s" "$label to" [get_full_name [$end pin]]]
+  puts $out [format "%-24s %s" "$label levels" [llength $names]]
+  return $slack
+}
+
 set report [open $detail w]
 close $report
 
+# A build with no asynchronously reset flop has no recovery or removal check.
+set reset_pins [llength [all_registers -async_pins]]
+
 foreach corner $corners {
   foreach check $checks {
-    set path_ends [find_timing_paths -path_delay $check -corner $corner -group_path_count 1]
-    if {[llength $path_ends] == 0} {
+    set worst [worst_path_ends $check $corner]
+
+    if {![dict exists $worst clock]} {
       puts $out [format "%-24s no constrained path" "$corner $check"]
       incr failures
-      continue
-    }
-    set end   [lindex $path_ends 0]
-    set path  [$end path]
-    set slack [$end slack]
-    set pins   [$path pins]
-    # a register launch starts at its clock pin, not at the clock port
-    while {[llength $pins] > 1 && [sta::is_clock [lindex $pins end-1]]} {
-      set pins [lrange $pins 0 end-1]
-    }
-    set start  [get_full_name [lindex $pins end]]
-    set names  {}
-    foreach pin [lrange $pins 1 end-1] {
-      set inst [$pin instance]
-      if {$inst ne "NULL" && [lsearch -exact $names [get_full_name $inst]] < 0} {
-        lappend names [get_full_name $inst]
-      }
-    }
-    # the launching flop is not a logic level
-    set launch [[lindex $pins end] instance]
-    if {$launch ne "NULL"} {
-      set names [lsearch -all -inline -not -exact $names [get_full_name $launch]]
-    }
-    set levels [llength $names]
-    puts $out [format "%-24s %.1f ps" "$corner $check slack" [sta::time_sta_ui $slack]]
-    puts $out [format "%-24s %s" "$corner $check from" $start]
-    puts $out [format "%-24s %s" "$corner $check to" [get_full_name [$end pin]]]
-    puts $out [format "%-24s %s" "$corner $check levels" $levels]
-    if {$slack < 0} {
+    } elseif {[put_path $out "$corner $check" [dict get $worst clock]] < 0} {
       incr failures
     }
+
+    set reset_check [dict get {max recovery min removal} $check]
+    if {!$sta_recovery_removal_checks_enabled} {
+      puts $out [format "%-24s not timed before placement" "$corner $reset_check"]
+    } elseif {[dict exists $worst reset]} {
+      if {[put_path $out "$corner $reset_check" [dict get $worst reset]] < 0} {
+        incr failures
+      }
+    } elseif {$reset_pins == 0} {
+      puts $out [format "%-24s none, no reset flops" "$corner $reset_check"]
+    } else {
+      puts $out [format "%-24s no constrained path" "$corner $reset_check"]
+      incr failures
+    }
+
     report_checks -path_delay $check -corner $corner -group_path_count 20 \
       -format end >> $detail
     report_checks -path_delay $check -corner $corner -fields {fanout} \
@@ -233,12 +253,12 @@ if {$loops > 0} {
 if {$stage eq "synth"} {
   set_false_path -from [all_inputs -no_clocks]
   set_false_path -to [all_outputs]
-  set path_ends [find_timing_paths -path_delay max -corner WC -group_path_count 1]
-  if {[llength $path_ends] == 0} {
+  set worst [worst_path_ends max WC]
+  if {![dict exists $worst clock]} {
     puts $out [format "%-24s no constrained path" "internal slack"]
     incr failures
   } else {
-    set end [lindex $path_ends 0]
+    set end [dict get $worst clock]
     set pins [[$end path] pins]
     while {[llength $pins] > 1 && [sta::is_clock [lindex $pins end-1]]} {
       set pins [lrange $pins 0 end-1]

@@ -2,6 +2,8 @@
 # top_timing.tcl : slow-corner timing of mme_top from unit interfaces
 # ============================================================================
 
+source [file join [file dirname [info script]] worst_path.tcl]
+
 set started  [clock seconds]
 set summary  $::env(MME_REPORTS)/mme_synth_timing.txt
 set detail   $::env(MME_REPORTS)/mme_synth_paths.rpt
@@ -140,12 +142,12 @@ proc path_units {pins} {
 
 # The worst path of the whole design is the worse of the linked interface
 # logic's worst path and the worst path between registers of one unit.
-set path_ends [find_timing_paths -path_delay max -corner WC -group_path_count 1]
-if {[llength $path_ends] == 0} {
+set worst [worst_path_ends max WC]
+if {![dict exists $worst clock]} {
   puts $out [format "%-24s no constrained path" "WC max"]
   incr failures
 } else {
-  set end    [lindex $path_ends 0]
+  set end    [dict get $worst clock]
   set pins   [path_pins $end]
   set linked [list [sta::time_sta_ui [$end slack]] [get_full_name [lindex $pins 0]] \
     [get_full_name [$end pin]]]
@@ -161,6 +163,7 @@ if {[llength $path_ends] == 0} {
   report_checks -path_delay max -corner WC -group_path_count 20 -format end >> $detail
   report_checks -path_delay max -corner WC -fields {fanout} -digits 1 >> $detail
 }
+puts $out [format "%-24s not timed before placement" "WC recovery"]
 
 # ============================================================================
 # Paths between units
@@ -230,7 +233,14 @@ foreach load [lrange $crossing 0 39] {
   if {$shown == 5} {
     break
   }
-  set end [lindex [find_timing_paths -path_delay max -corner WC -through [lindex $load 1]] 0]
+  set worst [worst_path_ends max WC -through [lindex $load 1]]
+  if {![dict exists $worst clock]} {
+    puts $out [format "%-24s no path through %s" "between units" \
+      [get_full_name [lindex $load 1]]]
+    incr failures
+    continue
+  }
+  set end [dict get $worst clock]
   set to  [get_full_name [$end pin]]
   if {[lsearch -exact $ends $to] >= 0} {
     continue

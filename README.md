@@ -179,6 +179,7 @@ Single runs:
 | `make formal` | SymbiYosys proofs at four sessions: scheduler bounds, VoD bound lemmas at every WEIGHT and grant progress, quantum ends, quantum progress, token order, faults of killed jobs and the flush order lemmas on the descriptor engine, completion issue and progress on the result writer, and two bounded checks | part of `make ci` as `make formal-ci`; fails on an undecided proof |
 | `make format`, `make format-check` | verible-verilog-format over every unit, in place or as a check | the check is the first step of `make lint` |
 | `make synth UNIT=<unit>`, `make pnr UNIT=<unit>`, `make synth-table`, `make pnr-table` | ASAP7 synthesis and timing, and layout, through the OpenROAD flow; `SESSIONS=<n>` builds a unit at a reduced session count and `MODULE=<module>` one module of a unit alone | by hand |
+| `make pnr-timing UNIT=<unit>` | the routed layout on hand timed again at both corners, without running the flow, with the same `SESSIONS` and `MODULE` as its `make pnr` | by hand |
 | `make synth` | the whole mme_top timed at the slow corner from the units' netlists, after `make synth UNIT=<unit>` of every unit | by hand |
 | `make gl` | the smoke case with each unit's synthesized netlist in place of its RTL in turn (`make gl-top`) and the reset-from-X check of each netlist in Icarus (`make gl-reset`, dv/gl/tb_gl_reset.sv) | by hand, after `make synth UNIT=<unit>` |
 | `make gl-top-interp_line`, `make gl-reset-interp_line` | the smoke case with the netlist of mme_interp_line in all 46 line instances of the mme_interp RTL, and the line netlist's outputs known after it loads during reset | by hand, after `make synth UNIT=interp MODULE=interp_line`; not part of `make gl` |
