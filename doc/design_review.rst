@@ -816,7 +816,73 @@ it.
        selected, so the path gains a 2-to-1 select and no adder.
      - ``make synth UNIT=sched``
 
-5 Status
+5 Review of the fetch fault, reset end and TAIL rewind repairs
+==============================================================
+
+Sections 6, 8.3, 8.4.1, 8.6 and 9 of ``architecture.rst`` design three
+repairs. Jobs admitted before a descriptor fetch fault are granted while the
+session is HALTED, STATE, HEAD and the registers' counters change at one
+edge when a session reset ends, and a fetch whose index TAIL no longer
+covers is discarded. That text and the RTL written for it were reviewed
+against ``interface.rst`` sections 4, 7.5, 8, 9 and 10, with the
+eligibility and R1 wording that the repairs bring to the specification.
+Every case was worked by hand, cycle by cycle where two events meet, and
+nothing was simulated. The cases below were worked and held.
+
+* ABORT (ignored in HALTED), RESUME, RESET, ENABLE at 0 and QUIESCE while a
+  HALTED session's older job is granted, and a fetch fault beside an ABORT
+  that reaches the command register before, in or after the cycle of the
+  fetch's failed admission.
+* A read or window fault of the older job after the halt, which gives the
+  job its own code while STATE and ERROR keep the fetch fault's, a
+  completion fault of an earlier job, and a second fetch fault after RESUME.
+* The cap and bandwidth charges of grants to a HALTED session, the loss of
+  deficit through ``sess_avail``, the scheduler proofs, which take the SB
+  count as a free input, the VoD and live start bounds of ``interface.rst``
+  section 8.6, and the job-end hold bound of ``architecture.rst`` section
+  8.4.1.
+* A DOORBELL of T = HEAD with the fetch picked but not started, started in
+  the write's ApbEval cycle, issued, in its beats, in its admission cycle
+  and in the cycle after, with an OKAY and a failing read, and a DOORBELL
+  that moves TAIL forward again before the discarded read returns.
+* The end of a session reset beside a DOORBELL, a CMD write, an
+  IRQ_PENDING clear and the write response of a completion issued before
+  the reset.
+
+The table below gives the one failing case found, its severity, the fix and
+the test that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 1
+     - Session 0 (VoD) is granted 8 SBs of job 0, which has 20. Live
+       session 1 holds a cap token, and its job is admitted while the
+       quantum runs. The fetch of session 0's descriptor 1 takes SLVERR
+       after SB 2 of the quantum is accepted, and the session halts with
+       READ_ERROR. ``interface.rst`` section 8.1 ends a quantum early when
+       its session halts, so the next grant goes to session 1 by rule 1. The
+       design keeps the quantum (``iss_stop``, ``architecture.rst`` section
+       8.6) and issues SBs 3 to 7 first, so session 1 starts up to five SBs later.
+       A halt before the quantum's first SB is accepted ends session 0's
+       visit with no SB searched under the specification, while the design
+       searches all eight.
+     - Low
+     - ``interface.rst`` section 8.1 says, beside the new eligibility rule,
+       that a quantum ends early when its job is killed, its session is
+       reset or its job has no SB left, as ``architecture.rst`` section 6
+       now does. Ending the quantum at a fetch fault halt instead would
+       cost an empty grant and, before the first SB, a VoD visit.
+     - ``make test-desc``, a fetch fault with a quantum open at the halt,
+       which must issue every SB granted (not run in this review)
+
+6 Status
 ========
 
 Every test named as passing in section 1 runs in ``make test``, or in
