@@ -370,7 +370,9 @@ A client issues a read only when it has reserved space for every beat, so
 ``m_axi_rready`` and ``m_axi_bready`` stay high. The port parks a read whose
 session is at its outstanding limit in a slot of its client, so the client's
 next request, for another session, passes it. A second request of the parked
-session still holds its client until the first is issued. Every response is counted, whether
+session still holds its client until the first is issued. A parked request
+keeps ``sess_busy[s]`` set, because the session's count can fall to 0 while
+the request waits. Every response is counted, whether
 its data is used or discarded, so slots and counters are always released.
 
 The traffic of one 10-bit SB is given below. The first five rows make up the

@@ -100,6 +100,8 @@ module mme_axi_rd
   logic [ SessionW-1:0] error_session  [NumRdClients];
   logic [    OwedW-1:0] error_dec      [ NumSessions];
   logic [    OwedW-1:0] owed_q         [ NumSessions];
+  logic                 parked_d       [ NumSessions];
+  logic                 parked_q       [ NumSessions];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -155,7 +157,7 @@ module mme_axi_rd
   always_comb begin
     for (int s = 0; s < NumSessions; s++) begin
       at_limit[s] = (count_q[s] >= CountW'(limit_q[s]));
-      busy_o[s]   = (count_q[s] != '0) || (owed_q[s] != '0);
+      busy_o[s]   = (count_q[s] != '0) || (owed_q[s] != '0) || parked_q[s];
     end
   end
 
@@ -211,6 +213,37 @@ module mme_axi_rd
     for (int c = 0; c < NumRdClients; c++) begin
       if (park_take[c]) begin
         park_q[c] <= rd_req_i[c];
+      end
+    end
+  end
+
+  // A parked request keeps its session busy, because the session's count can
+  // fall to 0 while the request waits. The flag is registered from the park
+  // slots' next contents with the at-limit term in the last gate, and it
+  // clears a cycle after the release, when the released burst is counted.
+  always_comb begin
+    for (int s = 0; s < NumSessions; s++) begin
+      logic arriving;
+      logic held;
+      arriving = 1'b0;
+      held     = 1'b0;
+      for (int c = 0; c < NumRdClients; c++) begin
+        arriving |= run_q && rd_req_valid_i[c] && !park_valid_q[c]
+                    && (rd_req_i[c].session == SessionW'(s));
+        held |= park_valid_q[c] && (park_q[c].session == SessionW'(s));
+      end
+      parked_d[s] = held || (arriving && at_limit[s]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < NumSessions; s++) begin
+        parked_q[s] <= 1'b0;
+      end
+    end else begin
+      for (int s = 0; s < NumSessions; s++) begin
+        parked_q[s] <= parked_d[s];
       end
     end
   end
@@ -529,5 +562,9 @@ module mme_axi_rd
   `MME_ASSERT(a_count_issue, !issue_inc || (count_q[issue_session] != '1), clk_i, rst_ni)
   `MME_ASSERT(a_count_rsp, !rsp_dec || (count_q[rsp_session] != '0), clk_i, rst_ni)
   `MME_ASSERT(a_count_refuse, !refuse || (count_q[refuse_session] != '0), clk_i, rst_ni)
+
+  for (genvar c = 0; c < NumRdClients; c++) begin : g_park
+    `MME_ASSERT(a_parked_busy, !park_valid_q[c] || busy_o[park_q[c].session], clk_i, rst_ni)
+  end
 
 endmodule

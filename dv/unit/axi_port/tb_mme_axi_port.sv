@@ -18,13 +18,18 @@ module tb_mme_axi_port;
   localparam int unsigned PhaseCycles   = 25000;
   localparam int unsigned DrainCycles   = 20000;
   localparam int unsigned RateCycles    = 4000;
-  localparam int unsigned Watchdog      = 3 * PhaseCycles + 4 * DrainCycles + 3 * RateCycles + 5000;
+  localparam int unsigned OneCycles     = 6000;
+  localparam int unsigned Watchdog      = 3 * PhaseCycles + 5 * DrainCycles + 3 * RateCycles
+                                          + OneCycles + 5000;
   localparam int unsigned TagsPerClient = 8;
   localparam int unsigned OutMin        = 1;
   localparam int unsigned NumIds        = 256;
+  localparam int unsigned OneSession    = 6;
+  localparam int unsigned OneReads      = 4;
 
   logic            clk;
   logic            rst_n;
+  int unsigned     out_min;
   longint unsigned cycle;
   logic traffic_on;
   logic fault_hold;
@@ -131,7 +136,7 @@ module tb_mme_axi_port;
     .wr_rsp_valid_o (wr_rsp_valid),
     .wr_rsp_o       (wr_rsp),
     .sess_cfg_i     (sess_cfg),
-    .out_min_i      (OutLimitW'(OutMin)),
+    .out_min_i      (OutLimitW'(out_min)),
     .killed_i       ('0),
     .done_valid_i   (1'b0),
     .done_i         ('0),
@@ -221,10 +226,12 @@ module tb_mme_axi_port;
     return 1'b0;
   endfunction
 
+  // the larger of OUT_LIMIT and OUT_MIN, and 1 when both are 0
   function automatic int unsigned limit_of(int unsigned session);
     int unsigned limit;
     limit = int'(sess_cfg[session].out_limit);
-    return (limit > OutMin) ? limit : OutMin;
+    if (out_min > limit) limit = out_min;
+    return (limit == 0) ? 1 : limit;
   endfunction
 
   // ==========================================================================
@@ -977,6 +984,66 @@ module tb_mme_axi_port;
   endtask
 
 
+  // Session 6 gets a read limit of one, from OUT_MIN and OUT_LIMIT of 1.
+  // Every read client asks for four reads of it, and each must be issued and
+  // complete with never two on AXI at once. A read waits in its client's park
+  // slot while the session's count is 0 between two reads, so the session
+  // must stay busy.
+  task automatic one_read_check(int unsigned minimum, int unsigned limit);
+    axi_rd_req_t request;
+    int unsigned waited;
+    int unsigned most;
+    int unsigned finished;
+    int unsigned total;
+    int unsigned waits;
+    string       name;
+    name    = $sformatf("OUT_MIN %0d OUT_LIMIT %0d", minimum, limit);
+    out_min = minimum;
+    sess_cfg[OneSession].out_limit = OutLimitW'(limit);
+    clean_addresses = 1'b1;
+    repeat (4) @(posedge clk);
+    for (int id = 0; id < NumIds; id++) issued[id] = 1'b0;
+    for (int c = 0; c < NumRdClients; c++) begin
+      for (int k = 0; k < OneReads; k++) begin
+        request         = '0;
+        request.tag     = AxiTagW'(k);
+        request.len     = AxiLenW'((5 * c + 3 * k) % AxiMaxBeats);
+        request.session = SessionW'(OneSession);
+        request.job_seq = JobSeqW'(1);
+        request.addr    = pick_addr(OneSession, int'(request.len), 1'b0);
+        directed[c].push_back(request);
+      end
+    end
+    total    = NumRdClients * OneReads;
+    waits    = stat_limit_waits;
+    most     = 0;
+    waited   = 0;
+    finished = 0;
+    while (finished < total && waited < OneCycles) begin
+      @(posedge clk);
+      waited++;
+      if (ar_out[OneSession] > most) most = ar_out[OneSession];
+      finished = 0;
+      for (int c = 0; c < NumRdClients; c++) begin
+        for (int k = 0; k < OneReads; k++) begin
+          if (issued[32 * c + k] && !bursts[32 * c + k].active) finished++;
+        end
+      end
+    end
+    $display("%s: %0d of %0d reads of session %0d done in %0d cycles, at most %0d outstanding",
+             name, finished, total, OneSession, waited, most);
+    if (finished < total)
+      fail($sformatf("%s: only %0d of %0d reads of session %0d completed in %0d cycles", name,
+                     finished, total, OneSession, OneCycles));
+    if (most != 1)
+      fail($sformatf("%s: %0d reads of session %0d outstanding at once", name, most, OneSession));
+    if (stat_limit_waits == waits) fail({name, ": no read of the session waited at its limit"});
+    clean_addresses = 1'b0;
+    drain_and_check(name);
+    out_min = OutMin;
+    sess_cfg[OneSession].out_limit = 7'd64;
+  endtask
+
   // ==========================================================================
   // Pending fault order
   // ==========================================================================
@@ -1184,6 +1251,7 @@ module tb_mme_axi_port;
     stat_merged        = 0;
     stat_reported      = 0;
     stat_hold_issues   = 0;
+    out_min            = OutMin;
     clear_scoreboard();
     rst_n = 1'b1;
     #0.2 rst_n = 1'b0;
@@ -1220,6 +1288,7 @@ module tb_mme_axi_port;
     hold_faults(PhaseCycles / 2, "flood");
     repeat (PhaseCycles / 4) @(posedge clk);
     drain_and_check("flood");
+    one_read_check(1, 1);
 
     if (stat_limit_waits == 0) fail("no request ever waited at its session limit");
     if (stat_interleaves == 0) fail("slave never interleaved read data");
