@@ -88,6 +88,7 @@ module mme_axi_rd
   // ==========================================================================
 
   logic [   CountW-1:0] count_q        [ NumSessions];
+  logic [OutLimitW-1:0] limit_d        [ NumSessions];
   logic [OutLimitW-1:0] limit_q        [ NumSessions];
   logic                 at_limit       [ NumSessions];
   logic                 issue_inc;
@@ -103,14 +104,25 @@ module mme_axi_rd
   logic                 parked_d       [ NumSessions];
   logic                 parked_q       [ NumSessions];
 
+  // Both registers at 0 give a limit of 1. The floor is taken where the limit
+  // is loaded, so the at-limit compare gets no extra logic.
+  always_comb begin
+    for (int s = 0; s < NumSessions; s++) begin
+      logic both_zero;
+      both_zero = (sess_cfg_i[s].out_limit == '0) && (out_min_i == '0);
+      limit_d[s] = ((sess_cfg_i[s].out_limit > out_min_i) ? sess_cfg_i[s].out_limit : out_min_i)
+                   | OutLimitW'(both_zero);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int s = 0; s < NumSessions; s++) begin
-        limit_q[s] <= '0;
+        limit_q[s] <= OutLimitW'(1);
       end
     end else begin
       for (int s = 0; s < NumSessions; s++) begin
-        limit_q[s] <= (sess_cfg_i[s].out_limit > out_min_i) ? sess_cfg_i[s].out_limit : out_min_i;
+        limit_q[s] <= limit_d[s];
       end
     end
   end
@@ -562,6 +574,10 @@ module mme_axi_rd
   `MME_ASSERT(a_count_issue, !issue_inc || (count_q[issue_session] != '1), clk_i, rst_ni)
   `MME_ASSERT(a_count_rsp, !rsp_dec || (count_q[rsp_session] != '0), clk_i, rst_ni)
   `MME_ASSERT(a_count_refuse, !refuse || (count_q[refuse_session] != '0), clk_i, rst_ni)
+
+  for (genvar s = 0; s < NumSessions; s++) begin : g_limit
+    `MME_ASSERT(a_limit_nonzero, limit_q[s] != '0, clk_i, rst_ni)
+  end
 
   for (genvar c = 0; c < NumRdClients; c++) begin : g_park
     `MME_ASSERT(a_parked_busy, !park_valid_q[c] || busy_o[park_q[c].session], clk_i, rst_ni)

@@ -19,8 +19,8 @@ module tb_mme_axi_port;
   localparam int unsigned DrainCycles   = 20000;
   localparam int unsigned RateCycles    = 4000;
   localparam int unsigned OneCycles     = 6000;
-  localparam int unsigned Watchdog      = 3 * PhaseCycles + 5 * DrainCycles + 3 * RateCycles
-                                          + OneCycles + 5000;
+  localparam int unsigned Watchdog      = 3 * PhaseCycles + 6 * DrainCycles + 3 * RateCycles
+                                          + 2 * OneCycles + 5000;
   localparam int unsigned TagsPerClient = 8;
   localparam int unsigned OutMin        = 1;
   localparam int unsigned NumIds        = 256;
@@ -984,11 +984,11 @@ module tb_mme_axi_port;
   endtask
 
 
-  // Session 6 gets a read limit of one, from OUT_MIN and OUT_LIMIT of 1.
-  // Every read client asks for four reads of it, and each must be issued and
-  // complete with never two on AXI at once. A read waits in its client's park
-  // slot while the session's count is 0 between two reads, so the session
-  // must stay busy.
+  // Session 6 gets a read limit of one, from OUT_MIN and OUT_LIMIT of 1, or
+  // from both at 0. Every read client asks for four reads of it, and each
+  // must be issued and complete with never two on AXI at once. A read waits
+  // in its client's park slot while the session's count is 0 between two
+  // reads, so the session must stay busy.
   task automatic one_read_check(int unsigned minimum, int unsigned limit);
     axi_rd_req_t request;
     int unsigned waited;
@@ -1289,6 +1289,7 @@ module tb_mme_axi_port;
     repeat (PhaseCycles / 4) @(posedge clk);
     drain_and_check("flood");
     one_read_check(1, 1);
+    one_read_check(0, 0);
 
     if (stat_limit_waits == 0) fail("no request ever waited at its session limit");
     if (stat_interleaves == 0) fail("slave never interleaved read data");
