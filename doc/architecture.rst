@@ -322,8 +322,10 @@ A grant names a session and an SB count. The descriptor engine emits that
 many SB tokens of the session's current job and reports the quantum's end
 with the number of SBs the source unit accepted. The scheduler charges the
 deficit and the cap buckets for accepted SBs only and then issues the next
-grant. A quantum ends early when its session halts or is reset or its job
-runs out of SBs, so a halted session never holds the engine.
+grant. A quantum ends early when its job is killed, its session is reset or
+its job runs out of SBs. Every halt but a descriptor fetch fault kills each
+job that still has SBs to grant, so a halted session holds the engine only
+for the jobs admitted before a fetch fault (section 8.6).
 
 Bandwidth buckets are updated every cycle for all sessions. The charge at
 grant is 968 beats per SB (988 for a RECT job, section 12.3) and 2,016 more when the session holds no partition,
@@ -645,7 +647,8 @@ is taken, and the kill of that fault then covers its job. HEAD does not move
 from the halt to RESUME, and RESUME fetches again from HEAD. A fetch does not
 start while the session's last admitted descriptor is invalid
 (``sess_q[s].bad``), so none is in flight when that descriptor's job-end halts
-the session.
+the session. A fetch is also discarded when TAIL no longer covers its index
+(section 8.6).
 
 8.4 Completions and the result writer's hold
 --------------------------------------------
@@ -695,8 +698,9 @@ signals the descriptor engine as well.
 The hold of the job-end of job k of session s lasts while a fault of s is in
 the AXI port's pending slot or output register or in the engine's fault
 register, and one cycle after. The bound on its length H derived here holds
-for a hold during which no ABORT or RESUME of s waits, and none is written
-during the hold or in the two cycles before it. S is the number of sessions (32),
+for a hold during which no ABORT or RESUME of s waits, none is written
+during the hold or in the two cycles before it, and no DOORBELL write of s
+moves TAIL back to HEAD during it. S is the number of sessions (32),
 c the number of CMD writes during the hold and the two cycles before it, a
 RESET of s included, and p the number of commands waiting when it starts (at
 most 3 for each session).
@@ -716,13 +720,15 @@ most 3 for each session).
    jobs on arrival and empties its slot of them. A fault of the descriptor
    fetch makes no kill. The fetch's read response halts the session unless
    the fetch was discarded. A fetch is discarded when s leaves RUNNING, when
-   a command of s is in the command register, or when the engine takes a
+   a command of s is in the command register, when the engine takes a
    fault of s, which halts a RUNNING session here because the fetch started
-   while no fault of s was pending. A RESUME of a RUNNING session changes
-   nothing but discards the fetch, so the job could be fetched again and
-   fault a second time. That is why a RESUME written in the two cycles
-   before the hold, which is still in the command register during it, is
-   excluded too. No other fetch of s starts, so each of jobs k to k + 3
+   while no fault of s was pending, or when TAIL of s moves back to the
+   fetch's index. A RESUME of a RUNNING session changes nothing but discards
+   the fetch, so the job could be fetched again and fault a second time.
+   That is why a RESUME written in the two cycles before the hold, which is
+   still in the command register during it, is excluded too, and so is a
+   DOORBELL write of s that moves TAIL back to HEAD during the hold. No other
+   fetch of s starts, so each of jobs k to k + 3
    gives at most one fault that holds the job-end for its full length, and
    those that make a kill are taken in order of decreasing job.
 #. The completion fault of job k − 1 flushes job k, and a FLUSHED job-end is
@@ -808,7 +814,110 @@ fault. A
 fault that the engine then drops, such as a read fault of a killed job that
 the port still held, only delays the change to IDLE.
 
-8.6 Cost
+8.6 Grants and descriptor fetches
+---------------------------------
+
+The engine offers the SBs of a session to the scheduler through
+``sess_avail``, which is registered from ``runnable``. A session is
+runnable while its STATE is RUNNING or HALTED and its current job has SBs
+not yet issued, is not killed and is not an invalid descriptor. The
+scheduler takes a session with ``sess_avail`` at 0 as not eligible and drops
+its deficit (section 6), so the engine's rule is the eligibility rule of
+``interface.rst`` section 8.1.
+
+Every halt but one kills each job that still has SBs to grant. A read,
+write or window fault of job k kills k and the later jobs, and the earlier
+jobs have issued every SB, because SBs are issued in job order. An ABORT
+and a completion fault kill every job without an issued completion. An
+invalid descriptor halts the session at its own job-end, which is issued
+after the last SB of every earlier job. A descriptor fetch fault halts the
+session from its read response, and the jobs admitted before it can still
+have SBs left, which is the usual case when the next descriptor is fetched
+ahead. These jobs stay runnable while the session is HALTED, are granted,
+run to their end and complete with their own codes, so CPL_COUNT reaches
+HEAD without RESUME. Nothing is fetched from the halt to RESUME, because a
+fetch needs STATE RUNNING.
+
+The issue stage (``iss_stop``) ends a granted quantum early only when its
+job is killed or its session is neither RUNNING nor HALTED. The quantum that
+runs when a fetch fault is taken therefore keeps its grant, and its SBs are
+charged to the deficit, the cap bucket and the bandwidth bucket once, as
+without the halt. The following table gives the outcome of each later event
+for the jobs admitted before a fetch fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Event while they have SBs left
+     - Outcome
+   * - RESUME
+     - STATE becomes RUNNING and fetching continues at HEAD. The jobs keep
+       their SBs and their place.
+   * - ABORT
+     - Ignored, because STATE is HALTED (``interface.rst`` section 4.3).
+       The jobs run on.
+   * - RESET
+     - Every job is killed with SESSION_RESET and the session is RESETTING,
+       so it is no longer runnable.
+   * - ENABLE at 0 or QUIESCE at 1
+     - No grant, as for a RUNNING session. The jobs continue when the
+       scheduler runs again.
+   * - Read, write or window fault of one of the jobs
+     - That job and the later ones are killed with the codes of section 8.1.
+       STATE and ERROR keep the fetch fault's values (R9).
+   * - Completion fault of an earlier job
+     - Every job without an issued completion is flushed. STATE and ERROR
+       keep their values.
+
+The fetch of a session starts only while the session is RUNNING, no fault of
+it is pending, no command of it waits, QUIESCE is 0, the last admitted
+descriptor is valid, at most one admitted job has its job-end still to
+issue, fewer than four admitted jobs are without an issued completion, and
+TAIL is ahead of HEAD. The ring check of the registers and the discard
+below keep ``(HEAD − CPL_COUNT) mod 2^16 ≤ (TAIL − CPL_COUNT) mod 2^16 ≤
+E``, and under that bound TAIL is ahead of HEAD exactly when the two differ,
+so the engine compares them for inequality (``need_fetch``).
+``a_tail_not_behind`` checks the lower half of the bound at the engine's
+inputs in simulation.
+
+A DOORBELL write of T = HEAD passes the ring check, also while the
+descriptor at HEAD is being fetched. The fetch is then no longer covered by
+TAIL and is discarded. It still issues its read and takes both beats, and it
+ends with neither an admission nor a fault, so HEAD does not count it. The
+fetch sets its discard flag (``discard_q``) in any cycle in which TAIL of its
+session equals its index, or in which the registers hold a DOORBELL write of
+the session with that value in ApbSelect or ApbEval (``doorbell_valid``).
+The write lands at the end of ApbEval, and ApbSelect of a DOORBELL lasts one
+cycle because it is no context word, so every write that lands by the end
+of the admission cycle is seen in the cycle before it. The admission reads
+only the flag, as before. A write whose ApbEval comes after the admission
+cycle is checked against the advanced HEAD and refused. A DOORBELL of T =
+HEAD to a RUNNING session with full strobes always passes the ring check,
+so the registers' decode of the write is exact. TAIL then equals HEAD, the
+session goes to IDLE once its jobs are complete, and a later DOORBELL
+fetches the descriptor again and admits it once.
+
+The compare takes the session of the fetch from ``pick_q``, which holds it
+while the fetch is busy, and HEAD from the multiplexer that starts the
+fetch. The fetch's own session register leads the engine's path with the
+least slack, to the command queue count, and gains no load. The register
+file adds the outputs below, decoded from its APB registers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Output
+     - Meaning
+   * - ``doorbell_valid_o``
+     - A DOORBELL write with full strobes is in ApbSelect or ApbEval
+   * - ``doorbell_session_o``
+     - Its session
+   * - ``doorbell_tail_o``
+     - Its value
+
+8.7 Cost
 --------
 
 The fault order adds the flops below to the descriptor engine. The job-order
@@ -851,10 +960,20 @@ no READY, so no transfer is accepted. An APB access in the first cycle after
 reset is stalled until the register file is out of reset.
 
 A session reset is handled by the descriptor engine. It sends a kill with
-SESSION_RESET, holds the session in RESETTING, and returns it to IDLE when no
-token of the session is in flight and ``sess_busy[s]`` is clear. It then
-pulses a reset-done to the registers, which clear the session's counters,
-ERROR and IRQ_PENDING.
+SESSION_RESET, holds the session in RESETTING, and ends the reset when no
+token of the session is in flight and ``sess_busy[s]`` is clear. The end is
+registered (``reset_done_q``) and sent to the registers as a one-cycle
+pulse. In the cycle of the pulse the session still reads RESETTING, and at
+its closing edge the engine sets STATE to IDLE and clears HEAD and ERROR
+while the registers clear TAIL, CPL_COUNT and IRQ_PENDING. STATE, the
+counters and the ring check of a DOORBELL write therefore change at one
+edge. A DOORBELL write whose ring check falls in the pulse cycle is refused
+because STATE is RESETTING, and one in the cycle after is checked against
+HEAD and CPL_COUNT at 0 and lands with no clear behind it. The end
+condition is not evaluated while the pulse is out, so the pulse is never
+repeated. Nothing can change the session in the pulse cycle, because
+RESETTING takes no fault, no command but RESET (which it ignores) and no
+admission, and the session has no token, no fetch and no transfer.
 
 10 Changes after review
 =======================
