@@ -901,8 +901,11 @@ fetches the descriptor again and admits it once.
 The compare takes the session of the fetch from ``pick_q``, which holds it
 while the fetch is busy, and HEAD from the multiplexer that starts the
 fetch. The fetch's own session register leads the engine's path with the
-least slack, to the command queue count, and gains no load. The register
-file adds the outputs below, decoded from its APB registers.
+least slack, to the command queue count, and gains no load. The engine's
+proof follows each fetch with its own session and index registers and shows
+that a fetch that has seen TAIL at its index, or such a DOORBELL in flight,
+is neither admitted nor faulted. The register file adds the outputs below,
+decoded from its APB registers.
 
 .. list-table::
    :header-rows: 1

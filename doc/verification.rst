@@ -1248,6 +1248,38 @@ AXI port on their own, as the following table shows.
        writes RESUME before the discarded fetch's last beat arrives. Session
        23 holds an invalid descriptor's job-end at the engine's output for
        0 to 40 cycles, and no fetch starts before RESUME.
+   * - ``make test-desc``, jobs before a fetch fault
+     - Session 24 admits a job of ten SBs, and the fetch of the next
+       descriptor takes SLVERR while the job has no SB granted or while the
+       first SB of a granted quantum waits at the output. The session halts
+       with READ_ERROR and HEAD stays, the quantum open at the halt issues
+       every SB it was granted, and the job is granted to its last SB while
+       the session is HALTED and completes OK. Then CPL_COUNT equals HEAD
+       and nothing has been fetched. The rounds end with nothing given,
+       RESUME, an ABORT that is ignored, a window fault of the job, which
+       takes its code while ERROR stays READ_ERROR, and RESET.
+   * - ``make test-desc``, DOORBELL at the end of a reset
+     - Session 26 is reset with reads outstanding, and DOORBELL = 1 is
+       written in every cycle from their end under the registers' ring
+       check and clear. Writes are refused while STATE reads RESETTING,
+       which includes the cycle of the reset-done pulse, and the first one
+       accepted finds HEAD and CPL_COUNT at 0, lands and fetches slot 0.
+       ``a_reset_end_pulse`` and ``a_reset_end_state`` check at every reset
+       that STATE reads RESETTING in the pulse cycle and IDLE with HEAD 0
+       after it.
+   * - ``make test-desc``, TAIL moved back
+     - Session 27 holds the last beat of a fetch and writes DOORBELL = HEAD
+       with its ApbEval from four cycles before to one cycle after the
+       admission cycle, on the register file's DOORBELL outputs. The fetch
+       is discarded exactly when ApbEval is no later than the admission
+       cycle, with HEAD not counting it, no fault taken, also when its read
+       fails, and the descriptor fetched and admitted once when rung again.
+       A later write is refused by the ring check and the fetch is admitted.
+   * - ``make test-regs``, DOORBELL in flight
+     - Every DOORBELL write with full strobes shows on the outputs to the
+       descriptor engine for exactly its ApbSelect and ApbEval cycles, TAIL
+       changes only at the edge after them, to the value shown, and a write
+       with partial strobes or a read shows nothing.
    * - ``make test-result``, killed job-end beside a late fault
      - A job-end that carries WRITE_ERROR or ABORTED waits while a fault of
        its session is pending at the port or in the engine's register, and

@@ -16,6 +16,9 @@ module mme_desc
     input  logic                                        quiesce_i,
     input  logic        [NumSessions-1:0][RingIdxW-1:0] tail_i,
     input  logic        [NumSessions-1:0][RingIdxW-1:0] cpl_count_i,
+    input  logic                                        doorbell_valid_i,
+    input  logic        [   SessionW-1:0]               doorbell_session_i,
+    input  logic        [   RingIdxW-1:0]               doorbell_tail_i,
     input  logic                                        cmd_valid_i,
     input  sess_cmd_t                                   cmd_i,
     output logic                                        ctx_rd_valid_o,
@@ -224,15 +227,17 @@ module mme_desc
   // A fetch waits while the AXI port or the fault register holds a fault of
   // the session. A write fault reported after its job's completion then still
   // finds the job in its slot, because the next job of that slot is not yet
-  // admitted.
+  // admitted. A HALTED session stays runnable, because a descriptor fetch
+  // fault halts it while the jobs admitted before the fault still have SBs,
+  // and these run to their end. Every other halt kills such jobs.
   always_comb begin
     for (int s = 0; s < NumSessions; s++) begin
       unissued[s] = (sess_q[s].issue_seq != sess_q[s].next_seq);
       issue_blocked[s] = job_killed(sess_q[s], sess_q[s].issue_seq) ||
           (sess_q[s].bad && sess_q[s].issue_seq == sess_q[s].next_seq - JobSeqW'(1));
       flush_cond[s] = unissued[s] && (sess_q[s].state == SessResetting || issue_blocked[s]);
-      runnable[s]      = (sess_q[s].state == SessRunning) && unissued[s] && !issue_blocked[s] &&
-                         (sess_q[s].sbs_left != '0);
+      runnable[s]      = (sess_q[s].state == SessRunning || sess_q[s].state == SessHalted) &&
+                         unissued[s] && !issue_blocked[s] && (sess_q[s].sbs_left != '0);
       need_fetch[s]    = (sess_q[s].state == SessRunning) && !quiesce_i && !sess_q[s].bad &&
                          (sess_q[s].head != tail_i[s]) && !fault_pending_i[s] && !fault_wait[s] &&
                          park_count_q[s] == '0 &&
@@ -287,6 +292,7 @@ module mme_desc
   logic                   fetch_busy;
   logic [   SessionW-1:0] fetch_session;
   logic                   fetch_discard;
+  logic                   fetch_uncovered;
   logic                   fail_valid;
   logic [   SessionW-1:0] fail_session;
   err_e                   fail_code;
@@ -342,6 +348,14 @@ module mme_desc
                                          fault_q.job_seq != sess_q[fetch_session].next_seq) ||
                                         (direct_fire && fault_i.session == fetch_session));
 
+  // TAIL moved back to the index being fetched, or a DOORBELL write that
+  // moves it there by the end of the next cycle. The fetch registers it, so
+  // the admission does not wait for the compare. pick_q holds the session of
+  // a busy fetch, which keeps this compare off the fetch's session register.
+  assign fetch_uncovered = (tail_i[pick_q] == sess_q[pick_q].head) ||
+                           (doorbell_valid_i && doorbell_session_i == pick_q &&
+                            doorbell_tail_i == sess_q[pick_q].head);
+
   mme_desc_fetch u_fetch (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -352,6 +366,7 @@ module mme_desc
       .start_seq_i      (sess_q[pick_q].next_seq),
       .start_ring_log2_i(sess_cfg_i[pick_q].ring_log2),
       .discard_i        (fetch_discard),
+      .uncovered_i      (fetch_uncovered),
       .busy_o           (fetch_busy),
       .session_o        (fetch_session),
       .rd_req_valid_o   (rd_req_valid_o),
@@ -699,6 +714,7 @@ module mme_desc
   // ==========================================================================
 
   logic [NumSessions-1:0] reset_done;
+  logic [NumSessions-1:0] reset_done_q;
   logic [NumSessions-1:0] reset_start;
   logic [NumSessions-1:0] running_state;
   logic [NumSessions-1:0] cmd_here;
@@ -831,10 +847,16 @@ module mme_desc
             sess_d[s].state = SessIdle;
           end
         end
+        // The end of a reset is registered and sent to the registers, and
+        // the session leaves RESETTING as that pulse ends, at the edge at
+        // which the registers clear TAIL and CPL_COUNT. No DOORBELL then
+        // meets the old counters in IDLE.
         SessResetting: begin
-          if (!unissued[s] && sess_q[s].tokens == '0 && !here_fetch && !here_token &&
-              !sess_busy_i[s] && !fault_wait[s]) begin
-            reset_done[s]       = 1'b1;
+          if (!reset_done_q[s] && !unissued[s] && sess_q[s].tokens == '0 && !here_fetch &&
+              !here_token && !sess_busy_i[s] && !fault_wait[s]) begin
+            reset_done[s] = 1'b1;
+          end
+          if (reset_done_q[s]) begin
             sess_d[s].state     = SessIdle;
             sess_d[s].error     = ErrNone;
             sess_d[s].head      = '0;
@@ -887,7 +909,6 @@ module mme_desc
   // Session registers and status outputs
   // ==========================================================================
 
-  logic [NumSessions-1:0]               reset_done_q;
   logic [NumSessions-1:0]               clear_q;
   logic [NumSessions-1:0][QuantumW-1:0] avail_q;
   logic [NumSessions-1:0]               sess_rect_q;
@@ -1004,5 +1025,21 @@ module mme_desc
   // verilog_format: on
   // kill of the event's own session
   `MME_ASSERT(a_kill_session, kill_valid_d |-> kill_d.session == kill_session, clk_i, rst_ni)
+  `MME_ASSERT(a_fetch_session_held, fetch_busy |-> !pick_valid_q && pick_q == fetch_session, clk_i,
+              rst_ni)
+  `MME_ASSERT(a_reset_pulse, (reset_done_q & ~sess_resetting_o) == '0, clk_i, rst_ni)
+
+  // HEAD never passes TAIL, so a fetch while they differ is a fetch below TAIL
+  logic [NumSessions-1:0] tail_behind;
+
+  always_comb begin
+    for (int s = 0; s < NumSessions; s++) begin
+      tail_behind[s] = sess_q[s].state != SessResetting &&
+                       RingIdxW'(sess_q[s].head - cpl_count_i[s]) >
+                       RingIdxW'(tail_i[s] - cpl_count_i[s]);
+    end
+  end
+
+  `MME_ASSERT(a_tail_not_behind, tail_behind == '0, clk_i, rst_ni)
 
 endmodule

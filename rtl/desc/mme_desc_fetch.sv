@@ -18,6 +18,7 @@ module mme_desc_fetch
     input  logic [  JobSeqW-1:0] start_seq_i,
     input  logic [RingLog2W-1:0] start_ring_log2_i,
     input  logic                 discard_i,
+    input  logic                 uncovered_i,
 
     output logic                busy_o,
     output logic [SessionW-1:0] session_o,
@@ -142,7 +143,7 @@ module mme_desc_fetch
         end
       endcase
 
-      if (busy_o && discard_i) begin
+      if (busy_o && (discard_i || uncovered_i)) begin
         discard_q <= 1'b1;
       end
     end
@@ -244,7 +245,8 @@ module mme_desc_fetch
 
   // Admission leaves out the discard of this cycle to keep commands off the
   // head update path. The session already refuses an admission under a
-  // command, a fault or a state other than running, which is every discard.
+  // command, a fault or a state other than running, and an index that TAIL
+  // stops covering by the end of this cycle was flagged in the cycle before.
   assign fetch_ok       = (state_q == FetchAdmit) && !discard_q;
   assign admit_valid_o  = fetch_ok && (err_q == ErrNone);
   assign fail_valid_o   = fetch_ok && !discard_i && (err_q != ErrNone);

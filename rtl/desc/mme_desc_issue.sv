@@ -122,6 +122,7 @@ module mme_desc_issue
   logic                           tok_fire;
   logic         [     SbColW-1:0] next_x;
   logic         [     SbRowW-1:0] next_y;
+  logic                           iss_open;
   logic                           iss_stop;
 
   assign session_o = iss_session_q;
@@ -157,7 +158,10 @@ module mme_desc_issue
                     out_q.sb_x + SbColW'(1);
   assign next_y   = (SbColW + 1)'(out_q.sb_x) + 1'b1 == out_q.job.sb_cols ?
                     out_q.sb_y + SbRowW'(1) : out_q.sb_y;
-  assign iss_stop = iss_sess.state != SessRunning || job_killed(iss_sess, out_q.job.job_seq);
+  // A descriptor fetch fault halts the session without a kill, and the
+  // quantum then runs on.
+  assign iss_open = iss_sess.state == SessRunning || iss_sess.state == SessHalted;
+  assign iss_stop = !iss_open || job_killed(iss_sess, out_q.job.job_seq);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

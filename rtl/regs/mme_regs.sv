@@ -38,6 +38,9 @@ module mme_regs
     // descriptor engine
     output logic        [NumSessions-1:0][RingIdxW-1:0] tail_o,
     output logic        [NumSessions-1:0][RingIdxW-1:0] cpl_count_o,
+    output logic                                        doorbell_valid_o,
+    output logic        [   SessionW-1:0]               doorbell_session_o,
+    output logic        [   RingIdxW-1:0]               doorbell_tail_o,
     output logic                                        cmd_valid_o,
     output sess_cmd_t                                   cmd_o,
     input  logic                                        ctx_rd_valid_i,
@@ -651,6 +654,19 @@ module mme_regs
   end
 
   // ==========================================================================
+  // DOORBELL in flight
+  // ==========================================================================
+
+  // A DOORBELL write from ApbSelect until it lands at the end of ApbEval.
+  // The descriptor engine discards a fetch whose index it moves TAIL back to.
+  logic doorbell_write;
+
+  assign doorbell_write     = write_q && strb_full_q && is_session && offset == OffDoorbell;
+  assign doorbell_valid_o   = doorbell_write && (apb_q == ApbSelect || apb_q == ApbEval);
+  assign doorbell_session_o = sel;
+  assign doorbell_tail_o    = wdata_q[RingIdxW-1:0];
+
+  // ==========================================================================
   // Outputs
   // ==========================================================================
 
@@ -679,6 +695,9 @@ module mme_regs
   `MME_ASSERT(a_ctx_write_in_eval, (|ram_we_q) == (ses_write && ctx_word), clk_i, rst_ni)
   `MME_ASSERT(a_ctx_write_copy, ctx_write_q == (|ram_we_q), clk_i, rst_ni)
   `MME_ASSERT(a_ctx_read_spacing, ctx_rd_valid_i |=> !ctx_rd_valid_i, clk_i, rst_ni)
+  // a DOORBELL lands one cycle after its ApbSelect
+  `MME_ASSERT(a_doorbell_select, doorbell_valid_o && apb_q == ApbSelect |=> apb_q == ApbEval,
+              clk_i, rst_ni)
   `MME_ASSERT_HANDSHAKE(a_cpl_base_rd, cpl_base_rd_valid_i, cpl_base_rd_ready_o,
                         cpl_base_rd_session_i, clk_i, rst_ni)
 

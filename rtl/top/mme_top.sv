@@ -109,6 +109,9 @@ module mme_top
   // registers and descriptor engine
   logic           [ NumSessions-1:0][RingIdxW-1:0] tail;
   logic           [ NumSessions-1:0][RingIdxW-1:0] cpl_count;
+  logic                                            doorbell_valid;
+  logic           [    SessionW-1:0]               doorbell_session;
+  logic           [    RingIdxW-1:0]               doorbell_tail;
   logic           [ NumSessions-1:0][RingIdxW-1:0] head;
   logic                                            cmd_valid;
   sess_cmd_t                                       cmd;
@@ -265,6 +268,9 @@ module mme_top
       .idle_i               (port_idle && pipe_empty),
       .tail_o               (tail),
       .cpl_count_o          (cpl_count),
+      .doorbell_valid_o     (doorbell_valid),
+      .doorbell_session_o   (doorbell_session),
+      .doorbell_tail_o      (doorbell_tail),
       .cmd_valid_o          (cmd_valid),
       .cmd_o                (cmd),
       .ctx_rd_valid_i       (ctx_rd_valid),
@@ -294,6 +300,9 @@ module mme_top
       .quiesce_i          (quiesce),
       .tail_i             (tail),
       .cpl_count_i        (cpl_count),
+      .doorbell_valid_i   (doorbell_valid),
+      .doorbell_session_i (doorbell_session),
+      .doorbell_tail_i    (doorbell_tail),
       .cmd_valid_i        (cmd_valid),
       .cmd_i              (cmd),
       .ctx_rd_valid_o     (ctx_rd_valid),

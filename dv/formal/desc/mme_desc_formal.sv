@@ -12,6 +12,9 @@ module mme_desc_formal
   input  logic                         quiesce_i,
   input  logic [3:0][RingIdxW-1:0]     tail_i,
   input  logic [3:0][RingIdxW-1:0]     cpl_count_i,
+  input  logic                         doorbell_valid_i,
+  input  logic [1:0]                   doorbell_session_i,
+  input  logic [RingIdxW-1:0]          doorbell_tail_i,
   input  logic                         cmd_valid_i,
   input  logic [1:0]                   cmd_session_i,
   input  sess_cmd_e                    cmd_i,
@@ -108,6 +111,9 @@ module mme_desc_formal
     .quiesce_i          (quiesce_i),
     .tail_i             (tail),
     .cpl_count_i        (cpl_count),
+    .doorbell_valid_i   (doorbell_valid_i),
+    .doorbell_session_i (SessionW'(doorbell_session_i)),
+    .doorbell_tail_i    (doorbell_tail_i),
     .cmd_valid_i        (cmd_valid_i),
     .cmd_i              (cmd),
     .ctx_rd_valid_o     (ctx_rd_valid),
@@ -240,10 +246,14 @@ module mme_desc_formal
   assign sb_fire  = tok_fire && (tok.kind == TokSb);
   assign end_fire = tok_fire && (tok.kind == TokJobEnd);
 
-  // an admission moves HEAD by one
+  // An admission moves HEAD by one. The end of a reset clears HEAD at the
+  // edge after the reset-done pulse.
+  logic [NumActive-1:0] reset_done_prev_q;
+
   always @(*) begin
     for (int s = 0; s < NumActive; s++) begin
-      admitted[s] = admits_q[s] + seq_t'((head[s] == head_q[s] + RingIdxW'(1)) && !reset_done[s]);
+      admitted[s] = admits_q[s] +
+                    seq_t'((head[s] == head_q[s] + RingIdxW'(1)) && !reset_done_prev_q[s]);
     end
   end
 
@@ -274,6 +284,7 @@ module mme_desc_formal
         ends_q[s]     <= '0;
         retired_q[s]  <= '0;
         head_q[s]     <= '0;
+        reset_done_prev_q[s] <= 1'b0;
       end
     end else begin
       for (int s = 0; s < NumActive; s++) begin
@@ -289,6 +300,7 @@ module mme_desc_formal
         if (here_retire && retire_end_i) retired_q[s] <= retired_q[s] + seq_t'(1);
         head_q[s]   <= head[s];
         admits_q[s] <= admitted[s];
+        reset_done_prev_q[s] <= reset_done[s];
       end
     end
   end
@@ -507,6 +519,26 @@ module mme_desc_formal
 `endif
 
   // ==========================================================================
+  // Fetch no longer covered by TAIL
+  // ==========================================================================
+
+  // A fetch that has seen, from its start, TAIL of its session at its index
+  // or a DOORBELL write of its session with that value in flight is
+  // discarded. The monitor takes the session and index from the fetch's own
+  // registers, not from the engine's pick.
+  logic uncovered_seen_q;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni || !u_dut.fetch_busy) begin
+      uncovered_seen_q <= 1'b0;
+    end else if ((tail[u_dut.fetch_session] == u_dut.u_fetch.head_q) ||
+                 (doorbell_valid_i && (SessionW'(doorbell_session_i) == u_dut.fetch_session) &&
+                  (doorbell_tail_i == u_dut.u_fetch.head_q))) begin
+      uncovered_seen_q <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
   // Properties
   // ==========================================================================
 
@@ -528,6 +560,9 @@ module mme_desc_formal
         assert (tok.job.job_seq == ends_q[tok.job.session[1:0]]);
       end
 
+      // a fetch that TAIL stopped covering is neither admitted nor faulted
+      if (u_dut.admit_valid || u_dut.fail_valid) assert (!uncovered_seen_q);
+
       for (int s = 0; s < NumActive; s++) begin
         // HEAD moves only by an admission or to 0 at the end of a reset
         assert ((head[s] == head_q[s]) || (head[s] == head_q[s] + RingIdxW'(1)) || (head[s] == '0));
@@ -545,6 +580,8 @@ module mme_desc_formal
       cover (qend_valid && (qend.count != '0));
       cover (job_done_valid);
       cover (u_dut.reset_done[0] && (admits_q[0] != '0));
+      // a fetch that TAIL stopped covering reaches its admission cycle
+      cover ((u_dut.u_fetch.state_q == 3'd5) && uncovered_seen_q && (u_dut.u_fetch.err_q == ErrNone));
       // job slot read held by an admission, on a flush and on a grant
       cover (u_dut.ram_written && (u_dut.u_issue.iss_q == 3'd1) && u_dut.u_issue.iss_flush_q);
       cover (u_dut.ram_written && (u_dut.u_issue.iss_q == 3'd1) && !u_dut.u_issue.iss_flush_q);
@@ -560,7 +597,8 @@ module mme_desc_formal
         assert (!u_dut.rect_q[s] && !u_dut.pend_rect_q[s]);
       end
       for (int s = 0; s < NumActive; s++) begin
-        if (reset_done[s]) assert ((head[s] == '0) && (state[s] == SessIdle));
+        if (reset_done[s]) assert (state[s] == SessResetting);
+        if (reset_done_prev_q[s]) assert ((head[s] == '0) && (state[s] == SessIdle));
         assert (u_dut.sess_q[s].next_seq == admitted[s]);
         assert (u_dut.sess_q[s].issue_seq == ends_q[s]);
         assert (tok_sbs_q[s] <= seq_t'(PipeTokens));
@@ -596,6 +634,9 @@ module mme_desc_formal
       if (u_dut.fetch_busy) begin
         assert (u_dut.fetch_session < SessionW'(NumActive));
         assert (u_dut.u_fetch.seq_q == u_dut.sess_q[u_dut.fetch_session].next_seq);
+        assert (u_dut.u_fetch.head_q == u_dut.sess_q[u_dut.fetch_session].head);
+        assert (!u_dut.pick_valid_q && (u_dut.pick_q == u_dut.fetch_session));
+        if (uncovered_seen_q) assert (u_dut.u_fetch.discard_q);
         if (!u_dut.u_fetch.discard_q)
           assert (seq_t'(u_dut.sess_q[u_dut.fetch_session].next_seq - u_dut.sess_q[u_dut.fetch_session].issue_seq)
                   <= seq_t'(1));

@@ -26,6 +26,9 @@ module tb_mme_desc;
   logic                                         quiesce;
   logic        [NumSessions-1:0][RingIdxW-1:0]  tail;
   logic        [NumSessions-1:0][RingIdxW-1:0]  cpl_count;
+  logic                                         doorbell_valid;
+  logic        [SessionW-1:0]                   doorbell_session;
+  logic        [RingIdxW-1:0]                   doorbell_tail;
   logic                                         cmd_valid;
   sess_cmd_t                                    cmd;
   logic                                         ctx_valid;
@@ -73,6 +76,9 @@ module tb_mme_desc;
     .quiesce_i          (quiesce),
     .tail_i             (tail),
     .cpl_count_i        (cpl_count),
+    .doorbell_valid_i   (doorbell_valid),
+    .doorbell_session_i (doorbell_session),
+    .doorbell_tail_i    (doorbell_tail),
     .cmd_valid_i        (cmd_valid),
     .cmd_i              (cmd),
     .ctx_rd_valid_o     (ctx_valid),
@@ -534,6 +540,9 @@ module tb_mme_desc;
     rst_n       = 1'b0;
     quiesce     = 1'b0;
     tail        = '0;
+    doorbell_valid   = 1'b0;
+    doorbell_session = '0;
+    doorbell_tail    = '0;
     cmd_valid   = 1'b0;
     cmd         = '0;
     fault_valid = 1'b0;
@@ -860,6 +869,9 @@ module tb_mme_desc;
     resume_beside_fault();
     fetch_at_halt();
     fetch_after_invalid();
+    jobs_before_fetch_fault();
+    doorbell_at_reset_end();
+    tail_moved_back();
 
     tick(50);
     if (!pipe_empty) $fatal(1, "pipe not empty at the end");
@@ -1120,15 +1132,18 @@ module tb_mme_desc;
     ring(s, 2);
     wait (head[s] == 16'd2);
     release_end(s, 0);
+    // job 1's job-end waits until the ABORT's kill has reached it
     @(negedge clk);
-    cmd_valid = 1'b1;
-    cmd       = '{session: SessionW'(s), cmd: CmdAbort};
+    hold_end[s] = 1'b1;
+    cmd_valid   = 1'b1;
+    cmd         = '{session: SessionW'(s), cmd: CmdAbort};
     if (!done_valid) $fatal(1, "completion not beside the ABORT");
     @(negedge clk);
     cmd_valid = 1'b0;
     tick(4);
     expect_kill(s, 1, 1, ErrAborted);
     if (u_dut.sess_q[s].killed[0]) $fatal(1, "completed job killed by the ABORT");
+    hold_end[s] = 1'b0;
     tick(200);
     expect_cpl(s, 0, ErrNone);
     expect_cpl(s, 1, ErrAborted);
@@ -2056,6 +2071,324 @@ module tb_mme_desc;
       base += 3;
     end
     $display("no fetch past an invalid descriptor: done");
+  endtask
+
+  // ==========================================================================
+  // Jobs admitted before a descriptor fetch fault
+  // ==========================================================================
+
+  typedef enum int {
+    OlderAlone,
+    OlderResume,
+    OlderAbort,
+    OlderFault,
+    OlderReset
+  } older_end_e;
+
+  task automatic wait_cpls(int s, int count, int limit, string what);
+    int n;
+    n = 0;
+    while (cpls[s].size() < count) begin
+      @(posedge clk);
+      n++;
+      if (n > limit) $fatal(1, "%s: %0d of %0d completions after %0d cycles", what,
+                            cpls[s].size(), count, limit);
+    end
+  endtask
+
+  // Job base of session s, ten SBs in one row, is admitted, and the fetch of
+  // base + 1 takes SLVERR while job base still has every SB or, with
+  // in_quantum, while its first SB of a granted quantum waits at the output.
+  // The session halts with READ_ERROR and HEAD at base + 1. Job base keeps
+  // being granted while the session is HALTED, the quantum open at the halt
+  // issues every SB it was granted, and nothing is fetched before RESUME.
+  // The round then ends with nothing given, a RESUME, an ABORT (ignored in
+  // HALTED), a window fault of job base or a RESET. seq is job base's
+  // sequence number and counts the jobs the round admits.
+  task automatic older_round(int s, int base, logic in_quantum, older_end_e ending,
+                             inout int seq);
+    logic [AxiAddrW-6:0] line;
+    int                  fetched;
+    int                  granted;
+    string               what;
+
+    what = $sformatf("session %0d job %0d ending %0d, in quantum %0d", s, base, ending, in_quantum);
+    put_desc(s, base, make_desc(640, 64, 0, 'hB00 + base));
+    put_desc(s, base + 1, make_desc(64, 64, 0, 'hB00 + base + 1));
+    line = (ring_base(s) + AxiAddrW'(64 * ((base + 1) % RingSize))) >> 5;
+    mem_err[line] = ErrReadError;
+
+    // job base admitted and held, or granted with its first SB waiting
+    sched_mask[s] = 1'b1;
+    ring(s, base + 1);
+    wait (head[s] == RingIdxW'(base + 1));
+    granted = 0;
+    if (in_quantum) begin
+      tok_stop      = 1'b1;
+      sched_mask[s] = 1'b0;
+      wait (tok_valid && int'(tok.job.session) == s);
+      granted = quantum_count;
+    end
+
+    // the fetch of base + 1 fails
+    fetched = fetches[s];
+    ring(s, base + 2);
+    wait_state(s, SessHalted, 500);
+    mem_err.delete(line);
+    if (error[s] != ErrReadError || head[s] != RingIdxW'(base + 1) || exp_sb[s] != 0)
+      $fatal(1, "%s: ERROR %0d HEAD %0d, %0d SBs at the halt", what, error[s], head[s], exp_sb[s]);
+    if (in_quantum) begin
+      tok_stop = 1'b0;
+      wait (!quantum_open);
+      if (quantum_seen != granted)
+        $fatal(1, "%s: quantum open at the halt ended after %0d of %0d SBs", what, quantum_seen,
+               granted);
+    end
+    sched_mask[s] = 1'b0;
+
+    unique case (ending)
+      OlderAlone, OlderAbort: begin
+        if (ending == OlderAbort) begin
+          send_cmd(s, CmdAbort);
+          tick(4);
+          if (kills.size() != 0 || error[s] != ErrReadError)
+            $fatal(1, "%s: ABORT in HALTED acted", what);
+        end
+        wait_cpls(s, 1, 2000, what);
+        expect_cpl(s, base, ErrNone);
+        tick(20);
+        if (state[s] != SessHalted || head[s] != RingIdxW'(base + 1) || cpl_count[s] != head[s] ||
+            fetches[s] != fetched + 1)
+          $fatal(1, "%s: STATE %0d HEAD %0d CPL_COUNT %0d, %0d fetches before RESUME", what,
+                 state[s], head[s], cpl_count[s], fetches[s] - fetched);
+        send_cmd(s, CmdResume);
+        wait_state(s, SessIdle, 2000);
+        expect_cpl(s, base + 1, ErrNone);
+        seq += 2;
+      end
+      OlderResume: begin
+        send_cmd(s, CmdResume);
+        wait_state(s, SessIdle, 2000);
+        expect_cpl(s, base, ErrNone);
+        expect_cpl(s, base + 1, ErrNone);
+        seq += 2;
+      end
+      OlderFault: begin
+        send_fault(s, seq, ErrWindowFault);
+        tick(4);
+        expect_kill(s, seq, seq, ErrWindowFault);
+        wait_cpls(s, 1, 2000, what);
+        expect_cpl(s, base, ErrWindowFault);
+        if (state[s] != SessHalted || error[s] != ErrReadError || cpl_count[s] != head[s])
+          $fatal(1, "%s: STATE %0d ERROR %0d after the job's fault", what, state[s], error[s]);
+        send_cmd(s, CmdResume);
+        wait_state(s, SessIdle, 2000);
+        expect_cpl(s, base + 1, ErrNone);
+        seq += 2;
+      end
+      default: begin
+        busy[s] = 1'b1;
+        send_cmd(s, CmdReset);
+        tick(4);
+        expect_kill(s, seq, seq, ErrSessionReset);
+        ring(s, 0);
+        tick(100);
+        busy[s] = 1'b0;
+        wait_state(s, SessIdle, 100);
+        if (cpls[s].size() != 0 || head[s] != 0) $fatal(1, "%s: state after RESET", what);
+        exp_job[s] = 0;
+        exp_sb[s]  = 0;
+        seq += 1;
+      end
+    endcase
+    if (fetches[s] != fetched + (ending == OlderReset ? 1 : 2))
+      $fatal(1, "%s: %0d fetches", what, fetches[s] - fetched);
+  endtask
+
+  // Session 24 runs the rounds, each ending in IDLE, the RESET round last.
+  task automatic jobs_before_fetch_fault();
+    int s;
+    int seq;
+    s   = 24;
+    seq = 0;
+    older_round(s, 0, 1'b0, OlderAlone, seq);
+    older_round(s, 2, 1'b1, OlderAlone, seq);
+    older_round(s, 4, 1'b1, OlderResume, seq);
+    older_round(s, 6, 1'b0, OlderAbort, seq);
+    older_round(s, 8, 1'b1, OlderFault, seq);
+    older_round(s, 10, 1'b1, OlderReset, seq);
+    $display("jobs admitted before a descriptor fetch fault: done");
+  endtask
+
+  // ==========================================================================
+  // End of a session reset
+  // ==========================================================================
+
+  // STATE leaves RESETTING at the edge that ends the reset-done pulse, the
+  // edge at which the registers clear TAIL and CPL_COUNT, and HEAD is 0 from
+  // then on.
+  for (genvar s = 0; s < NumSessions; s++) begin : g_reset_end
+    a_reset_end_pulse :
+    assert property (@(posedge clk) disable iff (!rst_n) reset_done[s] |-> state[s] == SessResetting);
+    a_reset_end_state :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     reset_done[s] |=> state[s] == SessIdle && head[s] == '0);
+  end
+
+  // Session 26 is reset with a job's reads outstanding, and DOORBELL = 1 is
+  // written in every cycle from the end of the reads, under the registers'
+  // rules: the ring check reads STATE, HEAD and CPL_COUNT of its cycle, the
+  // write lands at the end of that cycle, and the reset's clear wins over
+  // it. The first write accepted must land, with HEAD and CPL_COUNT at 0, and
+  // the job in slot 0 must then run.
+  task automatic doorbell_at_reset_end();
+    int   s;
+    int   refused;
+    logic landed;
+    s = 26;
+    put_desc(s, 0, make_desc(64, 64, 0, 'hC00));
+    busy[s] = 1'b1;
+    ring(s, 1);
+    wait (head[s] == 16'd1);
+    send_cmd(s, CmdReset);
+    wait_state(s, SessResetting, 10);
+    tick(4);
+    expect_kill(s, 0, 0, ErrSessionReset);
+    tick(50);
+    put_desc(s, 0, make_desc(64, 64, 0, 'hC01));
+    exp_job[s] = 0;
+    exp_sb[s]  = 0;
+    @(negedge clk);
+    busy[s] = 1'b0;
+    refused = 0;
+    landed  = 1'b0;
+    while (!landed) begin
+      logic accepted;
+      logic cleared;
+      accepted = state[s] != SessResetting &&
+                 RingIdxW'(head[s] - cpl_count[s]) <= RingIdxW'(16'd1 - cpl_count[s]) &&
+                 RingIdxW'(16'd1 - cpl_count[s]) <= RingIdxW'(RingSize);
+      cleared  = reset_done[s];
+      if (accepted && cleared) $fatal(1, "DOORBELL accepted in the cycle of the reset's clear");
+      if (accepted && (head[s] != 0 || cpl_count[s] != 0))
+        $fatal(1, "DOORBELL accepted with HEAD %0d CPL_COUNT %0d", head[s], cpl_count[s]);
+      @(negedge clk);
+      if (cleared) tail[s] = '0;
+      if (accepted) begin
+        tail[s] = 16'd1;
+        landed  = 1'b1;
+      end else begin
+        refused++;
+      end
+      if (refused > 400) $fatal(1, "DOORBELL refused after the reset");
+    end
+    wait_state(s, SessRunning, 10);
+    wait_state(s, SessIdle, 2000);
+    expect_cpl(s, 0, ErrNone);
+    if (head[s] != 16'd1 || last_fetch_addr[s] != ring_base(s) || resets_done[s] != 1)
+      $fatal(1, "after the reset: HEAD %0d, fetch at %h, %0d reset pulses", head[s],
+             last_fetch_addr[s], resets_done[s]);
+    $display("DOORBELL at the end of a reset: done after %0d refused writes", refused);
+  endtask
+
+  // ==========================================================================
+  // TAIL moved back during a fetch
+  // ==========================================================================
+
+  // The fetch of job base of session s has its first beat in and its last
+  // held. A DOORBELL of value base, which equals HEAD, has its ApbSelect and
+  // ApbEval cycles announced on the registers' outputs, and lands at the end
+  // of ApbEval unless the ring check refuses it. ApbEval comes offset cycles
+  // after the admission cycle, two after the last beat. The fetch must be
+  // discarded, HEAD not counting it, exactly when ApbEval is no later than
+  // the admission cycle. A later write fails the ring check against the
+  // advanced HEAD, and the fetch is admitted. A discarded fetch is rung
+  // again and then fetched and admitted once. With read_error the held read
+  // fails too, and the discard must take no fault.
+  localparam int BellLead = 4;
+
+  task automatic tail_back_round(int s, int base, int offset, logic read_error);
+    logic [AxiAddrW-6:0] line;
+    int                  fetched;
+    int                  bell_eval;
+    logic                discarded;
+    string               what;
+
+    what = $sformatf("session %0d job %0d TAIL back at offset %0d", s, base, offset);
+    put_desc(s, base, make_desc(64, 64, 0, 'hD00 + base));
+    line = (ring_base(s) + AxiAddrW'(64 * (base % RingSize))) >> 5;
+    if (read_error) mem_err[line] = ErrReadError;
+    fetched      = fetches[s];
+    rd_hold_last = 1'b1;
+    ring(s, base + 1);
+    wait (fetches[s] == fetched + 1 && rd_beat == 1);
+    tick(3);
+
+    race_admit   = -1;
+    race_halt    = -1;
+    race_cmd     = -1;
+    race_last    = -1;
+    race_session = s;
+    fork
+      begin
+        repeat (BellLead) @(negedge clk);
+        rd_hold_last = 1'b0;
+        rd_push      = 1'b1;
+        @(negedge clk);
+        rd_push = 1'b0;
+      end
+      begin
+        repeat (BellLead + 2 + offset) @(negedge clk);
+        doorbell_valid   = 1'b1;
+        doorbell_session = SessionW'(s);
+        doorbell_tail    = RingIdxW'(base);
+        @(negedge clk);
+        bell_eval = cycle;
+        @(negedge clk);
+        doorbell_valid = 1'b0;
+        if (offset <= 0) tail[s] = RingIdxW'(base);
+      end
+    join
+    tick(10);
+    race_session = -1;
+    mem_err.delete(line);
+
+    discarded = race_admit < 0;
+    if (race_last < 0 || bell_eval - (race_last + 2) != offset)
+      $fatal(1, "%s: ApbEval %0d cycles from the admission cycle", what, bell_eval - race_last - 2);
+    if (discarded != (offset <= 0)) $fatal(1, "%s: discarded %0d", what, discarded);
+    if (race_halt >= 0 || kills.size() != 0 || error[s] != ErrNone)
+      $fatal(1, "%s: the fetch made a fault", what);
+    if (head[s] != RingIdxW'(discarded ? base : base + 1)) $fatal(1, "%s: HEAD %0d", what, head[s]);
+
+    // a discarded descriptor is fetched again when it is rung again
+    if (discarded) begin
+      wait_state(s, SessIdle, 200);
+      if (cpls[s].size() != 0 || fetches[s] != fetched + 1)
+        $fatal(1, "%s: %0d fetches and %0d completions before it is rung again", what,
+               fetches[s] - fetched, cpls[s].size());
+      ring(s, base + 1);
+    end
+    wait_state(s, SessRunning, 10);
+    wait_state(s, SessIdle, 2000);
+    expect_cpl(s, base, ErrNone);
+    if (head[s] != RingIdxW'(base + 1) || fetches[s] != fetched + (discarded ? 2 : 1))
+      $fatal(1, "%s: HEAD %0d, %0d fetches", what, head[s], fetches[s] - fetched);
+  endtask
+
+  // Session 27 sweeps the write from four cycles before the admission cycle
+  // to one after it, and once more with a failing read.
+  task automatic tail_moved_back();
+    int s;
+    int base;
+    s    = 27;
+    base = 0;
+    for (int offset = -4; offset <= 1; offset++) begin
+      tail_back_round(s, base, offset, 1'b0);
+      base++;
+    end
+    tail_back_round(s, base, -2, 1'b1);
+    $display("TAIL moved back during a fetch: done");
   endtask
 
   // ==========================================================================

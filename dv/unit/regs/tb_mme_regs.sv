@@ -37,6 +37,9 @@ module tb_mme_regs;
   logic                                        idle;
   logic        [NumSessions-1:0][RingIdxW-1:0] tail;
   logic        [NumSessions-1:0][RingIdxW-1:0] cpl_count;
+  logic                                        doorbell_valid;
+  logic        [SessionW-1:0]                  doorbell_session;
+  logic        [RingIdxW-1:0]                  doorbell_tail;
   logic                                        cmd_valid;
   sess_cmd_t                                   cmd;
   logic                                        ctx_valid;
@@ -75,6 +78,9 @@ module tb_mme_regs;
     .idle_i               (idle),
     .tail_o               (tail),
     .cpl_count_o          (cpl_count),
+    .doorbell_valid_o     (doorbell_valid),
+    .doorbell_session_o   (doorbell_session),
+    .doorbell_tail_o      (doorbell_tail),
     .cmd_valid_o          (cmd_valid),
     .cmd_o                (cmd),
     .ctx_rd_valid_i       (ctx_valid),
@@ -165,6 +171,52 @@ module tb_mme_regs;
   endtask
 
   // ==========================================================================
+  // DOORBELL in flight
+  // ==========================================================================
+
+  // Every DOORBELL write with full strobes shows on the engine's outputs for
+  // exactly the two cycles before TAIL can take it, and TAIL changes only at
+  // the edge that ends the second, to the value shown, or at a session
+  // reset's clear.
+  int                                   doorbell_run;
+  int                                   doorbell_shown;
+  logic                                 doorbell_prev;
+  logic [SessionW-1:0]                  doorbell_session_prev;
+  logic [RingIdxW-1:0]                  doorbell_tail_prev;
+  logic [NumSessions-1:0][RingIdxW-1:0] tail_prev;
+  logic [NumSessions-1:0]               reset_done_prev;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      doorbell_run   = 0;
+      doorbell_shown = 0;
+    end else begin
+      for (int s = 0; s < NumSessions; s++) begin
+        if (tail[s] != tail_prev[s] && !reset_done_prev[s] &&
+            !(doorbell_prev && doorbell_run == 2 && int'(doorbell_session_prev) == s &&
+              doorbell_tail_prev == tail[s]))
+          $fatal(1, "session %0d TAIL %0d without the DOORBELL shown", s, tail[s]);
+      end
+      if (doorbell_valid) begin
+        doorbell_run++;
+        if (doorbell_run > 2) $fatal(1, "DOORBELL shown for %0d cycles", doorbell_run);
+        if (doorbell_run == 2 && (doorbell_session != doorbell_session_prev ||
+                                  doorbell_tail != doorbell_tail_prev))
+          $fatal(1, "DOORBELL changed while shown");
+      end else begin
+        if (doorbell_run == 1) $fatal(1, "DOORBELL shown for one cycle");
+        if (doorbell_run == 2) doorbell_shown++;
+        doorbell_run = 0;
+      end
+    end
+    doorbell_prev         = doorbell_valid;
+    doorbell_session_prev = doorbell_session;
+    doorbell_tail_prev    = doorbell_tail;
+    tail_prev             = tail;
+    reset_done_prev       = reset_done;
+  end
+
+  // ==========================================================================
   // Register table
   // ==========================================================================
 
@@ -209,6 +261,7 @@ module tb_mme_regs;
     logic [31:0] rdata;
     logic        err;
     logic [31:0] pattern;
+    int          shown;
 
     rst_n      = 1'b0;
     psel       = 1'b0;
@@ -404,7 +457,8 @@ module tb_mme_regs;
     end
     state[3] = SessIdle;
 
-    // doorbell ring check, E = 4
+    // doorbell ring check, E = 4, each write shown to the engine
+    shown = doorbell_shown;
     wr(sreg(5, 'h30), 32'd2, 1'b0);
     wr(sreg(5, 'h34), 32'd4, 1'b0);
     wr(sreg(5, 'h34), 32'd5, 1'b1);
@@ -428,6 +482,12 @@ module tb_mme_regs;
     rd(sreg(5, 'h3C), 32'd3, 1'b0);
     wr(sreg(5, 'h34), 32'd7, 1'b0);
     wr(sreg(5, 'h34), 32'd8, 1'b1);
+    // a write without full strobes is refused and not shown, nor is a read
+    apb(1'b1, sreg(5, 'h34), 32'd6, 4'h3, rdata, err, MaxWait);
+    if (!err) $fatal(1, "DOORBELL write with partial strobes accepted");
+    rd(sreg(5, 'h34), 32'd7, 1'b0);
+    if (doorbell_shown - shown != 8) $fatal(1, "%0d DOORBELL writes shown, 8 expected",
+                                            doorbell_shown - shown);
 
     // commands
     wr(sreg(9, 'hC0), 32'h1, 1'b0);
