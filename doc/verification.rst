@@ -1306,6 +1306,14 @@ AXI port on their own, as the following table shows.
        marked as a completion fault exactly when it belongs to the last
        completion, and the pending slot of a session is held only while a
        fault of it was raised.
+   * - ``make formal-desc-order``, fetch past TAIL
+     - By k-induction at depth 4, with four sessions and TAIL and the
+       DOORBELL outputs of the register file free in every cycle: a fetch
+       that has seen, from its start, TAIL of its session at its index or a
+       DOORBELL write of its session with that value on those outputs is
+       neither admitted nor faulted. The check follows the fetch with its
+       own session and index registers. ``formal-desc-cover`` reaches the
+       admission cycle of such a fetch.
    * - ``make formal-desc-killed``
      - The property of ``a_killed_fault_no_kill`` by k-induction at depth 4,
        with four sessions and the watched job and session free. A kill in
