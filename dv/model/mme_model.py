@@ -896,13 +896,18 @@ def run_job(memory, expect, job, index, optional=False):
     return records
 
 
-def run_session(memory, expect, session, head, tail, faults=None, optional=False):
+def run_session(memory, expect, session, head, tail, faults=None, optional=False,
+                fetch_faults=None):
     """Fetch descriptors head..tail-1 in ring order and put every expected write.
 
     faults maps a descriptor index to an error code forced by the test (read errors,
-    aborts). Returns (halted, error code, completions written).
+    aborts), and fetch_faults maps one to the code of an error response on its
+    descriptor fetch. A fetch fault admits no job and writes no completion, and every
+    job admitted before it runs to its end. Returns (halted, error code, completions
+    written).
     """
     faults = faults or {}
+    fetch_faults = fetch_faults or {}
     written = 0
     for index in range(head, tail):
         slot = index % session.entries
@@ -910,6 +915,8 @@ def run_session(memory, expect, session, head, tail, faults=None, optional=False
         cpl_addr = session.cpl_base + CPL_BYTES * slot
         if not covered(session.windows, desc_addr, DESC_BYTES, False):
             return True, WINDOW_FAULT, written
+        if index in fetch_faults:
+            return True, fetch_faults[index], written
         job = Job.decode(memory.read(desc_addr, DESC_BYTES))
         job.cost = session.cost
         if not job.valid():
@@ -961,6 +968,11 @@ class SessionKills:
             return
         self.codes[index] = code
         self.flush_after(index)
+        self.halt(code)
+
+    def fetch_fault(self, code):
+        """A descriptor fetch fault admits nothing and kills no job, so every admitted job
+        keeps its code and runs to its end while the session is halted."""
         self.halt(code)
 
     def completion_fault(self, index, code):

@@ -1265,6 +1265,17 @@ def test_session_flow(rng):
     halted, code, written = model.run_session(memory, expect, session, 3, 4)
     check("flow window fault", halted and code == model.WINDOW_FAULT)
 
+    # a fetch fault behind a valid job, which still completes
+    session.windows = [(0, 0xFFFFF, 1, 1)]
+    memory.write(0x1000 + 64 * 1, good.encode())
+    expect = model.Expectation()
+    halted, code, written = model.run_session(memory, expect, session, 5, 7,
+                                              fetch_faults={6: model.READ_ERROR})
+    check("flow fetch fault", halted and code == model.READ_ERROR and written == 1)
+    check("flow fetch fault older job", bytes(expect.exact.read(0x2000 + 32, 14))
+          == bytes([0, 0, 0, 0, 1, 0, 0, 0, 7, 0, 0, 0, 5, 0]))
+    check("flow fetch fault no completion", not expect.care.read(0x2000 + 64, 32).any())
+
 
 def test_session_kills():
     kills = model.SessionKills()
@@ -1317,6 +1328,19 @@ def test_session_kills():
     kills.abort(40)
     check("kills abort of a killed job", kills.code(40) == model.READ_ERROR and
           kills.code(41) == model.FLUSHED and kills.error == model.ABORTED)
+
+    # a fetch fault halts the session and leaves the admitted jobs running
+    kills = model.SessionKills()
+    kills.admit(50)
+    kills.fetch_fault(model.READ_ERROR)
+    check("kills fetch fault", kills.code(50) == model.OK and kills.state == kills.HALTED
+          and kills.error == model.READ_ERROR)
+    kills.resume()
+    kills.admit(51)
+    kills.fetch_fault(model.WINDOW_FAULT)
+    kills.fault(50, model.READ_ERROR)
+    check("kills fault after fetch fault", kills.code(50) == model.READ_ERROR and
+          kills.code(51) == model.FLUSHED and kills.error == model.WINDOW_FAULT)
 
 
 def test_record_check(rng):
