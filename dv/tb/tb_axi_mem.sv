@@ -119,6 +119,13 @@ module tb_axi_mem #(
   longint fill_data   [NumSessions];
   longint read_stalls = 0;
 
+  // Read bursts outstanding by session, from the address handshake to the
+  // last data beat, with the peak since the script last cleared it and the
+  // cycle of the last data beat.
+  int     out_now   [NumSessions] = '{default: 0};
+  int     out_peak  [NumSessions] = '{default: 0};
+  longint read_last [NumSessions] = '{default: -1};
+
   // completion order
   logic [AddrW-1:0] cpl_base    [NumSessions];
   int unsigned      cpl_entries [NumSessions];
@@ -420,6 +427,7 @@ module tb_axi_mem #(
     logic [1:0]       resp;
     int               hold;
     int               exact;
+    int               session;
   } read_txn_t;
 
   read_txn_t reads [$];
@@ -476,6 +484,7 @@ module tb_axi_mem #(
     if (!rst_ni) begin
       reads.delete();
       for (int h = 0; h < NumHolds; h++) hold_held[h] = 0;
+      for (int s = 0; s < NumSessions; s++) out_now[s] = 0;
       reset_seen = 1'b1;
       arready_o <= 1'b0;
       rvalid_o  <= 1'b0;
@@ -485,7 +494,9 @@ module tb_axi_mem #(
       rlast_o   <= 1'b0;
       read_slot <= -1;
     end else if (reset_seen) begin
+      int ar_session;
       cycle <= cycle + 1;
+      ar_session = -1;
 
       // held reads released by the script
       for (int h = 0; h < NumHolds; h++) begin
@@ -536,6 +547,14 @@ module tb_axi_mem #(
         txn.resp  = read_response(txn.addr, txn.len);
         txn.hold  = hold_match(txn.addr, 1);
         txn.exact = -1;
+        begin
+          int window;
+          txn.session = owner(txn.addr, 1'b0, window);
+        end
+        if (txn.session >= 0) begin
+          out_now[txn.session]++;
+          ar_session = txn.session;
+        end
         if (txn.hold >= 0) begin
           txn.due = hold_due(txn.hold);
           hold_caught[txn.hold]++;
@@ -576,8 +595,20 @@ module tb_axi_mem #(
         if (reads[read_slot].exact >= 0 && reads[read_slot].beat == 0) begin
           hold_seen[reads[read_slot].exact] = cycle;
         end
-        if (reads[read_slot].beat == reads[read_slot].len) reads.delete(read_slot);
-        else reads[read_slot].beat++;
+        if (reads[read_slot].beat == reads[read_slot].len) begin
+          if (reads[read_slot].session >= 0) begin
+            out_now[reads[read_slot].session]--;
+            read_last[reads[read_slot].session] = cycle;
+          end
+          reads.delete(read_slot);
+        end else begin
+          reads[read_slot].beat++;
+        end
+      end
+
+      // A burst that ends in the cycle another starts does not overlap it.
+      if (ar_session >= 0 && out_now[ar_session] > out_peak[ar_session]) begin
+        out_peak[ar_session] = out_now[ar_session];
       end
       if (!rvalid_o || rready_i) begin
         int slot;

@@ -860,6 +860,7 @@ module tb_mme_top;
   int     script_fd;
   longint race_origin  = 0;
   int     halt_outcome = -1;
+  bit     race_refused = 1'b0;
 
   // read the fields of one script command, and stop on a short line
   task automatic fields(string command, int count, output longint value [6]);
@@ -1076,7 +1077,8 @@ module tb_mme_top;
         // memory's cycle count, which the block's port sampling follows.
         "race": begin
           fields(command, 1, v);
-          race_origin = memory.cycle + v[0];
+          race_origin  = memory.cycle + v[0];
+          race_refused = 1'b0;
         end
         "releaseat": begin
           fields(command, 2, v);
@@ -1100,6 +1102,77 @@ module tb_mme_top;
           $display("race: APB write %h = %h in its access phase at cycle %0d, PREADY at %0d",
                    v[1], v[2], v[0], ready);
         end
+        // An APB write at a race cycle that may be refused. Later apbrace and
+        // watched commands check the value given for its outcome.
+        "apbwtry": begin
+          logic [31:0] unused;
+          bit          slverr;
+          longint      ready;
+          fields(command, 3, v);
+          @(negedge clk_i);
+          if (memory.cycle > race_origin + v[0] - 1) begin
+            $display("FAIL apbwtry: cycle %0d of the race has passed", v[0]);
+            $fatal(1);
+          end
+          while (memory.cycle < race_origin + v[0] - 1) @(negedge clk_i);
+          apb_access(1'b1, 16'(v[1]), 32'(v[2]), unused, slverr);
+          race_refused = slverr;
+          ready = memory.cycle - race_origin - 1;
+          $display("race: APB write %h = %h in its access phase at cycle %0d, PREADY at %0d, %0s",
+                   v[1], v[2], v[0], ready, slverr ? "refused" : "accepted");
+        end
+        "apbrace": begin
+          logic [31:0] data;
+          logic [31:0] expected;
+          bit          slverr;
+          fields(command, 4, v);
+          expected = race_refused ? 32'(v[3]) : 32'(v[2]);
+          apb_access(1'b0, 16'(v[0]), '0, data, slverr);
+          if (slverr || (data & 32'(v[1])) != (expected & 32'(v[1]))) begin
+            $display("FAIL APB read %h = %h (PSLVERR %0b), expected %h under mask %h after the %0s race write",
+                     v[0], data, slverr, expected, v[1], race_refused ? "refused" : "accepted");
+            fail_count++;
+          end
+        end
+
+        // DOORBELL, or any write, repeated at a fixed period from a race cycle
+        // until one is accepted. The first write must be refused, so that the
+        // sweep starts before the event it straddles.
+        "ringsweep": begin
+          logic [31:0] unused;
+          bit          slverr;
+          longint      at;
+          int          refused;
+          int          session;
+          fields(command, 5, v);
+          at      = v[2];
+          refused = 0;
+          slverr  = 1'b1;
+          session = (int'(v[0]) - SessionBase) / 'h100;
+          while (slverr && at <= v[2] + v[4]) begin
+            @(negedge clk_i);
+            while (memory.cycle > race_origin + at - 1) at += v[3];
+            while (memory.cycle < race_origin + at - 1) @(negedge clk_i);
+            apb_access(1'b1, 16'(v[0]), 32'(v[1]), unused, slverr);
+            if (slverr) begin
+              refused++;
+              at += v[3];
+            end
+          end
+          if (slverr) begin
+            $display("FAIL ringsweep: every write to %h refused from race cycle %0d to %0d", v[0],
+                     v[2], v[2] + v[4]);
+            fail_count++;
+          end else begin
+            $display("ringsweep: write %h = %h accepted in its access phase at race cycle %0d after %0d refused, %0d cycles after session %0d's last read beat",
+                     v[0], v[1], at, refused, race_origin + at - memory.read_last[session], session);
+            if (refused == 0) begin
+              $display("FAIL ringsweep: the first write was accepted");
+              fail_count++;
+            end
+          end
+        end
+
         "racewait": begin
           longint start;
           fields(command, 3, v);
@@ -1362,6 +1435,43 @@ module tb_mme_top;
             $fatal(1);
           end
         end
+        // watched bursts since the watch was set, the second count after a
+        // refused race write
+        "watched": begin
+          int expected;
+          fields(command, 2, v);
+          expected = race_refused ? int'(v[1]) : int'(v[0]);
+          $display("%0d %0s bursts to %h..%h seen", memory.watch_count,
+                   memory.watch_reads ? "read" : "write", memory.watch_low, memory.watch_high);
+          if (memory.watch_count != expected) begin
+            $display("FAIL %0d bursts seen, expected %0d", memory.watch_count, expected);
+            fail_count++;
+          end
+        end
+
+        // bytes copied within memory, as software writes a descriptor
+        "copy": begin
+          fields(command, 3, v);
+          for (longint offset = 0; offset < v[2]; offset += 32) begin
+            memory.poke(v[1] + offset, memory.peek(v[0] + offset), '1);
+          end
+        end
+
+        // read bursts outstanding per session
+        "outclear": begin
+          for (int s = 0; s < NumSessions; s++) memory.out_peak[s] = memory.out_now[s];
+        end
+        "outpeak": begin
+          fields(command, 2, v);
+          $display("session %0d: at most %0d read bursts outstanding, limit %0d", v[0],
+                   memory.out_peak[v[0]], v[1]);
+          if (memory.out_peak[v[0]] > int'(v[1]) || memory.out_peak[v[0]] == 0) begin
+            $display("FAIL session %0d had %0d read bursts outstanding, limit %0d", v[0],
+                     memory.out_peak[v[0]], v[1]);
+            fail_count++;
+          end
+        end
+
         "fence": begin
           fields(command, 2, v);
           memory.fence_low.push_back(v[0]);
