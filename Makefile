@@ -294,7 +294,8 @@ TOP_SHORT  := smoke corners fault reset_with_memory_traffic reset_quiesce_traffi
               bad_desc_recoded_by_older_fault refill_wait_behind_aborts abort_beside_killed_fault \
               bad_fetch_beside_fault abort_put_back hold_crowd \
               rect_mixed rect_edges rect_ranges rect_write_fault rect_bw_depth rect_abort_reset \
-              rect_late_read_fault
+              rect_late_read_fault fetch_fault_admitted_job out_limit_zero doorbell_as_reset_ends \
+              tail_rewind_during_fetch
 FAIRNESS   := fair_share_full_range fair_share_short_jobs fair_share_live_below_cap \
               live_start_slow_pipeline
 ISOLATION  := isolation abort_during_other_sb

@@ -12,7 +12,8 @@ Moab-ME Known Issues
 Every unit has RTL at full size and ``mme_top`` connects all eleven units.
 The block runs end to end with every record equal to the reference model's,
 and every test of ``make test`` passes, the short cases of fault order among
-them (section 3.3).
+them (section 3.3), except the four cases of section 3.5, which show rules of
+``interface.rst`` that the block breaks.
 ``refill_wait_behind_aborts`` requires a window wait behind kills and meets
 its refill bound by 7 cycles (section 3.3).
 This page is the one list of tests that fail,
@@ -22,17 +23,28 @@ weaknesses found by review, with a reason for each.
 The test runner reads lines of the form ``known-failing: test-<name>`` in
 this file and reports such a test as a known failure instead of failing the
 run, and ``make formal`` reads ``known-failing: formal-<task>`` the same
-way. No such line is listed at present.
+way. The four lines below are listed at present, for the cases of section
+3.5.
+
+known-failing: test-top-fetch_fault_admitted_job
+
+known-failing: test-top-out_limit_zero
+
+known-failing: test-top-doorbell_as_reset_ends
+
+known-failing: test-top-tail_rewind_during_fetch
 
 This build is release 1.0 of the block (VERSION 0x00010000) with the
 rectangular partitions of the RECT flag added, which are not yet released
 (section 3.4). On release 1.0, ``make gl`` passed as a whole on the unit
 netlists of that release, the whole ``mme_top`` met the period before
 placement on them, and every layout in the README's table was clean. Those
-runs have not been made again on the RTL of this build. No item on this
-page is a known corruption of data, a hang or a break of a rule of
-``interface.rst``. The items of section 3 are missed plan figures, checks
-that are not finished and weaknesses of performance or of verification.
+runs have not been made again on the RTL of this build. The items of
+section 3.5 break rules of ``interface.rst``, and two of them stop a session
+for good or let it run stale descriptors. No other item on this page is a
+known corruption of data, a hang or a break of a rule of ``interface.rst``.
+The other items of section 3 are missed plan figures, checks that are not
+finished and weaknesses of performance or of verification.
 
 2 Checks and measured figures
 =============================
@@ -784,3 +796,34 @@ and a release of them, each item with its reason.
        SB. That costs at most 84 cycles a job, found by reasoning and not
        measured. A second token register in the output buffer would remove
        it.
+
+3.5 Failing top-level cases
+---------------------------
+
+The following short cases fail on the RTL of this build. Each breaks a rule
+of ``interface.rst`` at the ports, and ``verification.rst`` section 5.19
+gives the stimulus and what was seen. They are listed as known failures, so
+that ``make test`` reports them without failing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Rule broken
+   * - ``fetch_fault_admitted_job``
+     - Sections 9.2 and 9.3. A descriptor fetch fault halts the session
+       while an admitted job still has SBs to grant, and no further SB of
+       that job is granted before RESUME, so CPL_COUNT never reaches HEAD.
+   * - ``out_limit_zero``
+     - Section 7.6. With OUT_MIN and OUT_LIMIT both 0 the session issues no
+       read burst at all, where its limit is 1.
+   * - ``doorbell_as_reset_ends``
+     - Section 3.1 and rule R3. A DOORBELL write in the first cycle after a
+       session reset ends gets no PSLVERR, but TAIL stays 0 and the job is
+       never fetched.
+   * - ``tail_rewind_during_fetch``
+     - Section 4.1 and rule R1. A DOORBELL write that moves TAIL back to the
+       index being fetched is accepted, but the fetch is still admitted, so
+       HEAD passes TAIL and the session fetches and runs the stale
+       descriptors of the ring.

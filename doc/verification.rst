@@ -3170,3 +3170,127 @@ given below.
        against its descriptor (RECT AND SEARCH_EN), validation of bits 7
        and 23, and the RECT that the scheduler saw at each grant against
        every SB of the quantum
+
+5.19 Fetch fault, read limit and doorbell rules
+-----------------------------------------------
+
+Four short cases check rules of ``interface.rst`` on a session's descriptor
+fetch, its ring counters and its outstanding reads. They use the holds of
+section 5.5, the race commands of section 5.10 and the script commands of
+the following table, which were added for them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 34 52
+
+   * - Command
+     - Fields
+     - Effect
+   * - ``watched``
+     - Count, count after a refused race write
+     - Fails unless the read or write bursts counted in the range of the
+       last ``watchr`` or ``watch`` equal the count
+   * - ``copy``
+     - Source, destination, bytes
+     - Copies memory, as software writes a descriptor into a ring slot that
+       an earlier job has left
+   * - ``outclear``
+     - None
+     - Starts a new peak of the read bursts outstanding by session, counted
+       by the memory model from the address handshake to the last data beat
+   * - ``outpeak``
+     - Session, limit
+     - Fails when the session's peak is above the limit or 0
+   * - ``apbwtry``
+     - Race cycle, address, data
+     - An APB write whose access phase starts at the race cycle and which may
+       be refused. ``apbrace`` and ``watched`` then check the value given for
+       its outcome.
+   * - ``apbrace``
+     - Address, mask, value, value after a refused race write
+     - Reads a register and fails unless it holds the value for the outcome
+   * - ``ringsweep``
+     - Address, data, first race cycle, period, span
+     - Repeats the write at the period from the first cycle until one is
+       accepted, and fails when none is or when the first is
+
+The model's ``run_session`` takes the descriptor fetches that fail, so that
+the jobs admitted before such a fetch run to their end and the session halts
+with the fetch's code (section 7.5). The following table gives the cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 44 34
+
+   * - Case
+     - Stimulus
+     - Checks
+   * - ``fetch_fault_admitted_job``
+     - Session 0 with E = 8 and WEIGHT 8. Job k writes back the averaged
+       plane of a 640×64 frame (10 SBs, two quanta) and job k + 1 searches
+       one SB. DOORBELL covers both. Job k + 1's fetch is held and answered
+       with SLVERR after job k's first source read. A second round does the
+       same with CTRL.ENABLE at 0 until the session has halted. RESUME ends
+       each round.
+     - HALTED with READ_ERROR and HEAD at k + 1, CPL_COUNT at k + 1 within
+       100,000 cycles without RESUME, IRQ_PENDING 3, no descriptor read
+       before RESUME and one after it, job k's averaged plane and both
+       completions from the model, IDLE with ERROR READ_ERROR at the end
+   * - ``out_limit_zero``
+     - OUT_MIN and session 0's OUT_LIMIT written to 0 and read back, then one
+       job of 2 SBs that searches and writes its averaged plane
+     - CPL_COUNT at 1 within 200,000 cycles, at most one read burst of the
+       session outstanding and at least one, HEAD 1, IDLE, records and
+       averaged plane from the model
+   * - ``doorbell_as_reset_ends``
+     - Session 0 with E = 4 runs one job of one SB whose reference and
+       averaged reference reads are held. CMD.RESET is written, the reads are
+       released at a race cycle, and DOORBELL = 1 is written every 6 cycles
+       from the release plus a phase, in six rounds with phases 0 to 5. Each
+       later round resets the idle session and moves its rings first.
+     - Every write before the first accepted one refused (the first write of
+       the sweep must be), DOORBELL (TAIL) 1 after the accepted write, the
+       job fetched from slot 0 and completed, HEAD 1, IDLE, records from the
+       model
+   * - ``tail_rewind_during_fetch``
+     - Session 0 with E = 4 runs jobs 0 to 3. Job 4 is copied into slot 0
+       and DOORBELL = 5, the fetch of slot 0 is held 400 cycles, and
+       DOORBELL = 4 is written 20 cycles into the hold. DOORBELL = 5 is then
+       written again. Eleven more rounds do the same with the fetch held
+       until a race release and the rewinding write's access phase 4 cycles
+       before to 6 cycles after the fetch's first beat.
+     - After the rewind no descriptor read, HEAD 4, TAIL 4, CPL_COUNT 4 and
+       IDLE, then one descriptor read and job 4 completed. In the sweep,
+       either the write accepted, HEAD and TAIL at the job's index, and one
+       read after the next DOORBELL, or the write refused, HEAD and TAIL one
+       past it, and no further read. Records and completions from the model.
+
+Each case was first run through ``make test-top-<case> COVERAGE=0 JOBS=2``,
+with seed 1 and the scheduling reference on, on the RTL before the repairs of
+the descriptor engine, the register file and the AXI port read limit. Each
+failed there, as the following table gives.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Case
+     - Result before the repairs
+   * - ``fetch_fault_admitted_job``
+     - Fails. In both rounds CPL_COUNT still reads k 100,000 cycles after
+       the halt, with HALTED, READ_ERROR and HEAD k + 1, and IRQ_PENDING is
+       2. No descriptor is read before RESUME. After RESUME job k completes
+       and job k + 1 runs, and every record matches the model.
+   * - ``out_limit_zero``
+     - Fails. No read burst of the session is issued in 200,000 cycles, not
+       even the descriptor fetch. HEAD reads 0 and STATE RUNNING.
+   * - ``doorbell_as_reset_ends``
+     - Fails in the round of phase 2. Its write at race cycle 82, 15 cycles
+       after the last held read beat, is accepted, but TAIL then reads 0
+       and the job is never fetched. In phases 0 and 1 the writes at cycles
+       80 and 81 are refused and those at 86 and 87 take effect.
+   * - ``tail_rewind_during_fetch``
+     - Fails in its first part. The held fetch is admitted after the
+       rewind, and 1,024 cycles later two more descriptors have been read,
+       HEAD reads 6 against TAIL 4 and STATE RUNNING. The next DOORBELL = 5
+       is refused, and the session is still RUNNING 262,144 cycles later.

@@ -241,9 +241,10 @@ class Case:
     def ring(self, session):
         self.apbw(reg(session, "DOORBELL"), self.tails[session] & 0xFFFF)
 
-    def expect_jobs(self, session, head, tail, faults=None, optional=False):
+    def expect_jobs(self, session, head, tail, faults=None, optional=False, fetch_faults=None):
         state = self.sessions[session]
-        return model.run_session(self.memory, self.expect, state, head, tail, faults, optional)
+        return model.run_session(self.memory, self.expect, state, head, tail, faults, optional,
+                                 fetch_faults)
 
     def wait_completions(self, session, count, timeout=0x4000000):
         self.emit("pollge", reg(session, "CPL_COUNT"), count & 0xFFFF, timeout)
@@ -4951,6 +4952,273 @@ def case_rect_late_read_fault():
     return case
 
 
+# =============================================================================
+# Fetch fault, outstanding limit, doorbell and ring rules
+# =============================================================================
+
+# Cycles that a halted session is given to complete its admitted job.
+FETCH_WAIT = 100000
+
+
+def fetch_fault_round(case, session, frame, small, enable):
+    """Job k writes back the averaged plane of a 640 x 64 frame, 10 SBs in two quanta at
+    WEIGHT 8, and job k + 1 is one SB. Job k + 1's descriptor fetch is held by the memory
+    and answered with SLVERR once job k's first source read has been seen, or, without
+    enable, with CTRL.ENABLE at 0 until the fault has been taken. Job k runs to its end
+    and completes while the session stays halted, nothing is fetched before RESUME, and
+    job k + 1 is fetched once after it and runs."""
+    state = case.sessions[session]
+    rng = case.rng
+    lead = case.make_job(session, shifted(rng, frame, 2, 1, 8), frame, search_en=0,
+                         avg_writeback=1)
+    after = case.make_job(session, shifted(rng, small, 1, 1, 8), small, range_x=16, range_y=8,
+                          lam=16)
+    first = case.put_job(session, lead)
+    second = case.put_job(session, after)
+    slot = state.desc_base + 64 * (second % state.entries)
+    ring = (state.desc_base, state.desc_base + 64 * state.entries - 1)
+    case.emit("inject", slot, SLVERR)
+    case.emit("hold", 0, 1, slot, slot + 63, 0)
+    case.apbw(reg(session, "IRQ_PENDING"), 3)
+
+    # the fault is taken during job k's first quantum, or before any grant
+    if enable:
+        case.emit("watchr", lead.src_addr, lead.src_addr + lead.src_stride * lead.height - 1)
+    else:
+        case.apbw(CTRL, 0)
+    case.ring(session)
+    case.emit("holdwait", 0, 1, RACE_WAIT)
+    if enable:
+        case.emit("waitwatch", 1, RACE_WAIT)
+    else:
+        case.emit("pollge", reg(session, "HEAD"), first + 1, RACE_WAIT)
+    case.emit("watchr", *ring)
+    case.emit("release", 0)
+    halted, code, written = case.expect_jobs(session, first, second + 1,
+                                             fetch_faults={second: model.READ_ERROR})
+    if not halted or written != 1:
+        raise RuntimeError("the model does not halt at the fetch fault")
+    case.wait_state(session, HALTED, timeout=RACE_WAIT)
+    case.apbr(reg(session, "HEAD"), first + 1)
+    if not enable:
+        case.apbr(reg(session, "CPL_COUNT"), first)
+        case.apbw(CTRL, 1)
+
+    # job k completes with the session halted and nothing fetched
+    case.emit("pollpath", reg(session, "CPL_COUNT"), 0xFFFF, first + 1, first, FETCH_WAIT)
+    case.check_status(session, HALTED, code)
+    case.apbr(reg(session, "HEAD"), first + 1)
+    case.apbr(reg(session, "IRQ_PENDING"), 3, 3)
+    case.emit("wait", 0x400)
+    case.emit("watched", 0, 0)
+
+    # RESUME fetches job k + 1 once
+    case.emit("clear", slot, 0)
+    resume_idle(case, session)
+    case.emit("watched", 1, 1)
+    case.apbr(reg(session, "HEAD"), second + 1)
+    case.apbr(reg(session, "CPL_COUNT"), second + 1)
+    case.check_status(session, IDLE, code)
+    case.expect_jobs(session, second, second + 1)
+
+
+def case_fetch_fault_admitted_job():
+    """Sections 7.5, 9.2 and 9.3: a descriptor fetch fault halts the session while an
+    admitted job still has SBs to grant. The job runs to its end and CPL_COUNT reaches
+    HEAD without RESUME, with the fault taken during the job's first quantum and again
+    with CTRL.ENABLE at 0 until after the fault."""
+    case = Case("fetch_fault_admitted_job", 87)
+    case.add_session(0, ring_log2=3, sched=8 << 8)
+    frame = smooth(case.rng, 64, 640, 8)
+    small = race_frame(case)
+    case.enable()
+    fetch_fault_round(case, 0, frame, small, enable=True)
+    fetch_fault_round(case, 0, frame, small, enable=False)
+    return case
+
+
+def case_out_limit_zero():
+    """Section 7.6: with OUT_MIN and the session's OUT_LIMIT both 0 the session's limit is
+    1. One job of two SBs that searches and writes its averaged plane runs with at most one
+    read burst of the session outstanding, and completes."""
+    case = Case("out_limit_zero", 88)
+    rng = case.rng
+    case.add_session(0)
+    case.apbw(OUT_MIN, 0)
+    case.apbw(reg(0, "OUT_LIMIT"), 0)
+    case.apbr(OUT_MIN, 0)
+    case.apbr(reg(0, "OUT_LIMIT"), 0)
+    ref = smooth(rng, 64, 128, 8)
+    job = case.make_job(0, shifted(rng, ref, 3, -2, 8), ref, range_x=16, range_y=8, lam=16,
+                        avg_writeback=1)
+    case.put_job(0, job)
+    case.enable()
+    case.emit("outclear")
+    case.ring(0)
+    case.emit("pollpath", reg(0, "CPL_COUNT"), 0xFFFF, 1, 0, 200000)
+    case.emit("outpeak", 0, 1)
+    case.apbr(reg(0, "HEAD"), 1)
+    case.wait_state(0, IDLE, timeout=0x1000)
+    case.check_status(0, IDLE)
+    case.expect_jobs(0, 0, 1)
+    return case
+
+
+# DOORBELL writes during the end of a session reset, one every six cycles, at each phase
+RESET_SWEEP_PERIOD = 6
+
+
+def case_doorbell_as_reset_ends():
+    """Sections 3.1, 4.2 and rule R3: a session is reset while the reference reads of its
+    job are held by the memory. The reads are released and DOORBELL = 1 is written every
+    6 cycles from the release, one round for each phase of that period, so that in one
+    round a write lands in the first cycle after the reset ends. Every write before the
+    end is refused. The first write accepted sets TAIL to 1, and the job is fetched again
+    from ring slot 0, runs and completes. Each later round first resets the idle session
+    and moves its rings to fresh slots, so that slot 0 holds the round's own job."""
+    case = Case("doorbell_as_reset_ends", 89)
+    case.add_session(0, ring_log2=2)
+    desc_base = case.sessions[0].desc_base
+    cpl_base = case.sessions[0].cpl_base
+    case.enable()
+    for phase in range(RESET_SWEEP_PERIOD):
+        # counters back to 0 and a fresh ring, so that slot 0 holds this round's job
+        if phase:
+            case.apbw(reg(0, "CMD"), CMD_RESET)
+            case.wait_state(0, IDLE)
+            case.second_ring(0, ring_log2=2, desc_base=desc_base + 0x400 * phase,
+                             cpl_base=cpl_base + 0x100 * phase)
+        ref = race_frame(case)
+        job = race_job(case, 0, ref, phase % 3 - 1)
+        case.put_job(0, job)
+        rows = -(-job.height // 4)
+        case.emit("hold", 0, 1, job.ref_addr, job.ref_avg_addr + job.avg_stride * rows - 1, 0)
+        case.ring(0)
+        case.emit("holdwait", 0, 1, RACE_WAIT)
+        case.emit("wait", 0x800)
+        case.apbw(reg(0, "CMD"), CMD_RESET)
+        case.check_status(0, RESETTING)
+
+        # the reads return at the race origin and the writes follow at one phase
+        case.emit("race", RACE_LEAD)
+        case.emit("releaseat", 0, RACE_AT)
+        case.emit("ringsweep", reg(0, "DOORBELL"), 1, RACE_AT + phase, RESET_SWEEP_PERIOD,
+                  0x1000)
+        case.apbr(reg(0, "DOORBELL"), 1)
+        case.wait_completions(0, 1, timeout=RACE_WAIT)
+        case.wait_state(0, IDLE, timeout=RACE_WAIT)
+        case.apbr(reg(0, "HEAD"), 1)
+        case.check_status(0, IDLE)
+        case.expect_jobs(0, 0, 1)
+    return case
+
+
+# Descriptors of jobs whose ring slot still holds an earlier descriptor wait in the
+# descriptor window at this offset until the script copies them into the slot.
+STAGE_OFF = 0xC000
+
+# access phases of the DOORBELL write that moves TAIL back, from the first beat of the
+# held fetch, whose last beat follows one cycle later
+REWIND_SWEEP = range(-4, 7)
+
+
+def stage_job(case, session, job):
+    """Put a job in a slot that holds an earlier, completed descriptor, as software does
+    once that job has completed. Returns its index."""
+    state = case.sessions[session]
+    index = case.tails[session]
+    staging = state.desc_base + STAGE_OFF + 64 * index
+    case.memory.write(staging, job.encode())
+    case.jobs.append((session, index, job))
+    case.slots.append((session, index, case.cpl_addr(session, index)))
+    case.tails[session] = index + 1
+    case.emit("copy", staging, state.desc_base + 64 * (index % state.entries), 64)
+    return index
+
+
+def expect_staged(case, session, index, job):
+    """Records and completion of a staged job that runs to its end."""
+    job.cost = case.sessions[session].cost
+    records = model.run_job(case.memory, case.expect, job, index)
+    case.expect.put(case.cpl_addr(session, index),
+                    model.completion_image(model.OK, records, job.tag, index))
+
+
+def case_tail_rewind_during_fetch():
+    """Section 4.1 and rule R1: jobs 0 to 3 complete and leave their descriptors in the
+    ring of 4 slots. Job 4 is written to slot 0 and DOORBELL = 5, and the memory holds the
+    fetch of descriptor 4 for 400 cycles. DOORBELL = 4, equal to HEAD, is written 20 cycles
+    into the hold. The fetch is discarded, HEAD stays 4 and no descriptor is read until
+    DOORBELL = 5 is written again, which fetches descriptor 4 once and runs it. Then the
+    DOORBELL write is swept from 4 cycles before to 6 cycles after the first beat of the
+    fetch. Each round ends with the write accepted, the fetch discarded and read again
+    after the next DOORBELL, or with the write refused, because the fetch was admitted
+    first, and the job run at once."""
+    case = Case("tail_rewind_during_fetch", 90)
+    ref = race_frame(case)
+    case.add_session(0, ring_log2=2)
+    state = case.sessions[0]
+    ring = (state.desc_base, state.desc_base + 64 * state.entries - 1)
+    doorbell = reg(0, "DOORBELL")
+    case.enable()
+
+    # jobs 0 to 3 leave their descriptors in the ring
+    for number in range(4):
+        case.put_job(0, race_job(case, 0, ref, number % 3 - 1))
+    case.ring(0)
+    case.wait_completions(0, 4, timeout=RACE_WAIT)
+    case.wait_state(0, IDLE, timeout=RACE_WAIT)
+    case.expect_jobs(0, 0, 4)
+
+    # TAIL moved back to HEAD 20 cycles into the held fetch of job 4
+    job = race_job(case, 0, ref, 2)
+    index = stage_job(case, 0, job)
+    slot = state.desc_base + 64 * (index % state.entries)
+    case.emit("hold", 0, 1, slot, slot + 63, 400)
+    case.ring(0)
+    case.emit("holdwait", 0, 1, RACE_WAIT)
+    case.emit("watchr", *ring)
+    case.emit("wait", 20)
+    case.apbw(doorbell, index)
+    case.emit("wait", 0x400)
+    case.emit("watched", 0, 0)
+    case.apbr(reg(0, "HEAD"), index)
+    case.apbr(doorbell, index)
+    case.apbr(reg(0, "CPL_COUNT"), index)
+    case.check_status(0, IDLE)
+    case.ring(0)
+    case.wait_completions(0, index + 1, timeout=RACE_WAIT)
+    case.wait_state(0, IDLE, timeout=RACE_WAIT)
+    case.apbr(reg(0, "HEAD"), index + 1)
+    case.emit("watched", 1, 1)
+    expect_staged(case, 0, index, job)
+
+    # the write swept across the admission of the fetch
+    for at in REWIND_SWEEP:
+        job = race_job(case, 0, ref, at % 3 - 1)
+        index = stage_job(case, 0, job)
+        slot = state.desc_base + 64 * (index % state.entries)
+        case.emit("hold", 1, 1, slot, slot + 63, 0)
+        case.ring(0)
+        case.emit("holdwait", 1, 1, RACE_WAIT)
+        case.emit("watchr", *ring)
+        case.emit("race", RACE_LEAD)
+        case.emit("releaseat", 1, RACE_AT)
+        case.emit("apbwtry", RACE_AT + at, doorbell, index)
+        case.emit("racewait", 1, RACE_AT, RACE_WAIT)
+        case.emit("wait", 0x400)
+        case.emit("watched", 0, 0)
+        case.emit("apbrace", reg(0, "HEAD"), 0xFFFF, index, index + 1)
+        case.emit("apbrace", doorbell, 0xFFFF, index, index + 1)
+        case.ring(0)
+        case.wait_completions(0, index + 1, timeout=RACE_WAIT)
+        case.wait_state(0, IDLE, timeout=RACE_WAIT)
+        case.apbr(reg(0, "HEAD"), index + 1)
+        case.emit("watched", 1, 0)
+        expect_staged(case, 0, index, job)
+    return case
+
+
 CASES = {"smoke": case_smoke, "perf_single_session": case_perf_single_session,
          "corners": case_corners, "fault": case_fault, "isolation": case_isolation,
          "fair_share_full_range": case_fair_share_full_range,
@@ -5027,7 +5295,11 @@ CASES = {"smoke": case_smoke, "perf_single_session": case_perf_single_session,
          "rect_write_fault": case_rect_write_fault,
          "rect_bw_depth": case_rect_bw_depth,
          "rect_abort_reset": case_rect_abort_reset,
-         "rect_late_read_fault": case_rect_late_read_fault}
+         "rect_late_read_fault": case_rect_late_read_fault,
+         "fetch_fault_admitted_job": case_fetch_fault_admitted_job,
+         "out_limit_zero": case_out_limit_zero,
+         "doorbell_as_reset_ends": case_doorbell_as_reset_ends,
+         "tail_rewind_during_fetch": case_tail_rewind_during_fetch}
 
 
 def main():
