@@ -3294,3 +3294,7 @@ failed there, as the following table gives.
        rewind, and 1,024 cycles later two more descriptors have been read,
        HEAD reads 6 against TAIL 4 and STATE RUNNING. The next DOORBELL = 5
        is refused, and the session is still RUNNING 262,144 cycles later.
+
+The four cases were run again the same way once the AXI port kept a session
+busy while a read of it waits in a park slot. Each failed with the same
+result.
