@@ -661,7 +661,8 @@ state leaves the state unchanged.
 
 Nothing is fetched while the session is HALTED or RESETTING. A DOORBELL
 write in HALTED is accepted under the ring check, and the descriptors it
-covers are fetched after RESUME.
+covers are fetched after RESUME. The jobs admitted before a descriptor fetch
+fault are still granted in HALTED (section 8.1).
 
 A fault of the session's last job can be taken after its completion has
 been counted, for example a completion write fault (section 7.5). The session
@@ -1856,7 +1857,9 @@ as the following table shows.
    * - Descriptor fetch
      - The session halts with READ_ERROR or WINDOW_FAULT. No job is
        admitted, so there is no completion, and HEAD does not advance. The
-       descriptor is fetched again after RESUME.
+       descriptor is fetched again after RESUME. Jobs admitted before the
+       fetch keep being granted while the session is HALTED and complete
+       normally (section 8.1).
    * - Source, window fill or averaged reference read
      - The job completes with READ_ERROR or WINDOW_FAULT (section 9.2).
    * - Averaged writeback or SB record
@@ -1912,8 +1915,8 @@ QUIESCE.
 The engine runs one quantum at a time. A quantum is a grant of up to 8
 consecutive SBs of one job of one session. The next quantum is granted when
 the current one ends. A quantum ends when the source unit has accepted its
-last SB, or earlier when its session halts, is reset or its job has no SB
-left. Only accepted SBs count as SB searches, and every charge below that is
+last SB, or earlier when its job is killed, its session is reset or its job
+has no SB left. Only accepted SBs count as SB searches, and every charge below that is
 made per SB is made per accepted SB. An SB that waits for the pipeline when
 its job is killed is not accepted. The quantum then ends at the kill without
 it, and the SB is handed on killed once the pipeline takes it.
@@ -2140,6 +2143,9 @@ it proves by k-induction that:
   again, for any job of any of the four sessions (section 9.2). An ABORT
   that waits for the session's faults (R8) may take effect in the cycle of
   such a fault, and its kill then has the code ABORTED.
+* a descriptor fetch that has seen, since its start, TAIL of its session
+  equal to its index, or a DOORBELL write of the session with that value in
+  the two cycles before it takes effect, is neither admitted nor faulted
 
 On the result writer, with the record writer replaced by outputs that take
 any value in any cycle, it proves by k-induction that a completion is issued
@@ -2183,8 +2189,8 @@ following table.
      - Asserted in the first cycle only.
    * - Session configuration
      - Any value, unchanged after reset.
-   * - TAIL, CPL_COUNT, QUIESCE, commands, faults, faults held in the AXI
-       port, descriptor reads
+   * - TAIL, CPL_COUNT, DOORBELL writes in flight, QUIESCE, commands,
+       faults, faults held in the AXI port, descriptor reads
      - Any value in any cycle, for sessions 0 to 3.
    * - Grants
      - Offered only when the previous quantum has ended, held until taken,
@@ -2325,7 +2331,8 @@ session's state.
      - DOORBELL write while a descriptor fetch of the same session is in
        flight
      - A write that moves TAIL back to the index being fetched discards that
-       fetch, and HEAD does not count it. Otherwise the fetch completes and is
+       fetch, and HEAD does not count it. The discarded fetch can still
+       issue its read. Otherwise the fetch completes and is
        admitted as usual. TAIL takes the new value at the write, and fetching
        continues up to it. No descriptor is admitted twice or skipped.
    * - R2
