@@ -104,8 +104,7 @@ module mme_axi_rd
   logic                 parked_d       [ NumSessions];
   logic                 parked_q       [ NumSessions];
 
-  // Both registers at 0 give a limit of 1. The floor is taken where the limit
-  // is loaded, so the at-limit compare gets no extra logic.
+  // limit, with a floor of 1
   always_comb begin
     for (int s = 0; s < NumSessions; s++) begin
       logic both_zero;
@@ -230,9 +229,7 @@ module mme_axi_rd
   end
 
   // A parked request keeps its session busy, because the session's count can
-  // fall to 0 while the request waits. The flag is registered from the park
-  // slots' next contents with the at-limit term in the last gate, and it
-  // clears a cycle after the release, when the released burst is counted.
+  // fall to 0 while the request waits.
   always_comb begin
     for (int s = 0; s < NumSessions; s++) begin
       logic arriving;

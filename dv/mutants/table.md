@@ -96,7 +96,7 @@ proved equivalent while listed so, or survives while waived.
 | 19 | regs | rtl/regs/mme_regs.sv:410 | datapath | `pslverr_q <= !mapped \|\| (write_q && write_error);` | `pslverr_q <= !mapped && (write_q && write_error);` | test-regs | killed |
 | 21 | sched | rtl/sched/mme_sched.sv:597 | control | `if ((end_count_q == '0) \|\| (deficit_q[granted_session_q] <= deficit_t'(end_count_q))) begin` | `if ((end_count_q == '1) \|\| (deficit_q[granted_session_q] <= deficit_t'(end_count_q))) begin` | test-sched | killed by a new test |
 | 22 | source | rtl/source/mme_source_avg.sv:138 | datapath | `+ (job_q.bd10 ? AxiAddrW'({sb_x_q, 5'd0}) : AxiAddrW'({sb_x_q, 4'd0}));` | `+ (job_q.bd10 ? AxiAddrW'({sb_x_q, 4'd0}) : AxiAddrW'({sb_x_q, 5'd0}));` | test-source | killed |
-| 23 | axi_port | rtl/axi_port/mme_axi_rd.sv:554 | datapath | `rd_rsp_o[c].err   = beat_error_q ? ErrReadError : ErrNone;` | `rd_rsp_o[c].err   = beat_error_q ? ErrNone : ErrReadError;` | test-axi_port | killed |
+| 23 | axi_port | rtl/axi_port/mme_axi_rd.sv:551 | datapath | `rd_rsp_o[c].err   = beat_error_q ? ErrReadError : ErrNone;` | `rd_rsp_o[c].err   = beat_error_q ? ErrNone : ErrReadError;` | test-axi_port | killed |
 | 24 | common | rtl/common/mme_fifo.sv:39 | control | `assign in_ready_o  = (count_q != CountW'(Depth));` | `assign in_ready_o  = (count_q == CountW'(Depth));` | test-common | killed |
 | 25 | desc | rtl/desc/mme_desc_fetch.sv:209 | datapath | `assign row_bytes = bd10 ? {width_field[14:0], 1'b0} : width_field;` | `assign row_bytes = bd10 ? width_field : {width_field[14:0], 1'b0};` | test-desc | killed |
 | 27 | interp | rtl/interp/mme_interp_lane.sv:61 | control | `if (valid_q[s-1]) begin` | `if (valid_q[s+1]) begin` | test-interp | killed |
@@ -135,7 +135,7 @@ row 10 equivalent in 43 s. When the SAD rows of the coarse scan became a
 module of their own, the line of row 32 moved from 275 to 272, and the row
 was killed again (`make JOBS=1 mutants MUTANTS=32`, 78 s wall). When the
 read side of the AXI port gained a busy flag for parked reads and the floor
-of the outstanding-read limit, the line of row 23 moved from 509 to 554, and
+of the outstanding-read limit, the line of row 23 moved from 509 to 551, and
 the axi_port rows were run again (`MUTANT_JOBS=2 dv/mutants/run.sh
 axi_port`, 207 s wall): rows 1, 23 and 31 are killed and row 12 survives as
 waived. When the descriptor engine came to grant the jobs admitted before a
