@@ -113,6 +113,12 @@ export PLACE_DENSITY        ?= 0.60
 # sessions.
 export PLACE_PINS_ARGS      ?= $(if $(MME_SESSIONS)$(MME_MODULE),,-min_distance 1 -min_distance_in_tracks)
 
+# Hold is repaired on the global-route estimate, and the extracted wires of
+# the routed layout then left a register-file write data pin of mme_result
+# 4.4 ps short of its 50 ps hold time at the fast corner. The margin keeps
+# that difference in hand.
+export HOLD_SLACK_MARGIN    ?= 20
+
 # The flow's metric report after each step takes minutes on a unit with ten
 # thousand ports, and the layout figures come from timing.tcl, so it is off.
 export SKIP_REPORT_METRICS  ?= 1
