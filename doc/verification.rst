@@ -3296,9 +3296,10 @@ with the fetch's code (section 7.5). The following table gives the cases.
      - Session 0 with E = 4 runs jobs 0 to 3. Job 4 is copied into slot 0
        and DOORBELL = 5, the fetch of slot 0 is held 400 cycles, and
        DOORBELL = 4 is written 20 cycles into the hold. DOORBELL = 5 is then
-       written again. Eleven more rounds do the same with the fetch held
-       until a race release and the rewinding write's access phase 4 cycles
-       before to 6 cycles after the fetch's first beat.
+       written again, and the 400-cycle hold is removed. Eleven more rounds
+       do the same with the fetch held until a race release and the
+       rewinding write's access phase 4 cycles before to 6 cycles after the
+       fetch's first beat.
      - After the rewind no descriptor read, HEAD 4, TAIL 4, CPL_COUNT 4 and
        IDLE, then one descriptor read and job 4 completed. In the sweep,
        either the write accepted, HEAD and TAIL at the job's index, and one

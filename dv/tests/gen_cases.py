@@ -5193,6 +5193,10 @@ def case_tail_rewind_during_fetch():
     case.emit("watched", 1, 1)
     expect_staged(case, 0, index, job)
 
+    # Disarm hold 0, which is matched ahead of hold 1 and would otherwise
+    # take every later fetch of slot 0 for 400 cycles.
+    case.emit("release", 0)
+
     # the write swept across the admission of the fetch
     for at in REWIND_SWEEP:
         job = race_job(case, 0, ref, at % 3 - 1)
