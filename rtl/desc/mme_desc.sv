@@ -227,9 +227,8 @@ module mme_desc
   // A fetch waits while the AXI port or the fault register holds a fault of
   // the session. A write fault reported after its job's completion then still
   // finds the job in its slot, because the next job of that slot is not yet
-  // admitted. A HALTED session stays runnable, because a descriptor fetch
-  // fault halts it while the jobs admitted before the fault still have SBs,
-  // and these run to their end. Every other halt kills such jobs.
+  // admitted. A descriptor fetch fault halts without a kill, so a HALTED
+  // session's older jobs stay runnable.
   always_comb begin
     for (int s = 0; s < NumSessions; s++) begin
       unissued[s] = (sess_q[s].issue_seq != sess_q[s].next_seq);
@@ -348,10 +347,9 @@ module mme_desc
                                          fault_q.job_seq != sess_q[fetch_session].next_seq) ||
                                         (direct_fire && fault_i.session == fetch_session));
 
-  // TAIL moved back to the index being fetched, or a DOORBELL write that
-  // moves it there by the end of the next cycle. The fetch registers it, so
-  // the admission does not wait for the compare. pick_q holds the session of
-  // a busy fetch, which keeps this compare off the fetch's session register.
+  // TAIL at the fetched index, or a DOORBELL write landing there by the end
+  // of the next cycle. The compare uses pick_q to stay off the fetch's
+  // session register.
   assign fetch_uncovered = (tail_i[pick_q] == sess_q[pick_q].head) ||
                            (doorbell_valid_i && doorbell_session_i == pick_q &&
                             doorbell_tail_i == sess_q[pick_q].head);
@@ -847,10 +845,8 @@ module mme_desc
             sess_d[s].state = SessIdle;
           end
         end
-        // The end of a reset is registered and sent to the registers, and
-        // the session leaves RESETTING as that pulse ends, at the edge at
-        // which the registers clear TAIL and CPL_COUNT. No DOORBELL then
-        // meets the old counters in IDLE.
+        // RESETTING ends with the reset-done pulse, at the edge at which the
+        // registers clear TAIL and CPL_COUNT.
         SessResetting: begin
           if (!reset_done_q[s] && !unissued[s] && sess_q[s].tokens == '0 && !here_fetch &&
               !here_token && !sess_busy_i[s] && !fault_wait[s]) begin

@@ -78,7 +78,7 @@ proved equivalent while listed so, or survives while waived.
 |----|------|----------|-------|----------|----------|------|--------|
 | 1 | axi_port | rtl/axi_port/mme_axi_wr.sv:423 | control | `wr_rsp_valid_o[w] = drop_send && (order_head.client == WrClientW'(w));` | `wr_rsp_valid_o[w] = drop_send && (order_head.client != WrClientW'(w));` | test-axi_port | killed |
 | 2 | common | rtl/common/mme_ctrl_pkg.sv:108 | control | `if (kill_valid && kill_hits(kill, token.job.session, token.job.job_seq)) begin` | `if (kill_valid \|\| kill_hits(kill, token.job.session, token.job.job_seq)) begin` | test-common | killed by a new test |
-| 3 | desc | rtl/desc/mme_desc.sv:306 | datapath | `found   = 1'b0;` | `found   = 1'b1;` | test-desc | killed |
+| 3 | desc | rtl/desc/mme_desc.sv:305 | datapath | `found   = 1'b0;` | `found   = 1'b1;` | test-desc | killed |
 | 4 | frac | rtl/frac/mme_frac_window.sv:400 | datapath | `load_q[s].block_x <= load_q[s-1].block_x;` | `load_q[s].block_x <= load_q[s+1].block_x;` | test-frac | waived, see section 5 |
 | 6 | intref | rtl/intref/mme_intref.sv:311 | control | `state_d = emit_ready ? StIdle : StHandoff;` | `state_d = emit_ready ? StHandoff : StIdle;` | test-intref | killed |
 | 7 | refcache | rtl/refcache/mme_refcache.sv:163 | datapath | `if (PartitionW'(part) == assigned) begin` | `if (PartitionW'(part) != assigned) begin` | test-refcache | killed by a new test |
@@ -106,7 +106,7 @@ proved equivalent while listed so, or survives while waived.
 | 31 | axi_port | rtl/axi_port/mme_axi_fault.sv:130 | datapath | `) \|\| ((source_fault_i[j].job_seq == source_fault_i[k].job_seq) && (j < k)))) begin` | `) \|\| ((source_fault_i[j].job_seq == source_fault_i[k].job_seq) \|\| (j < k)))) begin` | test-axi_port | killed by a new test |
 | 32 | coarse | rtl/coarse/mme_coarse_scan.sv:272 | control | `band_ready_q     <= '0;` | `band_ready_q     <= '1;` | test-coarse | killed |
 | 33 | common | rtl/common/mme_reset_sync.sv:23 | datapath | `assign rst_no = sync_q[Stages-1];` | `assign rst_no = sync_q[Stages+1];` | test-common | killed |
-| 34 | desc | rtl/desc/mme_desc.sv:523 | control | `kill_choice[c].seq_last  = fault_sess.next_seq - JobSeqW'(1);` | `kill_choice[c].seq_last  = fault_sess.next_seq + JobSeqW'(1);` | test-desc | killed |
+| 34 | desc | rtl/desc/mme_desc.sv:521 | control | `kill_choice[c].seq_last  = fault_sess.next_seq - JobSeqW'(1);` | `kill_choice[c].seq_last  = fault_sess.next_seq + JobSeqW'(1);` | test-desc | killed |
 
 ## 5 Survivors
 
@@ -143,7 +143,7 @@ fetch fault, to end a session reset at the registers' clear and to discard a
 fetch that TAIL no longer covers, and the registers gained their DOORBELL
 outputs, the lines of rows 3, 8, 14, 19, 25, 30 and 34 moved down by one to
 fifteen lines. The rows were pointed at their new lines and all seven were
-killed again (`make JOBS=2 mutants MUTANTS="desc regs"`, 244 s wall). The
+killed again (`make JOBS=2 mutants MUTANTS="desc regs"`, 244 s wall). Shorter comments then moved rows 3 and 34 to lines 305 and 521. The
 following table gives the analysis of each survivor.
 
 | Id | Resolution |
