@@ -12,8 +12,7 @@ Moab-ME Known Issues
 Every unit has RTL at full size and ``mme_top`` connects all eleven units.
 The block runs end to end with every record equal to the reference model's,
 and every test of ``make test`` passes, the short cases of fault order among
-them (section 3.3), except the four cases of section 3.5, which show rules of
-``interface.rst`` that the block breaks.
+them (section 3.3).
 ``refill_wait_behind_aborts`` requires a window wait behind kills and meets
 its refill bound by 7 cycles (section 3.3).
 This page is the one list of tests that fail,
@@ -23,26 +22,23 @@ weaknesses found by review, with a reason for each.
 The test runner reads lines of the form ``known-failing: test-<name>`` in
 this file and reports such a test as a known failure instead of failing the
 run, and ``make formal`` reads ``known-failing: formal-<task>`` the same
-way. The four lines below are listed at present, for the cases of section
-3.5.
-
-known-failing: test-top-fetch_fault_admitted_job
-
-known-failing: test-top-out_limit_zero
-
-known-failing: test-top-doorbell_as_reset_ends
-
-known-failing: test-top-tail_rewind_during_fetch
+way. No such line is listed at present.
 
 This build is release 1.0 of the block (VERSION 0x00010000) with the
 rectangular partitions of the RECT flag added, which are not yet released
-(section 3.4). The layouts in the README, the whole-top timing of ``make
-synth`` and ``make gl`` were run on the RTL of release 1.0, commit
-``730c6e9`` (``make gl`` at ``f9045b0``, section 3.2). The rectangles then
-changed the RTL of ``mme_desc``, ``mme_sched``, ``mme_intref``, ``mme_frac``
-and ``mme_result`` (21 files of ``rtl/`` differ from release 1.0). Those five
-units were synthesized again on this build but not laid out again, and the
-whole-top timing and ``make gl`` were not run again. No item on this page is
+(section 3.4). The whole-top timing of ``make synth`` and ``make gl`` were
+run on the RTL of release 1.0, commit ``730c6e9`` (``make gl`` at
+``f9045b0``, section 3.2). The rectangles then changed the RTL of
+``mme_desc``, ``mme_sched``, ``mme_intref``, ``mme_frac`` and ``mme_result``,
+and four rules of ``interface.rst`` were mended on this build in ``mme_desc``,
+``mme_regs`` and ``mme_axi_port`` (the cases ``fetch_fault_admitted_job``,
+``out_limit_zero``, ``doorbell_as_reset_ends`` and ``tail_rewind_during_fetch``
+of ``verification.rst`` section 5.19). Those seven units were synthesized
+again, and the whole-top timing and ``make gl`` were not run again. The
+layout timing check now times ``clk_i`` apart from the recovery and removal
+of ``rst_ni``. Four builds were laid out again with it on this build, and the
+others keep their release 1.0 figures, which for seven of them are
+``rst_ni`` figures (section 3.2). No item on this page is
 a known corruption of data, a hang or a break of a rule of
 ``interface.rst``. The items of section 3 are missed plan figures, checks
 that are not finished and weaknesses of performance or of verification.
@@ -171,8 +167,8 @@ simulator built without coverage (``COVERAGE=0``).
      - ``make test-intref``
    * - Worst setup slack after synthesis, slow corner, per unit
      - 0 or more at 1,876 ps
-     - every unit meets, the five changed units on this build and the other
-       six on release 1.0 (table in the README), the least margin +34.8 ps in
+     - every unit meets, the seven changed units on this build and the other
+       four on release 1.0 (table in the README), the least margin +23.6 ps in
        ``mme_desc``
      - ``make synth UNIT=<unit>``
    * - Worst setup slack of the whole ``mme_top``, slow corner, before
@@ -289,14 +285,28 @@ simulator built without coverage (``COVERAGE=0``).
        ``mme_interp`` took 46 min 15 s at a 3.29 GB peak on a quiet machine,
        because each of its 368 filter instances is mapped on its own.
    * - Layout (``make pnr``)
-     - Eleven builds of release 1.0 are routed with no router violation and
-       no unrouted net (table in the README). For the nine builds whose flops
-       have an asynchronous reset, the timing check read only the first path
-       group at each corner, which holds the recovery and removal checks of
-       ``rst_ni``, so their ``clk_i`` setup and hold slack has not been
-       compared with zero. ``mme_intref_sad_row`` and ``mme_interp_line``
-       have no reset flops, and their figures are of ``clk_i`` paths. The
-       builds are ``mme_desc`` and ``mme_axi_port`` at 4 sessions (38 min
+     - The timing check of ``make pnr`` read only the first path group at
+       each corner, which in a build with asynchronously reset flops holds
+       the recovery and removal checks of ``rst_ni``. It now takes the worst
+       ``clk_i`` setup and hold end over every group and gives recovery and
+       removal as figures of their own. With it, ``mme_sched`` and
+       ``mme_result`` at 4 sessions and ``mme_frac_sad`` were laid out again
+       on the RTL of this build, and ``mme_axi_port`` at 4 sessions on its
+       mended RTL (README). The first ``mme_result`` run missed hold at the
+       fast corner by 4.4 ps at a register-file write data pin, because hold
+       was repaired on the global-route estimate, and the layouts now repair
+       hold with a 20 ps margin (``syn/config.mk``). The second run is clean.
+       ``mme_desc`` and ``mme_regs`` at 4 sessions, ``mme_source_bank``,
+       ``mme_refcache_part`` and ``mme_coarse_row`` have not been laid out
+       again, so their README figures are the ``rst_ni`` recovery and
+       removal slack of release 1.0 and their ``clk_i`` setup and hold slack
+       has not been compared with zero. ``mme_desc``, ``mme_regs`` and
+       ``mme_axi_port`` changed on this build. ``mme_intref_sad_row`` and
+       ``mme_interp_line`` have no reset flops, so their release 1.0
+       figures are of ``clk_i`` paths, and their RTL has not changed. A
+       layout of ``mme_intref_sad_row`` and one of ``mme_desc`` were started
+       on this build and stopped to free the machine, so neither counts as an
+       attempt. The release 1.0 builds are ``mme_desc`` and ``mme_axi_port`` at 4 sessions (38 min
        9 s at 6.8 GB and 55 min 14 s at 12.2 GB), ``mme_result`` at 4
        sessions (34 min 11 s at 8.3 GB), ``mme_sched`` at 4 sessions (10 min
        at 4.9 GB), ``mme_regs`` at 4 sessions, and the module builds
@@ -743,6 +753,35 @@ simulator built without coverage (``COVERAGE=0``).
        (637, mostly instances) and ``mme_intref.sv`` (615, with the wiring of
        the rectangle sums) are past the 600-line guide, and ``mme_frac.sv``
        (556) and ``mme_regs.sv`` are close to it.
+   * - TAIL and the DOORBELL outputs in the descriptor engine proof
+     - ``formal-desc-order`` proves that a fetch which has seen TAIL at its
+       index, or a DOORBELL of that value showing, is neither admitted nor
+       faulted. It takes TAIL and the registers' DOORBELL outputs as
+       independent inputs, so the rule that the registers show every
+       DOORBELL write for the two cycles before TAIL takes it is checked
+       only in simulation (``a_doorbell_select`` and ``tb_mme_regs``).
+   * - TAIL moved back during a faulting fetch
+     - A discarded fetch still issues its read. Software that moves TAIL
+       back and forward again while a descriptor's read fails starts a new
+       faulting read each time, and each can hold a job-end of the session
+       in the result writer, so the hold bound of ``architecture.rst``
+       section 8.4.1 leaves such writes out. Found by reasoning.
+   * - Jobs granted after a fetch fault
+     - ABORT is ignored in HALTED (``interface.rst`` section 4.3), so once a
+       descriptor fetch fault has halted the session, only RESET stops the
+       jobs admitted before it, which then run to their end.
+   * - Read limits below OUT_MIN at the top level
+     - ``slow_neighbour`` writes OUT_LIMIT 1 but leaves OUT_MIN at its reset
+       value of 32, so the slow session runs at a limit of 32, not the
+       lowest. Limits of 1 are tested in ``tb_mme_axi_port`` and in
+       ``out_limit_zero``. The unit test found that a session at a limit of
+       1 or 2 could show no busy while a read of it waited in a park slot,
+       which is mended on this build.
+   * - Held responses in the AXI memory model
+     - A hold with a fixed cycle count stays armed until it is released, and
+       the lowest-numbered armed hold takes a matching transfer without a
+       warning when two holds overlap. ``tail_rewind_during_fetch`` failed on
+       this once, with correct RTL, and now releases its first hold.
 
 3.4 Rectangular partitions
 --------------------------
@@ -777,10 +816,12 @@ and a release of them, each item with its reason.
        ahead is not measured.
    * - Synthesis, layout and gate level
      - ``make synth UNIT=<unit>`` meets the period for the five changed
-       units (README). Still to be made on this build: the layouts, the
-       whole-top timing and ``make gl`` (section 1), the module builds of
-       ``mme_intref`` and ``mme_frac``, and the syntheses of the other six
-       units with the wider job parameters.
+       units (README). ``mme_sched``, ``mme_result`` and ``mme_frac_sad``
+       are laid out again and clean (section 3.2). Still to be made on this
+       build: the layouts of ``mme_desc`` and ``mme_intref_sad_row``, the
+       whole-top timing and ``make gl`` (section 1), the other module builds
+       of ``mme_intref`` and ``mme_frac``, and the syntheses of the four
+       unchanged units with the wider job parameters.
    * - Mutants over the rectangle lines
      - No row has been drawn over the lines that the rectangles added or
        changed. Row 20 left the table because its line is gone.
@@ -798,34 +839,3 @@ and a release of them, each item with its reason.
        SB. That costs at most 84 cycles a job, found by reasoning and not
        measured. A second token register in the output buffer would remove
        it.
-
-3.5 Failing top-level cases
----------------------------
-
-The following short cases fail on the RTL of this build. Each breaks a rule
-of ``interface.rst`` at the ports, and ``verification.rst`` section 5.19
-gives the stimulus and what was seen. They are listed as known failures, so
-that ``make test`` reports them without failing.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Case
-     - Rule broken
-   * - ``fetch_fault_admitted_job``
-     - Sections 9.2 and 9.3. A descriptor fetch fault halts the session
-       while an admitted job still has SBs to grant, and no further SB of
-       that job is granted before RESUME, so CPL_COUNT never reaches HEAD.
-   * - ``out_limit_zero``
-     - Section 7.6. With OUT_MIN and OUT_LIMIT both 0 the session issues no
-       read burst at all, where its limit is 1.
-   * - ``doorbell_as_reset_ends``
-     - Section 3.1 and rule R3. A DOORBELL write in the first cycle after a
-       session reset ends gets no PSLVERR, but TAIL stays 0 and the job is
-       never fetched.
-   * - ``tail_rewind_during_fetch``
-     - Section 4.1 and rule R1. A DOORBELL write that moves TAIL back to the
-       index being fetched is accepted, but the fetch is still admitted, so
-       HEAD passes TAIL and the session fetches and runs the stale
-       descriptors of the ring.

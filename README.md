@@ -23,12 +23,16 @@ RECT clear runs exactly as in release 1.0. The rectangles are in the RTL of
 every unit they touch and tested at the top level, every record of a RECT
 job equals the model's, and a RECT job meets the cycle target. They are not
 yet a release. Their search quality misses the 4% target on four acceptance
-jobs, and `make fairness`, `make isolation`, the layouts, the whole-top
-`make synth` and `make gl` have not been run on this RTL. The layouts, the
-whole-top figure and the gate-level result below are those of release 1.0,
-the RTL of commit 730c6e9. The rectangles then changed the RTL of mme_desc,
-mme_sched, mme_intref, mme_frac and mme_result (21 files of rtl/ differ from
-release 1.0), and only these five units were synthesized again. Until the
+jobs, and `make fairness`, `make isolation`, the whole-top `make synth` and
+`make gl` have not been run on this RTL. The whole-top figure and the
+gate-level result below are those of release 1.0, the RTL of commit 730c6e9.
+The rectangles then changed the RTL of mme_desc, mme_sched, mme_intref,
+mme_frac and mme_result, and this build also mends four rules of the
+specification in mme_desc, mme_regs and mme_axi_port (a job stranded by a
+descriptor fetch fault, a read limit of 0, a DOORBELL as a session reset
+ends, and TAIL moved back during a fetch). These seven units were
+synthesized again, and four builds were laid out again with the repaired
+layout timing check. Until the
 quality target is met and those runs are done, the VERSION minor number
 stays 0. doc/known_issues.rst lists the targets that are missed, the checks
 that are not finished and the weaknesses found by review.
@@ -235,10 +239,11 @@ with the checks that are not finished.
 
 The following table gives the synthesis of each unit at the slow corner of
 ASAP7, against the 1,876 ps period of 533 MHz, before placement, with the
-wall time and peak memory of the run. mme_desc, mme_sched, mme_intref,
-mme_frac and mme_result, the units that the rectangles change, were
-synthesized on the RTL of this build beside test runs. The other six rows
-are those of release 1.0: mme_source and mme_refcache were synthesized at
+wall time and peak memory of the run. mme_sched, mme_intref, mme_frac and
+mme_result, which the rectangles change, were synthesized on the RTL of the
+rectangles beside test runs, and mme_desc, mme_regs and mme_axi_port on the
+RTL of this build beside two layouts. The other four rows are those of
+release 1.0: mme_source and mme_refcache were synthesized at
 commit b0547ec, mme_interp on a quiet machine, and the others beside test
 runs and one or two layouts. Their own RTL has not changed since, but the
 job parameters that their tokens carry gained the RECT bit, so their
@@ -247,10 +252,10 @@ netlists of this build differ by that bit and have not been made again.
 | Unit | Worst setup slack, WC | Cells | Flops | Macros | Run time | Peak memory | Make target |
 |---|---|---|---|---|---|---|---|
 | mme_sched | +631.7 ps | 57,015 | 5,370 | 0 | 2 min 59 s | 0.54 GB | `make synth UNIT=sched` |
-| mme_desc | +34.8 ps | 55,516 | 5,673 | 9 | 2 min 56 s | 0.60 GB | `make synth UNIT=desc` |
-| mme_axi_port | +73.8 ps | 89,588 | 7,102 | 0 | 2 min 28 s | 0.78 GB | `make synth UNIT=axi_port` |
+| mme_desc | +23.6 ps | 56,682 | 5,673 | 9 | 6 min 58 s | 0.61 GB | `make synth UNIT=desc` |
+| mme_axi_port | +81.7 ps | 89,657 | 7,134 | 0 | 11 min 0 s | 0.78 GB | `make synth UNIT=axi_port` |
 | mme_result | +581.2 ps | 19,970 | 3,464 | 4 | 1 min 14 s | 0.40 GB | `make synth UNIT=result` |
-| mme_regs | +218.9 ps | 84,877 | 13,350 | 4 | 4 min 28 s | 0.80 GB | `make synth UNIT=regs` |
+| mme_regs | +218.9 ps | 85,047 | 13,350 | 4 | 14 min 42 s | 0.78 GB | `make synth UNIT=regs` |
 | mme_refcache | +383.0 ps | 361,322 | 16,936 | 136 | 8 min 7 s | 1.88 GB | `make synth UNIT=refcache` |
 | mme_intref | +534.2 ps | 230,070 | 30,140 | 0 | 8 min 24 s | 1.49 GB | `make synth UNIT=intref` |
 | mme_coarse | +434.0 ps | 195,848 | 26,933 | 13 | 13 min 24 s | 1.14 GB | `make synth UNIT=coarse` |
@@ -311,12 +316,35 @@ synthesized again on release 1.0 and gave the same netlist, byte for byte.
 | mme_source_store of mme_source | +1,144.0 ps | 48,855 | 5,364 | 96 | `make synth UNIT=source MODULE=source_store` |
 | mme_source_bank of mme_source (8 in the store) | +1,282.8 ps | 676 | 669 | 12 | `make synth UNIT=source MODULE=source_bank` |
 
-The following table gives each routed layout of release 1.0 against the
-1,876 ps period at both corners of ASAP7. Port delays are given from the
-clock pin of one of the build's registers, so they start at the built tree's
-insertion delay at each corner. `SESSIONS=4` builds a unit with 4 sessions
-instead of 32. The timing check read only the first path group at each
-corner. The nine builds marked rst_ni in the Paths column have flops with an
+The following table gives the layouts made on this build against the
+1,876 ps period at both corners of ASAP7, timed with the repaired check of
+`make pnr` (`make pnr-timing`). Setup and hold are the worst clk_i ends over
+every path group, and recovery and removal those of rst_ni. Port delays are
+given from the clock pin of one of the build's registers, so they start at
+the built tree's insertion delay at each corner. `SESSIONS=4` builds a unit
+with 4 sessions instead of 32. mme_axi_port is of the RTL of this build, and
+the other three of the rectangles' RTL, which this build leaves unchanged.
+Hold is repaired with a 20 ps margin since the first mme_result run missed
+hold at the fast corner by 4.4 ps at a register-file write data pin. The
+mme_sched, mme_frac_sad and mme_axi_port runs had begun before the margin
+was set.
+
+| Build | Standard cells | Cell area | Utilization | Setup WC | Setup BC | Hold WC | Hold BC | Recovery WC | Recovery BC | Removal WC | Removal BC | Router violations | Unrouted nets | Make target |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| mme_sched at 4 sessions | 8,493 | 1,142.4 um2 | 26.7% | +474.1 ps | +1,056.9 ps | +25.4 ps | +27.9 ps | +994.1 ps | +1,207.1 ps | +33.6 ps | +33.7 ps | 0 | 0 | `make pnr UNIT=sched SESSIONS=4` |
+| mme_result at 4 sessions | 18,380 | 2,527.4 um2 | 12.9% | +342.6 ps | +763.3 ps | +34.6 ps | +19.4 ps | +896.3 ps | +1,174.3 ps | +26.5 ps | +33.5 ps | 0 | 0 | `make pnr UNIT=result SESSIONS=4` |
+| mme_axi_port at 4 sessions | 36,596 | 4,799.1 um2 | 43.4% | +445.9 ps | +810.5 ps | +63.0 ps | +39.1 ps | +1,066.0 ps | +1,260.6 ps | +40.5 ps | +45.9 ps | 0 | 0 | `make pnr UNIT=axi_port SESSIONS=4` |
+| mme_frac_sad of mme_frac | 46,614 | 6,943.8 um2 | 42.9% | +209.7 ps | +1,011.3 ps | +12.6 ps | +18.9 ps | +1,448.9 ps | +1,476.3 ps | +23.3 ps | +22.6 ps | 0 | 0 | `make pnr UNIT=frac MODULE=frac_sad` |
+
+The mme_sched layout took 24 min 39 s at a 4.3 GB peak, the mme_frac_sad
+layout 2 h 2 min at 15.0 GB, the mme_result layout 52 min 59 s at 9.2 GB
+(its first run, without the margin, 1 h 11 min at 9.1 GB), and the
+mme_axi_port layout 1 h 48 min at 12.2 GB, each beside one other layout and
+test builds, with some swapping.
+
+The following table gives each routed layout of release 1.0 that has not been
+made again, against the same period. The timing check of that release read only the first path group at
+each corner. The builds marked rst_ni in the Paths column have flops with an
 asynchronous reset, so that group holds the recovery and removal checks, and
 their setup and hold columns give the recovery and removal slack of rst_ni.
 Their clk_i setup and hold slack has not been compared with zero.
@@ -326,29 +354,19 @@ columns give clk_i setup and hold.
 | Build | Standard cells | Cell area | Utilization | Paths | Setup WC | Setup BC | Hold WC | Hold BC | Router violations | Unrouted nets | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | mme_desc at 4 sessions | 16,091 | 1,978.9 um2 | 42.3% | rst_ni | +983.8 ps | +1,250.7 ps | +29.2 ps | +31.5 ps | 0 | 0 | `make pnr UNIT=desc SESSIONS=4` |
-| mme_axi_port at 4 sessions | 36,422 | 4,774.0 um2 | 43.4% | rst_ni | +1,028.1 ps | +1,230.4 ps | +30.1 ps | +33.5 ps | 0 | 0 | `make pnr UNIT=axi_port SESSIONS=4` |
-| mme_sched at 4 sessions | 8,637 | 1,152.3 um2 | 26.7% | rst_ni | +1,154.9 ps | +1,302.9 ps | +17.5 ps | +25.9 ps | 0 | 0 | `make pnr UNIT=sched SESSIONS=4` |
 | mme_regs at 4 sessions | 21,666 | 2,961.0 um2 | 44.4% | rst_ni | +877.3 ps | +1,154.9 ps | +20.3 ps | +29.4 ps | 0 | 0 | `make pnr UNIT=regs SESSIONS=4` |
-| mme_result at 4 sessions | 17,581 | 2,446.8 um2 | 12.9% | rst_ni | +961.9 ps | +1,222.7 ps | +27.9 ps | +29.6 ps | 0 | 0 | `make pnr UNIT=result SESSIONS=4` |
 | mme_source_bank of mme_source | 3,619 | 575.2 um2 | 27.8% | rst_ni | +1,466.0 ps | +1,477.2 ps | +39.7 ps | +34.9 ps | 0 | 0 | `make pnr UNIT=source MODULE=source_bank` |
 | mme_refcache_part of mme_refcache | 25,947 | 3,131.2 um2 | 41.3% | rst_ni | +967.0 ps | +1,172.6 ps | +59.4 ps | +59.2 ps | 0 | 0 | `make pnr UNIT=refcache MODULE=refcache_part` |
 | mme_intref_sad_row of mme_intref | 19,678 | 2,383.3 um2 | 42.8% | clk_i | +194.7 ps | +784.4 ps | +69.5 ps | +49.8 ps | 0 | 0 | `make pnr UNIT=intref MODULE=intref_sad_row` |
-| mme_frac_sad of mme_frac | 28,277 | 4,330.0 um2 | 43.0% | rst_ni | +1,487.5 ps | +1,492.3 ps | +11.0 ps | +17.9 ps | 0 | 0 | `make pnr UNIT=frac MODULE=frac_sad` |
 | mme_coarse_row of mme_coarse | 4,812 | 595.7 um2 | 44.5% | rst_ni | +1,097.4 ps | +1,302.9 ps | +25.9 ps | +31.6 ps | 0 | 0 | `make pnr UNIT=coarse MODULE=coarse_row` |
 | mme_interp_line of mme_interp | 15,305 | 2,069.5 um2 | 25.8% | clk_i | +270.3 ps | +1,049.8 ps | +80.0 ps | +51.2 ps | 0 | 0 | `make pnr UNIT=interp MODULE=interp_line` |
 
-The mme_desc layout at 4 sessions took 38 min 9 s with a 6.8 GB peak, the
-mme_axi_port layout at 4 sessions 55 min 14 s with a 12.2 GB peak, the
-mme_interp_line layout 22 min 6 s with a 7.1 GB peak at its 25% utilization,
+The release 1.0 mme_desc layout at 4 sessions took 38 min 9 s with a 6.8 GB
+peak, the mme_interp_line layout 22 min 6 s with a 7.1 GB peak at its 25% utilization,
 and the mme_coarse_row layout 15 min 51 s with a 3.4 GB peak, each beside
-one other layout. The mme_sched layout at 4 sessions took 10 min
-with a 4.9 GB peak beside test runs. The mme_regs layout was resumed from its global route, and its detailed
-route took 1 h 46 min at 7.6 GB. The mme_result layout at 4 sessions took
-34 min 11 s with an 8.3 GB peak, beside one other layout and test builds. The mme_source_bank layout took 16 min 54 s at a
-5.7 GB peak, the mme_intref_sad_row layout 55 min 21 s at 7.0 GB, and the
-mme_frac_sad layout was resumed from its global route after the
-out-of-memory killer stopped its detailed route, which then took 14 min 54 s
-at 10.5 GB. The mme_refcache_part layout (one of the four partitions of
+one other layout. The mme_regs layout was resumed from its global route, and its detailed
+route took 1 h 46 min at 7.6 GB. The mme_source_bank layout took 16 min 54 s at a
+5.7 GB peak and the mme_intref_sad_row layout 55 min 21 s at 7.0 GB. The mme_refcache_part layout (one of the four partitions of
 the reference cache, with its 16 strip RAMs) was resumed from its global
 route with 4 router threads and no other layout running. Its detailed route
 took 1 h 11 min at a 23.3 GB peak, so a 24 GB swap file was added to the
