@@ -230,12 +230,12 @@ with the checks that are not finished.
 | Isolation: other sessions' records, throughput | identical, within 5% | byte-identical, 0.92% slower, and the abort swept over two SB periods passes | `make isolation` |
 | Job-end held only for a pending fault, longest | none | 0 cycles in every use-case run, 23 cycles in `hold_crowd` against its bound of 197, at most 4 cycles in the other short cases | `make fairness`, `make isolation`, `make test` |
 | ABORT or RESUME waiting for its session's faults, descriptor fetch held by them, longest | none | 0 cycles in every use-case run; a command wait of 8 cycles and an ABORT put back 5 cycles after the last fault in `abort_put_back` | `make fairness`, `make isolation`, `make accept`, `make test-top-abort_put_back` |
-| Line and branch coverage of rtl/ | 90% | 98.2%, 99.1% | `make coverage-report` |
+| Line and branch coverage of rtl/ | 90% | 98.3%, 99.1% | `make coverage-report` |
 | Cover group bins, testbench and bound | all | 609 of 609 | `make coverage-report` |
 | Mutants, release 1.0 | all killed but two waived and the equivalent | 30 of 33 killed, rows 4 and 12 waived, row 10 equivalent; rows 20 and 26 have since left the table because their lines are gone | `make mutants-ci` |
 | Search quality in the model, the quadrant rule that the block rule replaced | within 4% | 6.04%, 6.35%, 3.71%, 8.43% testsrc2; 0.28%, 0.69%, 0.93%, 0.54% mandelbrot | `make quality-rules` |
 | Proofs at four sessions | all proved | all 14 tasks pass | `make formal` |
-| `.ci/run` wall time | 20 min on 8 cores, 60 min on 2 | two cores: 39 min 28 s (lint 23 s, test 1,391 s with 78 passed, elab 122 s, coverage-report 9 s, mutants-ci 612 s, formal-ci 210 s), 5.2 GB peak; eight cores not timed to a pass on release 1.0 (15 min 37 s on the commit before, which failed only on a mutant row's line number) | `.ci/run` |
+| `.ci/run` wall time | 20 min on 8 cores, 60 min on 2 | missed on this build: eight cores, nothing else running, 52 min 3 s (lint 44 s, test 1,954 s with 89 passed and 0 failed, elab 168 s, coverage-report 25 s, mutants-ci 691 s with 28 of 31 killed, formal-ci 216 s with 14 tasks passing), 6.3 GB peak; two cores not timed | `.ci/run` |
 
 The following table gives the synthesis of each unit at the slow corner of
 ASAP7, against the 1,876 ps period of 533 MHz, before placement, with the
