@@ -217,10 +217,11 @@ simulator built without coverage (``COVERAGE=0``).
        ``make accept``).
    * - ``.ci/run`` within 20 minutes on eight cores and 60 on two
      - 52 min 3 s on eight cores with nothing else running (``make test``
-       1,954 s with 89 passed, ``make mutants-ci`` 691 s). The two
-       fractional search unit test builds run one after the other to stay
-       within memory, and the queue has grown by the rectangle and rule
-       cases. Two cores were not timed on this build.
+       1,954 s with 89 passed, ``make mutants-ci`` 691 s), two cores not
+       timed
+     - The two fractional search unit test builds run one after the other
+       to stay within memory, and the queue has grown by the rectangle and
+       rule cases.
 
 3.2 Checks not finished
 -----------------------
