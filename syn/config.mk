@@ -116,8 +116,10 @@ export PLACE_PINS_ARGS      ?= $(if $(MME_SESSIONS)$(MME_MODULE),,-min_distance 
 # Hold is repaired on the global-route estimate, and the extracted wires of
 # the routed layout then left a register-file write data pin of mme_result
 # 4.4 ps short of its 50 ps hold time at the fast corner. The margin keeps
-# that difference in hand.
-export HOLD_SLACK_MARGIN    ?= 20
+# that difference in hand. A source bank has 12 RAMs on 676 cells, and at
+# 20 ps its 983 hold ends took more buffers than the repair may insert.
+MME_HOLD_MARGIN_source_bank := 10
+export HOLD_SLACK_MARGIN    ?= $(or $(MME_HOLD_MARGIN_$(MME_DESIGN:mme_%=%)),20)
 
 # The flow's metric report after each step takes minutes on a unit with ten
 # thousand ports, and the layout figures come from timing.tcl, so it is off.
