@@ -1822,8 +1822,8 @@ placement.
      - Make target
    * - ``mme_coarse``
      - +434.0 ps
-     - 195,848
-     - 26,933
+     - 195,338
+     - 26,935
      - ``make synth UNIT=coarse``
    * - ``mme_coarse_row``
      - +758.7 ps

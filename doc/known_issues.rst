@@ -26,19 +26,16 @@ way. No such line is listed at present.
 
 This build is release 1.0 of the block (VERSION 0x00010000) with the
 rectangular partitions of the RECT flag added, which are not yet released
-(section 3.4). The whole-top timing of ``make synth`` and ``make gl`` were
-run on the RTL of release 1.0, commit ``730c6e9`` (``make gl`` at
-``f9045b0``, section 3.2). The rectangles then changed the RTL of
-``mme_desc``, ``mme_sched``, ``mme_intref``, ``mme_frac`` and ``mme_result``,
-and four rules of ``interface.rst`` were mended on this build in ``mme_desc``,
-``mme_regs`` and ``mme_axi_port`` (the cases ``fetch_fault_admitted_job``,
+(section 3.4). The rectangles changed the RTL of ``mme_desc``,
+``mme_sched``, ``mme_intref``, ``mme_frac`` and ``mme_result``, and four rules
+of ``interface.rst`` were mended on this build in ``mme_desc``, ``mme_regs``
+and ``mme_axi_port`` (the cases ``fetch_fault_admitted_job``,
 ``out_limit_zero``, ``doorbell_as_reset_ends`` and ``tail_rewind_during_fetch``
-of ``verification.rst`` section 5.19). Those seven units were synthesized
-again, and the whole-top timing and ``make gl`` were not run again. The
-layout timing check now times ``clk_i`` apart from the recovery and removal
-of ``rst_ni``. Four builds were laid out again with it on this build, and the
-others keep their release 1.0 figures, which for seven of them are
-``rst_ni`` figures (section 3.2). No item on this page is
+of ``verification.rst`` section 5.19). Every unit was synthesized again on
+the RTL of commit ``4ade84f``, and the whole-top timing and ``make gl`` were
+run on those netlists. The layout timing check times ``clk_i`` apart from the
+recovery and removal of ``rst_ni``, and every layout of the README's table
+was made with it (section 3.2). No item on this page is
 a known corruption of data, a hang or a break of a rule of
 ``interface.rst``. The items of section 3 are missed plan figures, checks
 that are not finished and weaknesses of performance or of verification.
@@ -167,15 +164,14 @@ simulator built without coverage (``COVERAGE=0``).
      - ``make test-intref``
    * - Worst setup slack after synthesis, slow corner, per unit
      - 0 or more at 1,876 ps
-     - every unit meets, the seven changed units on this build and the other
-       four on release 1.0 (table in the README), the least margin +23.6 ps in
-       ``mme_desc``
+     - every unit meets on the RTL of commit ``4ade84f`` (table in the
+       README), the least margin +23.6 ps in ``mme_desc``
      - ``make synth UNIT=<unit>``
    * - Worst setup slack of the whole ``mme_top``, slow corner, before
        placement
      - 0 or more at 1,876 ps
-     - +113.8 ps, and +168.3 ps on the worst path between units, on the
-       unit netlists of release 1.0
+     - +1.6 ps, on a path between units (section 3.3), on the unit netlists
+       of commit ``4ade84f``
      - ``make synth``
    * - Line and branch coverage of ``rtl/``
      - 90% each
@@ -288,70 +284,42 @@ simulator built without coverage (``COVERAGE=0``).
        about 9 to 10 GB, and on a link of three units the interface netlists
        gave the same worst paths between units as the full ones. Reset paths
        through the asynchronous clear arcs are not timed before placement.
-       The last whole-top run linked the unit netlists of release 1.0.
-       ``mme_interp`` took 46 min 15 s at a 3.29 GB peak on a quiet machine,
-       because each of its 368 filter instances is mapped on its own.
+       Without the flow's buffering, the worst path of the top passes an
+       unsized inverter of ``mme_desc`` that drives 21 loads (section 3.3).
+       ``mme_interp`` took 1 h 4 min at a 3.14 GB peak beside layouts and
+       other syntheses, because each of its 368 filter instances is mapped
+       on its own.
    * - Layout (``make pnr``)
-     - The timing check of ``make pnr`` read only the first path group at
-       each corner, which in a build with asynchronously reset flops holds
-       the recovery and removal checks of ``rst_ni``. It now takes the worst
-       ``clk_i`` setup and hold end over every group and gives recovery and
-       removal as figures of their own. With it, ``mme_sched`` and
-       ``mme_result`` at 4 sessions and ``mme_frac_sad`` were laid out again
-       on the RTL of this build, and ``mme_axi_port`` at 4 sessions on its
-       mended RTL (README). The first ``mme_result`` run missed hold at the
-       fast corner by 4.4 ps at a register-file write data pin, because hold
-       was repaired on the global-route estimate, and the layouts now repair
-       hold with a 20 ps margin (``syn/config.mk``). The second run is clean.
-       ``mme_desc`` and ``mme_regs`` at 4 sessions, ``mme_source_bank``,
-       ``mme_refcache_part`` and ``mme_coarse_row`` have not been laid out
-       again, so their README figures are the ``rst_ni`` recovery and
-       removal slack of release 1.0 and their ``clk_i`` setup and hold slack
-       has not been compared with zero. ``mme_desc``, ``mme_regs`` and
-       ``mme_axi_port`` changed on this build. ``mme_intref_sad_row`` and
-       ``mme_interp_line`` have no reset flops, so their release 1.0
-       figures are of ``clk_i`` paths, and their RTL has not changed. A
-       layout of ``mme_intref_sad_row`` and one of ``mme_desc`` were started
-       on this build and stopped to free the machine, so neither counts as an
-       attempt. The release 1.0 builds are ``mme_desc`` and ``mme_axi_port`` at 4 sessions (38 min
-       9 s at 6.8 GB and 55 min 14 s at 12.2 GB), ``mme_result`` at 4
-       sessions (34 min 11 s at 8.3 GB), ``mme_sched`` at 4 sessions (10 min
-       at 4.9 GB), ``mme_regs`` at 4 sessions, and the module builds
-       ``mme_source_bank`` (one of the eight banks of the source store),
-       ``mme_intref_sad_row`` (one of the four rows of the integer SAD
-       array), ``mme_frac_sad`` (the SAD array of one fractional search
-       lane), ``mme_coarse_row`` (one of the 16 rows of the coarse SAD
-       array, 15 min 51 s at 3.4 GB) and ``mme_interp_line`` (one of the 46
-       lines of the interpolator, 22 min 6 s at 7.1 GB at 25% utilization).
-       ``mme_refcache_part`` (one of the four partitions, with its 16
-       strip RAMs) is routed with no violation at 40% utilization and a 10
-       um RAM halo. Its detailed route peaks at 23.3 GB whatever the number of
-       router threads, and four earlier runs were stopped before the
-       machine's 24 GB ran out. Its last run was resumed from the global route
-       of an earlier run whose netlist is byte-identical to that of release
-       1.0 (``make synth UNIT=refcache MODULE=refcache_part``, compared byte
-       for byte), with 4 router threads, no other layout and a 24 GB swap
-       file added as a margin, of which at most 0.14 GB was used. Its detailed route took 1 h 11 min (10,265
-       violations after the first pass, none after the seventh), and the
-       resumed run 1 h 18 min. A run at 25% utilization reached 15 GB
-       within two minutes of detailed routing beside another layout and was
-       stopped, so the larger die does not lower the router's memory.
-       ``mme_coarse`` is laid out as one row of its SAD
-       array, whose inputs are registered inside the row, and the unit
-       meets the period with the 16 rows kept as modules (+434.0 ps, ``make
-       synth UNIT=coarse``). The source bank needed a 4 um RAM halo at 25%
-       utilization, because at the defaults the detailed placer found no site
-       for the output buffers between its RAMs and at a 10 um halo the macro
-       placer found no room for its cells. ``mme_result`` at 32 sessions was
-       stopped twice for lack of memory in detailed routing (8.5 and 9.3 GB
-       of the router), so it is listed with its best figures (clock tree and
-       global route met setup and hold, +242.5 ps setup on estimated wires)
-       and laid out at 4 sessions. ``mme_sched`` and ``mme_desc`` at 32
-       sessions need about 15 to 18 GB and three hours each and were not
-       run. Port budgets are given from one register's clock pin, and the
-       flow's hold repair covers the skew between that register and the
-       others. A run stopped for memory is not counted as an attempt at a
-       layout.
+     - Every build of the README's layout table is routed with no router
+       violation and no unrouted net, and meets setup and hold of ``clk_i``
+       and recovery and removal of ``rst_ni`` at both corners. The check
+       takes the worst ``clk_i`` setup and hold end over every path group.
+       ``mme_sched``, ``mme_frac_sad`` and ``mme_axi_port`` were laid out
+       before hold was repaired with a margin, and the others with a 20 ps
+       margin, 10 ps for ``mme_source_bank``, whose 983 hold ends at its RAM
+       pins took more buffers than the repair may insert at 20 ps. Its
+       fast-corner hold slack is +2.3 ps. Units too large to lay out whole
+       are laid out at 4 sessions (``mme_desc``, ``mme_regs``,
+       ``mme_axi_port``, ``mme_result``, ``mme_sched``) or as one module
+       (``mme_source_bank``, one of the eight banks of the source store;
+       ``mme_intref_sad_row``, one of the four rows of the integer SAD
+       array; ``mme_frac_sad``, the SAD array of one fractional search lane;
+       ``mme_coarse_row``, one of the 16 rows of the coarse SAD array;
+       ``mme_interp_line``, one of the 46 lines of the interpolator, at 25%
+       utilization; ``mme_refcache_part``, one of the four partitions of the
+       reference cache with its 16 strip RAMs, at 40% utilization and a 10
+       um RAM halo). ``mme_coarse`` meets the period with its 16 rows kept as
+       modules (``make synth UNIT=coarse``). ``mme_refcache_part``'s detailed
+       route peaks at about 23 GB whatever the number of router threads, so
+       it runs alone with a swap file as a margin. The core of 40% counts
+       its RAMs, which makes its core about 116,000 um2, about ten times
+       that of any other build laid out here. ``mme_result`` at 32 sessions was stopped twice for lack of
+       memory in detailed routing (8.5 and 9.3 GB of the router), and
+       ``mme_sched`` and ``mme_desc`` at 32 sessions need about 15 to 18 GB
+       and three hours each and were not run. The whole ``mme_top`` is not
+       laid out. Port budgets are given from one register's clock pin, and
+       the flow's hold repair covers the skew between that register and the
+       others.
    * - CI wall time
      - ``.ci/run`` on a clean clone of commit ``7225387`` (the RTL and
        testbench of release 1.0) with an empty HOME and nothing else on the
@@ -363,13 +331,11 @@ simulator built without coverage (``COVERAGE=0``).
        because mutant row 21 named the line of the scheduler before its
        WEIGHT change, which the next commit corrects.
    * - Gate-level simulation (``make gl``)
-     - ``make gl`` passed as a whole at commit ``f9045b0`` on the netlists
-       of ``make synth UNIT=<unit>`` of every unit: ``gl-top`` and
-       ``gl-reset`` pass for all 11 units, ``mme_interp`` included (43 min
-       56 s, ``JOBS=8``, ``verification.rst`` section 5.9). The RTL of that
-       commit differs from release 1.0 only in ``mme_sched``, whose
-       ``gl-top`` and ``gl-reset`` were run again on its release 1.0 netlist
-       and pass. The smoke case runs one session, one job and four grants, so a pass is a spot check of a netlist's
+     - ``make gl`` passed as a whole on the netlists of ``make synth
+       UNIT=<unit>`` of every unit on the RTL of commit ``4ade84f``:
+       ``gl-top`` and ``gl-reset`` pass for all 11 units, ``mme_interp``
+       included (1 h 4 min, ``JOBS=8``, ``verification.rst`` section 5.9).
+       The smoke case runs one session, one job and four grants, so a pass is a spot check of a netlist's
        function. The function model is two-state in Verilator, so ``gl-top``
        checks the function of a netlist and not its unknown values.
        ``gl-reset`` ignores the specify timing of the flop models and holds
@@ -474,8 +440,9 @@ simulator built without coverage (``COVERAGE=0``).
        UNIT=result``). The descriptor engine selects between kills computed
        with and without a completion only at its registers. An OpenSTA query
        of the whole top gave +528.9 ps for the path through both units before
-       the job-order re-code. On the unit netlists of release 1.0 no path
-       between units of the whole top is below +168.3 ps (``make synth``).
+       the job-order re-code. On the unit netlists of commit ``4ade84f`` the
+       worst path between units of the whole top is +1.6 ps, on another path
+       (``make synth``, below).
    * - Job-end held for a pending fault
      - The result writer holds every job-end that is not FLUSHED while the
        AXI port or the descriptor engine's fault register may hold a fault
@@ -598,7 +565,7 @@ simulator built without coverage (``COVERAGE=0``).
        descriptor engine's unit test drives ``fault_pending`` apart from the
        faults it hands the engine, which a real port does not do. With the
        kill applied to the token taken in, ``mme_source`` and ``mme_coarse``
-       meet the period in synthesis (+596.5 ps and +434.0 ps, ``make synth
+       meet the period in synthesis (+553.7 ps and +434.0 ps, ``make synth
        UNIT=source`` and ``UNIT=coarse``).
    * - Stalls behind a held response
      - Found while building ``completion_write_fault_race``: a read of one
@@ -613,8 +580,8 @@ simulator built without coverage (``COVERAGE=0``).
      - ``copy_abort`` of ``mme_intref`` is combinational from the kill
        broadcast and ``copy_block_done``, as the handshake requires, and
        drives the read issue of the reference cache's copy engine. The
-       whole top of release 1.0 meets the period with it (``make synth``),
-       and it is not registered.
+       whole top meets the period with it (``make synth``), and it is not
+       registered.
    * - Window wait behind kills
      - ``refill_wait_behind_aborts`` produces a window wait behind kills and
        checks it against the refill bound of ``verification.rst`` section
@@ -790,6 +757,16 @@ simulator built without coverage (``COVERAGE=0``).
        warning when two holds overlap. ``tail_rewind_during_fetch`` failed on
        this once, with correct RTL, and now releases its first hold.
 
+   * - Path between units before placement
+     - The whole-top timing of ``make synth`` meets the period by +1.6 ps, on
+       a path from the failed-session register of the descriptor fetch
+       through the read side of ``mme_axi_port`` into the window state of
+       the coarse search. The same path gave +222.0 ps on the netlists of
+       release 1.0. Inside ``mme_desc`` it passes an unsized inverter that
+       drives 21 loads (381 ps), because synthesis runs without the flow's
+       buffering. The figure leaves no margin for the wires between units,
+       and the whole top is not laid out.
+
 3.4 Rectangular partitions
 --------------------------
 
@@ -822,13 +799,15 @@ and a release of them, each item with its reason.
        jobs, or on this RTL at all. The live start bound with RECT jobs
        ahead is not measured.
    * - Synthesis, layout and gate level
-     - ``make synth UNIT=<unit>`` meets the period for the five changed
-       units (README). ``mme_sched``, ``mme_result`` and ``mme_frac_sad``
-       are laid out again and clean (section 3.2). Still to be made on this
-       build: the layouts of ``mme_desc`` and ``mme_intref_sad_row``, the
-       whole-top timing and ``make gl`` (section 1), the other module builds
-       of ``mme_intref`` and ``mme_frac``, and the syntheses of the four
-       unchanged units with the wider job parameters.
+     - Every unit meets the period in ``make synth UNIT=<unit>``, and the
+       whole top meets it by +1.6 ps (README, section 3.3). Every layout of
+       the README's table is of this RTL and clean, and ``make gl`` passes
+       on this build's netlists (section 3.2). The module builds of
+       ``mme_intref`` and ``mme_frac`` that the rectangles touched (the SAD
+       tree of ``mme_intref``, ``mme_frac_sad`` and ``mme_frac_select``,
+       whose row predates the block rule) have not been synthesized alone on
+       this RTL, so their rows in the README's module table are older, and
+       only ``mme_frac_sad`` is laid out on it.
    * - Mutants over the rectangle lines
      - No row has been drawn over the lines that the rectangles added or
        changed. Row 20 left the table because its line is gone.

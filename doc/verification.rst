@@ -1836,99 +1836,85 @@ unit, so they do not replace ``gl-top-interp`` and ``gl-reset-interp``, and
 ``make gl`` does not run them.
 
 ``make gl`` was run as a whole on the netlists of the synthesis table of the
-README, all made in one checkout from RTL identical to that of this build,
-with ``JOBS=8`` and no layout running, beside the use-case runs of section
-2 of ``known_issues.rst`` and a test run. It passed in 43 min 56 s, and its
-largest process took 5.9 GB. The following table gives each unit with the
-first twelve hex digits of the MD5 sum of its netlist and the time the
-netlist was written. The last column gives a separate ``make gl-top-<unit>
-JOBS=2`` run of the same netlist earlier in the build, with its time and the
-peak of its largest process as ``/usr/bin/time`` reports it.
+README, all made in one checkout from the RTL of commit ``4ade84f``, with
+``JOBS=8``. It passed in 1 h 4 min, and its largest process took 5.61 GB.
+The simulators of ``sched``, ``result``, ``desc`` and ``regs`` had been built
+by a ``make gl-top JOBS=2`` run of the same netlists that was stopped after
+those four units, and ``make gl`` reused them. Layouts ran beside its
+``gl-top`` builds of the first four units, and the detailed route of one
+layout beside its ``gl-reset`` runs. The following table gives each unit
+with the first twelve hex digits of the MD5 sum of its netlist and the time
+the netlist was written. The ``interp`` netlist is byte for byte that of
+release 1.0.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 16 18 10 10 34
+   :widths: 16 22 26 18 18
 
    * - Unit
      - Netlist MD5
      - Written (UTC)
      - ``gl-top``
      - ``gl-reset``
-     - Separate ``gl-top`` run
    * - ``axi_port``
-     - ``1c94d273c646``
-     - 2026-12-22 00:42
+     - ``f49a3c0de330``
+     - 2026-12-23 16:41
      - pass
      - pass
-     - 3 min 5 s, 1.31 GB
    * - ``coarse``
-     - ``7ea563276cd6``
-     - 2026-12-22 01:40
+     - ``063124fc5c78``
+     - 2026-12-23 16:51
      - pass
      - pass
-     - not run alone
    * - ``desc``
-     - ``292e17bd1af1``
-     - 2026-12-22 01:39
+     - ``688132bc6443``
+     - 2026-12-23 17:35
      - pass
      - pass
-     - 2 min 59 s, 1.25 GB
    * - ``frac``
-     - ``fd15fcc202ce``
-     - 2026-12-22 00:11
+     - ``0ff93e373663``
+     - 2026-12-23 17:03
      - pass
      - pass
-     - 2 min 30 s, 1.82 GB
    * - ``interp``
      - ``fdd4203a92e9``
-     - 2026-12-22 01:25
+     - 2026-12-23 18:12
      - pass
      - pass
-     - 13 min 10 s inside ``make gl``
    * - ``intref``
-     - ``02183af9eb9a``
-     - 2026-12-22 00:07
+     - ``50a70ec676b8``
+     - 2026-12-23 17:30
      - pass
      - pass
-     - 4 min 5 s, 1.94 GB
    * - ``refcache``
-     - ``1e6d3903fda5``
-     - 2026-12-22 00:18
+     - ``ec5f52ef0986``
+     - 2026-12-23 17:18
      - pass
      - pass
-     - 7 min 38 s, 3.45 GB
    * - ``regs``
-     - ``6bb43421c748``
-     - 2026-12-22 00:43
+     - ``cd7b12379853``
+     - 2026-12-23 16:34
      - pass
      - pass
-     - 3 min 1 s, 1.32 GB
    * - ``result``
-     - ``a2bf3148302b``
-     - 2026-12-22 01:36
+     - ``f400f0cfcc2f``
+     - 2026-12-23 17:50
      - pass
      - pass
-     - 2 min 18 s, 1.10 GB
    * - ``sched``
-     - ``e1e2b392cf3a``
-     - 2026-12-22 00:43
+     - ``557c58009188``
+     - 2026-12-23 17:47
      - pass
      - pass
-     - 2 min 41 s, 1.32 GB
    * - ``source``
-     - ``f29d4cadc901``
-     - 2026-12-21 22:42
+     - ``c450e62e6335``
+     - 2026-12-23 17:42
      - pass
      - pass
-     - 3 min 15 s, 1.82 GB
 
-The ``gl-top`` build of ``mme_interp`` wrote the function model of its
-722,000 cells and compiled it in 13 min 10 s, with about 6 GB in use on the
-whole machine, sampled once a minute. Its ``gl-reset`` takes the same
-function model in Icarus and passed. The separate runs of ``mme_source``,
-``mme_intref``, ``mme_frac`` and ``mme_refcache`` were made with the
-testbench of an earlier commit of this build, and the coarse netlist of the
-table had no separate run. ``make gl-top-interp_line`` passed on the line
+The ``gl-top`` build of ``mme_interp`` writes the function model of its
+722,000 cells, and its ``gl-reset`` takes the same function model in
+Icarus. In release 1.0 ``make gl-top-interp_line`` passed on the line
 netlist in 11 min 7 s with a 6.29 GB peak of the sum of its processes, and
 ``make gl-reset-interp_line`` in 3 s. The netlists of the datapath units must
 be made again with ``make synth UNIT=<unit>`` whenever their RTL changes, and

@@ -23,18 +23,16 @@ RECT clear runs exactly as in release 1.0. The rectangles are in the RTL of
 every unit they touch and tested at the top level, every record of a RECT
 job equals the model's, and a RECT job meets the cycle target. They are not
 yet a release. Their search quality misses the 4% target on four acceptance
-jobs, and `make fairness`, `make isolation`, the whole-top `make synth` and
-`make gl` have not been run on this RTL. The whole-top figure and the
-gate-level result below are those of release 1.0, the RTL of commit 730c6e9.
-The rectangles then changed the RTL of mme_desc, mme_sched, mme_intref,
-mme_frac and mme_result, and this build also mends four rules of the
-specification in mme_desc, mme_regs and mme_axi_port (a job stranded by a
-descriptor fetch fault, a read limit of 0, a DOORBELL as a session reset
-ends, and TAIL moved back during a fetch). These seven units were
-synthesized again, and four builds were laid out again with the repaired
-layout timing check. Until the
-quality target is met and those runs are done, the VERSION minor number
-stays 0. doc/known_issues.rst lists the targets that are missed, the checks
+jobs, and `make fairness` and `make isolation` have not been run on this RTL.
+The rectangles changed the RTL of mme_desc, mme_sched, mme_intref, mme_frac
+and mme_result, and this build also mends four rules of the specification in
+mme_desc, mme_regs and mme_axi_port (a job stranded by a descriptor fetch
+fault, a read limit of 0, a DOORBELL as a session reset ends, and TAIL moved
+back during a fetch). Every unit was synthesized again on the RTL of commit
+4ade84f, the whole mme_top was timed and `make gl` run on those netlists,
+and every layout of the table below was made with the repaired layout
+timing check. Until the quality target is met and those runs are done, the
+VERSION minor number stays 0. doc/known_issues.rst lists the targets that are missed, the checks
 that are not finished and the weaknesses found by review.
 
 ## Block diagram
@@ -239,29 +237,23 @@ with the checks that are not finished.
 
 The following table gives the synthesis of each unit at the slow corner of
 ASAP7, against the 1,876 ps period of 533 MHz, before placement, with the
-wall time and peak memory of the run. mme_sched, mme_intref, mme_frac and
-mme_result, which the rectangles change, were synthesized on the RTL of the
-rectangles beside test runs, and mme_desc, mme_regs and mme_axi_port on the
-RTL of this build beside two layouts. The other four rows are those of
-release 1.0: mme_source and mme_refcache were synthesized at
-commit b0547ec, mme_interp on a quiet machine, and the others beside test
-runs and one or two layouts. Their own RTL has not changed since, but the
-job parameters that their tokens carry gained the RECT bit, so their
-netlists of this build differ by that bit and have not been made again.
+wall time and peak memory of the run. Every unit was synthesized on the RTL
+of commit 4ade84f in two queues, mme_interp in one and the others in the
+other, beside one or two layouts.
 
 | Unit | Worst setup slack, WC | Cells | Flops | Macros | Run time | Peak memory | Make target |
 |---|---|---|---|---|---|---|---|
-| mme_sched | +631.7 ps | 57,015 | 5,370 | 0 | 2 min 59 s | 0.54 GB | `make synth UNIT=sched` |
-| mme_desc | +23.6 ps | 56,682 | 5,673 | 9 | 6 min 58 s | 0.61 GB | `make synth UNIT=desc` |
-| mme_axi_port | +81.7 ps | 89,657 | 7,134 | 0 | 11 min 0 s | 0.78 GB | `make synth UNIT=axi_port` |
-| mme_result | +581.2 ps | 19,970 | 3,464 | 4 | 1 min 14 s | 0.40 GB | `make synth UNIT=result` |
-| mme_regs | +218.9 ps | 85,047 | 13,350 | 4 | 14 min 42 s | 0.78 GB | `make synth UNIT=regs` |
-| mme_refcache | +383.0 ps | 361,322 | 16,936 | 136 | 8 min 7 s | 1.88 GB | `make synth UNIT=refcache` |
-| mme_intref | +534.2 ps | 230,070 | 30,140 | 0 | 8 min 24 s | 1.49 GB | `make synth UNIT=intref` |
-| mme_coarse | +434.0 ps | 195,848 | 26,933 | 13 | 13 min 24 s | 1.14 GB | `make synth UNIT=coarse` |
-| mme_frac | +527.3 ps | 348,389 | 62,458 | 4 | 8 min 35 s | 1.72 GB | `make synth UNIT=frac` |
-| mme_source | +596.5 ps | 147,975 | 17,131 | 99 | 3 min 34 s | 1.05 GB | `make synth UNIT=source` |
-| mme_interp | +488.3 ps | 719,922 | 31,576 | 0 | 46 min 15 s | 3.29 GB | `make synth UNIT=interp` |
+| mme_sched | +631.7 ps | 57,015 | 5,370 | 0 | 5 min 29 s | 0.52 GB | `make synth UNIT=sched` |
+| mme_desc | +23.6 ps | 56,682 | 5,673 | 9 | 4 min 55 s | 0.58 GB | `make synth UNIT=desc` |
+| mme_axi_port | +81.7 ps | 89,657 | 7,134 | 0 | 5 min 6 s | 0.75 GB | `make synth UNIT=axi_port` |
+| mme_result | +581.2 ps | 19,970 | 3,464 | 4 | 2 min 17 s | 0.39 GB | `make synth UNIT=result` |
+| mme_regs | +218.9 ps | 85,047 | 13,350 | 4 | 7 min 45 s | 0.77 GB | `make synth UNIT=regs` |
+| mme_refcache | +341.8 ps | 361,108 | 16,938 | 136 | 13 min 40 s | 1.79 GB | `make synth UNIT=refcache` |
+| mme_intref | +534.2 ps | 230,070 | 30,140 | 0 | 12 min 39 s | 1.42 GB | `make synth UNIT=intref` |
+| mme_coarse | +434.0 ps | 195,338 | 26,935 | 13 | 9 min 49 s | 1.11 GB | `make synth UNIT=coarse` |
+| mme_frac | +527.3 ps | 348,389 | 62,458 | 4 | 13 min 14 s | 1.64 GB | `make synth UNIT=frac` |
+| mme_source | +553.7 ps | 147,965 | 17,139 | 99 | 6 min 22 s | 1.01 GB | `make synth UNIT=source` |
+| mme_interp | +488.3 ps | 719,922 | 31,576 | 0 | 1 h 4 min | 3.14 GB | `make synth UNIT=interp` |
 
 Every unit meets the period. The figures are taken without the flow's
 buffering, so every write enable, address and data of a register-file macro
@@ -274,25 +266,29 @@ own, the top's own logic is synthesized with the units as black boxes, and
 OpenSTA links an interface netlist of each unit (every cell on a path from
 an input or to an output) under mme_top and times the whole at the slow
 corner. Paths between registers of one unit are taken from that unit's own
-run. The following table gives the result of release 1.0, on the unit
-netlists of that release.
+run. The following table gives the result on the unit netlists above, with
+the gate-level simulator builds of `make gl-top` running beside it.
 
 | Build | Worst setup slack, WC | Worst slack between units | Cells | Flops | Macros | Run time | Peak memory | Make target |
 |---|---|---|---|---|---|---|---|---|
-| mme_top | +113.8 ps | +168.3 ps | 2,067,573 | 177,769 | 268 | 1 min 21 s | 2.23 GB | `make synth` |
+| mme_top | +1.6 ps | +1.6 ps | 2,311,169 | 220,179 | 269 | 2 min 10 s | 2.35 GB | `make synth` |
 
-The worst path of the top lies inside mme_desc, from the session register of
-the descriptor fetch to the command queue count. The following table gives
-the five worst paths between units. None of the 81,379 load pins between
-units is below zero.
+The worst path of the top runs from the failed-session register of the
+descriptor fetch through the read side of mme_axi_port into the window state
+of the coarse search. Inside mme_desc it passes an unsized inverter that
+drives 21 loads and takes 381 ps, because synthesis runs without the flow's
+buffering. The same path
+gave +222.0 ps on the netlists of release 1.0. The following table gives the
+five worst paths between units. None of the 84,298 load pins between units
+is below zero.
 
 | Slack | Units | From | To |
 |---|---|---|---|
-| +168.3 ps | mme_desc to mme_regs | `u_desc/fault_q` | `u_regs/ctx_rd_valid_q` |
-| +222.0 ps | mme_desc, mme_axi_port, mme_coarse | `u_desc/u_fetch/fail_session_o` | `u_coarse/u_window/buffer_open_q` |
-| +245.9 ps | mme_refcache to mme_desc | `u_refcache/g_part[2].u_part/pending_q` | `u_desc/sess_q` |
-| +271.7 ps | mme_desc to mme_axi_port | `u_desc/killed_o` | `u_axi_port/u_fault/fault_o` |
-| +286.3 ps | mme_desc, mme_axi_port, mme_refcache | `u_desc/u_fetch/fail_session_o` | `u_refcache/u_fill/tag_busy_q` |
+| +1.6 ps | mme_desc, mme_axi_port, mme_coarse | `u_desc/u_fetch/fail_session_o` | `u_coarse/u_window/buffer_open_q` |
+| +99.5 ps | mme_desc, mme_axi_port, mme_source | `u_desc/u_fetch/fail_session_o` | `u_source/slot_open_q` |
+| +194.4 ps | mme_desc, mme_axi_port, mme_refcache | `u_desc/u_fetch/fail_session_o` | `u_refcache/u_fill/tag_busy_q[17]` |
+| +198.4 ps | mme_desc to mme_regs | `u_desc/fault_q` | `u_regs/ctx_rd_valid_q` |
+| +245.6 ps | mme_desc, mme_axi_port, mme_refcache | `u_desc/u_fetch/fail_session_o` | `u_refcache/u_fill/tag_busy_q[5]` |
 
 The following table gives the module builds, each synthesized alone from its
 unit's file list with `MODULE=<name>`, where the unit is too large to lay out
@@ -316,18 +312,17 @@ synthesized again on release 1.0 and gave the same netlist, byte for byte.
 | mme_source_store of mme_source | +1,144.0 ps | 48,855 | 5,364 | 96 | `make synth UNIT=source MODULE=source_store` |
 | mme_source_bank of mme_source (8 in the store) | +1,282.8 ps | 676 | 669 | 12 | `make synth UNIT=source MODULE=source_bank` |
 
-The following table gives the layouts made on this build against the
-1,876 ps period at both corners of ASAP7, timed with the repaired check of
-`make pnr` (`make pnr-timing`). Setup and hold are the worst clk_i ends over
-every path group, and recovery and removal those of rst_ni. Port delays are
-given from the clock pin of one of the build's registers, so they start at
-the built tree's insertion delay at each corner. `SESSIONS=4` builds a unit
-with 4 sessions instead of 32. mme_axi_port is of the RTL of this build, and
-the other three of the rectangles' RTL, which this build leaves unchanged.
-Hold is repaired with a 20 ps margin since the first mme_result run missed
-hold at the fast corner by 4.4 ps at a register-file write data pin. The
-mme_sched, mme_frac_sad and mme_axi_port runs had begun before the margin
-was set.
+The following table gives each routed layout against the 1,876 ps period at
+both corners of ASAP7, timed by the check of `make pnr` (`make pnr-timing`).
+Setup and hold are the worst clk_i ends over every path group, and recovery
+and removal those of rst_ni. Port delays are given from the clock pin of one
+of the build's registers, so they start at the built tree's insertion delay
+at each corner. `SESSIONS=4` builds a unit with 4 sessions instead of 32. The
+first four rows were laid out on RTL that is identical for those units to
+that of commit 4ade84f, mme_result with the 20 ps hold margin of
+syn/config.mk and the other three before the margin was set. The other rows
+were laid out on commit 4ade84f or on aac9e07, which adds only the 10 ps hold
+margin of mme_source_bank.
 
 | Build | Standard cells | Cell area | Utilization | Setup WC | Setup BC | Hold WC | Hold BC | Recovery WC | Recovery BC | Removal WC | Removal BC | Router violations | Unrouted nets | Make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -335,44 +330,43 @@ was set.
 | mme_result at 4 sessions | 18,380 | 2,527.4 um2 | 12.9% | +342.6 ps | +763.3 ps | +34.6 ps | +19.4 ps | +896.3 ps | +1,174.3 ps | +26.5 ps | +33.5 ps | 0 | 0 | `make pnr UNIT=result SESSIONS=4` |
 | mme_axi_port at 4 sessions | 36,596 | 4,799.1 um2 | 43.4% | +445.9 ps | +810.5 ps | +63.0 ps | +39.1 ps | +1,066.0 ps | +1,260.6 ps | +40.5 ps | +45.9 ps | 0 | 0 | `make pnr UNIT=axi_port SESSIONS=4` |
 | mme_frac_sad of mme_frac | 46,614 | 6,943.8 um2 | 42.9% | +209.7 ps | +1,011.3 ps | +12.6 ps | +18.9 ps | +1,448.9 ps | +1,476.3 ps | +23.3 ps | +22.6 ps | 0 | 0 | `make pnr UNIT=frac MODULE=frac_sad` |
+| mme_desc at 4 sessions | 17,507 | 2,092.6 um2 | 43.3% | +48.6 ps | +799.7 ps | +49.0 ps | +21.0 ps | +894.3 ps | +1,167.0 ps | +43.0 ps | +36.3 ps | 0 | 0 | `make pnr UNIT=desc SESSIONS=4` |
+| mme_regs at 4 sessions | 21,616 | 2,927.2 um2 | 44.5% | +486.7 ps | +978.2 ps | +50.6 ps | +36.9 ps | +872.2 ps | +1,136.0 ps | +31.2 ps | +34.0 ps | 0 | 0 | `make pnr UNIT=regs SESSIONS=4` |
+| mme_source_bank of mme_source | 4,323 | 626.5 um2 | 28.3% | +1,184.9 ps | +1,223.1 ps | +25.8 ps | +2.3 ps | +1,463.9 ps | +1,475.6 ps | +41.8 ps | +36.4 ps | 0 | 0 | `make pnr UNIT=source MODULE=source_bank` |
+| mme_refcache_part of mme_refcache | 26,405 | 3,164.8 um2 | 41.3% | +207.9 ps | +667.2 ps | +69.8 ps | +26.6 ps | +973.6 ps | +1,182.8 ps | +55.3 ps | +58.3 ps | 0 | 0 | `make pnr UNIT=refcache MODULE=refcache_part` |
+| mme_intref_sad_row of mme_intref | 19,678 | 2,383.3 um2 | 42.8% | +194.7 ps | +784.4 ps | +69.5 ps | +49.8 ps | none | none | none | none | 0 | 0 | `make pnr UNIT=intref MODULE=intref_sad_row` |
+| mme_coarse_row of mme_coarse | 4,854 | 598.7 um2 | 44.7% | +664.2 ps | +1,196.5 ps | +21.0 ps | +27.5 ps | +1,095.9 ps | +1,301.7 ps | +26.6 ps | +31.7 ps | 0 | 0 | `make pnr UNIT=coarse MODULE=coarse_row` |
+| mme_interp_line of mme_interp | 15,305 | 2,069.5 um2 | 25.8% | +270.3 ps | +1,049.8 ps | +80.0 ps | +51.2 ps | none | none | none | none | 0 | 0 | `make pnr UNIT=interp MODULE=interp_line` |
 
-The mme_sched layout took 24 min 39 s at a 4.3 GB peak, the mme_frac_sad
-layout 2 h 2 min at 15.0 GB, the mme_result layout 52 min 59 s at 9.2 GB
-(its first run, without the margin, 1 h 11 min at 9.1 GB), and the
-mme_axi_port layout 1 h 48 min at 12.2 GB, each beside one other layout and
-test builds, with some swapping.
+mme_intref_sad_row and mme_interp_line have no reset flops. The worst setup
+end of mme_desc at the slow corner runs from the registered fault input to
+the per-session state through 26 cells. mme_source_bank
+stopped at the clock tree at the 20 ps margin, because its 983 hold ends at
+the RAM pins took more buffers than the repair may insert, and was resumed
+from its placement with the 10 ps margin. Its fast-corner hold slack of
++2.3 ps is the least of the table.
 
-The following table gives each routed layout of release 1.0 that has not been
-made again, against the same period. The timing check of that release read only the first path group at
-each corner. The builds marked rst_ni in the Paths column have flops with an
-asynchronous reset, so that group holds the recovery and removal checks, and
-their setup and hold columns give the recovery and removal slack of rst_ni.
-Their clk_i setup and hold slack has not been compared with zero.
-mme_intref_sad_row and mme_interp_line have no reset flops, and their
-columns give clk_i setup and hold.
+The following table gives the wall time and peak memory of each layout,
+with 4 router threads unless given. The first four ran on an earlier
+machine, each beside one other layout and test builds, with some swapping.
+The others ran one or two at a time beside one or two unit syntheses or
+gate-level simulator builds. The detailed route of mme_refcache_part ran alone but for the last
+gl-reset runs of `make gl` in its first minutes, with 8 router threads and
+a 24 GB swap file as a margin, of which about 1 GB was used.
 
-| Build | Standard cells | Cell area | Utilization | Paths | Setup WC | Setup BC | Hold WC | Hold BC | Router violations | Unrouted nets | Make target |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| mme_desc at 4 sessions | 16,091 | 1,978.9 um2 | 42.3% | rst_ni | +983.8 ps | +1,250.7 ps | +29.2 ps | +31.5 ps | 0 | 0 | `make pnr UNIT=desc SESSIONS=4` |
-| mme_regs at 4 sessions | 21,666 | 2,961.0 um2 | 44.4% | rst_ni | +877.3 ps | +1,154.9 ps | +20.3 ps | +29.4 ps | 0 | 0 | `make pnr UNIT=regs SESSIONS=4` |
-| mme_source_bank of mme_source | 3,619 | 575.2 um2 | 27.8% | rst_ni | +1,466.0 ps | +1,477.2 ps | +39.7 ps | +34.9 ps | 0 | 0 | `make pnr UNIT=source MODULE=source_bank` |
-| mme_refcache_part of mme_refcache | 25,947 | 3,131.2 um2 | 41.3% | rst_ni | +967.0 ps | +1,172.6 ps | +59.4 ps | +59.2 ps | 0 | 0 | `make pnr UNIT=refcache MODULE=refcache_part` |
-| mme_intref_sad_row of mme_intref | 19,678 | 2,383.3 um2 | 42.8% | clk_i | +194.7 ps | +784.4 ps | +69.5 ps | +49.8 ps | 0 | 0 | `make pnr UNIT=intref MODULE=intref_sad_row` |
-| mme_coarse_row of mme_coarse | 4,812 | 595.7 um2 | 44.5% | rst_ni | +1,097.4 ps | +1,302.9 ps | +25.9 ps | +31.6 ps | 0 | 0 | `make pnr UNIT=coarse MODULE=coarse_row` |
-| mme_interp_line of mme_interp | 15,305 | 2,069.5 um2 | 25.8% | clk_i | +270.3 ps | +1,049.8 ps | +80.0 ps | +51.2 ps | 0 | 0 | `make pnr UNIT=interp MODULE=interp_line` |
-
-The release 1.0 mme_desc layout at 4 sessions took 38 min 9 s with a 6.8 GB
-peak, the mme_interp_line layout 22 min 6 s with a 7.1 GB peak at its 25% utilization,
-and the mme_coarse_row layout 15 min 51 s with a 3.4 GB peak, each beside
-one other layout. The mme_regs layout was resumed from its global route, and its detailed
-route took 1 h 46 min at 7.6 GB. The mme_source_bank layout took 16 min 54 s at a
-5.7 GB peak and the mme_intref_sad_row layout 55 min 21 s at 7.0 GB. The mme_refcache_part layout (one of the four partitions of
-the reference cache, with its 16 strip RAMs) was resumed from its global
-route with 4 router threads and no other layout running. Its detailed route
-took 1 h 11 min at a 23.3 GB peak, so a 24 GB swap file was added to the
-machine as a margin, of which at most 0.14 GB was used.
-doc/known_issues.rst gives what was laid out, at which size, and what was
-not.
+| Build | Wall time | Peak memory |
+|---|---|---|
+| mme_sched at 4 sessions | 24 min 39 s | 4.3 GB |
+| mme_result at 4 sessions | 52 min 59 s | 9.2 GB |
+| mme_axi_port at 4 sessions | 1 h 48 min | 12.2 GB |
+| mme_frac_sad of mme_frac | 2 h 2 min | 15.0 GB |
+| mme_desc at 4 sessions | 39 min 43 s | 6.65 GB |
+| mme_regs at 4 sessions | 42 min 13 s | 7.07 GB |
+| mme_source_bank of mme_source, resumed from placement | 14 min 25 s | 5.22 GB |
+| mme_refcache_part of mme_refcache, resumed from global route | 1 h 10 min (global route 18 min 50 s) | 22.81 GB (global route 2.11 GB) |
+| mme_intref_sad_row of mme_intref | 47 min 3 s | 6.91 GB |
+| mme_coarse_row of mme_coarse | 8 min 9 s | 3.62 GB |
+| mme_interp_line of mme_interp | 38 min 43 s | 6.92 GB |
 
 `make gl-reset` runs dv/gl/tb_gl_reset.sv in Icarus on each unit's netlist
 from X and checks that every valid, ready, done and interrupt output and
@@ -380,12 +374,10 @@ every AXI and APB handshake output is known after reset. `make gl-top` runs
 the smoke case with one unit's netlist, written by dv/gl/gl_model.py as the
 Liberty functions of its cells, in place of its RTL. mme_sched and
 mme_axi_port netlists sit behind port adapters in dv/gl, because synthesis
-flattens their unpacked array ports. `make gl` passed as a whole at commit
-f9045b0: gl-top and gl-reset pass for all 11 units, mme_interp included (43
-min 56 s with `JOBS=8`, largest process 5.9 GB). The RTL of that commit
-differs from release 1.0 only in mme_sched, whose gl-top and gl-reset were
-run again on its release 1.0 netlist (`make gl-top GL_UNITS=sched` and
-`make gl-reset GL_UNITS=sched`) and pass.
+flattens their unpacked array ports. `make gl` passed as a whole on the
+netlists of the synthesis table above, of commit 4ade84f: gl-top and
+gl-reset pass for all 11 units, mme_interp included (1 h 4 min with
+`JOBS=8`, largest process 5.61 GB, doc/verification.rst section 5.9).
 `make gl-top-interp_line` runs the smoke case with the netlist of `make synth
 UNIT=interp MODULE=interp_line` in place of every mme_interp_line instance
 inside the RTL of mme_interp, and `make gl-reset-interp_line` checks that the
