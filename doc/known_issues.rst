@@ -175,7 +175,7 @@ simulator built without coverage (``COVERAGE=0``).
      - ``make synth``
    * - Line and branch coverage of ``rtl/``
      - 90% each
-     - 98.2% and 99.1%
+     - 98.3% and 99.1%
      - ``make coverage-report``
    * - Cover bins of the verification plan
      - every bin
@@ -183,7 +183,7 @@ simulator built without coverage (``COVERAGE=0``).
      - ``make coverage-report``
    * - Mutants killed
      - all but at most two waived and the proved equivalent
-     - 30 of 33 killed, 2 waived, 1 equivalent
+     - 28 of 31 killed, 2 waived, 1 equivalent
      - ``make mutants-ci``
    * - Scheduler, descriptor engine and result writer proofs
      - proved
@@ -212,8 +212,8 @@ simulator built without coverage (``COVERAGE=0``).
        target of 4,387 cycles per SB-reference is met (3,522.3,
        ``make accept``).
    * - ``.ci/run`` within 20 minutes on eight cores and 60 on two
-     - 52 min 3 s on eight cores with nothing else running (``make test``
-       1,954 s with 89 passed, ``make mutants-ci`` 691 s), two cores not
+     - 39 min 29 s on eight cores with nothing else running (``make test``
+       1,490 s with 89 passed, ``make mutants-ci`` 541 s), two cores not
        timed
      - The two fractional search unit test builds run one after the other
        to stay within memory, and the queue has grown by the rectangle and
@@ -255,7 +255,7 @@ simulator built without coverage (``COVERAGE=0``).
        between the two units and the record writer are in no proof. The
        tasks run in ``make ci``.
    * - Coverage (``make coverage-report``)
-     - Lines 98.2%, branches 99.1% and cover bins 609 of 609 on this build, toggles
+     - Lines 98.3%, branches 99.1% and cover bins 609 of 609 on this build, toggles
        89.0% of the unit testbenches. The top-level simulator is built
        without toggle coverage, because it made the top-level cases about 20
        times slower. ``mme_interp_pkg.sv`` is excluded, because its

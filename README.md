@@ -32,8 +32,9 @@ back during a fetch). Every unit was synthesized again on the RTL of commit
 4ade84f, the whole mme_top was timed and `make gl` run on those netlists,
 and every layout of the table below was made with the repaired layout
 timing check. Until the quality target is met and those runs are done, the
-VERSION minor number stays 0. doc/known_issues.rst lists the targets that are missed, the checks
-that are not finished and the weaknesses found by review.
+VERSION minor number stays 0. doc/known_issues.rst lists the targets that
+are missed, the checks that are not finished and the weaknesses found by
+review.
 
 ## Block diagram
 
@@ -195,14 +196,9 @@ this build (commit named in doc/known_issues.rst section 2), and those of
 `make fairness` and `make isolation` from commit 730c6e9, the RTL of release
 1.0, with RECT-clear jobs, because they have not been run on this RTL. Each
 case was run to its end with the top-level simulator built without
-coverage. The coverage, mutant, proof and CI figures are those of release
-1.0, from `.ci/run` on a clean clone with an empty HOME and nothing else
-running, except the coverage figures. On this build `.ci/run` was run once
-on a clean clone of commit 34dc5ac beside one unit synthesis. Its lint,
-every unit test, the 71 short top-level cases (each read from its own log),
-elaboration and coverage report passed, with the coverage figures of the
-table. Its mutant and proof stages and a time on two cores were not
-recorded before this landing. The model's figures of the quadrant rule come from an
+coverage. The coverage, mutant, proof and CI figures come from `.ci/run` on
+a clean clone of commit 69f3376 with an empty HOME and nothing else running.
+The model's figures of the quadrant rule come from an
 earlier run, and the model's search has not changed since.
 doc/known_issues.rst lists every target that is missed or not yet measured,
 with the checks that are not finished.
@@ -230,10 +226,10 @@ with the checks that are not finished.
 | ABORT or RESUME waiting for its session's faults, descriptor fetch held by them, longest | none | 0 cycles in every use-case run; a command wait of 8 cycles and an ABORT put back 5 cycles after the last fault in `abort_put_back` | `make fairness`, `make isolation`, `make accept`, `make test-top-abort_put_back` |
 | Line and branch coverage of rtl/ | 90% | 98.3%, 99.1% | `make coverage-report` |
 | Cover group bins, testbench and bound | all | 609 of 609 | `make coverage-report` |
-| Mutants, release 1.0 | all killed but two waived and the equivalent | 30 of 33 killed, rows 4 and 12 waived, row 10 equivalent; rows 20 and 26 have since left the table because their lines are gone | `make mutants-ci` |
+| Mutants | all killed but two waived and the equivalent | 28 of 31 killed, rows 4 and 12 waived, row 10 equivalent | `make mutants-ci` |
 | Search quality in the model, the quadrant rule that the block rule replaced | within 4% | 6.04%, 6.35%, 3.71%, 8.43% testsrc2; 0.28%, 0.69%, 0.93%, 0.54% mandelbrot | `make quality-rules` |
 | Proofs at four sessions | all proved | all 14 tasks pass | `make formal` |
-| `.ci/run` wall time | 20 min on 8 cores, 60 min on 2 | missed on this build: eight cores, nothing else running, 52 min 3 s (lint 44 s, test 1,954 s with 89 passed and 0 failed, elab 168 s, coverage-report 25 s, mutants-ci 691 s with 28 of 31 killed, formal-ci 216 s with 14 tasks passing), 6.3 GB peak; two cores not timed | `.ci/run` |
+| `.ci/run` wall time | 20 min on 8 cores, 60 min on 2 | missed: eight cores, nothing else running, 39 min 29 s (lint 27 s, test 1,490 s with 89 passed and 0 failed, elab 117 s, coverage-report 19 s, mutants-ci 541 s with 28 of 31 killed, formal-ci 158 s with 14 tasks passing), 6.0 GB peak; two cores not timed | `.ci/run` |
 
 The following table gives the synthesis of each unit at the slow corner of
 ASAP7, against the 1,876 ps period of 533 MHz, before placement, with the
@@ -277,10 +273,9 @@ The worst path of the top runs from the failed-session register of the
 descriptor fetch through the read side of mme_axi_port into the window state
 of the coarse search. Inside mme_desc it passes an unsized inverter that
 drives 21 loads and takes 381 ps, because synthesis runs without the flow's
-buffering. The same path
-gave +222.0 ps on the netlists of release 1.0. The following table gives the
-five worst paths between units. None of the 84,298 load pins between units
-is below zero.
+buffering. The same path gave +222.0 ps on the netlists of release 1.0. The
+following table gives the five worst paths between units. None of the 84,298
+load pins between units is below zero.
 
 | Slack | Units | From | To |
 |---|---|---|---|
