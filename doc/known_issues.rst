@@ -79,12 +79,13 @@ The following table lists what ``make ci`` runs.
 
 The following table gives the figures measured so far. Targets are those of
 the requirements. The figures of ``make accept`` and ``make quality`` come
-from the RTL of commit ``a05dd5b``, which differs from this build only in
-the storage of ``mme_frac``: the source ring of ``mme_frac_sad`` split into
-two arrays of single blocks, and the rectangle state held in four half RAMs
-behind a registered write port, both for synthesis. The unit test and the
-71 short top-level cases pass on this build, and the acceptance sets were
-not run again on it. Those of ``make fairness`` and
+from the RTL of commit ``a05dd5b``, which differs from this build in the
+storage of ``mme_frac`` (the source ring of ``mme_frac_sad`` split into two
+arrays of single blocks, and the rectangle state held in four half RAMs
+behind a registered write port, both for synthesis) and in the four mends of
+``mme_desc``, ``mme_regs`` and ``mme_axi_port`` (section 1), with their
+wiring in ``mme_top``. The acceptance sets were not run on this build.
+Those of ``make fairness`` and
 ``make isolation`` come from commit ``730c6e9``, the RTL of release 1.0,
 with RECT-clear jobs. Every case was run to its end with the top-level
 simulator built without coverage (``COVERAGE=0``).

@@ -3152,8 +3152,9 @@ faulted job by the rules of section 5.14.
 With the record size taken from each job, the generator writes the inputs of
 the 72 earlier cases byte for byte as before, and the 64 earlier short cases
 passed through ``make test-top-<case>`` on the design of release 1.0 with
-the changed testbench. On the RTL of this build the seven RECT cases and
-both acceptance sets pass, with every record equal to the model's.
+the changed testbench. The seven RECT cases pass on the RTL of this build,
+and both acceptance sets on that of commit ``a05dd5b``
+(``known_issues.rst`` section 2), with every record equal to the model's.
 
 The unit testbenches check the rectangles against their own models, as
 given below.

@@ -191,8 +191,8 @@ Single runs:
 
 ## Measured results
 
-The figures of `make accept` and `make quality` below come from the RTL of
-this build (commit named in doc/known_issues.rst section 2), and those of
+The figures of `make accept` and `make quality` below come from commit
+a05dd5b (doc/known_issues.rst section 2), and those of
 `make fairness` and `make isolation` from commit 730c6e9, the RTL of release
 1.0, with RECT-clear jobs, because they have not been run on this RTL. Each
 case was run to its end with the top-level simulator built without
