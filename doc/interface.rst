@@ -1975,7 +1975,19 @@ session reset.
 
 A live session therefore gets at most CAP/256 of the engine's SB searches
 over any interval, plus DEPTH SBs, while other sessions have work. When its
-demand is below the cap it gets all of it.
+demand is below the cap it gets all of it if DEPTH is at least 1 + CAP / 32,
+so that the bucket holds the CAP of the quantum of up to 8 SBs that the
+session waits behind. With a smaller DEPTH the CAP beyond 256 × DEPTH is
+lost, and the session gets less. The division is exact and DEPTH is the value
+it acts as, so no DEPTH meets the condition when CAP is above 224.
+
+That condition is for a live session that waits behind one quantum at a time,
+like the single live session of the fair-sharing load (section 12). A live
+session that can wait behind more quanta, such as one behind live sessions of
+higher PRIORITY, is promised the bound above. It gets all of its demand below
+the cap if its bucket loses no CAP at 256 × DEPTH while it has SBs
+waiting, which takes a DEPTH larger by the CAP of the further SBs it waits
+behind.
 
 8.4 VoD deficit round robin
 ---------------------------
@@ -2609,7 +2621,8 @@ backpressure.
        ``|n_i / N − w_i / Σw| ≤ 0.03 × w_i / Σw``.
    * - Live share
      - Its demand up to its cap, no more
-     - Same load. Over the same N_all SB searches the live session gets
+     - Same load, with DEPTH at least 1 + CAP / 32 (3 for CAP = 0x40). Over
+       the same N_all SB searches the live session gets
        n_live ≤ CAP / 256 × N_all + DEPTH, and all of its demand when that is
        smaller.
    * - Live start

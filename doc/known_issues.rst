@@ -57,7 +57,7 @@ The following table lists what ``make ci`` runs.
        waivers of ``lint/waivers.vlt``
    * - ``make test``
      - Every unit testbench, the fractional search against the interpolator
-       RTL, the reference model self-test, and the 64 short top-level cases,
+       RTL, the reference model self-test, and the 75 short top-level cases,
        in one queue led by the top-level simulator build, longest first. Each
        case waits for the simulator build only. Each simulator is built once
        with line and cover group coverage, the unit testbenches with toggle

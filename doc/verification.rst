@@ -740,16 +740,18 @@ have no bin for them. The following table gives the reason for each.
 =========
 
 The figures below were measured by ``make coverage-report`` in a ``.ci/run``
-on a clean clone of the RTL before the fault order changes of
-``architecture.rst`` section 8, after its ``make test`` (run with
-``JOBS=4``) passed all 67 runs: 12 unit testbenches, the fractional search
-against the interpolator RTL, the model self-test and the 53 short
-top-level cases. The later ``.ci/run`` of ``known_issues.rst`` section 3.2,
-with 57 short cases, gave 98.7% of lines, 99.0% of branches, 88.6% of
-toggles and every bin. The ``.ci/run`` of the present build, with 64 short
-cases, gave 98.7% of lines (4,761 of 4,823), 97.2% of line blocks, 99.0% of
+on a clean clone of the RTL and testbench of commit ``63c8bb6``, before the
+fault order changes of ``architecture.rst`` section 8, after its ``make
+test`` (run with ``JOBS=4``) passed all 67 runs: 12 unit testbenches, the
+fractional search against the interpolator RTL, the model self-test and the
+53 short top-level cases. The later ``.ci/run`` of the RTL and testbench
+of commit ``b0547ec``, with 57 short cases, gave 98.7% of lines, 99.0% of
+branches, 88.6% of toggles and every bin. The ``.ci/run`` of commit
+``7225387``, with 64 short cases, gave 98.7% of lines (4,761 of 4,823), 97.2% of line blocks, 99.0% of
 branches (1,430 of 1,444), 89.0% of toggles and 551 of 551 cover bins. The
-figures per unit of those two runs are not given here. The following table gives the figures over ``rtl/``.
+figures per unit of those two runs are not given here. The figures of this
+build are in ``known_issues.rst`` section 2. The following table gives the
+figures over ``rtl/`` of the run on commit ``63c8bb6``.
 
 .. list-table::
    :header-rows: 1

@@ -142,7 +142,7 @@ make ci
 `make ci` runs `make lint` (the Verible format check, and Verilator -Wall and
 slang on every unit and on the top, side by side), `make test` (every unit
 testbench, the fractional search against the interpolator RTL, the model
-self-test and the 64 short top-level cases, fixed seeds, random initial state,
+self-test and the 75 short top-level cases, fixed seeds, random initial state,
 assertions on, every scheduler grant checked against a reference of the
 scheduling rules, each simulator built once with line and cover group coverage
 and the unit testbenches with toggle coverage too), `make elab` (Yosys
